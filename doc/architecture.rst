@@ -1,0 +1,124 @@
+Architecture
+============
+
+Coldwater-DEMOD contains ``NUM_CHANNELS`` (default 4) identical channels and one control unit, all on one clock
+(``clk``, 480 MHz) with one active-low asynchronous reset (``rst_n``). A channel takes 12-bit complex baseband
+at 4 to 8 samples per symbol and hands out hard bits with a 4-bit reliability. The numbers a channel computes
+are defined in :doc:`numerics` and what is seen at the ports and registers in :doc:`interface`.
+
+Channel pipeline
+----------------
+
+.. code-block:: text
+
+   s_axis --> ingress --> AGC --> NCO/derotator --> interpolator --> MF bank --> branch metrics --> ACS
+              (meter,      |        FLL               |    |            |                            |
+               DC)         |                          |    |       coefficient RAM              survivor
+                ^          |                          |    |       (always on)                   |    |
+                |          +----- sample records -----+    |                                     |    v
+                +------------ symbol reports --------------+        loops and sequencer <--------+  bit output
+                +------------ loop events ------------------------------------+                     |
+                                                                                            output FIFO, slice
+                                                                                            (always on) --> m_axis
+
+Samples move through the sample-rate units as records (``cw_sample_record_t``) with a valid strobe and no
+ready. Only the ingress meter can hold the input, so no unit after it stalls or drops a sample. Between the
+symbol-rate units every record moves with a valid and a ready, through a two-entry buffer at the receiving
+unit. A unit lowers its ready only while its buffer is full, and that back-pressure ends at the matched-filter
+bank, which tells the meter through ``mf_ingress_room``.
+
+The meter is where the loops close. The interpolator reports every symbol strobe with its basepoint, the loops
+deliver one event per symbol, and the meter attaches each event to the sample at its application index
+(see :doc:`numerics`, "Feedback timing"). Every sample-rate unit acts on the event that rides on the sample,
+so nothing downstream compares indices or depends on cycle timing.
+
+Units
+-----
+
+==================== ===================================================================================
+module               job
+==================== ===================================================================================
+``cw_ingress``       skid buffer, input FIFO, meter with the event queue, DC removal, input saturation count
+``cw_agc``           gain, power detector, attack and decay, output saturation count
+``cw_freq_acq``      NCO with the sine table, derotator, cross-product FLL
+``cw_interp``        modulo-1 decrementing counter, cubic Farrow interpolator, symbol tags, epoch start
+``cw_coef_ram``      coefficient RAM (``cw_sram_1p``, 256 x 32) and its APB and cache-load arbiter, always on
+``cw_mf_bank``       interpolant ring, pulse cache, four multipliers, one record per symbol
+``cw_branch_metric`` hypothesis table, per-state rotation, decided correlation and timing error
+``cw_acs``           radix-4 add-compare-select, path metrics and feedback phases, best state
+``cw_survivor``      survivor RAM (``cw_sram_1p``, 64 x 256), block and final traceback
+``cw_sync_loops``    phase and timing PI loops, one event per symbol
+``cw_acq_seq``       lock detector, Eb/N0 estimator, state machine, flush requests, locked flag per symbol
+``cw_bit_out``       reversal buffer, bit mapping, writes the output FIFO
+``cw_out_buffer``    128-entry output FIFO, drop counter, pending discontinuity, output slice, always on
+``cw_channel``       one channel, with its clock gate and reset
+``cw_ctrl``          APB, registers with shadows and epochs, interrupts, power states, counters
+``cw_demod``         the top level
+==================== ===================================================================================
+
+Shared wrappers: ``cw_sram_1p``, ``cw_clock_gate``, ``cw_reset_sync``. Shared types: ``cw_pkg``.
+
+Internal interfaces
+-------------------
+
+Every signal is named source_destination_meaning. Every unit has ``clk`` and ``rst_n`` (the channel core
+reset, or ``rst_n`` of the block for the always-on units). Configuration comes from the control unit as the
+pending set ``ctrl_chan_pending_cfg`` (``cw_chan_cfg_t``). A sample-rate unit copies the fields it uses into
+its own active copy when a sample with ``feedback.epoch_switch`` passes it, and a symbol-rate unit when the
+first record of a new epoch reaches it (the ``epoch`` bit of the tag differs from the one it holds). The
+pending set stays stable until every unit has switched.
+
+============================== =========================== ==============================================
+signal                         type                        meaning
+============================== =========================== ==============================================
+``ingress_agc_valid``          1                           released sample, at most one per 5 cycles
+``ingress_agc_record``         ``cw_sample_record_t``      DC-removed sample, index, event
+``agc_freq_valid/record``      as above                    gain-scaled sample
+``freq_interp_valid/record``   as above                    derotated sample
+``interp_ingress_taken``       1                           the interpolator input took a sample
+``interp_ingress_symbol_valid`` 1                          symbol strobe report
+``interp_ingress_symbol``      ``cw_symbol_report_t``      count, basepoint, epoch start
+``interp_mf_valid``            1                           one interpolant
+``interp_mf_interpolant``      ``cw_interpolant_t``        value, phase, symbol tag on phase 0
+``mf_ingress_room``            1                           the MF bank can take the symbols of the samples
+                                                           in flight
+``mf_bm_valid/ready/record``   ``cw_mf_record_t``          one record per symbol
+``bm_loops_valid/input``       ``cw_loop_input_t``         zero-delay decision, once per symbol
+``loops_ingress_valid``        1                           one event per symbol ``n``
+``loops_ingress_event``        ``cw_loop_correction_t``    loop corrections and sequencer flags of ``n``
+``seq_surv_valid/locked``      1, 1                        locked flag of each symbol, in symbol order
+``surv_bitout_valid/ready``    ``cw_traced_symbol_t``      traced symbols, newest first within a block
+``surv_bitout_block_last``     1                           last symbol of a traceback block
+``bitout_outbuf_valid/entry``  ``cw_out_entry_t``          one bit into the output FIFO, never refused
+``ctrl_chan_apply_pending``    1                           APPLY is set and waits for a symbol strobe
+``ctrl_chan_apply_flushing``   1                           the waiting change is a flushing one
+``interp_ctrl_apply_take``     1                           the strobe that starts the new epoch
+``chan_ctrl_epoch_done``       1                           every unit has switched to the new epoch
+============================== =========================== ==============================================
+
+The loop events enter the meter in symbol order. Events for symbols 0 to 7 are empty, and the event computed
+from symbol ``n`` is attached at ``A(n + 8)``. The interpolator sets ``epoch_start`` in the report of the
+strobe that took an APPLY, and the meter then also sets ``epoch_switch`` on the sample at ``A`` of that symbol.
+
+Memories
+--------
+
+============== ============= ========================= ==================================================
+memory         macro         organisation              use
+============== ============= ========================= ==================================================
+coefficients   256 x 32      two taps per word         16 slots of 32 taps, read to load the pulse cache
+                                                       and by APB, a cache load first
+survivor       64 x 256      one word per write        decisions and margins, several symbols per word
+                                                       for 2 and 4 states, a write before a traceback read
+============== ============= ========================= ==================================================
+
+Each macro clock is gated by the wrapper and toggles only on access cycles.
+
+Power
+-----
+
+Every datapath register group is enabled by its sample or symbol strobe. A channel in OFF or HOLD has its core
+clock stopped by a ``cw_clock_gate`` in ``cw_channel``. The always-on part (coefficient RAM with its port, output
+FIFO, slice and drop accounting) is clocked only when it has work. Before HOLD stops the core clock, the
+channel waits until a running cache load has captured its last word, because the load holds the coefficient
+RAM and a frozen load would block every APB access to it.

@@ -1,0 +1,245 @@
+// Shared widths, codes and records of the Coldwater-DEMOD channel
+package cw_pkg;
+
+  // Block size
+  localparam int unsigned CW_NUM_CHANNELS = 4;
+
+  // Waveform modes
+  localparam int unsigned CW_MODE_WIDTH = 3;
+  typedef enum logic [CW_MODE_WIDTH-1:0] {
+    CW_MODE_SOQPSK_MIL = 3'd0,
+    CW_MODE_SOQPSK_TG  = 3'd1,
+    CW_MODE_PCMFM      = 3'd2,
+    CW_MODE_ARTM       = 3'd3
+  } cw_mode_e;
+
+  // Per-channel power states
+  typedef enum logic [1:0] {
+    CW_POWER_OFF  = 2'd0,
+    CW_POWER_HOLD = 2'd1,
+    CW_POWER_RUN  = 2'd2
+  } cw_power_e;
+
+  // Acquisition sequencer states
+  typedef enum logic [2:0] {
+    CW_SEQ_IDLE       = 3'd0,
+    CW_SEQ_FREQ_ACQ   = 3'd1,
+    CW_SEQ_PHASE_ACQ  = 3'd2,
+    CW_SEQ_TRACK      = 3'd3,
+    CW_SEQ_LOCKED     = 3'd4
+  } cw_seq_state_e;
+
+  // Rates and feedback timing (numerics specification, "Feedback timing")
+  localparam int unsigned CW_SAMPLE_SPACING   = 5;
+  localparam int unsigned CW_INFLIGHT_MAX     = 3;
+  localparam int unsigned CW_LOOP_DELAY       = 8;
+  localparam int unsigned CW_FEEDBACK_GAP     = 6;
+  localparam int unsigned CW_FLL_DELAY        = 4;
+  localparam int unsigned CW_AGC_DELAY        = 4;
+
+  // Sample path widths
+  localparam int unsigned CW_SAMPLE_WIDTH      = 12;
+  localparam int unsigned CW_INDEX_WIDTH       = 16;
+  localparam int unsigned CW_SYMBOL_WIDTH      = 16;
+  localparam int unsigned CW_GAIN_WIDTH        = 16;
+  localparam int unsigned CW_NCO_WIDTH         = 32;
+  localparam int unsigned CW_SINE_WIDTH        = 15;
+  localparam int unsigned CW_COUNTER_WIDTH     = 32;
+  localparam int unsigned CW_MU_WIDTH          = 16;
+  localparam int unsigned CW_RECIPROCAL_WIDTH  = 16;
+
+  // Matched filters
+  localparam int unsigned CW_TAP_WIDTH         = 16;
+  localparam int unsigned CW_MAX_TAPS          = 32;
+  localparam int unsigned CW_TAP_COUNT_WIDTH   = 6;
+  localparam int unsigned CW_RING_DEPTH        = 40;
+  localparam int unsigned CW_CACHE_TAPS        = 128;
+  localparam int unsigned CW_NUM_PULSES        = 3;
+  localparam int unsigned CW_MF_WIDTH          = 16;
+  localparam int unsigned CW_COEF_SLOTS        = 16;
+  localparam int unsigned CW_COEF_DEPTH        = 256;
+  localparam int unsigned CW_COEF_ADDR_WIDTH   = 8;
+  localparam int unsigned CW_COEF_DATA_WIDTH   = 32;
+
+  // Trellis
+  localparam int unsigned CW_MAX_STATES        = 32;
+  localparam int unsigned CW_STATE_WIDTH       = 5;
+  localparam int unsigned CW_RADIX             = 4;
+  localparam int unsigned CW_HYP_WIDTH         = 18;
+  localparam int unsigned CW_BM_WIDTH          = 20;
+  localparam int unsigned CW_PM_WIDTH          = 24;
+  localparam int unsigned CW_MARGIN_WIDTH      = 4;
+  localparam int unsigned CW_PHASE_WIDTH       = 16;
+  localparam int unsigned CW_CORR_WIDTH        = 20;
+  localparam int unsigned CW_BLOCK_LENGTH      = 8;
+  localparam int unsigned CW_DEPTH_MIN         = 16;
+  localparam int unsigned CW_DEPTH_MAX         = 48;
+  localparam int unsigned CW_DEPTH_WIDTH       = 6;
+  localparam int unsigned CW_SURV_DEPTH        = 64;
+  localparam int unsigned CW_SURV_WIDTH        = 256;
+
+  // Output
+  localparam int unsigned CW_OUT_FIFO_DEPTH    = 128;
+  localparam int unsigned CW_RELIABILITY_WIDTH = 4;
+  localparam int unsigned CW_COUNTER32_WIDTH   = 32;
+
+  // Loops
+  localparam int unsigned CW_GAIN_MANT_WIDTH   = 8;
+  localparam int unsigned CW_GAIN_SHIFT_WIDTH  = 5;
+  localparam int unsigned CW_LOCK_WIDTH        = 20;
+
+  // Complex sample after ingress, AGC, derotator and interpolator
+  typedef struct packed {
+    logic signed [CW_SAMPLE_WIDTH-1:0] q;
+    logic signed [CW_SAMPLE_WIDTH-1:0] i;
+  } cw_sample_t;
+
+  typedef struct packed {
+    logic signed [CW_MF_WIDTH-1:0] q;
+    logic signed [CW_MF_WIDTH-1:0] i;
+  } cw_cplx16_t;
+
+  typedef struct packed {
+    logic signed [CW_CORR_WIDTH-1:0] q;
+    logic signed [CW_CORR_WIDTH-1:0] i;
+  } cw_cplx20_t;
+
+  // Symbol tag, set by the interpolator on the on-time interpolant
+  typedef struct packed {
+    logic [CW_INDEX_WIDTH-1:0]  sample_index;
+    logic [CW_SYMBOL_WIDTH-1:0] count;
+    logic                       parity;
+    logic                       epoch;
+    logic                       flush;
+  } cw_symbol_tag_t;
+
+  // Interpolant stream into the matched-filter bank
+  typedef struct packed {
+    cw_sample_t     sample;
+    logic [1:0]     phase;
+    cw_symbol_tag_t tag;
+  } cw_interpolant_t;
+
+  // One matched-filter record per symbol
+  typedef struct packed {
+    cw_symbol_tag_t                  tag;
+    cw_cplx16_t [CW_NUM_PULSES-1:0]  y;
+    cw_cplx16_t                      y_el;
+  } cw_mf_record_t;
+
+  // Zero-delay decision and its correlations, once per symbol, into the loops
+  typedef struct packed {
+    cw_symbol_tag_t                 tag;
+    logic [CW_STATE_WIDTH-1:0]      best_state;
+    logic [1:0]                     decision;
+    cw_cplx20_t                     correlation;
+    logic signed [CW_CORR_WIDTH-1:0] timing_error;
+  } cw_loop_input_t;
+
+  // Loop corrections of one symbol, applied at a sample index
+  typedef struct packed {
+    logic [CW_SYMBOL_WIDTH-1:0]      count;
+    logic signed [CW_NCO_WIDTH-1:0]  nco_frequency;
+    logic signed [CW_NCO_WIDTH-1:0]  nco_phase_step;
+    logic signed [CW_COUNTER_WIDTH-1:0] counter_step;
+    logic signed [CW_COUNTER_WIDTH-1:0] counter_kick;
+    logic                            fll_enable;
+    logic                            agc_subsample;
+    logic                            flush;
+  } cw_loop_correction_t;
+
+  // Event riding on the released sample at its application index
+  typedef struct packed {
+    logic                 correction_valid;
+    cw_loop_correction_t  correction;
+    logic                 epoch_switch;
+  } cw_sample_event_t;
+
+  // Released sample with its index and event, through the sample-rate units
+  typedef struct packed {
+    cw_sample_t                 sample;
+    logic [CW_INDEX_WIDTH-1:0]  index;
+    cw_sample_event_t           feedback;
+  } cw_sample_record_t;
+
+  // Symbol strobe report from the interpolator to the ingress meter
+  typedef struct packed {
+    logic [CW_SYMBOL_WIDTH-1:0] count;
+    logic [CW_INDEX_WIDTH-1:0]  basepoint;
+    logic                       epoch_start;
+  } cw_symbol_report_t;
+
+  // Traced-back symbol into the bit output
+  typedef struct packed {
+    logic [CW_SYMBOL_WIDTH-1:0]       count;
+    logic [CW_STATE_WIDTH-1:0]        state;
+    logic [1:0]                       decision;
+    logic [CW_MARGIN_WIDTH-1:0]       margin;
+    logic                             locked;
+    logic                             trellis_first;
+    cw_mode_e                         mode;
+  } cw_traced_symbol_t;
+
+  // Output FIFO entry and m_axis beat
+  typedef struct packed {
+    logic                             locked;
+    logic                             discontinuity;
+    logic [CW_RELIABILITY_WIDTH-1:0]  reliability;
+    logic                             bit_value;
+  } cw_out_entry_t;
+
+  // Channel configuration, one copy per epoch
+  typedef struct packed {
+    cw_mode_e                                  mode;
+    // ingress and AGC
+    logic [3:0]                                dc_shift;
+    logic                                      agc_enable;
+    logic [CW_GAIN_WIDTH-1:0]                  agc_gain_init;
+    logic [CW_GAIN_WIDTH-1:0]                  agc_gain_min;
+    logic [CW_GAIN_WIDTH-1:0]                  agc_gain_max;
+    logic [23:0]                               agc_reference;
+    logic [3:0]                                agc_window_log2;
+    logic [4:0]                                agc_attack_shift;
+    logic [4:0]                                agc_decay_shift;
+    logic [2:0]                                agc_track_subsample_log2;
+    // frequency acquisition
+    logic signed [CW_NCO_WIDTH-1:0]            nco_frequency_init;
+    logic [CW_GAIN_SHIFT_WIDTH-1:0]            fll_shift;
+    // interpolator
+    logic [CW_COUNTER_WIDTH-1:0]               counter_step;
+    logic [CW_RECIPROCAL_WIDTH-1:0]            counter_reciprocal;
+    logic                                      parity_offset;
+    // matched filters
+    logic [CW_NUM_PULSES:0][CW_TAP_COUNT_WIDTH-1:0] tap_count;
+    logic [3:0]                                mf_shift;
+    // detector
+    logic [CW_DEPTH_WIDTH-1:0]                 traceback_depth;
+    logic [3:0]                                margin_shift;
+    // loops: acquisition and tracking gains, mantissa and shift
+    logic [CW_GAIN_MANT_WIDTH-1:0]             phase_kp_acq_mant;
+    logic [CW_GAIN_SHIFT_WIDTH-1:0]            phase_kp_acq_shift;
+    logic [CW_GAIN_MANT_WIDTH-1:0]             phase_ki_acq_mant;
+    logic [CW_GAIN_SHIFT_WIDTH-1:0]            phase_ki_acq_shift;
+    logic [CW_GAIN_MANT_WIDTH-1:0]             phase_kp_trk_mant;
+    logic [CW_GAIN_SHIFT_WIDTH-1:0]            phase_kp_trk_shift;
+    logic [CW_GAIN_MANT_WIDTH-1:0]             phase_ki_trk_mant;
+    logic [CW_GAIN_SHIFT_WIDTH-1:0]            phase_ki_trk_shift;
+    logic [CW_GAIN_MANT_WIDTH-1:0]             timing_kp_acq_mant;
+    logic [CW_GAIN_SHIFT_WIDTH-1:0]            timing_kp_acq_shift;
+    logic [CW_GAIN_MANT_WIDTH-1:0]             timing_ki_acq_mant;
+    logic [CW_GAIN_SHIFT_WIDTH-1:0]            timing_ki_acq_shift;
+    logic [CW_GAIN_MANT_WIDTH-1:0]             timing_kp_trk_mant;
+    logic [CW_GAIN_SHIFT_WIDTH-1:0]            timing_kp_trk_shift;
+    logic [CW_GAIN_MANT_WIDTH-1:0]             timing_ki_trk_mant;
+    logic [CW_GAIN_SHIFT_WIDTH-1:0]            timing_ki_trk_shift;
+    // sequencer
+    logic [15:0]                               freq_dwell;
+    logic [15:0]                               phase_dwell;
+    logic [15:0]                               track_dwell;
+    logic [3:0]                                lock_shift;
+    logic [CW_LOCK_WIDTH-1:0]                  lock_on_threshold;
+    logic [CW_LOCK_WIDTH-1:0]                  lock_off_threshold;
+    logic [3:0]                                ebn0_window_log2;
+  } cw_chan_cfg_t;
+
+endpackage
