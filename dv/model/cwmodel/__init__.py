@@ -1,0 +1,1 @@
+"""Coldwater-DEMOD reference model."""
