@@ -189,15 +189,18 @@ ARTM, even   slot 8       slot 9       slot 10      slot 11
 ARTM, odd    slot 12      slot 13      slot 14      slot 15
 ============ ============ ============ ============ ============
 
-``tap_count[0..3]`` give the taps used for ``y[0]``, ``y[1]``, ``y[2]`` and ``y_el`` (0 to 32). A pulse
-marked none, or with a tap count of 0, gives 0. ARTM picks the even or odd set by the symbol's parity bit, so
-the two indexes 4/16 and 5/16 each get their own pulses. For symbol ``m``, with ``x`` the interpolant stream
-and ``c`` the taps of the pulse,
+``tap_count[0..3]`` give the taps used for ``y[0]``, ``y[1]``, ``y[2]`` and ``y_el`` (0 to 32), and
+``tap_start[0..3]`` the interpolant at which each window starts (0 to 15), with ``tap_start + tap_count``
+at most 40. A pulse marked none, or with a tap count of 0, gives 0. ARTM picks the even or odd set by the
+symbol's parity bit, so the two indexes 4/16 and 5/16 each get their own pulses. For symbol ``m``, with ``x``
+the interpolant stream and ``c`` the taps of the pulse,
 
-``y = sat_16(rsh(sum_(i=0)^(taps-1) x(4*m + i) * c[i], mf_shift))``
+``y = sat_16(rsh(sum_(i=0)^(taps-1) x(4*m + start + i) * c[i], mf_shift))``
 
-which is the sampled correlation ``y_k(n)`` of the thesis (equation 3.11), starting at the on-time
-interpolant. The taps in use are those of the configuration epoch of symbol ``m``, as the cache held them when
+which is the sampled correlation ``y_k(n)`` of the thesis (equation 3.11) over a window of the pulse. Full
+SOQPSK-MIL pulses start at 0. A truncated pulse starts where its window does, for example the 12-tap SOQPSK-TG
+windows start at interpolant 12 for ``g0`` and the early-late pulse and 10 for ``g1``, so ``y`` of symbol
+``m`` needs interpolants up to ``4*m + 23``. The taps in use are those of the configuration epoch of symbol ``m``, as the cache held them when
 that epoch started. A RAM write during an epoch reaches the filters at the next epoch that reloads the cache.
 
 Branch metrics and trellis, SOQPSK
@@ -366,7 +369,7 @@ Software writes the shadow registers and sets APPLY. At the next symbol strobe t
 shadows into the pending set, toggles the epoch bit and tags that symbol ``m_e``. The sample-rate units adopt
 the new values at ``A(m_e)`` (the NCO, AGC and DC remover from that sample, the counter from that basepoint),
 and every symbol-rate unit adopts them with the record of symbol ``m_e``. A change of ``mode``,
-``counter_step``, ``counter_reciprocal``, ``tap_count``, ``mf_shift`` or ``traceback_depth`` is a flushing
+``counter_step``, ``counter_reciprocal``, ``tap_count``, ``tap_start``, ``mf_shift`` or ``traceback_depth`` is a flushing
 change, so symbol ``m_e`` also carries the flush flag, and a change of mode or rate restarts the sequencer in
 FREQ_ACQ. The symbol count at which the last epoch started is readable, so a test can place the epoch in the
 model exactly.

@@ -52,6 +52,7 @@ package cw_pkg;
   localparam int unsigned CW_TAP_WIDTH         = 16;
   localparam int unsigned CW_MAX_TAPS          = 32;
   localparam int unsigned CW_TAP_COUNT_WIDTH   = 6;
+  localparam int unsigned CW_TAP_START_WIDTH   = 4;
   localparam int unsigned CW_RING_DEPTH        = 40;
   localparam int unsigned CW_CACHE_TAPS        = 128;
   localparam int unsigned CW_NUM_PULSES        = 3;
@@ -211,6 +212,7 @@ package cw_pkg;
     logic                                      parity_offset;
     // matched filters
     logic [CW_NUM_PULSES:0][CW_TAP_COUNT_WIDTH-1:0] tap_count;
+    logic [CW_NUM_PULSES:0][CW_TAP_START_WIDTH-1:0] tap_start;
     logic [3:0]                                mf_shift;
     // detector
     logic [CW_DEPTH_WIDTH-1:0]                 traceback_depth;
