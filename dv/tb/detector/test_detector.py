@@ -1,0 +1,900 @@
+# Detector group testbench: branch metrics, ACS and survivor memory against a Python Viterbi
+
+import math
+import os
+import random
+from collections import deque
+from dataclasses import dataclass
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb_tools import runner as cocotb_runner
+from cocotb_tools.check_results import get_results
+
+REPO_ROOT = Path(__file__).resolve().parents[3]
+BUILD_ROOT = Path(os.environ.get("CW_BUILD_ROOT", REPO_ROOT / "build"))
+BUILD_JOBS = int(os.environ.get("CW_BUILD_JOBS", "2"))
+UNIT_LISTS = ["rtl/cw_branch_metric.f", "rtl/cw_acs.f", "rtl/cw_survivor.f"]
+CLOCK_PERIOD_NS = 2
+
+MIL, TG, PCMFM, ARTM = 0, 1, 2, 3
+DEPTHS = (16, 24, 32, 40, 48)
+PM_BITS = 24
+PHASE_BITS = 16
+QUARTER_TURN = 1 << 14
+BLOCK = 8
+
+
+# Fixed-point helpers
+
+def wrap(value, bits):
+    return value & ((1 << bits) - 1)
+
+
+def to_signed(value, bits):
+    value = wrap(value, bits)
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def rsh(value, shift):
+    return value if shift == 0 else (value + (1 << (shift - 1))) >> shift
+
+
+def saturate(value, bits):
+    return max(-(1 << (bits - 1)), min((1 << (bits - 1)) - 1, value))
+
+
+def beats(a, b):
+    return to_signed(a - b, PM_BITS) > 0
+
+
+# Branch metrics and zero-delay decision, SOQPSK
+
+def hypotheses(y0, y1):
+    """H(alpha) as (i, q) for alpha -1, 0, +1."""
+    k_i = rsh(y1[0] * 23170, 15)
+    k_q = rsh(y1[1] * 23170, 15)
+    return {
+        -1: (-y0[1] + k_i - k_q, y0[0] + k_i + k_q),
+        0: (y0[0] + k_i, y0[1] + k_q),
+        1: (y0[1] + k_i + k_q, -y0[0] + k_q - k_i),
+    }
+
+
+def derotate(value, phase):
+    """exp(-j * phase) * value, phase a whole number of quarter turns in 2^-16 turn."""
+    i, q = value
+    return [(i, q), (q, -i), (-i, -q), (-q, i)][(phase >> 14) & 3]
+
+
+# Trellis shapes. SOQPSK follows the numerics; PCM/FM and ARTM are the stand-in tables that hold
+# the places of the shapes still to be specified (zero branch metrics, zero phase steps).
+
+def state_count(mode):
+    return {PCMFM: 4, ARTM: 32}.get(mode, 2)
+
+
+def lanes(mode, state, parity):
+    """Predecessor and alpha (None outside SOQPSK) of every candidate of an ending state."""
+    if mode == PCMFM:
+        return [(((lane & 1) << 1) | ((state >> 1) & 1), None) for lane in range(2)]
+    if mode == ARTM:
+        return [(((((state >> 2) - lane - parity) & 7) << 2) | lane, None) for lane in range(4)]
+    return [(state, 1 if state == 0 else -1), (1 - state, 0)]
+
+
+def clamp_depth(depth):
+    return min(48, max(16, depth & ~7))
+
+
+# ARTM tilt rotation of the matched-filter record, exp(j * pi * tau / 16)
+
+def tilt_rotate(value, tau):
+    i, q = value
+    a, b = [(i, q), (-q, i), (-i, -q), (q, -i)][tau >> 3]
+    angle = (tau & 7) * math.pi / 16
+    c = round(16384 * math.cos(angle))
+    s = round(16384 * math.sin(angle))
+    return (saturate(rsh(a * c - b * s, 14), 16), saturate(rsh(a * s + b * c, 14), 16))
+
+
+@dataclass
+class Symbol:
+    count: int
+    parity: int
+    epoch: int
+    flush: int
+    sample_index: int
+    y0: tuple
+    y1: tuple
+    y2: tuple
+    el: tuple
+    mode: int
+    depth: int
+    margin_shift: int
+    parity_offset: int
+
+
+class Trellis:
+    def __init__(self, mode, depth):
+        self.mode = mode
+        self.depth = clamp_depth(depth)
+        self.symbols = []
+        self.released = 0
+
+
+class SurvivorModel:
+    """Block traceback every 8 symbols and the final traceback at a flush."""
+
+    def __init__(self, locked):
+        self.locked = locked
+        self.trellis = None
+        self.traced = []
+
+    def add(self, symbol, decisions, margins, best_state):
+        if symbol.flush or self.trellis is None:
+            if self.trellis is not None:
+                last = len(self.trellis.symbols) - 1
+                self.traceback(last, last - self.trellis.released + 1, last)
+            self.trellis = Trellis(symbol.mode, symbol.depth)
+        trellis = self.trellis
+        trellis.symbols.append((decisions, margins, best_state, symbol.parity, symbol.count))
+        r = len(trellis.symbols) - 1
+        if r % BLOCK == BLOCK - 1 and r >= trellis.depth + BLOCK - 1:
+            self.traceback(r, trellis.depth + BLOCK, r - trellis.depth)
+            trellis.released = r - trellis.depth + 1
+
+    def traceback(self, start, steps, newest_out):
+        trellis = self.trellis
+        state = trellis.symbols[start][2]
+        oldest = start - steps + 1
+        for r in range(start, oldest - 1, -1):
+            decisions, margins, _, parity, count = trellis.symbols[r]
+            decision = decisions[state]
+            if r <= newest_out:
+                self.traced.append((count, state, decision, margins[state], self.locked(count),
+                                    int(r == 0), trellis.mode, int(r == oldest)))
+            state = lanes(trellis.mode, state, parity)[decision][0]
+
+
+class DetectorModel:
+    """Bit-exact branch metrics and ACS, written from doc/numerics.rst, feeding the survivor model."""
+
+    def __init__(self, locked):
+        self.metrics = None
+        self.phases = None
+        self.tilt = 0
+        self.loops = []
+        self.rotated = {}
+        self.survivor = SurvivorModel(locked)
+        self.traced = self.survivor.traced
+
+    def step(self, symbol):
+        n = state_count(symbol.mode)
+        if symbol.flush or self.metrics is None:
+            self.metrics = [0] * n
+            self.phases = [0] * n
+        soqpsk = symbol.mode in (MIL, TG)
+        table = hypotheses(symbol.y0, symbol.y1) if soqpsk else None
+
+        if symbol.mode == ARTM:
+            tau = 0 if symbol.flush else self.tilt
+            self.tilt = wrap(tau - (15 if symbol.parity else 12), 5)
+            self.rotated[symbol.count] = tuple(
+                tilt_rotate(value, tau) for value in (symbol.y0, symbol.y1, symbol.y2, symbol.el)
+            )
+
+        metrics, phases, decisions, margins = [], [], [], []
+        best = None
+        for state in range(n):
+            candidates = []
+            for lane, (predecessor, alpha) in enumerate(lanes(symbol.mode, state, symbol.parity)):
+                branch = derotate(table[alpha], self.phases[predecessor])[0] if soqpsk else 0
+                candidates.append((wrap(self.metrics[predecessor] + branch, PM_BITS), lane,
+                                   predecessor, alpha))
+            winner = candidates[0]
+            for candidate in candidates[1:]:
+                if beats(candidate[0], winner[0]):
+                    winner = candidate
+            others = [candidate for candidate in candidates if candidate is not winner]
+            runner = others[0]
+            for candidate in others[1:]:
+                if beats(candidate[0], runner[0]):
+                    runner = candidate
+            difference = wrap(winner[0] - runner[0], PM_BITS)
+            step = winner[3] * QUARTER_TURN if soqpsk else 0
+            metrics.append(winner[0])
+            phases.append(wrap(self.phases[winner[2]] + step, PHASE_BITS))
+            decisions.append(winner[1])
+            margins.append(min(15, difference >> symbol.margin_shift))
+            if best is None or beats(winner[0], best[0]):
+                best = (winner[0], state, winner)
+
+        _, best_state, (_, lane, predecessor, alpha) = best
+        if soqpsk:
+            theta = self.phases[predecessor]
+            correlation = derotate(table[alpha], theta)
+            timing = derotate(symbol.el, wrap(theta + alpha * QUARTER_TURN, PHASE_BITS))[0]
+        else:
+            correlation, timing = (0, 0), 0
+        self.loops.append((symbol.sample_index, symbol.count, symbol.parity, symbol.epoch,
+                           symbol.flush, best_state, lane, correlation[0], correlation[1], timing))
+        self.metrics, self.phases = metrics, phases
+        self.survivor.add(symbol, decisions, margins, best_state)
+
+
+# Stimulus
+
+def random_pair(rng, amplitude):
+    if rng.random() < 0.02:
+        return (rng.choice((-32768, 32767)), rng.choice((-32768, 32767)))
+    return (rng.randint(-amplitude, amplitude), rng.randint(-amplitude, amplitude))
+
+
+@dataclass
+class Epoch:
+    length: int
+    mode: int
+    depth: int
+    margin_shift: int
+    parity_offset: int
+    flush: bool = True
+    flush_rate: float = 0.0
+
+
+def make_symbols(rng, epochs, records=None):
+    """Tagged records for a list of epochs. The first symbol always carries the flush flag."""
+    symbols = []
+    count = 0
+    epoch_bit = 0
+    for index, epoch in enumerate(epochs):
+        if index > 0:
+            epoch_bit ^= 1
+        amplitude = rng.choice((3000, 12000, 32767))
+        for position in range(epoch.length):
+            flush = (count == 0) or (position == 0 and epoch.flush) or (
+                position > 0 and rng.random() < epoch.flush_rate)
+            if records is not None:
+                y0, y1, y2, el = records[len(symbols)]
+            else:
+                y0, y1, y2, el = (random_pair(rng, amplitude) for _ in range(4))
+            symbols.append(Symbol(
+                count=wrap(count, 16), parity=(count + epoch.parity_offset) & 1, epoch=epoch_bit,
+                flush=int(flush), sample_index=wrap(4 * count + rng.randint(0, 3), 16),
+                y0=y0, y1=y1, y2=y2, el=el, mode=epoch.mode, depth=epoch.depth,
+                margin_shift=epoch.margin_shift, parity_offset=epoch.parity_offset))
+            count += 1
+    return symbols
+
+
+def flush_tail(rng, symbols, epoch):
+    """One flushing symbol in a new epoch after the others, so the last trellis is traced out."""
+    count = len(symbols)
+    return symbols + [Symbol(
+        count=wrap(count, 16), parity=(count + epoch.parity_offset) & 1,
+        epoch=symbols[-1].epoch ^ 1, flush=1, sample_index=wrap(4 * count, 16),
+        y0=random_pair(rng, 8000), y1=random_pair(rng, 8000), y2=(0, 0), el=(0, 0),
+        mode=epoch.mode, depth=epoch.depth, margin_shift=epoch.margin_shift,
+        parity_offset=epoch.parity_offset)]
+
+
+def soqpsk_mil_transmitter(bits, amplitude=3000):
+    """Noise-free SOQPSK-MIL at 4 samples per symbol through the g0 and g1 matched filters."""
+    sign = 0
+    alphas = []
+    for bit in bits:
+        alpha = (-1) ** sign * bit
+        alphas.append(alpha)
+        sign = (sign + alpha + 1) % 2
+    samples = []
+    phase = 0.0
+    for alpha in alphas + [0, 0]:
+        for i in range(4):
+            samples.append(phase + math.pi / 2 * alpha * i / 4)
+        phase += math.pi / 2 * alpha
+    signal = [complex(math.cos(p), math.sin(p)) for p in samples]
+    g0 = [math.sin(math.pi * t / 8) ** 2 if t < 4 else math.cos(math.pi * (t - 4) / 8) ** 2
+          for t in range(8)]
+    g1 = [0.5 * math.sin(math.pi * t / 4) for t in range(4)]
+    records = []
+    for n in range(len(bits)):
+        y0 = amplitude * sum(signal[4 * n + t] * g0[t] for t in range(8))
+        y1 = amplitude * sum(signal[4 * n + t] * g1[t] for t in range(4))
+        records.append(((round(y0.real), round(y0.imag)), (round(y1.real), round(y1.imag)),
+                        (0, 0), (0, 0)))
+    return records
+
+
+def locked_flags(seed):
+    rng = random.Random(seed)
+    flags = [rng.random() < 0.5 for _ in range(1 << 16)]
+    return lambda count: int(flags[count])
+
+
+# Bench
+
+def value_of(signal, bits=None):
+    value = int(signal.value)
+    return to_signed(value, bits) if bits else value
+
+
+class Bench:
+    def __init__(self, dut, rng, locked, gap_max=3, ready_rate=0.8, stall_rate=0.0,
+                 seq_delay_max=20):
+        self.dut = dut
+        self.rng = rng
+        self.locked = locked
+        self.gap_max = gap_max
+        self.ready_rate = ready_rate
+        self.stall_rate = stall_rate
+        self.seq_delay_max = seq_delay_max
+        self.cycle = 0
+        self.mf_refused = 0
+        self.mf_refused_in_stall = 0
+        self.tilt_checked = 0
+        self.traced = []
+        self.accepted = []
+        self.tracebacks = []
+        self.traceback_start = None
+
+    def set_config(self, symbol):
+        self.dut.cfg_mode.value = symbol.mode
+        self.dut.cfg_traceback_depth.value = symbol.depth
+        self.dut.cfg_margin_shift.value = symbol.margin_shift
+        self.dut.cfg_parity_offset.value = symbol.parity_offset
+
+    def drive_record(self, symbol):
+        dut = self.dut
+        dut.mf_valid.value = 1
+        dut.mf_sample_index.value = symbol.sample_index
+        dut.mf_count.value = symbol.count
+        dut.mf_parity.value = symbol.parity
+        dut.mf_epoch.value = symbol.epoch
+        dut.mf_flush.value = symbol.flush
+        for name, pair in (("y0", symbol.y0), ("y1", symbol.y1), ("y2", symbol.y2),
+                           ("el", symbol.el)):
+            getattr(dut, f"mf_{name}_i").value = wrap(pair[0], 16)
+            getattr(dut, f"mf_{name}_q").value = wrap(pair[1], 16)
+
+    def idle_inputs(self):
+        dut = self.dut
+        dut.mf_valid.value = 0
+        dut.seq_valid.value = 0
+        dut.seq_locked.value = 0
+        dut.bitout_ready.value = 0
+
+    async def reset(self, first_symbol, cycles=4):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        self.idle_inputs()
+        self.set_config(first_symbol)
+        dut.rst_n.value = 0
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            assert int(dut.mf_ready.value) == 0, "mf_ready high in reset"
+            assert int(dut.loops_valid.value) == 0, "loop input valid in reset"
+            assert int(dut.bitout_valid.value) == 0, "traced symbol valid in reset"
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    async def run(self, symbols, limit, stop_after=None, check_tilt=False):
+        """Drive every symbol and compare each loop input and traced symbol with the model.
+
+        With stop_after the run ends early after that many loop inputs, with traffic in flight."""
+        dut = self.dut
+        rng = self.rng
+        model = DetectorModel(self.locked)
+        for symbol in symbols:
+            model.step(symbol)
+
+        index = 0
+        presenting = False
+        gap = 0
+        epoch_start = None
+        loops_received = 0
+        traced_received = 0
+        seq_queue = deque()
+        seq_due = 0
+        stall = 0
+        quiet = 0
+        start_cycle = self.cycle
+
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            assert self.cycle - start_cycle < limit, (
+                f"watchdog: {index}/{len(symbols)} records, {loops_received}/{len(model.loops)} "
+                f"loop inputs, {traced_received}/{len(model.traced)} traced symbols")
+
+            # Matched-filter records, a new epoch only once every unit holds the last one
+            if not presenting and index < len(symbols):
+                symbol = symbols[index]
+                new_epoch = index > 0 and symbol.epoch != symbols[index - 1].epoch
+                if gap > 0:
+                    gap -= 1
+                elif not new_epoch or loops_received > epoch_start:
+                    if new_epoch or index == 0:
+                        epoch_start = index
+                        self.set_config(symbol)
+                    self.drive_record(symbol)
+                    presenting = True
+            if not presenting:
+                dut.mf_valid.value = 0
+
+            # Locked flags, one per symbol in order
+            if seq_queue and seq_queue[0][1] <= self.cycle:
+                count, _ = seq_queue.popleft()
+                dut.seq_valid.value = 1
+                dut.seq_locked.value = self.locked(count)
+            else:
+                dut.seq_valid.value = 0
+
+            # Bit output back-pressure with long stalls
+            if stall > 0:
+                stall -= 1
+                ready = 0
+            elif rng.random() < self.stall_rate:
+                stall = rng.randint(100, 900)
+                ready = 0
+            else:
+                ready = int(rng.random() < self.ready_rate)
+            dut.bitout_ready.value = ready
+
+            await ReadOnly()
+
+            if presenting:
+                if int(dut.mf_ready.value):
+                    presenting = False
+                    self.accepted.append(self.cycle)
+                    index += 1
+                    gap = rng.randint(0, self.gap_max) if rng.random() < 0.5 else 0
+                else:
+                    self.mf_refused += 1
+                    if stall > 0:
+                        self.mf_refused_in_stall += 1
+
+            if int(dut.loops_valid.value):
+                got = (value_of(dut.loops_sample_index), value_of(dut.loops_count),
+                       value_of(dut.loops_parity), value_of(dut.loops_epoch),
+                       value_of(dut.loops_flush), value_of(dut.loops_best_state),
+                       value_of(dut.loops_decision), value_of(dut.loops_correlation_i, 20),
+                       value_of(dut.loops_correlation_q, 20), value_of(dut.loops_timing_error, 20))
+                assert loops_received < len(model.loops), f"extra loop input {got}"
+                expected = model.loops[loops_received]
+                assert got == expected, (
+                    f"loop input {loops_received}: got {got}, expected {expected}")
+                seq_due = max(seq_due + 1, self.cycle + rng.randint(1, self.seq_delay_max))
+                seq_queue.append((got[1], seq_due))
+                loops_received += 1
+
+            if int(dut.bitout_valid.value) and ready:
+                got = (value_of(dut.bitout_count), value_of(dut.bitout_state),
+                       value_of(dut.bitout_decision), value_of(dut.bitout_margin),
+                       value_of(dut.bitout_locked), value_of(dut.bitout_trellis_first),
+                       value_of(dut.bitout_mode), value_of(dut.bitout_block_last))
+                assert traced_received < len(model.traced), f"extra traced symbol {got}"
+                expected = model.traced[traced_received]
+                assert got == expected, (
+                    f"traced symbol {traced_received}: got {got}, expected {expected}")
+                traced_received += 1
+                self.traced.append(got)
+
+            if check_tilt:
+                self.check_tilt(model)
+            self.watch_traceback()
+
+            if stop_after is not None and loops_received >= stop_after:
+                return model, traced_received
+            done = (index == len(symbols) and loops_received == len(model.loops)
+                    and traced_received == len(model.traced) and not seq_queue)
+            quiet = quiet + 1 if done else 0
+            if quiet > 300:
+                return model, traced_received
+
+    def watch_traceback(self):
+        """Length in cycles and kind of every traceback job."""
+        survivor = self.dut.u_survivor
+        active = int(survivor.tb_active_q.value)
+        if active and self.traceback_start is None:
+            self.traceback_start = (self.cycle, int(survivor.tb_final_q.value),
+                                    int(survivor.mode_q.value), int(survivor.depth_q.value) * 8)
+        elif not active and self.traceback_start is not None:
+            begin, final, mode, depth = self.traceback_start
+            self.tracebacks.append((mode, depth, final, self.cycle - begin))
+            self.traceback_start = None
+
+    def check_tilt(self, model):
+        """The rotated record of every ARTM symbol, seen as its slot is written."""
+        bm = self.dut.u_branch_metric
+        if not int(bm.slot_write.value) or int(bm.work_mode_q.value) != ARTM:
+            return
+        work = int(bm.work_q.value)
+        count = (work >> (128 + 3)) & 0xFFFF
+        got = tuple((to_signed(work >> (32 * item), 16), to_signed(work >> (32 * item + 16), 16))
+                    for item in (1, 2, 3, 0))
+        expected = model.rotated[count]
+        assert got == expected, f"tilt rotation of symbol {count}: got {got}, expected {expected}"
+        self.tilt_checked += 1
+
+
+async def start_bench(dut, seed, **options):
+    dut.rst_n.value = 0
+    Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start()
+    rng = random.Random(seed)
+    return Bench(dut, rng, locked_flags(seed), **options), rng
+
+
+def random_epochs(rng, modes, count, lengths, flush_rate=0.0):
+    epochs = []
+    for index in range(count):
+        mode = rng.choice(modes)
+        previous = epochs[-1] if epochs else None
+        depth = rng.choice(DEPTHS)
+        flushing = previous is None or mode != previous.mode or rng.random() < 0.6
+        if not flushing:
+            depth = previous.depth
+        epochs.append(Epoch(
+            length=rng.randint(*lengths), mode=mode, depth=depth,
+            margin_shift=rng.randint(0, 15), parity_offset=rng.randint(0, 1) if flushing else
+            previous.parity_offset, flush=flushing, flush_rate=flush_rate))
+    return epochs
+
+
+# Tests
+
+@cocotb.test()
+async def soqpsk_random_records(dut):
+    """Random SOQPSK records over MIL and TG epochs with depth changes, flushes and stalls."""
+    bench, rng = await start_bench(dut, 101, gap_max=4, ready_rate=0.7, stall_rate=0.002)
+    epochs = random_epochs(rng, (MIL, TG), 14, (60, 260), flush_rate=0.004)
+    symbols = make_symbols(rng, epochs)
+    symbols = flush_tail(rng, symbols, Epoch(1, MIL, 16, 0, 0))
+    await bench.reset(symbols[0])
+    model, traced = await bench.run(symbols, limit=400000)
+    dut._log.info("%d symbols, %d traced, %d refused record cycles", len(symbols), traced,
+                  bench.mf_refused)
+    assert traced > 0.9 * len(symbols)
+
+
+@cocotb.test()
+async def soqpsk_mil_noise_free(dut):
+    """Noise-free SOQPSK-MIL: every transmitted bit comes back from the traceback."""
+    bench, rng = await start_bench(dut, 202, gap_max=2, ready_rate=0.9)
+    epochs = []
+    records = []
+    bits = []
+    for depth in (16, 48, 24, 40, 32):
+        length = rng.randint(100, 220)
+        segment = [rng.randint(0, 1) for _ in range(length)]
+        bits += segment
+        records += soqpsk_mil_transmitter(segment)
+        epochs.append(Epoch(length, MIL, depth, 9, 0))
+    symbols = make_symbols(rng, epochs, records)
+    symbols = flush_tail(rng, symbols, Epoch(1, MIL, 16, 0, 0))
+    await bench.reset(symbols[0])
+    await bench.run(symbols, limit=200000)
+    decided = {entry[0]: 1 - entry[2] for entry in bench.traced}
+    assert len(decided) == len(bits), "not every symbol was traced out"
+    assert all(decided[count] == bit for count, bit in enumerate(bits)), "bit errors"
+    dut._log.info("%d bits recovered exactly", len(bits))
+
+
+@cocotb.test()
+async def pcmfm_artm_shapes(dut):
+    """PCM/FM and ARTM stand-in shapes, mode changes among all four modes, ARTM tilt rotation."""
+    bench, rng = await start_bench(dut, 303, gap_max=6, ready_rate=0.8)
+    epochs = [
+        Epoch(70, ARTM, 48, 0, 0),
+        Epoch(90, ARTM, 16, 2, 1, flush_rate=0.02),
+        Epoch(60, PCMFM, 24, 1, 0),
+        Epoch(40, MIL, 32, 8, 1),
+        Epoch(80, ARTM, 40, 0, 1),
+        Epoch(50, PCMFM, 48, 0, 0, flush_rate=0.03),
+        Epoch(50, TG, 16, 10, 0),
+        Epoch(40, ARTM, 24, 0, 0),
+    ]
+    symbols = make_symbols(rng, epochs)
+    symbols = flush_tail(rng, symbols, Epoch(1, MIL, 16, 0, 0))
+    await bench.reset(symbols[0])
+    model, traced = await bench.run(symbols, limit=200000, check_tilt=True)
+    artm = sum(1 for symbol in symbols if symbol.mode == ARTM)
+    assert bench.tilt_checked == artm, f"tilt checked on {bench.tilt_checked} of {artm} symbols"
+    dut._log.info("%d symbols, %d traced, %d ARTM rotations checked", len(symbols), traced, artm)
+
+
+@cocotb.test()
+async def output_stall_backpressure(dut):
+    """Long traced-output stalls fill the ring and hold the matched-filter input."""
+    bench, rng = await start_bench(dut, 404, gap_max=0, ready_rate=0.5, stall_rate=0.01)
+    epochs = [
+        Epoch(300, MIL, 48, 4, 0),
+        Epoch(200, ARTM, 48, 0, 0),
+        Epoch(300, TG, 16, 6, 1),
+        Epoch(150, ARTM, 16, 0, 1),
+    ]
+    symbols = make_symbols(rng, epochs)
+    symbols = flush_tail(rng, symbols, Epoch(1, MIL, 16, 0, 0))
+    await bench.reset(symbols[0])
+    await bench.run(symbols, limit=400000)
+    dut._log.info("%d refused record cycles, %d during output stalls", bench.mf_refused,
+                  bench.mf_refused_in_stall)
+    assert bench.mf_refused_in_stall > 100, "output stalls never reached the input"
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset with symbols in flight, then a fresh run from symbol 0."""
+    bench, rng = await start_bench(dut, 505, gap_max=2, ready_rate=0.6)
+    for modes in ((MIL, TG), (ARTM,), (PCMFM, MIL)):
+        epochs = random_epochs(rng, modes, 3, (40, 120))
+        symbols = make_symbols(rng, epochs)
+        symbols = flush_tail(rng, symbols, Epoch(1, MIL, 16, 0, 0))
+        await bench.reset(symbols[0], cycles=rng.randint(1, 5))
+        await bench.run(symbols, limit=200000, stop_after=rng.randint(30, len(symbols) - 20))
+    epochs = random_epochs(rng, (MIL, ARTM), 4, (40, 120))
+    symbols = make_symbols(rng, epochs)
+    symbols = flush_tail(rng, symbols, Epoch(1, MIL, 16, 0, 0))
+    await bench.reset(symbols[0])
+    await bench.run(symbols, limit=200000)
+
+
+@cocotb.test()
+async def trellis_edges(dut):
+    """Trellises of 1 and 2 symbols and flushes just before, at and after the first block end."""
+    bench, rng = await start_bench(dut, 808, gap_max=3, ready_rate=0.6, seq_delay_max=60)
+    epochs = []
+    for mode in (MIL, ARTM, TG, PCMFM):
+        for depth in (16, 48):
+            for length in (1, 2, depth + 7, depth + 8, depth + 9, depth + 16, 1):
+                epochs.append(Epoch(length, mode, depth, rng.randint(0, 15), rng.randint(0, 1)))
+    symbols = make_symbols(rng, epochs)
+    symbols = flush_tail(rng, symbols, Epoch(1, MIL, 16, 0, 0))
+    await bench.reset(symbols[0])
+    model, traced = await bench.run(symbols, limit=200000)
+    dut._log.info("%d symbols in %d trellises, %d traced", len(symbols), len(epochs), traced)
+
+
+@cocotb.test()
+async def long_trellis(dut):
+    """One trellis past 65,536 symbols, so the symbol count and the survivor counts wrap."""
+    bench, rng = await start_bench(dut, 909, gap_max=0, ready_rate=1.0, seq_delay_max=8)
+    symbols = make_symbols(rng, [Epoch(65536 + 300, MIL, 16, 6, 0)])
+    symbols = flush_tail(rng, symbols, Epoch(1, TG, 24, 0, 0))
+    await bench.reset(symbols[0])
+    model, traced = await bench.run(symbols, limit=1500000)
+    first = [entry[0] for entry in bench.traced if entry[5]]
+    assert first == [0], f"trellis_first on symbols {first}"
+    dut._log.info("%d symbols, %d traced", len(symbols), traced)
+
+
+@cocotb.test()
+async def steady_throughput(dut):
+    """Records back to back with the output always ready: cycles per symbol against the budget."""
+    bench, rng = await start_bench(dut, 606, gap_max=0, ready_rate=1.0, seq_delay_max=4)
+    budgets = {MIL: 22, ARTM: 46}
+    epochs = [Epoch(400, MIL, 48, 4, 0), Epoch(200, ARTM, 48, 0, 0)]
+    symbols = make_symbols(rng, epochs)
+    symbols = flush_tail(rng, symbols, Epoch(1, MIL, 16, 0, 0))
+    await bench.reset(symbols[0])
+    await bench.run(symbols, limit=100000)
+    start = 0
+    for epoch in epochs:
+        window = bench.accepted[start + epoch.length // 2:start + epoch.length]
+        cycles = (window[-1] - window[0]) / (len(window) - 1)
+        dut._log.info("mode %d, depth %d: %.2f cycles per symbol", epoch.mode, epoch.depth, cycles)
+        assert cycles <= budgets[epoch.mode], f"mode {epoch.mode} takes {cycles:.2f} cycles"
+        start += epoch.length
+    for mode, short_symbol in ((MIL, 18), (ARTM, 42)):
+        blocks = [length for (m, _, final, length) in bench.tracebacks if m == mode and not final]
+        finals = [length for (m, _, final, length) in bench.tracebacks if m == mode and final]
+        dut._log.info("mode %d: block traceback %d to %d cycles, final %s", mode, min(blocks),
+                      max(blocks), finals)
+        assert max(blocks) <= BLOCK * short_symbol, f"mode {mode} traceback {max(blocks)} cycles"
+
+
+# Survivor memory alone, with random decisions for every trellis shape
+
+class SurvivorBench:
+    """Plays the ACS at its own pass timing with random decisions and margins."""
+
+    def __init__(self, dut, rng, locked, ready_rate, stall_rate):
+        self.dut = dut
+        self.rng = rng
+        self.locked = locked
+        self.ready_rate = ready_rate
+        self.stall_rate = stall_rate
+        self.cycle = 0
+
+    async def reset(self, first_symbol):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        for name in ("start_valid", "decision_valid", "best_valid", "seq_valid", "bitout_ready"):
+            getattr(dut, name).value = 0
+        dut.cfg_mode.value = first_symbol.mode
+        dut.cfg_traceback_depth.value = first_symbol.depth
+        dut.rst_n.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            assert int(dut.bitout_valid.value) == 0, "traced symbol valid in reset"
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    async def run(self, symbols, limit):
+        dut = self.dut
+        rng = self.rng
+        model = SurvivorModel(self.locked)
+        content = []
+        for symbol in symbols:
+            n = state_count(symbol.mode)
+            lanes_in_use = len(lanes(symbol.mode, 0, 0))
+            decisions = [rng.randrange(lanes_in_use) for _ in range(n)]
+            margins = [rng.randrange(16) for _ in range(n)]
+            best = rng.randrange(n)
+            content.append((decisions, margins, best))
+            model.add(symbol, decisions, margins, best)
+
+        index = 0
+        next_start = 0
+        schedule = {}
+        flags = deque()
+        flag_due = 0
+        received = 0
+        stall = 0
+        quiet = 0
+        begin = self.cycle
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            assert self.cycle - begin < limit, (
+                f"watchdog: {index}/{len(symbols)} starts, {received}/{len(model.traced)} traced")
+
+            presenting = index < len(symbols) and self.cycle >= next_start
+            if presenting:
+                symbol = symbols[index]
+                dut.cfg_mode.value = symbol.mode
+                dut.cfg_traceback_depth.value = symbol.depth
+                dut.start_count.value = symbol.count
+                dut.start_parity.value = symbol.parity
+                dut.start_epoch.value = symbol.epoch
+                dut.start_flush.value = symbol.flush
+            dut.start_valid.value = int(presenting)
+
+            actions = schedule.pop(self.cycle, {})
+            dut.decision_valid.value = int("decision" in actions)
+            if "decision" in actions:
+                state, decision, margin = actions["decision"]
+                dut.decision_state.value = state
+                dut.decision.value = decision
+                dut.margin.value = margin
+            dut.best_valid.value = int("best" in actions)
+            if "best" in actions:
+                dut.best_state.value = actions["best"]
+
+            if flags and flags[0][1] <= self.cycle:
+                count, _ = flags.popleft()
+                dut.seq_valid.value = 1
+                dut.seq_locked.value = self.locked(count)
+            else:
+                dut.seq_valid.value = 0
+
+            if stall > 0:
+                stall -= 1
+                ready = 0
+            elif rng.random() < self.stall_rate:
+                stall = rng.randint(50, 400)
+                ready = 0
+            else:
+                ready = int(rng.random() < self.ready_rate)
+            dut.bitout_ready.value = ready
+
+            await ReadOnly()
+
+            if presenting and int(dut.start_ready.value):
+                symbol = symbols[index]
+                decisions, margins, best = content[index]
+                n = len(decisions)
+                extra = rng.randint(0, 3)
+                for state in range(n):
+                    at = self.cycle + 8 + state + extra
+                    schedule.setdefault(at, {})["decision"] = (
+                        state, decisions[state], margins[state])
+                schedule[self.cycle + 7 + n + extra]["best"] = best
+                flag_due = max(flag_due + 1, self.cycle + 8 + n + extra + rng.randint(0, 30))
+                flags.append((symbol.count, flag_due))
+                next_start = self.cycle + n + 4 + (rng.randint(0, 12) if rng.random() < 0.3 else 0)
+                index += 1
+
+            if int(dut.bitout_valid.value) and ready:
+                got = (value_of(dut.bitout_count), value_of(dut.bitout_state),
+                       value_of(dut.bitout_decision), value_of(dut.bitout_margin),
+                       value_of(dut.bitout_locked), value_of(dut.bitout_trellis_first),
+                       value_of(dut.bitout_mode), value_of(dut.bitout_block_last))
+                assert received < len(model.traced), f"extra traced symbol {got}"
+                expected = model.traced[received]
+                assert got == expected, f"traced symbol {received}: got {got}, expected {expected}"
+                received += 1
+
+            done = (index == len(symbols) and not schedule and not flags
+                    and received == len(model.traced))
+            quiet = quiet + 1 if done else 0
+            if quiet > 200:
+                return model
+
+
+@cocotb.test()
+async def survivor_shapes(dut):
+    """Random decisions through the 2-, 4- and 32-state word layouts and connectivity tables."""
+    dut.rst_n.value = 0
+    Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start()
+    rng = random.Random(707)
+    bench = SurvivorBench(dut, rng, locked_flags(707), ready_rate=0.7, stall_rate=0.003)
+    epochs = random_epochs(rng, (MIL, PCMFM, ARTM), 16, (30, 200), flush_rate=0.01)
+    symbols = make_symbols(rng, epochs)
+    symbols = flush_tail(rng, symbols, Epoch(1, MIL, 16, 0, 0))
+    await bench.reset(symbols[0])
+    model = await bench.run(symbols, limit=400000)
+    shapes = {entry[6] for entry in model.traced}
+    dut._log.info("%d symbols, %d traced, modes %s", len(symbols), len(model.traced), shapes)
+    assert shapes == {MIL, PCMFM, ARTM}
+
+
+# Pytest entry point
+
+def merged_file_list(build_dir, harness):
+    """The unit file lists joined without repeats, with the harness last."""
+    paths = []
+    for file_list in UNIT_LISTS:
+        for line in (REPO_ROOT / file_list).read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("//") and line not in paths:
+                paths.append(line)
+    paths.append(harness)
+    build_dir.mkdir(parents=True, exist_ok=True)
+    merged = build_dir / "sources.f"
+    merged.write_text("".join(f"{REPO_ROOT / path}\n" for path in paths))
+    return merged
+
+
+def run_bench(name, top, harness, testcases, seed):
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+    build_dir = BUILD_ROOT / "detector" / name
+    simulator = cocotb_runner.get_runner("verilator")
+
+    # Verilator fills every variable with random values, so nothing starts from zero
+    simulator.build(
+        hdl_toplevel=top,
+        build_args=["-f", str(merged_file_list(build_dir, harness)), "--assert", "--x-assign",
+                    "unique", "--x-initial", "unique"],
+        build_dir=build_dir,
+        cwd=REPO_ROOT,
+        always=True,
+    )
+    results = simulator.test(
+        hdl_toplevel=top,
+        hdl_toplevel_lang="verilog",
+        test_module=Path(__file__).stem,
+        testcase=testcases,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        build_dir=build_dir,
+        test_dir=build_dir,
+    )
+    test_count, failure_count = get_results(results)
+    assert test_count == len(testcases), f"{test_count} of {len(testcases)} tests ran"
+    assert failure_count == 0, f"{failure_count} of {test_count} tests failed"
+
+
+def test_detector():
+    run_bench("detector", "cw_detector_harness", "dv/tb/detector/cw_detector_harness.sv",
+              ["soqpsk_random_records", "soqpsk_mil_noise_free", "pcmfm_artm_shapes",
+               "output_stall_backpressure", "reset_in_traffic", "trellis_edges",
+               "long_trellis", "steady_throughput"], 17)
+
+
+def test_survivor():
+    run_bench("survivor", "cw_survivor_harness", "dv/tb/detector/cw_survivor_harness.sv",
+              ["survivor_shapes"], 23)

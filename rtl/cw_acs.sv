@@ -1,0 +1,441 @@
+// Radix-4 add-compare-select with a feedback phase kept beside every path metric. One ending state
+// enters per cycle, its predecessors are read from one bank of state records and the survivor is
+// written to the other, so the next pass may start four cycles after the last state entered. The
+// branch-metric unit rotates the hypotheses by the predecessor phases between read and add. After the
+// last state we hand the best state and its winning candidate to the branch-metric unit and the
+// survivor memory.
+module cw_acs
+  import cw_pkg::*;
+  import cw_trellis_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    // Only mode and margin_shift are taken from the shared record
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cw_chan_cfg_t ctrl_chan_pending_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic           bm_acs_valid,
+    input  logic           bm_acs_slot,
+    input  cw_symbol_tag_t bm_acs_tag,
+    output logic           acs_bm_start,
+
+    output logic                                         acs_bm_lookup_valid,
+    output logic                                         acs_bm_lookup_slot,
+    output logic [CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] acs_bm_lookup_hypothesis,
+    output logic [CW_RADIX-1:0][     CW_PHASE_WIDTH-1:0] acs_bm_lookup_phase,
+    input  logic [CW_RADIX-1:0][        CW_BM_WIDTH-1:0] bm_acs_branch,
+
+    output logic                           acs_bm_decision_valid,
+    output logic                           acs_bm_decision_slot,
+    output logic [     CW_STATE_WIDTH-1:0] acs_bm_decision_state,
+    output logic [      CW_LANE_WIDTH-1:0] acs_bm_decision,
+    output logic [CW_HYPOTHESIS_WIDTH-1:0] acs_bm_decision_hypothesis,
+    output logic [     CW_PHASE_WIDTH-1:0] acs_bm_decision_phase,
+
+    output logic                                 acs_surv_start_valid,
+    output cw_symbol_tag_t                       acs_surv_start_tag,
+    input  logic                                 surv_acs_start_ready,
+    output logic                                 acs_surv_decision_valid,
+    output logic           [ CW_STATE_WIDTH-1:0] acs_surv_decision_state,
+    output logic           [  CW_LANE_WIDTH-1:0] acs_surv_decision,
+    output logic           [CW_MARGIN_WIDTH-1:0] acs_surv_margin,
+    output logic                                 acs_surv_best_valid,
+    output logic           [ CW_STATE_WIDTH-1:0] acs_surv_best_state
+);
+
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned WRITE_DISTANCE = 4;
+  localparam int unsigned GAP_WIDTH = $clog2(CW_MAX_STATES + WRITE_DISTANCE);
+  localparam int unsigned PAIRS = CW_RADIX * (CW_RADIX - 1) / 2;
+
+  typedef struct packed {
+    cw_mode_e   mode;
+    logic       parity;
+    logic       fresh;
+    logic       slot;
+    logic [3:0] margin_shift;
+  } pass_context_t;
+
+  typedef logic [CW_PM_WIDTH-1:0] metric_t;
+  typedef logic [CW_PHASE_WIDTH-1:0] phase_t;
+
+  function automatic int unsigned pair_index(int unsigned low, int unsigned high);
+    return low * (2 * CW_RADIX - low - 1) / 2 + high - low - 1;
+  endfunction
+
+  function automatic logic metric_beats(metric_t a, metric_t b);
+    metric_t difference;
+    difference = a - b;
+    return !difference[CW_PM_WIDTH-1] && (difference != '0);
+  endfunction
+
+  // Active configuration
+  logic                               configured_q;
+  logic                               epoch_q;
+  cw_mode_e                           mode_q;
+  logic          [               3:0] margin_shift_q;
+  logic                               adopt;
+  cw_mode_e                           start_mode;
+  logic          [               3:0] start_margin_shift;
+
+  // Pass control
+  logic                               pass_start;
+  logic                               pass_q;
+  logic                               started_q;
+  logic          [     GAP_WIDTH-1:0] gap_q;
+  pass_context_t                      context_q          [BANKS];
+
+  // Index stage
+  logic                               index_valid_q;
+  logic                               index_pass_q;
+  logic          [CW_STATE_WIDTH-1:0] index_state_q;
+  cw_mode_e                           index_mode;
+  logic                               index_parity;
+  logic                               index_last;
+
+  // Stage registers
+  logic valid_s1, valid_s2, valid_s3, valid_s4, valid_s5, valid_s6;
+  logic pass_s1, pass_s2, pass_s3, pass_s4, pass_s5, pass_s6;
+  logic last_s1, last_s2, last_s3, last_s4, last_s5, last_s6;
+  logic [CW_STATE_WIDTH-1:0] state_s1, state_s2, state_s3, state_s4, state_s5, state_s6;
+  logic [CW_RADIX-1:0] lane_valid_s1, lane_valid_s2, lane_valid_s3, lane_valid_s4, lane_valid_s5;
+  logic [CW_RADIX-1:0][CW_STATE_WIDTH-1:0] predecessor_s1;
+  logic [CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0]
+      hypothesis_s1, hypothesis_s2, hypothesis_s3, hypothesis_s4, hypothesis_s5;
+  logic [CW_RADIX-1:0][CW_PHASE_WIDTH-1:0] step_s1, step_s2;
+  metric_t [CW_RADIX-1:0] metric_s2, metric_s3;
+  phase_t [CW_RADIX-1:0] phase_s2, phase_s3, phase_s4, phase_s5;
+  phase_t [CW_RADIX-1:0] new_phase_s3, new_phase_s4, new_phase_s5;
+  metric_t [CW_RADIX-1:0] candidate_s4, candidate_s5;
+  logic [PAIRS-1:0] above_s5, below_s5;
+  metric_t metric_s6, runner_metric_s6;
+  logic [CW_LANE_WIDTH-1:0] decision_s6;
+  logic [CW_HYPOTHESIS_WIDTH-1:0] hypothesis_s6;
+  phase_t phase_s6;
+
+  // State records
+  metric_t metric_bank_q[BANKS][CW_MAX_STATES];
+  phase_t phase_bank_q[BANKS][CW_MAX_STATES];
+
+  // Select
+  logic [CW_RADIX-1:0][CW_RADIX-1:0] beats;
+  logic [CW_RADIX-1:0] winner_onehot, runner_onehot;
+  logic [CW_LANE_WIDTH-1:0] winner, runner;
+
+  // Margin and best state
+  metric_t margin_difference;
+  metric_t margin_shifted;
+  logic best_replace;
+  metric_t best_metric_q;
+
+  // Configuration taken with the first symbol of every epoch
+  assign adopt = !configured_q || (bm_acs_tag.epoch != epoch_q);
+  assign start_mode = adopt ? ctrl_chan_pending_cfg.mode : mode_q;
+  assign start_margin_shift = adopt ? ctrl_chan_pending_cfg.margin_shift : margin_shift_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      configured_q   <= 1'b0;
+      epoch_q        <= 1'b0;
+      mode_q         <= CW_MODE_SOQPSK_MIL;
+      margin_shift_q <= '0;
+    end else if (pass_start && adopt) begin
+      configured_q   <= 1'b1;
+      epoch_q        <= bm_acs_tag.epoch;
+      mode_q         <= ctrl_chan_pending_cfg.mode;
+      margin_shift_q <= ctrl_chan_pending_cfg.margin_shift;
+    end
+  end
+
+  // Pass start
+  assign acs_surv_start_valid = bm_acs_valid && (gap_q == '0);
+  assign acs_surv_start_tag = bm_acs_tag;
+  assign pass_start = acs_surv_start_valid && surv_acs_start_ready;
+  assign acs_bm_start = pass_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_q    <= 1'b0;
+      started_q <= 1'b0;
+      gap_q     <= '0;
+    end else if (pass_start) begin
+      pass_q    <= !pass_q;
+      started_q <= 1'b1;
+      gap_q     <= GAP_WIDTH'(last_state(start_mode)) + GAP_WIDTH'(WRITE_DISTANCE);
+    end else if (gap_q != '0) begin
+      gap_q <= gap_q - 1'b1;
+    end
+  end
+
+  // The first pass after reset always starts fresh, so stale bank contents are never read
+  always_ff @(posedge clk) begin
+    if (pass_start) begin
+      context_q[pass_q] <= '{
+          mode: start_mode,
+          parity: bm_acs_tag.parity,
+          fresh: bm_acs_tag.flush || !started_q,
+          slot: bm_acs_slot,
+          margin_shift: start_margin_shift
+      };
+    end
+  end
+
+  // Ending state counter
+  assign index_mode   = context_q[index_pass_q].mode;
+  assign index_parity = context_q[index_pass_q].parity;
+  assign index_last   = index_state_q == last_state(index_mode);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      index_valid_q <= 1'b0;
+      index_pass_q  <= 1'b0;
+      index_state_q <= '0;
+    end else if (pass_start) begin
+      index_valid_q <= 1'b1;
+      index_pass_q  <= pass_q;
+      index_state_q <= '0;
+    end else if (index_valid_q) begin
+      index_valid_q <= !index_last;
+      index_state_q <= index_state_q + 1'b1;
+    end
+  end
+
+  // Stage valids
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
+      valid_s6 <= 1'b0;
+    end else begin
+      valid_s1 <= index_valid_q;
+      valid_s2 <= valid_s1;
+      valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
+      valid_s5 <= valid_s4;
+      valid_s6 <= valid_s5;
+    end
+  end
+
+  // Connectivity
+  always_ff @(posedge clk) begin
+    if (index_valid_q) begin
+      pass_s1  <= index_pass_q;
+      last_s1  <= index_last;
+      state_s1 <= index_state_q;
+      for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
+        lane_valid_s1[lane] <= lane_valid(index_mode, CW_LANE_WIDTH'(lane));
+        predecessor_s1[lane] <= predecessor(
+            index_mode, index_parity, index_state_q, CW_LANE_WIDTH'(lane)
+        );
+        hypothesis_s1[lane] <= hypothesis(index_mode, index_state_q, CW_LANE_WIDTH'(lane));
+        step_s1[lane] <= phase_step(index_mode, index_state_q[0], CW_LANE_WIDTH'(lane));
+      end
+    end
+  end
+
+  // Predecessor read, lanes outside the trellis shape hold their registers
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      pass_s2       <= pass_s1;
+      last_s2       <= last_s1;
+      state_s2      <= state_s1;
+      lane_valid_s2 <= lane_valid_s1;
+    end
+    for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
+      if (valid_s1 && lane_valid_s1[lane]) begin
+        hypothesis_s2[lane] <= hypothesis_s1[lane];
+        step_s2[lane]       <= step_s1[lane];
+        if (context_q[pass_s1].fresh) begin
+          metric_s2[lane] <= '0;
+          phase_s2[lane]  <= '0;
+        end else begin
+          metric_s2[lane] <= metric_bank_q[pass_s1][predecessor_s1[lane]];
+          phase_s2[lane]  <= phase_bank_q[pass_s1][predecessor_s1[lane]];
+        end
+      end
+    end
+  end
+
+  // Branch metric lookup
+  assign acs_bm_lookup_valid = valid_s2;
+  assign acs_bm_lookup_slot = context_q[pass_s2].slot;
+  assign acs_bm_lookup_hypothesis = hypothesis_s2;
+  assign acs_bm_lookup_phase = phase_s2;
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      pass_s3       <= pass_s2;
+      last_s3       <= last_s2;
+      state_s3      <= state_s2;
+      lane_valid_s3 <= lane_valid_s2;
+    end
+    for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
+      if (valid_s2 && lane_valid_s2[lane]) begin
+        hypothesis_s3[lane] <= hypothesis_s2[lane];
+        metric_s3[lane]     <= metric_s2[lane];
+        phase_s3[lane]      <= phase_s2[lane];
+        new_phase_s3[lane]  <= phase_s2[lane] + step_s2[lane];
+      end
+    end
+  end
+
+  // Add
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      pass_s4       <= pass_s3;
+      last_s4       <= last_s3;
+      state_s4      <= state_s3;
+      lane_valid_s4 <= lane_valid_s3;
+    end
+    for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
+      if (valid_s3 && lane_valid_s3[lane]) begin
+        hypothesis_s4[lane] <= hypothesis_s3[lane];
+        phase_s4[lane] <= phase_s3[lane];
+        new_phase_s4[lane] <= new_phase_s3[lane];
+        candidate_s4[lane] <= metric_s3[lane] + $unsigned(
+            CW_PM_WIDTH'($signed(bm_acs_branch[lane]))
+        );
+      end
+    end
+  end
+
+  // Compare, every pair
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      pass_s5       <= pass_s4;
+      last_s5       <= last_s4;
+      state_s5      <= state_s4;
+      lane_valid_s5 <= lane_valid_s4;
+      for (int unsigned low = 0; low < CW_RADIX; low++) begin
+        for (int unsigned high = low + 1; high < CW_RADIX; high++) begin
+          above_s5[pair_index(low, high)] <= metric_beats(candidate_s4[low], candidate_s4[high]);
+          below_s5[pair_index(low, high)] <= metric_beats(candidate_s4[high], candidate_s4[low]);
+        end
+      end
+    end
+    for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
+      if (valid_s4 && lane_valid_s4[lane]) begin
+        hypothesis_s5[lane] <= hypothesis_s4[lane];
+        phase_s5[lane]      <= phase_s4[lane];
+        new_phase_s5[lane]  <= new_phase_s4[lane];
+        candidate_s5[lane]  <= candidate_s4[lane];
+      end
+    end
+  end
+
+  // Select, ties to the lower lane
+  always_comb begin
+    beats = '0;
+    for (int unsigned low = 0; low < CW_RADIX; low++) begin
+      for (int unsigned high = low + 1; high < CW_RADIX; high++) begin
+        beats[low][high] = above_s5[pair_index(low, high)];
+        beats[high][low] = below_s5[pair_index(low, high)];
+      end
+    end
+
+    for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
+      winner_onehot[lane] = lane_valid_s5[lane];
+      for (int unsigned other = 0; other < CW_RADIX; other++) begin
+        if (other != lane && lane_valid_s5[other]) begin
+          if (other < lane) begin
+            winner_onehot[lane] &= beats[lane][other];
+          end else begin
+            winner_onehot[lane] &= !beats[other][lane];
+          end
+        end
+      end
+    end
+
+    for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
+      runner_onehot[lane] = lane_valid_s5[lane] && !winner_onehot[lane];
+      for (int unsigned other = 0; other < CW_RADIX; other++) begin
+        if (other != lane && lane_valid_s5[other] && !winner_onehot[other]) begin
+          if (other < lane) begin
+            runner_onehot[lane] &= beats[lane][other];
+          end else begin
+            runner_onehot[lane] &= !beats[other][lane];
+          end
+        end
+      end
+    end
+
+    winner = '0;
+    for (int lane = CW_RADIX - 1; lane >= 0; lane--) begin
+      if (winner_onehot[lane]) winner = CW_LANE_WIDTH'(unsigned'(lane));
+    end
+    runner = winner;
+    for (int lane = CW_RADIX - 1; lane >= 0; lane--) begin
+      if (runner_onehot[lane]) runner = CW_LANE_WIDTH'(unsigned'(lane));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s5) begin
+      metric_bank_q[!pass_s5][state_s5] <= candidate_s5[winner];
+      phase_bank_q[!pass_s5][state_s5]  <= new_phase_s5[winner];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s5) begin
+      pass_s6          <= pass_s5;
+      last_s6          <= last_s5;
+      state_s6         <= state_s5;
+      metric_s6        <= candidate_s5[winner];
+      runner_metric_s6 <= candidate_s5[runner];
+      decision_s6      <= winner;
+      hypothesis_s6    <= hypothesis_s5[winner];
+      phase_s6         <= phase_s5[winner];
+    end
+  end
+
+  // Margin
+  assign margin_difference = metric_s6 - runner_metric_s6;
+  assign margin_shifted = margin_difference >> context_q[pass_s6].margin_shift;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acs_surv_decision_valid <= 1'b0;
+      acs_surv_best_valid     <= 1'b0;
+      acs_bm_decision_valid   <= 1'b0;
+    end else begin
+      acs_surv_decision_valid <= valid_s6;
+      acs_surv_best_valid     <= valid_s6 && last_s6;
+      acs_bm_decision_valid   <= valid_s6 && last_s6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s6) begin
+      acs_surv_decision_state <= state_s6;
+      acs_surv_decision       <= decision_s6;
+      acs_surv_margin         <= (margin_shifted >= CW_PM_WIDTH'(15)) ? 4'd15 : margin_shifted[3:0];
+    end
+  end
+
+  // Best state scan
+  assign best_replace = (state_s6 == '0) || metric_beats(metric_s6, best_metric_q);
+
+  always_ff @(posedge clk) begin
+    if (valid_s6 && best_replace) begin
+      best_metric_q              <= metric_s6;
+      acs_bm_decision_state      <= state_s6;
+      acs_bm_decision            <= decision_s6;
+      acs_bm_decision_hypothesis <= hypothesis_s6;
+      acs_bm_decision_phase      <= phase_s6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s6 && last_s6) begin
+      acs_bm_decision_slot <= context_q[pass_s6].slot;
+    end
+  end
+
+  assign acs_surv_best_state = acs_bm_decision_state;
+
+endmodule

@@ -1,0 +1,88 @@
+// Trellis shapes shared by the ACS and the survivor traceback
+// Each unit uses only part of the shared shapes, so unused members are not reported here. The
+// formatter drops pragma arguments, so it is kept off these lines.
+// verilog_format: off
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-package-subroutine"
+`pragma diagnostic ignore="-Wunused-package-parameter"
+// verilog_format: on
+
+package cw_trellis_pkg;
+
+  import cw_pkg::*;
+
+  localparam int unsigned CW_LANE_WIDTH = $clog2(CW_RADIX);
+  localparam int unsigned CW_HYPOTHESIS_WIDTH = CW_STATE_WIDTH + CW_LANE_WIDTH;
+  localparam int unsigned CW_STATE_COUNT_LOG2_WIDTH = $clog2(CW_STATE_WIDTH + 1);
+
+  // SOQPSK hypothesis codes, two's complement alpha in the low bits
+  localparam logic [1:0] CW_ALPHA_MINUS = 2'b11;
+  localparam logic [1:0] CW_ALPHA_ZERO = 2'b00;
+  localparam logic [1:0] CW_ALPHA_PLUS = 2'b01;
+
+  function automatic logic is_soqpsk(cw_mode_e mode);
+    return (mode == CW_MODE_SOQPSK_MIL) || (mode == CW_MODE_SOQPSK_TG);
+  endfunction
+
+  // Reserved mode codes run the 2-state shape with zero branch metrics
+  function automatic logic [CW_STATE_COUNT_LOG2_WIDTH-1:0] state_count_log2(cw_mode_e mode);
+    case (mode)
+      CW_MODE_PCMFM: return CW_STATE_COUNT_LOG2_WIDTH'(2);
+      CW_MODE_ARTM:  return CW_STATE_COUNT_LOG2_WIDTH'(CW_STATE_WIDTH);
+      default:       return CW_STATE_COUNT_LOG2_WIDTH'(1);
+    endcase
+  endfunction
+
+  function automatic logic [CW_STATE_WIDTH-1:0] last_state(cw_mode_e mode);
+    return CW_STATE_WIDTH'((32'd1 << state_count_log2(mode)) - 32'd1);
+  endfunction
+
+  function automatic logic lane_valid(cw_mode_e mode, logic [CW_LANE_WIDTH-1:0] lane);
+    return (mode == CW_MODE_ARTM) || (lane < CW_LANE_WIDTH'(2));
+  endfunction
+
+  // The PCM/FM and ARTM shapes below hold the places of tables that are not specified yet. PCM/FM
+  // keeps the last two data bits (state bit 0 newest) and lane c is the bit before them. ARTM keeps
+  // a phase in state bits 4:2 and the last symbol in bits 1:0, and lane c is the symbol before; the
+  // phase step c + parity is a stand-in for the tilted-phase step.
+  function automatic logic [CW_STATE_WIDTH-1:0] predecessor(cw_mode_e mode, logic parity,
+                                                            logic [CW_STATE_WIDTH-1:0] state,
+                                                            logic [CW_LANE_WIDTH-1:0] lane);
+    logic [2:0] phase;
+    phase = state[4:2] - 3'(lane) - 3'(parity);
+    case (mode)
+      CW_MODE_PCMFM: return {3'b000, lane[0], state[1]};
+      CW_MODE_ARTM:  return {phase, lane};
+      default:       return {4'b0000, state[0] ^ lane[0]};
+    endcase
+  endfunction
+
+  // Candidate 0 is data bit 1 (alpha +1 into state 0, -1 into state 1), candidate 1 is alpha 0
+  function automatic logic [1:0] soqpsk_alpha(logic state_bit, logic [CW_LANE_WIDTH-1:0] lane);
+    if (lane != '0) return CW_ALPHA_ZERO;
+    return state_bit ? CW_ALPHA_MINUS : CW_ALPHA_PLUS;
+  endfunction
+
+  function automatic logic [CW_HYPOTHESIS_WIDTH-1:0] hypothesis(
+      cw_mode_e mode, logic [CW_STATE_WIDTH-1:0] state, logic [CW_LANE_WIDTH-1:0] lane);
+    case (mode)
+      CW_MODE_PCMFM: return CW_HYPOTHESIS_WIDTH'({state[1:0], lane[0]});
+      CW_MODE_ARTM:  return {state, lane};
+      default:       return CW_HYPOTHESIS_WIDTH'(soqpsk_alpha(state[0], lane));
+    endcase
+  endfunction
+
+  // Feedback phase step in 2^-16 turn, alpha quarter turns for SOQPSK and zero elsewhere for now
+  function automatic logic [CW_PHASE_WIDTH-1:0] phase_step(cw_mode_e mode, logic state_bit,
+                                                           logic [CW_LANE_WIDTH-1:0] lane);
+    if (is_soqpsk(mode)) begin
+      return {soqpsk_alpha(state_bit, lane), {(CW_PHASE_WIDTH - 2) {1'b0}}};
+    end
+    return '0;
+  endfunction
+
+endpackage
+
+// verilog_format: off
+`pragma diagnostic pop
+// verilog_format: on

@@ -1,0 +1,138 @@
+// Checker for cw_acs
+module cw_acs_checker
+  import cw_pkg::*;
+#(
+    parameter int unsigned PASS_LIMIT = 40
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                parity_offset,
+    input logic                                acs_surv_start_valid,
+    input logic                                surv_acs_start_ready,
+    input cw_symbol_tag_t                      acs_surv_start_tag,
+    input logic                                pass_start,
+    input logic                                valid_s6,
+    input logic                                last_s6,
+    input logic           [CW_STATE_WIDTH-1:0] state_s6,
+    input logic           [   CW_PM_WIDTH-1:0] metric_s6,
+    input logic                                acs_surv_best_valid,
+    input logic                                acs_bm_decision_valid
+);
+
+  localparam int unsigned SPREAD_LIMIT = 1 << 21;
+  localparam int unsigned TIME_WIDTH = 16;
+
+  // Parity offset of the epoch
+  logic                          offset_seen_q;
+  logic                          offset_epoch_q;
+  logic                          offset_q;
+  logic                          offset;
+
+  // Metric spread within a pass, relative to state 0
+  logic        [CW_PM_WIDTH-1:0] first_metric_q;
+  logic        [CW_PM_WIDTH-1:0] metric_offset;
+  logic signed [CW_PM_WIDTH-1:0] relative;
+  logic signed [  CW_PM_WIDTH:0] spread;
+  logic signed [CW_PM_WIDTH-1:0] low_q;
+  logic signed [CW_PM_WIDTH-1:0] high_q;
+  logic signed [CW_PM_WIDTH-1:0] low;
+  logic signed [CW_PM_WIDTH-1:0] high;
+
+  // Start to best-state time of the two passes that can be in flight
+  logic        [ TIME_WIDTH-1:0] now_q;
+  logic        [ TIME_WIDTH-1:0] start_time_q   [2];
+  logic                          start_write_q;
+  logic                          start_read_q;
+
+  assign offset = (!offset_seen_q || (acs_surv_start_tag.epoch != offset_epoch_q))
+      ? parity_offset : offset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_seen_q  <= 1'b0;
+      offset_epoch_q <= 1'b0;
+      offset_q       <= 1'b0;
+    end else if (pass_start) begin
+      offset_seen_q  <= 1'b1;
+      offset_epoch_q <= acs_surv_start_tag.epoch;
+      offset_q       <= offset;
+    end
+  end
+
+  assign metric_offset = metric_s6 - first_metric_q;
+  assign relative = $signed((state_s6 == '0) ? '0 : metric_offset);
+  assign low = (state_s6 == '0 || relative < low_q) ? relative : low_q;
+  assign high = (state_s6 == '0 || relative > high_q) ? relative : high_q;
+  assign spread = (CW_PM_WIDTH + 1)'(high) - (CW_PM_WIDTH + 1)'(low);
+
+  always_ff @(posedge clk) begin
+    if (valid_s6) begin
+      if (state_s6 == '0) begin
+        first_metric_q <= metric_s6;
+      end
+      low_q  <= low;
+      high_q <= high;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q         <= '0;
+      start_write_q <= 1'b0;
+      start_read_q  <= 1'b0;
+    end else begin
+      now_q <= now_q + 1'b1;
+      if (pass_start) begin
+        start_time_q[start_write_q] <= now_q;
+        start_write_q               <= !start_write_q;
+      end
+      if (acs_surv_best_valid) begin
+        start_read_q <= !start_read_q;
+      end
+    end
+  end
+
+  // Handshake
+  StartHeld :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acs_surv_start_valid && !surv_acs_start_ready
+        |=> acs_surv_start_valid && $stable(
+      acs_surv_start_tag
+  ));
+
+  // Index parity follows the symbol count
+  ParityMatchesCount :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pass_start |-> acs_surv_start_tag.parity == (acs_surv_start_tag.count[0] ^ offset));
+
+  // Path metrics stay inside the normalization window
+  MetricSpread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s6 && last_s6 |-> spread < (CW_PM_WIDTH + 1)'(SPREAD_LIMIT));
+
+  // Pass length
+  PassWithinLimit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acs_surv_best_valid |-> now_q - start_time_q[start_read_q] <= TIME_WIDTH'(PASS_LIMIT));
+
+  BestWithDecision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acs_surv_best_valid == acs_bm_decision_valid);
+
+endmodule
+
+bind cw_acs cw_acs_checker u_cw_acs_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .parity_offset        (ctrl_chan_pending_cfg.parity_offset),
+    .acs_surv_start_valid (acs_surv_start_valid),
+    .surv_acs_start_ready (surv_acs_start_ready),
+    .acs_surv_start_tag   (acs_surv_start_tag),
+    .pass_start           (pass_start),
+    .valid_s6             (valid_s6),
+    .last_s6              (last_s6),
+    .state_s6             (state_s6),
+    .metric_s6            (metric_s6),
+    .acs_surv_best_valid  (acs_surv_best_valid),
+    .acs_bm_decision_valid(acs_bm_decision_valid)
+);
