@@ -236,7 +236,8 @@ For each candidate ``c``, ``z_c = Re[exp(-j*theta(S_c)) * H(alpha_c)]`` and
 
 * ``lambda'(E) = m_c*`` and ``theta'(E) = wrap_16(theta(S_c*) + alpha_c* * 2^14)`` (equation 3.12),
 * the decision ``c*`` and the margin ``min(15, d >> margin_shift)``, where ``d = wrap_24(m_c* - m_other)``
-  is the non-negative difference to the other candidate.
+  is the non-negative difference to the other candidate. With four candidates (radix 4) ``m_other`` is the
+  best of the losing candidates.
 
 The spread of the path metrics is below ``2^21`` in every mode, so the modular compare is exact. The best state
 is found by scanning the states in order from 0 and replacing the best whenever a later state beats it, so a
@@ -325,8 +326,11 @@ flag. The traceback depth ``D = traceback_depth`` is one of 16, 24, 32, 40, 48. 
 stored decisions, and symbols ``r - D - 7`` to ``r - D`` are handed out, oldest first. The predecessor of
 state ``E`` under decision ``c`` is the candidate's ``S_c`` from the trellis section.
 
-A traced symbol carries the state on the path, its decision and margin, and the locked flag of that symbol
-(1 when ``st`` of that symbol was LOCKED).
+A traced symbol carries the state on the path (the ending state at that symbol, whose decision is read),
+its decision and margin, and the locked flag of that symbol (1 when ``st`` of that symbol was LOCKED). The
+final traceback of a trellis hands out its symbols as one block of up to ``D + 7`` symbols.
+
+``traceback_depth`` takes only the values above. The register refuses any other value.
 
 When a flush starts a new trellis at symbol ``m1``, the old trellis ends with a final traceback from the best
 state of symbol ``m1 - 1``, handing out every symbol of the old trellis not yet handed out, oldest first,
