@@ -1,0 +1,558 @@
+# Synchronization loops and acquisition sequencer against a Python model of the numerics
+
+import os
+import random
+from collections import deque
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+from cocotb_tools import runner as cocotb_runner
+from cocotb_tools.check_results import get_results
+
+REPO_ROOT = Path(__file__).resolve().parents[3]
+BUILD_ROOT = Path(os.environ.get("CW_BUILD_ROOT", REPO_ROOT / "build"))
+BUILD_JOBS = int(os.environ.get("CW_BUILD_JOBS", "2"))
+CLOCK_PERIOD_NS = 10
+WATCHDOG_CYCLES = 400
+
+FREQ_ACQ, PHASE_ACQ, TRACK, LOCKED = 1, 2, 3, 4
+MODE_ARTM = 3
+RESTART_FIELDS = ("mode", "counter_step", "counter_reciprocal")
+CORR_MIN, CORR_MAX = -(1 << 19), (1 << 19) - 1
+
+
+def run_simulation(test_name, testcase, seed, parameters, settings):
+    """Build the harness with Verilator and run one cocotb test on it."""
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+    build_dir = BUILD_ROOT / test_name
+    simulator = cocotb_runner.get_runner("verilator")
+
+    # Verilator fills every variable with random values, so nothing starts from zero
+    simulator.build(
+        hdl_toplevel="cw_loops_tb",
+        build_args=[
+            "-f", "rtl/cw_loops.f", "dv/tb/loops/cw_loops_tb.sv",
+            "--assert", "--x-assign", "unique", "--x-initial", "unique",
+        ],
+        parameters=parameters,
+        build_dir=build_dir,
+        cwd=REPO_ROOT,
+        always=True,
+    )
+    results = simulator.test(
+        hdl_toplevel="cw_loops_tb",
+        hdl_toplevel_lang="verilog",
+        test_module=Path(__file__).stem,
+        testcase=testcase,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env={name: str(value) for name, value in settings.items()},
+        build_dir=build_dir,
+        test_dir=build_dir,
+    )
+
+    test_count, failure_count = get_results(results)
+    assert test_count >= 1, f"{testcase} did not run"
+    assert failure_count == 0
+
+
+# Pytest entry points
+
+@pytest.mark.parametrize("seed", [31, 32, 33])
+def test_loops(seed):
+    run_simulation(
+        test_name=f"test_loops_{seed}",
+        testcase="loops_random",
+        seed=seed,
+        parameters={"ARTM_PARITY_RETRY": 0},
+        settings={"CW_PARITY_RETRY": 0},
+    )
+
+
+def test_loops_parity_retry():
+    run_simulation(
+        test_name="test_loops_parity_retry",
+        testcase="loops_random",
+        seed=34,
+        parameters={"ARTM_PARITY_RETRY": 1},
+        settings={"CW_PARITY_RETRY": 1},
+    )
+
+
+# Model of the loops and the sequencer
+
+def sat(value, width):
+    top = 1 << (width - 1)
+    return max(-top, min(top - 1, value))
+
+
+def gain(error, mant, shift):
+    return sat(((error * mant) << 16) >> shift, 32)
+
+
+def lg(value):
+    if value == 0:
+        return 0
+    exponent = value.bit_length() - 1
+    return 8 * exponent + (((value << 3) >> exponent) & 7)
+
+
+class LoopModel:
+    """Per-symbol model of the loops and the sequencer, written from the numerics."""
+
+    def __init__(self, parity_retry):
+        self.parity_retry = parity_retry
+        self.restarts_in_lock = 0
+        self.reset()
+
+    def reset(self):
+        self.config = None
+        self.epoch = None
+        self.state = FREQ_ACQ
+        self.dwell = 0
+        self.retry = False
+        self.lock_i = 0
+        self.lock_q = 0
+        self.phase_integral = 0
+        self.timing_integral = 0
+        self.mean_sum = 0
+        self.power_sum = 0
+        self.window_count = 0
+
+    def symbol(self, symbol, config):
+        # Epoch switch, with a restart on a change of mode or rate
+        restart = False
+        if self.config is None or symbol["epoch"] != self.epoch:
+            if self.config is not None:
+                restart = any(config[name] != self.config[name] for name in RESTART_FIELDS)
+            self.config = dict(config)
+            self.epoch = symbol["epoch"]
+            self.mean_sum = self.power_sum = self.window_count = 0
+        cfg = self.config
+        if restart:
+            self.restarts_in_lock += int(self.state != FREQ_ACQ and self.phase_integral != 0)
+            self.state = FREQ_ACQ
+            self.dwell = 0
+            self.retry = False
+            self.lock_i = self.lock_q = 0
+
+        state = self.state
+        tracking = state in (TRACK, LOCKED)
+        gains = cfg["gains"]
+
+        # Phase loop
+        phase_step = 0
+        if state != FREQ_ACQ:
+            kp = gains[2] if tracking else gains[0]
+            ki = gains[3] if tracking else gains[1]
+            phase_step = gain(symbol["corr_q"], *kp)
+            self.phase_integral = sat(self.phase_integral + gain(symbol["corr_q"], *ki), 32)
+
+        # Timing loop
+        kp = gains[6] if tracking else gains[4]
+        ki = gains[7] if tracking else gains[5]
+        timing_step = gain(symbol["timing_error"], *kp)
+        self.timing_integral = sat(self.timing_integral + gain(symbol["timing_error"], *ki), 32)
+
+        # Lock filters
+        shift = cfg["lock_shift"]
+        self.lock_i += (abs(symbol["corr_i"]) - self.lock_i) >> shift
+        self.lock_q += (abs(symbol["corr_q"]) - self.lock_q) >> shift
+        metric = self.lock_i - self.lock_q
+
+        # Transition
+        dwell_done = self.dwell + 1 >= {PHASE_ACQ: cfg["phase_dwell"], TRACK: cfg["track_dwell"]}.get(
+            state, cfg["freq_dwell"])
+        next_state = state
+        pulse = None
+        if state == FREQ_ACQ:
+            if dwell_done:
+                next_state = PHASE_ACQ
+        elif state == PHASE_ACQ:
+            if metric > cfg["lock_on"]:
+                next_state = TRACK
+            elif dwell_done:
+                if self.parity_retry and cfg["mode"] == MODE_ARTM and not self.retry:
+                    pulse = "parity_flip"
+                else:
+                    next_state = FREQ_ACQ
+                    pulse = "reacquire"
+        elif metric < cfg["lock_off"]:
+            next_state = FREQ_ACQ
+            pulse = "lock_loss"
+        elif state == TRACK and dwell_done:
+            next_state = LOCKED
+
+        if next_state != state or pulse is not None:
+            self.dwell = 0
+        else:
+            self.dwell = min(self.dwell + 1, 0xFFFF)
+        self.retry = pulse == "parity_flip" or (self.retry and next_state == PHASE_ACQ)
+        if pulse is not None:
+            self.lock_i = self.lock_q = 0
+        if restart or pulse in ("reacquire", "lock_loss"):
+            self.phase_integral = 0
+        self.state = next_state
+
+        event = (
+            symbol["count"],
+            self.phase_integral,
+            phase_step,
+            self.timing_integral,
+            timing_step,
+            int(next_state == FREQ_ACQ),
+            int(next_state in (TRACK, LOCKED)),
+            int(pulse is not None),
+        )
+
+        # Eb/N0 window
+        ebn0 = None
+        magnitude = abs(symbol["corr_i"])
+        self.mean_sum += magnitude
+        self.power_sum += magnitude * magnitude
+        self.window_count += 1
+        k = cfg["ebn0_window_log2"]
+        if self.window_count == 1 << k:
+            mean = self.mean_sum >> k
+            variance = max((self.power_sum >> k) - mean * mean, 0)
+            ebn0 = lg(mean * mean) - lg(variance)
+            self.mean_sum = self.power_sum = self.window_count = 0
+
+        return {
+            "event": event,
+            "locked": int(state == LOCKED),
+            "state_after": next_state,
+            "pulse": pulse,
+            "ebn0": ebn0,
+        }
+
+
+# Stimulus
+
+def random_config(rng, previous=None):
+    config = {
+        "mode": rng.choice([0, 1, 3]) if previous is None else previous["mode"],
+        "counter_step": rng.getrandbits(32) if previous is None else previous["counter_step"],
+        "counter_reciprocal": rng.getrandbits(16) if previous is None else previous["counter_reciprocal"],
+        "gains": [],
+        "freq_dwell": rng.choice([0, 1, 2, rng.randint(3, 12)]),
+        "phase_dwell": rng.choice([1, rng.randint(2, 25)]),
+        "track_dwell": rng.choice([0, rng.randint(2, 30)]),
+        "lock_shift": rng.choice([0, 0, rng.randint(1, 4)]),
+        "lock_on": rng.choice([rng.randint(1 << 15, 1 << 17), rng.getrandbits(20)]),
+        "lock_off": rng.choice([rng.randint(1 << 13, 1 << 16), 0]),
+        "ebn0_window_log2": rng.choice([0, 1, 2, 3, 4, rng.randint(5, 8)]),
+    }
+    for _ in range(8):
+        if rng.random() < 0.15:
+            config["gains"].append((rng.getrandbits(8), rng.randint(0, 6)))
+        else:
+            config["gains"].append((rng.getrandbits(8), rng.randint(8, 31)))
+    if previous is not None and rng.random() < 0.5:
+        changed = rng.choice(RESTART_FIELDS)
+        config[changed] = {
+            "mode": rng.choice([0, 1, 3]),
+            "counter_step": rng.getrandbits(32),
+            "counter_reciprocal": rng.getrandbits(16),
+        }[changed]
+    return config
+
+
+def drive_config(dut, config):
+    dut.cfg_mode.value = config["mode"]
+    dut.cfg_counter_step.value = config["counter_step"]
+    dut.cfg_counter_reciprocal.value = config["counter_reciprocal"]
+    mants = 0
+    shifts = 0
+    for index, (mant, shift) in enumerate(config["gains"]):
+        mants |= mant << (8 * index)
+        shifts |= shift << (5 * index)
+    dut.cfg_gain_mant.value = mants
+    dut.cfg_gain_shift.value = shifts
+    dut.cfg_freq_dwell.value = config["freq_dwell"]
+    dut.cfg_phase_dwell.value = config["phase_dwell"]
+    dut.cfg_track_dwell.value = config["track_dwell"]
+    dut.cfg_lock_shift.value = config["lock_shift"]
+    dut.cfg_lock_on_threshold.value = config["lock_on"]
+    dut.cfg_lock_off_threshold.value = config["lock_off"]
+    dut.cfg_ebn0_window_log2.value = config["ebn0_window_log2"]
+
+
+class SymbolSource:
+    """Correlations that drift between a locked-looking and a noisy regime."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.locked = False
+        self.left = 0
+
+    def errors(self, config):
+        rng = self.rng
+        if self.left == 0:
+            self.locked = rng.random() < 0.6
+            self.left = rng.randint(10, 90)
+        self.left -= 1
+        if rng.random() < 0.03:
+            return [rng.choice([CORR_MIN, CORR_MAX, 0, -1]) for _ in range(3)]
+
+        # Without filtering the lock metric is |C_i| - |C_q|, so it can sit right on a threshold
+        if config["lock_shift"] == 0 and rng.random() < 0.3:
+            threshold = rng.choice([config["lock_on"], config["lock_off"]]) + rng.choice([-1, 0, 0, 1])
+            corr_q = rng.randint(0, max(0, CORR_MAX - threshold))
+            corr_i = threshold + corr_q
+            if 0 <= corr_i <= CORR_MAX:
+                return [rng.choice([-1, 1]) * corr_i, rng.choice([-1, 1]) * corr_q, rng.randint(-99, 99)]
+        if self.locked:
+            amplitude = rng.randint(1 << 16, 1 << 18)
+            corr_i = rng.choice([-1, 1]) * (amplitude + rng.randint(-4000, 4000))
+            corr_q = rng.randint(-6000, 6000)
+        else:
+            corr_i = rng.randint(-(1 << 17), 1 << 17)
+            corr_q = rng.randint(-(1 << 17), 1 << 17)
+        timing_error = rng.randint(-(1 << 16), 1 << 16) if rng.random() < 0.9 else rng.randint(CORR_MIN, CORR_MAX)
+        return [corr_i, corr_q, timing_error]
+
+
+def drive_symbol(dut, rng, valid, symbol=None):
+    dut.in_valid.value = int(valid)
+    if symbol is None:
+        symbol = {
+            "count": rng.getrandbits(16), "epoch": rng.getrandbits(1),
+            "corr_i": rng.randint(CORR_MIN, CORR_MAX), "corr_q": rng.randint(CORR_MIN, CORR_MAX),
+            "timing_error": rng.randint(CORR_MIN, CORR_MAX),
+        }
+    dut.in_count.value = symbol["count"]
+    dut.in_epoch.value = symbol["epoch"]
+    dut.in_correlation_i.value = symbol["corr_i"]
+    dut.in_correlation_q.value = symbol["corr_q"]
+    dut.in_timing_error.value = symbol["timing_error"]
+    dut.in_sample_index.value = rng.getrandbits(16)
+    dut.in_parity.value = rng.getrandbits(1)
+    dut.in_flush.value = rng.getrandbits(1)
+    dut.in_best_state.value = rng.getrandbits(5)
+    dut.in_decision.value = rng.getrandbits(2)
+
+
+# Observation and comparison
+
+class Scoreboard:
+    """Model outputs per symbol and what the harness showed, compared as prefixes."""
+
+    def __init__(self):
+        self.clear()
+        self.totals = {"events": 0, "pulses": 0, "ebn0": 0, "parity_flips": 0}
+
+    def clear(self):
+        self.expected = deque()
+        self.events_seen = 0
+        self.locked_seen = []
+        self.locked_expected = []
+        self.pulses_seen = []
+        self.pulses_expected = []
+        self.ebn0_seen = []
+        self.ebn0_expected = []
+
+    def add(self, result):
+        index = len(self.locked_expected)
+        self.expected.append(result)
+        self.locked_expected.append(result["locked"])
+        if result["pulse"] is not None:
+            self.pulses_expected.append((index, result["pulse"]))
+        if result["ebn0"] is not None:
+            self.ebn0_expected.append((index, result["ebn0"]))
+
+    def event(self, observed, state):
+        assert self.expected, f"event {observed} without a symbol"
+        result = self.expected.popleft()
+        assert observed == result["event"], (
+            f"symbol {self.events_seen}: event {observed}, expected {result['event']}"
+        )
+        assert state == result["state_after"], (
+            f"symbol {self.events_seen}: state {state} after the event, expected {result['state_after']}"
+        )
+        self.events_seen += 1
+        self.totals["events"] += 1
+
+    def close_segment(self, complete):
+        """Check the streams of one reset segment: what came out is a prefix of the model's output and
+        covers every symbol whose event came out."""
+        done = self.events_seen
+        streams = (
+            ("locked flag", self.locked_seen, self.locked_expected, done),
+            ("pulse", self.pulses_seen, self.pulses_expected,
+             sum(1 for index, _ in self.pulses_expected if index < done)),
+            ("Eb/N0", self.ebn0_seen, [value for _, value in self.ebn0_expected],
+             sum(1 for index, _ in self.ebn0_expected if index < done)),
+        )
+        for name, seen, expected, needed in streams:
+            assert seen == expected[: len(seen)], f"{name} stream {seen} differs from {expected[:len(seen)]}"
+            needed = len(expected) if complete else needed
+            assert len(seen) >= needed, f"{name}: {len(seen)} seen, {needed} expected"
+        self.totals["pulses"] += len(self.pulses_seen)
+        self.totals["ebn0"] += len(self.ebn0_seen)
+        self.totals["parity_flips"] += sum(1 for _, kind in self.pulses_seen if kind == "parity_flip")
+
+
+def signed(handle):
+    return handle.value.to_signed()
+
+
+@cocotb.test()
+async def loops_random(dut):
+    parity_retry = bool(int(os.environ["CW_PARITY_RETRY"]))
+    rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")))
+    model = LoopModel(parity_retry)
+    board = Scoreboard()
+    source = SymbolSource(rng)
+    num_symbols = 2500
+    resets = sorted(rng.sample(range(300, num_symbols - 300), 2))
+
+    config = random_config(rng)
+    if parity_retry:
+        config["mode"] = MODE_ARTM
+    drive_config(dut, config)
+    dut.cfg_filler.value = rng.getrandbits(32)
+    drive_symbol(dut, rng, False)
+    # Reset settles before the first clock edge, because every flop starts random
+    dut.rst_n.value = 0
+    await Timer(1, unit="ns")
+    Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start()
+    for _ in range(rng.randint(2, 5)):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+    timing = {"cycle": 0, "sent": deque(), "latency": [], "last_event": None, "spacing": []}
+    state_counts = {name: 0 for name in (FREQ_ACQ, PHASE_ACQ, TRACK, LOCKED)}
+    transitions = set()
+    previous_state = FREQ_ACQ
+
+    async def cycle():
+        """Sample the outputs of the cycle, then move to the next one."""
+        nonlocal previous_state
+        if int(dut.surv_valid.value):
+            board.locked_seen.append(int(dut.surv_locked.value))
+        for name in ("lock_loss", "reacquire"):
+            if int(getattr(dut, f"ctrl_{name}").value):
+                board.pulses_seen.append((board.events_seen, name))
+        if int(dut.parity_flip.value):
+            board.pulses_seen.append((board.events_seen, "parity_flip"))
+        if int(dut.ctrl_ebn0_valid.value):
+            board.ebn0_seen.append(signed(dut.ctrl_ebn0))
+        if int(dut.event_valid.value):
+            observed = (
+                int(dut.event_count.value),
+                signed(dut.event_nco_frequency),
+                signed(dut.event_nco_phase_step),
+                signed(dut.event_counter_step),
+                signed(dut.event_counter_kick),
+                int(dut.event_fll_enable.value),
+                int(dut.event_agc_subsample.value),
+                int(dut.event_flush.value),
+            )
+            state = int(dut.ctrl_state.value)
+            board.event(observed, state)
+            if timing["sent"]:
+                timing["latency"].append(timing["cycle"] - timing["sent"].popleft())
+            if timing["last_event"] is not None:
+                timing["spacing"].append(timing["cycle"] - timing["last_event"])
+            timing["last_event"] = timing["cycle"]
+            assert int(dut.ctrl_locked.value) == board.locked_expected[board.events_seen - 1]
+            state_counts[state] += 1
+            transitions.add((previous_state, state))
+            previous_state = state
+        timing["cycle"] += 1
+        await FallingEdge(dut.clk)
+
+    count = rng.getrandbits(16)
+    epoch = rng.getrandbits(1)
+    until_epoch = rng.randint(30, 200)
+    burst_left = 0
+    sent = 0
+    while sent < num_symbols:
+        # Reset in mid-traffic, with a symbol in the first cycle after it
+        if resets and sent == resets[0]:
+            resets.pop(0)
+            for _ in range(rng.randint(0, 12)):
+                drive_symbol(dut, rng, False)
+                await cycle()
+            dut.rst_n.value = 0
+            await cycle()
+            board.close_segment(complete=False)
+            board.clear()
+            model.reset()
+            timing["sent"].clear()
+            timing["last_event"] = None
+            previous_state = FREQ_ACQ
+            for _ in range(rng.randint(1, 4)):
+                await cycle()
+            config = random_config(rng)
+            if parity_retry:
+                config["mode"] = MODE_ARTM
+            drive_config(dut, config)
+            count = 0
+            epoch = rng.getrandbits(1)
+            dut.rst_n.value = 1
+            gap = 0
+        elif burst_left > 0:
+            burst_left -= 1
+            gap = rng.randint(0, 5)
+        elif rng.random() < 0.04:
+            burst_left = 2
+            gap = rng.randint(40, 60)
+        else:
+            gap = rng.randint(12, 40)
+
+        for _ in range(gap):
+            drive_symbol(dut, rng, False)
+            await cycle()
+
+        # Epoch change on this symbol
+        until_epoch -= 1
+        if until_epoch == 0:
+            until_epoch = rng.randint(30, 200)
+            config = random_config(rng, config)
+            if parity_retry:
+                config["mode"] = MODE_ARTM
+            drive_config(dut, config)
+            epoch ^= 1
+            dut.cfg_filler.value = rng.getrandbits(32)
+
+        corr_i, corr_q, timing_error = source.errors(config)
+        symbol = {"count": count, "epoch": epoch, "corr_i": corr_i, "corr_q": corr_q,
+                  "timing_error": timing_error}
+        board.add(model.symbol(symbol, config))
+        drive_symbol(dut, rng, True, symbol)
+        timing["sent"].append(timing["cycle"])
+        await cycle()
+        count = (count + 1) & 0xFFFF
+        sent += 1
+
+    # Drain, with a watchdog on the last event
+    drive_symbol(dut, rng, False)
+    idle = 0
+    while board.expected or idle < 40:
+        before = board.events_seen
+        await cycle()
+        idle = 0 if board.events_seen != before else idle + 1
+        assert idle < WATCHDOG_CYCLES, f"no event for {WATCHDOG_CYCLES} cycles, {len(board.expected)} missing"
+    board.close_segment(complete=True)
+
+    dut._log.info(
+        "%d events, %d pulses, %d Eb/N0 reports, %d restarts in lock, states seen %s, transitions %s",
+        board.totals["events"], board.totals["pulses"], board.totals["ebn0"], model.restarts_in_lock,
+        state_counts, sorted(transitions),
+    )
+    dut._log.info(
+        "latency %d to %d cycles, closest events %d cycles apart",
+        min(timing["latency"]), max(timing["latency"]), min(timing["spacing"]),
+    )
+    for state in (FREQ_ACQ, PHASE_ACQ, TRACK, LOCKED):
+        assert state_counts[state] > 0, f"state {state} never reached"
+    assert (LOCKED, FREQ_ACQ) in transitions and (PHASE_ACQ, FREQ_ACQ) in transitions
+    assert board.totals["pulses"] > 0
+    assert model.restarts_in_lock > 0, "no restart while the phase integrator was in use"
+    if parity_retry:
+        assert board.totals["parity_flips"] > 0

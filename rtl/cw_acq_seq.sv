@@ -1,0 +1,470 @@
+// Acquisition sequencer of one channel. The loops hand us each symbol after they have read its
+// state st(n), and we then run the lock filters, the state machine with its dwell counter and the
+// Eb/N0 estimator for that symbol. A reacquisition or a loss of lock clears the lock filters and
+// returns a flush to the loops for the event of the symbol, and the state after the symbol decides
+// the FLL and AGC flags of that event.
+module cw_acq_seq
+  import cw_pkg::*;
+#(
+    // The PHASE_ACQ timeout in ARTM flips the parity offset once before it falls back to FREQ_ACQ.
+    // Off until the loop event carries the flip to the interpolator.
+    parameter bit ARTM_PARITY_RETRY = 1'b0,
+    localparam int unsigned EBN0_WIDTH = 10
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input cw_chan_cfg_t ctrl_chan_pending_cfg,
+
+    input logic           loops_seq_valid,
+    input cw_loop_input_t loops_seq_input,
+
+    output logic          seq_loops_state_valid,
+    output cw_seq_state_e seq_loops_state,
+    output logic          seq_loops_update_valid,
+    output cw_seq_state_e seq_loops_next_state,
+    output logic          seq_loops_phase_clear,
+    output logic          seq_loops_flush,
+    output logic          seq_loops_parity_flip,
+
+    output logic seq_surv_valid,
+    output logic seq_surv_locked,
+
+    output cw_seq_state_e                  seq_ctrl_state,
+    output logic                           seq_ctrl_locked,
+    output logic                           seq_ctrl_lock_loss,
+    output logic                           seq_ctrl_reacquire,
+    output logic                           seq_ctrl_ebn0_valid,
+    output logic signed   [EBN0_WIDTH-1:0] seq_ctrl_ebn0
+);
+
+  localparam int unsigned DWELL_WIDTH = 16;
+  localparam int unsigned FILTER_WIDTH = CW_LOCK_WIDTH + 1;
+  localparam int unsigned MAGNITUDE_WIDTH = CW_CORR_WIDTH;
+  localparam int unsigned SQUARE_WIDTH = 2 * MAGNITUDE_WIDTH;
+  localparam int unsigned WINDOW_LOG2_WIDTH = 4;
+  localparam int unsigned WINDOW_COUNT_WIDTH = (1 << WINDOW_LOG2_WIDTH) - 1;
+  localparam int unsigned MEAN_SUM_WIDTH = MAGNITUDE_WIDTH + WINDOW_COUNT_WIDTH;
+  localparam int unsigned POWER_SUM_WIDTH = SQUARE_WIDTH + WINDOW_COUNT_WIDTH;
+  localparam int unsigned EXPONENT_WIDTH = $clog2(SQUARE_WIDTH);
+  localparam int unsigned LOG_WIDTH = EXPONENT_WIDTH + 3;
+
+  typedef struct packed {
+    cw_mode_e                       mode;
+    logic [CW_COUNTER_WIDTH-1:0]    counter_step;
+    logic [CW_RECIPROCAL_WIDTH-1:0] counter_reciprocal;
+    logic [DWELL_WIDTH-1:0]         freq_dwell;
+    logic [DWELL_WIDTH-1:0]         phase_dwell;
+    logic [DWELL_WIDTH-1:0]         track_dwell;
+    logic [3:0]                     lock_shift;
+    logic [CW_LOCK_WIDTH-1:0]       lock_on_threshold;
+    logic [CW_LOCK_WIDTH-1:0]       lock_off_threshold;
+    logic [WINDOW_LOG2_WIDTH-1:0]   ebn0_window_log2;
+  } seq_config_t;
+
+  // log2 approximation: eight times the exponent, then the three bits below the leading one
+  function automatic logic [LOG_WIDTH-1:0] log2_eighths(input logic [SQUARE_WIDTH-1:0] value);
+    logic [EXPONENT_WIDTH-1:0] exponent;
+    logic [2:0] fraction;
+    exponent = '0;
+    for (int b = 1; b < SQUARE_WIDTH; b++) begin
+      if (value[b]) begin
+        exponent = EXPONENT_WIDTH'(b);
+      end
+    end
+    fraction = 3'({value, 3'b000} >> exponent);
+    return {exponent, fraction};
+  endfunction
+
+  seq_config_t                            pending_config;
+  seq_config_t                            config_q;
+  logic                                   configured_q;
+  logic                                   epoch_q;
+  logic                                   epoch_switch;
+  logic                                   restart;
+  logic                                   restarted_q;
+
+  cw_seq_state_e                          state_q;
+  cw_seq_state_e                          state_next;
+  logic          [       DWELL_WIDTH-1:0] dwell_q;
+  logic                                   retry_q;
+
+  logic                                   symbol_s1_q;
+  logic                                   symbol_s2_q;
+  logic                                   symbol_s3_q;
+  logic                                   symbol_s4_q;
+  logic                                   symbol_s5_q;
+
+  logic signed   [     CW_CORR_WIDTH-1:0] correlation_i;
+  logic signed   [     CW_CORR_WIDTH-1:0] correlation_q;
+  logic          [   MAGNITUDE_WIDTH-1:0] magnitude_i_s1_q;
+  logic          [   MAGNITUDE_WIDTH-1:0] magnitude_q_s1_q;
+
+  logic signed   [      FILTER_WIDTH-1:0] filter_i_q;
+  logic signed   [      FILTER_WIDTH-1:0] filter_q_q;
+  logic signed   [      FILTER_WIDTH-1:0] difference_i_s2_q;
+  logic signed   [      FILTER_WIDTH-1:0] difference_q_s2_q;
+  logic signed   [      FILTER_WIDTH-1:0] metric_s4_q;
+
+  logic                                   dwell_done;
+  logic                                   lock_on;
+  logic                                   lock_off;
+  logic          [       DWELL_WIDTH-1:0] dwell_limit;
+  logic                                   reacquire;
+  logic                                   lock_loss;
+  logic                                   parity_flip;
+  logic                                   state_change;
+
+  logic                                   reacquire_q;
+  logic                                   lock_loss_q;
+  logic                                   parity_flip_q;
+  logic                                   flush_q;
+  logic                                   phase_clear_q;
+
+  logic          [      SQUARE_WIDTH-1:0] square_s2_q;
+  logic          [WINDOW_COUNT_WIDTH-1:0] window_count_q;
+  logic          [WINDOW_COUNT_WIDTH-1:0] window_last;
+  logic                                   window_end_s2_q;
+  logic          [    MEAN_SUM_WIDTH-1:0] mean_sum_q;
+  logic          [   POWER_SUM_WIDTH-1:0] power_sum_q;
+  logic          [    MEAN_SUM_WIDTH-1:0] mean_sum_next;
+  logic          [   POWER_SUM_WIDTH-1:0] power_sum_next;
+
+  logic                                   ebn0_t1_q;
+  logic                                   ebn0_t2_q;
+  logic                                   ebn0_t3_q;
+  logic                                   ebn0_t4_q;
+  logic                                   ebn0_t5_q;
+  logic                                   ebn0_t6_q;
+  logic          [    MEAN_SUM_WIDTH-1:0] window_mean_sum_t1_q;
+  logic          [   POWER_SUM_WIDTH-1:0] window_power_sum_t1_q;
+  logic          [ WINDOW_LOG2_WIDTH-1:0] window_log2_t1_q;
+  logic          [   MAGNITUDE_WIDTH-1:0] mean_t2_q;
+  logic          [      SQUARE_WIDTH-1:0] power_t2_q;
+  logic          [      SQUARE_WIDTH-1:0] mean_square_t3_q;
+  logic          [      SQUARE_WIDTH-1:0] variance_t4_q;
+  logic          [         LOG_WIDTH-1:0] mean_square_log_t5_q;
+  logic          [         LOG_WIDTH-1:0] variance_log_t5_q;
+  logic signed   [        EBN0_WIDTH-1:0] ebn0_q;
+  logic                                   locked_q;
+
+  // Configuration epochs
+  assign pending_config = '{
+          mode: ctrl_chan_pending_cfg.mode,
+          counter_step: ctrl_chan_pending_cfg.counter_step,
+          counter_reciprocal: ctrl_chan_pending_cfg.counter_reciprocal,
+          freq_dwell: ctrl_chan_pending_cfg.freq_dwell,
+          phase_dwell: ctrl_chan_pending_cfg.phase_dwell,
+          track_dwell: ctrl_chan_pending_cfg.track_dwell,
+          lock_shift: ctrl_chan_pending_cfg.lock_shift,
+          lock_on_threshold: ctrl_chan_pending_cfg.lock_on_threshold,
+          lock_off_threshold: ctrl_chan_pending_cfg.lock_off_threshold,
+          ebn0_window_log2: ctrl_chan_pending_cfg.ebn0_window_log2
+      };
+
+  assign epoch_switch = loops_seq_valid & (!configured_q | (loops_seq_input.tag.epoch != epoch_q));
+  assign restart = epoch_switch & configured_q &
+      ((pending_config.mode != config_q.mode) |
+       (pending_config.counter_step != config_q.counter_step) |
+       (pending_config.counter_reciprocal != config_q.counter_reciprocal));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      config_q     <= '0;
+      configured_q <= 1'b0;
+      epoch_q      <= 1'b0;
+    end else if (epoch_switch) begin
+      config_q     <= pending_config;
+      configured_q <= 1'b1;
+      epoch_q      <= loops_seq_input.tag.epoch;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restarted_q <= 1'b0;
+    end else if (loops_seq_valid) begin
+      restarted_q <= restart;
+    end
+  end
+
+  // Symbol stages
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      symbol_s1_q <= 1'b0;
+      symbol_s2_q <= 1'b0;
+      symbol_s3_q <= 1'b0;
+      symbol_s4_q <= 1'b0;
+      symbol_s5_q <= 1'b0;
+    end else begin
+      symbol_s1_q <= loops_seq_valid;
+      symbol_s2_q <= symbol_s1_q;
+      symbol_s3_q <= symbol_s2_q;
+      symbol_s4_q <= symbol_s3_q;
+      symbol_s5_q <= symbol_s4_q;
+    end
+  end
+
+  // Correlation magnitudes
+  assign correlation_i = loops_seq_input.correlation.i;
+  assign correlation_q = loops_seq_input.correlation.q;
+
+  always_ff @(posedge clk) begin
+    if (loops_seq_valid) begin
+      magnitude_i_s1_q <= correlation_i[CW_CORR_WIDTH-1] ?
+          MAGNITUDE_WIDTH'(-correlation_i) : MAGNITUDE_WIDTH'(correlation_i);
+      magnitude_q_s1_q <= correlation_q[CW_CORR_WIDTH-1] ?
+          MAGNITUDE_WIDTH'(-correlation_q) : MAGNITUDE_WIDTH'(correlation_q);
+    end
+  end
+
+  // Lock filters
+  always_ff @(posedge clk) begin
+    if (symbol_s1_q) begin
+      difference_i_s2_q <= $signed({1'b0, magnitude_i_s1_q}) - filter_i_q;
+      difference_q_s2_q <= $signed({1'b0, magnitude_q_s1_q}) - filter_q_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filter_i_q <= '0;
+      filter_q_q <= '0;
+    end else if ((loops_seq_valid & restart) | (symbol_s4_q & (reacquire | lock_loss | parity_flip)))
+        begin
+      filter_i_q <= '0;
+      filter_q_q <= '0;
+    end else if (symbol_s2_q) begin
+      filter_i_q <= filter_i_q + (difference_i_s2_q >>> config_q.lock_shift);
+      filter_q_q <= filter_q_q + (difference_q_s2_q >>> config_q.lock_shift);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (symbol_s3_q) begin
+      metric_s4_q <= filter_i_q - filter_q_q;
+    end
+  end
+
+  // Transition
+  always_comb begin
+    unique case (state_q)
+      CW_SEQ_PHASE_ACQ: dwell_limit = config_q.phase_dwell;
+      CW_SEQ_TRACK:     dwell_limit = config_q.track_dwell;
+      default:          dwell_limit = config_q.freq_dwell;
+    endcase
+  end
+
+  assign dwell_done = ({1'b0, dwell_q} + 1'b1) >= {1'b0, dwell_limit};
+  assign lock_on = metric_s4_q > $signed({1'b0, config_q.lock_on_threshold});
+  assign lock_off = metric_s4_q < $signed({1'b0, config_q.lock_off_threshold});
+
+  always_comb begin
+    state_next  = state_q;
+    reacquire   = 1'b0;
+    lock_loss   = 1'b0;
+    parity_flip = 1'b0;
+    unique case (state_q)
+      CW_SEQ_PHASE_ACQ: begin
+        if (lock_on) begin
+          state_next = CW_SEQ_TRACK;
+        end else if (dwell_done) begin
+          if (ARTM_PARITY_RETRY && (config_q.mode == CW_MODE_ARTM) && !retry_q) begin
+            parity_flip = 1'b1;
+          end else begin
+            state_next = CW_SEQ_FREQ_ACQ;
+            reacquire  = 1'b1;
+          end
+        end
+      end
+      CW_SEQ_TRACK: begin
+        if (lock_off) begin
+          state_next = CW_SEQ_FREQ_ACQ;
+          lock_loss  = 1'b1;
+        end else if (dwell_done) begin
+          state_next = CW_SEQ_LOCKED;
+        end
+      end
+      CW_SEQ_LOCKED: begin
+        if (lock_off) begin
+          state_next = CW_SEQ_FREQ_ACQ;
+          lock_loss  = 1'b1;
+        end
+      end
+      default: begin
+        state_next = dwell_done ? CW_SEQ_PHASE_ACQ : CW_SEQ_FREQ_ACQ;
+      end
+    endcase
+  end
+
+  assign state_change = (state_next != state_q) | parity_flip;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= CW_SEQ_FREQ_ACQ;
+      dwell_q <= '0;
+      retry_q <= 1'b0;
+    end else if (loops_seq_valid & restart) begin
+      state_q <= CW_SEQ_FREQ_ACQ;
+      dwell_q <= '0;
+      retry_q <= 1'b0;
+    end else if (symbol_s4_q) begin
+      state_q <= state_next;
+      dwell_q <= state_change ? '0 : dwell_q + DWELL_WIDTH'(dwell_q != '1);
+      retry_q <= parity_flip | (retry_q & (state_next == CW_SEQ_PHASE_ACQ));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reacquire_q   <= 1'b0;
+      lock_loss_q   <= 1'b0;
+      parity_flip_q <= 1'b0;
+      flush_q       <= 1'b0;
+      phase_clear_q <= 1'b0;
+    end else if (symbol_s4_q) begin
+      reacquire_q   <= reacquire;
+      lock_loss_q   <= lock_loss;
+      parity_flip_q <= parity_flip;
+      flush_q       <= reacquire | lock_loss | parity_flip;
+      phase_clear_q <= restarted_q | reacquire | lock_loss;
+    end
+  end
+
+  // Eb/N0 window sums
+  always_ff @(posedge clk) begin
+    if (symbol_s1_q) begin
+      square_s2_q <= magnitude_i_s1_q * magnitude_i_s1_q;
+    end
+  end
+
+  assign window_last = WINDOW_COUNT_WIDTH'((1 << config_q.ebn0_window_log2) - 1);
+  assign mean_sum_next = mean_sum_q + MEAN_SUM_WIDTH'(magnitude_i_s1_q);
+  assign power_sum_next = power_sum_q + POWER_SUM_WIDTH'(square_s2_q);
+
+  always_ff @(posedge clk) begin
+    if (symbol_s1_q) begin
+      window_end_s2_q <= window_count_q == window_last;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_count_q <= '0;
+      mean_sum_q     <= '0;
+      power_sum_q    <= '0;
+    end else if (epoch_switch | (symbol_s2_q & window_end_s2_q)) begin
+      window_count_q <= '0;
+      mean_sum_q     <= '0;
+      power_sum_q    <= '0;
+    end else if (symbol_s2_q) begin
+      window_count_q <= window_count_q + 1'b1;
+      mean_sum_q     <= mean_sum_next;
+      power_sum_q    <= power_sum_next;
+    end
+  end
+
+  // Eb/N0 report
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ebn0_t1_q <= 1'b0;
+      ebn0_t2_q <= 1'b0;
+      ebn0_t3_q <= 1'b0;
+      ebn0_t4_q <= 1'b0;
+      ebn0_t5_q <= 1'b0;
+      ebn0_t6_q <= 1'b0;
+    end else begin
+      ebn0_t1_q <= symbol_s2_q & window_end_s2_q;
+      ebn0_t2_q <= ebn0_t1_q;
+      ebn0_t3_q <= ebn0_t2_q;
+      ebn0_t4_q <= ebn0_t3_q;
+      ebn0_t5_q <= ebn0_t4_q;
+      ebn0_t6_q <= ebn0_t5_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (symbol_s2_q & window_end_s2_q) begin
+      window_mean_sum_t1_q  <= mean_sum_next;
+      window_power_sum_t1_q <= power_sum_next;
+      window_log2_t1_q      <= config_q.ebn0_window_log2;
+    end
+  end
+
+  // The window mean is at most 2^19 and the mean square at most 2^38, so the cut bits are zero
+  always_ff @(posedge clk) begin
+    if (ebn0_t1_q) begin
+      mean_t2_q  <= MAGNITUDE_WIDTH'(window_mean_sum_t1_q >> window_log2_t1_q);
+      power_t2_q <= SQUARE_WIDTH'(window_power_sum_t1_q >> window_log2_t1_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ebn0_t2_q) begin
+      mean_square_t3_q <= mean_t2_q * mean_t2_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ebn0_t3_q) begin
+      variance_t4_q <= (power_t2_q > mean_square_t3_q) ? power_t2_q - mean_square_t3_q : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ebn0_t4_q) begin
+      mean_square_log_t5_q <= log2_eighths(mean_square_t3_q);
+      variance_log_t5_q    <= log2_eighths(variance_t4_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ebn0_q <= '0;
+    end else if (ebn0_t5_q) begin
+      ebn0_q <= $signed({1'b0, mean_square_log_t5_q}) - $signed({1'b0, variance_log_t5_q});
+    end
+  end
+
+  // Locked flag of the latest symbol
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_q <= 1'b0;
+    end else if (symbol_s1_q) begin
+      locked_q <= state_q == CW_SEQ_LOCKED;
+    end
+  end
+
+  // Outputs
+  assign seq_loops_state_valid  = symbol_s1_q;
+  assign seq_loops_state        = state_q;
+  assign seq_loops_update_valid = symbol_s5_q;
+  assign seq_loops_next_state   = state_q;
+  assign seq_loops_phase_clear  = phase_clear_q;
+  assign seq_loops_flush        = flush_q;
+  assign seq_loops_parity_flip  = symbol_s5_q & parity_flip_q;
+
+  assign seq_surv_valid         = symbol_s1_q;
+  assign seq_surv_locked        = state_q == CW_SEQ_LOCKED;
+
+  assign seq_ctrl_state         = state_q;
+  assign seq_ctrl_locked        = locked_q;
+  assign seq_ctrl_lock_loss     = symbol_s5_q & lock_loss_q;
+  assign seq_ctrl_reacquire     = symbol_s5_q & reacquire_q;
+  assign seq_ctrl_ebn0_valid    = ebn0_t6_q;
+  assign seq_ctrl_ebn0          = ebn0_q;
+
+  // The sequencer reads only the epoch bit and the correlation of a symbol
+  logic unused_input;
+  assign unused_input = ^{
+          loops_seq_input.tag.sample_index,
+          loops_seq_input.tag.count,
+          loops_seq_input.tag.parity,
+          loops_seq_input.tag.flush,
+          loops_seq_input.best_state,
+          loops_seq_input.decision,
+          loops_seq_input.timing_error,
+          ctrl_chan_pending_cfg
+      };
+
+endmodule

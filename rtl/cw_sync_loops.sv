@@ -1,0 +1,330 @@
+// Phase and timing PI loops of one channel. Each symbol is taken from a small queue, handed to the
+// sequencer for its state st(n), and then run through one shared gain multiplier in four slots
+// (phase kp, phase ki, timing kp, timing ki). When the sequencer has finished the same symbol we
+// clear the phase integrator if it entered FREQ_ACQ and send one event to the ingress meter.
+module cw_sync_loops
+  import cw_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input cw_chan_cfg_t ctrl_chan_pending_cfg,
+
+    input logic           bm_loops_valid,
+    input cw_loop_input_t bm_loops_input,
+
+    output logic           loops_seq_valid,
+    output cw_loop_input_t loops_seq_input,
+    input  logic           seq_loops_state_valid,
+    input  cw_seq_state_e  seq_loops_state,
+    input  logic           seq_loops_update_valid,
+    input  cw_seq_state_e  seq_loops_next_state,
+    input  logic           seq_loops_phase_clear,
+    input  logic           seq_loops_flush,
+
+    output logic                loops_ingress_valid,
+    output cw_loop_correction_t loops_ingress_event
+);
+
+  localparam int unsigned QUEUE_INDEX_WIDTH = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
+  localparam int unsigned QUEUE_LEVEL_WIDTH = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned PRODUCT_WIDTH = CW_CORR_WIDTH + CW_GAIN_MANT_WIDTH + 1;
+  localparam int unsigned SCALED_WIDTH = PRODUCT_WIDTH + 16;
+  localparam int unsigned GAIN_WIDTH = 32;
+  localparam logic signed [GAIN_WIDTH-1:0] GAIN_MAX = {1'b0, {(GAIN_WIDTH - 1) {1'b1}}};
+  localparam logic signed [GAIN_WIDTH-1:0] GAIN_MIN = {1'b1, {(GAIN_WIDTH - 1) {1'b0}}};
+
+  typedef enum logic [1:0] {
+    SLOT_PHASE_KP  = 2'd0,
+    SLOT_PHASE_KI  = 2'd1,
+    SLOT_TIMING_KP = 2'd2,
+    SLOT_TIMING_KI = 2'd3
+  } slot_e;
+
+  typedef struct packed {
+    logic [CW_GAIN_MANT_WIDTH-1:0]  mant;
+    logic [CW_GAIN_SHIFT_WIDTH-1:0] shift;
+  } gain_t;
+
+  // Acquisition and tracking gains of both loops, indexed {tracking, slot}
+  typedef gain_t [7:0] gain_set_t;
+
+  if (QUEUE_DEPTH < 1) begin : g_bad_depth
+    $error("cw_sync_loops needs a queue of at least one entry");
+  end
+
+  function automatic logic signed [GAIN_WIDTH-1:0] saturate(
+      input logic signed [SCALED_WIDTH:0] value);
+    if (value > (SCALED_WIDTH + 1)'(GAIN_MAX)) begin
+      return GAIN_MAX;
+    end else if (value < (SCALED_WIDTH + 1)'(GAIN_MIN)) begin
+      return GAIN_MIN;
+    end
+    return value[GAIN_WIDTH-1:0];
+  endfunction
+
+  cw_loop_input_t queue_q[QUEUE_DEPTH];
+  logic [QUEUE_INDEX_WIDTH-1:0] queue_write_q;
+  logic [QUEUE_INDEX_WIDTH-1:0] queue_read_q;
+  logic [QUEUE_LEVEL_WIDTH-1:0] queue_level_q;
+  logic queue_push;
+  logic queue_pop;
+
+  cw_loop_input_t symbol_q;
+  logic busy_q;
+  logic start_q;
+  logic configured_q;
+  logic epoch_q;
+  logic epoch_switch;
+  gain_set_t pending_gains;
+  gain_set_t gains_q;
+
+  logic tracking_q;
+  logic issue_q;
+  slot_e slot_q;
+  logic loops_done_q;
+  logic update_seen_q;
+  logic emit;
+  logic event_valid_q;
+
+  logic signed [CW_CORR_WIDTH-1:0] operand_error_s1_q;
+  logic [CW_GAIN_MANT_WIDTH-1:0] operand_mant_s1_q;
+  logic [CW_GAIN_SHIFT_WIDTH-1:0] shift_s1_q;
+  slot_e slot_s1_q;
+  logic valid_s1_q;
+  logic signed [PRODUCT_WIDTH-1:0] product_s2_q;
+  logic [CW_GAIN_SHIFT_WIDTH-1:0] shift_s2_q;
+  slot_e slot_s2_q;
+  logic valid_s2_q;
+  logic signed [SCALED_WIDTH-1:0] scaled;
+  logic signed [GAIN_WIDTH-1:0] gain_s3_q;
+  slot_e slot_s3_q;
+  logic valid_s3_q;
+  gain_t slot_gain;
+
+  logic signed [GAIN_WIDTH-1:0] phase_step_q;
+  logic signed [GAIN_WIDTH-1:0] phase_integral_q;
+  logic signed [GAIN_WIDTH-1:0] timing_step_q;
+  logic signed [GAIN_WIDTH-1:0] timing_integral_q;
+  logic signed [GAIN_WIDTH:0] integral_sum;
+
+  logic fll_enable_q;
+  logic agc_subsample_q;
+  logic flush_q;
+  logic phase_clear_q;
+
+  // Input queue
+  assign queue_push = bm_loops_valid;
+  assign queue_pop  = !busy_q && (queue_level_q != '0);
+
+  always_ff @(posedge clk) begin
+    if (queue_push) begin
+      queue_q[queue_write_q] <= bm_loops_input;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_write_q <= '0;
+      queue_read_q  <= '0;
+      queue_level_q <= '0;
+    end else begin
+      if (queue_push) begin
+        queue_write_q <= (queue_write_q == QUEUE_INDEX_WIDTH'(QUEUE_DEPTH - 1)) ?
+            '0 : queue_write_q + 1'b1;
+      end
+      if (queue_pop) begin
+        queue_read_q <= (queue_read_q == QUEUE_INDEX_WIDTH'(QUEUE_DEPTH - 1)) ?
+            '0 : queue_read_q + 1'b1;
+      end
+      queue_level_q <= queue_level_q + QUEUE_LEVEL_WIDTH'(queue_push) -
+          QUEUE_LEVEL_WIDTH'(queue_pop);
+    end
+  end
+
+  // Symbol in flight. One symbol is handled at a time, 9 cycles from pop to pop, which keeps up
+  // with the 18-cycle shortest symbol. The queue only absorbs symbols that arrive in a burst.
+  always_ff @(posedge clk) begin
+    if (queue_pop) begin
+      symbol_q <= queue_q[queue_read_q];
+    end
+  end
+
+  assign emit = loops_done_q & update_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q        <= 1'b0;
+      start_q       <= 1'b0;
+      event_valid_q <= 1'b0;
+    end else begin
+      busy_q        <= queue_pop | (busy_q & !emit);
+      start_q       <= queue_pop;
+      event_valid_q <= emit;
+    end
+  end
+
+  // Gains of the epoch
+  assign pending_gains = '{
+          {ctrl_chan_pending_cfg.timing_ki_trk_mant, ctrl_chan_pending_cfg.timing_ki_trk_shift},
+          {ctrl_chan_pending_cfg.timing_kp_trk_mant, ctrl_chan_pending_cfg.timing_kp_trk_shift},
+          {ctrl_chan_pending_cfg.phase_ki_trk_mant, ctrl_chan_pending_cfg.phase_ki_trk_shift},
+          {ctrl_chan_pending_cfg.phase_kp_trk_mant, ctrl_chan_pending_cfg.phase_kp_trk_shift},
+          {ctrl_chan_pending_cfg.timing_ki_acq_mant, ctrl_chan_pending_cfg.timing_ki_acq_shift},
+          {ctrl_chan_pending_cfg.timing_kp_acq_mant, ctrl_chan_pending_cfg.timing_kp_acq_shift},
+          {ctrl_chan_pending_cfg.phase_ki_acq_mant, ctrl_chan_pending_cfg.phase_ki_acq_shift},
+          {ctrl_chan_pending_cfg.phase_kp_acq_mant, ctrl_chan_pending_cfg.phase_kp_acq_shift}
+      };
+
+  assign epoch_switch = start_q & (!configured_q | (symbol_q.tag.epoch != epoch_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gains_q      <= '0;
+      configured_q <= 1'b0;
+      epoch_q      <= 1'b0;
+    end else if (epoch_switch) begin
+      gains_q      <= pending_gains;
+      configured_q <= 1'b1;
+      epoch_q      <= symbol_q.tag.epoch;
+    end
+  end
+
+  // Slot issue, starting once the sequencer has given st(n)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracking_q <= 1'b0;
+      issue_q    <= 1'b0;
+      slot_q     <= SLOT_PHASE_KP;
+    end else if (seq_loops_state_valid) begin
+      tracking_q <= (seq_loops_state == CW_SEQ_TRACK) | (seq_loops_state == CW_SEQ_LOCKED);
+      issue_q    <= 1'b1;
+      slot_q     <= (seq_loops_state != CW_SEQ_FREQ_ACQ) ? SLOT_PHASE_KP : SLOT_TIMING_KP;
+    end else if (issue_q) begin
+      issue_q <= slot_q != SLOT_TIMING_KI;
+      slot_q  <= slot_e'(slot_q + 1'b1);
+    end
+  end
+
+  // Gain multiplier, operands held between slots
+  assign slot_gain = gains_q[{tracking_q, slot_q}];
+
+  always_ff @(posedge clk) begin
+    if (issue_q) begin
+      operand_error_s1_q <= slot_q[1] ? symbol_q.timing_error : symbol_q.correlation.q;
+      operand_mant_s1_q  <= slot_gain.mant;
+      shift_s1_q         <= slot_gain.shift;
+      slot_s1_q          <= slot_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1_q) begin
+      product_s2_q <= operand_error_s1_q * $signed({1'b0, operand_mant_s1_q});
+      shift_s2_q   <= shift_s1_q;
+      slot_s2_q    <= slot_s1_q;
+    end
+  end
+
+  assign scaled = (SCALED_WIDTH'(product_s2_q) <<< 16) >>> shift_s2_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_s2_q) begin
+      gain_s3_q <= saturate((SCALED_WIDTH + 1)'(scaled));
+      slot_s3_q <= slot_s2_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1_q <= 1'b0;
+      valid_s2_q <= 1'b0;
+      valid_s3_q <= 1'b0;
+    end else begin
+      valid_s1_q <= issue_q;
+      valid_s2_q <= valid_s1_q;
+      valid_s3_q <= valid_s2_q;
+    end
+  end
+
+  // Steps and integrators
+  assign integral_sum = (slot_s3_q == SLOT_PHASE_KI) ?
+      (GAIN_WIDTH + 1)'(phase_integral_q) + (GAIN_WIDTH + 1)'(gain_s3_q) :
+      (GAIN_WIDTH + 1)'(timing_integral_q) + (GAIN_WIDTH + 1)'(gain_s3_q);
+
+  always_ff @(posedge clk) begin
+    if (seq_loops_state_valid && seq_loops_state == CW_SEQ_FREQ_ACQ) begin
+      phase_step_q <= '0;
+    end else if (valid_s3_q && slot_s3_q == SLOT_PHASE_KP) begin
+      phase_step_q <= gain_s3_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3_q && slot_s3_q == SLOT_TIMING_KP) begin
+      timing_step_q <= gain_s3_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_integral_q <= '0;
+    end else if (emit && phase_clear_q) begin
+      phase_integral_q <= '0;
+    end else if (valid_s3_q && slot_s3_q == SLOT_PHASE_KI) begin
+      phase_integral_q <= saturate((SCALED_WIDTH + 1)'(integral_sum));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timing_integral_q <= '0;
+    end else if (valid_s3_q && slot_s3_q == SLOT_TIMING_KI) begin
+      timing_integral_q <= saturate((SCALED_WIDTH + 1)'(integral_sum));
+    end
+  end
+
+  // Completion of both halves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loops_done_q  <= 1'b0;
+      update_seen_q <= 1'b0;
+    end else begin
+      loops_done_q  <= !emit & (loops_done_q | (valid_s3_q & (slot_s3_q == SLOT_TIMING_KI)));
+      update_seen_q <= !emit & (update_seen_q | seq_loops_update_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seq_loops_update_valid) begin
+      fll_enable_q <= seq_loops_next_state == CW_SEQ_FREQ_ACQ;
+      agc_subsample_q <= (seq_loops_next_state == CW_SEQ_TRACK) |
+          (seq_loops_next_state == CW_SEQ_LOCKED);
+      flush_q <= seq_loops_flush;
+      phase_clear_q <= seq_loops_phase_clear;
+    end
+  end
+
+  // Outputs
+  assign loops_seq_valid = start_q;
+  assign loops_seq_input = symbol_q;
+
+  assign loops_ingress_valid = event_valid_q;
+  assign loops_ingress_event = '{
+          count: symbol_q.tag.count,
+          nco_frequency: phase_integral_q,
+          nco_phase_step: phase_step_q,
+          counter_step: timing_integral_q,
+          counter_kick: timing_step_q,
+          fll_enable: fll_enable_q,
+          agc_subsample: agc_subsample_q,
+          flush: flush_q
+      };
+
+  // Only the gain fields of the configuration are read here
+  logic unused_config;
+  assign unused_config = ^ctrl_chan_pending_cfg;
+
+endmodule

@@ -1,0 +1,120 @@
+// Checker for cw_acq_seq
+module cw_acq_seq_checker
+  import cw_pkg::*;
+#(
+    parameter int unsigned FILTER_WIDTH = 21
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             loops_seq_valid,
+    input logic                             symbol_s1_q,
+    input logic                             symbol_s2_q,
+    input logic                             symbol_s3_q,
+    input logic                             symbol_s4_q,
+    input logic                             symbol_s5_q,
+    input logic                             window_end_s2_q,
+    input logic          [             5:0] ebn0_stages,
+    input cw_seq_state_e                    state_q,
+    input logic signed   [FILTER_WIDTH-1:0] filter_i_q,
+    input logic signed   [FILTER_WIDTH-1:0] filter_q_q,
+    input logic                             seq_loops_flush,
+    input logic                             seq_ctrl_lock_loss,
+    input logic                             seq_ctrl_reacquire,
+    input logic                             seq_loops_parity_flip,
+    input logic                             seq_surv_valid,
+    input logic                             seq_surv_locked
+);
+
+  // With random initial values the simulator can see a clock edge at time 0 before any flop is
+  // reset, so the checks start one cycle into the first reset
+  logic reset_seen;
+  logic armed;
+  initial begin
+    reset_seen = 1'b0;
+    armed = 1'b0;
+  end
+  always @(posedge clk) begin
+    reset_seen <= reset_seen | !rst_n;
+    armed <= armed | reset_seen;
+  end
+
+  localparam logic signed [FILTER_WIDTH-1:0] FILTER_MAX = FILTER_WIDTH'(1 << (CW_CORR_WIDTH - 1));
+
+  logic busy;
+  assign busy = symbol_s1_q | symbol_s2_q | symbol_s3_q | symbol_s4_q | symbol_s5_q;
+
+  SymbolOnlyWhenIdle :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) loops_seq_valid |-> !busy);
+
+  StateLegal :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    state_q inside {CW_SEQ_FREQ_ACQ, CW_SEQ_PHASE_ACQ, CW_SEQ_TRACK, CW_SEQ_LOCKED});
+
+  // Lock filters average magnitudes, so they stay between 0 and 2^19
+  LockFilterRange :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    filter_i_q >= 0 && filter_i_q <= FILTER_MAX && filter_q_q >= 0 && filter_q_q <= FILTER_MAX);
+
+  // Flush causes
+  OneFlushCause :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $onehot0(
+      {seq_ctrl_lock_loss, seq_ctrl_reacquire, seq_loops_parity_flip}
+  ));
+
+  LossEntersFreqAcq :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    seq_ctrl_lock_loss |-> state_q == CW_SEQ_FREQ_ACQ &&
+      $past(
+      state_q
+  ) inside {CW_SEQ_TRACK, CW_SEQ_LOCKED});
+
+  ReacquireEntersFreqAcq :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    seq_ctrl_reacquire |-> state_q == CW_SEQ_FREQ_ACQ && $past(
+      state_q
+  ) == CW_SEQ_PHASE_ACQ);
+
+  FlushHasCause :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    symbol_s5_q && seq_loops_flush |->
+      seq_ctrl_lock_loss || seq_ctrl_reacquire || seq_loops_parity_flip);
+
+  // Locked flags, one per symbol
+  LockedFlagPerSymbol :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) seq_surv_valid == symbol_s1_q);
+
+  LockedFlagKnown :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) seq_surv_valid |-> !$isunknown(
+      seq_surv_locked
+  ));
+
+  // The Eb/N0 report of a window is done before the next window ends
+  WindowAfterReport :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    symbol_s2_q && window_end_s2_q |-> ebn0_stages == '0);
+
+endmodule
+
+bind cw_acq_seq cw_acq_seq_checker #(
+    .FILTER_WIDTH(FILTER_WIDTH)
+) u_cw_acq_seq_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .loops_seq_valid      (loops_seq_valid),
+    .symbol_s1_q          (symbol_s1_q),
+    .symbol_s2_q          (symbol_s2_q),
+    .symbol_s3_q          (symbol_s3_q),
+    .symbol_s4_q          (symbol_s4_q),
+    .symbol_s5_q          (symbol_s5_q),
+    .window_end_s2_q      (window_end_s2_q),
+    .ebn0_stages          ({ebn0_t1_q, ebn0_t2_q, ebn0_t3_q, ebn0_t4_q, ebn0_t5_q, ebn0_t6_q}),
+    .state_q              (state_q),
+    .filter_i_q           (filter_i_q),
+    .filter_q_q           (filter_q_q),
+    .seq_loops_flush      (seq_loops_flush),
+    .seq_ctrl_lock_loss   (seq_ctrl_lock_loss),
+    .seq_ctrl_reacquire   (seq_ctrl_reacquire),
+    .seq_loops_parity_flip(seq_loops_parity_flip),
+    .seq_surv_valid       (seq_surv_valid),
+    .seq_surv_locked      (seq_surv_locked)
+);

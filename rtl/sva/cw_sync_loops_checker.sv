@@ -1,0 +1,142 @@
+// Checker for cw_sync_loops
+module cw_sync_loops_checker
+  import cw_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH = 2,
+    parameter int unsigned QUEUE_LEVEL_WIDTH = 2
+) (
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        bm_loops_valid,
+    input logic                [QUEUE_LEVEL_WIDTH-1:0] queue_level_q,
+    input logic                                        queue_pop,
+    input logic                                        busy_q,
+    input logic                                        loops_seq_valid,
+    input logic                                        seq_loops_state_valid,
+    input logic                                        seq_loops_update_valid,
+    input logic                                        loops_ingress_valid,
+    input cw_loop_correction_t                         loops_ingress_event
+);
+
+  // With random initial values the simulator can see a clock edge at time 0 before any flop is
+  // reset, so the checks start one cycle into the first reset
+  logic reset_seen;
+  logic armed;
+  initial begin
+    reset_seen = 1'b0;
+    armed = 1'b0;
+  end
+  always @(posedge clk) begin
+    reset_seen <= reset_seen | !rst_n;
+    armed <= armed | reset_seen;
+  end
+
+  localparam int unsigned OUTSTANDING_WIDTH = 8;
+
+  logic [OUTSTANDING_WIDTH-1:0] outstanding_q;
+  logic [CW_SYMBOL_WIDTH-1:0] last_count_q;
+  logic event_seen_q;
+  logic state_given_q;
+  logic update_given_q;
+
+  // Symbols taken and events not yet sent
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + OUTSTANDING_WIDTH'(bm_loops_valid) -
+          OUTSTANDING_WIDTH'(loops_ingress_valid);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_count_q <= '0;
+      event_seen_q <= 1'b0;
+    end else if (loops_ingress_valid) begin
+      last_count_q <= loops_ingress_event.count;
+      event_seen_q <= 1'b1;
+    end
+  end
+
+  // Sequencer answers of the symbol in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_given_q  <= 1'b0;
+      update_given_q <= 1'b0;
+    end else if (loops_seq_valid) begin
+      state_given_q  <= 1'b0;
+      update_given_q <= 1'b0;
+    end else begin
+      state_given_q  <= state_given_q | seq_loops_state_valid;
+      update_given_q <= update_given_q | seq_loops_update_valid;
+    end
+  end
+
+  // Input queue
+  QueueNoOverflow :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    bm_loops_valid && (queue_level_q == QUEUE_LEVEL_WIDTH'(QUEUE_DEPTH)) |-> queue_pop);
+
+  QueueLevelInRange :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    queue_level_q <= QUEUE_LEVEL_WIDTH'(QUEUE_DEPTH));
+
+  InputKnown :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !$isunknown(bm_loops_valid));
+
+  // One symbol at a time through the sequencer
+  SymbolOnlyWhenIdle :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) queue_pop |-> !busy_q);
+
+  StateOncePerSymbol :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    seq_loops_state_valid |-> !state_given_q && !loops_seq_valid);
+
+  UpdateAfterState :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    seq_loops_update_valid |-> state_given_q && !update_given_q);
+
+  EventAfterUpdate :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) loops_ingress_valid |-> update_given_q);
+
+  // One event per symbol, in symbol order
+  EventHasSymbol :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) loops_ingress_valid |-> outstanding_q != '0);
+
+  OutstandingBound :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    outstanding_q <= OUTSTANDING_WIDTH'(QUEUE_DEPTH + 1));
+
+  EventInOrder :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    loops_ingress_valid && event_seen_q |->
+      loops_ingress_event.count == last_count_q + 1'b1);
+
+  EventKnown :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) loops_ingress_valid |-> !$isunknown(
+      loops_ingress_event
+  ));
+
+  EventIsPulse :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    loops_ingress_valid |=> !loops_ingress_valid);
+
+endmodule
+
+bind cw_sync_loops cw_sync_loops_checker #(
+    .QUEUE_DEPTH      (QUEUE_DEPTH),
+    .QUEUE_LEVEL_WIDTH(QUEUE_LEVEL_WIDTH)
+) u_cw_sync_loops_checker (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .bm_loops_valid        (bm_loops_valid),
+    .queue_level_q         (queue_level_q),
+    .queue_pop             (queue_pop),
+    .busy_q                (busy_q),
+    .loops_seq_valid       (loops_seq_valid),
+    .seq_loops_state_valid (seq_loops_state_valid),
+    .seq_loops_update_valid(seq_loops_update_valid),
+    .loops_ingress_valid   (loops_ingress_valid),
+    .loops_ingress_event   (loops_ingress_event)
+);
