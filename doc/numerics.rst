@@ -308,6 +308,14 @@ The sequencer is updated once per symbol after the loops, in this order:
 3. A reacquisition or a loss of lock counts in the lock-loss counter (loss only) or the reacquisition counter,
    clears ``L_i`` and ``L_q``, and flushes the trellis as an event of symbol ``n + 8``.
 
+When symbol ``n`` enters FREQ_ACQ, its own event already carries ``I_phase = 0``, while the phase step
+computed from ``n`` is kept. The thresholds are unsigned 20-bit values compared with the signed 21-bit ``M``.
+
+A flushing epoch that changes ``mode``, ``counter_step`` or ``counter_reciprocal`` restarts the sequencer
+before the first symbol of the epoch: that symbol runs in FREQ_ACQ with ``t = 0``, the lock filters and
+``I_phase`` are cleared, and ``I_timing`` is kept. A restart counts in no counter and adds no flush beyond the
+epoch's own.
+
 ``st(n)`` is the state before symbol ``n`` is counted. The state change made at symbol ``n`` is an event of
 symbol ``n + 8`` for the sample-rate units (FLL run or freeze, AGC subsampling), and takes effect in the loops
 and the locked flag from symbol ``n + 1``.
@@ -315,7 +323,8 @@ and the locked flag from symbol ``n + 1``.
 The Eb/N0 estimator sums ``|C_i|`` and ``C_i^2`` over windows of ``2^ebn0_window_log2`` symbols. At a window
 end, with ``mu = S1 >> k`` and ``v = (S2 >> k) - mu^2`` (0 if negative), it reports
 ``ebn0_log2 = lg(mu^2) - lg(v)``, where ``lg(x)`` is ``8 * floor(log2 x)`` plus the three bits below the
-leading one (0 for ``x = 0``), a signed value in eighths of an octave. It is a status value and feeds nothing.
+leading one (zero bits below bit 0 for ``x < 8``, and 0 for ``x = 0``), a signed value in eighths of an octave.
+The windows restart at the channel start and at every epoch. It is a status value and feeds nothing.
 
 Survivor memory and traceback
 -----------------------------
