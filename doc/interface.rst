@@ -1,0 +1,438 @@
+Interface
+=========
+
+``cw_demod`` has one clock, one reset, an APB4 completer for the registers and coefficient RAMs, one
+AXI4-Stream input and one AXI4-Stream output per channel, and one interrupt line. Every port is synchronous
+to ``clk``. The per-channel ports are packed arrays indexed by channel, so ``s_axis_tdata[2]`` is the input
+word of channel 2. What the channels compute is defined in :doc:`numerics`, and how they are built in
+:doc:`architecture`.
+
+Ports
+-----
+
+``NUM_CHANNELS`` is a parameter of ``cw_demod`` (default 4, at most 15 because each channel takes one 4 KiB
+window of the 16-bit APB address space).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 26 42
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - 480 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - block reset, active low, asserted asynchronously
+   * - ``apb_psel``
+     - in
+     - 1
+     - APB select
+   * - ``apb_penable``
+     - in
+     - 1
+     - APB enable (access phase)
+   * - ``apb_pwrite``
+     - in
+     - 1
+     - 1 for a write
+   * - ``apb_paddr``
+     - in
+     - 16
+     - byte address
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - write byte strobes
+   * - ``apb_pprot``
+     - in
+     - 3
+     - protection type, ignored
+   * - ``apb_prdata``
+     - out
+     - 32
+     - read data
+   * - ``apb_pready``
+     - out
+     - 1
+     - transfer complete
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - transfer failed, valid while ``apb_pready`` is high
+   * - ``s_axis_tvalid``
+     - in
+     - ``[NUM_CHANNELS-1:0]``
+     - input sample valid
+   * - ``s_axis_tdata``
+     - in
+     - ``[NUM_CHANNELS-1:0][31:0]``
+     - input sample
+   * - ``s_axis_tready``
+     - out
+     - ``[NUM_CHANNELS-1:0]``
+     - input sample taken
+   * - ``m_axis_tvalid``
+     - out
+     - ``[NUM_CHANNELS-1:0]``
+     - output bit valid
+   * - ``m_axis_tdata``
+     - out
+     - ``[NUM_CHANNELS-1:0][7:0]``
+     - output bit and reliability
+   * - ``m_axis_tuser``
+     - out
+     - ``[NUM_CHANNELS-1:0][1:0]``
+     - ``{locked, discontinuity}``
+   * - ``m_axis_tready``
+     - in
+     - ``[NUM_CHANNELS-1:0]``
+     - output bit taken
+   * - ``irq``
+     - out
+     - 1
+     - interrupt, level, active high
+
+Streams
+-------
+
+Both streams follow AXI4-Stream with TVALID and TREADY only. A transfer happens at a rising edge of ``clk``
+at which TVALID and TREADY are both high. Once the block raises ``m_axis_tvalid`` it keeps it high and keeps
+``m_axis_tdata`` and ``m_axis_tuser`` stable until the beat is taken, in every power state and across a
+channel reset. The source on ``s_axis`` must do the same, and the block may lower ``s_axis_tready`` at any
+time.
+
+Input beat:
+
+======== =========== ==================================================
+bits     field       meaning
+======== =========== ==================================================
+11:0     I           in-phase sample, two's complement
+15:12    reserved    ignored
+27:16    Q           quadrature sample, two's complement
+31:28    reserved    ignored
+======== =========== ==================================================
+
+The source can run at up to 80 Msample/s per channel (one beat in 6 cycles) on average, and beats closer
+together are taken while the input FIFO has room. Nothing is dropped on the input side. When a channel cannot
+keep up, ``s_axis_tready`` stays low and the INPUT_STALL status bit is set.
+
+Output beat:
+
+=================== ============= =========================================================================
+signal, bits        field         meaning
+=================== ============= =========================================================================
+``tdata[0]``        bit           hard bit, in transmission order
+``tdata[3:1]``      reserved      0
+``tdata[7:4]``      reliability   ACS margin of the bit's symbol, 0 (least reliable) to 15
+``tuser[0]``        discontinuity first bit of a new trellis, or first bit after bits were dropped
+``tuser[1]``        locked        the sequencer was in LOCKED at the bit's symbol
+=================== ============= =========================================================================
+
+An ARTM symbol gives two beats with the same reliability and locked flag, the first bit of the symbol first.
+After one or more bits were dropped at a full output FIFO or discarded by a channel reset, the next bit
+written to the FIFO carries the discontinuity flag, even if the sink is stalled at that time.
+The first bit of every trellis (after a channel reset, a flushing epoch, a reacquisition or a parity flip)
+carries it too.
+
+APB
+---
+
+The completer takes one transfer at a time. Register accesses have exactly one wait state, so the access
+phase lasts two cycles and PREADY is high in its second cycle. A register write takes effect at the rising
+edge that ends the first cycle of the access phase, and a register read returns the value held just before
+that edge. Coefficient accesses wait for the channel's coefficient RAM. Their access phase lasts five cycles when
+no pulse-cache load is running and at most 72 cycles in every case.
+
+Every register is 32 bits wide and ``apb_paddr[1:0]`` must be 0. A write must have ``apb_pstrb`` equal to
+``4'b1111``. A transfer returns PSLVERR, with ``apb_prdata`` at 0 and nothing changed in the block, when any
+of these hold:
+
+* the address is not in the register map below (including a channel window above ``NUM_CHANNELS``, the gaps
+  in a window, and an address with ``apb_paddr[1:0]`` not 0),
+* a write has a byte strobe low,
+* a write goes to a read-only register,
+* a write carries a reserved code (MODE above 3, TRACEBACK_DEPTH other than 16, 24, 32, 40 or 48, a
+  TAP_COUNT field above 32, a POWER field of 3 for an existing channel),
+* a write of 1 to APPLY.BUSY while BUSY is 1.
+
+Reserved bits of a register read as 0 and ignore writes, and a read ignores ``apb_pstrb``.
+
+Register map
+------------
+
+The global window is at 0x0000, and channel ``c`` has its own window at ``0x1000 * (c + 1)``. Offsets in the
+channel tables are relative to the channel window. Access types:
+
+====== ============================================================================================
+type   meaning
+====== ============================================================================================
+RO     read only
+RW     read and write
+W1C    read, and a write of 1 clears the bit
+W1S    a write of 1 starts an action, a write of 0 does nothing, read as described
+WC     read, and any write clears the counter
+====== ============================================================================================
+
+Global window
+~~~~~~~~~~~~~
+
+====== ===================== ====== ============ ===============================================================
+offset register              type   reset        fields
+====== ===================== ====== ============ ===============================================================
+0x000  ID                    RO     0x4357444D   31:0 identification, ASCII "CWDM"
+0x004  VERSION               RO     0x00000100   15:8 MAJOR (1), 7:0 MINOR (0)
+0x008  CHAN_COUNT            RO     NUM_CHANNELS 3:0 number of channels
+0x010  POWER                 RW     0x00000000   ``2c+1:2c`` power state of channel ``c`` (0 OFF, 1 HOLD, 2 RUN)
+0x014  SOFT_RESET            W1S    0x0000000F   bit ``c``: write 1 to reset the core of channel ``c``, reads 1
+                                                 while that core is held in reset for any reason
+0x018  IRQ_SUMMARY           RO     0x00000000   bit ``c``: channel ``c`` has a STATUS bit set whose IRQ_ENABLE bit
+                                                 is set
+0x01C  IRQ_SUMMARY_ENABLE    RW     0x0000000F   bit ``c``: channel ``c`` may drive ``irq``
+====== ===================== ====== ============ ===============================================================
+
+The reset values of SOFT_RESET and IRQ_SUMMARY_ENABLE have one bit per channel (0xF for four channels).
+SOFT_RESET reads all ones after ``rst_n`` because every channel starts in OFF.
+
+``irq`` is registered. It is high in the cycle after any bit of ``IRQ_SUMMARY & IRQ_SUMMARY_ENABLE`` is set,
+and low in the cycle after none is.
+
+Channel configuration
+~~~~~~~~~~~~~~~~~~~~~
+
+These are the shadow registers, one per field of the channel configuration. A write changes only the shadow.
+The channel uses the shadows after the next APPLY (see below). The names of the fields are those of
+:doc:`numerics`.
+
+====== ======================= ==== =========== ==============================================================
+offset register                type reset       fields
+====== ======================= ==== =========== ==============================================================
+0x000  MODE                    RW   0x00000000  2:0 VALUE ``mode`` (0 SOQPSK-MIL, 1 SOQPSK-TG, 2 PCM/FM, 3 ARTM)
+0x004  INGRESS                 RW   0x00000000  3:0 DC_SHIFT ``dc_shift``, 8 AGC_ENABLE ``agc_enable``
+0x008  AGC_GAIN_INIT           RW   0x00001000  15:0 VALUE ``agc_gain_init`` (Q4.12, 0x1000 is unity)
+0x00C  AGC_GAIN_LIMIT          RW   0xFFFF0000  15:0 MIN ``agc_gain_min``, 31:16 MAX ``agc_gain_max``
+0x010  AGC_REFERENCE           RW   0x00000000  23:0 VALUE ``agc_reference``
+0x014  AGC_CTRL                RW   0x00000000  3:0 WINDOW_LOG2 ``agc_window_log2``, 12:8 ATTACK
+                                                ``agc_attack_shift``, 20:16 DECAY ``agc_decay_shift``, 26:24
+                                                SUBSAMPLE_LOG2 ``agc_track_subsample_log2``
+0x018  NCO_FREQUENCY_INIT      RW   0x00000000  31:0 VALUE ``nco_frequency_init`` (signed)
+0x01C  FLL_SHIFT               RW   0x00000000  4:0 VALUE ``fll_shift``
+0x020  COUNTER_STEP            RW   0x80000000  31:0 VALUE ``counter_step`` (Q1.31, reset is 4 samples per
+                                                symbol)
+0x024  COUNTER_RECIPROCAL      RW   0x00004000  15:0 VALUE ``counter_reciprocal`` (Q2.14)
+0x028  PARITY_OFFSET           RW   0x00000000  0 VALUE ``parity_offset``
+0x02C  TAP_COUNT               RW   0x00000000  5:0 Y0, 13:8 Y1, 21:16 Y2, 29:24 EL (``tap_count[0]`` to
+                                                ``tap_count[3]``)
+0x030  MF_SHIFT                RW   0x00000000  3:0 VALUE ``mf_shift``
+0x034  TRACEBACK_DEPTH         RW   0x00000010  5:0 VALUE ``traceback_depth``
+0x038  MARGIN_SHIFT            RW   0x00000000  3:0 VALUE ``margin_shift``
+0x03C  TAP_START               RW   0x00000000  3:0 Y0, 11:8 Y1, 19:16 Y2, 27:24 EL (``tap_start[0]`` to
+                                                ``tap_start[3]``)
+0x040  PHASE_KP_ACQ            RW   0x00000000  7:0 MANT, 12:8 SHIFT
+0x044  PHASE_KI_ACQ            RW   0x00000000  7:0 MANT, 12:8 SHIFT
+0x048  PHASE_KP_TRK            RW   0x00000000  7:0 MANT, 12:8 SHIFT
+0x04C  PHASE_KI_TRK            RW   0x00000000  7:0 MANT, 12:8 SHIFT
+0x050  TIMING_KP_ACQ           RW   0x00000000  7:0 MANT, 12:8 SHIFT
+0x054  TIMING_KI_ACQ           RW   0x00000000  7:0 MANT, 12:8 SHIFT
+0x058  TIMING_KP_TRK           RW   0x00000000  7:0 MANT, 12:8 SHIFT
+0x05C  TIMING_KI_TRK           RW   0x00000000  7:0 MANT, 12:8 SHIFT
+0x060  FREQ_DWELL              RW   0x00000000  15:0 VALUE ``freq_dwell``
+0x064  PHASE_DWELL             RW   0x00000000  15:0 VALUE ``phase_dwell``
+0x068  TRACK_DWELL             RW   0x00000000  15:0 VALUE ``track_dwell``
+0x06C  LOCK_CTRL               RW   0x00000000  3:0 LOCK_SHIFT ``lock_shift``, 11:8 EBN0_WINDOW_LOG2
+                                                ``ebn0_window_log2``
+0x070  LOCK_ON_THRESHOLD       RW   0x00000000  19:0 VALUE ``lock_on_threshold``
+0x074  LOCK_OFF_THRESHOLD      RW   0x00000000  19:0 VALUE ``lock_off_threshold``
+====== ======================= ==== =========== ==============================================================
+
+The eight loop gain registers map to ``phase_kp_acq_mant`` and ``phase_kp_acq_shift`` and so on. They reset
+to 0, which leaves both loops open until software writes them. Software must keep ``tap_start + tap_count``
+at most 40 for every pulse and SUBSAMPLE_LOG2 at most WINDOW_LOG2, which the block does not check.
+
+Channel control and status
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+====== ===================== ==== =========== ================================================================
+offset register              type reset       fields
+====== ===================== ==== =========== ================================================================
+0x100  APPLY                 W1S  0x00000000  0 BUSY (write 1 to apply the shadows), 1 PENDING (RO), 2 FLUSHING
+                                              (RO)
+0x104  STATUS                W1C  0x00000000  sticky event bits, see below
+0x108  IRQ_ENABLE            RW   0x00000000  one enable per STATUS bit, same positions
+0x10C  STATE                 RO   0x00000001  2:0 SEQ sequencer state, 4 LOCKED, 8 CORE_CLOCK
+0x110  AGC_GAIN              RO   0x00000000  15:0 VALUE, the gain in use (Q4.12)
+0x114  FLL_FREQUENCY         RO   0x00000000  31:0 VALUE, the FLL register ``F_fll`` (signed)
+0x118  EBN0                  RO   0x00000000  31:0 VALUE, ``ebn0_log2`` of the last window (signed, eighths of
+                                              an octave, sign-extended)
+0x11C  EPOCH_SYMBOL          RO   0x00000000  15:0 VALUE, symbol count ``m_e`` at which the last epoch started
+0x120  INPUT_SAT_COUNT       WC   0x00000000  31:0 VALUE, input samples with a component at -2048 or 2047
+0x124  AGC_SAT_COUNT         WC   0x00000000  31:0 VALUE, AGC output samples with a component at -2048 or
+                                              2047
+0x128  DROP_COUNT            WC   0x00000000  31:0 VALUE, bits dropped at a full output FIFO or discarded by
+                                              a channel reset
+0x12C  LOCK_LOSS_COUNT       WC   0x00000000  31:0 VALUE, transitions from TRACK or LOCKED to FREQ_ACQ
+0x130  REACQ_COUNT           WC   0x00000000  31:0 VALUE, transitions from PHASE_ACQ to FREQ_ACQ
+0x800  COEF[0] to COEF[255]  RW   undefined   15:0 TAP_EVEN, 31:16 TAP_ODD (signed taps)
+====== ===================== ==== =========== ================================================================
+
+STATE.SEQ uses the codes IDLE 0, FREQ_ACQ 1, PHASE_ACQ 2, TRACK 3, LOCKED 4. STATE.LOCKED is the locked flag
+of the latest symbol (1 when the sequencer was in LOCKED at that symbol), and CORE_CLOCK is 1 while the
+channel core clock runs. The status values (STATE.SEQ, LOCKED, AGC_GAIN, FLL_FREQUENCY, EBN0) come from the
+channel core. They hold their last value in HOLD and read their reset values (FREQ_ACQ and zeros) while the
+core is in reset.
+
+The counters saturate at 0xFFFFFFFF. A write of any value clears a counter.
+
+Coefficient word ``w`` is at channel offset ``0x800 + 4 * w``, and slot ``k`` holds words ``16 * k`` to
+``16 * k + 15`` (the slot layout is in :doc:`numerics`, "Matched-filter bank"). The RAM contents are not
+changed by any reset and are undefined after power-up.
+
+STATUS bits
+~~~~~~~~~~~
+
+=== ================= ============================================================================
+bit name              set when
+=== ================= ============================================================================
+0   OVERFLOW          a bit is dropped because the output FIFO is full
+1   INPUT_STALL       the meter holds a sample back because the symbol stages have no room
+2   LOCK_LOSS         LOCK_LOSS_COUNT counts (the sequencer leaves TRACK or LOCKED on loss of lock)
+3   REACQUIRE         REACQ_COUNT counts (PHASE_ACQ ran out of dwell)
+4   LOCK              the locked flag rises
+5   EPOCH_DONE        APPLY.BUSY falls after every unit of a running channel switched
+6   INPUT_SATURATION  INPUT_SAT_COUNT counts
+7   AGC_SATURATION    AGC_SAT_COUNT counts
+=== ================= ============================================================================
+
+A status bit records its event whether or not its IRQ_ENABLE bit is set. Bits 31:8 are reserved.
+
+Configuration epochs
+--------------------
+
+Software writes the shadows of a channel and then writes 1 to APPLY.BUSY. The write takes a snapshot of the
+shadows, and BUSY and PENDING rise. At the next symbol strobe of the channel the snapshot is copied into the
+pending set that the units read, the epoch starts with that symbol (``m_e``), EPOCH_SYMBOL takes its count and
+PENDING falls. The units switch as the new epoch reaches them. BUSY falls, and EPOCH_DONE is set, when the
+survivor memory hands out symbol ``m_e``, which happens only after every unit has switched. That is at most
+``D + 7`` symbols after ``m_e``, with ``D`` the traceback depth of the new epoch, and earlier when a
+reacquisition flushes the trellis in between.
+
+While PENDING is high, FLUSHING shows whether the change is a flushing one, that is whether the snapshot
+differs from the pending set in MODE, COUNTER_STEP, COUNTER_RECIPROCAL, TAP_COUNT, TAP_START, MF_SHIFT or
+TRACEBACK_DEPTH.
+
+For example, a live change from SOQPSK-MIL to ARTM writes MODE, COUNTER_STEP, COUNTER_RECIPROCAL, TAP_COUNT,
+TAP_START and the gains, writes 1 to APPLY, and polls APPLY until it reads 0. Bits of the old epoch still come
+out under the old mode, and the first bit of the new trellis carries the discontinuity flag.
+
+Shadow writes after the APPLY write stay in the shadows for the next APPLY, so software can prepare the next
+set while the current one is still pending.
+
+The copy depends on the power state:
+
+* In RUN it waits for the next symbol strobe, as above.
+* In HOLD it waits for the first symbol strobe after the channel is back in RUN.
+* While the channel core is in reset (OFF, a soft reset, or ``rst_n``), the shadows are copied straight into
+  the pending set by the APPLY write, and BUSY does not rise. The core leaves reset with the pending set.
+  EPOCH_DONE is not set.
+* If the core enters reset while BUSY is high, a snapshot still pending is copied at once and BUSY falls
+  without EPOCH_DONE.
+
+Reset and power states
+----------------------
+
+``rst_n`` resets the whole block: every register to the value in the tables, every channel to OFF, every
+output FIFO and output slice to empty, and ``irq`` low. Its assertion is asynchronous, and its release is
+synchronized by two flops, so the block leaves reset after the second rising edge of ``clk`` at which
+``rst_n`` is high. While the block is in reset PREADY, every TREADY and every TVALID are low. An APB transfer
+presented during reset waits with PREADY low and completes normally after the release, and the first PREADY
+can be high in the cycle after the third rising edge at which ``rst_n`` is high.
+
+Each channel is in one of three power states, set in POWER:
+
+===== ============== ========== ================= =============================================================
+state core clock     core reset ``s_axis_tready`` output
+===== ============== ========== ================= =============================================================
+RUN   running        released   follows the input running
+                                FIFO
+HOLD  stopped        released   low               the output FIFO keeps draining, the presented beat stays
+OFF   stopped        held       low               the FIFO is discarded and counted, the presented beat stays
+===== ============== ========== ================= =============================================================
+
+In HOLD the channel keeps its state, and continues from it when RUN returns. If a pulse-cache load is running
+when HOLD is written, the core clock runs on until the load has read its last word, so the coefficient RAM is
+never left busy. CORE_CLOCK shows when the clock has stopped.
+
+A soft reset (a write of 1 to SOFT_RESET bit ``c``) resets the core of channel ``c`` in its current power
+state and releases it again. A soft reset in OFF has no effect. OFF and a soft reset do the same to the
+channel:
+
+* the core (everything from the ingress to the bit output) returns to its reset state, which starts a new
+  trellis and acquisition from FREQ_ACQ,
+* the output FIFO behind the output slice is emptied, its bits are added to DROP_COUNT, and the next bit
+  written carries the discontinuity flag (OVERFLOW is not set),
+* bits still in the detector are lost without being counted,
+* the beat presented on ``m_axis`` stays valid until it is taken,
+* the registers of the channel, its status bits, counters and coefficient RAM keep their values, and
+  EPOCH_SYMBOL reads 0.
+
+Other channels and APB are not affected. An access to a channel completes in every power state and during a
+channel reset, and no access waits for the channel core.
+
+First cycles after a change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the rising edges at which ``s_axis`` can take a beat, counted from the edge ``E`` at which the
+APB write completes (the edge at which PSEL, PENABLE and PREADY are high). The write itself takes effect at
+``E - 1``. A beat can be taken at the first edge given if TVALID is high and the input FIFO has room, which it
+always has after a reset.
+
+=================================== ================================ ====================================
+write                               last edge that can take a beat   first edge that can take a beat again
+=================================== ================================ ====================================
+POWER from RUN to HOLD              ``E``                            ``E + 1`` after the write back to RUN
+POWER from RUN to OFF               ``E - 1``                        ``E + 3`` after the write to RUN
+SOFT_RESET in RUN                   ``E - 1``                        ``E + 4``
+=================================== ================================ ====================================
+
+A beat that the source presents while TREADY is low stays on the port and is taken after the channel is back
+in RUN. Note that a beat taken at ``E - 1`` by a channel going to OFF or into a soft reset is lost with the
+rest of the core.
+
+``m_axis`` never waits for the channel core. After ``rst_n`` its TVALID is low until the first bit. A channel
+reset leaves a presented beat in place, and a beat can be taken at any edge at which TVALID and TREADY are
+high.
+
+Requests that meet
+------------------
+
+========================================================= =================================================
+requests                                                  outcome
+========================================================= =================================================
+APB access and pulse-cache load on one coefficient RAM    the load goes first, the APB access waits, and its
+                                                          access phase lasts at most 72 cycles
+status event and W1C clear of the same bit in one cycle   the bit stays set
+counter increment and clear in one cycle                  the counter holds the increment (1 for a single
+                                                          event)
+counter increment at 0xFFFFFFFF                           the counter stays at 0xFFFFFFFF
+APPLY write while BUSY is 1                               PSLVERR, nothing changes
+shadow write while PENDING is 1                           stays in the shadow for the next APPLY
+POWER or SOFT_RESET write while a beat is on ``s_axis``   the beat stays on the port until TREADY returns
+POWER or SOFT_RESET write while a beat is on ``m_axis``   the beat stays valid until taken
+APB access to a channel in OFF, HOLD or in reset          completes, coefficient accesses without waiting
+                                                          for a load
+write to an undefined or read-only address                PSLVERR, nothing changes
+write of a reserved code                                  PSLVERR, nothing changes
+write with a byte strobe low                              PSLVERR, nothing changes
+========================================================= =================================================
+
+DROP_COUNT can grow by more than 1 in one cycle when a channel reset discards the FIFO. If a clear meets that
+increment, the counter holds the number of bits discarded in that cycle.

@@ -1,0 +1,18 @@
+// sva
+rtl/sva/cw_sram_1p_checker.sv
+rtl/sva/cw_ingress_checker.sv
+rtl/sva/cw_agc_checker.sv
+rtl/sva/cw_freq_acq_checker.sv
+rtl/sva/cw_interp_checker.sv
+rtl/sva/cw_coef_ram_checker.sv
+rtl/sva/cw_mf_bank_checker.sv
+rtl/sva/cw_branch_metric_checker.sv
+rtl/sva/cw_acs_checker.sv
+rtl/sva/cw_survivor_checker.sv
+rtl/sva/cw_sync_loops_checker.sv
+rtl/sva/cw_acq_seq_checker.sv
+rtl/sva/cw_bit_out_checker.sv
+rtl/sva/cw_out_buffer_checker.sv
+rtl/sva/cw_ctrl_regs_checker.sv
+rtl/sva/cw_ctrl_checker.sv
+rtl/sva/cw_channel_checker.sv

@@ -1,0 +1,120 @@
+// Checker for cw_channel: core reset and clock gating, input port closure and output port stability
+module cw_channel_checker
+  import cw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input cw_power_e ctrl_chan_power,
+    input logic      ctrl_chan_core_reset,
+    input logic      core_rst_n,
+    input logic      core_in_reset,
+    input logic      core_clock_enable_q,
+    input logic      run_q,
+    input logic      mf_ctrl_load_busy,
+
+    input logic s_axis_tready,
+    input logic m_axis_tvalid,
+    input logic m_axis_tready,
+    input logic [7:0] m_axis_tdata,
+    input logic [1:0] m_axis_tuser,
+
+    input logic chan_ctrl_apply_take,
+    input logic ctrl_chan_apply_pending,
+    input logic chan_ctrl_epoch_done
+);
+
+  // Flops start random in simulation, so the checks wait until a reset has been seen. The flag needs
+  // its declared start value for that, which is why it has no reset of its own.
+  logic checks_on;
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  /* verilator lint_on PROCASSINIT */
+
+  assign checks_on = rst_n & reset_seen;
+
+  // The synchronous copy tracks the synchronizer exactly
+  ResetCopyMatches :
+  assert property (@(posedge clk) disable iff (!checks_on) core_in_reset == !core_rst_n);
+
+  ResetWithRequest :
+  assert property (@(posedge clk) disable iff (!checks_on) ctrl_chan_core_reset |-> core_in_reset);
+
+  // No transfer into a core that is in reset, stopped or not in RUN
+  InputClosedInReset :
+  assert property (@(posedge clk) disable iff (!checks_on) core_in_reset |-> !s_axis_tready);
+
+  InputOnlyInRun :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    s_axis_tready |-> run_q && core_clock_enable_q);
+
+  // Clock gating follows the power state
+  ClockRunsInRun :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    ctrl_chan_power == CW_POWER_RUN |=> core_clock_enable_q);
+
+  ClockStopsInOff :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    ctrl_chan_power == CW_POWER_OFF |=> !core_clock_enable_q);
+
+  HoldStopsAfterLoad :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    ctrl_chan_power == CW_POWER_HOLD && !mf_ctrl_load_busy |=> !core_clock_enable_q);
+
+  HoldKeepsLoadRunning :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    ctrl_chan_power == CW_POWER_HOLD && mf_ctrl_load_busy |=> core_clock_enable_q);
+
+  // Output beat stays until taken, in every power state and across a channel reset
+  OutputHeld :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    m_axis_tvalid && !m_axis_tready
+    |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tuser
+  ));
+
+  OutputValidKnown :
+  assert property (@(posedge clk) disable iff (!checks_on) !$isunknown(m_axis_tvalid));
+
+  OutputBeatKnown :
+  assert property (@(posedge clk) disable iff (!checks_on) m_axis_tvalid |-> !$isunknown(
+      {m_axis_tdata, m_axis_tuser}
+  ));
+
+  // Epoch handshake towards the control unit
+  TakeOnlyWhilePending :
+  assert property (@(posedge clk) disable iff (!checks_on) chan_ctrl_apply_take |-> ctrl_chan_apply_pending);
+
+  NoHandshakeInReset :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    core_in_reset |-> !chan_ctrl_apply_take && !chan_ctrl_epoch_done);
+
+endmodule
+
+bind cw_channel cw_channel_checker u_cw_channel_checker (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .ctrl_chan_power        (ctrl_chan_power),
+    .ctrl_chan_core_reset   (ctrl_chan_core_reset),
+    .core_rst_n             (core_rst_n),
+    .core_in_reset          (core_in_reset),
+    .core_clock_enable_q    (core_clock_enable_q),
+    .run_q                  (run_q),
+    .mf_ctrl_load_busy      (mf_ctrl_load_busy),
+    .s_axis_tready          (s_axis_tready),
+    .m_axis_tvalid          (m_axis_tvalid),
+    .m_axis_tready          (m_axis_tready),
+    .m_axis_tdata           (m_axis_tdata),
+    .m_axis_tuser           (m_axis_tuser),
+    .chan_ctrl_apply_take   (chan_ctrl_apply_take),
+    .ctrl_chan_apply_pending(ctrl_chan_apply_pending),
+    .chan_ctrl_epoch_done   (chan_ctrl_epoch_done)
+);
