@@ -378,8 +378,9 @@ pseudo-symbol weights, the trellis connectivity and the parity retry of the sequ
 Configuration epochs
 --------------------
 
-Software writes the shadow registers and sets APPLY. At the next symbol strobe the interpolator copies the
-shadows into the pending set, toggles the epoch bit and tags that symbol ``m_e``. The sample-rate units adopt
+Software writes the shadow registers and sets APPLY, which takes a snapshot of the shadows. At the next
+symbol strobe the interpolator toggles the epoch bit and tags that symbol ``m_e``, and the control unit copies
+the snapshot into the pending set. The sample-rate units adopt
 the new values at ``A(m_e)`` (the NCO, AGC and DC remover from that sample, the counter from that basepoint),
 and every symbol-rate unit adopts them with the record of symbol ``m_e``. A change of ``mode``,
 ``counter_step``, ``counter_reciprocal``, ``tap_count``, ``tap_start``, ``mf_shift`` or ``traceback_depth`` is a flushing
