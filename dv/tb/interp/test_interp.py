@@ -1,0 +1,561 @@
+# Unit tests of cw_interp against an independent model of the interpolator numerics
+
+import math
+import os
+import random
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb_tools import runner as cocotb_runner
+from cocotb_tools.check_results import get_results
+
+REPO_ROOT = Path(__file__).resolve().parents[3]
+BUILD_ROOT = Path(os.environ.get("CW_BUILD_ROOT", REPO_ROOT / "build"))
+BUILD_JOBS = int(os.environ.get("CW_BUILD_JOBS", "2"))
+HARNESS = Path(__file__).resolve().parent / "cw_interp_tb.sv"
+CLOCK_PERIOD_NS = 10
+SAMPLE_SPACING = 5
+FEEDBACK_GAP = 6
+WATCHDOG_CYCLES = 400000
+ONE = 1 << 31
+
+
+# Packed structs of cw_pkg, fields listed from the most significant end
+
+class Packed:
+    def __init__(self, *fields):
+        self.fields = fields
+        self.width = sum(width for _, width in fields)
+
+    def pack(self, **values):
+        word = 0
+        for name, width in self.fields:
+            word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
+        return word
+
+    def unpack(self, word):
+        values = {}
+        for name, width in reversed(self.fields):
+            values[name] = word & ((1 << width) - 1)
+            word >>= width
+        return values
+
+
+def signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+SAMPLE_RECORD = Packed(
+    ("q", 12), ("i", 12), ("index", 16), ("correction_valid", 1), ("count", 16),
+    ("nco_frequency", 32), ("nco_phase_step", 32), ("counter_step", 32), ("counter_kick", 32),
+    ("fll_enable", 1), ("agc_subsample", 1), ("flush", 1), ("epoch_switch", 1),
+)
+INTERPOLANT = Packed(
+    ("q", 12), ("i", 12), ("phase", 2), ("sample_index", 16), ("count", 16), ("parity", 1),
+    ("epoch", 1), ("flush", 1),
+)
+REPORT = Packed(("count", 16), ("basepoint", 16), ("epoch_start", 1))
+CHAN_CFG = Packed(
+    ("mode", 3), ("dc_shift", 4), ("agc_enable", 1), ("agc_gain_init", 16), ("agc_gain_min", 16),
+    ("agc_gain_max", 16), ("agc_reference", 24), ("agc_window_log2", 4), ("agc_attack_shift", 5),
+    ("agc_decay_shift", 5), ("agc_track_subsample_log2", 3), ("nco_frequency_init", 32),
+    ("fll_shift", 5), ("counter_step", 32), ("counter_reciprocal", 16), ("parity_offset", 1),
+    ("tap_count", 24), ("tap_start", 16), ("mf_shift", 4), ("traceback_depth", 6),
+    ("margin_shift", 4), *[(f"gain{index}", 13) for index in range(8)], ("freq_dwell", 16),
+    ("phase_dwell", 16), ("track_dwell", 16), ("lock_shift", 4), ("lock_on_threshold", 20),
+    ("lock_off_threshold", 20), ("ebn0_window_log2", 4),
+)
+
+
+# Reference model, written from the numerics specification
+
+def rsh(value, shift):
+    return (value + (1 << (shift - 1))) >> shift if shift else value
+
+
+def saturate(value, bits):
+    return max(-(1 << (bits - 1)), min((1 << (bits - 1)) - 1, value))
+
+
+def farrow(a, c0, c1, c2, mu):
+    v3 = -a + 3 * c0 - 3 * c1 + c2
+    v2 = 3 * a - 6 * c0 + 3 * c1
+    v1 = -2 * a - 3 * c0 + 6 * c1 - c2
+    v0 = 6 * c0
+    t2 = v2 + rsh(v3 * mu, 16)
+    t1 = v1 + rsh(t2 * mu, 16)
+    t0 = v0 + rsh(t1 * mu, 16)
+    return saturate(rsh(t0 * 10923, 16), 12)
+
+
+class InterpolatorModel:
+    """Counter, Farrow and tags for a list of samples with the events they carried."""
+
+    def __init__(self, fields):
+        self.fields = fields
+        self.eta = 0
+        self.integrator = 0
+        self.count = 0
+        self.epoch = 0
+        self.flush_pending = True
+        self.doubles = 0
+        self.double_basepoints = []
+        self.clamps = [0, 0]
+        self.mu_clamps = 0
+        self.saturations = 0
+        self.basepoints = []
+        self.tail_counts = []
+
+    def run(self, samples, events, switches, takes):
+        interpolants, reports = [], []
+
+        def window(index, component):
+            return samples[index][component] if index >= 0 else 0
+
+        for base in range(len(samples)):
+            event = events[base]
+            if base in switches:
+                self.fields = switches[base]
+            step, reciprocal, parity_offset = self.fields
+            kick = 0
+            if event["correction_valid"]:
+                self.integrator = signed(event["timing"] & 0xFFFFFFFF, 32)
+                kick = signed(event["kick"] & 0xFFFFFFFF, 32)
+                self.flush_pending |= event["flush"]
+            width = step + self.integrator + kick
+            self.clamps[0] += width < (1 << 29)
+            self.clamps[1] += width > (3 << 30)
+            width = min(max(width, 1 << 29), 3 << 30)
+
+            difference = self.eta - width
+            if difference >= 0:
+                positions = []
+                self.eta = difference
+            elif difference >= -ONE:
+                positions = [self.eta]
+                self.eta = difference + ONE
+            else:
+                positions = [self.eta, self.eta + ONE]
+                self.eta = difference + 2 * ONE
+                self.doubles += 1
+                self.double_basepoints.append(base)
+
+            # The last two basepoints are decided but wait for samples that never come
+            if base >= len(samples) - 2:
+                self.tail_counts.append(len(positions))
+                continue
+
+            for position in positions:
+                mu = min((position * reciprocal) >> 29, 65535)
+                self.mu_clamps += (position * reciprocal) >> 29 > 65535
+                values = [farrow(*(window(base + offset, component) for offset in (-1, 0, 1, 2)), mu)
+                          for component in (0, 1)]
+                self.saturations += sum(abs(value) >= 2047 for value in values)
+                phase = len(interpolants) % 4
+                tag = None
+                if phase == 0:
+                    take = self.count in takes
+                    self.epoch ^= int(take)
+                    tag = {
+                        "sample_index": base & 0xFFFF,
+                        "count": self.count & 0xFFFF,
+                        "parity": (self.count + parity_offset) & 1,
+                        "epoch": self.epoch,
+                        "flush": int(self.flush_pending or (take and takes[self.count])),
+                    }
+                    self.flush_pending = False
+                    reports.append((self.count & 0xFFFF, base & 0xFFFF, int(take)))
+                    self.basepoints.append(base)
+                    self.count += 1
+                interpolants.append((values[0], values[1], phase, tag))
+        return interpolants, reports
+
+
+def reciprocal_of(step):
+    return min(round((1 << 14) * ONE / step), 0xFFFF)
+
+
+# Bench
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.interpolants = []
+        self.reports = []
+        self.takes = {}
+        self.cycle = 0
+        self.send_cycles = []
+
+    async def start(self):
+        # The harness holds clock and reset low from time 0, so no flop leaves reset at random
+        self.dut.rst_n.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(self.dut.clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False))
+        assert len(self.dut.ctrl_chan_pending_cfg) == CHAN_CFG.width
+        assert len(self.dut.freq_interp_record) == SAMPLE_RECORD.width
+        assert len(self.dut.interp_mf_interpolant) == INTERPOLANT.width
+        self.dut.freq_interp_valid.value = 0
+        self.dut.freq_interp_record.value = 0
+        self.dut.ctrl_chan_apply_pending.value = 0
+        self.dut.ctrl_chan_apply_flushing.value = 0
+
+    async def reset(self, cycles=3):
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 0
+        self.dut.freq_interp_valid.value = 0
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+
+    def set_fields(self, step, reciprocal, parity_offset):
+        self.dut.ctrl_chan_pending_cfg.value = CHAN_CFG.pack(
+            mode=self.rng.randrange(4), counter_step=step, counter_reciprocal=reciprocal,
+            parity_offset=parity_offset, nco_frequency_init=self.rng.getrandbits(32),
+            tap_count=self.rng.getrandbits(24), mf_shift=self.rng.getrandbits(4),
+        )
+
+    def sample(self):
+        """Outputs after the rising edge."""
+        dut = self.dut
+        taken = int(dut.interp_ingress_taken.value)
+        if int(dut.interp_mf_valid.value):
+            fields = INTERPOLANT.unpack(int(dut.interp_mf_interpolant.value))
+            self.interpolants.append(fields)
+        report = None
+        if int(dut.interp_ingress_symbol_valid.value):
+            report = REPORT.unpack(int(dut.interp_ingress_symbol.value))
+            self.reports.append(report)
+        take = int(dut.interp_ctrl_apply_take.value)
+        return taken, report, take
+
+    async def run(self, samples, event_for, gap_for, initial_fields, applies=(), reset_at=None,
+                  start_now=False):
+        """Drive samples with events and gaps, act as the control unit for APPLY, and return
+        the events as sent, the epoch switches with their fields, the takes and the sample count."""
+        dut = self.dut
+        self.set_fields(*initial_fields)
+        events, switches, sent = [], {}, 0
+        switch_at = {}
+        applies = list(applies)
+        apply_state = None
+        taken_apply = None
+        next_valid = self.cycle
+        drain = 0
+        while drain < 40:
+            if self.cycle > WATCHDOG_CYCLES:
+                raise AssertionError(f"watchdog: still running after {self.cycle} cycles")
+            if start_now:
+                start_now = False
+            else:
+                await FallingEdge(dut.clk)
+            self.cycle += 1
+            if reset_at is not None and sent >= reset_at:
+                return events, switches, dict(self.takes), sent
+
+            # APPLY from the control unit: copy the new set at the take, raise the next one later
+            if taken_apply is not None:
+                dut.ctrl_chan_apply_pending.value = 0
+                dut.ctrl_chan_apply_flushing.value = 0
+                self.set_fields(*taken_apply)
+                taken_apply = None
+            elif apply_state is None and applies and sent >= applies[0][0]:
+                _, flushing, new_fields = applies.pop(0)
+                apply_state = (flushing, new_fields)
+                dut.ctrl_chan_apply_pending.value = 1
+                dut.ctrl_chan_apply_flushing.value = int(flushing)
+
+            # Next sample
+            valid = sent < len(samples) and self.cycle >= next_valid
+            if valid:
+                index = sent
+                event = event_for(index)
+                switch = index in switch_at
+                if switch:
+                    switches[index] = switch_at[index]
+                events.append(event)
+                dut.freq_interp_record.value = SAMPLE_RECORD.pack(
+                    i=samples[index][0], q=samples[index][1], index=index & 0xFFFF,
+                    correction_valid=event["correction_valid"], count=self.rng.getrandbits(16),
+                    nco_frequency=self.rng.getrandbits(32), nco_phase_step=self.rng.getrandbits(32),
+                    counter_step=event["timing"], counter_kick=event["kick"],
+                    fll_enable=self.rng.getrandbits(1), agc_subsample=self.rng.getrandbits(1),
+                    flush=event["flush"], epoch_switch=int(switch),
+                )
+                sent += 1
+                self.send_cycles.append(self.cycle)
+                next_valid = self.cycle + SAMPLE_SPACING + gap_for(self.rng)
+            dut.freq_interp_valid.value = int(valid)
+            if sent == len(samples) and not valid:
+                drain += 1
+
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            _, report, take = self.sample()
+            if take:
+                flushing, new_fields = apply_state
+                self.takes[report["count"]] = flushing
+                switch_at[report["basepoint"] + FEEDBACK_GAP] = new_fields
+                apply_state = None
+                taken_apply = new_fields
+        return events, switches, dict(self.takes), sent
+
+    def check(self, model_interpolants, model_reports, prefix=False):
+        dut_count, model_count = len(self.interpolants), len(model_interpolants)
+        for number, (got, expected) in enumerate(zip(self.interpolants, model_interpolants)):
+            value = (signed(got["i"], 12), signed(got["q"], 12), got["phase"])
+            assert value == expected[:3], f"interpolant {number}: {value} != {expected[:3]}"
+            if expected[3] is not None:
+                tag = {name: got[name] for name in expected[3]}
+                assert tag == expected[3], f"tag of interpolant {number}: {tag} != {expected[3]}"
+        if prefix:
+            assert dut_count <= model_count
+        else:
+            assert dut_count == model_count, f"{dut_count} interpolants, model has {model_count}"
+        reports = [(report["count"], report["basepoint"], report["epoch_start"])
+                   for report in self.reports]
+        if prefix:
+            assert reports == model_reports[:len(reports)]
+        else:
+            assert reports == model_reports, "symbol reports differ"
+
+
+def quiet_event(_index):
+    return {"correction_valid": 0, "timing": 0, "kick": 0, "flush": 0}
+
+
+def random_samples(rng, count, amplitude=2047):
+    return [(rng.randint(-amplitude - 1, amplitude), rng.randint(-amplitude - 1, amplitude))
+            for _ in range(count)]
+
+
+def tone_samples(rng, count, samples_per_symbol):
+    """Band-limited test signal at about 3/4 of full scale, with some noise."""
+    phase = rng.random() * 2 * math.pi
+    values = []
+    for index in range(count):
+        angle = phase + 2 * math.pi * index / (2 * samples_per_symbol)
+        values.append((saturate(round(1500 * math.cos(angle) + rng.gauss(0, 40)), 12),
+                       saturate(round(1500 * math.sin(0.7 * angle) + rng.gauss(0, 40)), 12)))
+    return values
+
+
+def gaps(short, long_probability=0.02, long_gap=200):
+    def gap_for(rng):
+        if rng.random() < long_probability:
+            return rng.randint(1, long_gap)
+        return rng.choice(short)
+    return gap_for
+
+
+async def run_case(dut, seed, samples, fields, event_for=quiet_event, gap_for=gaps([0]),
+                   applies=()):
+    bench = Bench(dut, seed)
+    await bench.start()
+    await bench.reset()
+    events, switches, takes, _ = await bench.run(samples, event_for, gap_for, fields, applies)
+    model = InterpolatorModel(fields)
+    interpolants, reports = model.run(samples, events, switches, takes)
+    bench.check(interpolants, reports)
+    pending = int(dut.interp_mf_pending.value)
+    assert pending == sum(model.tail_counts), f"{pending} pending, model {model.tail_counts}"
+    dut._log.info("%d samples, %d interpolants, %d symbols, %d double underflows, %d cycles",
+                  len(samples), len(interpolants), len(reports), model.doubles, bench.cycle)
+    return bench, model, interpolants, reports
+
+
+# Tests
+
+@cocotb.test()
+async def four_samples_per_symbol_fast(dut):
+    """4 samples per symbol at +100 ppm, the integrator pushing the step further up so that
+    double underflows recur; back-to-back samples and random gaps."""
+    rng = random.Random(101)
+    step = round(ONE * 1.0001)
+    fields = (step, reciprocal_of(step), 0)
+    samples = tone_samples(rng, 6000, 4)
+
+    def event_for(index):
+        if index % 500 == 10:
+            return {"correction_valid": 1, "timing": rng.randint(0, ONE // 1500), "kick": 0,
+                    "flush": 0}
+        return quiet_event(index)
+
+    bench, model, _, _ = await run_case(dut, 1, samples, fields, event_for,
+                                        gaps([0, 0, 0, 1, 3]))
+    assert model.doubles >= 3, "too few double underflows"
+    # A basepoint with two interpolants issues them in the five cycles before the next sample
+    tight = [base for base in model.double_basepoints if base + 3 < len(samples) and
+             bench.send_cycles[base + 3] - bench.send_cycles[base + 2] == SAMPLE_SPACING]
+    assert tight, "no double underflow followed by a sample five cycles later"
+
+
+@cocotb.test()
+async def eight_samples_per_symbol_slow(dut):
+    """8 samples per symbol at -100 ppm, so some symbols span more than eight samples."""
+    rng = random.Random(102)
+    step = round(ONE * 0.5 * 0.9999)
+    fields = (step, reciprocal_of(step), 1)
+    samples = tone_samples(rng, 13000, 8)
+    _, model, _, _ = await run_case(dut, 2, samples, fields, gap_for=gaps([0, 2, 7]))
+    spans = [later - earlier for earlier, later in zip(model.basepoints, model.basepoints[1:])]
+    assert max(spans) > 8, "no symbol longer than eight samples"
+
+
+@cocotb.test()
+async def fractional_ratio(dut):
+    """5.3 samples per symbol with random full-scale samples."""
+    rng = random.Random(103)
+    step = round(ONE * 4 / 5.3)
+    fields = (step, reciprocal_of(step), 0)
+    await run_case(dut, 3, random_samples(rng, 3000), fields, gap_for=gaps([0, 1, 5, 11]))
+
+
+@cocotb.test()
+async def loop_events(dut):
+    """Integrator changes, kicks that hit both clamps, and reacquisition flushes at given basepoints."""
+    rng = random.Random(104)
+    step = round(ONE * 4 / 4.7)
+    fields = (step, reciprocal_of(step), 0)
+    samples = tone_samples(rng, 4000, 4.7)
+    planned = {}
+    for index in range(20, 3980, 37):
+        planned[index] = {
+            "correction_valid": 1,
+            "timing": rng.randint(-ONE // 200, ONE // 200),
+            "kick": rng.choice([rng.randint(-ONE // 50, ONE // 50), rng.randint(-ONE, -ONE // 2),
+                                rng.randint(ONE // 2, ONE - 1), ONE - 1, -ONE]),
+            "flush": int(rng.random() < 0.2),
+        }
+
+    def event_for(index):
+        return planned.get(index, quiet_event(index))
+
+    _, model, interpolants, _ = await run_case(dut, 4, samples, fields, event_for,
+                                               gaps([0, 1, 4]))
+    assert min(model.clamps) > 0, f"step clamps {model.clamps}"
+    flushes = sum(1 for item in interpolants if item[3] and item[3]["flush"])
+    assert flushes > 10, "too few flushed symbols"
+
+
+@cocotb.test()
+async def epoch_apply(dut):
+    """A flushing epoch with a new rate and a non-flushing one that flips the parity offset, each
+    taken at the next symbol strobe and switched at its application index."""
+    rng = random.Random(105)
+    step_a = round(ONE * 4 / 6.1)
+    step_b = round(ONE * 4 / 4.3)
+    fields = (step_a, reciprocal_of(step_a), 0)
+    applies = [
+        (700, True, (step_b, reciprocal_of(step_b), 0)),
+        (1900, False, (step_b, reciprocal_of(step_b), 1)),
+        (2600, True, (step_a, reciprocal_of(step_a), 1)),
+    ]
+    bench = Bench(dut, 5)
+    await bench.start()
+    await bench.reset()
+    samples = tone_samples(rng, 3600, 5)
+    events, switches, takes, _ = await bench.run(samples, quiet_event, gaps([0, 3, 9]), fields,
+                                                 applies)
+    assert len(takes) == 3 and len(switches) == 3, f"takes {takes}, switches {list(switches)}"
+    model = InterpolatorModel(fields)
+    interpolants, reports = model.run(samples, events, switches, takes)
+    bench.check(interpolants, reports)
+
+
+@cocotb.test()
+async def saturation_and_mu_clamp(dut):
+    """Alternating full-scale samples overshoot the cubic, and a reciprocal 20 % too large makes
+    mu clamp at 65535."""
+    rng = random.Random(106)
+    step = round(ONE * 4 / 4.2)
+    fields = (step, min(round(reciprocal_of(step) * 1.2), 0xFFFF), 0)
+    samples = [((2047, -2048) if index % 2 else (-2048, 2047)) for index in range(1500)]
+    samples += random_samples(rng, 1500)
+    _, model, _, _ = await run_case(dut, 6, samples, fields, gap_for=gaps([0, 2]))
+    assert model.mu_clamps > 0 and model.saturations > 0, "no mu clamp or no saturation"
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset in mid-stream, then a new stream whose first sample comes in the first cycle after
+    the reset ends."""
+    rng = random.Random(107)
+    step = round(ONE * 4 / 4.4)
+    fields = (step, reciprocal_of(step), 0)
+    samples = tone_samples(rng, 1500, 4.4)
+    bench = Bench(dut, 7)
+    await bench.start()
+    await bench.reset()
+    events, switches, takes, sent = await bench.run(samples, quiet_event, gaps([0, 1]), fields,
+                                                    reset_at=777)
+    model = InterpolatorModel(fields)
+    interpolants, reports = model.run(samples[:sent], events, switches, takes)
+    bench.check(interpolants, reports, prefix=True)
+
+    # Reset, released at a falling edge, and the first sample at the next rising edge
+    dut.rst_n.value = 0
+    dut.freq_interp_valid.value = 0
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    second = Bench(dut, 8)
+    samples = tone_samples(rng, 1500, 4.4)
+    dut.rst_n.value = 1
+    events, switches, takes, _ = await second.run(samples, quiet_event, gaps([0, 1]), fields,
+                                                  start_now=True)
+    model = InterpolatorModel(fields)
+    interpolants, reports = model.run(samples, events, switches, takes)
+    second.check(interpolants, reports)
+
+
+# Pytest entry points
+
+TESTCASES = [
+    "four_samples_per_symbol_fast",
+    "eight_samples_per_symbol_slow",
+    "fractional_ratio",
+    "loop_events",
+    "epoch_apply",
+    "saturation_and_mu_clamp",
+    "reset_in_traffic",
+]
+
+
+@pytest.fixture(scope="module")
+def interp_build():
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+    build_dir = BUILD_ROOT / "test_interp"
+    simulator = cocotb_runner.get_runner("verilator")
+    simulator.build(
+        hdl_toplevel="cw_interp_tb",
+        sources=[HARNESS],
+        build_args=["-f", "rtl/cw_interp.f", "--assert", "--x-assign", "unique", "--x-initial",
+                    "unique"],
+        build_dir=build_dir,
+        cwd=REPO_ROOT,
+        always=True,
+    )
+    return simulator, build_dir
+
+
+@pytest.mark.parametrize("testcase", TESTCASES)
+def test_interp(interp_build, testcase):
+    simulator, build_dir = interp_build
+    seed = 1000 + TESTCASES.index(testcase)
+    results = simulator.test(
+        hdl_toplevel="cw_interp_tb",
+        hdl_toplevel_lang="verilog",
+        test_module=Path(__file__).stem,
+        testcase=testcase,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        build_dir=build_dir,
+        test_dir=build_dir,
+        results_xml=str(build_dir / f"results_{testcase}.xml"),
+    )
+    test_count, failure_count = get_results(results)
+    assert test_count >= 1, f"{testcase} did not run"
+    assert failure_count == 0

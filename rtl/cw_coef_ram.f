@@ -1,0 +1,8 @@
+// top: cw_coef_ram
+rtl/cw_pkg.sv
+rtl/cw_clock_gate.sv
+rtl/cw_sram_1p.sv
+rtl/cw_coef_ram.sv
+// sva
+rtl/sva/cw_sram_1p_checker.sv
+rtl/sva/cw_coef_ram_checker.sv

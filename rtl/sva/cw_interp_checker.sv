@@ -1,0 +1,169 @@
+// Checker for cw_interp
+module cw_interp_checker
+  import cw_pkg::*;
+#(
+    parameter int unsigned PENDING_WIDTH = 4
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   freq_interp_valid,
+    input logic            [  CW_INDEX_WIDTH-1:0] freq_interp_index,
+    input logic                                   ctrl_chan_apply_pending,
+    input logic                                   interp_ingress_taken,
+    input logic                                   interp_ingress_symbol_valid,
+    input logic            [ CW_SYMBOL_WIDTH-1:0] interp_ingress_symbol_count,
+    input logic                                   interp_ingress_symbol_epoch_start,
+    input logic                                   interp_ctrl_apply_take,
+    input logic                                   interp_mf_valid,
+    input cw_interpolant_t                        interp_mf_interpolant,
+    input logic            [   PENDING_WIDTH-1:0] interp_mf_pending,
+    input logic                                   older_valid_q,
+    input logic                                   counter_update,
+    input logic            [CW_COUNTER_WIDTH-1:0] step_q,
+    input logic            [                 1:0] tag_count_q,
+    input logic                                   tag_push,
+    input logic                                   tag_pop
+);
+
+  localparam logic [CW_COUNTER_WIDTH-1:0] STEP_MIN = 32'h2000_0000;
+  localparam logic [CW_COUNTER_WIDTH-1:0] STEP_MAX = 32'hC000_0000;
+  // Two arrivals booked, two basepoints decided and two interpolants in the Farrow datapath
+  localparam int unsigned PENDING_MAX = 8;
+
+  logic [CW_INDEX_WIDTH-1:0] sample_index_q;
+  logic [CW_SYMBOL_WIDTH-1:0] report_count_q;
+  logic [CW_SYMBOL_WIDTH-1:0] tag_count_expected_q;
+  logic [1:0] phase_q;
+
+  // Expected sequences
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_index_q <= '0;
+      report_count_q <= '0;
+      tag_count_expected_q <= '0;
+      phase_q <= '0;
+    end else begin
+      if (freq_interp_valid) begin
+        sample_index_q <= sample_index_q + 1'b1;
+      end
+      if (interp_ingress_symbol_valid) begin
+        report_count_q <= report_count_q + 1'b1;
+      end
+      if (interp_mf_valid) begin
+        phase_q <= phase_q + 1'b1;
+        if (interp_mf_interpolant.phase == 2'd0) begin
+          tag_count_expected_q <= tag_count_expected_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Input rules
+  InputSpacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    freq_interp_valid |=> !freq_interp_valid [* (CW_SAMPLE_SPACING - 1)]);
+
+  InputIndexInOrder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    freq_interp_valid |-> freq_interp_index == sample_index_q);
+
+  // Take and symbol reports
+  TakenFollowsInput :
+  assert property (@(posedge clk) disable iff (!rst_n) interp_ingress_taken == $past(
+      freq_interp_valid
+  ));
+
+  ReportSoonAfterTake :
+  assert property (@(posedge clk) disable iff (!rst_n) interp_ingress_symbol_valid |-> $past(
+      interp_ingress_taken, 1
+  ) || $past(
+      interp_ingress_taken, 3
+  ));
+
+  ReportCountInOrder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    interp_ingress_symbol_valid |-> interp_ingress_symbol_count == report_count_q);
+
+  ApplyTakeOnReport :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    interp_ctrl_apply_take |-> interp_ingress_symbol_valid && interp_ingress_symbol_epoch_start &&
+        $past(
+      ctrl_chan_apply_pending
+  ));
+
+  EpochStartOnlyWithTake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    interp_ingress_symbol_valid && interp_ingress_symbol_epoch_start |-> interp_ctrl_apply_take);
+
+  // Counter and issue
+  BasepointDecidedInTime :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    freq_interp_valid && sample_index_q >= CW_INDEX_WIDTH'(2) |-> older_valid_q);
+
+  StepInRange :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    counter_update |-> step_q >= STEP_MIN && step_q <= STEP_MAX);
+
+  TagFifoNoOverflow :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_push && !tag_pop |-> tag_count_q < 2'd2);
+
+  TagFifoNoUnderflow :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_pop |-> tag_count_q != '0);
+
+  PendingInRange :
+  assert property (@(posedge clk) disable iff (!rst_n) interp_mf_pending <= PENDING_WIDTH'(PENDING_MAX));
+
+  PendingCoversOutput :
+  assert property (@(posedge clk) disable iff (!rst_n) interp_mf_valid |-> interp_mf_pending != '0);
+
+  // Interpolant stream
+  PhaseInOrder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    interp_mf_valid |-> interp_mf_interpolant.phase == phase_q);
+
+  TagCountInOrder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    interp_mf_valid && interp_mf_interpolant.phase == 2'd0 |->
+        interp_mf_interpolant.tag.count == tag_count_expected_q);
+
+  StrobesKnown :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        interp_mf_valid,
+        interp_ingress_taken,
+        interp_ingress_symbol_valid,
+        interp_ctrl_apply_take,
+        interp_mf_pending
+      }
+  ));
+
+  InterpolantKnown :
+  assert property (@(posedge clk) disable iff (!rst_n) interp_mf_valid |-> !$isunknown(
+      {interp_mf_interpolant.sample, interp_mf_interpolant.phase}
+  ));
+
+endmodule
+
+bind cw_interp cw_interp_checker #(
+    .PENDING_WIDTH(PENDING_WIDTH)
+) u_cw_interp_checker (
+    .clk                              (clk),
+    .rst_n                            (rst_n),
+    .freq_interp_valid                (freq_interp_valid),
+    .freq_interp_index                (freq_interp_record.index),
+    .ctrl_chan_apply_pending          (ctrl_chan_apply_pending),
+    .interp_ingress_taken             (interp_ingress_taken),
+    .interp_ingress_symbol_valid      (interp_ingress_symbol_valid),
+    .interp_ingress_symbol_count      (interp_ingress_symbol.count),
+    .interp_ingress_symbol_epoch_start(interp_ingress_symbol.epoch_start),
+    .interp_ctrl_apply_take           (interp_ctrl_apply_take),
+    .interp_mf_valid                  (interp_mf_valid),
+    .interp_mf_interpolant            (interp_mf_interpolant),
+    .interp_mf_pending                (interp_mf_pending),
+    .older_valid_q                    (older_valid_q),
+    .counter_update                   (stage_q[3]),
+    .step_q                           (step_q),
+    .tag_count_q                      (tag_count_q),
+    .tag_push                         (tag_push),
+    .tag_pop                          (tag_pop)
+);
