@@ -191,7 +191,8 @@ ARTM, odd    slot 12      slot 13      slot 14      slot 15
 
 ``tap_count[0..3]`` give the taps used for ``y[0]``, ``y[1]``, ``y[2]`` and ``y_el`` (0 to 32), and
 ``tap_start[0..3]`` the interpolant at which each window starts (0 to 15), with ``tap_start + tap_count``
-at most 40. A pulse marked none, or with a tap count of 0, gives 0. ARTM picks the even or odd set by the
+at most 36. The 40-entry ring then always has room for the two interpolants one basepoint can deliver. In
+ARTM both parity sets share the 128-tap cache, so each ARTM pulse has at most 16 taps. A pulse marked none, or with a tap count of 0, gives 0. ARTM picks the even or odd set by the
 symbol's parity bit, so the two indexes 4/16 and 5/16 each get their own pulses. For symbol ``m``, with ``x``
 the interpolant stream and ``c`` the taps of the pulse,
 
@@ -201,7 +202,8 @@ which is the sampled correlation ``y_k(n)`` of the thesis (equation 3.11) over a
 SOQPSK-MIL pulses start at 0. A truncated pulse starts where its window does, for example the 12-tap SOQPSK-TG
 windows start at interpolant 12 for ``g0`` and the early-late pulse and 10 for ``g1``, so ``y`` of symbol
 ``m`` needs interpolants up to ``4*m + 23``. The taps in use are those of the configuration epoch of symbol ``m``, as the cache held them when
-that epoch started. A RAM write during an epoch reaches the filters at the next epoch that reloads the cache.
+that epoch started. Every epoch reloads the cache, so a RAM write during an epoch reaches the filters at the
+next epoch.
 
 Branch metrics and trellis, SOQPSK
 ----------------------------------
