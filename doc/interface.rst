@@ -256,7 +256,7 @@ offset register                type reset       fields
 
 The eight loop gain registers map to ``phase_kp_acq_mant`` and ``phase_kp_acq_shift`` and so on. They reset
 to 0, which leaves both loops open until software writes them. Software must keep ``tap_start + tap_count``
-at most 40 for every pulse and SUBSAMPLE_LOG2 at most WINDOW_LOG2, which the block does not check.
+at most 36 for every pulse (16 taps per pulse in ARTM) and SUBSAMPLE_LOG2 at most WINDOW_LOG2, which the block does not check.
 
 Channel control and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
