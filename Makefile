@@ -1,0 +1,181 @@
+# Coldwater-DEMOD checks, tests and the ASAP7 flow
+
+SHELL := bash
+.SHELLFLAGS := -euo pipefail -c
+.DELETE_ON_ERROR:
+.SUFFIXES:
+
+TOP ?= cw_demod
+UNIT ?= $(TOP)
+BUILD ?= build
+VENV ?= $(BUILD)/venv
+PYTHON ?= $(VENV)/bin/python
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
+JOBS ?= 2
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
+
+LISTS_DIR := $(BUILD)/lists
+
+# Shipped builds
+
+# Each build is a file list and a top module (list:top). A list names its top modules in its first
+# line (// top: cw_xxx). Until the top module exists every unit list in rtl/ is linted on its own.
+FILE_LISTS ?= $(if $(wildcard rtl/$(TOP).sv),rtl/$(TOP).f,$(filter-out %_sva.f,$(wildcard rtl/*.f)))
+list_tops = $(shell sed -n '1s:^// *top\: *::p' $(1))
+BUILDS ?= $(foreach list,$(FILE_LISTS),$(addprefix $(list):,$(call list_tops,$(list))))
+LISTS_WITHOUT_TOP := $(strip $(foreach list,$(FILE_LISTS),$(if $(call list_tops,$(list)),,$(list))))
+
+build_list = $(word 1,$(subst :, ,$(1)))
+build_top = $(word 2,$(subst :, ,$(1)))
+list_name = $(basename $(notdir $(1)))
+BUILD_LISTS := $(sort $(foreach build,$(BUILDS),$(call build_list,$(build))))
+BUILD_TOPS := $(foreach build,$(BUILDS),$(call build_top,$(build)))
+
+# File list words with nested lists expanded and the assertion files left out, which gives the
+# synthesis view of a list
+rtl_words = $(foreach word,$(shell sed -e 's://.*::' -e 's:^ *-[fF]  *:@:' $(1)),$(if $(findstring /sva/,$(word))$(filter @%_sva.f,$(word)),,$(if $(filter @%,$(word)),$(call rtl_words,$(word:@%=%)),$(word))))
+
+# ASAP7 cells that the RTL instantiates
+ASAP7_LIBS := $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib \
+	$(ASAP7_DIR)/lib/NLDM/fakeram7_256x32.lib \
+	$(ASAP7_DIR)/lib/NLDM/fakeram7_64x256.lib
+
+# Lint waivers
+
+# A checker's disable iff (!rst_n) counts as a synchronous use of the asynchronous reset. Only the
+# simulation view takes this waiver. The synthesis view of the same RTL is linted without it.
+VERILATOR_SIM_WAIVERS := -Wno-SYNCASYNCNET
+
+# A unit build uses only part of the shared packages, so unused package constants are reported
+# only when the whole design is linted
+unit_waivers = $(if $(filter $(TOP),$(1)),,$(LISTS_DIR)/unit_waivers.vlt)
+
+# The cell stubs have ports and no body
+SLANG_ASAP7_WAIVERS := --suppress-warnings $(LISTS_DIR)/asap7_cells.v
+
+VERILATOR_LINT := $(VERILATOR) --quiet --lint-only -Wall
+SLANG_LINT := $(SLANG) -q -Werror
+
+.PHONY: all help lint elab test format mutants mutants-ci synth pnr tools
+all: lint elab test
+
+help:
+	@echo "CI targets: lint elab test mutants-ci"
+	@echo "Other targets: format mutants synth pnr (UNIT=cw_xxx)"
+	@echo "Builds: $(BUILDS)"
+
+tools:
+	@for tool in $(VERILATOR) $(SLANG) $(YOSYS); do \
+	  command -v $$tool > /dev/null || { echo "$$tool not found on PATH"; exit 1; }; \
+	done
+
+# Derived file lists
+
+$(LISTS_DIR)/asap7_cells.v: $(ASAP7_LIBS) | tools $(LISTS_DIR)
+	TMPDIR=/tmp $(YOSYS) -q -p "read_liberty -lib $(ASAP7_LIBS); write_verilog -blackboxes $@.body"
+	@# Cell stubs have ports and no body, so unused and undriven warnings mean nothing there
+	{ echo '/* verilator lint_off UNUSEDSIGNAL */'; echo '/* verilator lint_off UNDRIVEN */'; cat $@.body; } > $@
+	@rm -f $@.body
+
+$(LISTS_DIR)/unit_waivers.vlt: | $(LISTS_DIR)
+	printf '%s\n' '`verilator_config' 'lint_off -rule UNUSEDPARAM -file "*_pkg.sv"' > $@
+
+define list_rules
+$(LISTS_DIR)/$(call list_name,$(1)).rtl.f: $(1) FORCE | $(LISTS_DIR)
+	$$(file > $$@,$$(call rtl_words,$(1)))
+
+$(LISTS_DIR)/$(call list_name,$(1)).asap7.f: $(1) FORCE | $(LISTS_DIR)
+	$$(file > $$@,+define+CW_ASAP7 $$(call rtl_words,$(1)))
+endef
+$(foreach list,$(BUILD_LISTS),$(eval $(call list_rules,$(list))))
+
+$(LISTS_DIR):
+	mkdir -p $@
+
+.PHONY: FORCE
+FORCE:
+
+# Lint: Verilator and slang on the simulation and synthesis view of each build
+
+define lint_rule
+.PHONY: lint-$(2)
+lint-$(2): $(LISTS_DIR)/$(3).asap7.f $(LISTS_DIR)/asap7_cells.v $(call unit_waivers,$(2)) | tools
+	$(VERILATOR_LINT) $(call unit_waivers,$(2)) $(VERILATOR_SIM_WAIVERS) -f $(1) --top-module $(2)
+	$(SLANG_LINT) -f $(1) --top $(2)
+	$(VERILATOR_LINT) $(call unit_waivers,$(2)) -f $(LISTS_DIR)/$(3).asap7.f -v $(LISTS_DIR)/asap7_cells.v --top-module $(2)
+	$(SLANG_LINT) $(SLANG_ASAP7_WAIVERS) -f $(LISTS_DIR)/$(3).asap7.f -v $(LISTS_DIR)/asap7_cells.v --top $(2)
+endef
+$(foreach build,$(BUILDS),$(eval $(call lint_rule,$(call build_list,$(build)),$(call build_top,$(build)),$(call list_name,$(call build_list,$(build))))))
+
+# Every list must name its top, and there must be something to check
+CHECK_BUILDS = test -z "$(LISTS_WITHOUT_TOP)" || { echo "$(LISTS_WITHOUT_TOP): no // top: line"; exit 1; }; \
+	test -n "$(BUILDS)" || { echo "no file lists in rtl/"; exit 1; }
+
+lint: $(addprefix lint-,$(BUILD_TOPS))
+	@$(CHECK_BUILDS)
+	@echo "lint: $(words $(BUILDS)) builds clean"
+
+# Elaboration: Yosys on the behavioural and the ASAP7 view of each build
+
+# Yosys keeps the front end's messages in its log, so they are shown from there on failure
+ELAB = TMPDIR=/tmp $(YOSYS) -q -l $(3).log -c scripts/elab.tcl -- $(1) $(2) $(3).rtlil $(4) \
+	|| { grep -i -A3 -E 'error|undriven|problem' $(3).log; exit 1; }
+
+define elab_rule
+.PHONY: elab-$(2)
+elab-$(2): $(LISTS_DIR)/$(3).rtl.f $(LISTS_DIR)/$(3).asap7.f | tools
+	$$(call ELAB,$(LISTS_DIR)/$(3).rtl.f,$(2),$(LISTS_DIR)/$(2).rtl)
+	$$(call ELAB,$(LISTS_DIR)/$(3).asap7.f,$(2),$(LISTS_DIR)/$(2).asap7,$(ASAP7_LIBS))
+endef
+$(foreach build,$(BUILDS),$(eval $(call elab_rule,$(call build_list,$(build)),$(call build_top,$(build)),$(call list_name,$(call build_list,$(build))))))
+
+elab: $(addprefix elab-,$(BUILD_TOPS))
+	@$(CHECK_BUILDS)
+	@echo "elab: $(words $(BUILDS)) builds clean"
+
+# Tests: pytest collects test_*.py under dv/ (or TESTS), and cocotb benches build in $(BUILD)/<test name>/
+
+PYTEST_FLAGS ?= -ra
+TESTS ?= dv
+
+# Every Verilator build compiles the same runtime sources, which ccache keeps when it is there
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export OBJCACHE
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
+test:
+	@test -x $(PYTHON) || { echo "test: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
+	@command -v $(VERILATOR) > /dev/null || { echo "test: $(VERILATOR) not found on PATH"; exit 1; }
+	CW_BUILD_ROOT=$(abspath $(BUILD)) CW_BUILD_JOBS=$(JOBS) PYTHONPATH=$(abspath dv/model) \
+	  $(PYTHON) -m pytest -p no:cacheprovider $(PYTEST_FLAGS) $(TESTS)
+
+format:
+	$(VERIBLE_FORMAT) --inplace rtl/*.sv rtl/sva/*.sv
+
+# Mutants: deliberate one-line RTL faults, each run against its test on a copy of the repository
+
+MUTANT_ENV = PYTHON=$(abspath $(PYTHON)) BUILD=$(abspath $(BUILD))
+mutants:
+	$(MUTANT_ENV) scripts/run_mutants.sh
+
+mutants-ci:
+	$(MUTANT_ENV) scripts/run_mutants.sh --units dv/mutants/units_ci.txt
+
+# OpenROAD flow on ASAP7, outside CI: synth takes the whole design, pnr one unit (UNIT=cw_xxx)
+
+NUM_CORES ?= $(shell nproc)
+orfs = $(MAKE) -C $(BUILD)/orfs/$(1) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(1) NUM_CORES=$(NUM_CORES)
+
+synth:
+	@mkdir -p $(BUILD)/orfs/$(TOP)
+	$(call orfs,$(TOP)) synth
+
+pnr:
+	@mkdir -p $(BUILD)/orfs/$(UNIT)
+	$(call orfs,$(UNIT)) finish

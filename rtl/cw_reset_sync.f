@@ -1,0 +1,2 @@
+// top: cw_reset_sync
+rtl/cw_reset_sync.sv

@@ -1,0 +1,41 @@
+# OpenROAD flow settings for ASAP7, one config for the whole design and for each unit
+
+CW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= cw_demod
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# Sources from the design's file list, without the assertion files
+cw_rtl_words = $(foreach word,$(shell sed -e 's://.*::' -e 's:^ *-[fF]  *:@:' $(1)),$(if $(findstring /sva/,$(word))$(filter @%_sva.f,$(word)),,$(if $(filter @%,$(word)),$(call cw_rtl_words,$(CW_ROOT)/$(word:@%=%)),$(word))))
+CW_FILE_LIST ?= $(CW_ROOT)/rtl/$(DESIGN_NAME).f
+$(if $(wildcard $(CW_FILE_LIST)),,$(error No file list $(CW_FILE_LIST) for $(DESIGN_NAME)))
+CW_RTL_WORDS := $(call cw_rtl_words,$(CW_FILE_LIST))
+
+export VERILOG_FILES = $(addprefix $(CW_ROOT)/,$(filter %.sv %.v,$(CW_RTL_WORDS)))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(CW_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(CW_RTL_WORDS))))
+export VERILOG_DEFINES = -D CW_ASAP7 $(addprefix -D ,$(patsubst +define+%,%,$(filter +define+%,$(CW_RTL_WORDS))))
+export SDC_FILE = $(CW_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# Slow corner for synthesis and repair, both corners for timing sign-off
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros behind cw_sram_1p
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
+	$(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
+	$(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Adders stay with Yosys instead of the platform's full-adder cell map
+export ADDER_MAP_FILE :=
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
