@@ -1,0 +1,6 @@
+// top: cw_freq_acq
+rtl/cw_pkg.sv
+rtl/cw_sine_table.sv
+rtl/cw_freq_acq.sv
+// sva
+rtl/sva/cw_freq_acq_checker.sv

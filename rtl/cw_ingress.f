@@ -1,0 +1,5 @@
+// top: cw_ingress
+rtl/cw_pkg.sv
+rtl/cw_ingress.sv
+// sva
+rtl/sva/cw_ingress_checker.sv

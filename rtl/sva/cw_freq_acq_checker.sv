@@ -1,0 +1,82 @@
+// Checker for cw_freq_acq
+module cw_freq_acq_checker
+  import cw_pkg::*;
+#(
+    parameter  int unsigned FLL_QUEUE_DEPTH = 4,
+    localparam int unsigned FLL_COUNT_WIDTH = $clog2(FLL_QUEUE_DEPTH + 1)
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       agc_freq_valid,
+    input logic [ CW_INDEX_WIDTH-1:0] input_index,
+    input logic [ CW_INDEX_WIDTH-1:0] last_index,
+    input logic [FLL_COUNT_WIDTH-1:0] fll_count_q,
+    input logic                       fll_push,
+    input logic                       fll_pop,
+    input logic [ CW_INDEX_WIDTH-1:0] fll_push_index,
+    input logic [ CW_INDEX_WIDTH-1:0] fll_head_index,
+    input logic                       nco_busy,
+    input logic                       freq_interp_valid
+);
+
+  localparam logic [FLL_COUNT_WIDTH-1:0] FLL_FULL = FLL_COUNT_WIDTH'(FLL_QUEUE_DEPTH);
+
+  // Distance of an FLL effective index ahead of a sample index, negative once passed
+  logic signed [CW_INDEX_WIDTH-1:0] head_lead;
+  logic signed [CW_INDEX_WIDTH-1:0] push_lead;
+
+  assign head_lead = $signed(fll_head_index - input_index);
+  assign push_lead = $signed(fll_push_index - last_index);
+
+  // Assertions start one cycle after reset, which keeps rst_n a pure asynchronous reset for lint
+  logic reset_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_done_q <= 1'b0;
+    end else begin
+      reset_done_q <= 1'b1;
+    end
+  end
+
+  default disable iff (!reset_done_q);
+
+  // The single record register and the three-cycle phase update rely on this spacing
+  InputSpacing :
+  assert property (@(posedge clk) agc_freq_valid |=> !agc_freq_valid [* CW_SAMPLE_SPACING - 1]);
+
+  PhaseReadyForSample :
+  assert property (@(posedge clk) agc_freq_valid |-> !nco_busy);
+
+  // FLL queue
+  FllQueueNoOverflow :
+  assert property (@(posedge clk) fll_push |-> fll_count_q < FLL_FULL || fll_pop);
+
+  FllNotOverdue :
+  assert property (@(posedge clk) agc_freq_valid && fll_count_q != '0 |-> head_lead >= 0);
+
+  // An FLL update is queued before the sample that must see it reaches the NCO
+  FllInTime :
+  assert property (@(posedge clk) fll_push |-> push_lead > 0);
+
+  OutputKnown :
+  assert property (@(posedge clk) !$isunknown(freq_interp_valid));
+
+endmodule
+
+bind cw_freq_acq cw_freq_acq_checker #(
+    .FLL_QUEUE_DEPTH(FLL_QUEUE_DEPTH)
+) u_cw_freq_acq_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .agc_freq_valid   (agc_freq_valid),
+    .input_index      (agc_freq_record.index),
+    .last_index       (meta_q.index),
+    .fll_count_q      (fll_count_q),
+    .fll_push         (fll_valid_f3),
+    .fll_pop          (fll_pop),
+    .fll_push_index   (fll_push_entry.effective_index),
+    .fll_head_index   (fll_head.effective_index),
+    .nco_busy         (nco_valid_s1 | nco_valid_s2 | nco_valid_s3),
+    .freq_interp_valid(freq_interp_valid)
+);
