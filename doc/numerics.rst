@@ -67,6 +67,8 @@ The DC remover keeps a 29-bit accumulator ``D`` per component. With ``s = dc_shi
 * ``s = 0``: the remover is bypassed, ``y = x`` and ``D`` stays 0.
 * ``s > 0``: ``y = sat_12(x - (D >>> 16))``, then ``D = D + (((x << 16) - D) >>> s)``.
 
+A sample processed with ``s = 0`` clears ``D``, so a later switch to ``s > 0`` starts from 0.
+
 AGC
 ---
 
@@ -88,7 +90,11 @@ At the last sample ``j_e`` of a window, with ``P`` the sum:
 * ``G = clamp(G + (e >>> t), agc_gain_min, agc_gain_max)``.
 
 The new gain is used from sample ``j_e + 1 + CW_AGC_DELAY`` (``CW_AGC_DELAY = 4``) on. With ``agc_enable``
-clear the gain stays at ``agc_gain_init`` and nothing is measured. Subsampling is active in TRACK and LOCKED.
+clear the gain is ``agc_gain_init`` and nothing is measured. The first enabled sample after the start, or
+after a disabled one, restarts from ``agc_gain_init``, and the gain keeps its value across epochs that leave
+the AGC enabled. A window in which an epoch switch lands after its first sample is not evaluated. When
+``agc_gain_min`` exceeds ``agc_gain_max``, ``agc_gain_max`` wins, and a subsampling exponent above the window
+exponent is clamped to it. Subsampling is active in TRACK and LOCKED.
 
 NCO and derotator
 -----------------
@@ -128,9 +134,11 @@ The cross-product discriminator works on the derotated samples ``y``:
 ``F_fll = sat_32(F_fll + ((e_j << 16) >>> fll_shift))``
 
 and the register value used for NCO sample ``j`` contains the updates of every derotated sample up to
-``j - CW_FLL_DELAY`` (``CW_FLL_DELAY = 4``) and none after. ``F_fll`` starts at ``nco_frequency_init``. The
-FLL runs for derotated sample ``j`` when the sequencer state in effect at NCO sample ``j`` is FREQ_ACQ, and is
-frozen otherwise, keeping its value as part of ``F_j``.
+``j - CW_FLL_DELAY`` (``CW_FLL_DELAY = 4``) and none after. ``F_fll`` starts at ``nco_frequency_init`` at the start
+of the channel only, and later epochs leave it alone. A new ``fll_shift`` applies from the update of the
+switch sample itself. The FLL runs for derotated sample ``j`` when the sequencer state in effect at NCO sample
+``j`` is FREQ_ACQ, and is frozen otherwise, keeping its value as part of ``F_j``. It runs from the start,
+because the sequencer starts in FREQ_ACQ.
 
 Interpolator
 ------------
