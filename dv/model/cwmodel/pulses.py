@@ -216,9 +216,14 @@ def soqpsk_pam_signal(alpha, mode, samples_per_symbol, num_samples):
 
 def pcmfm_src_pulse(samples_per_symbol=4, rolloff=0.2, taps=32):
     """Square-root cosine receive filter for PCM/FM (thesis, section 5.1)."""
-    raise NotImplementedError("PCM/FM SRC receive filter is not modelled yet")
+    # pcmfm and artm import this module, so they are imported on use
+    from . import pcmfm
+
+    return pcmfm.src_filter(samples_per_symbol, rolloff, taps)
 
 
 def artm_pam_pulses(samples_per_symbol=4):
     """Averaged PAM pulses g0 (4T), g1 (3T), g2 (2T) of ARTM CPM (ARTM CPM paper, section III.D)."""
-    raise NotImplementedError("ARTM CPM averaged PAM pulses are not modelled yet")
+    from . import artm
+
+    return artm.artm_pulse_set(samples_per_symbol)

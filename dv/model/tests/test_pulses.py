@@ -78,8 +78,8 @@ def test_tg_windows():
     assert np.array_equal(cut.g0, full.g0[12:24])
 
 
-def test_later_pulses_are_not_modelled():
-    with pytest.raises(NotImplementedError):
-        pulses.pcmfm_src_pulse()
-    with pytest.raises(NotImplementedError):
-        pulses.artm_pam_pulses()
+def test_later_pulses_have_their_slot_shapes():
+    src = pulses.pcmfm_src_pulse()
+    assert len(src.taps) == 32 and len(src.early_late) == 32
+    artm_set = pulses.artm_pam_pulses()
+    assert artm_set[0] is artm_set.even and artm_set[1] is artm_set.odd
