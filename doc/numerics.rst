@@ -380,7 +380,8 @@ The 32-state detector follows the ARTM CPM paper, section IV.B (three averaged P
 reduction to p' = 8). The parity of symbol ``m`` selects index 4/16 (even) or 5/16 (odd) and the pulse set.
 The common tilt ``tau`` is kept in units of pi/16 in 5 bits, is 0 at every flush, and steps by
 ``tau = wrap_5(tau - 12)`` after an even symbol and ``wrap_5(tau - 15)`` after an odd one. The branch-metric
-unit rotates each matched-filter record by ``exp(j*pi*tau/16)`` before the hypothesis table. The
+unit rotates the matched-filter records of each symbol by ``exp(-j*pi*tau/16)``, with ``tau`` taken before that
+symbol's own step, ahead of the hypothesis table. The
 pseudo-symbol weights, the trellis connectivity and the parity retry of the sequencer are not yet specified.
 
 .. _epochs:
