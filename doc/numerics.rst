@@ -366,23 +366,86 @@ locked flag.
 The discontinuity flag is set on the first bit of every trellis and on the first bit written after one or
 more bits were dropped at a full FIFO or discarded by a channel reset.
 
-PCM/FM (open)
--------------
+PCM/FM (floating-point definition)
+----------------------------------
 
-The 4-state reduced-state detector behind the SRC receive filter and a 7-tap feed-forward filter follows the
-thesis, chapter 5, with the index ``h`` from a register and software-written tables. Its table formats and
-the per-survivor phase step are not yet specified.
+The fixed-point widths and rounding of this mode are not yet specified. What follows is the floating-point
+definition that the fixed-point rules will quantize, and the model implements it (``cwmodel.pcmfm``).
 
-ARTM CPM (open)
----------------
+The detector is the 4-state reduced-state detector of the thesis (chapter 5). The SRC receive filter gives one
+record per symbol, a 7-tap feed-forward filter turns the records into a short response, and the trellis runs on
+the last two data bits with the reference phasor ``b[n-3]`` fed back per survivor. The SRC filter does not
+depend on the index ``h``. Everything that does is written by software: the feed-forward taps, the
+expected-signal table and the phase step.
 
-The 32-state detector follows the ARTM CPM paper, section IV.B (three averaged PAM pulses, phase-state
-reduction to p' = 8). The parity of symbol ``m`` selects index 4/16 (even) or 5/16 (odd) and the pulse set.
-The common tilt ``tau`` is kept in units of pi/16 in 5 bits, is 0 at every flush, and steps by
-``tau = wrap_5(tau - 12)`` after an even symbol and ``wrap_5(tau - 15)`` after an odd one. The branch-metric
-unit rotates the matched-filter records of each symbol by ``exp(-j*pi*tau/16)``, with ``tau`` taken before that
-symbol's own step, ahead of the hypothesis table. The
-pseudo-symbol weights, the trellis connectivity and the parity retry of the sequencer are not yet specified.
+Slot 6 holds the square-root raised-cosine filter (roll-off 0.2, 32 taps, tap ``i`` at ``t = (i - 16) T/4``)
+and slot 7 its early-minus-late pulse ``(T/2) dh/dt``, both with ``tap_start = 2``, so record ``y(m)`` is
+centred where the main PAM pulse of ``b[m + 3]`` peaks. The feed-forward output is
+``v(m) = sum_(k=0)^6 f[k] y(m - k)``, and record ``m`` drives the trellis step of data symbol ``n = m - 2``. Its
+delay line is cleared only when the channel starts, because a flush does not change the record stream.
+
+With ``a`` the data bit (1 is sent as +1), the state after symbol ``n`` is ``E = 2 a[n] + a[n-1]``. Ending
+state ``E`` has two candidates ``c`` (the bit ``a[n-2]`` leaving the state) with predecessor
+``S = 2 (E mod 2) + c`` and table entry ``e = 2 E + c``. Every state keeps its path metric and the phase ``psi``
+of its ``b[n-3]`` (16 bits, 2^-16 turn). The branch metric is ``z = Re[v(m) exp(-j*psi(S)) conj(Z[e])] - W[e]``,
+and the winner gives ``psi'(E) = wrap_16(psi(S) + (2 c* - 1) P)``. A traced state gives the bit ``E >> 1``.
+
+======== ========= =============================================================================================
+table    entries   content
+======== ========= =============================================================================================
+``f``    7 real    feed-forward taps
+``Z``    8 complex ``Z[e] = sum_(l=0)^3 r[l] exp(j*pi*h*s_l)`` with ``A = 2a - 1``, ``s_0 = A[n-2] + A[n-1] + A[n]``,
+                   ``s_1 = A[n-2] + A[n-1]``, ``s_2 = A[n-2]``, ``s_3 = 0``
+``W``    8 real    ``|Z[e]|^2 / 2``
+``P``    1         ``round(h * 2^15)``, the step pi h (22938 for h = 0.7)
+======== ========= =============================================================================================
+
+Software computes ``f`` and the response ``r`` for its ``h`` as a minimum-mean-square-error decision-feedback
+design from the second moments of the CPM signal at Eb/N0 = 9 dB, and folds the record gain into ``f``. The
+decided correlation is ``C = v(m) exp(-j*psi(S*)) conj(Z[e*])`` and the timing error
+``e_t = Re[y_el(m - 5) exp(-j*psi(S*)) exp(-j*pi*h*s_0(e*))]``.
+
+ARTM CPM (floating-point definition)
+------------------------------------
+
+The fixed-point widths and rounding of this mode are not yet specified. What follows is the floating-point
+definition that the fixed-point rules will quantize, and the model implements it (``cwmodel.artm``).
+
+The detector follows the ARTM CPM paper, section IV.B: three averaged PAM pulses per index and a 32-state
+trellis on the tilted phase, reduced to p' = 8 with one phase bit fed back per survivor. The parity ``p`` of
+symbol ``n`` selects the index (4/16 for p = 0, 5/16 for p = 1), the pulse set and the tables. We write
+``k = 4 + p``, ``k' = 5 - p`` (the index of the symbol before) and ``u = (alpha + 3) / 2``.
+
+Every pulse starts at its symbol (``tap_start = 0``). Slots 8 to 11 hold the even set and 12 to 15 the odd set
+(``y0`` of 4T, ``y1`` of 3T, ``y2`` of 2T, and the early-late pulse of ``y0``), generated by
+``cwmodel.artm.coefficient_images``.
+
+The common tilt ``tau`` (5 bits, pi/16) is 0 at every flush. The records of symbol ``n`` are rotated by
+``exp(-j*pi*tau/16)`` with ``tau`` taken before that symbol's step, and after symbol ``n``
+``tau = wrap_5(tau - 3k)``, which is -12 after an even symbol and -15 after an odd one.
+
+With ``yt`` the rotated records, the hypothesis table holds, for ``c`` and ``u`` in 0 to 3,
+``G[c,u] = yt0 exp(-j*pi*k*(2u - 3)/16) + yt1 conj(W1[u]) + yt2 conj(W2_p[c,u])``, with
+``W1[u] = exp(j*pi*k*g0/16) + exp(j*pi*k*g1/8)`` and ``(g0, g1)`` = (-1,-1), (1,-1), (-1,1), (1,1) for ``u`` =
+0 to 3. The weights ``W2_p`` and the energy table ``dE_p`` are fixed constants, generated by
+``cwmodel.artm.pseudo_symbol_weights`` and ``cwmodel.artm.energy_table``.
+
+The state after symbol ``n`` is ``E = 4 phi + u``, with ``phi`` the tilted phase modulo 8 (units of pi/8) and
+``u = u[n]``. Every state keeps its path metric and one bit ``t``, so that its full tilted phase is
+``phi + 8t``. Ending state ``E`` has four candidates ``c = u[n-1]`` with
+
+* predecessor ``S = 4 ((phi - k' c) mod 8) + c``,
+* full phase ``Th = (phi_S + 8 t(S) + k' c) mod 16``,
+* branch metric ``z = (-1)^(Th >> 3) Re[exp(-j*pi*phi/8) G[c,u]] - G_e dE_p[c,u]``, where ``G_e`` is half the
+  record gain, a software register.
+
+The winner sets ``t'(E) = Th >> 3``. A fresh trellis starts with every metric and ``t`` at 0. A traced state
+gives ``u = E mod 4``, sent as the bit ``u[1]`` and then the bit ``u[1] xor u[0]`` (Gray mapping). The decided
+correlation is ``C = s exp(-j*pi*phi/8) G[c*,u]`` and the timing error
+``e_t = Re[s exp(-j*pi*phi/8) yt_el exp(-j*pi*k*(2u - 3)/16)]`` with ``s = (-1)^(Th >> 3)``.
+
+Note that the energy term is not in the ARTM paper's metric. Without it the model loses about 0.3 dB, and the
+paper's mismatched-distance figures for its two dominant error events agree only with the term included.
 
 .. _epochs:
 
