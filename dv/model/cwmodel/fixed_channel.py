@@ -1,0 +1,438 @@
+"""Bit-exact model of one channel, from released input samples to output bits."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .fixed_common import (
+    FEEDBACK_GAP,
+    LOOP_DELAY,
+    MAX_TAPS,
+    TAP_WINDOW_MAX,
+    SEQ_FREQ_ACQ,
+    SEQ_LOCKED,
+    SEQ_TRACK,
+    SYMBOL_WIDTH,
+    INDEX_WIDTH,
+    as_config,
+    as_sample_pairs,
+    is_flushing_change,
+    is_restart_change,
+    wrap,
+)
+from .fixed_detector import (
+    LoopCorrection,
+    OutputBit,
+    Sequencer,
+    SoqpskTrellis,
+    Survivor,
+    SyncLoops,
+    mf_record,
+    pulse_taps,
+    window_end,
+)
+from .fixed_front import Agc, DcRemover, FrequencyAcquisition, InterpolatorCounter, farrow
+
+
+@dataclass
+class Epoch:
+    """A configuration that starts at symbol `symbol`. coefficients is the RAM image that the cache loads at
+    that epoch, or None when the RAM has not changed."""
+
+    symbol: int
+    config: object
+    coefficients: list = None
+
+
+@dataclass
+class SymbolTag:
+    count: int
+    sample_index: int
+    parity: int
+    epoch: int
+    flush: int
+
+
+@dataclass
+class SampleEvent:
+    symbol: int
+    correction: LoopCorrection = None
+    epoch_config: object = None
+    waiting: bool = False
+
+
+class EventTooLate(RuntimeError):
+    """A loop event is needed at its application index before its symbol record exists."""
+
+
+@dataclass
+class Trace:
+    dc: list = field(default_factory=list)
+    agc: list = field(default_factory=list)
+    derotated: list = field(default_factory=list)
+    nco_phase: list = field(default_factory=list)
+    nco_frequency: list = field(default_factory=list)
+    counter_step: list = field(default_factory=list)
+    interpolants: list = field(default_factory=list)
+    interpolant_basepoint: list = field(default_factory=list)
+    interpolant_mu: list = field(default_factory=list)
+    tags: list = field(default_factory=list)
+    basepoints: list = field(default_factory=list)
+    mf_records: list = field(default_factory=list)
+    decisions: list = field(default_factory=list)
+    states: list = field(default_factory=list)
+    lock_metric: list = field(default_factory=list)
+    events: list = field(default_factory=list)
+    application_index: dict = field(default_factory=dict)
+
+    def array(self, name):
+        return np.asarray(getattr(self, name))
+
+    def derotated_complex(self):
+        values = np.asarray(self.derotated, dtype=np.int64)
+        return values[:, 0] + 1j * values[:, 1]
+
+    def interpolants_complex(self):
+        values = np.asarray(self.interpolants, dtype=np.int64)
+        return values[:, 0] + 1j * values[:, 1]
+
+
+@dataclass
+class ChannelResult:
+    bits: list
+    trace: Trace
+    samples: int
+    symbols: int
+    interpolants: int
+    reacquisitions: int
+    lock_losses: int
+    input_saturations: int
+    agc_saturations: int
+    agc_gain: int
+    agc_gain_in_use: int
+    fll_frequency: int
+    ebn0_log2: int
+    state: int
+    epoch_starts: list
+
+    @property
+    def bit_values(self):
+        return np.array([b.bit for b in self.bits], dtype=np.int8)
+
+    @property
+    def reliabilities(self):
+        return np.array([b.reliability for b in self.bits], dtype=np.int8)
+
+    @property
+    def locked_flags(self):
+        return np.array([b.locked for b in self.bits], dtype=np.int8)
+
+    @property
+    def discontinuities(self):
+        return np.array([b.discontinuity for b in self.bits], dtype=np.int8)
+
+    def first_locked_symbol(self):
+        for symbol, state in enumerate(self.trace.states):
+            if state == SEQ_LOCKED:
+                return symbol
+        return None
+
+    def certain_bits(self):
+        """Bits that every implementation must have handed out by the end of the input: the symbol whose
+        record triggered them has an event that some released sample already carries."""
+        count = 0
+        applied = self.trace.application_index
+        for bit in self.bits:
+            index = applied.get(bit.trigger + LOOP_DELAY)
+            if index is None or index >= self.samples:
+                break
+            count += 1
+        return count
+
+
+class FixedChannel:
+    """Runs sample by sample in release order. Loop events, sequencer changes and epoch switches ride on the
+    sample at their application index, as in the meter."""
+
+    def __init__(self, config, coefficients, epochs=(), trace=True):
+        config = as_config(config)
+        self.epochs = sorted((Epoch(e.symbol, as_config(e.config), e.coefficients) for e in epochs),
+                             key=lambda e: e.symbol)
+        self.symbol_configs = [(0, config, list(coefficients), 0)]
+        self.sample_config = config
+        self.interp_config = config
+        self.keep_trace = trace
+        self.trace = Trace()
+
+        self.dc = DcRemover()
+        self.agc = Agc(config)
+        self.freq = FrequencyAcquisition(config)
+        self.counter = InterpolatorCounter()
+        self.agc_subsample = False
+        self.input_saturations = 0
+
+        self.sample_count = 0
+        self.window = [(0, 0)] * 4
+        self.events = {}
+        self.interp_events = {}
+        self.pending_flush = False
+        self.pending_epoch_config = None
+        self.epoch_bit = 0
+        self.xi = []
+        self.xq = []
+        self.basepoints = []
+        self.tags = []
+        self.symbol_epoch = []
+
+        self.corrections = {}
+        self.late_events = {}
+        self.next_record = 0
+        self.trellis = None
+        self.survivor = None
+        self.loops = SyncLoops()
+        self.sequencer = Sequencer()
+        self.bits = []
+        self.epoch_starts = []
+
+    # sample path
+
+    def feed(self, samples):
+        for x in as_sample_pairs(samples):
+            self._sample(x)
+
+    def _sample(self, x):
+        j = self.sample_count
+        trace = self.trace if self.keep_trace else None
+
+        event = self.events.pop(j, None)
+        kick = 0
+        if event is not None:
+            self._check_ready(event, j)
+            self.interp_events[j] = event
+            if event.epoch_config is not None:
+                self.sample_config = event.epoch_config
+            correction = event.correction
+            if correction is not None:
+                self.freq.phase_integrator = correction.phase_integrator
+                self.freq.fll_enable = correction.fll_enable
+                self.agc_subsample = correction.agc_subsample
+                kick = correction.phase_step
+        config = self.sample_config
+
+        if -2048 in x or 2047 in x:
+            self.input_saturations += 1
+        dc = self.dc.process(x, config.dc_shift)
+        switch = event is not None and event.epoch_config is not None
+        gained = self.agc.process(j, dc, config, self.agc_subsample, switch)
+        derotated, phase, frequency = self.freq.process(gained, config, kick)
+        if trace is not None:
+            trace.dc.append(dc)
+            trace.agc.append(gained)
+            trace.derotated.append(derotated)
+            trace.nco_phase.append(phase)
+            trace.nco_frequency.append(frequency)
+
+        self.window.append(derotated)
+        del self.window[0]
+        self.sample_count = j + 1
+        if j >= 2:
+            self._basepoint(j - 2)
+
+    def _basepoint(self, b):
+        event = self.interp_events.pop(b, None)
+        kick = 0
+        if event is not None:
+            self._check_ready(event, b)
+            if event.epoch_config is not None:
+                self.interp_config = event.epoch_config
+            correction = event.correction
+            if correction is not None:
+                self.counter.timing_integrator = correction.timing_integrator
+                kick = correction.timing_step
+                if correction.flush:
+                    self.pending_flush = True
+
+        step, mus = self.counter.step(self.interp_config, kick)
+        if self.keep_trace:
+            self.trace.counter_step.append(step)
+        if not mus:
+            return
+        a, c0, c1, c2 = self.window
+        for mu in mus:
+            value = (farrow(a[0], c0[0], c1[0], c2[0], mu), farrow(a[1], c0[1], c1[1], c2[1], mu))
+            self._interpolant(b, mu, value)
+
+    def _interpolant(self, b, mu, value):
+        k = len(self.xi)
+        self.xi.append(value[0])
+        self.xq.append(value[1])
+        if self.keep_trace:
+            self.trace.interpolants.append(value)
+            self.trace.interpolant_basepoint.append(b)
+            self.trace.interpolant_mu.append(mu)
+
+        if k % 4 == 0:
+            self._symbol_strobe(k // 4, b)
+        self._records_ready(k)
+        if k % 4 == 0:
+            self._schedule(k // 4, b)
+
+    def _symbol_strobe(self, m, b):
+        flush = m == 0
+        if self.pending_flush:
+            flush = True
+            self.pending_flush = False
+
+        epoch_config = None
+        index = len(self.symbol_configs) - 1
+        if self.epochs and self.epochs[0].symbol <= m:
+            epoch = self.epochs.pop(0)
+            previous = self.symbol_configs[-1]
+            coefficients = previous[2] if epoch.coefficients is None else list(epoch.coefficients)
+            self.symbol_configs.append((m, epoch.config, coefficients, m))
+            self.epoch_bit ^= 1
+            self.epoch_starts.append(m)
+            index += 1
+            epoch_config = epoch.config
+            if is_flushing_change(previous[1], epoch.config):
+                flush = True
+        self.pending_epoch_config = epoch_config
+
+        config = self.symbol_configs[index][1]
+        tag = SymbolTag(wrap(m, SYMBOL_WIDTH), wrap(b, INDEX_WIDTH), (m + config.parity_offset) & 1,
+                        self.epoch_bit, int(flush))
+        self.tags.append(tag)
+        self.basepoints.append(b)
+        self.symbol_epoch.append(index)
+        if self.keep_trace:
+            self.trace.tags.append(tag)
+            self.trace.basepoints.append(b)
+
+    def _schedule(self, m, b):
+        application = b + FEEDBACK_GAP
+        self.trace.application_index[m] = application
+        epoch_config = self.pending_epoch_config
+        self.pending_epoch_config = None
+        if m < LOOP_DELAY:
+            if epoch_config is not None:
+                self.events[application] = SampleEvent(m, None, epoch_config)
+            return
+        correction = self.corrections.pop(m, None)
+        event = SampleEvent(m, correction, epoch_config, waiting=correction is None)
+        if event.waiting:
+            self.late_events[m] = event
+        self.events[application] = event
+
+    def _check_ready(self, event, index):
+        if event.waiting:
+            raise EventTooLate(f"the loop event of symbol {event.symbol} applies at index {index}, before the "
+                               f"record of symbol {event.symbol - LOOP_DELAY} is complete")
+
+    # symbol path
+
+    def _record_length(self, m):
+        _, config, coefficients, _ = self.symbol_configs[self.symbol_epoch[m]]
+        return window_end(pulse_taps(coefficients, config, self.tags[m].parity))
+
+    def _records_ready(self, k):
+        while self.next_record < len(self.tags):
+            n = self.next_record
+            if 4 * n + self._record_length(n) - 1 > k:
+                break
+            self._symbol(n)
+            self.next_record += 1
+
+    def _symbol(self, n):
+        start, config, coefficients, _ = self.symbol_configs[self.symbol_epoch[n]]
+        tag = self.tags[n]
+        if n == start and n > 0:
+            self.sequencer.restart_estimator()
+            if is_restart_change(self.symbol_configs[self.symbol_epoch[n] - 1][1], config):
+                self._enter_freq_acq()
+                self.sequencer.restart()
+
+        taps = pulse_taps(coefficients, config, tag.parity)
+        if max(len(t) for _, t in taps) > MAX_TAPS or window_end(taps) > TAP_WINDOW_MAX:
+            raise ValueError("tap count above 32 or a window past interpolant 40")
+        record = mf_record(self.xi, self.xq, n, taps, config.mf_shift)
+        y0, y1, _, y_el = record
+
+        # new trellis
+        if tag.flush:
+            if self.survivor is not None:
+                self._hand_out(self.survivor.final(), n)
+            self.trellis = SoqpskTrellis()
+            self.survivor = Survivor(n, config.traceback_depth)
+
+        acs = self.trellis.step(y0, y1, y_el, config.margin_shift)
+        state = self.sequencer.state
+        locked = int(state == SEQ_LOCKED)
+        self.survivor.store(acs.decisions, acs.margins, locked, acs.best_state)
+        self._hand_out(self.survivor.block_end(), n)
+
+        # loops, then the sequencer
+        phase_step, timing_step = self.loops.update(state, acs.correlation[1], acs.timing_error, config)
+        outcome, lock_metric = self.sequencer.update(acs.correlation, config)
+        if self.sequencer.state == SEQ_FREQ_ACQ and state != SEQ_FREQ_ACQ:
+            self._enter_freq_acq()
+
+        next_state = self.sequencer.state
+        correction = LoopCorrection(
+            symbol=n + LOOP_DELAY,
+            source=n,
+            phase_integrator=self.loops.phase_integrator,
+            phase_step=phase_step,
+            timing_integrator=self.loops.timing_integrator,
+            timing_step=timing_step,
+            fll_enable=next_state == SEQ_FREQ_ACQ,
+            agc_subsample=next_state in (SEQ_TRACK, SEQ_LOCKED),
+            flush=outcome is not None,
+        )
+        late = self.late_events.pop(n + LOOP_DELAY, None)
+        if late is not None:
+            late.correction = correction
+            late.waiting = False
+        else:
+            self.corrections[n + LOOP_DELAY] = correction
+
+        if self.keep_trace:
+            trace = self.trace
+            trace.mf_records.append(record)
+            trace.decisions.append(acs)
+            trace.states.append(state)
+            trace.lock_metric.append(lock_metric)
+            trace.events.append(correction)
+
+    def _enter_freq_acq(self):
+        self.loops.phase_integrator = 0
+
+    def _hand_out(self, traced, trigger):
+        for symbol, state, decision, margin, locked, first in traced:
+            self.bits.append(OutputBit(bit=1 - decision, reliability=margin, locked=locked,
+                                       discontinuity=int(first), symbol=symbol, state=state, trigger=trigger))
+
+    def result(self):
+        return ChannelResult(
+            bits=list(self.bits),
+            trace=self.trace,
+            samples=self.sample_count,
+            symbols=len(self.tags),
+            interpolants=len(self.xi),
+            reacquisitions=self.sequencer.reacquisitions,
+            lock_losses=self.sequencer.lock_losses,
+            input_saturations=self.input_saturations,
+            agc_saturations=self.agc.saturations,
+            agc_gain=self.agc.gain,
+            agc_gain_in_use=self.agc.gain_in_use,
+            fll_frequency=self.freq.fll,
+            ebn0_log2=self.sequencer.ebn0_log2,
+            state=self.sequencer.state,
+            epoch_starts=list(self.epoch_starts),
+        )
+
+
+def run_channel(samples, config, coefficients, epochs=(), trace=True):
+    """Model one channel over the released samples."""
+    channel = FixedChannel(config, coefficients, epochs, trace)
+    channel.feed(samples)
+    return channel.result()

@@ -1,0 +1,367 @@
+"""Symbol-rate units of the fixed-point channel: MF bank, SOQPSK trellis, loops, sequencer, survivor."""
+
+from dataclasses import dataclass
+
+from .fixed_common import (
+    ARTM_SLOTS,
+    BLOCK_LENGTH,
+    DWELL_MAX,
+    MARGIN_MAX,
+    MODE_ARTM,
+    MODE_SLOTS,
+    PHASE_WIDTH,
+    PM_WIDTH,
+    SEQ_FREQ_ACQ,
+    SEQ_LOCKED,
+    SEQ_PHASE_ACQ,
+    SEQ_TRACK,
+    rsh,
+    sat,
+    unpack_slot,
+    wrap,
+    wrap_signed,
+)
+
+INV_SQRT2 = 23170
+QUARTER_TURN = 1 << 14
+
+
+# Matched-filter bank
+
+
+def pulse_taps(image, config, parity=0):
+    """(window start, taps) of y[0], y[1], y[2] and y_el, each cut to its tap count."""
+    if config.mode == MODE_ARTM:
+        slots = ARTM_SLOTS[parity]
+    else:
+        slots = MODE_SLOTS[config.mode]
+    pulses = []
+    for slot, count, start in zip(slots, config.tap_count, config.tap_start):
+        taps = [] if slot is None or count == 0 else unpack_slot(image, slot)[:count]
+        pulses.append((start, taps))
+    return pulses
+
+
+def window_end(pulses):
+    """Interpolants after the on-time one that a record needs, at least one."""
+    return max([1] + [start + len(taps) for start, taps in pulses if taps])
+
+
+def correlate(xi, xq, base, taps, shift):
+    si = 0
+    sq = 0
+    for i, c in enumerate(taps):
+        si += xi[base + i] * c
+        sq += xq[base + i] * c
+    return (sat(rsh(si, shift), 16), sat(rsh(sq, shift), 16))
+
+
+def mf_record(xi, xq, symbol, pulses, shift):
+    return tuple(correlate(xi, xq, 4 * symbol + start, taps, shift) for start, taps in pulses)
+
+
+# Branch metrics
+
+
+def hypotheses(y0, y1):
+    """H(alpha) for alpha = -1, 0, +1 as (H_i, H_q)."""
+    ki = rsh(y1[0] * INV_SQRT2, 15)
+    kq = rsh(y1[1] * INV_SQRT2, 15)
+    return (
+        (-y0[1] + ki - kq, y0[0] + ki + kq),
+        (y0[0] + ki, y0[1] + kq),
+        (y0[1] + ki + kq, -y0[0] + kq - ki),
+    )
+
+
+def derotate_quarter(theta, value):
+    """exp(-j theta) * value for theta a multiple of a quarter turn."""
+    quadrant = (theta >> 14) & 3
+    re, im = value
+    if quadrant == 0:
+        return (re, im)
+    if quadrant == 1:
+        return (im, -re)
+    if quadrant == 2:
+        return (-re, -im)
+    return (-im, re)
+
+
+def beta0_conj_times(alpha, value):
+    re, im = value
+    if alpha < 0:
+        return (-im, re)
+    if alpha == 0:
+        return (re, im)
+    return (im, -re)
+
+
+def beats(a, b):
+    return wrap_signed(a - b, PM_WIDTH) > 0
+
+
+@dataclass
+class AcsResult:
+    decisions: tuple
+    margins: tuple
+    best_state: int
+    decision: int
+    alpha: int
+    theta: int
+    correlation: tuple
+    timing_error: int
+
+
+class SoqpskTrellis:
+    """Sign-state trellis with per-survivor phase."""
+
+    # (predecessor, alpha) of candidates 0 and 1 per ending state
+    CANDIDATES = (((0, 1), (1, 0)), ((1, -1), (0, 0)))
+
+    def __init__(self):
+        self.metric = [0, 0]
+        self.theta = [0, 0]
+
+    def step(self, y0, y1, y_el, margin_shift):
+        table = hypotheses(y0, y1)
+        metric = self.metric
+        theta = self.theta
+        new_metric = [0, 0]
+        new_theta = [0, 0]
+        decisions = [0, 0]
+        margins = [0, 0]
+        for end in (0, 1):
+            sums = []
+            for start, alpha in self.CANDIDATES[end]:
+                z = derotate_quarter(theta[start], table[alpha + 1])[0]
+                sums.append(wrap(metric[start] + z, PM_WIDTH))
+            winner = 1 if beats(sums[1], sums[0]) else 0
+            start, alpha = self.CANDIDATES[end][winner]
+            new_metric[end] = sums[winner]
+            new_theta[end] = wrap(theta[start] + alpha * QUARTER_TURN, PHASE_WIDTH)
+            decisions[end] = winner
+            margins[end] = min(MARGIN_MAX, wrap(sums[winner] - sums[1 - winner], PM_WIDTH) >> margin_shift)
+
+        best = 1 if beats(new_metric[1], new_metric[0]) else 0
+
+        # zero-delay decision
+        start, alpha = self.CANDIDATES[best][decisions[best]]
+        phase = theta[start]
+        correlation = derotate_quarter(phase, table[alpha + 1])
+        timing_error = derotate_quarter(phase, beta0_conj_times(alpha, y_el))[0]
+
+        self.metric = new_metric
+        self.theta = new_theta
+        return AcsResult(tuple(decisions), tuple(margins), best, decisions[best], alpha, phase, correlation,
+                         timing_error)
+
+    @classmethod
+    def predecessor(cls, state, decision):
+        return cls.CANDIDATES[state][decision][0]
+
+
+# Loops and sequencer
+
+
+def loop_gain(error, mantissa, shift):
+    return sat(((error * mantissa) << 16) >> shift, 32)
+
+
+@dataclass
+class LoopCorrection:
+    """Event of symbol n + 8, computed from symbol n."""
+
+    symbol: int
+    source: int
+    phase_integrator: int
+    phase_step: int
+    timing_integrator: int
+    timing_step: int
+    fll_enable: bool
+    agc_subsample: bool
+    flush: bool
+
+
+class SyncLoops:
+    def __init__(self):
+        self.phase_integrator = 0
+        self.timing_integrator = 0
+
+    def update(self, state, correlation_q, timing_error, config):
+        tracking = state in (SEQ_TRACK, SEQ_LOCKED)
+        phase_step = 0
+        if state != SEQ_FREQ_ACQ:
+            if tracking:
+                kp = (config.phase_kp_trk_mant, config.phase_kp_trk_shift)
+                ki = (config.phase_ki_trk_mant, config.phase_ki_trk_shift)
+            else:
+                kp = (config.phase_kp_acq_mant, config.phase_kp_acq_shift)
+                ki = (config.phase_ki_acq_mant, config.phase_ki_acq_shift)
+            phase_step = loop_gain(correlation_q, *kp)
+            self.phase_integrator = sat(self.phase_integrator + loop_gain(correlation_q, *ki), 32)
+
+        if tracking:
+            kp = (config.timing_kp_trk_mant, config.timing_kp_trk_shift)
+            ki = (config.timing_ki_trk_mant, config.timing_ki_trk_shift)
+        else:
+            kp = (config.timing_kp_acq_mant, config.timing_kp_acq_shift)
+            ki = (config.timing_ki_acq_mant, config.timing_ki_acq_shift)
+        timing_step = loop_gain(timing_error, *kp)
+        self.timing_integrator = sat(self.timing_integrator + loop_gain(timing_error, *ki), 32)
+        return phase_step, timing_step
+
+
+class Sequencer:
+    def __init__(self):
+        self.state = SEQ_FREQ_ACQ
+        self.time_in_state = 0
+        self.lock_i = 0
+        self.lock_q = 0
+        self.reacquisitions = 0
+        self.lock_losses = 0
+        self.ebn0_sum = 0
+        self.ebn0_square_sum = 0
+        self.ebn0_count = 0
+        self.ebn0_log2 = 0
+
+    def restart(self):
+        self.state = SEQ_FREQ_ACQ
+        self.time_in_state = 0
+        self.lock_i = 0
+        self.lock_q = 0
+
+    def restart_estimator(self):
+        self.ebn0_sum = 0
+        self.ebn0_square_sum = 0
+        self.ebn0_count = 0
+
+    def update(self, correlation, config):
+        """One symbol. Returns 'reacquire', 'loss' or None."""
+        ci, cq = abs(correlation[0]), abs(correlation[1])
+        self.lock_i = self.lock_i + ((ci - self.lock_i) >> config.lock_shift)
+        self.lock_q = self.lock_q + ((cq - self.lock_q) >> config.lock_shift)
+        margin = self.lock_i - self.lock_q
+        self._estimate(correlation[0], config)
+
+        state = self.state
+        dwell = self.time_in_state + 1
+        next_state = state
+        outcome = None
+        if state == SEQ_FREQ_ACQ:
+            if dwell >= config.freq_dwell:
+                next_state = SEQ_PHASE_ACQ
+        elif state == SEQ_PHASE_ACQ:
+            if margin > config.lock_on_threshold:
+                next_state = SEQ_TRACK
+            elif dwell >= config.phase_dwell:
+                next_state = SEQ_FREQ_ACQ
+                outcome = "reacquire"
+        elif state == SEQ_TRACK:
+            if margin < config.lock_off_threshold:
+                next_state = SEQ_FREQ_ACQ
+                outcome = "loss"
+            elif dwell >= config.track_dwell:
+                next_state = SEQ_LOCKED
+        elif state == SEQ_LOCKED:
+            if margin < config.lock_off_threshold:
+                next_state = SEQ_FREQ_ACQ
+                outcome = "loss"
+
+        if next_state != state:
+            self.state = next_state
+            self.time_in_state = 0
+        else:
+            self.time_in_state = min(dwell, DWELL_MAX)
+
+        if outcome == "loss":
+            self.lock_losses += 1
+        elif outcome == "reacquire":
+            self.reacquisitions += 1
+        if outcome:
+            self.lock_i = 0
+            self.lock_q = 0
+        return outcome, margin
+
+    def _estimate(self, correlation_i, config):
+        self.ebn0_sum += abs(correlation_i)
+        self.ebn0_square_sum += correlation_i * correlation_i
+        self.ebn0_count += 1
+        k = config.ebn0_window_log2
+        if self.ebn0_count < (1 << k):
+            return
+        mean = self.ebn0_sum >> k
+        variance = max(0, (self.ebn0_square_sum >> k) - mean * mean)
+        self.ebn0_log2 = octave_eighths(mean * mean) - octave_eighths(variance)
+        self.ebn0_sum = 0
+        self.ebn0_square_sum = 0
+        self.ebn0_count = 0
+
+
+def octave_eighths(x):
+    if x <= 0:
+        return 0
+    top = x.bit_length() - 1
+    below = (x << 3 >> top) & 7 if top < 3 else (x >> (top - 3)) & 7
+    return 8 * top + below
+
+
+# Survivor memory
+
+
+@dataclass
+class OutputBit:
+    bit: int
+    reliability: int
+    locked: int
+    discontinuity: int
+    symbol: int
+    state: int
+    trigger: int
+
+
+class Survivor:
+    """Decisions of one trellis, block traceback and the final traceback at a flush."""
+
+    def __init__(self, first_symbol, depth):
+        self.first_symbol = first_symbol
+        self.depth = depth
+        self.decisions = []
+        self.margins = []
+        self.locked = []
+        self.best = []
+        self.handed_out = 0
+
+    def store(self, decisions, margins, locked, best):
+        self.decisions.append(decisions)
+        self.margins.append(margins)
+        self.locked.append(locked)
+        self.best.append(best)
+
+    def block_end(self):
+        """Traced symbols handed out after the newest stored symbol, oldest first."""
+        r = len(self.decisions) - 1
+        if r % BLOCK_LENGTH != BLOCK_LENGTH - 1 or r < self.depth + BLOCK_LENGTH - 1:
+            return []
+        return self._trace(r, r - self.depth)
+
+    def final(self):
+        r = len(self.decisions) - 1
+        if r < self.handed_out:
+            return []
+        return self._trace(r, r)
+
+    def _trace(self, r, last):
+        state = self.best[r]
+        path = {}
+        for index in range(r, self.handed_out - 1, -1):
+            if index <= last:
+                path[index] = state
+            state = SoqpskTrellis.predecessor(state, self.decisions[index][state])
+        out = []
+        for index in range(self.handed_out, last + 1):
+            state = path[index]
+            decision = self.decisions[index][state]
+            out.append((self.first_symbol + index, state, decision, self.margins[index][state], self.locked[index],
+                        index == 0))
+        self.handed_out = last + 1
+        return out

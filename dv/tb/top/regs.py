@@ -1,0 +1,122 @@
+"""Register map read from include/cw_demod_regs.h."""
+
+import re
+from pathlib import Path
+
+from cwmodel.fixed_common import ChannelConfig
+
+HEADER = Path(__file__).resolve().parents[3] / "include" / "cw_demod_regs.h"
+
+DEFINE = re.compile(r"^\s*#define\s+(CW_\w+)(\(([^)]*)\))?\s+(.+?)\s*(/\*.*)?$")
+UNSIGNED_SUFFIX = re.compile(r"\b(0x[0-9A-Fa-f]+|\d+)[uU]\b")
+
+
+def _python_expression(text):
+    text = UNSIGNED_SUFFIX.sub(r"\1", text)
+    return text.replace("(unsigned)", "")
+
+
+class RegisterMap:
+    """Every #define of the header as an attribute: constants as ints, function-like macros as callables."""
+
+    def __init__(self, path=HEADER):
+        self.path = Path(path)
+        namespace = {"__builtins__": {}}
+        pending = []
+        for line in self.path.read_text().splitlines():
+            match = DEFINE.match(line)
+            if not match:
+                continue
+            name, _, arguments, body, _ = match.groups()
+            body = _python_expression(body)
+            if arguments is not None:
+                source = f"lambda {arguments}: {body}"
+            else:
+                source = body
+            pending.append((name, source))
+
+        # Aliases can name a macro defined further down, so resolve until nothing changes
+        while pending:
+            unresolved = []
+            for name, source in pending:
+                try:
+                    namespace[name] = eval(source, namespace)
+                except (NameError, SyntaxError):
+                    unresolved.append((name, source))
+            if len(unresolved) == len(pending):
+                self.unparsed = [name for name, _ in unresolved]
+                break
+            pending = unresolved
+        else:
+            self.unparsed = []
+        del namespace["__builtins__"]
+        self.names = namespace
+
+    def __getattr__(self, name):
+        try:
+            return self.__dict__["names"][name]
+        except KeyError:
+            raise AttributeError(f"{name} is not defined in {HEADER.name}") from None
+
+    def field(self, register, field_name, value):
+        """Value placed in a register field, checked against the field mask."""
+        shift = self.names[f"CW_{register}_{field_name}_SHIFT"]
+        mask = self.names[f"CW_{register}_{field_name}_MASK"]
+        placed = int(value) << shift
+        if placed & ~mask:
+            raise ValueError(f"{value:#x} does not fit {register}.{field_name}")
+        return placed
+
+    def read_field(self, register, field_name, word):
+        shift = self.names[f"CW_{register}_{field_name}_SHIFT"]
+        mask = self.names[f"CW_{register}_{field_name}_MASK"]
+        return (word & mask) >> shift
+
+    def channel_address(self, channel, register):
+        return self.CW_CHAN_BASE(channel) + self.names[f"CW_{register}_OFFSET"]
+
+    def configuration_writes(self, config):
+        """(register, value) pairs that program every shadow from a ChannelConfig."""
+        config = config if isinstance(config, ChannelConfig) else ChannelConfig.from_dict(config)
+        f = self.field
+        gains = []
+        for loop in ("PHASE", "TIMING"):
+            for kind in ("KP", "KI"):
+                for phase in ("ACQ", "TRK"):
+                    stem = f"{loop.lower()}_{kind.lower()}_{phase.lower()}"
+                    value = (f("GAIN", "MANT", getattr(config, f"{stem}_mant"))
+                             | f("GAIN", "SHIFT", getattr(config, f"{stem}_shift")))
+                    gains.append((f"{loop}_{kind}_{phase}", value))
+        tap_count = (f("TAP_COUNT", "Y0", config.tap_count[0]) | f("TAP_COUNT", "Y1", config.tap_count[1])
+                     | f("TAP_COUNT", "Y2", config.tap_count[2]) | f("TAP_COUNT", "EL", config.tap_count[3]))
+        tap_start = (f("TAP_START", "Y0", config.tap_start[0]) | f("TAP_START", "Y1", config.tap_start[1])
+                     | f("TAP_START", "Y2", config.tap_start[2]) | f("TAP_START", "EL", config.tap_start[3]))
+        return [
+            ("MODE", f("MODE", "VALUE", config.mode)),
+            ("INGRESS", f("INGRESS", "DC_SHIFT", config.dc_shift) | f("INGRESS", "AGC_ENABLE", config.agc_enable)),
+            ("AGC_GAIN_INIT", f("AGC_GAIN_INIT", "VALUE", config.agc_gain_init)),
+            ("AGC_GAIN_LIMIT", f("AGC_GAIN_LIMIT", "MIN", config.agc_gain_min)
+             | f("AGC_GAIN_LIMIT", "MAX", config.agc_gain_max)),
+            ("AGC_REFERENCE", f("AGC_REFERENCE", "VALUE", config.agc_reference)),
+            ("AGC_CTRL", f("AGC_CTRL", "WINDOW_LOG2", config.agc_window_log2)
+             | f("AGC_CTRL", "ATTACK", config.agc_attack_shift) | f("AGC_CTRL", "DECAY", config.agc_decay_shift)
+             | f("AGC_CTRL", "SUBSAMPLE_LOG2", config.agc_track_subsample_log2)),
+            ("NCO_FREQUENCY_INIT", f("NCO_FREQUENCY_INIT", "VALUE", config.nco_frequency_init & 0xFFFFFFFF)),
+            ("FLL_SHIFT", f("FLL_SHIFT", "VALUE", config.fll_shift)),
+            ("COUNTER_STEP", f("COUNTER_STEP", "VALUE", config.counter_step)),
+            ("COUNTER_RECIPROCAL", f("COUNTER_RECIPROCAL", "VALUE", config.counter_reciprocal)),
+            ("PARITY_OFFSET", f("PARITY_OFFSET", "VALUE", config.parity_offset)),
+            ("TAP_COUNT", tap_count),
+            ("TAP_START", tap_start),
+            ("MF_SHIFT", f("MF_SHIFT", "VALUE", config.mf_shift)),
+            ("TRACEBACK_DEPTH", f("TRACEBACK_DEPTH", "VALUE", config.traceback_depth)),
+            ("MARGIN_SHIFT", f("MARGIN_SHIFT", "VALUE", config.margin_shift)),
+            *gains,
+            ("FREQ_DWELL", f("FREQ_DWELL", "VALUE", config.freq_dwell)),
+            ("PHASE_DWELL", f("PHASE_DWELL", "VALUE", config.phase_dwell)),
+            ("TRACK_DWELL", f("TRACK_DWELL", "VALUE", config.track_dwell)),
+            ("LOCK_CTRL", f("LOCK_CTRL", "LOCK_SHIFT", config.lock_shift)
+             | f("LOCK_CTRL", "EBN0_WINDOW_LOG2", config.ebn0_window_log2)),
+            ("LOCK_ON_THRESHOLD", f("LOCK_ON_THRESHOLD", "VALUE", config.lock_on_threshold)),
+            ("LOCK_OFF_THRESHOLD", f("LOCK_OFF_THRESHOLD", "VALUE", config.lock_off_threshold)),
+        ]

@@ -1,0 +1,87 @@
+"""Compares the beats of one channel with the bits of the model."""
+
+from dataclasses import dataclass, field
+
+from cwmodel.fixed_common import SEQ_NAMES
+
+# A stretch after a gap is accepted once this many beats agree with the model
+ALIGN_LENGTH = 24
+
+
+@dataclass
+class Comparison:
+    matched: int = 0
+    gaps: list = field(default_factory=list)
+
+    @property
+    def dropped(self):
+        return sum(length for _, length in self.gaps)
+
+
+def _same(beat, bit, check_discontinuity=True):
+    if (beat.bit, beat.reliability, beat.locked) != (bit.bit, bit.reliability, bit.locked):
+        return False
+    return not check_discontinuity or beat.discontinuity == bit.discontinuity
+
+
+def describe_bit(bit, result=None):
+    text = f"symbol {bit.symbol}: bit {bit.bit} reliability {bit.reliability} locked {bit.locked} " \
+           f"discontinuity {bit.discontinuity}"
+    if result is not None and bit.symbol < len(result.trace.states):
+        text += f" (sequencer {SEQ_NAMES[result.trace.states[bit.symbol]]})"
+    return text
+
+
+def describe_beat(beat):
+    return f"edge {beat.edge}: bit {beat.bit} reliability {beat.reliability} locked {beat.locked} " \
+           f"discontinuity {beat.discontinuity}"
+
+
+def compare(beats, result, allow_gaps=False, label=""):
+    """Every beat must be the next model bit, except that with allow_gaps a beat carrying the discontinuity
+    flag may skip model bits (dropped at a full FIFO). Returns the comparison, raises on the first
+    disagreement."""
+    bits = result.bits
+    outcome = Comparison()
+    position = 0
+    for index, beat in enumerate(beats):
+        if beat.reserved:
+            raise AssertionError(f"{label}beat {index} ({describe_beat(beat)}) has reserved tdata bits "
+                                 f"{beat.reserved:#x}")
+        if position < len(bits) and _same(beat, bits[position]):
+            position += 1
+            outcome.matched += 1
+            continue
+
+        if allow_gaps and beat.discontinuity:
+            skip = _find_gap(beats, index, bits, position)
+            if skip is not None:
+                outcome.gaps.append((index, skip))
+                position += skip + 1
+                outcome.matched += 1
+                continue
+
+        expected = describe_bit(bits[position], result) if position < len(bits) else "no further bit"
+        raise AssertionError(f"{label}beat {index} differs from the model: expected {expected}, "
+                             f"seen {describe_beat(beat)}")
+    return outcome
+
+
+def _find_gap(beats, index, bits, position):
+    stretch = beats[index + 1 : index + ALIGN_LENGTH]
+    for skip in range(1, len(bits) - position):
+        start = position + skip
+        if not _same(beats[index], bits[start], check_discontinuity=False):
+            continue
+        if all(start + 1 + k < len(bits) and _same(beat, bits[start + 1 + k]) for k, beat in enumerate(stretch)):
+            return skip
+    return None
+
+
+def check_count(beats_seen, dropped, result, label=""):
+    """All bits the model hands out for the released samples must come out, and no more."""
+    total = beats_seen + dropped
+    certain = result.certain_bits()
+    if not certain <= total <= len(result.bits):
+        raise AssertionError(f"{label}{beats_seen} beats and {dropped} dropped bits, the model hands out "
+                             f"{len(result.bits)} bits of which {certain} must have come out")

@@ -1,0 +1,62 @@
+"""Received SOQPSK signals and channel settings shared by the top-level tests and their model runs."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from cwmodel import channel, waveforms
+from cwmodel import fixed_channel, fixed_common, fixed_settings
+
+SAMPLES_PER_SYMBOL = 4
+
+
+@dataclass
+class Signal:
+    bits: np.ndarray
+    words: list
+    samples_per_symbol: int
+    impairments: dict = field(default_factory=dict)
+
+    @property
+    def pairs(self):
+        return [fixed_common.unpack_axis_word(w) for w in self.words]
+
+
+def soqpsk_signal(num_symbols, seed, mode=waveforms.SOQPSK_MIL, ebn0_db=None, frequency_offset=0.0,
+                  rate_error_ppm=0.0, carrier_phase=None, timing_offset=None, phase_step=None):
+    """12-bit samples of a random SOQPSK frame. Phase and timing are drawn from the seed when not given.
+    phase_step = (symbol, radians) turns the carrier from that symbol on."""
+    rng = np.random.default_rng(seed)
+    bits = rng.integers(0, 2, num_symbols).astype(np.int8)
+    if carrier_phase is None:
+        carrier_phase = float(rng.uniform(0, 2 * np.pi))
+    if timing_offset is None:
+        timing_offset = float(rng.uniform(0, 1))
+    impairments = dict(carrier_phase=carrier_phase, frequency_offset=frequency_offset, timing_offset=timing_offset,
+                       rate_error_ppm=rate_error_ppm, ebn0_db=ebn0_db)
+    sent = waveforms.transmit(mode, bits, 16)
+    config = channel.ChannelConfig(output_sps=SAMPLES_PER_SYMBOL, seed=seed, adc_peak=None, **impairments)
+    received = channel.apply_channel(sent, config, rng).samples
+    if phase_step is not None:
+        symbol, radians = phase_step
+        received[symbol * SAMPLES_PER_SYMBOL :] *= np.exp(1j * radians)
+    codes, _ = channel.adc(received, fixed_settings.ADC_PEAK)
+    words = [fixed_common.pack_axis_word(int(s.real), int(s.imag)) for s in codes]
+    return Signal(bits, words, SAMPLES_PER_SYMBOL, impairments)
+
+
+def channel_config(**overrides):
+    """Register settings of every top-level test, from the loop targets of the model package."""
+    return fixed_settings.soqpsk_config(fixed_common.MODE_SOQPSK_MIL, SAMPLES_PER_SYMBOL, **overrides)
+
+
+def quick_lock_config(**overrides):
+    return fixed_settings.quick_lock(channel_config()).copy(**overrides)
+
+
+def coefficient_image():
+    return fixed_settings.coefficient_image()
+
+
+def model(words, config, epochs=()):
+    return fixed_channel.run_channel(words, config, coefficient_image(), epochs=epochs)
