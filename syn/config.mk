@@ -8,7 +8,9 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 # Sources from the design's file list, without the assertion files
 cw_rtl_words = $(foreach word,$(shell sed -e 's://.*::' -e 's:^ *-[fF]  *:@:' $(1)),$(if $(findstring /sva/,$(word))$(filter @%_sva.f,$(word)),,$(if $(filter @%,$(word)),$(call cw_rtl_words,$(CW_ROOT)/$(word:@%=%)),$(word))))
-CW_FILE_LIST ?= $(CW_ROOT)/rtl/$(DESIGN_NAME).f
+# A unit without a list of its own is found through the // top: line of a shared list
+cw_list_tops = $(shell sed -n '1s:^// *top\: *::p' $(1))
+CW_FILE_LIST ?= $(or $(wildcard $(CW_ROOT)/rtl/$(DESIGN_NAME).f),$(firstword $(foreach list,$(filter-out %_sva.f,$(wildcard $(CW_ROOT)/rtl/*.f)),$(if $(filter $(DESIGN_NAME),$(call cw_list_tops,$(list))),$(list)))))
 $(if $(wildcard $(CW_FILE_LIST)),,$(error No file list $(CW_FILE_LIST) for $(DESIGN_NAME)))
 CW_RTL_WORDS := $(call cw_rtl_words,$(CW_FILE_LIST))
 

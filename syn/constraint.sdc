@@ -4,6 +4,9 @@ set clock_period 2083
 set clock_port [get_ports clk]
 create_clock -name core_clock -period $clock_period $clock_port
 
+# Jitter and skew allowance before the clock tree exists
+set_clock_uncertainty 50 [get_clocks core_clock]
+
 # Port budgets as a share of the period, with separate hold-side values
 set input_max [expr {0.30 * $clock_period}]
 set input_min [expr {0.05 * $clock_period}]
