@@ -17,6 +17,7 @@ JOBS ?= 2
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
+SBY ?= sby
 VERIBLE_FORMAT ?= verible-verilog-format
 
 LISTS_DIR := $(BUILD)/lists
@@ -61,7 +62,7 @@ SLANG_ASAP7_WAIVERS := --suppress-warnings $(LISTS_DIR)/asap7_cells.v
 VERILATOR_LINT := $(VERILATOR) --quiet --lint-only -Wall
 SLANG_LINT := $(SLANG) -q -Werror
 
-.PHONY: all help lint elab test format mutants mutants-ci synth pnr tools
+.PHONY: all help lint elab test formal ber format mutants mutants-ci synth pnr tools
 all: lint elab test
 
 help:
@@ -70,7 +71,7 @@ help:
 	@echo "Builds: $(BUILDS)"
 
 tools:
-	@for tool in $(VERILATOR) $(SLANG) $(YOSYS); do \
+	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) $(SBY); do \
 	  command -v $$tool > /dev/null || { echo "$$tool not found on PATH"; exit 1; }; \
 	done
 
@@ -153,6 +154,31 @@ test:
 	@command -v $(VERILATOR) > /dev/null || { echo "test: $(VERILATOR) not found on PATH"; exit 1; }
 	CW_BUILD_ROOT=$(abspath $(BUILD)) CW_BUILD_JOBS=$(JOBS) PYTHONPATH=$(abspath dv/model) \
 	  $(PYTHON) -m pytest -p no:cacheprovider $(PYTEST_FLAGS) $(TESTS)
+
+# Formal proofs: every dv/formal/*.sby with its default tasks, one work folder per task in
+# $(BUILD)/formal. A task passes only when its status file reads PASS, so a failed, undecided,
+# crashed or timed-out proof fails the target.
+FORMAL_SBY := $(sort $(wildcard dv/formal/*.sby))
+FORMAL_TIMEOUT ?= 600
+
+formal:
+	@command -v $(SBY) > /dev/null || { echo "formal: $(SBY) not found on PATH"; exit 1; }
+	@test -n "$(FORMAL_SBY)" || { echo "formal: no dv/formal/*.sby"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@failed=""; \
+	for sby_file in $(FORMAL_SBY); do \
+	  name=$$(basename $$sby_file .sby); \
+	  rm -rf $(BUILD)/formal/$${name}_*; \
+	  result=PASS; \
+	  TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(BUILD)/formal/$$name $$sby_file \
+	    > $(BUILD)/formal/$$name.log 2>&1 || result=FAIL; \
+	  tasks=$$(ls $(BUILD)/formal/$${name}_*/status 2> /dev/null || true); \
+	  test -n "$$tasks" || result=FAIL; \
+	  for task in $$tasks; do grep -q '^PASS' $$task || result=FAIL; done; \
+	  echo "formal: $$name $$result"; \
+	  test $$result = PASS || failed="$$failed $$name"; \
+	done; \
+	test -z "$$failed" || { echo "formal: failed:$$failed, logs in $(BUILD)/formal"; exit 1; }
 
 format:
 	$(VERIBLE_FORMAT) --inplace rtl/*.sv rtl/sva/*.sv

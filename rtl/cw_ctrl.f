@@ -6,3 +6,5 @@ rtl/cw_ctrl.sv
 // sva
 rtl/sva/cw_ctrl_regs_checker.sv
 rtl/sva/cw_ctrl_checker.sv
+rtl/sva/cw_ctrl_regs_formal_checker.sv
+rtl/sva/cw_ctrl_formal_checker.sv

@@ -16,3 +16,7 @@ rtl/sva/cw_out_buffer_checker.sv
 rtl/sva/cw_ctrl_regs_checker.sv
 rtl/sva/cw_ctrl_checker.sv
 rtl/sva/cw_channel_checker.sv
+rtl/sva/cw_sram_1p_formal_checker.sv
+rtl/sva/cw_out_buffer_formal_checker.sv
+rtl/sva/cw_ctrl_regs_formal_checker.sv
+rtl/sva/cw_ctrl_formal_checker.sv

@@ -6,3 +6,4 @@ rtl/cw_out_buffer.sv
 // sva
 rtl/sva/cw_bit_out_checker.sv
 rtl/sva/cw_out_buffer_checker.sv
+rtl/sva/cw_out_buffer_formal_checker.sv

@@ -2,3 +2,4 @@
 rtl/cw_clock_gate.sv
 rtl/cw_sram_1p.sv
 rtl/sva/cw_sram_1p_checker.sv
+rtl/sva/cw_sram_1p_formal_checker.sv

@@ -1,0 +1,164 @@
+// Status and counter checks for cw_ctrl_regs driven from its ports, the simulation side of its proof
+module cw_ctrl_regs_formal_checker #(
+    parameter int unsigned OFFSET_WIDTH = 10,
+    parameter int unsigned DATA_WIDTH   = 32,
+    parameter int unsigned STATUS_WIDTH = 8,
+    parameter int unsigned NUM_COUNTS   = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                    bus_regs_valid,
+    input logic                    bus_regs_write,
+    input logic [OFFSET_WIDTH-1:0] bus_regs_offset,
+    input logic [STATUS_WIDTH-1:0] bus_regs_write_data,
+    input logic [  DATA_WIDTH-1:0] regs_bus_read_data,
+    input logic                    ctrl_chan_drop_clear,
+
+    input logic chan_ctrl_core_in_reset,
+    input logic chan_ctrl_epoch_done,
+    input logic chan_ctrl_locked,
+    input logic chan_ctrl_overflow,
+    input logic chan_ctrl_input_stall,
+    input logic chan_ctrl_input_saturation,
+    input logic chan_ctrl_agc_saturation,
+    input logic chan_ctrl_lock_loss,
+    input logic chan_ctrl_reacquire,
+
+    input logic                                    apply_running_q,
+    input logic [STATUS_WIDTH-1:0]                 status_q,
+    input logic [  NUM_COUNTS-1:0][DATA_WIDTH-1:0] count_q
+);
+
+  localparam logic [OFFSET_WIDTH-1:0] RegStatus = 10'h041;
+  localparam logic [OFFSET_WIDTH-1:0] RegDropCount = 10'h04A;
+  localparam logic [NUM_COUNTS-1:0][OFFSET_WIDTH-1:0] CountOffset = {
+    10'h04C, 10'h04B, 10'h049, 10'h048
+  };
+  localparam logic [DATA_WIDTH-1:0] CountFull = '1;
+
+  // Flops start random in simulation, so the checks wait until a reset has been seen. The flag needs
+  // its declared start value for that, which is why it has no reset of its own.
+  logic checks_on;
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  /* verilator lint_on PROCASSINIT */
+
+  assign checks_on = rst_n & reset_seen;
+
+  // Events and clears at the ports. EPOCH_DONE needs the running flag of the epoch handshake.
+  logic                    locked_prev_q;
+  logic                    write_access;
+  logic [STATUS_WIDTH-1:0] status_event;
+  logic [STATUS_WIDTH-1:0] status_clear;
+  logic [  NUM_COUNTS-1:0] count_increment;
+
+  assign write_access = bus_regs_valid & bus_regs_write;
+  assign status_event = {
+    chan_ctrl_agc_saturation,
+    chan_ctrl_input_saturation,
+    apply_running_q & chan_ctrl_epoch_done & !chan_ctrl_core_in_reset,
+    chan_ctrl_locked & !locked_prev_q,
+    chan_ctrl_reacquire,
+    chan_ctrl_lock_loss,
+    chan_ctrl_input_stall,
+    chan_ctrl_overflow
+  };
+  assign status_clear = (write_access && bus_regs_offset == RegStatus) ? bus_regs_write_data : '0;
+  assign count_increment = {
+    chan_ctrl_reacquire, chan_ctrl_lock_loss, chan_ctrl_agc_saturation, chan_ctrl_input_saturation
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_prev_q <= 1'b0;
+    end else begin
+      locked_prev_q <= chan_ctrl_locked;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!checks_on);
+
+  // The read path shows the registers
+  StatusRead :
+  assert property (bus_regs_offset == RegStatus |-> regs_bus_read_data == DATA_WIDTH'(status_q));
+
+  // W1C against a status event in the same cycle
+  for (genvar index = 0; index < STATUS_WIDTH; index++) begin : g_status
+    StatusEventWins :
+    assert property (status_event[index] |=> status_q[index]);
+
+    StatusClearAlone :
+    assert property (status_clear[index] && !status_event[index] |=> !status_q[index]);
+
+    StatusSticky :
+    assert property (!status_clear[index] && !status_event[index] |=> $stable(status_q[index]));
+  end
+
+  // Saturating counters against a clear in the same cycle
+  for (genvar index = 0; index < NUM_COUNTS; index++) begin : g_count
+    logic count_clear;
+
+    assign count_clear = write_access && bus_regs_offset == CountOffset[index];
+
+    CountRead :
+    assert property (bus_regs_offset == CountOffset[index] |-> regs_bus_read_data == count_q[index]);
+
+    CountClear :
+    assert property (count_clear |=> count_q[index] == DATA_WIDTH'($past(count_increment[index])));
+
+    CountIncrement :
+    assert property (!count_clear && count_increment[index] && count_q[index] != CountFull
+      |=> count_q[index] == $past(
+        count_q[index]
+    ) + 1'b1);
+
+    CountHold :
+    assert property (!count_clear && (!count_increment[index] || count_q[index] == CountFull)
+      |=> $stable(
+        count_q[index]
+    ));
+  end
+
+  // A write to DROP_COUNT clears the counter in the output buffer
+  DropClearOnWrite :
+  assert property (ctrl_chan_drop_clear == (write_access && bus_regs_offset == RegDropCount));
+
+endmodule
+
+bind cw_ctrl_regs cw_ctrl_regs_formal_checker #(
+    .OFFSET_WIDTH(OFFSET_WIDTH),
+    .DATA_WIDTH  (DATA_WIDTH),
+    .STATUS_WIDTH(StatusWidth),
+    .NUM_COUNTS  (NumCounts)
+) u_cw_ctrl_regs_formal_checker (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .bus_regs_valid            (bus_regs_valid),
+    .bus_regs_write            (bus_regs_write),
+    .bus_regs_offset           (bus_regs_offset),
+    .bus_regs_write_data       (bus_regs_write_data[StatusWidth-1:0]),
+    .regs_bus_read_data        (regs_bus_read_data),
+    .ctrl_chan_drop_clear      (ctrl_chan_drop_clear),
+    .chan_ctrl_core_in_reset   (chan_ctrl_core_in_reset),
+    .chan_ctrl_epoch_done      (chan_ctrl_epoch_done),
+    .chan_ctrl_locked          (chan_ctrl_locked),
+    .chan_ctrl_overflow        (chan_ctrl_overflow),
+    .chan_ctrl_input_stall     (chan_ctrl_input_stall),
+    .chan_ctrl_input_saturation(chan_ctrl_input_saturation),
+    .chan_ctrl_agc_saturation  (chan_ctrl_agc_saturation),
+    .chan_ctrl_lock_loss       (chan_ctrl_lock_loss),
+    .chan_ctrl_reacquire       (chan_ctrl_reacquire),
+    .apply_running_q           (apply_running_q),
+    .status_q                  (status_q),
+    .count_q                   (count_q)
+);
