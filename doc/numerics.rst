@@ -12,8 +12,7 @@ signed N-bit range, ``wrap_N(x)`` keeps the low N bits, and a rounding shift ``r
 ``(x + 2^(s-1)) >>> s`` for ``s > 0`` and ``x`` for ``s = 0``. All products are exact. Complex values are
 processed per component, I then Q, with the same rule.
 
-SOQPSK-MIL and SOQPSK-TG are specified completely. PCM/FM and ARTM CPM are given as far as they are decided,
-and each such section says what is still open.
+Every mode is specified. The ARTM parity retry of the sequencer is not yet specified.
 
 Indices and the start of a channel
 ----------------------------------
@@ -366,83 +365,255 @@ locked flag.
 The discontinuity flag is set on the first bit of every trellis and on the first bit written after one or
 more bits were dropped at a full FIFO or discarded by a channel reset.
 
-PCM/FM (floating-point definition)
+Branch metrics and trellis, PCM/FM
 ----------------------------------
-
-The fixed-point widths and rounding of this mode are not yet specified. What follows is the floating-point
-definition that the fixed-point rules will quantize, and the model implements it (``cwmodel.pcmfm``).
 
 The detector is the 4-state reduced-state detector of the thesis (chapter 5). The SRC receive filter gives one
 record per symbol, a 7-tap feed-forward filter turns the records into a short response, and the trellis runs on
 the last two data bits with the reference phasor ``b[n-3]`` fed back per survivor. The SRC filter does not
-depend on the index ``h``. Everything that does is written by software: the feed-forward taps, the
-expected-signal table and the phase step.
+depend on the index ``h``. Everything that does is a configuration field written by software:
+
+======================== ======= ================================= ==========================================
+field                    entries format                            content
+======================== ======= ================================= ==========================================
+``pcmfm_feed_forward``   7       signed 16 bits, Q2.13             feed-forward taps ``f[0]`` to ``f[6]``
+``pcmfm_expected``       8       ``cw_cplx16_t``, LSB of ``v``     expected response ``Z[e]``
+``pcmfm_energy``         8       unsigned 16 bits, LSB of ``z``    energy term ``W[e]``
+``pcmfm_phase_step``     1       unsigned 16 bits, 2^-16 turn      phase step ``P``
+======================== ======= ================================= ==========================================
+
+These fields, and ``artm_energy_gain`` of the ARTM section, are taken with the record of the first symbol of an
+epoch like every symbol-rate field, and a change of them does not flush.
 
 Slot 6 holds the square-root raised-cosine filter (roll-off 0.2, 32 taps, tap ``i`` at ``t = (i - 16) T/4``)
 and slot 7 its early-minus-late pulse ``(T/2) dh/dt``, both with ``tap_start = 2``, so record ``y(m)`` is
-centred where the main PAM pulse of ``b[m + 3]`` peaks. The feed-forward output is
-``v(m) = sum_(k=0)^6 f[k] y(m - k)``, and record ``m`` drives the trellis step of data symbol ``n = m - 2``. Its
-delay line is cleared only when the channel starts, because a flush does not change the record stream.
+centred where the main PAM pulse of ``b[m + 3]`` peaks. At 20 Msym/s the matched-filter bank has 88
+products per symbol, so software shortens the windows there to 24 and 20 taps, which costs about 0.03 dB in
+the model. Record ``m`` drives the trellis step of data symbol
+``n = m - 2``. The unit keeps ``y(m-1)`` to ``y(m-6)`` and ``y_el(m-1)`` to ``y_el(m-5)``, and both delay lines
+are cleared only when the channel starts, because a flush does not change the record stream.
 
-With ``a`` the data bit (1 is sent as +1), the state after symbol ``n`` is ``E = 2 a[n] + a[n-1]``. Ending
-state ``E`` has two candidates ``c`` (the bit ``a[n-2]`` leaving the state) with predecessor
-``S = 2 (E mod 2) + c`` and table entry ``e = 2 E + c``. Every state keeps its path metric and the phase ``psi``
-of its ``b[n-3]`` (16 bits, 2^-16 turn). The branch metric is ``z = Re[v(m) exp(-j*psi(S)) conj(Z[e])] - W[e]``,
-and the winner gives ``psi'(E) = wrap_16(psi(S) + (2 c* - 1) P)``. A traced state gives the bit ``E >> 1``.
+Feed-forward filter and hypotheses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-======== ========= =============================================================================================
-table    entries   content
-======== ========= =============================================================================================
-``f``    7 real    feed-forward taps
-``Z``    8 complex ``Z[e] = sum_(l=0)^3 r[l] exp(j*pi*h*s_l)`` with ``A = 2a - 1``, ``s_0 = A[n-2] + A[n-1] + A[n]``,
-                   ``s_1 = A[n-2] + A[n-1]``, ``s_2 = A[n-2]``, ``s_3 = 0``
-``W``    8 real    ``|Z[e]|^2 / 2``
-``P``    1         ``round(h * 2^15)``, the step pi h (22938 for h = 0.7)
-======== ========= =============================================================================================
+For record ``m``, per component:
 
-Software computes ``f`` and the response ``r`` for its ``h`` as a minimum-mean-square-error decision-feedback
-design from the second moments of the CPM signal at Eb/N0 = 9 dB, and folds the record gain into ``f``. The
-decided correlation is ``C = v(m) exp(-j*psi(S*)) conj(Z[e*])`` and the timing error
-``e_t = Re[y_el(m - 5) exp(-j*psi(S*)) exp(-j*pi*h*s_0(e*))]``.
+* ``v = sat_16(rsh(sum_(k=0)^6 f[k] * y(m - k), 13))``, with the sum exact in 34 bits,
+* for ``e`` = 0 to 7, the hypothesis ``w[e] = v * conj(Z[e])``:
+  ``w_i[e] = sat_18(rsh(v_i * Z_i[e] + v_q * Z_q[e], 13))`` and
+  ``w_q[e] = sat_18(rsh(v_q * Z_i[e] - v_i * Z_q[e], 13))``.
 
-ARTM CPM (floating-point definition)
+The sine and cosine of a feedback phase ``psi`` come from the NCO sine table, indexed with ``p = psi[15:6]`` in
+place of ``phi[31:22]``. They are 15-bit values with an amplitude of 16383, and the phase error of the lookup is
+below 2^-11 turn.
+
+Trellis
+~~~~~~~
+
+With ``a`` the data bit (1 is sent as +1, ``A = 2a - 1``), the state after data symbol ``n`` is
+``E = 2 a[n] + a[n-1]``. Every state keeps a 24-bit path metric ``lambda`` and the phase ``psi`` of its
+``b[n-3]`` (16 bits, 2^-16 turn), and a fresh trellis starts with both at 0 in every state. Ending state ``E``
+has two candidates ``c``, the bit ``a[n-2]`` that leaves the state, with predecessor ``S = 2 (E mod 2) + c`` and
+hypothesis ``e = 2E + c``. The low two bits of ``e`` are ``S``. For each candidate
+
+* ``z_c = rsh(w_i[e] * cos(psi(S)) + w_q[e] * sin(psi(S)), 14) - W[e]``, which is
+  ``Re[exp(-j*psi(S)) * w[e]] - W[e]``,
+* ``m_c = wrap_24(lambda(S) + z_c)``.
+
+The compare, the tie rule, the decision and the margin are those of SOQPSK. The winner ``c*`` gives
+``lambda'(E) = m_c*`` and ``psi'(E) = wrap_16(psi(S_c*) + (2 c* - 1) * P)``.
+
+Zero-delay decision and loop inputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the best state ``E*`` of record ``m``, its winner ``c*``, predecessor ``S*`` and hypothesis
+``e* = 2 E* + c*``, and ``cos``, ``sin`` taken at ``psi(S*)`` before the update:
+
+* ``C_i = rsh(w_i[e*] * cos + w_q[e*] * sin, 14)`` and ``C_q = rsh(w_q[e*] * cos - w_i[e*] * sin, 14)``, so
+  ``C = exp(-j*psi(S*)) * w[e*]`` and ``C_i`` is the first term of ``z``,
+* ``e_t = rsh(y_el_i * cos(chi) + y_el_q * sin(chi), 14)`` with ``y_el = y_el(m - 5)`` and
+  ``chi = wrap_16(psi(S*) + s * P)``, where ``s = 2 * ones(e*) - 3`` is ``A[n-2] + A[n-1] + A[n]`` of the
+  hypothesis and ``ones`` counts the bits that are set.
+
+``chi`` is the phase of ``b[n]`` on the decided path, and record ``m - 5`` is the one centred on its pulse. The
+loops and the sequencer take ``C`` and ``e_t`` with the tag of record ``m``, exactly as for SOQPSK. The signs
+follow SOQPSK, so ``C_q`` is positive when the carrier leads and ``e_t`` is positive when the receiver samples
+late.
+
+A traced state ``E`` gives the bit ``E >> 1``, which is ``a[m - 2]``, with the margin of its symbol.
+
+Ranges
+~~~~~~
+
+``v`` is 16 bits and ``w`` 18 bits. With the scaling below ``|w|`` stays below ``2^16``, so ``sat_18`` acts
+only on tables far larger than the ones software writes. Every ``z`` lies between -250887 and 185352 (19 bits),
+``C`` fits in 19 bits and ``e_t`` in 17. Every state is reached from every other in two symbols, so the spread
+of the path metrics is at most twice the range of ``z``, 872478, which is below ``2^21``.
+
+Register values
+~~~~~~~~~~~~~~~
+
+Software computes the feed-forward taps ``fd`` and the response ``r`` for its ``h`` as a minimum-mean-square-error
+decision-feedback design from the second moments of the CPM signal at Eb/N0 = 9 dB, for records of a
+unit-amplitude signal through the SRC filter with a peak of 1 (``cwmodel.pcmfm.design_tables``). The expected
+response over ``b[n-3]`` is then
+
+``Zd[e] = sum_(l=0)^3 r[l] exp(j*pi*h*s_l)`` with ``s_0 = A[n-2] + A[n-1] + A[n]``, ``s_1 = A[n-2] + A[n-1]``,
+``s_2 = A[n-2]`` and ``s_3 = 0``.
+
+Let ``g`` be the record gain, the fixed-point record per unit of that floating-point record, which is
+``V * 16383 / 2^mf_shift`` for a signal amplitude of ``V`` LSB at the MF input. With the scale
+``U = 8192 / max |Zd[e]|``, lowered if a tap would leave 16 bits, the fields are
+
+* ``Z[e] = round(U * Zd[e])`` per component, and ``W[e] = rsh(Z_i[e]^2 + Z_q[e]^2, 14)``, which is ``|Z|^2 / 2``
+  in the units of ``z``,
+* ``f[k] = round(2^13 * U * fd[k] / g)``,
+* ``P = round(h * 2^15)``, for example 22938 for ``h = 0.7``.
+
+At ``h = 0.7`` and the AGC level (``V = 724``, ``mf_shift = 13``) the taps are -220, 435, -534, 1201, -2958,
+10669, 3468 and ``C_i`` averages about 7400. The rounding of ``P`` leaves a phase error of up to 2^-17 turn per
+symbol that adds up with the running sum of ``A``. The phase loop removes it like any slow carrier drift.
+
+Branch metrics and trellis, ARTM CPM
 ------------------------------------
-
-The fixed-point widths and rounding of this mode are not yet specified. What follows is the floating-point
-definition that the fixed-point rules will quantize, and the model implements it (``cwmodel.artm``).
 
 The detector follows the ARTM CPM paper, section IV.B: three averaged PAM pulses per index and a 32-state
 trellis on the tilted phase, reduced to p' = 8 with one phase bit fed back per survivor. The parity ``p`` of
-symbol ``n`` selects the index (4/16 for p = 0, 5/16 for p = 1), the pulse set and the tables. We write
-``k = 4 + p``, ``k' = 5 - p`` (the index of the symbol before) and ``u = (alpha + 3) / 2``.
+symbol ``n`` (from its tag) selects the index (4/16 for p = 0, 5/16 for p = 1), the pulse set and the tables.
+We write ``k = 4 + p``, ``k' = 5 - p`` (the index of the symbol before) and ``u = (alpha + 3) / 2``.
 
 Every pulse starts at its symbol (``tap_start = 0``). Slots 8 to 11 hold the even set and 12 to 15 the odd set
 (``y0`` of 4T, ``y1`` of 3T, ``y2`` of 2T, and the early-late pulse of ``y0``), generated by
 ``cwmodel.artm.coefficient_images``.
 
-The common tilt ``tau`` (5 bits, pi/16) is 0 at every flush. The records of symbol ``n`` are rotated by
-``exp(-j*pi*tau/16)`` with ``tau`` taken before that symbol's step, and after symbol ``n``
-``tau = wrap_5(tau - 3k)``, which is -12 after an even symbol and -15 after an odd one.
+Rotations and tilt
+~~~~~~~~~~~~~~~~~~
 
-With ``yt`` the rotated records, the hypothesis table holds, for ``c`` and ``u`` in 0 to 3,
-``G[c,u] = yt0 exp(-j*pi*k*(2u - 3)/16) + yt1 conj(W1[u]) + yt2 conj(W2_p[c,u])``, with
-``W1[u] = exp(j*pi*k*g0/16) + exp(j*pi*k*g1/8)`` and ``(g0, g1)`` = (-1,-1), (1,-1), (-1,1), (1,1) for ``u`` =
-0 to 3. The weights ``W2_p`` and the energy table ``dE_p`` are fixed constants, generated by
-``cwmodel.artm.hypothesis_weights`` and ``cwmodel.artm.energy_table``.
+Every ARTM rotation is by a multiple of pi/16. With ``cr[a] = round(16384 * cos(pi*a/16))`` and
+``sr[a] = round(16384 * sin(pi*a/16))``, and the index ``a`` taken modulo 32, the rotation
+``rot(x, a) = x * exp(-j*pi*a/16)`` is
+
+* ``rot_i(x, a) = rsh(x_i * cr[a] + x_q * sr[a], 14)``
+* ``rot_q(x, a) = rsh(x_q * cr[a] - x_i * sr[a], 14)``
+
+=========== ======= ======= ======= ======= ======= ======= ======= ======= =======
+``a``       0       1       2       3       4       5       6       7       8
+=========== ======= ======= ======= ======= ======= ======= ======= ======= =======
+``cr[a]``   16384   16069   15137   13623   11585   9102    6270    3196    0
+``sr[a]``   0       3196    6270    9102    11585   13623   15137   16069   16384
+=========== ======= ======= ======= ======= ======= ======= ======= ======= =======
+
+The other indexes follow from ``cr[a + 8] = -sr[a]`` and ``sr[a + 8] = cr[a]``. A rotation by a quarter turn is
+exact, and the rotation of a 16-bit value fits in 17 bits.
+
+The common tilt ``tau`` (5 bits, pi/16) is 0 at every flush. Symbol ``n`` uses ``tau`` as it is before its own
+step, and afterwards ``tau = wrap_5(tau - 3k)``, which is -12 after an even symbol and -15 after an odd one. The
+records are never rotated on their own, because the tilt is folded into the index of every rotation below.
+
+Constants and gain
+~~~~~~~~~~~~~~~~~~
+
+The weights ``W2_p[c, u]`` and the energies ``dE_p[c, u]`` are fixed, for ``c`` and ``u`` in 0 to 3:
+
+* ``W2_p[c, u] = beta2_p[c, u] * exp(j*pi*k'*(3 - 2c)/16)``, where ``beta2_p[c, u]`` is the averaged
+  pseudo-symbol of the 2T pulse over ``theta[n-2]`` for ``alpha[n-1] = 2c - 3`` and ``alpha[n] = 2u - 3``
+  (``cwmodel.artm.pseudo_symbol_weights``). The factor takes out the tilt step of the symbol before and the
+  phase step of the candidate, so that every ending state can rotate by its own phase.
+* ``dE_p[c, u]`` is the energy that symbol ``n`` adds to the three-pulse signal for ``u[n-1] = c`` and
+  ``u[n] = u``, averaged over the older symbols, with the pulses sampled at 4 interpolants per symbol
+  (``cwmodel.artm.energy_table``).
+
+Each real value is stored as ``round(4096 * value)``, rounding half away from zero, so ``W2_p`` is signed Q3.12
+per component and ``dE_p`` unsigned Q4.12. ``cwmodel.fixed_artm.weight_table`` and ``energy_constants`` give
+the integers:
+
+======== ================ ================ =========== ===========
+``c u``  ``W2_0``         ``W2_1``         ``dE_0``    ``dE_1``
+======== ================ ================ =========== ===========
+0 0      23466, 9336      23466, -9336     19446       13789
+0 1      6807, 12217      9545, 961        20427       14929
+0 2      -10329, 9318     -8061, 4728      19577       13521
+0 3      -25460, 920      -25460, 920      19699       14023
+1 0      9545, -961       6807, -12217     20678       14778
+1 1      4213, 2879       4213, -2879      20355       14627
+1 2      -1938, 4809      -1938, 4809      19566       13841
+1 3      -8061, 4728      -10329, 9318     19266       13924
+======== ================ ================ =========== ===========
+
+The rows for ``c`` = 2 and 3 follow from ``W2_p[3 - c, 3 - u] = conj(W2_p[c, u])`` and
+``dE_p[3 - c, 3 - u] = dE_p[c, u]``.
+
+The energy gain ``G_e`` is the field ``artm_energy_gain``, unsigned 16 bits in Q12.4. It is half the record
+gain ``g``, the fixed-point record per unit of the floating-point record, so software writes
+``round(8 * g)`` with ``g = V * s / 2^mf_shift``, where ``V`` is the signal amplitude in LSB at the MF input
+and ``s`` the common tap scale of ``cwmodel.artm.coefficient_images``. At the AGC level (``V = 724``,
+``mf_shift = 12``) this is 31475.
+
+Hypotheses
+~~~~~~~~~~
+
+For symbol ``n``, with the binary components ``gamma0(u) = 2 (u mod 2) - 1`` and
+``gamma1(u) = 2 (u div 2) - 1`` of ``alpha``:
+
+* ``G0[u] = rot(y0, tau + k * (2u - 3))``
+* ``G1[u] = rot(y1, tau + k * gamma0(u)) + rot(y1, tau + 2k * gamma1(u))``
+* ``y2t = rot(y2, tau)`` and ``G2[c, u] = y2t * conj(W2_p[c, u])``, that is
+  ``G2_i = rsh(y2t_i * W2_i + y2t_q * W2_q, 12)`` and ``G2_q = rsh(y2t_q * W2_i - y2t_i * W2_q, 12)``
+* ``G[c, u] = sat_18(G0[u] + G1[u] + G2[c, u])`` per component
+* ``Ebias[c, u] = rsh(G_e * dE_p[c, u], 16)``
+
+``G`` is ``yt0 exp(-j*pi*k*(2u - 3)/16) + yt1 conj(W1[u]) + yt2 conj(W2_p[c, u])`` with the tilted records
+``yt = y exp(-j*pi*tau/16)`` and ``W1[u] = exp(j*pi*k*gamma0/16) + exp(j*pi*k*gamma1/8)``.
+
+Trellis
+~~~~~~~
 
 The state after symbol ``n`` is ``E = 4 phi + u``, with ``phi`` the tilted phase modulo 8 (units of pi/8) and
-``u = u[n]``. Every state keeps its path metric and one bit ``t``, so that its full tilted phase is
-``phi + 8t``. Ending state ``E`` has four candidates ``c = u[n-1]`` with
+``u = u[n]``. Every state keeps a 24-bit path metric and one bit ``t`` in bit 15 of its 16-bit feedback phase
+(``theta = 2^15 t``), so that its full tilted phase is ``phi + 8t``. A fresh trellis starts with every metric
+and every ``theta`` at 0. Ending state ``E`` has four candidates ``c = u[n-1]``, with
 
 * predecessor ``S = 4 ((phi - k' c) mod 8) + c``,
-* full phase ``Th = (phi_S + 8 t(S) + k' c) mod 16``,
-* branch metric ``z = (-1)^(Th >> 3) Re[exp(-j*pi*phi/8) G[c,u]] - G_e dE_p[c,u]``, where ``G_e`` is half the
-  record gain, a software register.
+* full phase ``Th = (phi_S + 8 t(S) + k' c) mod 16``, where ``phi_S = S div 4``, so ``Th mod 8 = phi``,
+* ``z_c = rsh(G_i[c, u] * cr[2 Th] + G_q[c, u] * sr[2 Th], 14) - Ebias[c, u]``, which is
+  ``Re[exp(-j*pi*Th/8) * G[c, u]] - Ebias[c, u]``,
+* ``m_c = wrap_24(lambda(S) + z_c)``.
 
-The winner sets ``t'(E) = Th >> 3``. A fresh trellis starts with every metric and ``t`` at 0. A traced state
-gives ``u = E mod 4``, sent as the bit ``u[1]`` and then the bit ``u[1] xor u[0]`` (Gray mapping). The decided
-correlation is ``C = s exp(-j*pi*phi/8) G[c*,u]`` and the timing error
-``e_t = Re[s exp(-j*pi*phi/8) yt_el exp(-j*pi*k*(2u - 3)/16)]`` with ``s = (-1)^(Th >> 3)``.
+The compare, the tie rule, the decision and the margin are those of SOQPSK with four candidates. The winner
+``c*`` gives ``lambda'(E) = m_c*`` and ``theta'(E) = 2^15 * (Th* >> 3)``. The traceback uses the same
+predecessor ``S`` with the parity of the symbol whose decision it reads, so the survivor memory keeps the parity
+of every stored symbol.
+
+Loop inputs
+~~~~~~~~~~~
+
+ARTM takes its loop inputs one symbol late. At symbol ``n``, with the best state ``E*`` and its winner ``c*``,
+the path is followed back to ``S*``, the predecessor of ``E*`` under ``c*``. With ``u' = S* mod 4``, ``c'`` the
+decision of ``S*`` at symbol ``n - 1``, ``Th' = phi_S* + 8 t(S*)`` as read by the pass of symbol ``n``, and
+``G``, ``y_el``, ``tau`` and ``k`` of symbol ``n - 1``:
+
+* ``C = rot(G[c', u'], 2 Th')``,
+* ``e_t = rot_i(y_el, tau + k * (2u' - 3) + 2 Th')``.
+
+The first symbol of a trellis gives ``C = 0`` and ``e_t = 0``. The loop input carries the tag of symbol ``n``
+and its zero-delay ``E*`` and ``c*``, and its event is still one of symbol ``n + 8``, so the ARTM loops see one
+symbol more delay than the others. We take the later decision because the zero-delay ``u[n]`` is wrong for about
+one symbol in five even without noise. With it the phase error is linear only within about 3 degrees, and the
+timing error has a bias near a tenth of ``C_i`` and no zero crossing, while one symbol later both follow the
+true path. The trellis tracks the carrier in steps of pi/8, so the phase error that reaches the loop is the
+offset from the nearest multiple of pi/8.
+
+A traced state gives ``u = E mod 4``, sent as the bit ``u[1]`` and then the bit ``u[1] xor u[0]`` (Gray mapping),
+both with the margin of the symbol.
+
+Ranges
+~~~~~~
+
+The rotations are 17 bits and ``G`` 18 bits, and ``sat_18`` acts only when the records come near full scale.
+``Ebias`` is at most 20678, so every ``z`` lies between -206038 and 185360 (19 bits). ``C`` fits in 19 bits and
+``e_t`` in 17. The phase steps ``4u`` and ``5u'`` of two successive symbols reach all eight phases, so every
+state is reached from every other in three symbols, and the spread of the path metrics is at most three times
+the range of ``z``, 1174194, which is below ``2^21``.
 
 Note that the energy term is not in the ARTM paper's metric. Without it the model loses about 0.3 dB, and the
 paper's mismatched-distance figures for its two dominant error events agree only with the term included.

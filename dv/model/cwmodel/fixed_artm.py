@@ -1,0 +1,344 @@
+"""Bit-exact ARTM CPM detector: tilt, hypothesis table and the 32-state tilted-phase trellis."""
+
+import argparse
+import sys
+import time
+from dataclasses import dataclass
+from functools import lru_cache
+
+import numpy as np
+
+from . import artm, channel, pulses, waveforms
+from .fixed_common import PM_WIDTH
+from .fixed_pcmfm import (
+    AGC_AMPLITUDE,
+    HYPOTHESIS_WIDTH,
+    ROTATION_SHIFT,
+    TracedSymbols,
+    best_state,
+    margin_code,
+    matched_filter,
+    mf_shift_for,
+    quantize,
+    report_crossings,
+    rsh,
+    sat,
+    select,
+    signal_amplitude,
+    traceback,
+    wrap,
+)
+
+NUM_STATES = 32
+PHASE_STATES = 8
+TILT_MODULUS = 32
+WEIGHT_SHIFT = 12
+ENERGY_SHIFT = 12
+GAIN_SHIFT = 4
+ENERGY_GAIN_LIMIT = 0xFFFF
+TOP_BIT = 1 << 15
+
+# Rotation by exp(-j pi a / 16) with Q1.14 constants
+ROTATION_COS = pulses.round_half_away(16384 * np.cos(np.pi * np.arange(TILT_MODULUS) / 16))
+ROTATION_SIN = pulses.round_half_away(16384 * np.sin(np.pi * np.arange(TILT_MODULUS) / 16))
+
+UNITS = np.arange(4)
+LOW_COMPONENT = 2 * (UNITS & 1) - 1
+HIGH_COMPONENT = 2 * (UNITS >> 1) - 1
+
+
+def rotate(xi, xq, index):
+    index = np.asarray(index) & (TILT_MODULUS - 1)
+    c = ROTATION_COS[index]
+    s = ROTATION_SIN[index]
+    return rsh(xi * c + xq * s, ROTATION_SHIFT), rsh(xq * c - xi * s, ROTATION_SHIFT)
+
+
+# Fixed constants
+
+
+@lru_cache(maxsize=None)
+def weight_table():
+    """W2_p[c, u] in Q3.12 as (parity, c, u, component)."""
+    table = np.zeros((2, 4, 4, 2), dtype=np.int64)
+    for parity in (0, 1):
+        before = artm.phase_step(parity ^ 1)
+        weights = artm.hypothesis_weights(parity)[2] * np.exp(-1j * np.pi * before * UNITS[:, None] / 8)
+        table[parity, ..., 0] = pulses.round_half_away(weights.real * 2**WEIGHT_SHIFT)
+        table[parity, ..., 1] = pulses.round_half_away(weights.imag * 2**WEIGHT_SHIFT)
+    table.setflags(write=False)
+    return table
+
+
+@lru_cache(maxsize=None)
+def energy_constants():
+    """dE_p[c, u] in unsigned Q4.12 as (parity, c, u)."""
+    table = pulses.round_half_away(artm.energy_table(artm.artm_pulse_set()) * 2**ENERGY_SHIFT)
+    table.setflags(write=False)
+    return table
+
+
+# Registers and MF settings
+
+
+@dataclass
+class ArtmSettings:
+    slots: dict
+    amplitude: float
+    tap_scale: float
+    mf_shift: int
+    record_gain: float
+    energy_gain: int
+
+
+def energy_gain_code(record_gain):
+    """G_e, half the record gain, in unsigned Q12.4."""
+    return int(min(ENERGY_GAIN_LIMIT, round(record_gain / 2 * 2**GAIN_SHIFT)))
+
+
+def artm_settings(amplitude=AGC_AMPLITUDE):
+    images, tap_scale = artm.coefficient_images(artm.artm_pulse_set())
+    mf_shift = mf_shift_for(max(np.sum(np.abs(images[8])), np.sum(np.abs(images[12]))))
+    record_gain = amplitude * tap_scale / 2**mf_shift
+    return ArtmSettings(images, amplitude, tap_scale, mf_shift, record_gain, energy_gain_code(record_gain))
+
+
+def records_from_interpolants(x, settings, count, parity_offset=0):
+    """Records (batch, count, 4, 2): y0, y1, y2 and y_el, each with the pulses of its symbol's parity."""
+    records = np.zeros((x.shape[0], count, 4, 2), dtype=np.int64)
+    for parity, slots in artm.ARTM_SLOTS.items():
+        for pulse, slot in enumerate(slots):
+            y = matched_filter(x, settings.slots[slot], 0, settings.mf_shift, count)
+            chosen = ((np.arange(count) + parity_offset) & 1) == parity
+            records[:, chosen, pulse] = y[:, chosen]
+    return records
+
+
+# Trellis
+#
+# State E = 4 phi + u. Candidate c = u[n-1] comes from 4 ((phi - k' c) mod 8) + c, and the top bit of the
+# feedback phase holds t, the eighth bit of the full tilted phase.
+
+
+def predecessors(parity):
+    before = 5 - parity
+    ending = np.arange(NUM_STATES)[:, None]
+    candidate = UNITS[None, :]
+    return 4 * (((ending >> 2) - before * candidate) % PHASE_STATES) + candidate
+
+
+PREDECESSORS = np.stack([predecessors(0), predecessors(1)])
+
+
+@dataclass
+class ArtmStep:
+    decisions: np.ndarray
+    margins: np.ndarray
+    best_state: np.ndarray
+    decision: np.ndarray
+    correlation: np.ndarray
+    timing_error: np.ndarray
+    hypotheses: np.ndarray
+    energy: np.ndarray
+    branch: np.ndarray
+    tilt: int
+
+
+class ArtmTrellis:
+    def __init__(self, energy_gain, batch=1):
+        self.energy_gain = int(energy_gain)
+        self.batch = batch
+        self.flush()
+
+    def flush(self):
+        self.metric = np.zeros((self.batch, NUM_STATES), dtype=np.int64)
+        self.phase = np.zeros((self.batch, NUM_STATES), dtype=np.int64)
+        self.tilt = 0
+        self.previous = None
+
+    def hypotheses(self, records, parity):
+        """G[c, u] as (batch, c, u, component) and the energy term Ebias[c, u]."""
+        k = 4 + parity
+        tilt = self.tilt
+        y0, y1, y2 = (records[:, pulse] for pulse in range(3))
+
+        first = rotate(y0[:, 0:1], y0[:, 1:2], tilt + k * (2 * UNITS - 3))
+        low = rotate(y1[:, 0:1], y1[:, 1:2], tilt + k * LOW_COMPONENT)
+        high = rotate(y1[:, 0:1], y1[:, 1:2], tilt + 2 * k * HIGH_COMPONENT)
+        ti, tq = rotate(y2[:, 0], y2[:, 1], tilt)
+        weights = weight_table()[parity]
+        wi = weights[..., 0][None]
+        wq = weights[..., 1][None]
+        ti = ti[:, None, None]
+        tq = tq[:, None, None]
+        third_i = rsh(ti * wi + tq * wq, WEIGHT_SHIFT)
+        third_q = rsh(tq * wi - ti * wq, WEIGHT_SHIFT)
+
+        gi = sat((first[0] + low[0] + high[0])[:, None, :] + third_i, HYPOTHESIS_WIDTH)
+        gq = sat((first[1] + low[1] + high[1])[:, None, :] + third_q, HYPOTHESIS_WIDTH)
+        energy = rsh(self.energy_gain * energy_constants()[parity], GAIN_SHIFT + ENERGY_SHIFT)
+        return np.stack([gi, gq], axis=-1), energy
+
+    def step(self, records, parity, margin_shift=0):
+        """records (batch, 4, 2) holds y0, y1, y2 and y_el of one symbol."""
+        k = 4 + parity
+        before = 5 - parity
+        table, energy = self.hypotheses(records, parity)
+
+        # branch metrics on the full tilted phase
+        source = PREDECESSORS[parity]
+        candidate = UNITS[None, :]
+        data = (np.arange(NUM_STATES) & 3)[:, None]
+        top = self.phase[:, source] >> 15
+        full = ((source >> 2)[None] + 8 * top + before * candidate[None]) % 16
+        gi = table[:, candidate, data, 0]
+        gq = table[:, candidate, data, 1]
+        real = rsh(gi * ROTATION_COS[2 * full] + gq * ROTATION_SIN[2 * full], ROTATION_SHIFT)
+        branch = real - energy[candidate, data][None]
+
+        # add, compare, select
+        candidates = wrap(self.metric[:, source] + branch, PM_WIDTH)
+        winner, metric, distance = select(candidates)
+        chosen = np.take_along_axis(full, winner[..., None], axis=2)[..., 0]
+        phase = (chosen >> 3) * TOP_BIT
+        margins = margin_code(distance, margin_shift)
+
+        # zero-delay decision
+        best = best_state(metric)
+        index = np.arange(self.batch)
+        decision = winner[index, best]
+
+        # The loop inputs are those of the previous symbol at the predecessor of the best state. The
+        # zero-delay u[n] is wrong on about one symbol in five even without noise, which flattens both
+        # error characteristics, while u[n-1] is settled one symbol later.
+        correlation = np.zeros((self.batch, 2), dtype=np.int64)
+        timing_error = np.zeros(self.batch, dtype=np.int64)
+        if self.previous is not None:
+            old_table, old_records, old_tilt, old_parity, old_winner = self.previous
+            state = source[best, decision]
+            units = state & 3
+            old_decision = old_winner[index, state]
+            angle = (state >> 2) + 8 * (self.phase[index, state] >> 15)
+            g = old_table[index, old_decision, units]
+            ci, cq = rotate(g[:, 0], g[:, 1], 2 * angle)
+            correlation = np.stack([ci, cq], axis=-1)
+            early_late = old_records[:, 3]
+            index_el = old_tilt + (4 + old_parity) * (2 * units - 3) + 2 * angle
+            timing_error, _ = rotate(early_late[:, 0], early_late[:, 1], index_el)
+
+        result = ArtmStep(winner, margins, best, decision, correlation, timing_error, table, energy, branch,
+                          self.tilt)
+        self.previous = (table, records, self.tilt, parity, winner)
+        self.metric = metric
+        self.phase = phase
+        self.tilt = (self.tilt - 3 * k) % TILT_MODULUS
+        return result
+
+
+def artm_predecessor_of(parities):
+    def predecessor(state, decision, symbol):
+        return PREDECESSORS[parities[symbol]][state, decision]
+
+    return predecessor
+
+
+def artm_bits(states):
+    """Two bits per traced state, u[1] and then u[1] xor u[0]."""
+    units = np.asarray(states) & 3
+    first = units >> 1
+    second = first ^ (units & 1)
+    return np.stack([first, second], axis=-1).reshape(units.shape[0], -1).astype(np.int8)
+
+
+@dataclass
+class ArtmRun:
+    steps: list
+    decisions: np.ndarray
+    margins: np.ndarray
+    best: np.ndarray
+    traced: TracedSymbols
+    bits: np.ndarray
+
+
+def run_artm(records, energy_gain, depth=48, parity_offset=0, margin_shift=0):
+    """Run records (batch, count, 4, 2) through a fresh trellis and trace it."""
+    batch, count = records.shape[:2]
+    parities = (np.arange(count) + parity_offset) & 1
+    trellis = ArtmTrellis(energy_gain, batch)
+    steps = []
+    decisions = np.zeros((batch, count, NUM_STATES), dtype=np.int64)
+    margins = np.zeros_like(decisions)
+    best = np.zeros((batch, count), dtype=np.int64)
+    for n in range(count):
+        result = trellis.step(records[:, n], int(parities[n]), margin_shift)
+        decisions[:, n] = result.decisions
+        margins[:, n] = result.margins
+        best[:, n] = result.best_state
+        steps.append(result)
+    traced = traceback(decisions, margins, best, depth, artm_predecessor_of(parities))
+    return ArtmRun(steps, decisions, margins, best, traced, artm_bits(traced.states))
+
+
+# Fixed point against floating point
+
+
+def compare(ebn0_db, num_bits, rng, depth=48, frame_symbols=4096, batch=32, guard_symbols=16):
+    """(floating-point errors, fixed-point errors, counted bits) on the same noisy frames."""
+    sps = 4
+    settings = artm_settings(signal_amplitude(ebn0_db, 2, sps))
+    detector = artm.ArtmDetector(traceback_depth=depth, known_start=False)
+    counted = 2 * (frame_symbols - 2 * guard_symbols)
+    inner = slice(2 * guard_symbols, 2 * (frame_symbols - guard_symbols))
+    float_errors = fixed_errors = done = 0
+    while done < num_bits:
+        frames = max(1, min(batch, -(-(num_bits - done) // counted)))
+        tables, received, sent = [], [], []
+        for _ in range(frames):
+            bits = rng.integers(0, 2, 2 * frame_symbols).astype(np.int8)
+            wave = waveforms.transmit(waveforms.ARTM_CPM, bits, sps)
+            noisy = channel.add_noise(wave.samples, sps, ebn0_db, 2, rng)
+            tables.append(detector.tables(noisy, frame_symbols))
+            received.append(noisy)
+            sent.append(bits)
+        decided = detector.detect_batch(np.stack(tables))
+
+        length = max(r.size for r in received)
+        x = quantize(np.stack([np.pad(r, (0, length - r.size)) for r in received]), settings.amplitude)
+        records = records_from_interpolants(x, settings, frame_symbols)
+        fixed = run_artm(records, settings.energy_gain, depth).bits
+
+        for symbols, hard, bits in zip(decided, fixed, sent):
+            float_errors += int(np.count_nonzero(waveforms.artm_demap(symbols)[inner] != bits[inner]))
+            fixed_errors += int(np.count_nonzero(hard[inner] != bits[inner]))
+            done += counted
+    return float_errors, fixed_errors, done
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="python -m cwmodel.fixed_artm",
+                                     description="BER of the fixed-point ARTM CPM detector against the floating-point one")
+    parser.add_argument("--bits", type=float, default=1e6)
+    parser.add_argument("--ebn0", type=float, nargs="+", default=[9.0, 9.5, 10.0, 10.5])
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--traceback-depth", type=int, default=48)
+    parser.add_argument("--target", type=float, default=1e-4)
+    args = parser.parse_args(argv)
+
+    rng = np.random.default_rng(args.seed)
+    print(f"ARTM CPM, {int(args.bits)} bits per point, D = {args.traceback_depth}")
+    print(f"{'Eb/N0 dB':>9} {'bits':>9} {'float err':>9} {'float BER':>10} {'fixed err':>9} {'fixed BER':>10} "
+          f"{'seconds':>8}")
+    float_rates, fixed_rates = [], []
+    for ebn0 in args.ebn0:
+        start = time.time()
+        float_errors, fixed_errors, count = compare(ebn0, int(args.bits), rng, args.traceback_depth)
+        float_rates.append(float_errors / count)
+        fixed_rates.append(fixed_errors / count)
+        print(f"{ebn0:9.2f} {count:9d} {float_errors:9d} {float_errors / count:10.3e} {fixed_errors:9d} "
+              f"{fixed_errors / count:10.3e} {time.time() - start:8.1f}", flush=True)
+    report_crossings(args.ebn0, float_rates, fixed_rates, args.target)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
