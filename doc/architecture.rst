@@ -68,33 +68,97 @@ its own active copy when a sample with ``feedback.epoch_switch`` passes it, and 
 first record of a new epoch reaches it (the ``epoch`` bit of the tag differs from the one it holds). The
 pending set stays stable until every unit has switched.
 
-============================== =========================== ==============================================
-signal                         type                        meaning
-============================== =========================== ==============================================
-``ingress_agc_valid``          1                           released sample, at most one per 5 cycles
-``ingress_agc_record``         ``cw_sample_record_t``      DC-removed sample, index, event
-``agc_freq_valid/record``      as above                    gain-scaled sample
-``freq_interp_valid/record``   as above                    derotated sample
-``interp_ingress_taken``       1                           the interpolator input took a sample
-``interp_ingress_symbol_valid`` 1                          symbol strobe report
-``interp_ingress_symbol``      ``cw_symbol_report_t``      count, basepoint, epoch start
-``interp_mf_valid``            1                           one interpolant
-``interp_mf_interpolant``      ``cw_interpolant_t``        value, phase, symbol tag on phase 0
-``mf_ingress_room``            1                           the MF bank can take the symbols of the samples
-                                                           in flight
-``mf_bm_valid/ready/record``   ``cw_mf_record_t``          one record per symbol
-``bm_loops_valid/input``       ``cw_loop_input_t``         zero-delay decision, once per symbol
-``loops_ingress_valid``        1                           one event per symbol ``n``
-``loops_ingress_event``        ``cw_loop_correction_t``    loop corrections and sequencer flags of ``n``
-``seq_surv_valid/locked``      1, 1                        locked flag of each symbol, in symbol order
-``surv_bitout_valid/ready``    ``cw_traced_symbol_t``      traced symbols, newest first within a block
-``surv_bitout_block_last``     1                           last symbol of a traceback block
-``bitout_outbuf_valid/entry``  ``cw_out_entry_t``          one bit into the output FIFO, never refused
-``ctrl_chan_apply_pending``    1                           APPLY is set and waits for a symbol strobe
-``ctrl_chan_apply_flushing``   1                           the waiting change is a flushing one
-``interp_ctrl_apply_take``     1                           the strobe that starts the new epoch
-``chan_ctrl_epoch_done``       1                           every unit has switched to the new epoch
-============================== =========================== ==============================================
+.. list-table::
+   :header-rows: 1
+   :widths: 34 20 46
+
+   * - signal
+     - type
+     - meaning
+   * - ``ingress_agc_valid/record``
+     - ``cw_sample_record_t``
+     - released, DC-removed sample with its index and event, at most one per 5 cycles
+   * - ``agc_freq_valid/record``
+     - ``cw_sample_record_t``
+     - gain-scaled sample
+   * - ``freq_interp_valid/record``
+     - ``cw_sample_record_t``
+     - derotated sample
+   * - ``interp_ingress_taken``
+     - 1
+     - the interpolator took a sample, one cycle after its valid
+   * - ``interp_ingress_symbol_valid/symbol``
+     - ``cw_symbol_report_t``
+     - symbol strobe report: count, basepoint, epoch start. It always arrives before the taken pulse of the next sample
+   * - ``interp_mf_valid/interpolant``
+     - ``cw_interpolant_t``
+     - one interpolant with its phase, and the symbol tag on phase 0
+   * - ``interp_mf_pending``
+     - 4 bits
+     - interpolants decided but not yet handed to the MF bank, for its room credit
+   * - ``mf_ingress_room``
+     - 1
+     - the ring can take the interpolants of every sample in flight
+   * - ``mf_coef_read_request/address, coef_mf_read_ready/valid/data``
+     - 1, 8 / 1, 1, 32
+     - cache-load reads of the coefficient RAM, granted by ready
+   * - ``mf_ctrl_load_busy``
+     - 1
+     - a cache load is running, so HOLD keeps the core clock on
+   * - ``mf_bm_valid/ready/record``
+     - ``cw_mf_record_t``
+     - one record per symbol
+   * - ``bm_acs_valid/slot/tag, acs_bm_start``
+     - 1, 1, cw_symbol_tag_t / 1
+     - a prepared hypothesis table waits for its trellis pass
+   * - ``acs_bm_lookup_*, bm_acs_branch``
+     - per lane
+     - predecessor phase and hypothesis code out, rotated branch metric back the next cycle
+   * - ``acs_bm_decision_*``
+     - 
+     - best state, its winning candidate, hypothesis code and predecessor phase
+   * - ``bm_loops_valid/input``
+     - ``cw_loop_input_t``
+     - zero-delay decision with its correlations, once per symbol, never stalled
+   * - ``acs_surv_start_valid/tag, surv_acs_start_ready``
+     - 1, tag / 1
+     - a pass starts only when the survivor memory grants it, so a final traceback can finish first
+   * - ``acs_surv_decision_*, acs_surv_best_*``
+     - 
+     - decision and margin of every ending state, then the best state
+   * - ``loops_seq_* , seq_loops_*``
+     - 
+     - symbol handed to the sequencer, state before and after it, phase-integrator clear and flush
+   * - ``loops_ingress_valid/event``
+     - ``cw_loop_correction_t``
+     - one event per symbol n, in order, attached by the meter at A(n + 8)
+   * - ``seq_surv_valid/locked``
+     - 1, 1
+     - locked flag of every symbol, in order
+   * - ``surv_bitout_valid/ready/symbol, surv_bitout_block_last``
+     - ``cw_traced_symbol_t, 1``
+     - traced symbols, newest first within a block
+   * - ``bitout_outbuf_valid/entry``
+     - ``cw_out_entry_t``
+     - one bit into the output FIFO, never refused
+   * - ``ctrl_coef_*, coef_ctrl_done/read_data``
+     - 
+     - APB access port of the coefficient RAM
+   * - ``ctrl_chan_pending_cfg``
+     - ``cw_chan_cfg_t``
+     - pending configuration set, stable until every unit has switched
+   * - ``ctrl_chan_apply_pending/flushing``
+     - 1, 1
+     - APPLY waits for a symbol strobe, and whether the change flushes
+   * - ``interp_ctrl_apply_take``
+     - 1
+     - the strobe that starts the new epoch
+   * - ``chan_ctrl_epoch_done``
+     - 1
+     - the survivor memory handed out the first symbol of the new epoch
+   * - ``ctrl_chan_power, ctrl_chan_core_reset, ctrl_outbuf_drop_clear``
+     - 
+     - power state, soft reset and drop-counter clear
 
 The loop events enter the meter in symbol order. Events for symbols 0 to 7 are empty, and the event computed
 from symbol ``n`` is attached at ``A(n + 8)``. The interpolator sets ``epoch_start`` in the report of the

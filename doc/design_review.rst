@@ -1,0 +1,146 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second
+set of cases was found later by reading the plan. Each row gives the failing case, its severity, the fix now in
+the design and the test or run that covers it. "Not yet covered" means no test exercises the case today, and
+the row says why.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - ARTM in steady state. The trellis runs on the tilted phase but the matched filters see the true phase,
+       which moves by a data-independent -3 pi h per symbol. Without a correction every branch reference slips
+       by about 152 degrees a symbol and ARTM never locks.
+     - high
+     - The branch-metric unit keeps the common tilt in a 5-bit accumulator in units of pi/16, 0 at every flush,
+       and rotates each matched-filter record by it (:doc:`numerics`, "ARTM CPM").
+     - Not yet covered. ARTM arithmetic is not built.
+   * - R2
+     - Software loads coefficients or reads a counter of a channel in OFF or HOLD. The access waits on a
+       stopped or reset unit and hangs APB for every channel.
+     - high
+     - Registers live in the always-on control unit. The coefficient RAM and its arbiter are always on and
+       outside the channel reset. A cache load has priority and an APB access waits at most one load.
+     - ``test_top.py::test_coefficients_in_power_states`` (write and read-back in OFF, HOLD and RUN, PREADY
+       bound) and the PREADY bound assertion in the control checker.
+   * - R3
+     - A live change of mode or traceback depth switches every unit at one strobe while old records are in
+       flight, so about 110 old bits come out wrong, or bits are skipped or repeated.
+     - high
+     - Configuration epochs. APPLY copies the shadows at a symbol strobe, the epoch bit travels on the symbol
+       tag and each unit switches with the first record of the new epoch. Flushing changes end the old trellis
+       with a final traceback.
+     - Not yet covered. A live mode change needs a second mode. The live depth change is in the test plan.
+   * - R4
+     - The sink stalls with a beat presented and software puts the channel in OFF or soft reset. TVALID drops
+       without a handshake and FIFO bits vanish uncounted.
+     - high
+     - The output FIFO, slice, drop counter and pending discontinuity are always on and reset only by
+       ``rst_n``. A presented beat stays until accepted, and a channel reset counts the FIFO contents as
+       dropped.
+     - ``test_output.py`` (reset with the sink stalled) and ``test_top.py::test_channel_reset_stalled``, with
+       the AXI4-Stream stability assertions on every output port.
+   * - R5
+     - A fixed meter lets a backlog arrive back to back after an input gap, and slow configurations overflow
+       the stage buffers at a time that depends on TVALID timing, which the model never sees.
+     - high
+     - Credit meter. A sample is released only when the symbol stages have room and every feedback due by
+       then exists, so a slow channel holds its input instead. A sticky input-stall bit reports it, and the
+       stage buffers carry overflow assertions.
+     - ``test_front.py`` (meter rules) and ``test_top.py::test_pause_and_burst`` (bits identical to the model).
+   * - R6
+     - Phase loop entering PHASE_ACQ with a 1 rad step. With the integrator on the frequency and the
+       proportional term only offsetting the phase, the loop has no damping and diverges at delay L.
+     - high
+     - The proportional term is a one-time step of the NCO phase and the integrator steps the frequency, an
+       ordinary second-order loop. The loop equations and the margin at the delay are in :doc:`numerics`.
+     - ``test_top.py::test_phase_step`` and ``test_top.py::test_lock_time``.
+   * - R7
+     - SOQPSK at 20 Mb/s runs at 20 Msym/s, so its input and filter work equal or exceed ARTM at 10 Msym/s and
+       the 40 % power target is missed.
+     - high
+     - Measurement point fixed at 20 Mb/s and 80 Msample/s for both modes. SOQPSK is kept lean: short pulses,
+       packed survivor words, a flop pulse cache with the coefficient macro idle, FLL and the full-rate AGC
+       detector stopped in TRACK.
+     - Not yet covered. ``make power`` needs ARTM.
+   * - R8
+     - Both fakeram macros clocked on every edge cost more than an ARTM channel's datapath and break the 3 %
+       target for a disabled channel.
+     - high
+     - Each macro is clocked through its own gate inside ``cw_sram_1p``, enabled only on access cycles.
+     - The gated-clock assertion in the ``cw_sram_1p`` checker, run in every test that uses a RAM. The power
+       figure is not yet measured.
+   * - R9
+     - The FIFO holds b0 to b63, the sink stalls and b64 to b99 are dropped. A flag on the next bit delivered
+       marks b0, not b100. A counter clear in the same cycle as a drop double-counts.
+     - high
+     - A discontinuity bit is stored in every FIFO entry and written with the first bit after the gap. An
+       increment and a clear in the same cycle leave the counter at 1.
+     - ``test_output.py`` and ``test_top.py::test_overflow``.
+   * - R10
+     - An ARTM flush at D = 48 hands out up to 110 bits at once and a 64-entry FIFO drops some of them even with
+       the sink at line rate.
+     - medium
+     - 128-entry FIFO, a reversal buffer that holds a whole final traceback, and new-trellis decisions that
+       wait until the final traceback has read the old words.
+     - Not yet covered. Needs ARTM. The final traceback itself is exercised in ``test_detector.py``.
+   * - R11
+     - One channel is past 40,000 cells, and four channels would take hours and about 60 GB to route.
+     - medium
+     - Layout runs unit by unit from one configuration and SDC, and the full design is synthesized and timed.
+     - Not yet run. ``make pnr`` and ``make synth`` are outside CI.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - At 80 Msample/s a meter that releases at most one sample every 6 cycles never works off a backlog. Every
+       hold (a flush, a cache load, a short symbol) leaves samples in the input FIFO for good, and once it is
+       full a real-time source has to discard samples.
+     - high
+     - The meter releases one sample every 5 cycles when credit allows, and every sample-rate unit takes a
+       sample every 5 cycles, so a backlog drains at one sample per 30 cycles of an 80 Msample/s source.
+     - ``test_top.py::test_pause_and_burst`` checks the backlog drains. A real-time source that discards
+       samples on a low TREADY is in the test plan.
+   * - S2
+     - Software enters HOLD while the MF bank loads its pulse cache. The core clock stops with the load
+       holding the coefficient RAM, so every later APB access to the RAM waits forever.
+     - high
+     - The channel keeps its core clock running in HOLD until a running load has captured its last word, and
+       only then gates it.
+     - Test plan, HOLD requested during a cache load followed by a coefficient read.
+   * - S3
+     - ARTM needs one pulse set per index (4/16 and 5/16), 18 filters in all, but the plan gave it one set of
+       four slots loaded once per epoch, so every second symbol used the wrong pulses.
+     - high
+     - Slots 8 to 11 hold the even set and 12 to 15 the odd set. The cache holds both, and each symbol's
+       parity bit selects one (:doc:`numerics`, "Matched-filter bank").
+     - ``test_mf_bank.py`` (ARTM even and odd sets by parity).
+   * - S4
+     - The locked flag was sampled from live status at the output, so a stalled sink changed which bits were
+       marked locked.
+     - medium
+     - The locked flag belongs to the symbol. The sequencer hands it to the survivor memory with each symbol,
+       and it travels with the traced symbol into its own FIFO entry.
+     - ``test_top.py::test_bit_exact`` compares the locked flag of every bit with the model under random
+       output stalls.

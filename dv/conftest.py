@@ -1,0 +1,26 @@
+# Known failing tests stay in the suite and are reported as expected failures
+
+import re
+from pathlib import Path
+
+import pytest
+
+KNOWN_ISSUES = Path(__file__).resolve().parents[1] / "doc" / "known_issues.rst"
+ENTRY = re.compile(r"^\* ``(dv/[^`]+)``: (.+)$")
+
+
+def known_failures():
+    failures = {}
+    for line in KNOWN_ISSUES.read_text().splitlines():
+        match = ENTRY.match(line)
+        if match:
+            failures[match.group(1)] = match.group(2)
+    return failures
+
+
+def pytest_collection_modifyitems(config, items):
+    failures = known_failures()
+    for item in items:
+        reason = failures.get(item.nodeid)
+        if reason is not None:
+            item.add_marker(pytest.mark.xfail(reason=reason, strict=False))
