@@ -25,18 +25,30 @@ module cw_acq_seq_checker
     input logic                             seq_surv_locked
 );
 
-  // With random initial values the simulator can see a clock edge at time 0 before any flop is
-  // reset, so the checks start one cycle into the first reset
-  logic reset_seen;
-  logic armed;
-  initial begin
-    reset_seen = 1'b0;
-    armed = 1'b0;
-  end
+  // Flops start random in simulation, and a reset synchronizer that powers up low holds its output low
+  // for up to two edges without resetting gated flops. So the checks arm only on a reset that reaches
+  // every flop: rst_n seen high and then low, or low at three edges in a row. The flags rely on their
+  // declared start values and have no reset of their own.
+  logic checks_on;
+  /* verilator lint_off PROCASSINIT */
+  logic reset_was_high = 1'b0;
+  logic [1:0] reset_low_edges = 2'd0;
+  logic armed = 1'b0;
+
   always @(posedge clk) begin
-    reset_seen <= reset_seen | !rst_n;
-    armed <= armed | reset_seen;
+    reset_was_high <= rst_n;
+    if (rst_n) begin
+      reset_low_edges <= 2'd0;
+    end else if (reset_low_edges != 2'd3) begin
+      reset_low_edges <= reset_low_edges + 2'd1;
+    end
+    if (!rst_n && (reset_was_high || reset_low_edges == 2'd2)) begin
+      armed <= 1'b1;
+    end
   end
+  /* verilator lint_on PROCASSINIT */
+
+  assign checks_on = rst_n & armed;
 
   localparam logic signed [FILTER_WIDTH-1:0] FILTER_MAX = FILTER_WIDTH'(1 << (CW_CORR_WIDTH - 1));
 
@@ -44,53 +56,53 @@ module cw_acq_seq_checker
   assign busy = symbol_s1_q | symbol_s2_q | symbol_s3_q | symbol_s4_q | symbol_s5_q;
 
   SymbolOnlyWhenIdle :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) loops_seq_valid |-> !busy);
+  assert property (@(posedge clk) disable iff (!checks_on) loops_seq_valid |-> !busy);
 
   StateLegal :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     state_q inside {CW_SEQ_FREQ_ACQ, CW_SEQ_PHASE_ACQ, CW_SEQ_TRACK, CW_SEQ_LOCKED});
 
   // Lock filters average magnitudes, so they stay between 0 and 2^19
   LockFilterRange :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     filter_i_q >= 0 && filter_i_q <= FILTER_MAX && filter_q_q >= 0 && filter_q_q <= FILTER_MAX);
 
   // Flush causes
   OneFlushCause :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) $onehot0(
+  assert property (@(posedge clk) disable iff (!checks_on) $onehot0(
       {seq_ctrl_lock_loss, seq_ctrl_reacquire, seq_loops_parity_flip}
   ));
 
   LossEntersFreqAcq :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     seq_ctrl_lock_loss |-> state_q == CW_SEQ_FREQ_ACQ &&
       $past(
       state_q
   ) inside {CW_SEQ_TRACK, CW_SEQ_LOCKED});
 
   ReacquireEntersFreqAcq :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     seq_ctrl_reacquire |-> state_q == CW_SEQ_FREQ_ACQ && $past(
       state_q
   ) == CW_SEQ_PHASE_ACQ);
 
   FlushHasCause :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     symbol_s5_q && seq_loops_flush |->
       seq_ctrl_lock_loss || seq_ctrl_reacquire || seq_loops_parity_flip);
 
   // Locked flags, one per symbol
   LockedFlagPerSymbol :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) seq_surv_valid == symbol_s1_q);
+  assert property (@(posedge clk) disable iff (!checks_on) seq_surv_valid == symbol_s1_q);
 
   LockedFlagKnown :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) seq_surv_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!checks_on) seq_surv_valid |-> !$isunknown(
       seq_surv_locked
   ));
 
   // The Eb/N0 report of a window is done before the next window ends
   WindowAfterReport :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     symbol_s2_q && window_end_s2_q |-> ebn0_stages == '0);
 
 endmodule

@@ -19,6 +19,31 @@ module cw_acs_checker
     input logic                                acs_bm_decision_valid
 );
 
+  // Flops start random in simulation, and a reset synchronizer that powers up low holds its output low
+  // for up to two edges without resetting gated flops. So the checks arm only on a reset that reaches
+  // every flop: rst_n seen high and then low, or low at three edges in a row. The flags rely on their
+  // declared start values and have no reset of their own.
+  logic checks_on;
+  /* verilator lint_off PROCASSINIT */
+  logic reset_was_high = 1'b0;
+  logic [1:0] reset_low_edges = 2'd0;
+  logic armed = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_high <= rst_n;
+    if (rst_n) begin
+      reset_low_edges <= 2'd0;
+    end else if (reset_low_edges != 2'd3) begin
+      reset_low_edges <= reset_low_edges + 2'd1;
+    end
+    if (!rst_n && (reset_was_high || reset_low_edges == 2'd2)) begin
+      armed <= 1'b1;
+    end
+  end
+  /* verilator lint_on PROCASSINIT */
+
+  assign checks_on = rst_n & armed;
+
   localparam int unsigned SPREAD_LIMIT = 1 << 21;
   localparam int unsigned TIME_WIDTH = 16;
 
@@ -94,7 +119,7 @@ module cw_acs_checker
 
   // Handshake
   StartHeld :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     acs_surv_start_valid && !surv_acs_start_ready
         |=> acs_surv_start_valid && $stable(
       acs_surv_start_tag
@@ -102,21 +127,21 @@ module cw_acs_checker
 
   // Index parity follows the symbol count
   ParityMatchesCount :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     pass_start |-> acs_surv_start_tag.parity == (acs_surv_start_tag.count[0] ^ offset));
 
   // Path metrics stay inside the normalization window
   MetricSpread :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     valid_s6 && last_s6 |-> spread < (CW_PM_WIDTH + 1)'(SPREAD_LIMIT));
 
   // Pass length
   PassWithinLimit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     acs_surv_best_valid |-> now_q - start_time_q[start_read_q] <= TIME_WIDTH'(PASS_LIMIT));
 
   BestWithDecision :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     acs_surv_best_valid == acs_bm_decision_valid);
 
 endmodule

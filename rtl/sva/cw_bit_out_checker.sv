@@ -17,18 +17,30 @@ module cw_bit_out_checker
     input logic                                draining_q
 );
 
-  // With random initial values the simulator can see a clock edge at time 0 before any flop is
-  // reset, so the checks start one cycle into the first reset
-  logic reset_seen;
-  logic armed;
-  initial begin
-    reset_seen = 1'b0;
-    armed = 1'b0;
-  end
+  // Flops start random in simulation, and a reset synchronizer that powers up low holds its output low
+  // for up to two edges without resetting gated flops. So the checks arm only on a reset that reaches
+  // every flop: rst_n seen high and then low, or low at three edges in a row. The flags rely on their
+  // declared start values and have no reset of their own.
+  logic checks_on;
+  /* verilator lint_off PROCASSINIT */
+  logic reset_was_high = 1'b0;
+  logic [1:0] reset_low_edges = 2'd0;
+  logic armed = 1'b0;
+
   always @(posedge clk) begin
-    reset_seen <= reset_seen | !rst_n;
-    armed <= armed | reset_seen;
+    reset_was_high <= rst_n;
+    if (rst_n) begin
+      reset_low_edges <= 2'd0;
+    end else if (reset_low_edges != 2'd3) begin
+      reset_low_edges <= reset_low_edges + 2'd1;
+    end
+    if (!rst_n && (reset_was_high || reset_low_edges == 2'd2)) begin
+      armed <= 1'b1;
+    end
   end
+  /* verilator lint_on PROCASSINIT */
+
+  assign checks_on = rst_n & armed;
 
   logic push;
   assign push = surv_bitout_valid & surv_bitout_ready;
@@ -38,7 +50,7 @@ module cw_bit_out_checker
   assert property (@(posedge clk) disable iff (!armed) !rst_n |-> !surv_bitout_ready);
 
   InputHeldUntilTaken :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     surv_bitout_valid && !surv_bitout_ready |=>
       surv_bitout_valid && $stable(
       surv_bitout_symbol
@@ -47,36 +59,36 @@ module cw_bit_out_checker
   ));
 
   InputKnown :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) surv_bitout_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!checks_on) surv_bitout_valid |-> !$isunknown(
       {surv_bitout_symbol, surv_bitout_block_last}
   ));
 
   ModeLegal :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     push |-> surv_bitout_symbol.mode inside
       {CW_MODE_SOQPSK_MIL, CW_MODE_SOQPSK_TG, CW_MODE_PCMFM, CW_MODE_ARTM});
 
   TwoCandidatesOutsideArtm :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     push && surv_bitout_symbol.mode != CW_MODE_ARTM |-> !surv_bitout_symbol.decision[1]);
 
   // Reversal stack
   NoTakeWhileDraining :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) draining_q |-> !surv_bitout_ready);
+  assert property (@(posedge clk) disable iff (!checks_on) draining_q |-> !surv_bitout_ready);
 
   BlockFitsStack :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     push && level_q == LEVEL_WIDTH'(REVERSAL_DEPTH - 1) |-> surv_bitout_block_last);
 
   DrainingNotEmpty :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) draining_q |-> level_q != '0);
+  assert property (@(posedge clk) disable iff (!checks_on) draining_q |-> level_q != '0);
 
   // FIFO writes
   WriteValidKnown :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) !$isunknown(bitout_outbuf_valid));
+  assert property (@(posedge clk) disable iff (!checks_on) !$isunknown(bitout_outbuf_valid));
 
   WriteKnown :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) bitout_outbuf_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!checks_on) bitout_outbuf_valid |-> !$isunknown(
       bitout_outbuf_entry
   ));
 

@@ -26,6 +26,31 @@ module cw_branch_metric_checker
     input logic          [CW_SYMBOL_WIDTH-1:0] loops_count
 );
 
+  // Flops start random in simulation, and a reset synchronizer that powers up low holds its output low
+  // for up to two edges without resetting gated flops. So the checks arm only on a reset that reaches
+  // every flop: rst_n seen high and then low, or low at three edges in a row. The flags rely on their
+  // declared start values and have no reset of their own.
+  logic checks_on;
+  /* verilator lint_off PROCASSINIT */
+  logic reset_was_high = 1'b0;
+  logic [1:0] reset_low_edges = 2'd0;
+  logic armed = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_high <= rst_n;
+    if (rst_n) begin
+      reset_low_edges <= 2'd0;
+    end else if (reset_low_edges != 2'd3) begin
+      reset_low_edges <= reset_low_edges + 2'd1;
+    end
+    if (!rst_n && (reset_was_high || reset_low_edges == 2'd2)) begin
+      armed <= 1'b1;
+    end
+  end
+  /* verilator lint_on PROCASSINIT */
+
+  assign checks_on = rst_n & armed;
+
   logic                       loops_seen_q;
   logic [CW_SYMBOL_WIDTH-1:0] loops_count_q;
 
@@ -41,41 +66,41 @@ module cw_branch_metric_checker
 
   // Matched-filter input
   MfRecordHeld :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     mf_bm_valid && !mf_bm_ready |=> mf_bm_valid && $stable(
       mf_bm_record
   ));
 
   BufferBound :
-  assert property (@(posedge clk) disable iff (!rst_n) buffer_count_q <= 2'd2);
+  assert property (@(posedge clk) disable iff (!checks_on) buffer_count_q <= 2'd2);
 
   // Slots
   StartOnPreparedSlot :
-  assert property (@(posedge clk) disable iff (!rst_n) acs_bm_start |-> bm_acs_valid);
+  assert property (@(posedge clk) disable iff (!checks_on) acs_bm_start |-> bm_acs_valid);
 
   LookupOnPassSlot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     acs_bm_lookup_valid |-> slot_busy_q[acs_bm_lookup_slot]);
 
   DecisionOnPassSlot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     acs_bm_decision_valid |-> slot_busy_q[acs_bm_decision_slot]);
 
   BusySlotIsFull :
-  assert property (@(posedge clk) disable iff (!rst_n) (slot_busy_q & ~slot_full_q) == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) (slot_busy_q & ~slot_full_q) == '0);
 
   // The tilt restarts at every flush
   TiltZeroAtFlush :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     prep_take && (take_mode == CW_MODE_ARTM) && head_flush |-> take_tilt == '0);
 
   // The loops have no ready and take one input per symbol, in symbol order
   LoopsSpaced :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     bm_loops_valid |=> !bm_loops_valid [* (LOOPS_SPACING - 1)]);
 
   LoopsInOrder :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     bm_loops_valid && loops_seen_q |-> loops_count == loops_count_q + 1'b1);
 
 endmodule

@@ -23,6 +23,31 @@ module cw_coef_ram_checker
     input logic [       BURST_WIDTH-1:0] burst_count_q
 );
 
+  // Flops start random in simulation, and a reset synchronizer that powers up low holds its output low
+  // for up to two edges without resetting gated flops. So the checks arm only on a reset that reaches
+  // every flop: rst_n seen high and then low, or low at three edges in a row. The flags rely on their
+  // declared start values and have no reset of their own.
+  logic checks_on;
+  /* verilator lint_off PROCASSINIT */
+  logic reset_was_high = 1'b0;
+  logic [1:0] reset_low_edges = 2'd0;
+  logic armed = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_high <= rst_n;
+    if (rst_n) begin
+      reset_low_edges <= 2'd0;
+    end else if (reset_low_edges != 2'd3) begin
+      reset_low_edges <= reset_low_edges + 2'd1;
+    end
+    if (!rst_n && (reset_was_high || reset_low_edges == 2'd2)) begin
+      armed <= 1'b1;
+    end
+  end
+  /* verilator lint_on PROCASSINIT */
+
+  assign checks_on = rst_n & armed;
+
   // An APB access waits for at most one full cache load, then takes the RAM for one cycle and
   // reports done one cycle later
   localparam int unsigned APB_WAIT_MAX = LOAD_WORDS_MAX + 2;
@@ -43,11 +68,11 @@ module cw_coef_ram_checker
 
   // APB port
   ApbWaitBound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     ctrl_coef_request |-> apb_wait_q <= WAIT_WIDTH'(APB_WAIT_MAX));
 
   ApbRequestHeld :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     ctrl_coef_request && !coef_ctrl_done |=> ctrl_coef_request && $stable(
       ctrl_coef_write
   ) && $stable(
@@ -57,36 +82,36 @@ module cw_coef_ram_checker
   ));
 
   ApbRequestDropsAfterDone :
-  assert property (@(posedge clk) disable iff (!rst_n) coef_ctrl_done |=> !ctrl_coef_request);
+  assert property (@(posedge clk) disable iff (!checks_on) coef_ctrl_done |=> !ctrl_coef_request);
 
   ApbDoneForRequest :
-  assert property (@(posedge clk) disable iff (!rst_n) coef_ctrl_done |-> ctrl_coef_request);
+  assert property (@(posedge clk) disable iff (!checks_on) coef_ctrl_done |-> ctrl_coef_request);
 
   // Arbiter
   OneGrant :
-  assert property (@(posedge clk) disable iff (!rst_n) !(grant_load && grant_apb));
+  assert property (@(posedge clk) disable iff (!checks_on) !(grant_load && grant_apb));
 
   LoadGrantedOnRequest :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     grant_load |-> mf_coef_read_request && coef_mf_read_ready && core_rst_n);
 
   NoLoadInCoreReset :
-  assert property (@(posedge clk) disable iff (!rst_n) !core_rst_n |-> !grant_load);
+  assert property (@(posedge clk) disable iff (!checks_on) !core_rst_n |-> !grant_load);
 
   BurstBound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     burst_count_q <= BURST_WIDTH'(LOAD_WORDS_MAX));
 
   LoadDataAfterAccess :
-  assert property (@(posedge clk) disable iff (!rst_n) coef_mf_read_valid == $past(
+  assert property (@(posedge clk) disable iff (!checks_on) coef_mf_read_valid == $past(
       access_q && !access_apb_q
   ));
 
   ApbDoneAfterAccess :
-  assert property (@(posedge clk) disable iff (!rst_n) coef_ctrl_done == $past(access_apb_q));
+  assert property (@(posedge clk) disable iff (!checks_on) coef_ctrl_done == $past(access_apb_q));
 
   StrobesKnown :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!checks_on) !$isunknown(
       {coef_ctrl_done, coef_mf_read_ready, coef_mf_read_valid}
   ));
 

@@ -25,6 +25,31 @@ module cw_interp_checker
     input logic                                   tag_pop
 );
 
+  // Flops start random in simulation, and a reset synchronizer that powers up low holds its output low
+  // for up to two edges without resetting gated flops. So the checks arm only on a reset that reaches
+  // every flop: rst_n seen high and then low, or low at three edges in a row. The flags rely on their
+  // declared start values and have no reset of their own.
+  logic checks_on;
+  /* verilator lint_off PROCASSINIT */
+  logic reset_was_high = 1'b0;
+  logic [1:0] reset_low_edges = 2'd0;
+  logic armed = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_high <= rst_n;
+    if (rst_n) begin
+      reset_low_edges <= 2'd0;
+    end else if (reset_low_edges != 2'd3) begin
+      reset_low_edges <= reset_low_edges + 2'd1;
+    end
+    if (!rst_n && (reset_was_high || reset_low_edges == 2'd2)) begin
+      armed <= 1'b1;
+    end
+  end
+  /* verilator lint_on PROCASSINIT */
+
+  assign checks_on = rst_n & armed;
+
   localparam logic [CW_COUNTER_WIDTH-1:0] STEP_MIN = 32'h2000_0000;
   localparam logic [CW_COUNTER_WIDTH-1:0] STEP_MAX = 32'hC000_0000;
   // Two arrivals booked, two basepoints decided and two interpolants in the Farrow datapath
@@ -60,74 +85,74 @@ module cw_interp_checker
 
   // Input rules
   InputSpacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     freq_interp_valid |=> !freq_interp_valid [* (CW_SAMPLE_SPACING - 1)]);
 
   InputIndexInOrder :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     freq_interp_valid |-> freq_interp_index == sample_index_q);
 
   // Take and symbol reports
   TakenFollowsInput :
-  assert property (@(posedge clk) disable iff (!rst_n) interp_ingress_taken == $past(
+  assert property (@(posedge clk) disable iff (!checks_on) interp_ingress_taken == $past(
       freq_interp_valid
   ));
 
   ReportSoonAfterTake :
-  assert property (@(posedge clk) disable iff (!rst_n) interp_ingress_symbol_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!checks_on) interp_ingress_symbol_valid |-> $past(
       interp_ingress_taken, 1
   ) || $past(
       interp_ingress_taken, 3
   ));
 
   ReportCountInOrder :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     interp_ingress_symbol_valid |-> interp_ingress_symbol_count == report_count_q);
 
   ApplyTakeOnReport :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     interp_ctrl_apply_take |-> interp_ingress_symbol_valid && interp_ingress_symbol_epoch_start &&
         $past(
       ctrl_chan_apply_pending
   ));
 
   EpochStartOnlyWithTake :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     interp_ingress_symbol_valid && interp_ingress_symbol_epoch_start |-> interp_ctrl_apply_take);
 
   // Counter and issue
   BasepointDecidedInTime :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     freq_interp_valid && sample_index_q >= CW_INDEX_WIDTH'(2) |-> older_valid_q);
 
   StepInRange :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     counter_update |-> step_q >= STEP_MIN && step_q <= STEP_MAX);
 
   TagFifoNoOverflow :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_push && !tag_pop |-> tag_count_q < 2'd2);
+  assert property (@(posedge clk) disable iff (!checks_on) tag_push && !tag_pop |-> tag_count_q < 2'd2);
 
   TagFifoNoUnderflow :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_pop |-> tag_count_q != '0);
+  assert property (@(posedge clk) disable iff (!checks_on) tag_pop |-> tag_count_q != '0);
 
   PendingInRange :
-  assert property (@(posedge clk) disable iff (!rst_n) interp_mf_pending <= PENDING_WIDTH'(PENDING_MAX));
+  assert property (@(posedge clk) disable iff (!checks_on) interp_mf_pending <= PENDING_WIDTH'(PENDING_MAX));
 
   PendingCoversOutput :
-  assert property (@(posedge clk) disable iff (!rst_n) interp_mf_valid |-> interp_mf_pending != '0);
+  assert property (@(posedge clk) disable iff (!checks_on) interp_mf_valid |-> interp_mf_pending != '0);
 
   // Interpolant stream
   PhaseInOrder :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     interp_mf_valid |-> interp_mf_interpolant.phase == phase_q);
 
   TagCountInOrder :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     interp_mf_valid && interp_mf_interpolant.phase == 2'd0 |->
         interp_mf_interpolant.tag.count == tag_count_expected_q);
 
   StrobesKnown :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!checks_on) !$isunknown(
       {
         interp_mf_valid,
         interp_ingress_taken,
@@ -138,7 +163,7 @@ module cw_interp_checker
   ));
 
   InterpolantKnown :
-  assert property (@(posedge clk) disable iff (!rst_n) interp_mf_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!checks_on) interp_mf_valid |-> !$isunknown(
       {interp_mf_interpolant.sample, interp_mf_interpolant.phase}
   ));
 

@@ -34,6 +34,31 @@ module cw_mf_bank_checker
     input logic                                  commit_reserved
 );
 
+  // Flops start random in simulation, and a reset synchronizer that powers up low holds its output low
+  // for up to two edges without resetting gated flops. So the checks arm only on a reset that reaches
+  // every flop: rst_n seen high and then low, or low at three edges in a row. The flags rely on their
+  // declared start values and have no reset of their own.
+  logic checks_on;
+  /* verilator lint_off PROCASSINIT */
+  logic reset_was_high = 1'b0;
+  logic [1:0] reset_low_edges = 2'd0;
+  logic armed = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_high <= rst_n;
+    if (rst_n) begin
+      reset_low_edges <= 2'd0;
+    end else if (reset_low_edges != 2'd3) begin
+      reset_low_edges <= reset_low_edges + 2'd1;
+    end
+    if (!rst_n && (reset_was_high || reset_low_edges == 2'd2)) begin
+      armed <= 1'b1;
+    end
+  end
+  /* verilator lint_on PROCASSINIT */
+
+  assign checks_on = rst_n & armed;
+
   logic [1:0] phase_q;
   logic [CW_SYMBOL_WIDTH-1:0] record_count_q;
 
@@ -54,60 +79,62 @@ module cw_mf_bank_checker
 
   // Interpolant ring and tag queue
   PhaseInOrder :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     interp_mf_valid |-> interp_mf_phase == phase_q);
 
   RingNeverOverwritesNeeded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     interp_mf_valid |-> ring_fill < INDEX_WIDTH'(CW_RING_DEPTH));
 
   QueueNoOverflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     queue_push && !queue_pop |-> queue_count_q < QUEUE_COUNT_WIDTH'(QUEUE_DEPTH));
 
   QueueNoUnderflow :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count_q != '0);
+  assert property (@(posedge clk) disable iff (!checks_on) queue_pop |-> queue_count_q != '0);
 
   // Cache load
   ReadOnlyWhileLoading :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     mf_coef_read_request |-> loading && mf_ctrl_load_busy);
 
   ReadIssuedWithinLoad :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     mf_coef_read_request && coef_mf_read_ready |-> load_issued_q < active_total_q);
 
   ReturnExpected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     coef_mf_read_valid |-> loading && load_received_q < load_issued_q);
 
   IssueOnlyFromCache :
-  assert property (@(posedge clk) disable iff (!rst_n) issuing |-> cache_valid_q && !loading);
+  assert property (@(posedge clk) disable iff (!checks_on) issuing |-> cache_valid_q && !loading);
 
   // Output buffer
   ReserveFreeEntry :
-  assert property (@(posedge clk) disable iff (!rst_n) record_start |-> reserve_free);
+  assert property (@(posedge clk) disable iff (!checks_on) record_start |-> reserve_free);
 
   CommitReservedEntry :
-  assert property (@(posedge clk) disable iff (!rst_n) result_commit |-> commit_reserved);
+  assert property (@(posedge clk) disable iff (!checks_on) result_commit |-> commit_reserved);
 
   RecordHeld :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     mf_bm_valid && !mf_bm_ready |=> mf_bm_valid && $stable(
       mf_bm_record
   ));
 
   RecordInOrder :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     mf_bm_valid |-> mf_bm_record.tag.count == record_count_q);
 
   StrobesKnown :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!checks_on) !$isunknown(
       {mf_bm_valid, mf_coef_read_request, mf_ctrl_load_busy}
   ));
 
   RecordKnown :
-  assert property (@(posedge clk) disable iff (!rst_n) mf_bm_valid |-> !$isunknown(mf_bm_record));
+  assert property (@(posedge clk) disable iff (!checks_on) mf_bm_valid |-> !$isunknown(
+      mf_bm_record
+  ));
 
 endmodule
 

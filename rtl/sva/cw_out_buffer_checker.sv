@@ -24,85 +24,97 @@ module cw_out_buffer_checker
     input logic                          write_discontinuity
 );
 
-  // With random initial values the simulator can see a clock edge at time 0 before any flop is
-  // reset, so the checks start one cycle into the first reset
-  logic reset_seen;
-  logic armed;
-  initial begin
-    reset_seen = 1'b0;
-    armed = 1'b0;
-  end
+  // Flops start random in simulation, and a reset synchronizer that powers up low holds its output low
+  // for up to two edges without resetting gated flops. So the checks arm only on a reset that reaches
+  // every flop: rst_n seen high and then low, or low at three edges in a row. The flags rely on their
+  // declared start values and have no reset of their own.
+  logic checks_on;
+  /* verilator lint_off PROCASSINIT */
+  logic reset_was_high = 1'b0;
+  logic [1:0] reset_low_edges = 2'd0;
+  logic armed = 1'b0;
+
   always @(posedge clk) begin
-    reset_seen <= reset_seen | !rst_n;
-    armed <= armed | reset_seen;
+    reset_was_high <= rst_n;
+    if (rst_n) begin
+      reset_low_edges <= 2'd0;
+    end else if (reset_low_edges != 2'd3) begin
+      reset_low_edges <= reset_low_edges + 2'd1;
+    end
+    if (!rst_n && (reset_was_high || reset_low_edges == 2'd2)) begin
+      armed <= 1'b1;
+    end
   end
+  /* verilator lint_on PROCASSINIT */
+
+  assign checks_on = rst_n & armed;
 
   // AXI4-Stream output
   NoValidInReset :
   assert property (@(posedge clk) disable iff (!armed) !rst_n |-> !m_axis_tvalid);
 
   ValidKnown :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) !$isunknown(m_axis_tvalid));
+  assert property (@(posedge clk) disable iff (!checks_on) !$isunknown(m_axis_tvalid));
 
   BeatKnown :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) m_axis_tvalid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!checks_on) m_axis_tvalid |-> !$isunknown(
       {m_axis_tdata, m_axis_tuser}
   ));
 
   ValidHeldUntilTaken :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid);
 
   BeatStableUntilTaken :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) m_axis_tvalid && !m_axis_tready |=> $stable(
+  assert property (@(posedge clk) disable iff (!checks_on) m_axis_tvalid && !m_axis_tready |=> $stable(
       m_axis_tdata
   ) && $stable(
       m_axis_tuser
   ));
 
   ReservedBitsZero :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     m_axis_tvalid |-> m_axis_tdata[3:1] == 3'b000);
 
   // FIFO
   LevelInRange :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) level <= POINTER_WIDTH'(CW_OUT_FIFO_DEPTH));
+  assert property (@(posedge clk) disable iff (!checks_on) level <= POINTER_WIDTH'(CW_OUT_FIFO_DEPTH));
 
   DropOnlyWhenFull :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     drop |-> bitout_outbuf_valid && level == POINTER_WIDTH'(CW_OUT_FIFO_DEPTH));
 
   EveryBitWrittenOrCounted :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) bitout_outbuf_valid |-> $onehot(
+  assert property (@(posedge clk) disable iff (!checks_on) bitout_outbuf_valid |-> $onehot(
       {write, drop, reset_edge}
   ));
 
   LevelMatchesPointers :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     level == POINTER_WIDTH'(write_pointer_q - read_pointer_q));
 
   ResetEmptiesFifo :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) reset_edge |=> level == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) reset_edge |=> level == '0);
 
   // Drop accounting
   PendingMarksNextWrite :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) write && pending_q |-> write_discontinuity);
+  assert property (@(posedge clk) disable iff (!checks_on) write && pending_q |-> write_discontinuity);
 
   PendingAfterLoss :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) drop || reset_edge |=> pending_q);
+  assert property (@(posedge clk) disable iff (!checks_on) drop || reset_edge |=> pending_q);
 
   OverflowPulse :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) drop |=> outbuf_ctrl_overflow);
+  assert property (@(posedge clk) disable iff (!checks_on) drop |=> outbuf_ctrl_overflow);
 
   OverflowOnlyAfterDrop :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) !drop |=> !outbuf_ctrl_overflow);
+  assert property (@(posedge clk) disable iff (!checks_on) !drop |=> !outbuf_ctrl_overflow);
 
   DropCountOne :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     ctrl_outbuf_drop_clear && drop |=> outbuf_ctrl_drop_count == 1);
 
   DropCountNeverFalls :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     !ctrl_outbuf_drop_clear |=> outbuf_ctrl_drop_count >= $past(
       outbuf_ctrl_drop_count
   ));

@@ -29,6 +29,31 @@ module cw_survivor_checker
     input logic                                    surv_bitout_block_last
 );
 
+  // Flops start random in simulation, and a reset synchronizer that powers up low holds its output low
+  // for up to two edges without resetting gated flops. So the checks arm only on a reset that reaches
+  // every flop: rst_n seen high and then low, or low at three edges in a row. The flags rely on their
+  // declared start values and have no reset of their own.
+  logic checks_on;
+  /* verilator lint_off PROCASSINIT */
+  logic reset_was_high = 1'b0;
+  logic [1:0] reset_low_edges = 2'd0;
+  logic armed = 1'b0;
+
+  always @(posedge clk) begin
+    reset_was_high <= rst_n;
+    if (rst_n) begin
+      reset_low_edges <= 2'd0;
+    end else if (reset_low_edges != 2'd3) begin
+      reset_low_edges <= reset_low_edges + 2'd1;
+    end
+    if (!rst_n && (reset_was_high || reset_low_edges == 2'd2)) begin
+      armed <= 1'b1;
+    end
+  end
+  /* verilator lint_on PROCASSINIT */
+
+  assign checks_on = rst_n & armed;
+
   logic                       granted_q;
   logic [CW_SYMBOL_WIDTH-1:0] granted_count_q;
   logic                       handed_q;
@@ -72,7 +97,7 @@ module cw_survivor_checker
 
   // Output handshake
   BitoutHeld :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     surv_bitout_valid && !surv_bitout_ready
         |=> surv_bitout_valid && $stable(
       {surv_bitout_symbol, surv_bitout_block_last}
@@ -81,37 +106,37 @@ module cw_survivor_checker
   // Nothing lost or repeated: newest first within a block, and each block ends one symbol after
   // the newest symbol of the block before it
   CountsDescendInBlock :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     transfer && in_block_q |-> surv_bitout_symbol.count == previous_count_q - 1'b1);
 
   BlocksContiguous :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     transfer && surv_bitout_block_last && handed_q && !surv_bitout_symbol.trellis_first
         |-> surv_bitout_symbol.count == previous_first_q + 1'b1);
 
   TrellisFirstEndsBlock :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     surv_bitout_valid && surv_bitout_symbol.trellis_first |-> surv_bitout_block_last);
 
   // Ring and flag array never overrun
   PendingBound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     next_q - release_q <= CW_SYMBOL_WIDTH'(PENDING_LIMIT));
 
   DoneBehindNext :
-  assert property (@(posedge clk) disable iff (!rst_n) done_q - release_q <= next_q - release_q);
+  assert property (@(posedge clk) disable iff (!checks_on) done_q - release_q <= next_q - release_q);
 
   FlagsBehindGrants :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     seq_surv_valid |-> granted_q && !flag_lag[CW_SYMBOL_WIDTH-1]);
 
   // Writes own the port
   WriteBeforeRead :
-  assert property (@(posedge clk) disable iff (!rst_n) write_pending_q |-> !ram_read);
+  assert property (@(posedge clk) disable iff (!checks_on) write_pending_q |-> !ram_read);
 
   // Mode and depth change only with a flush
   ShapeChangesOnFlush :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
     start && configured_q && (start_epoch != epoch_q) && !start_flush
         |-> pending_mode == mode_q && pending_depth == depth_q);
 

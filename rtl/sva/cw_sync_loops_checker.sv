@@ -18,18 +18,30 @@ module cw_sync_loops_checker
     input cw_loop_correction_t                         loops_ingress_event
 );
 
-  // With random initial values the simulator can see a clock edge at time 0 before any flop is
-  // reset, so the checks start one cycle into the first reset
-  logic reset_seen;
-  logic armed;
-  initial begin
-    reset_seen = 1'b0;
-    armed = 1'b0;
-  end
+  // Flops start random in simulation, and a reset synchronizer that powers up low holds its output low
+  // for up to two edges without resetting gated flops. So the checks arm only on a reset that reaches
+  // every flop: rst_n seen high and then low, or low at three edges in a row. The flags rely on their
+  // declared start values and have no reset of their own.
+  logic checks_on;
+  /* verilator lint_off PROCASSINIT */
+  logic reset_was_high = 1'b0;
+  logic [1:0] reset_low_edges = 2'd0;
+  logic armed = 1'b0;
+
   always @(posedge clk) begin
-    reset_seen <= reset_seen | !rst_n;
-    armed <= armed | reset_seen;
+    reset_was_high <= rst_n;
+    if (rst_n) begin
+      reset_low_edges <= 2'd0;
+    end else if (reset_low_edges != 2'd3) begin
+      reset_low_edges <= reset_low_edges + 2'd1;
+    end
+    if (!rst_n && (reset_was_high || reset_low_edges == 2'd2)) begin
+      armed <= 1'b1;
+    end
   end
+  /* verilator lint_on PROCASSINIT */
+
+  assign checks_on = rst_n & armed;
 
   localparam int unsigned OUTSTANDING_WIDTH = 8;
 
@@ -75,51 +87,51 @@ module cw_sync_loops_checker
 
   // Input queue
   QueueNoOverflow :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     bm_loops_valid && (queue_level_q == QUEUE_LEVEL_WIDTH'(QUEUE_DEPTH)) |-> queue_pop);
 
   QueueLevelInRange :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     queue_level_q <= QUEUE_LEVEL_WIDTH'(QUEUE_DEPTH));
 
   InputKnown :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) !$isunknown(bm_loops_valid));
+  assert property (@(posedge clk) disable iff (!checks_on) !$isunknown(bm_loops_valid));
 
   // One symbol at a time through the sequencer
   SymbolOnlyWhenIdle :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) queue_pop |-> !busy_q);
+  assert property (@(posedge clk) disable iff (!checks_on) queue_pop |-> !busy_q);
 
   StateOncePerSymbol :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     seq_loops_state_valid |-> !state_given_q && !loops_seq_valid);
 
   UpdateAfterState :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     seq_loops_update_valid |-> state_given_q && !update_given_q);
 
   EventAfterUpdate :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) loops_ingress_valid |-> update_given_q);
+  assert property (@(posedge clk) disable iff (!checks_on) loops_ingress_valid |-> update_given_q);
 
   // One event per symbol, in symbol order
   EventHasSymbol :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) loops_ingress_valid |-> outstanding_q != '0);
+  assert property (@(posedge clk) disable iff (!checks_on) loops_ingress_valid |-> outstanding_q != '0);
 
   OutstandingBound :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     outstanding_q <= OUTSTANDING_WIDTH'(QUEUE_DEPTH + 1));
 
   EventInOrder :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     loops_ingress_valid && event_seen_q |->
       loops_ingress_event.count == last_count_q + 1'b1);
 
   EventKnown :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) loops_ingress_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!checks_on) loops_ingress_valid |-> !$isunknown(
       loops_ingress_event
   ));
 
   EventIsPulse :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!checks_on)
     loops_ingress_valid |=> !loops_ingress_valid);
 
 endmodule
