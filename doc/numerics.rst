@@ -292,6 +292,16 @@ matched-filter and trellis latency (about 3 symbols at the highest rate), the pr
 about 0.05 per symbol for 45 degrees of margin. The gain registers reset to 0 (loops open), and software
 writes gains that keep ``Kp`` near 0.02 per symbol in acquisition and 0.005 in tracking.
 
+The register values map to loop gains as follows, with ``g = mant * 2^(16 - shift)``:
+
+* phase loop, radians of NCO step per radian of phase error: ``Kp = g * |C| * 2*pi / 2^32``, where ``|C|``
+  is the decided correlation at the AGC level (about 16000 for SOQPSK-MIL with the standard taps),
+* timing loop at 4 samples per symbol, symbols of timing step per symbol of timing error:
+  ``Kp = g * S / 2^33``, where ``S`` is the slope of ``e_t`` (about 6500 per symbol at the same level).
+
+Note that a residual phase error biases ``e_t``, so the timing loop needs the lower gain (near 0.005) while a
+carrier offset is still being pulled in.
+
 Acquisition sequencer
 ---------------------
 
