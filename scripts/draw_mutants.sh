@@ -1,17 +1,25 @@
 #!/usr/bin/env bash
-# Usage: scripts/draw_mutants.sh UNIT COUNT [TEST]
+# Usage: scripts/draw_mutants.sh [--control N] UNIT COUNT [TEST]
 #
 # Appends COUNT rows for UNIT to dv/mutants/mutants.tsv. Lines are drawn from rtl/UNIT.sv and
-# rtl/UNIT_*.sv, half of them control lines, and a line already in the table is never drawn again.
+# rtl/UNIT_*.sv, N of them control lines (half of COUNT rounded up unless given), and a line already
+# in the table is never drawn again.
 # TEST is the pytest node id that must catch the faults, by default the unit's only test module.
 set -euo pipefail
 
-if [[ $# -lt 2 || ! $2 =~ ^[0-9]+$ ]]; then
-  echo "usage: $0 UNIT COUNT [TEST]" >&2
+control_count=
+if [[ ${1:-} == --control ]]; then
+  control_count=${2:-}
+  shift 2 || true
+fi
+if [[ $# -lt 2 || ! $2 =~ ^[0-9]+$ ]] || [[ -n $control_count && ! $control_count =~ ^[0-9]+$ ]]; then
+  echo "usage: $0 [--control N] UNIT COUNT [TEST]" >&2
   exit 2
 fi
 unit=$1
 count=$2
+control_count=${control_count:-$(((count + 1) / 2))}
+((control_count <= count)) || { echo "draw_mutants: more control rows than rows" >&2; exit 2; }
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 cd "$root"
@@ -118,7 +126,7 @@ draw() {
   echo "$drawn"
 }
 
-drawn_control=$(draw control $(((count + 1) / 2)))
+drawn_control=$(draw control "$control_count")
 drawn_data=$(draw data $((count - drawn_control)))
 if ((drawn_control + drawn_data < count)); then
   drawn_control=$((drawn_control + $(draw control $((count - drawn_control - drawn_data)))))

@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
-# Usage: scripts/run_mutants.sh [--units FILE] [ID...]
+# Usage: scripts/run_mutants.sh [-j JOBS] [--units FILE] [ID...]
 #
 # Runs the rows of dv/mutants/mutants.tsv, all of them or those of the units listed in FILE, each
-# on its own copy of the repository in $BUILD/mutants/<id>/. Only a test failure on the mutant
-# counts as killed, and only when the same test passes on an unchanged copy.
+# on its own copy of the repository in $BUILD/mutants/<id>/, JOBS copies at a time (MUTANT_JOBS, 1
+# by default). Only a test failure on the mutant counts as killed, and only when the same test
+# passes on an unchanged copy.
 set -euo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
@@ -18,11 +19,31 @@ die() {
 }
 
 units_file=
-if [[ ${1:-} == --units ]]; then
-  units_file=$2
-  shift 2
-fi
+jobs=${MUTANT_JOBS:-1}
+while (($# > 0)); do
+  case $1 in
+    --units)
+      units_file=${2:-}
+      shift 2 || die "--units needs a file"
+      ;;
+    -j)
+      jobs=${2:-}
+      shift 2 || die "-j needs a number"
+      ;;
+    -j*)
+      jobs=${1#-j}
+      shift
+      ;;
+    *) break ;;
+  esac
+done
+[[ $jobs =~ ^[1-9][0-9]*$ ]] || die "-j needs a positive number, not '$jobs'"
 ids=("$@")
+
+# Parallel runs share the machine, so each Verilator build gets one job unless told otherwise
+if ((jobs > 1)); then
+  export CW_BUILD_JOBS=${CW_BUILD_JOBS:-1}
+fi
 
 [[ -f $table ]] || die "no table at $table"
 rows=$(awk -F '\t' '!/^#/ && $1 != "id" && NF' "$table")
@@ -61,7 +82,7 @@ run_test() {
     echo passed
   elif ((status == 124 || status == 137)); then
     echo time-out
-  elif ((status == 1)) && grep -qsE '<(failure|error)[ >]' "$tree"/build/*/*.result.xml; then
+  elif ((status == 1)) && grep -rqsE --include='*.xml' '<(failure|error)[ />]' "$tree/build"; then
     # A failing test result, as opposed to a build that stopped before any test ran
     echo failed
   else
@@ -69,27 +90,34 @@ run_test() {
   fi
 }
 
-# Each test must pass on unchanged RTL first
-baseline=$build/mutants/baseline
-declare -A baseline_result
-while read -r test_id; do
-  [[ $test_id == - ]] && continue
-  copy_tree "$baseline"
-  baseline_result[$test_id]=$(run_test "$baseline" "$test_id")
-  echo "baseline $test_id: ${baseline_result[$test_id]}"
-done < <(cut -f 7 <<< "$rows" | sort -u)
+# Runs up to $jobs commands at a time
+running=0
+start_job() {
+  if ((running >= jobs)); then
+    wait -n || true
+    running=$((running - 1))
+  fi
+  "$@" &
+  running=$((running + 1))
+}
 
-killed=0
-survived=0
-not_run=0
-while IFS=$'\t' read -r id unit file line old new test_id; do
-  tree=$build/mutants/$id
+# Each test must pass on unchanged RTL first
+run_baseline() {
+  local tree=$build/mutants/baseline/$1 test_id=$2
+  copy_tree "$tree"
+  run_test "$tree" "$test_id" > "$tree.result"
+}
+
+# Applies one row to its own copy and runs its test, leaving the status in <id>.result
+run_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test_id=$6 baseline=$7
+  local tree=$build/mutants/$id current status
   copy_tree "$tree"
   current=$(sed -n "${line}p" "$tree/$file" 2> /dev/null | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
 
   if [[ $test_id == - ]]; then
     status="no test"
-  elif [[ ${baseline_result[$test_id]} != passed ]]; then
+  elif [[ $baseline != passed ]]; then
     status="test fails without the mutant"
   elif [[ $current != "$old" ]]; then
     status="line gone"
@@ -104,7 +132,34 @@ while IFS=$'\t' read -r id unit file line old new test_id; do
       *) status="does not build or run" ;;
     esac
   fi
+  echo "$status" > "$tree.result"
+}
 
+mapfile -t tests < <(cut -f 7 <<< "$rows" | sort -u | grep -vx -- -)
+rm -rf "$build/mutants/baseline"
+mkdir -p "$build/mutants/baseline"
+for index in "${!tests[@]}"; do
+  start_job run_baseline "$index" "${tests[$index]}"
+done
+wait
+running=0
+declare -A baseline_result
+for index in "${!tests[@]}"; do
+  baseline_result[${tests[$index]}]=$(cat "$build/mutants/baseline/$index.result" 2> /dev/null || echo error)
+  echo "baseline ${tests[$index]}: ${baseline_result[${tests[$index]}]}"
+done
+
+while IFS=$'\t' read -r id unit file line old new test_id; do
+  rm -f "$build/mutants/$id.result"
+  start_job run_row "$id" "$file" "$line" "$old" "$new" "$test_id" "${baseline_result[$test_id]:-}"
+done <<< "$rows"
+wait
+
+killed=0
+survived=0
+not_run=0
+while IFS=$'\t' read -r id unit file line old new test_id; do
+  status=$(cat "$build/mutants/$id.result" 2> /dev/null || echo "no result")
   case $status in
     killed) killed=$((killed + 1)) ;;
     survived) survived=$((survived + 1)) ;;
