@@ -32,8 +32,9 @@ First review
      - high
      - Registers live in the always-on control unit. The coefficient RAM and its arbiter are always on and
        outside the channel reset. A cache load has priority and an APB access waits at most one load.
-     - ``test_top.py::test_coefficients_in_power_states`` (write and read-back in OFF, HOLD and RUN, PREADY
-       bound) and the PREADY bound assertion in the control checker.
+     - ``test_top.py::test_cw_demod[coefficient_access_by_power_state]`` (write and read-back in OFF, HOLD
+       and RUN, PREADY bound), the ``ApbWaitBound`` assertion of the coefficient RAM checker and the
+       ``cw_ctrl`` proof in ``dv/formal``.
    * - R3
      - A live change of mode or traceback depth switches every unit at one strobe while old records are in
        flight, so about 110 old bits come out wrong, or bits are skipped or repeated.
@@ -41,7 +42,9 @@ First review
      - Configuration epochs. APPLY copies the shadows at a symbol strobe, the epoch bit travels on the symbol
        tag and each unit switches with the first record of the new epoch. Flushing changes end the old trellis
        with a final traceback.
-     - Not yet covered. A live mode change needs a second mode. The live depth change is in the test plan.
+     - ``test_detector.py`` runs depth changes with flushes and final tracebacks against an independent
+       Viterbi, and ``test_top.py::test_cw_demod[apply_without_flush]`` a live APPLY against the model. A
+       live mode change is not yet covered, because only SOQPSK runs at the top level.
    * - R4
      - The sink stalls with a beat presented and software puts the channel in OFF or soft reset. TVALID drops
        without a handshake and FIFO bits vanish uncounted.
@@ -49,8 +52,8 @@ First review
      - The output FIFO, slice, drop counter and pending discontinuity are always on and reset only by
        ``rst_n``. A presented beat stays until accepted, and a channel reset counts the FIFO contents as
        dropped.
-     - ``test_output.py`` (reset with the sink stalled) and ``test_top.py::test_channel_reset_stalled``, with
-       the AXI4-Stream stability assertions on every output port.
+     - ``test_output.py::test_output_channel_reset``, ``test_top.py::test_cw_demod[channel_reset_and_off]``
+       and the ``cw_out_buffer`` proof (a presented beat stays stable across a channel reset).
    * - R5
      - A fixed meter lets a backlog arrive back to back after an input gap, and slow configurations overflow
        the stage buffers at a time that depends on TVALID timing, which the model never sees.
@@ -58,14 +61,17 @@ First review
      - Credit meter. A sample is released only when the symbol stages have room and every feedback due by
        then exists, so a slow channel holds its input instead. A sticky input-stall bit reports it, and the
        stage buffers carry overflow assertions.
-     - ``test_front.py`` (meter rules) and ``test_top.py::test_pause_and_burst`` (bits identical to the model).
+     - ``test_front.py`` (meter rules, holds for late events and for room) and
+       ``test_top.py::test_cw_demod[input_pause_and_burst]`` and ``[bit_identical_4000_symbols]`` (random
+       input gaps, bits identical to the model). A slow configuration at the top level is not yet run.
    * - R6
      - Phase loop entering PHASE_ACQ with a 1 rad step. With the integrator on the frequency and the
        proportional term only offsetting the phase, the loop has no damping and diverges at delay L.
      - high
      - The proportional term is a one-time step of the NCO phase and the integrator steps the frequency, an
        ordinary second-order loop. The loop equations and the margin at the delay are in :doc:`numerics`.
-     - ``test_top.py::test_phase_step`` and ``test_top.py::test_lock_time``.
+     - ``test_top.py::test_cw_demod[phase_step_in_tracking]`` and ``[lock_from_random_start]`` for
+       SOQPSK-MIL. The other waveforms are not yet covered.
    * - R7
      - SOQPSK at 20 Mb/s runs at 20 Msym/s, so its input and filter work equal or exceed ARTM at 10 Msym/s and
        the 40 % power target is missed.
@@ -79,15 +85,16 @@ First review
        target for a disabled channel.
      - high
      - Each macro is clocked through its own gate inside ``cw_sram_1p``, enabled only on access cycles.
-     - The gated-clock assertion in the ``cw_sram_1p`` checker, run in every test that uses a RAM. The power
-       figure is not yet measured.
+     - The gated-clock assertions of the ``cw_sram_1p`` checker in every test that uses a RAM, and the
+       ``cw_sram_1p`` proof. The power figure is not yet measured.
    * - R9
      - The FIFO holds b0 to b63, the sink stalls and b64 to b99 are dropped. A flag on the next bit delivered
        marks b0, not b100. A counter clear in the same cycle as a drop double-counts.
      - high
      - A discontinuity bit is stored in every FIFO entry and written with the first bit after the gap. An
        increment and a clear in the same cycle leave the counter at 1.
-     - ``test_output.py`` and ``test_top.py::test_overflow``.
+     - ``test_output.py``, ``test_top.py::test_cw_demod[output_overflow]`` and the ``cw_out_buffer`` proof
+       (order, count balance, discontinuity, increment against clear).
    * - R10
      - An ARTM flush at D = 48 hands out up to 110 bits at once and a 64-entry FIFO drops some of them even with
        the sink at line rate.
@@ -99,7 +106,8 @@ First review
      - One channel is past 40,000 cells, and four channels would take hours and about 60 GB to route.
      - medium
      - Layout runs unit by unit from one configuration and SDC, and the full design is synthesized and timed.
-     - Not yet run. ``make pnr`` and ``make synth`` are outside CI.
+     - Not yet covered. Seven units were synthesized and placed with timing checked, and none was routed.
+       ``make pnr`` and ``make synth`` are outside CI.
 
 Second review
 -------------
@@ -120,27 +128,29 @@ Second review
      - high
      - The meter releases one sample every 5 cycles when credit allows, and every sample-rate unit takes a
        sample every 5 cycles, so a backlog drains at one sample per 30 cycles of an 80 Msample/s source.
-     - ``test_top.py::test_pause_and_burst`` checks the backlog drains. A real-time source that discards
-       samples on a low TREADY is in the test plan.
+     - ``test_front.py`` (back-to-back input released exactly every 5 cycles) and
+       ``test_top.py::test_cw_demod[input_pause_and_burst]``. A real-time source that discards samples on a
+       low TREADY is not yet written.
    * - S2
      - Software enters HOLD while the MF bank loads its pulse cache. The core clock stops with the load
        holding the coefficient RAM, so every later APB access to the RAM waits forever.
      - high
      - The channel keeps its core clock running in HOLD until a running load has captured its last word, and
        only then gates it.
-     - Test plan, HOLD requested during a cache load followed by a coefficient read.
+     - ``test_mf_bank.py::test_mf_bank[frozen_load_keeps_apb_bound]`` at the unit. HOLD requested during a
+       cache load at the top level is not yet covered.
    * - S3
      - ARTM needs one pulse set per index (4/16 and 5/16), 18 filters in all, but the plan gave it one set of
        four slots loaded once per epoch, so every second symbol used the wrong pulses.
      - high
      - Slots 8 to 11 hold the even set and 12 to 15 the odd set. The cache holds both, and each symbol's
        parity bit selects one (:doc:`numerics`, "Matched-filter bank").
-     - ``test_mf_bank.py`` (ARTM even and odd sets by parity).
+     - ``test_mf_bank.py::test_mf_bank[every_mode]`` (ARTM even and odd sets by parity).
    * - S4
      - The locked flag was sampled from live status at the output, so a stalled sink changed which bits were
        marked locked.
      - medium
      - The locked flag belongs to the symbol. The sequencer hands it to the survivor memory with each symbol,
        and it travels with the traced symbol into its own FIFO entry.
-     - ``test_top.py::test_bit_exact`` compares the locked flag of every bit with the model under random
-       output stalls.
+     - ``test_top.py::test_cw_demod[bit_identical_4000_symbols]`` compares the locked flag of every bit with
+       the model under random output stalls.
