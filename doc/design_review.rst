@@ -25,7 +25,8 @@ First review
      - high
      - The branch-metric unit keeps the common tilt in a 5-bit accumulator in units of pi/16, 0 at every flush,
        and rotates each matched-filter record by it (:doc:`numerics`, "ARTM CPM").
-     - Not yet covered. ARTM arithmetic is not built.
+     - ``test_detector.py`` checks the tilt sequence over 280 ARTM symbols and across flushes. The ARTM
+       arithmetic of :doc:`numerics` is not yet built, so the steady-state case is not yet covered.
    * - R2
      - Software loads coefficients or reads a counter of a channel in OFF or HOLD. The access waits on a
        stopped or reset unit and hangs APB for every channel.

@@ -52,74 +52,111 @@ reach there. Everything else is tested at the top level.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 52 20
+   :widths: 30 50 20
 
    * - test
      - what it checks
      - target measured
-   * - ``test_wrappers.py``
-     - RAM wrapper against a Python dictionary, reset synchronizer release timing
-     -
-   * - ``test_front.py``
-     - ingress, AGC and NCO chained against an independent implementation: DC removal, gain updates and
-       clamps, subsampling, FLL, phase steps, meter spacing, in-flight bound and holds for late events
-     -
-   * - ``test_interp.py``
-     - every interpolant, phase and tag at 4 samples per symbol +100 ppm (two underflows in one sample),
-       8 samples per symbol -100 ppm (no underflow in a nominal symbol), non-integer ratios, counter events
-     -
-   * - ``test_mf_bank.py``
-     - every mode's pulse set, tap counts 0, 1 and 32, ARTM parity sets, cache reload at an epoch, APB against
-       a cache load, back-pressure
-     - APB wait bound
-   * - ``test_detector.py``
-     - branch metrics, ACS and traceback against an independent Viterbi, depth changes and flushes,
-       reliabilities, loop inputs
-     -
-   * - ``test_loops.py``
-     - loop events and sequencer transitions against an independent implementation
-     -
-   * - ``test_output.py``
-     - bit order, drops, discontinuity, counter clear during drops, channel reset with a stalled sink
-     -
-   * - ``test_top.py::test_bit_exact``
-     - SOQPSK-MIL on one channel, 4,000 symbols, loops closed, random input gaps and output stalls, every bit,
-       reliability and flag against the model, other channels idle
+   * - ``dv/tb/wrappers/test_wrappers.py``
+     - RAM wrapper against a Python dictionary for both macro sizes, reset synchronizer release
+     - 
+   * - ``dv/tb/front/test_front.py``
+     - ingress, AGC and NCO chained against an independent implementation: DC removal, gain updates and clamps, subsampling, FLL pull-in, phase steps, meter spacing, in-flight bound, holds for late events and for room, index wrap
+     - 
+   * - ``dv/tb/interp/test_interp.py``
+     - every interpolant, phase and tag at 4 samples per symbol +100 ppm (two underflows in one sample), 8 samples per symbol -100 ppm (a symbol longer than 8 samples), 5.3 samples per symbol, counter events, epochs, reset
+     - two underflows in one sample, none in a symbol
+   * - ``dv/tb/mf_bank/test_mf_bank.py``
+     - every mode's pulse set, tap counts 0, 1 and 32, ARTM parity sets, cache reload at every epoch, APB against a cache load, a load frozen by a stopped clock, back-pressure, full-rate budget
+     - APB wait bound (66 cycles at the RAM), cycles per record
+   * - ``dv/tb/detector/test_detector.py``
+     - branch metrics, ACS and traceback against an independent Viterbi, noise-free SOQPSK-MIL, depth epochs and flushes, reliabilities, loop inputs, back-pressure, 16-bit count wrap, survivor layouts for 2, 4 and 32 states
+     - cycles per symbol
+   * - ``dv/tb/loops/test_loops.py``
+     - every loop event, sequencer transition, counter pulse, locked flag and Eb/N0 report against an independent implementation, resets in traffic
+     - 
+   * - ``dv/tb/output/test_output.py``
+     - bit order, drops, discontinuity, counter clear during drops, saturation, channel reset with a stalled sink, no clock edges while idle
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[bit_identical_4000_symbols]``
+     - SOQPSK-MIL on one channel, 4,000 symbols, loops closed, random input gaps and output stalls, every bit, reliability and flag against the model, counters and status against the model, other channels idle
      - bit identity
-   * - ``test_top.py::test_lock_time``
-     - Eb/N0 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, several seeds
+   * - ``dv/tb/top/test_top.py::test_cw_demod[lock_from_random_start]``
+     - Eb/N0 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, three seeds
      - lock within 3,000 symbols
-   * - ``test_top.py::test_overflow``
-     - output stall past the FIFO depth, exact drop count, discontinuity on the first bit after the gap,
-       counter clear during drops
-     -
-   * - ``test_top.py::test_reset_*``
-     - ``rst_n``, soft reset and OFF in mid-traffic with the sink stalled, accesses and transfers in the first
-       cycle after each reset
-     -
-   * - ``test_top.py::test_coefficients_in_power_states``
-     - coefficient write and read-back in OFF, HOLD and RUN
+   * - ``dv/tb/top/test_top.py::test_cw_demod[output_overflow]``
+     - output stall past the FIFO depth, exact drop count, discontinuity on the first bit after each gap, counter clear during drops
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[block_reset_in_traffic]``
+     - rst_n in mid-traffic, an APB access and an input transfer in the first cycles after it
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[channel_reset_and_off]``
+     - soft reset and OFF in mid-traffic with the sink stalled, TREADY rising in the first cycle after
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[coefficient_access_by_power_state]``
+     - coefficient write and read-back in OFF, HOLD and RUN, bits identical to the model across a flushing epoch
      - PREADY wait bound
-   * - ``test_top.py::test_pause_and_burst``
-     - a long input pause, then back-to-back samples, bits still identical to the model
-     -
-   * - ``test_top.py::test_phase_step``
-     - a carrier phase step in tracking and its settling
-     -
+   * - ``dv/tb/top/test_top.py::test_cw_demod[input_pause_and_burst]``
+     - a long input pause, then back-to-back samples, bits identical to the model
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[phase_step_in_tracking]``
+     - a 30 degree carrier phase step in tracking, settling identical to the model
+     - settling time
+   * - ``dv/tb/top/test_top.py::test_cw_demod[apply_without_flush]``
+     - a non-flushing APPLY of a new tracking gain in mid-traffic, bits identical to the model
+     - 
+   * - ``dv/tb/top/test_header.py``
+     - the C register header compiles and every macro has a value
+     - 
+   * - ``dv/model/tests/``
+     - the model itself: transmitters, precoders, PAM reconstruction, float detectors, fixed-point models against the float ones
+     - 
+
+Formal proofs (``make formal``) are complete k-induction proofs, not bounded runs: the output buffer at its
+full 128 entries (order, nothing lost or duplicated, drop accounting, discontinuity, stream stability across a
+channel reset), the status and counter rules of the register banks, the APB response rules, and the gated clock
+of the RAM wrapper. Each proved property is also a concurrent assertion in a ``*_formal_checker.sv`` bound
+checker, so simulation runs it too.
+
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults over every channel unit and the control
+unit, 15 in control logic and 15 in the datapath, drawn once by ``scripts/draw_mutants.sh``. Every row is
+killed by the test it names. The table was drawn before any run and first committed after the first run, and
+in that run five rows were pointed at a narrower existing test case, one row (m024, which did not build) left
+the table and m031 was drawn in its place, and m025 followed its line when the file grew.
 
 Cases still to be written
 -------------------------
 
 These cases from the requirements and the design review have no test yet: a mode change on a live channel, a
-reacquisition that lands on the wrong ARTM parity, a PCM/FM index far from 0.7, live traceback depth changes
-at the top level, HOLD requested during a cache load, and a real-time source that discards samples while
-TREADY is low. The BER comparison of the fixed-point model with the floating-point detector (``make ber``) and
-the power comparison (``make power``) are not yet run.
+reacquisition that lands on the wrong ARTM parity, a PCM/FM index far from 0.7 in the RTL (the model covers
+0.55, 0.6, 0.8 and 0.9), live traceback depth changes at the top level, HOLD requested during a cache load at
+the top level, and a real-time source that discards samples while TREADY is low. The power comparison is not
+yet run, because it needs an ARTM channel.
 
 Cover points
 ------------
 
-The top-level tests count these events, and a run reports any that did not occur: two interpolants in one
-sample, a symbol with no strobe in a nominal symbol window, a meter hold for a missing event, a meter hold for
-stage room, a FIFO drop, a counter clear meeting an increment, each sequencer transition, a flush with a final
-traceback, and an APB access waiting on a cache load.
+The test plan's cover points and the test that reaches each are listed below. The tests reach them by
+construction, and only the front-end test counts its holds. Automatic counting and line and branch coverage
+(``make coverage``) are not yet built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - cover point
+     - reached in
+   * - two interpolants in one sample
+     - ``test_interp.py`` (4 samples per symbol, +100 ppm)
+   * - no symbol strobe in a nominal symbol window
+     - ``test_interp.py`` (8 samples per symbol, -100 ppm)
+   * - meter hold for a missing loop event, for stage room
+     - ``test_front.py`` (counted)
+   * - FIFO drop, counter clear meeting an increment
+     - ``test_output.py``, ``test_top.py::test_cw_demod[output_overflow]``, ``cw_out_buffer`` proof
+   * - every sequencer transition
+     - ``test_loops.py``
+   * - flush with a final traceback
+     - ``test_detector.py``
+   * - APB access waiting on a cache load
+     - ``test_mf_bank.py``
