@@ -124,7 +124,8 @@ bits     field       meaning
 
 The source can run at up to 80 Msample/s per channel (one beat in 6 cycles) on average, and beats closer
 together are taken while the input FIFO has room. Nothing is dropped on the input side. When a channel cannot
-keep up, ``s_axis_tready`` stays low and the INPUT_STALL status bit is set.
+keep up, ``s_axis_tready`` stays low. INPUT_STALL is set when a beat waits while the meter holds a sample back
+for a reason other than its 5-cycle spacing (see the STATUS bits).
 
 Output beat:
 
@@ -303,7 +304,7 @@ STATUS bits
 bit name              set when
 === ================= ============================================================================
 0   OVERFLOW          a bit is dropped because the output FIFO is full
-1   INPUT_STALL       the meter holds a sample back because the symbol stages have no room
+1   INPUT_STALL       a beat waits while the meter holds a sample back for credit, room or a loop event
 2   LOCK_LOSS         LOCK_LOSS_COUNT counts (the sequencer leaves TRACK or LOCKED on loss of lock)
 3   REACQUIRE         REACQ_COUNT counts (PHASE_ACQ ran out of dwell)
 4   LOCK              the locked flag rises
