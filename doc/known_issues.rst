@@ -1,20 +1,53 @@
 Known issues
 ============
 
-Each line is a test that fails today, a target that is missed, or a feature that is not built yet. A test
-listed here still runs in ``make test`` and is reported as an expected failure, so it cannot fail CI, and it
-leaves this list when it passes.
+Each line is a test that fails today, a target that is missed, a feature that is not built yet, or a weakness
+found by a probe or by reading. A test listed under "Failing tests" still runs in ``make test`` and is
+reported as an expected failure, so it cannot fail CI, and it leaves this list when it passes.
 
 Failing tests
 -------------
 
+None at present.
+
 Missed targets
 --------------
+
+* Lock within 3,000 symbols at Eb/N0 = 12 dB with 2 % carrier offset and 100 ppm. The top-level test passes on
+  its three seeds (worst 2,907 symbols), but the bit-exact model, run over 200 random starts of SOQPSK-MIL
+  (100 seeds at 4 and at 5.3 samples per symbol), locks in time on only 143. Every failing start times out in
+  PHASE_ACQ, because the cross-product FLL leaves about 0.01 cycles per symbol of residual frequency (the SOQPSK
+  data modulates its discriminator), while the phase loop pulls in only about 0.005. A frequency aid in
+  PHASE_ACQ, driven by consecutive decided correlations, reached 386 of 400 starts in the model and is not in
+  the RTL.
+* Power of a disabled channel under 3 % and of an SOQPSK channel under 40 % of an ARTM channel. Not measured,
+  because no ARTM channel runs yet and there is no ``make power`` target.
+* Line and branch coverage of 90 %. No ``make coverage`` target exists yet.
+* ``make pnr`` to a routed layout and ``make synth`` of the whole design were not run to completion. Seven
+  channel units were synthesized and placed with no setup violation at the slow corner (worst slack 317 ps
+  after clock-tree synthesis, in ``cw_acq_seq``), and none was routed.
 
 Features not built
 ------------------
 
-* PCM/FM detection. The branch metrics, the feed-forward filter and the decision feedback are not built, and
-  the detector gives zero branch metrics in this mode.
-* ARTM CPM detection. The pseudo-symbol weights, the trellis connectivity and the parity retry are not built,
-  and the detector gives zero branch metrics in this mode.
+* PCM/FM and ARTM CPM detection in the RTL. Both are specified bit for bit in :doc:`numerics` and modelled in
+  fixed and floating point, but the branch-metric unit gives zero branch metrics in these modes, the trellis
+  connectivity in ``cw_trellis_pkg`` is a placeholder, and the new configuration fields (PCM/FM tables, ARTM
+  energy gain) have no registers.
+* The ARTM parity retry of the sequencer. Its state exists behind a parameter that is off, and the event
+  record has no field to carry a parity flip to the interpolator.
+* SOQPSK-TG at the top level. The RTL and the model support it, and only the unit tests run it.
+
+Weaknesses
+----------
+
+* A fresh trellis starts with the feedback phase 0 whatever the carrier phase. In 2 of 12 forced
+  reacquisitions on a clean signal with the loops open, the new trellis followed the data one symbol late for
+  its whole length. The floating-point detector does the same. With the loops closed the lock detector
+  recovers after a lock loss.
+* APPLY.BUSY stays high if the input stops before the first symbol of the new epoch leaves the survivor
+  memory. A power-state change or a soft reset clears it.
+* The bound checkers arm only after they have seen ``rst_n`` go from high to low, or low for three clock
+  edges, so a shorter first reset runs without them.
+* The mutant table was drawn once before any run but first committed after the first run, during which five
+  rows were pointed at a narrower test and one row that did not build was replaced.
