@@ -101,13 +101,15 @@ $(LISTS_DIR):
 .PHONY: FORCE
 FORCE:
 
-# Lint: Verilator and slang on the simulation and synthesis view of each build
+# Lint: Verilator and slang on the simulation and synthesis view of each build. The simulation view
+# takes the checkers of a list's companion rtl/<name>_sva.f when there is one.
+sva_list = $(addprefix -f ,$(wildcard $(basename $(1))_sva.f))
 
 define lint_rule
 .PHONY: lint-$(2)
 lint-$(2): $(LISTS_DIR)/$(3).asap7.f $(LISTS_DIR)/asap7_cells.v $(call unit_waivers,$(2)) | tools
-	$(VERILATOR_LINT) $(call unit_waivers,$(2)) $(VERILATOR_SIM_WAIVERS) -f $(1) --top-module $(2)
-	$(SLANG_LINT) -f $(1) --top $(2)
+	$(VERILATOR_LINT) $(call unit_waivers,$(2)) $(VERILATOR_SIM_WAIVERS) -f $(1) $(call sva_list,$(1)) --top-module $(2)
+	$(SLANG_LINT) -f $(1) $(call sva_list,$(1)) --top $(2)
 	$(VERILATOR_LINT) $(call unit_waivers,$(2)) -f $(LISTS_DIR)/$(3).asap7.f -v $(LISTS_DIR)/asap7_cells.v --top-module $(2)
 	$(SLANG_LINT) $(SLANG_ASAP7_WAIVERS) -f $(LISTS_DIR)/$(3).asap7.f -v $(LISTS_DIR)/asap7_cells.v --top $(2)
 endef
