@@ -1,0 +1,321 @@
+"""Bit error rate of the bit-exact channel model against the floating-point detector."""
+
+import argparse
+import math
+import multiprocessing
+import sys
+import time
+from dataclasses import dataclass, fields, replace
+from functools import lru_cache
+
+import numpy as np
+
+from . import channel, fixed_channel, fixed_settings, float_detector, pulses, waveforms
+from .ber import ebn0_at
+from .fixed_common import MODE_SOQPSK_MIL, MODE_SOQPSK_TG
+
+MODE_CODES = {waveforms.SOQPSK_MIL: MODE_SOQPSK_MIL, waveforms.SOQPSK_TG: MODE_SOQPSK_TG}
+DEFAULT_POINTS = {
+    waveforms.SOQPSK_MIL: (8.5, 9.0, 9.5),
+    waveforms.SOQPSK_TG: (9.0, 9.5, 10.0),
+}
+
+TRANSMIT_SPS = 16
+MAX_PROCESSES = 3
+
+# The ADC runs 6 dB below its nominal peak of 1400 LSB, because at the nominal peak the noise at 9 dB Eb/N0
+# clips about one rail sample in twenty.
+ADC_PEAK = 700.0
+
+FRAME_SYMBOLS = 6000
+SETTLE_SYMBOLS = 1024
+TAIL_SYMBOLS = 64
+
+# Every frame starts with symbols free of noise. A trellis that starts on noisy symbols now and then settles on
+# the path one symbol late, and the timing loop then chases it for the rest of the frame.
+PREAMBLE_SYMBOLS = 256
+
+# A timing slip during settling is forgiven by scoring every frame at the symbol offset with the fewest errors.
+# A slip inside the counted symbols still costs the bits on one side of it.
+SLIPS = range(-2, 3)
+
+
+@dataclass(frozen=True)
+class FrameLayout:
+    symbols: int = FRAME_SYMBOLS
+    settle: int = SETTLE_SYMBOLS
+    tail: int = TAIL_SYMBOLS
+    preamble: int = PREAMBLE_SYMBOLS
+
+    @property
+    def counted(self):
+        return self.symbols - self.settle - self.tail
+
+
+@dataclass(frozen=True)
+class Point:
+    mode: str
+    ebn0_db: float
+    samples_per_symbol: float = 4.0
+    fixed: bool = True
+
+
+@dataclass
+class Tally:
+    frames: int = 0
+    bits: int = 0
+    float_errors: int = 0
+    fixed_errors: int = 0
+    lock_events: int = 0
+    slipped_frames: int = 0
+    adc_clips: int = 0
+    agc_saturations: int = 0
+    seconds: float = 0.0
+
+    def add(self, other):
+        for item in fields(self):
+            setattr(self, item.name, getattr(self, item.name) + getattr(other, item.name))
+
+    @property
+    def float_ber(self):
+        return self.float_errors / self.bits if self.bits else math.nan
+
+    @property
+    def fixed_ber(self):
+        return self.fixed_errors / self.bits if self.bits else math.nan
+
+
+# Channel settings
+
+
+@lru_cache(maxsize=None)
+def channel_config(mode, samples_per_symbol, adc_peak=ADC_PEAK):
+    """soqpsk_config with the sequencer taken straight to LOCKED and the FLL frozen.
+
+    With one-symbol dwells and zero thresholds the sequencer is in LOCKED from symbol 3 on, so the loops run
+    with their tracking gains. We skip acquisition because at 9 dB the lock metric settles near 0.68 of the
+    decided correlation, below the configured lock_on_threshold of 0.72, and the channel would reacquire every
+    1400 symbols. A zero lock_off_threshold also keeps the still empty lock filters from declaring a loss.
+    The FLL would pick up part of the modulation in the few samples it runs, so it is frozen.
+    """
+    config = fixed_settings.soqpsk_config(MODE_CODES[mode], samples_per_symbol, adc_peak=adc_peak)
+    return config.copy(freq_dwell=1, lock_on_threshold=0, lock_off_threshold=0, track_dwell=1, fll_shift=31)
+
+
+@lru_cache(maxsize=None)
+def float_pulses(mode):
+    return pulses.soqpsk_pulses(mode, float_detector.INTERPOLANTS_PER_SYMBOL)
+
+
+def frame_rng(seed, point, frame):
+    noise_key = 0 if math.isinf(point.ebn0_db) else round(100 * point.ebn0_db) % (1 << 32)
+    key = [seed, MODE_CODES[point.mode], round(100 * point.samples_per_symbol), noise_key, frame]
+    return np.random.default_rng(key)
+
+
+# One frame
+
+
+def run_frame(point, frame, layout=FrameLayout(), seed=1, adc_peak=ADC_PEAK):
+    """Errors of both detectors over the counted symbols of one frame.
+
+    Every bit of the model output carries its symbol, and with ideal timing at the input the interpolator
+    places interpolant 4n on the start of symbol n, so bit n is sent bit n unless the timing loop slipped.
+    """
+    start = time.process_time()
+    rng = frame_rng(seed, point, frame)
+    bits = rng.integers(0, 2, layout.symbols).astype(np.int8)
+    sent = waveforms.transmit(point.mode, bits, TRANSMIT_SPS)
+    config = channel.ChannelConfig(output_sps=point.samples_per_symbol, adc_peak=None)
+    received = channel.apply_channel(sent, config).samples
+
+    # noise from the end of the preamble on
+    if not math.isinf(point.ebn0_db):
+        noisy = channel.apply_channel(sent, replace(config, ebn0_db=point.ebn0_db), rng).samples
+        noise = noisy - received
+        noise[: math.ceil(layout.preamble * point.samples_per_symbol)] = 0
+        received = received + noise
+
+    counted = slice(layout.settle, layout.symbols - layout.tail)
+    tally = Tally(frames=1, bits=layout.counted)
+
+    # float detector on ideal interpolants
+    interpolants = float_detector.ideal_interpolants(received, point.samples_per_symbol)
+    detector = float_detector.SoqpskPamDetector(float_pulses(point.mode), fixed_settings.TRACEBACK_DEPTH)
+    decided = detector.detect(interpolants, bits.size).bits
+    tally.float_errors = int(np.count_nonzero(decided[counted] != bits[counted]))
+
+    # bit-exact channel on the ADC codes of the same signal
+    if point.fixed:
+        codes, tally.adc_clips = channel.adc(received, adc_peak)
+        samples = list(zip(codes.real.astype(np.int64).tolist(), codes.imag.astype(np.int64).tolist()))
+        config = channel_config(point.mode, point.samples_per_symbol, adc_peak)
+        result = fixed_channel.run_channel(samples, config, fixed_settings.coefficient_image(), trace=False)
+        last = counted.stop - 1
+        if len(result.bits) <= last or result.bits[last].symbol != last:
+            raise RuntimeError(f"{point}, frame {frame}: symbol {last} was not handed out as bit {last}")
+        output = result.bit_values[counted]
+        errors = {slip: int(np.count_nonzero(output != bits[counted.start + slip : counted.stop + slip]))
+                  for slip in SLIPS}
+        slip = min(SLIPS, key=lambda slip: (errors[slip], abs(slip)))
+        tally.fixed_errors = errors[slip]
+        tally.slipped_frames = int(slip != 0)
+        tally.lock_events = result.lock_losses + result.reacquisitions
+        tally.agc_saturations = result.agc_saturations
+
+    tally.seconds = time.process_time() - start
+    return tally
+
+
+def _run_job(job):
+    point, frame, layout, seed, adc_peak = job
+    return point, run_frame(point, frame, layout, seed, adc_peak)
+
+
+def measure(points, bits, layout=FrameLayout(), seed=1, adc_peak=ADC_PEAK, processes=MAX_PROCESSES,
+            report=None):
+    """Tally per point over whole frames, at least `bits` counted bits each. report(point, tally) is called
+    as each point completes."""
+    frames = math.ceil(bits / layout.counted)
+    jobs = [(point, frame, layout, seed, adc_peak) for point in points for frame in range(frames)]
+    tallies = {point: Tally() for point in points}
+
+    def collect(results):
+        for point, tally in results:
+            tallies[point].add(tally)
+            if report is not None and tallies[point].frames == frames:
+                report(point, tallies[point])
+
+    processes = max(1, min(processes, MAX_PROCESSES))
+    if processes == 1:
+        collect(map(_run_job, jobs))
+    else:
+        with multiprocessing.Pool(processes) as pool:
+            collect(pool.imap_unordered(_run_job, jobs))
+    return tallies
+
+
+# Results
+
+
+def mode_rows(mode, tallies):
+    return sorted(((p, t) for p, t in tallies.items() if p.mode == mode), key=lambda row: row[0].ebn0_db)
+
+
+def point_loss(ebn0_db, fixed_ber, float_points):
+    """Extra Eb/N0 the float detector needs to reach the fixed BER measured at ebn0_db."""
+    if not fixed_ber > 0:
+        return None
+    ebn0 = [e for e, _ in float_points]
+    rates = [b for _, b in float_points]
+    reached = ebn0_at(ebn0, rates, fixed_ber)
+    return None if reached is None else ebn0_db - reached
+
+
+def evaluate(mode, tallies, target, tolerance):
+    """Print the crossings of one waveform and return the list of failures."""
+    rows = mode_rows(mode, tallies)
+    float_points = [(p.ebn0_db, t.float_ber) for p, t in rows]
+    fixed_points = [(p.ebn0_db, t.fixed_ber) for p, t in rows if p.fixed]
+    float_crossing = ebn0_at(*zip(*float_points), target) if len(float_points) > 1 else None
+    fixed_crossing = ebn0_at(*zip(*fixed_points), target) if len(fixed_points) > 1 else None
+    failures = []
+
+    for name, crossing in (("float detector", float_crossing), ("fixed model", fixed_crossing)):
+        if crossing is not None:
+            print(f"{mode}: {name} reaches BER {target:g} at {crossing:.2f} dB")
+
+    if len(fixed_points) > 1:
+        if float_crossing is None or fixed_crossing is None:
+            failures.append(f"{mode}: BER {target:g} is not bracketed by the measured points")
+        else:
+            difference = fixed_crossing - float_crossing
+            print(f"{mode}: difference at BER {target:g} is {difference:+.2f} dB")
+            if abs(difference) > tolerance:
+                failures.append(f"{mode}: difference {difference:+.2f} dB is outside {tolerance:.2f} dB")
+    elif fixed_points:
+        # a single fixed point is judged by its own loss against the float curve
+        ebn0_db, fixed_ber = fixed_points[0]
+        loss = point_loss(ebn0_db, fixed_ber, float_points)
+        if loss is None:
+            failures.append(f"{mode}: the float points do not bracket the fixed BER at {ebn0_db:.2f} dB")
+        else:
+            print(f"{mode}: loss at {ebn0_db:.2f} dB is {loss:+.2f} dB")
+            if abs(loss) > tolerance:
+                failures.append(f"{mode}: loss {loss:+.2f} dB is outside {tolerance:.2f} dB")
+    return failures
+
+
+def format_row(point, tally, float_points):
+    fixed = f"{tally.fixed_errors:8d} {tally.fixed_ber:10.3e}" if point.fixed else f"{'-':>8} {'-':>10}"
+    loss = point_loss(point.ebn0_db, tally.fixed_ber, float_points) if point.fixed else None
+    loss = f"{loss:+8.2f}" if loss is not None else f"{'-':>8}"
+    return (f"{point.mode:>10} {point.samples_per_symbol:5.2f} {point.ebn0_db:7.2f} {tally.float_errors:8d} "
+            f"{tally.float_ber:10.3e} {fixed} {tally.bits:9d} {loss} {tally.slipped_frames:5d} "
+            f"{tally.lock_events:5d} {tally.adc_clips:6d} {tally.agc_saturations:6d} {tally.seconds:8.0f}")
+
+
+HEADER = (f"{'mode':>10} {'sps':>5} {'Eb/N0':>7} {'float':>8} {'float BER':>10} {'fixed':>8} {'fixed BER':>10} "
+          f"{'bits':>9} {'loss dB':>8} {'slips':>5} {'lock':>5} {'clips':>6} {'agc':>6} {'cpu s':>8}")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="python -m cwmodel.ber_fixed", description=__doc__)
+    parser.add_argument("--mode", nargs="+", default=[waveforms.SOQPSK_MIL, waveforms.SOQPSK_TG],
+                        choices=tuple(MODE_CODES))
+    parser.add_argument("--bits", type=float, default=1e6, help="counted bits per point, at least")
+    parser.add_argument("--ebn0", type=float, nargs="+", help="points for both detectors (inf for no noise)")
+    parser.add_argument("--float-ebn0", type=float, nargs="*", default=[],
+                        help="points for the float detector only")
+    parser.add_argument("--sps", type=float, default=4.0, help="samples per symbol at the channel input")
+    parser.add_argument("--adc-peak", type=float, default=ADC_PEAK)
+    parser.add_argument("--frame-symbols", type=int, default=FRAME_SYMBOLS)
+    parser.add_argument("--settle", type=int, default=SETTLE_SYMBOLS)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--processes", type=int, default=MAX_PROCESSES, choices=range(1, MAX_PROCESSES + 1))
+    parser.add_argument("--target", type=float, default=1e-4)
+    parser.add_argument("--tolerance", type=float, default=0.25)
+    args = parser.parse_args(argv)
+
+    layout = FrameLayout(args.frame_symbols, args.settle, TAIL_SYMBOLS, min(PREAMBLE_SYMBOLS, args.settle))
+    if layout.counted <= 0:
+        parser.error("the frame has no symbols left after the settling and tail symbols")
+    points = []
+    for mode in args.mode:
+        fixed = args.ebn0 if args.ebn0 else DEFAULT_POINTS[mode]
+        points += [Point(mode, ebn0, args.sps) for ebn0 in fixed]
+        points += [Point(mode, ebn0, args.sps, fixed=False) for ebn0 in args.float_ebn0 if ebn0 not in fixed]
+
+    print(f"{int(args.bits)} bits per point in frames of {layout.symbols} symbols, noise from symbol "
+          f"{layout.preamble}, symbols {layout.settle} to {layout.symbols - layout.tail - 1} counted, "
+          f"ADC peak {args.adc_peak:g} LSB, {args.processes} processes")
+    print(HEADER)
+    wall = time.time()
+
+    def report(point, tally):
+        print(format_row(point, tally, []), flush=True)
+
+    tallies = measure(points, int(args.bits), layout, args.seed, args.adc_peak, args.processes, report)
+
+    print()
+    print(HEADER)
+    failures = []
+    for mode in args.mode:
+        rows = mode_rows(mode, tallies)
+        float_points = [(p.ebn0_db, t.float_ber) for p, t in rows]
+        for point, tally in rows:
+            print(format_row(point, tally, float_points))
+    for mode in args.mode:
+        failures += evaluate(mode, tallies, args.target, args.tolerance)
+    print(f"wall time {time.time() - wall:.0f} s")
+
+    for failure in failures:
+        print(f"FAIL: {failure}")
+    if failures:
+        return 1
+    print("PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
