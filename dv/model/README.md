@@ -13,6 +13,10 @@ channel model will build on the same waveforms, channel and pulses.
 | `pulses` | SOQPSK g0, g1 and early-late pulses, windows, fixed-point images, PAM pseudo-symbols |
 | `float_detector` | matched filters, branch metrics, `SoqpskPamDetector`, ideal interpolants |
 | `ber` | BER sweep of the floating-point detector (`python -m cwmodel.ber`) |
+| `pcmfm`, `artm` | PCM/FM and ARTM CPM pulses, tables and floating-point detectors |
+| `fixed_common`, `fixed_front`, `fixed_detector`, `fixed_channel`, `fixed_settings` | bit-exact model of a whole channel (SOQPSK) and the register settings the tests use |
+| `fixed_pcmfm`, `fixed_artm` | bit-exact PCM/FM and ARTM detectors from matched-filter records to decisions |
+| `ber_fixed` | BER of the bit-exact channel against the float detector (`python -m cwmodel.ber_fixed`, `make ber`) |
 
 The model needs NumPy only, and the tests need pytest. From this folder:
 
