@@ -182,7 +182,8 @@ formal:
 	done; \
 	test -z "$$failed" || { echo "formal: failed:$$failed, logs in $(BUILD)/formal"; exit 1; }
 
-# BER of the bit-exact channel against the float detector, outside CI (about 17 minutes on 3 processes)
+# BER of the bit-exact models against the float detectors, outside CI (the SOQPSK channel runs take about
+# 17 minutes on 3 processes)
 BER_FLAGS ?= --bits 1000000
 
 ber:
@@ -190,6 +191,8 @@ ber:
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode soqpsk_mil soqpsk_tg
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode soqpsk_mil --sps 5.3 \
 	  --ebn0 9.0 --float-ebn0 8.5 8.75 9.25
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.fixed_pcmfm $(BER_FLAGS)
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.fixed_artm $(BER_FLAGS)
 
 format:
 	$(VERIBLE_FORMAT) --inplace rtl/*.sv rtl/sva/*.sv
