@@ -23,9 +23,11 @@ Missed targets
 * Power of a disabled channel under 3 % and of an SOQPSK channel under 40 % of an ARTM channel. Not measured,
   because no ARTM channel runs yet and there is no ``make power`` target.
 * Line and branch coverage of 90 %. No ``make coverage`` target exists yet.
-* ``make pnr`` to a routed layout and ``make synth`` of the whole design were not run to completion. Seven
-  channel units were synthesized and placed with no setup violation at the slow corner (worst slack 317 ps
-  after clock-tree synthesis, in ``cw_acq_seq``), and none was routed.
+* ``make pnr`` to a routed layout was not run. ``make synth`` of the whole design has no negative slack at the
+  slow corner before placement (worst +180 ps), and ten units were placed with positive slack, but nothing was
+  routed, no hold analysis was run, and the gate-level test of the synthesized netlist from X in Icarus does
+  not exist yet. The reset nets are unbuffered before placement, so those figures leave out paths from
+  ``rst_n``.
 
 Features not built
 ------------------
@@ -45,6 +47,14 @@ Weaknesses
   reacquisitions on a clean signal with the loops open, the new trellis followed the data one symbol late for
   its whole length. The floating-point detector does the same. With the loops closed the lock detector
   recovers after a lock loss.
+* The default ``lock_on_threshold`` of the test settings (0.72 of the decided correlation) is not reached
+  below about 10 dB, where the lock metric in tracking is 0.65 to 0.70, so at 9 dB the channel reacquires
+  every 1,400 symbols. ``make ber`` therefore runs the loops in tracking from the start.
+* When the trellis and the loops start on noisy symbols, the trellis can settle on a path one symbol late,
+  and the timing loop then pulls the symbol clock fast while the lock metric stays high. In the model this
+  spoiled about 1 frame in 204 at 9 dB with noise from the first symbol.
+* ``ctrl_chan_drop_clear`` is decoded from APB without a register and fans out to every channel. It meets
+  timing in the placed control unit with 74 ps to spare, which a full layout may not keep.
 * APPLY.BUSY stays high if the input stops before the first symbol of the new epoch leaves the survivor
   memory. A power-state change or a soft reset clears it.
 * The bound checkers arm only after they have seen ``rst_n`` go from high to low, or low for three clock
