@@ -107,8 +107,9 @@ First review
      - One channel is past 40,000 cells, and four channels would take hours and about 60 GB to route.
      - medium
      - Layout runs unit by unit from one configuration and SDC, and the full design is synthesized and timed.
-     - Not yet covered. Seven units were synthesized and placed with timing checked, and none was routed.
-       ``make pnr`` and ``make synth`` are outside CI.
+     - ``make synth`` of the full design (573,751 cells, no negative slack before placement). Every unit
+       was synthesized and ten were placed with positive slack, and none was routed, so ``make pnr`` is not
+       yet covered.
 
 Second review
 -------------
