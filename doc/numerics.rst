@@ -277,9 +277,31 @@ For symbol ``n`` with sequencer state ``st(n)`` (the state before symbol ``n`` i
 
 * the phase loop runs in PHASE_ACQ (acquisition gains), TRACK and LOCKED (tracking gains). With ``e = C_q``,
   its phase step is ``g(e, kp)`` and ``I_phase = sat_32(I_phase + g(e, ki))``. It does nothing in FREQ_ACQ,
-  and ``I_phase`` is set to 0 whenever the sequencer enters FREQ_ACQ.
+  and ``I_phase`` is set to 0 whenever the sequencer enters FREQ_ACQ. In PHASE_ACQ with
+  ``t < freq_aid_dwell`` the frequency aid below is added first, ``I_phase = sat_32(I_phase + g(e_f, kf))``
+  with the gain ``phase_kf_acq``, and the update with ``ki`` follows.
 * the timing loop runs in every state, with acquisition gains in FREQ_ACQ and PHASE_ACQ and tracking gains in
   TRACK and LOCKED. With ``e = e_t``, its step is ``g(e, kp)`` and ``I_timing = sat_32(I_timing + g(e, ki))``.
+
+The frequency aid measures the turn of the decided correlation from symbol ``n - 1`` to symbol ``n``. With
+``a = C(n) >>> CW_FREQ_OPERAND_SHIFT`` and ``b = C(n - 1) >>> CW_FREQ_OPERAND_SHIFT`` per component
+(``CW_FREQ_OPERAND_SHIFT = 4``, so both are 16-bit), ``x = a_q * b_i - a_i * b_q`` and
+``d = a_i * b_i + a_q * b_q``. The turn is folded into +-45 degrees, because a decision slip turns ``C`` by a
+quarter turn:
+
+============================== ===========
+condition                      ``f``
+============================== ===========
+``|x| <= |d|``, ``d >= 0``     ``x``
+``|x| <= |d|``, ``d < 0``      ``-x``
+``|x| > |d|``, ``x >= 0``      ``-d``
+``|x| > |d|``, ``x < 0``       ``d``
+============================== ===========
+
+and ``e_f = sat_20(rsh(f, CW_FREQ_ERROR_SHIFT))`` with ``CW_FREQ_ERROR_SHIFT = 6``. ``C(n - 1)`` is the decided
+correlation of the symbol before, whatever the state of that symbol, and 0 for symbol 0 of the channel. It is
+kept across epochs and flushes. With ``|C|`` the decided correlation amplitude, ``e_f`` is about
+``|C|^2 * 2 * pi * f / 2^14`` for a residual ``f`` in cycles per symbol.
 
 Both results are an event of symbol ``n + 8``. The phase step and ``I_phase`` go to the NCO (``K_j`` and
 ``I_phase(j)``), the timing step and ``I_timing`` to the interpolator counter (``K_b`` and ``I_timing(b)``).
@@ -290,7 +312,8 @@ detector and the correction, and a loop gain ``Kp`` per sample of proportional s
 about ``90 degrees - Kp * D * 57.3 degrees`` for a small integrator gain. With ``L = 8`` symbols plus the
 matched-filter and trellis latency (about 3 symbols at the highest rate), the proportional gain must stay below
 about 0.05 per symbol for 45 degrees of margin. The gain registers reset to 0 (loops open), and software
-writes gains that keep ``Kp`` near 0.02 per symbol in acquisition and 0.005 in tracking.
+writes gains that keep ``Kp`` near 0.04 per symbol in acquisition and 0.01 in tracking, and ``phase_kf_acq``
+near 0.015 per symbol of frequency correction.
 
 The register values map to loop gains as follows, with ``g = mant * 2^(16 - shift)``:
 
@@ -311,19 +334,20 @@ The sequencer is updated once per symbol after the loops, in this order:
    21-bit signed. ``M = L_i - L_q``.
 2. Transition, with ``t`` the count of symbols already spent in the state:
 
-   ============== ==================================================== ====================
-   state          condition                                            next state
-   ============== ==================================================== ====================
-   FREQ_ACQ       ``t + 1 >= freq_dwell``                              PHASE_ACQ
-   PHASE_ACQ      ``M > lock_on_threshold``                            TRACK
-   PHASE_ACQ      otherwise, ``t + 1 >= phase_dwell``                  FREQ_ACQ (reacquire)
-   TRACK          ``M < lock_off_threshold``                           FREQ_ACQ (loss)
-   TRACK          otherwise, ``t + 1 >= track_dwell``                  LOCKED
-   LOCKED         ``M < lock_off_threshold``                           FREQ_ACQ (loss)
-   ============== ==================================================== ====================
+   ============== ========================================================== ====================
+   state          condition                                                  next state
+   ============== ========================================================== ====================
+   FREQ_ACQ       ``t + 1 >= freq_dwell``                                    PHASE_ACQ
+   PHASE_ACQ      ``M > lock_on_threshold`` and ``t + 1 > freq_aid_dwell``   TRACK
+   PHASE_ACQ      otherwise, ``t + 1 >= phase_dwell``                        FREQ_ACQ (reacquire)
+   TRACK          ``M < lock_off_threshold``                                 FREQ_ACQ (loss)
+   TRACK          otherwise, ``t + 1 >= track_dwell``                        LOCKED
+   LOCKED         ``M < lock_off_threshold``                                 FREQ_ACQ (loss)
+   ============== ========================================================== ====================
 
    ``t`` is 0 after a transition and counts up otherwise (saturating at 2^16 - 1). The state before symbol 0
-   is FREQ_ACQ.
+   is FREQ_ACQ. With ``freq_aid_dwell = 0`` the aid never runs and PHASE_ACQ goes to TRACK on the lock metric
+   alone.
 3. A reacquisition or a loss of lock counts in the lock-loss counter (loss only) or the reacquisition counter,
    clears ``L_i`` and ``L_q``, and flushes the trellis as an event of symbol ``n + 8``.
 

@@ -371,7 +371,8 @@ class FixedChannel:
         self._hand_out(self.survivor.block_end(), n)
 
         # loops, then the sequencer
-        phase_step, timing_step = self.loops.update(state, acs.correlation[1], acs.timing_error, config)
+        phase_step, timing_step = self.loops.update(state, self.sequencer.time_in_state, acs.correlation,
+                                                    acs.timing_error, config)
         outcome, lock_metric = self.sequencer.update(acs.correlation, config)
         if self.sequencer.state == SEQ_FREQ_ACQ and state != SEQ_FREQ_ACQ:
             self._enter_freq_acq()

@@ -23,6 +23,9 @@ PM_WIDTH = 24
 PHASE_WIDTH = 16
 MARGIN_MAX = 15
 LOCK_WIDTH = 21
+FREQ_OPERAND_SHIFT = 4
+FREQ_ERROR_SHIFT = 6
+FREQ_ERROR_WIDTH = 20
 BLOCK_LENGTH = 8
 MAX_TAPS = 32
 TAP_WINDOW_MAX = 40
@@ -149,6 +152,8 @@ class ChannelConfig:
     phase_kp_acq_shift: int = 0
     phase_ki_acq_mant: int = 0
     phase_ki_acq_shift: int = 0
+    phase_kf_acq_mant: int = 0
+    phase_kf_acq_shift: int = 0
     phase_kp_trk_mant: int = 0
     phase_kp_trk_shift: int = 0
     phase_ki_trk_mant: int = 0
@@ -163,6 +168,7 @@ class ChannelConfig:
     timing_ki_trk_shift: int = 0
     freq_dwell: int = 0
     phase_dwell: int = 0
+    freq_aid_dwell: int = 0
     track_dwell: int = 0
     lock_shift: int = 0
     lock_on_threshold: int = 0

@@ -6,6 +6,9 @@ from .fixed_common import (
     ARTM_SLOTS,
     BLOCK_LENGTH,
     DWELL_MAX,
+    FREQ_ERROR_SHIFT,
+    FREQ_ERROR_WIDTH,
+    FREQ_OPERAND_SHIFT,
     MARGIN_MAX,
     MODE_ARTM,
     MODE_SLOTS,
@@ -182,14 +185,40 @@ class LoopCorrection:
     flush: bool
 
 
+def frequency_error(correlation, previous):
+    """Phase turn from the previous decided correlation to this one, folded into +-45 degrees."""
+    ai, aq = (c >> FREQ_OPERAND_SHIFT for c in correlation)
+    bi, bq = (c >> FREQ_OPERAND_SHIFT for c in previous)
+    cross = aq * bi - ai * bq
+    dot = ai * bi + aq * bq
+
+    # A decision slip turns C by a quarter turn, which must not count as frequency
+    if abs(cross) <= abs(dot):
+        folded = cross if dot >= 0 else -cross
+    else:
+        folded = -dot if cross >= 0 else dot
+    return sat(rsh(folded, FREQ_ERROR_SHIFT), FREQ_ERROR_WIDTH)
+
+
 class SyncLoops:
     def __init__(self):
         self.phase_integrator = 0
         self.timing_integrator = 0
+        self.previous_correlation = (0, 0)
 
-    def update(self, state, correlation_q, timing_error, config):
+    def update(self, state, time_in_state, correlation, timing_error, config):
         tracking = state in (SEQ_TRACK, SEQ_LOCKED)
+        correlation_q = correlation[1]
+        previous = self.previous_correlation
+        self.previous_correlation = tuple(correlation)
         phase_step = 0
+
+        # frequency aid
+        if state == SEQ_PHASE_ACQ and time_in_state < config.freq_aid_dwell:
+            aid = loop_gain(frequency_error(correlation, previous), config.phase_kf_acq_mant,
+                            config.phase_kf_acq_shift)
+            self.phase_integrator = sat(self.phase_integrator + aid, 32)
+
         if state != SEQ_FREQ_ACQ:
             if tracking:
                 kp = (config.phase_kp_trk_mant, config.phase_kp_trk_shift)
@@ -251,7 +280,7 @@ class Sequencer:
             if dwell >= config.freq_dwell:
                 next_state = SEQ_PHASE_ACQ
         elif state == SEQ_PHASE_ACQ:
-            if margin > config.lock_on_threshold:
+            if margin > config.lock_on_threshold and dwell > config.freq_aid_dwell:
                 next_state = SEQ_TRACK
             elif dwell >= config.phase_dwell:
                 next_state = SEQ_FREQ_ACQ

@@ -28,22 +28,29 @@ ADC_PEAK = 1400.0
 # (the unwrapped SOQPSK phase is a random walk that no cross-product FLL averages out in a few hundred
 # symbols), so the phase loop acquires at 0.04 rather than 0.02, still inside the 0.05 stability limit.
 PHASE_KP_ACQ = 0.04
-PHASE_KP_TRK = 0.005
+PHASE_KP_TRK = 0.01
 TIMING_KP_ACQ = 0.02
 TIMING_KP_TRK = 0.005
 PHASE_DAMPING_ACQ = 0.5
 DAMPING_TRK = 1 / math.sqrt(2)
 FLL_GAIN = 1 / 1024
 
+# The FLL leaves a residual of up to 2% of the symbol rate after its dwell, well outside the pull-in range of
+# the phase loop alone. The frequency aid removes it during the first FREQ_AID_DWELL symbols of PHASE_ACQ, and
+# the lock detector waits for the aid to end because the aid leaves a frequency jitter that only the phase loop
+# integrator settles.
+FREQ_AID_GAIN = 0.015
+FREQ_AID_DWELL = 250
+
 # The timing integrator stays off during acquisition, because it winds up on the unreliable decisions of a
 # rotating phase and the tracking gains then take a thousand symbols to unwind it.
 TIMING_KI_ACQ = 0.0
 
-FREQ_DWELL = 600
-PHASE_DWELL = 800
+FREQ_DWELL = 300
+PHASE_DWELL = 650
 TRACK_DWELL = 128
 LOCK_SHIFT = 7
-LOCK_ON = 0.72
+LOCK_ON = 0.6
 LOCK_OFF = 0.4
 TRACEBACK_DEPTH = 32
 
@@ -210,6 +217,10 @@ def soqpsk_config(mode=MODE_SOQPSK_MIL, samples_per_symbol=4, adc_peak=ADC_PEAK,
     phase_ki_acq = gain_code(integral_gain(PHASE_KP_ACQ, PHASE_DAMPING_ACQ), phase_unit * sps)
     phase_kp_trk = gain_code(PHASE_KP_TRK, phase_unit)
     phase_ki_trk = gain_code(integral_gain(PHASE_KP_TRK), phase_unit * sps)
+    # Frequency aid: the folded cross product of two decided correlations is |C|^2 2 pi f / 2^14 for f in
+    # cycles per symbol, and the integrator is added once per sample.
+    frequency_unit = 2.0**16 * correlation**2 * 2 * math.pi * sps / 2.0**46
+    phase_kf_acq = gain_code(FREQ_AID_GAIN, frequency_unit)
     timing_kp_acq = gain_code(TIMING_KP_ACQ, timing_unit)
     timing_ki_acq = gain_code(TIMING_KI_ACQ, timing_unit * sps)
     timing_kp_trk = gain_code(TIMING_KP_TRK, timing_unit)
@@ -250,6 +261,8 @@ def soqpsk_config(mode=MODE_SOQPSK_MIL, samples_per_symbol=4, adc_peak=ADC_PEAK,
         phase_kp_acq_shift=phase_kp_acq[1],
         phase_ki_acq_mant=phase_ki_acq[0],
         phase_ki_acq_shift=phase_ki_acq[1],
+        phase_kf_acq_mant=phase_kf_acq[0],
+        phase_kf_acq_shift=phase_kf_acq[1],
         phase_kp_trk_mant=phase_kp_trk[0],
         phase_kp_trk_shift=phase_kp_trk[1],
         phase_ki_trk_mant=phase_ki_trk[0],
@@ -264,6 +277,7 @@ def soqpsk_config(mode=MODE_SOQPSK_MIL, samples_per_symbol=4, adc_peak=ADC_PEAK,
         timing_ki_trk_shift=timing_ki_trk[1],
         freq_dwell=FREQ_DWELL,
         phase_dwell=PHASE_DWELL,
+        freq_aid_dwell=FREQ_AID_DWELL,
         track_dwell=TRACK_DWELL,
         lock_shift=LOCK_SHIFT,
         lock_on_threshold=int(round(LOCK_ON * correlation)),
