@@ -253,10 +253,13 @@ offset register                type reset       fields
                                                 ``ebn0_window_log2``
 0x070  LOCK_ON_THRESHOLD       RW   0x00000000  19:0 VALUE ``lock_on_threshold``
 0x074  LOCK_OFF_THRESHOLD      RW   0x00000000  19:0 VALUE ``lock_off_threshold``
+0x078  PHASE_KF_ACQ            RW   0x00000000  7:0 MANT, 12:8 SHIFT
+0x07C  FREQ_AID_DWELL          RW   0x00000000  15:0 VALUE ``freq_aid_dwell``
 ====== ======================= ==== =========== ==============================================================
 
-The eight loop gain registers map to ``phase_kp_acq_mant`` and ``phase_kp_acq_shift`` and so on. They reset
-to 0, which leaves both loops open until software writes them. Software must keep ``tap_start + tap_count``
+The nine loop gain registers map to ``phase_kp_acq_mant`` and ``phase_kp_acq_shift`` and so on (PHASE_KF_ACQ
+is the frequency aid gain ``phase_kf_acq``). They reset to 0, which leaves both loops open and the aid off
+until software writes them. Software must keep ``tap_start + tap_count``
 at most 36 for every pulse (16 taps per pulse in ARTM) and SUBSAMPLE_LOG2 at most WINDOW_LOG2, which the block does not check.
 
 Channel control and status

@@ -244,6 +244,18 @@
 #define CW_LOCK_OFF_THRESHOLD_VALUE_MASK   0x000FFFFFu
 #define CW_LOCK_OFF_THRESHOLD_RESET        0x00000000u
 
+#define CW_PHASE_KF_ACQ_OFFSET             0x078u
+#define CW_PHASE_KF_ACQ_MANT_SHIFT         CW_GAIN_MANT_SHIFT
+#define CW_PHASE_KF_ACQ_MANT_MASK          CW_GAIN_MANT_MASK
+#define CW_PHASE_KF_ACQ_SHIFT_SHIFT        CW_GAIN_SHIFT_SHIFT
+#define CW_PHASE_KF_ACQ_SHIFT_MASK         CW_GAIN_SHIFT_MASK
+#define CW_PHASE_KF_ACQ_RESET              CW_GAIN_RESET
+
+#define CW_FREQ_AID_DWELL_OFFSET           0x07Cu
+#define CW_FREQ_AID_DWELL_VALUE_SHIFT      0u
+#define CW_FREQ_AID_DWELL_VALUE_MASK       0x0000FFFFu
+#define CW_FREQ_AID_DWELL_RESET            0x00000000u
+
 /* Channel control and status */
 #define CW_APPLY_OFFSET                    0x100u
 #define CW_APPLY_BUSY_SHIFT                0u

@@ -21,6 +21,7 @@ module cw_acq_seq
 
     output logic          seq_loops_state_valid,
     output cw_seq_state_e seq_loops_state,
+    output logic          seq_loops_aid,
     output logic          seq_loops_update_valid,
     output cw_seq_state_e seq_loops_next_state,
     output logic          seq_loops_phase_clear,
@@ -55,6 +56,7 @@ module cw_acq_seq
     logic [CW_RECIPROCAL_WIDTH-1:0] counter_reciprocal;
     logic [DWELL_WIDTH-1:0]         freq_dwell;
     logic [DWELL_WIDTH-1:0]         phase_dwell;
+    logic [DWELL_WIDTH-1:0]         freq_aid_dwell;
     logic [DWELL_WIDTH-1:0]         track_dwell;
     logic [3:0]                     lock_shift;
     logic [CW_LOCK_WIDTH-1:0]       lock_on_threshold;
@@ -107,6 +109,7 @@ module cw_acq_seq
   logic signed   [      FILTER_WIDTH-1:0] metric_s4_q;
 
   logic                                   dwell_done;
+  logic                                   aid_done;
   logic                                   lock_on;
   logic                                   lock_off;
   logic          [       DWELL_WIDTH-1:0] dwell_limit;
@@ -155,6 +158,7 @@ module cw_acq_seq
           counter_reciprocal: ctrl_chan_pending_cfg.counter_reciprocal,
           freq_dwell: ctrl_chan_pending_cfg.freq_dwell,
           phase_dwell: ctrl_chan_pending_cfg.phase_dwell,
+          freq_aid_dwell: ctrl_chan_pending_cfg.freq_aid_dwell,
           track_dwell: ctrl_chan_pending_cfg.track_dwell,
           lock_shift: ctrl_chan_pending_cfg.lock_shift,
           lock_on_threshold: ctrl_chan_pending_cfg.lock_on_threshold,
@@ -256,6 +260,7 @@ module cw_acq_seq
   end
 
   assign dwell_done = ({1'b0, dwell_q} + 1'b1) >= {1'b0, dwell_limit};
+  assign aid_done = dwell_q >= config_q.freq_aid_dwell;
   assign lock_on = metric_s4_q > $signed({1'b0, config_q.lock_on_threshold});
   assign lock_off = metric_s4_q < $signed({1'b0, config_q.lock_off_threshold});
 
@@ -266,7 +271,7 @@ module cw_acq_seq
     parity_flip = 1'b0;
     unique case (state_q)
       CW_SEQ_PHASE_ACQ: begin
-        if (lock_on) begin
+        if (lock_on && aid_done) begin
           state_next = CW_SEQ_TRACK;
         end else if (dwell_done) begin
           if (ARTM_PARITY_RETRY && (config_q.mode == CW_MODE_ARTM) && !retry_q) begin
@@ -438,6 +443,7 @@ module cw_acq_seq
   // Outputs
   assign seq_loops_state_valid  = symbol_s1_q;
   assign seq_loops_state        = state_q;
+  assign seq_loops_aid          = (state_q == CW_SEQ_PHASE_ACQ) & !aid_done;
   assign seq_loops_update_valid = symbol_s5_q;
   assign seq_loops_next_state   = state_q;
   assign seq_loops_phase_clear  = phase_clear_q;

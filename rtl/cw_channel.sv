@@ -132,6 +132,7 @@ module cw_channel
   cw_loop_input_t loops_seq_input;
   logic seq_loops_state_valid;
   cw_seq_state_e seq_loops_state;
+  logic seq_loops_aid;
   logic seq_loops_update_valid;
   cw_seq_state_e seq_loops_next_state;
   logic seq_loops_phase_clear;
@@ -410,6 +411,7 @@ module cw_channel
       .loops_seq_input       (loops_seq_input),
       .seq_loops_state_valid (seq_loops_state_valid),
       .seq_loops_state       (seq_loops_state),
+      .seq_loops_aid         (seq_loops_aid),
       .seq_loops_update_valid(seq_loops_update_valid),
       .seq_loops_next_state  (seq_loops_next_state),
       .seq_loops_phase_clear (seq_loops_phase_clear),
@@ -426,6 +428,7 @@ module cw_channel
       .loops_seq_input       (loops_seq_input),
       .seq_loops_state_valid (seq_loops_state_valid),
       .seq_loops_state       (seq_loops_state),
+      .seq_loops_aid         (seq_loops_aid),
       .seq_loops_update_valid(seq_loops_update_valid),
       .seq_loops_next_state  (seq_loops_next_state),
       .seq_loops_phase_clear (seq_loops_phase_clear),

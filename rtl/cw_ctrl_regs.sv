@@ -79,6 +79,8 @@ module cw_ctrl_regs
   localparam logic [OFFSET_WIDTH-1:0] RegLockCtrl = 10'h01B;
   localparam logic [OFFSET_WIDTH-1:0] RegLockOnThreshold = 10'h01C;
   localparam logic [OFFSET_WIDTH-1:0] RegLockOffThreshold = 10'h01D;
+  localparam logic [OFFSET_WIDTH-1:0] RegPhaseKfAcq = 10'h01E;
+  localparam logic [OFFSET_WIDTH-1:0] RegFreqAidDwell = 10'h01F;
   localparam logic [OFFSET_WIDTH-1:0] RegApply = 10'h040;
   localparam logic [OFFSET_WIDTH-1:0] RegStatus = 10'h041;
   localparam logic [OFFSET_WIDTH-1:0] RegIrqEnable = 10'h042;
@@ -222,6 +224,8 @@ module cw_ctrl_regs
       end
       RegLockOnThreshold: read_data[CW_LOCK_WIDTH-1:0] = shadow_q.lock_on_threshold;
       RegLockOffThreshold: read_data[CW_LOCK_WIDTH-1:0] = shadow_q.lock_off_threshold;
+      RegPhaseKfAcq: read_data[12:0] = {shadow_q.phase_kf_acq_shift, shadow_q.phase_kf_acq_mant};
+      RegFreqAidDwell: read_data[15:0] = shadow_q.freq_aid_dwell;
       RegApply:
       read_data[2:0] = {
         ctrl_chan_apply_flushing, apply_pending_q, apply_pending_q | apply_running_q
@@ -285,7 +289,7 @@ module cw_ctrl_regs
   assign regs_bus_read_data = read_data;
 
   assign commit = bus_regs_valid & bus_regs_write & read_hit & ~regs_bus_error;
-  assign shadow_write = commit & (bus_regs_offset <= RegLockOffThreshold);
+  assign shadow_write = commit & (bus_regs_offset <= RegFreqAidDwell);
 
   // The three banks also clock during reset, so a reset that is already low at time zero, with no falling
   // edge for the simulator to see, still loads the reset values
@@ -364,6 +368,8 @@ module cw_ctrl_regs
         end
         RegLockOnThreshold: shadow_q.lock_on_threshold <= wdata[CW_LOCK_WIDTH-1:0];
         RegLockOffThreshold: shadow_q.lock_off_threshold <= wdata[CW_LOCK_WIDTH-1:0];
+        RegPhaseKfAcq: {shadow_q.phase_kf_acq_shift, shadow_q.phase_kf_acq_mant} <= wdata[12:0];
+        RegFreqAidDwell: shadow_q.freq_aid_dwell <= wdata[15:0];
         default: shadow_q <= shadow_q;
       endcase
     end

@@ -88,6 +88,9 @@ package cw_pkg;
   localparam int unsigned CW_GAIN_MANT_WIDTH   = 8;
   localparam int unsigned CW_GAIN_SHIFT_WIDTH  = 5;
   localparam int unsigned CW_LOCK_WIDTH        = 20;
+  localparam int unsigned CW_FREQ_OPERAND_SHIFT = 4;
+  localparam int unsigned CW_FREQ_ERROR_SHIFT  = 6;
+  localparam int unsigned CW_FREQ_ERROR_WIDTH  = 20;
 
   // Complex sample after ingress, AGC, derotator and interpolator
   typedef struct packed {
@@ -222,6 +225,8 @@ package cw_pkg;
     logic [CW_GAIN_SHIFT_WIDTH-1:0]            phase_kp_acq_shift;
     logic [CW_GAIN_MANT_WIDTH-1:0]             phase_ki_acq_mant;
     logic [CW_GAIN_SHIFT_WIDTH-1:0]            phase_ki_acq_shift;
+    logic [CW_GAIN_MANT_WIDTH-1:0]             phase_kf_acq_mant;
+    logic [CW_GAIN_SHIFT_WIDTH-1:0]            phase_kf_acq_shift;
     logic [CW_GAIN_MANT_WIDTH-1:0]             phase_kp_trk_mant;
     logic [CW_GAIN_SHIFT_WIDTH-1:0]            phase_kp_trk_shift;
     logic [CW_GAIN_MANT_WIDTH-1:0]             phase_ki_trk_mant;
@@ -237,6 +242,7 @@ package cw_pkg;
     // sequencer
     logic [15:0]                               freq_dwell;
     logic [15:0]                               phase_dwell;
+    logic [15:0]                               freq_aid_dwell;
     logic [15:0]                               track_dwell;
     logic [3:0]                                lock_shift;
     logic [CW_LOCK_WIDTH-1:0]                  lock_on_threshold;

@@ -1,7 +1,9 @@
 // Phase and timing PI loops of one channel. Each symbol is taken from a small queue, handed to the
-// sequencer for its state st(n), and then run through one shared gain multiplier in four slots
-// (phase kp, phase ki, timing kp, timing ki). When the sequencer has finished the same symbol we
-// clear the phase integrator if it entered FREQ_ACQ and send one event to the ingress meter.
+// sequencer for its state st(n), and then run through one shared gain multiplier in up to five slots
+// (timing kp and ki, phase kp, the frequency aid and phase ki). The aid error comes from the turn between
+// this decided correlation and the previous one, worked out in its own pipeline while the timing slots
+// run. When the sequencer has finished the symbol we clear the phase integrator if it entered FREQ_ACQ
+// and send one event to the ingress meter.
 module cw_sync_loops
   import cw_pkg::*;
 #(
@@ -19,6 +21,7 @@ module cw_sync_loops
     output cw_loop_input_t loops_seq_input,
     input  logic           seq_loops_state_valid,
     input  cw_seq_state_e  seq_loops_state,
+    input  logic           seq_loops_aid,
     input  logic           seq_loops_update_valid,
     input  cw_seq_state_e  seq_loops_next_state,
     input  logic           seq_loops_phase_clear,
@@ -35,12 +38,21 @@ module cw_sync_loops
   localparam int unsigned GAIN_WIDTH = 32;
   localparam logic signed [GAIN_WIDTH-1:0] GAIN_MAX = {1'b0, {(GAIN_WIDTH - 1) {1'b1}}};
   localparam logic signed [GAIN_WIDTH-1:0] GAIN_MIN = {1'b1, {(GAIN_WIDTH - 1) {1'b0}}};
+  localparam int unsigned OPERAND_WIDTH = CW_CORR_WIDTH - CW_FREQ_OPERAND_SHIFT;
+  localparam int unsigned TURN_PRODUCT_WIDTH = 2 * OPERAND_WIDTH;
+  localparam int unsigned TURN_WIDTH = TURN_PRODUCT_WIDTH + 1;
+  localparam int unsigned ROUNDED_WIDTH = TURN_WIDTH + 1;
+  localparam logic signed [ROUNDED_WIDTH-1:0] FREQ_ERROR_MAX = ROUNDED_WIDTH'(
+      (1 << (CW_FREQ_ERROR_WIDTH - 1)) - 1);
+  localparam logic signed [ROUNDED_WIDTH-1:0] FREQ_ERROR_MIN = -ROUNDED_WIDTH'(
+      1 << (CW_FREQ_ERROR_WIDTH - 1));
 
-  typedef enum logic [1:0] {
-    SLOT_PHASE_KP  = 2'd0,
-    SLOT_PHASE_KI  = 2'd1,
-    SLOT_TIMING_KP = 2'd2,
-    SLOT_TIMING_KI = 2'd3
+  typedef enum logic [2:0] {
+    SLOT_TIMING_KP = 3'd0,
+    SLOT_TIMING_KI = 3'd1,
+    SLOT_PHASE_KP  = 3'd2,
+    SLOT_PHASE_KF  = 3'd3,
+    SLOT_PHASE_KI  = 3'd4
   } slot_e;
 
   typedef struct packed {
@@ -48,11 +60,24 @@ module cw_sync_loops
     logic [CW_GAIN_SHIFT_WIDTH-1:0] shift;
   } gain_t;
 
-  // Acquisition and tracking gains of both loops, indexed {tracking, slot}
-  typedef gain_t [7:0] gain_set_t;
+  typedef struct packed {
+    gain_t phase_kp_acq;
+    gain_t phase_ki_acq;
+    gain_t phase_kf_acq;
+    gain_t phase_kp_trk;
+    gain_t phase_ki_trk;
+    gain_t timing_kp_acq;
+    gain_t timing_ki_acq;
+    gain_t timing_kp_trk;
+    gain_t timing_ki_trk;
+  } gain_set_t;
 
   if (QUEUE_DEPTH < 1) begin : g_bad_depth
     $error("cw_sync_loops needs a queue of at least one entry");
+  end
+
+  if (CW_FREQ_ERROR_WIDTH > CW_CORR_WIDTH) begin : g_bad_error_width
+    $error("the aid error must fit the gain multiplier operand");
   end
 
   function automatic logic signed [GAIN_WIDTH-1:0] saturate(
@@ -82,27 +107,60 @@ module cw_sync_loops
   gain_set_t gains_q;
 
   logic tracking_q;
+  logic phase_on_q;
+  logic aid_q;
   logic issue_q;
+  logic issue_last;
   slot_e slot_q;
   logic loops_done_q;
   logic update_seen_q;
   logic emit;
   logic event_valid_q;
 
+  logic signed [OPERAND_WIDTH-1:0] current_i;
+  logic signed [OPERAND_WIDTH-1:0] current_q;
+  logic signed [OPERAND_WIDTH-1:0] previous_i_q;
+  logic signed [OPERAND_WIDTH-1:0] previous_q_q;
+  logic signed [TURN_PRODUCT_WIDTH-1:0] product_qi_f1_q;
+  logic signed [TURN_PRODUCT_WIDTH-1:0] product_iq_f1_q;
+  logic signed [TURN_PRODUCT_WIDTH-1:0] product_ii_f1_q;
+  logic signed [TURN_PRODUCT_WIDTH-1:0] product_qq_f1_q;
+  logic signed [TURN_WIDTH-1:0] cross_f2_q;
+  logic signed [TURN_WIDTH-1:0] dot_f2_q;
+  logic signed [TURN_WIDTH-1:0] cross_f3_q;
+  logic signed [TURN_WIDTH-1:0] cross_negated_f3_q;
+  logic signed [TURN_WIDTH-1:0] dot_f3_q;
+  logic signed [TURN_WIDTH-1:0] dot_negated_f3_q;
+  logic signed [TURN_WIDTH-1:0] cross_magnitude;
+  logic signed [TURN_WIDTH-1:0] dot_magnitude;
+  logic signed [TURN_WIDTH-1:0] folded;
+  logic signed [TURN_WIDTH-1:0] folded_f4_q;
+  logic signed [ROUNDED_WIDTH-1:0] rounded;
+  logic signed [CW_FREQ_ERROR_WIDTH-1:0] freq_error_f5_q;
+  logic valid_f1_q;
+  logic valid_f2_q;
+  logic valid_f3_q;
+  logic valid_f4_q;
+
   logic signed [CW_CORR_WIDTH-1:0] operand_error_s1_q;
   logic [CW_GAIN_MANT_WIDTH-1:0] operand_mant_s1_q;
   logic [CW_GAIN_SHIFT_WIDTH-1:0] shift_s1_q;
   slot_e slot_s1_q;
+  logic last_s1_q;
   logic valid_s1_q;
   logic signed [PRODUCT_WIDTH-1:0] product_s2_q;
   logic [CW_GAIN_SHIFT_WIDTH-1:0] shift_s2_q;
   slot_e slot_s2_q;
+  logic last_s2_q;
   logic valid_s2_q;
   logic signed [SCALED_WIDTH-1:0] scaled;
   logic signed [GAIN_WIDTH-1:0] gain_s3_q;
   slot_e slot_s3_q;
+  logic last_s3_q;
   logic valid_s3_q;
+  logic phase_integral_update;
   gain_t slot_gain;
+  logic signed [CW_CORR_WIDTH-1:0] slot_error;
 
   logic signed [GAIN_WIDTH-1:0] phase_step_q;
   logic signed [GAIN_WIDTH-1:0] phase_integral_q;
@@ -168,14 +226,42 @@ module cw_sync_loops
 
   // Gains of the epoch
   assign pending_gains = '{
-          {ctrl_chan_pending_cfg.timing_ki_trk_mant, ctrl_chan_pending_cfg.timing_ki_trk_shift},
-          {ctrl_chan_pending_cfg.timing_kp_trk_mant, ctrl_chan_pending_cfg.timing_kp_trk_shift},
-          {ctrl_chan_pending_cfg.phase_ki_trk_mant, ctrl_chan_pending_cfg.phase_ki_trk_shift},
-          {ctrl_chan_pending_cfg.phase_kp_trk_mant, ctrl_chan_pending_cfg.phase_kp_trk_shift},
-          {ctrl_chan_pending_cfg.timing_ki_acq_mant, ctrl_chan_pending_cfg.timing_ki_acq_shift},
-          {ctrl_chan_pending_cfg.timing_kp_acq_mant, ctrl_chan_pending_cfg.timing_kp_acq_shift},
-          {ctrl_chan_pending_cfg.phase_ki_acq_mant, ctrl_chan_pending_cfg.phase_ki_acq_shift},
-          {ctrl_chan_pending_cfg.phase_kp_acq_mant, ctrl_chan_pending_cfg.phase_kp_acq_shift}
+          phase_kp_acq: '{
+              ctrl_chan_pending_cfg.phase_kp_acq_mant,
+              ctrl_chan_pending_cfg.phase_kp_acq_shift
+          },
+          phase_ki_acq: '{
+              ctrl_chan_pending_cfg.phase_ki_acq_mant,
+              ctrl_chan_pending_cfg.phase_ki_acq_shift
+          },
+          phase_kf_acq: '{
+              ctrl_chan_pending_cfg.phase_kf_acq_mant,
+              ctrl_chan_pending_cfg.phase_kf_acq_shift
+          },
+          phase_kp_trk: '{
+              ctrl_chan_pending_cfg.phase_kp_trk_mant,
+              ctrl_chan_pending_cfg.phase_kp_trk_shift
+          },
+          phase_ki_trk: '{
+              ctrl_chan_pending_cfg.phase_ki_trk_mant,
+              ctrl_chan_pending_cfg.phase_ki_trk_shift
+          },
+          timing_kp_acq: '{
+              ctrl_chan_pending_cfg.timing_kp_acq_mant,
+              ctrl_chan_pending_cfg.timing_kp_acq_shift
+          },
+          timing_ki_acq: '{
+              ctrl_chan_pending_cfg.timing_ki_acq_mant,
+              ctrl_chan_pending_cfg.timing_ki_acq_shift
+          },
+          timing_kp_trk: '{
+              ctrl_chan_pending_cfg.timing_kp_trk_mant,
+              ctrl_chan_pending_cfg.timing_kp_trk_shift
+          },
+          timing_ki_trk: '{
+              ctrl_chan_pending_cfg.timing_ki_trk_mant,
+              ctrl_chan_pending_cfg.timing_ki_trk_shift
+          }
       };
 
   assign epoch_switch = start_q & (!configured_q | (symbol_q.tag.epoch != epoch_q));
@@ -192,31 +278,157 @@ module cw_sync_loops
     end
   end
 
-  // Slot issue, starting once the sequencer has given st(n)
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tracking_q <= 1'b0;
-      issue_q    <= 1'b0;
-      slot_q     <= SLOT_PHASE_KP;
-    end else if (seq_loops_state_valid) begin
-      tracking_q <= (seq_loops_state == CW_SEQ_TRACK) | (seq_loops_state == CW_SEQ_LOCKED);
-      issue_q    <= 1'b1;
-      slot_q     <= (seq_loops_state != CW_SEQ_FREQ_ACQ) ? SLOT_PHASE_KP : SLOT_TIMING_KP;
-    end else if (issue_q) begin
-      issue_q <= slot_q != SLOT_TIMING_KI;
-      slot_q  <= slot_e'(slot_q + 1'b1);
+  // Turn products, started with the symbol. Both operands are registers, symbol_q and the previous
+  // correlation, and hold until the next symbol.
+  assign current_i = OPERAND_WIDTH'(symbol_q.correlation.i >>> CW_FREQ_OPERAND_SHIFT);
+  assign current_q = OPERAND_WIDTH'(symbol_q.correlation.q >>> CW_FREQ_OPERAND_SHIFT);
+
+  always_ff @(posedge clk) begin
+    if (start_q) begin
+      product_qi_f1_q <= current_q * previous_i_q;
+      product_iq_f1_q <= current_i * previous_q_q;
+      product_ii_f1_q <= current_i * previous_i_q;
+      product_qq_f1_q <= current_q * previous_q_q;
     end
   end
 
+  // C(n - 1) is 0 only for the first symbol after reset and is kept across epochs and flushes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_i_q <= '0;
+      previous_q_q <= '0;
+    end else if (start_q) begin
+      previous_i_q <= current_i;
+      previous_q_q <= current_q;
+    end
+  end
+
+  // Cross and dot
+  always_ff @(posedge clk) begin
+    if (valid_f1_q) begin
+      cross_f2_q <= TURN_WIDTH'(product_qi_f1_q) - TURN_WIDTH'(product_iq_f1_q);
+      dot_f2_q   <= TURN_WIDTH'(product_ii_f1_q) + TURN_WIDTH'(product_qq_f1_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_f2_q) begin
+      cross_f3_q         <= cross_f2_q;
+      cross_negated_f3_q <= -cross_f2_q;
+      dot_f3_q           <= dot_f2_q;
+      dot_negated_f3_q   <= -dot_f2_q;
+    end
+  end
+
+  // Fold into +-45 degrees
+  assign cross_magnitude = cross_f3_q[TURN_WIDTH-1] ? cross_negated_f3_q : cross_f3_q;
+  assign dot_magnitude   = dot_f3_q[TURN_WIDTH-1] ? dot_negated_f3_q : dot_f3_q;
+
+  always_comb begin
+    if (cross_magnitude <= dot_magnitude) begin
+      folded = dot_f3_q[TURN_WIDTH-1] ? cross_negated_f3_q : cross_f3_q;
+    end else begin
+      folded = cross_f3_q[TURN_WIDTH-1] ? dot_f3_q : dot_negated_f3_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_f3_q) begin
+      folded_f4_q <= folded;
+    end
+  end
+
+  // Rounding shift and saturation
+  assign rounded = (ROUNDED_WIDTH'(folded_f4_q) + ROUNDED_WIDTH'(1 << (CW_FREQ_ERROR_SHIFT - 1))) >>>
+      CW_FREQ_ERROR_SHIFT;
+
+  always_ff @(posedge clk) begin
+    if (valid_f4_q) begin
+      if (rounded > FREQ_ERROR_MAX) begin
+        freq_error_f5_q <= CW_FREQ_ERROR_WIDTH'(FREQ_ERROR_MAX);
+      end else if (rounded < FREQ_ERROR_MIN) begin
+        freq_error_f5_q <= CW_FREQ_ERROR_WIDTH'(FREQ_ERROR_MIN);
+      end else begin
+        freq_error_f5_q <= CW_FREQ_ERROR_WIDTH'(rounded);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_f1_q <= 1'b0;
+      valid_f2_q <= 1'b0;
+      valid_f3_q <= 1'b0;
+      valid_f4_q <= 1'b0;
+    end else begin
+      valid_f1_q <= start_q;
+      valid_f2_q <= valid_f1_q;
+      valid_f3_q <= valid_f2_q;
+      valid_f4_q <= valid_f3_q;
+    end
+  end
+
+  // Slot issue, starting once the sequencer has given st(n). The timing slots go first, so the aid
+  // error is ready when its slot comes up four cycles after the state.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracking_q <= 1'b0;
+      phase_on_q <= 1'b0;
+      aid_q      <= 1'b0;
+      issue_q    <= 1'b0;
+      slot_q     <= SLOT_TIMING_KP;
+    end else if (seq_loops_state_valid) begin
+      tracking_q <= (seq_loops_state == CW_SEQ_TRACK) | (seq_loops_state == CW_SEQ_LOCKED);
+      phase_on_q <= seq_loops_state != CW_SEQ_FREQ_ACQ;
+      aid_q      <= seq_loops_aid;
+      issue_q    <= 1'b1;
+      slot_q     <= SLOT_TIMING_KP;
+    end else if (issue_q) begin
+      issue_q <= !issue_last;
+      unique case (slot_q)
+        SLOT_TIMING_KP: slot_q <= SLOT_TIMING_KI;
+        SLOT_TIMING_KI: slot_q <= SLOT_PHASE_KP;
+        SLOT_PHASE_KP:  slot_q <= aid_q ? SLOT_PHASE_KF : SLOT_PHASE_KI;
+        default:        slot_q <= SLOT_PHASE_KI;
+      endcase
+    end
+  end
+
+  assign issue_last = (slot_q == SLOT_PHASE_KI) | ((slot_q == SLOT_TIMING_KI) & !phase_on_q);
+
   // Gain multiplier, operands held between slots
-  assign slot_gain = gains_q[{tracking_q, slot_q}];
+  always_comb begin
+    unique case (slot_q)
+      SLOT_TIMING_KP: begin
+        slot_gain  = tracking_q ? gains_q.timing_kp_trk : gains_q.timing_kp_acq;
+        slot_error = symbol_q.timing_error;
+      end
+      SLOT_TIMING_KI: begin
+        slot_gain  = tracking_q ? gains_q.timing_ki_trk : gains_q.timing_ki_acq;
+        slot_error = symbol_q.timing_error;
+      end
+      SLOT_PHASE_KP: begin
+        slot_gain  = tracking_q ? gains_q.phase_kp_trk : gains_q.phase_kp_acq;
+        slot_error = symbol_q.correlation.q;
+      end
+      SLOT_PHASE_KF: begin
+        slot_gain  = gains_q.phase_kf_acq;
+        slot_error = CW_CORR_WIDTH'(freq_error_f5_q);
+      end
+      default: begin
+        slot_gain  = tracking_q ? gains_q.phase_ki_trk : gains_q.phase_ki_acq;
+        slot_error = symbol_q.correlation.q;
+      end
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     if (issue_q) begin
-      operand_error_s1_q <= slot_q[1] ? symbol_q.timing_error : symbol_q.correlation.q;
+      operand_error_s1_q <= slot_error;
       operand_mant_s1_q  <= slot_gain.mant;
       shift_s1_q         <= slot_gain.shift;
       slot_s1_q          <= slot_q;
+      last_s1_q          <= issue_last;
     end
   end
 
@@ -225,6 +437,7 @@ module cw_sync_loops
       product_s2_q <= operand_error_s1_q * $signed({1'b0, operand_mant_s1_q});
       shift_s2_q   <= shift_s1_q;
       slot_s2_q    <= slot_s1_q;
+      last_s2_q    <= last_s1_q;
     end
   end
 
@@ -234,6 +447,7 @@ module cw_sync_loops
     if (valid_s2_q) begin
       gain_s3_q <= saturate((SCALED_WIDTH + 1)'(scaled));
       slot_s3_q <= slot_s2_q;
+      last_s3_q <= last_s2_q;
     end
   end
 
@@ -250,7 +464,11 @@ module cw_sync_loops
   end
 
   // Steps and integrators
-  assign integral_sum = (slot_s3_q == SLOT_PHASE_KI) ?
+  assign phase_integral_update = valid_s3_q &
+      ((slot_s3_q == SLOT_PHASE_KF) | (slot_s3_q == SLOT_PHASE_KI));
+
+  // The aid term lands one cycle before the ki term, so the ki sum already sees it
+  assign integral_sum = phase_integral_update ?
       (GAIN_WIDTH + 1)'(phase_integral_q) + (GAIN_WIDTH + 1)'(gain_s3_q) :
       (GAIN_WIDTH + 1)'(timing_integral_q) + (GAIN_WIDTH + 1)'(gain_s3_q);
 
@@ -273,7 +491,7 @@ module cw_sync_loops
       phase_integral_q <= '0;
     end else if (emit && phase_clear_q) begin
       phase_integral_q <= '0;
-    end else if (valid_s3_q && slot_s3_q == SLOT_PHASE_KI) begin
+    end else if (phase_integral_update) begin
       phase_integral_q <= saturate((SCALED_WIDTH + 1)'(integral_sum));
     end
   end
@@ -292,7 +510,7 @@ module cw_sync_loops
       loops_done_q  <= 1'b0;
       update_seen_q <= 1'b0;
     end else begin
-      loops_done_q  <= !emit & (loops_done_q | (valid_s3_q & (slot_s3_q == SLOT_TIMING_KI)));
+      loops_done_q  <= !emit & (loops_done_q | (valid_s3_q & last_s3_q));
       update_seen_q <= !emit & (update_seen_q | seq_loops_update_valid);
     end
   end

@@ -15,6 +15,9 @@ module cw_acq_seq_checker
     input logic                             window_end_s2_q,
     input logic          [             5:0] ebn0_stages,
     input cw_seq_state_e                    state_q,
+    input cw_seq_state_e                    state_next,
+    input logic          [            15:0] dwell_q,
+    input logic          [            15:0] freq_aid_dwell,
     input logic signed   [FILTER_WIDTH-1:0] filter_i_q,
     input logic signed   [FILTER_WIDTH-1:0] filter_q_q,
     input logic                             seq_loops_flush,
@@ -66,6 +69,12 @@ module cw_acq_seq_checker
   LockFilterRange :
   assert property (@(posedge clk) disable iff (!checks_on)
     filter_i_q >= 0 && filter_i_q <= FILTER_MAX && filter_q_q >= 0 && filter_q_q <= FILTER_MAX);
+
+  // TRACK waits for the frequency aid
+  TrackAfterAid :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    symbol_s4_q && state_q == CW_SEQ_PHASE_ACQ && state_next == CW_SEQ_TRACK |->
+      dwell_q >= freq_aid_dwell);
 
   // Flush causes
   OneFlushCause :
@@ -121,6 +130,9 @@ bind cw_acq_seq cw_acq_seq_checker #(
     .window_end_s2_q      (window_end_s2_q),
     .ebn0_stages          ({ebn0_t1_q, ebn0_t2_q, ebn0_t3_q, ebn0_t4_q, ebn0_t5_q, ebn0_t6_q}),
     .state_q              (state_q),
+    .state_next           (state_next),
+    .dwell_q              (dwell_q),
+    .freq_aid_dwell       (config_q.freq_aid_dwell),
     .filter_i_q           (filter_i_q),
     .filter_q_q           (filter_q_q),
     .seq_loops_flush      (seq_loops_flush),

@@ -14,6 +14,10 @@ module cw_sync_loops_checker
     input logic                                        loops_seq_valid,
     input logic                                        seq_loops_state_valid,
     input logic                                        seq_loops_update_valid,
+    input logic                                        aid_q,
+    input logic                                        aid_issue,
+    input logic                                        aid_term,
+    input logic                                        freq_error_written,
     input logic                                        loops_ingress_valid,
     input cw_loop_correction_t                         loops_ingress_event
 );
@@ -85,6 +89,19 @@ module cw_sync_loops_checker
     end
   end
 
+  // Aid error of the symbol in flight
+  logic freq_error_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_error_ready_q <= 1'b0;
+    end else if (loops_seq_valid) begin
+      freq_error_ready_q <= 1'b0;
+    end else if (freq_error_written) begin
+      freq_error_ready_q <= 1'b1;
+    end
+  end
+
   // Input queue
   QueueNoOverflow :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -108,6 +125,13 @@ module cw_sync_loops_checker
   UpdateAfterState :
   assert property (@(posedge clk) disable iff (!checks_on)
     seq_loops_update_valid |-> state_given_q && !update_given_q);
+
+  // Frequency aid
+  AidErrorReady :
+  assert property (@(posedge clk) disable iff (!checks_on) aid_issue |-> freq_error_ready_q);
+
+  AidTermOnlyWithFlag :
+  assert property (@(posedge clk) disable iff (!checks_on) aid_term |-> aid_q);
 
   EventAfterUpdate :
   assert property (@(posedge clk) disable iff (!checks_on) loops_ingress_valid |-> update_given_q);
@@ -149,6 +173,10 @@ bind cw_sync_loops cw_sync_loops_checker #(
     .loops_seq_valid       (loops_seq_valid),
     .seq_loops_state_valid (seq_loops_state_valid),
     .seq_loops_update_valid(seq_loops_update_valid),
+    .aid_q                 (aid_q),
+    .aid_issue             (issue_q && slot_q == SLOT_PHASE_KF),
+    .aid_term              (valid_s3_q && slot_s3_q == SLOT_PHASE_KF),
+    .freq_error_written    (valid_f4_q),
     .loops_ingress_valid   (loops_ingress_valid),
     .loops_ingress_event   (loops_ingress_event)
 );

@@ -10,10 +10,11 @@ module cw_loops_tb
     input logic [      CW_MODE_WIDTH-1:0]                          cfg_mode,
     input logic [   CW_COUNTER_WIDTH-1:0]                          cfg_counter_step,
     input logic [CW_RECIPROCAL_WIDTH-1:0]                          cfg_counter_reciprocal,
-    input logic [                    7:0][ CW_GAIN_MANT_WIDTH-1:0] cfg_gain_mant,
-    input logic [                    7:0][CW_GAIN_SHIFT_WIDTH-1:0] cfg_gain_shift,
+    input logic [                    8:0][ CW_GAIN_MANT_WIDTH-1:0] cfg_gain_mant,
+    input logic [                    8:0][CW_GAIN_SHIFT_WIDTH-1:0] cfg_gain_shift,
     input logic [                   15:0]                          cfg_freq_dwell,
     input logic [                   15:0]                          cfg_phase_dwell,
+    input logic [                   15:0]                          cfg_freq_aid_dwell,
     input logic [                   15:0]                          cfg_track_dwell,
     input logic [                    3:0]                          cfg_lock_shift,
     input logic [      CW_LOCK_WIDTH-1:0]                          cfg_lock_on_threshold,
@@ -61,6 +62,7 @@ module cw_loops_tb
   logic                loops_seq_valid;
   logic                seq_loops_state_valid;
   cw_seq_state_e       seq_loops_state;
+  logic                seq_loops_aid;
   logic                seq_loops_update_valid;
   cw_seq_state_e       seq_loops_next_state;
   logic                seq_loops_phase_clear;
@@ -97,8 +99,12 @@ module cw_loops_tb
     {pending_cfg.timing_ki_trk_mant, pending_cfg.timing_ki_trk_shift} = {
       cfg_gain_mant[7], cfg_gain_shift[7]
     };
+    {pending_cfg.phase_kf_acq_mant, pending_cfg.phase_kf_acq_shift} = {
+      cfg_gain_mant[8], cfg_gain_shift[8]
+    };
     pending_cfg.freq_dwell = cfg_freq_dwell;
     pending_cfg.phase_dwell = cfg_phase_dwell;
+    pending_cfg.freq_aid_dwell = cfg_freq_aid_dwell;
     pending_cfg.track_dwell = cfg_track_dwell;
     pending_cfg.lock_shift = cfg_lock_shift;
     pending_cfg.lock_on_threshold = cfg_lock_on_threshold;
@@ -130,6 +136,7 @@ module cw_loops_tb
       .loops_seq_input       (loops_seq_input),
       .seq_loops_state_valid (seq_loops_state_valid),
       .seq_loops_state       (seq_loops_state),
+      .seq_loops_aid         (seq_loops_aid),
       .seq_loops_update_valid(seq_loops_update_valid),
       .seq_loops_next_state  (seq_loops_next_state),
       .seq_loops_phase_clear (seq_loops_phase_clear),
@@ -148,6 +155,7 @@ module cw_loops_tb
       .loops_seq_input       (loops_seq_input),
       .seq_loops_state_valid (seq_loops_state_valid),
       .seq_loops_state       (seq_loops_state),
+      .seq_loops_aid         (seq_loops_aid),
       .seq_loops_update_valid(seq_loops_update_valid),
       .seq_loops_next_state  (seq_loops_next_state),
       .seq_loops_phase_clear (seq_loops_phase_clear),

@@ -68,7 +68,7 @@ def test_loops(seed):
         testcase="loops_random",
         seed=seed,
         parameters={"ARTM_PARITY_RETRY": 0},
-        settings={"CW_PARITY_RETRY": 0},
+        settings={"CW_PARITY_RETRY": 0, "CW_FREQ_AID": 0},
     )
 
 
@@ -78,7 +78,19 @@ def test_loops_parity_retry():
         testcase="loops_random",
         seed=34,
         parameters={"ARTM_PARITY_RETRY": 1},
-        settings={"CW_PARITY_RETRY": 1},
+        settings={"CW_PARITY_RETRY": 1, "CW_FREQ_AID": 0},
+    )
+
+
+# Every epoch has the frequency aid on, with strong aid gains in some
+@pytest.mark.parametrize("seed", [41, 42])
+def test_loops_freq_aid(seed):
+    run_simulation(
+        test_name=f"test_loops_freq_aid_{seed}",
+        testcase="loops_random",
+        seed=seed,
+        parameters={"ARTM_PARITY_RETRY": 0},
+        settings={"CW_PARITY_RETRY": 0, "CW_FREQ_AID": 1},
     )
 
 
@@ -91,6 +103,25 @@ def sat(value, width):
 
 def gain(error, mant, shift):
     return sat(((error * mant) << 16) >> shift, 32)
+
+
+def rounding_shift(value, shift):
+    return (value + (1 << (shift - 1))) >> shift if shift > 0 else value
+
+
+def frequency_error(current, previous):
+    """Folded turn from C(n - 1) to C(n), written from the numerics table."""
+    a_i, a_q = current[0] >> 4, current[1] >> 4
+    b_i, b_q = previous[0] >> 4, previous[1] >> 4
+    x = a_q * b_i - a_i * b_q
+    d = a_i * b_i + a_q * b_q
+    if abs(x) <= abs(d):
+        f = x if d >= 0 else -x
+    elif x >= 0:
+        f = -d
+    else:
+        f = d
+    return sat(rounding_shift(f, 6), 20)
 
 
 def lg(value):
@@ -106,6 +137,8 @@ class LoopModel:
     def __init__(self, parity_retry):
         self.parity_retry = parity_retry
         self.restarts_in_lock = 0
+        self.aid_terms = 0
+        self.aid_blocked_locks = 0
         self.reset()
 
     def reset(self):
@@ -118,6 +151,7 @@ class LoopModel:
         self.lock_q = 0
         self.phase_integral = 0
         self.timing_integral = 0
+        self.previous_correlation = (0, 0)
         self.mean_sum = 0
         self.power_sum = 0
         self.window_count = 0
@@ -142,6 +176,16 @@ class LoopModel:
         state = self.state
         tracking = state in (TRACK, LOCKED)
         gains = cfg["gains"]
+
+        # Frequency aid
+        correlation = (symbol["corr_i"], symbol["corr_q"])
+        previous = self.previous_correlation
+        self.previous_correlation = correlation
+        aid = state == PHASE_ACQ and self.dwell < cfg["freq_aid_dwell"]
+        if aid:
+            term = gain(frequency_error(correlation, previous), *gains[8])
+            self.phase_integral = sat(self.phase_integral + term, 32)
+            self.aid_terms += int(term != 0)
 
         # Phase loop
         phase_step = 0
@@ -172,7 +216,9 @@ class LoopModel:
             if dwell_done:
                 next_state = PHASE_ACQ
         elif state == PHASE_ACQ:
-            if metric > cfg["lock_on"]:
+            aid_done = self.dwell + 1 > cfg["freq_aid_dwell"]
+            self.aid_blocked_locks += int(metric > cfg["lock_on"] and not aid_done)
+            if metric > cfg["lock_on"] and aid_done:
                 next_state = TRACK
             elif dwell_done:
                 if self.parity_retry and cfg["mode"] == MODE_ARTM and not self.retry:
@@ -232,7 +278,7 @@ class LoopModel:
 
 # Stimulus
 
-def random_config(rng, previous=None):
+def random_config(rng, previous=None, freq_aid=False):
     config = {
         "mode": rng.choice([0, 1, 3]) if previous is None else previous["mode"],
         "counter_step": rng.getrandbits(32) if previous is None else previous["counter_step"],
@@ -240,14 +286,18 @@ def random_config(rng, previous=None):
         "gains": [],
         "freq_dwell": rng.choice([0, 1, 2, rng.randint(3, 12)]),
         "phase_dwell": rng.choice([1, rng.randint(2, 25)]),
+        "freq_aid_dwell": (rng.choice([1, rng.randint(2, 20), rng.randint(20, 30)]) if freq_aid
+                           else rng.choice([0, 0, 0, rng.randint(1, 20)])),
         "track_dwell": rng.choice([0, rng.randint(2, 30)]),
         "lock_shift": rng.choice([0, 0, rng.randint(1, 4)]),
         "lock_on": rng.choice([rng.randint(1 << 15, 1 << 17), rng.getrandbits(20)]),
         "lock_off": rng.choice([rng.randint(1 << 13, 1 << 16), 0]),
         "ebn0_window_log2": rng.choice([0, 1, 2, 3, 4, rng.randint(5, 8)]),
     }
-    for _ in range(8):
-        if rng.random() < 0.15:
+    for index in range(9):
+        if index == 8 and freq_aid and rng.random() < 0.3:
+            config["gains"].append((rng.getrandbits(8), rng.randint(0, 12)))
+        elif rng.random() < 0.15:
             config["gains"].append((rng.getrandbits(8), rng.randint(0, 6)))
         else:
             config["gains"].append((rng.getrandbits(8), rng.randint(8, 31)))
@@ -274,6 +324,7 @@ def drive_config(dut, config):
     dut.cfg_gain_shift.value = shifts
     dut.cfg_freq_dwell.value = config["freq_dwell"]
     dut.cfg_phase_dwell.value = config["phase_dwell"]
+    dut.cfg_freq_aid_dwell.value = config["freq_aid_dwell"]
     dut.cfg_track_dwell.value = config["track_dwell"]
     dut.cfg_lock_shift.value = config["lock_shift"]
     dut.cfg_lock_on_threshold.value = config["lock_on"]
@@ -410,7 +461,8 @@ async def loops_random(dut):
     num_symbols = 2500
     resets = sorted(rng.sample(range(300, num_symbols - 300), 2))
 
-    config = random_config(rng)
+    freq_aid = bool(int(os.environ["CW_FREQ_AID"]))
+    config = random_config(rng, freq_aid=freq_aid)
     if parity_retry:
         config["mode"] = MODE_ARTM
     drive_config(dut, config)
@@ -489,7 +541,7 @@ async def loops_random(dut):
             previous_state = FREQ_ACQ
             for _ in range(rng.randint(1, 4)):
                 await cycle()
-            config = random_config(rng)
+            config = random_config(rng, freq_aid=freq_aid)
             if parity_retry:
                 config["mode"] = MODE_ARTM
             drive_config(dut, config)
@@ -514,7 +566,7 @@ async def loops_random(dut):
         until_epoch -= 1
         if until_epoch == 0:
             until_epoch = rng.randint(30, 200)
-            config = random_config(rng, config)
+            config = random_config(rng, config, freq_aid)
             if parity_retry:
                 config["mode"] = MODE_ARTM
             drive_config(dut, config)
@@ -557,3 +609,6 @@ async def loops_random(dut):
     assert model.restarts_in_lock > 0, "no restart while the phase integrator was in use"
     if parity_retry:
         assert board.totals["parity_flips"] > 0
+    dut._log.info("%d aid terms, %d lock-ons held back by the aid", model.aid_terms, model.aid_blocked_locks)
+    if freq_aid:
+        assert model.aid_terms > 0 and model.aid_blocked_locks > 0

@@ -87,6 +87,8 @@ class RegisterMap:
                     value = (f("GAIN", "MANT", getattr(config, f"{stem}_mant"))
                              | f("GAIN", "SHIFT", getattr(config, f"{stem}_shift")))
                     gains.append((f"{loop}_{kind}_{phase}", value))
+        gains.append(("PHASE_KF_ACQ", f("GAIN", "MANT", config.phase_kf_acq_mant)
+                      | f("GAIN", "SHIFT", config.phase_kf_acq_shift)))
         tap_count = (f("TAP_COUNT", "Y0", config.tap_count[0]) | f("TAP_COUNT", "Y1", config.tap_count[1])
                      | f("TAP_COUNT", "Y2", config.tap_count[2]) | f("TAP_COUNT", "EL", config.tap_count[3]))
         tap_start = (f("TAP_START", "Y0", config.tap_start[0]) | f("TAP_START", "Y1", config.tap_start[1])
@@ -114,6 +116,7 @@ class RegisterMap:
             *gains,
             ("FREQ_DWELL", f("FREQ_DWELL", "VALUE", config.freq_dwell)),
             ("PHASE_DWELL", f("PHASE_DWELL", "VALUE", config.phase_dwell)),
+            ("FREQ_AID_DWELL", f("FREQ_AID_DWELL", "VALUE", config.freq_aid_dwell)),
             ("TRACK_DWELL", f("TRACK_DWELL", "VALUE", config.track_dwell)),
             ("LOCK_CTRL", f("LOCK_CTRL", "LOCK_SHIFT", config.lock_shift)
              | f("LOCK_CTRL", "EBN0_WINDOW_LOG2", config.ebn0_window_log2)),
