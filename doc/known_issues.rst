@@ -17,9 +17,12 @@ Missed targets
   its three seeds (worst 2,907 symbols), but the bit-exact model, run over 200 random starts of SOQPSK-MIL
   (100 seeds at 4 and at 5.3 samples per symbol), locks in time on only 143. Every failing start times out in
   PHASE_ACQ, because the cross-product FLL leaves about 0.01 cycles per symbol of residual frequency (the SOQPSK
-  data modulates its discriminator), while the phase loop pulls in only about 0.005. A frequency aid in
-  PHASE_ACQ, driven by consecutive decided correlations, reached 386 of 400 starts in the model and is not in
-  the RTL.
+  data modulates its discriminator), while the phase loop pulls in only about 0.005. The frequency aid of
+  PHASE_ACQ (:doc:`numerics`, "Synchronization loops") is built and bit-exact between RTL and model, and with
+  the acquisition settings ``AID_SETTINGS`` of ``cwmodel.fixed_settings`` the model locks 192 of 200 starts in
+  time (median 887 symbols, worst 2,925). The aid stays off in the settings the top-level tests use, because
+  with the aid settings one of the three seeds of ``test_cw_demod[lock_from_random_start]`` (seed 103) does
+  not lock within 3,200 symbols.
 * Power of a disabled channel under 3 % and of an SOQPSK channel under 40 % of an ARTM channel. Not measured,
   because no ARTM channel runs yet and there is no ``make power`` target.
 * Line and branch coverage of 90 %. No ``make coverage`` target exists yet.
@@ -55,6 +58,9 @@ Weaknesses
   spoiled about 1 frame in 204 at 9 dB with noise from the first symbol.
 * ``ctrl_chan_drop_clear`` is decoded from APB without a register and fans out to every channel. It meets
   timing in the placed control unit with 74 ps to spare, which a full layout may not keep.
+* With the aid settings, ``test_cw_demod[channel_reset_and_off]`` saw the beat waiting on ``m_axis`` taken
+  one clock edge later than the test expects at the OFF step (the soft-reset step passed). The cause is not
+  known. The test passes with the default settings.
 * APPLY.BUSY stays high if the input stops before the first symbol of the new epoch leaves the survivor
   memory. A power-state change or a soft reset clears it.
 * The bound checkers arm only after they have seen ``rst_n`` go from high to low, or low for three clock
