@@ -43,6 +43,17 @@ Features not built
   record has no field to carry a parity flip to the interpolator.
 * SOQPSK-TG at the top level. The RTL and the model support it, and only the unit tests run it.
 
+Tests not yet written
+---------------------
+
+* A mode change on a live channel, and a reacquisition that lands on the wrong ARTM parity. Both need a second
+  mode in the RTL.
+* A PCM/FM index far from 0.7 in the RTL. The model covers 0.55, 0.6, 0.8 and 0.9.
+* Live traceback depth changes at the top level. The detector unit test runs them.
+* HOLD requested during a cache load at the top level. The MF bank unit test runs a load frozen by a stopped
+  clock, and the channel keeps its clock on until the load ends.
+* A real-time source that discards samples while TREADY is low, to show a backlog always drains.
+
 Weaknesses
 ----------
 
