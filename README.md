@@ -44,14 +44,16 @@ bash .ci/run
 ```
 
 It installs what it needs (Debian packages and a Python venv in `build/venv`) and runs `make lint`,
-`make elab`, `make test` and `make mutants-ci`. Verilator 5, slang, Verible and Yosys with `read_slang` must be
-on PATH.
+`make elab`, `make test`, `make formal` and `make mutants-ci`, about 30 minutes in all on 8 cores. Verilator 5,
+slang, Verible, Yosys with `read_slang` and SymbiYosys must be on PATH.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation and ASAP7 views |
 | `make elab` | Yosys reads the design and fails on latches, loops, undriven or multiply driven nets |
 | `make test` | unit, top-level and model tests, fixed seeds, assertions on |
+| `make formal` | SymbiYosys proofs in `dv/formal` |
+| `make ber` | BER of the bit-exact models against the float detectors (outside CI) |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` against its tests |
 | `make synth`, `make pnr UNIT=cw_xxx` | ASAP7 synthesis of the whole design, layout of one unit (outside CI) |
 
