@@ -24,9 +24,9 @@ power states are reached over APB4.
 |---|---|
 | SOQPSK-MIL, 2-state PAM detector with per-survivor phase | built, bit-exact against the model at the top level |
 | SOQPSK-TG, same detector with truncated TG pulses | built in the RTL and the model, not yet run at the top level |
-| PCM/FM, 4-state detector behind the SRC filter | floating-point model only |
-| ARTM CPM, 32-state detector with p' = 8 | floating-point model only; MF bank, ACS and survivor memory already sized for it |
-| Carrier, frequency and timing recovery | FLL, NCO, cubic Farrow interpolator, decision-directed phase and early-late timing loops |
+| PCM/FM, 4-state detector behind the SRC filter | specified bit for bit and modelled, detector arithmetic not yet in the RTL |
+| ARTM CPM, 32-state detector with p' = 8 | specified bit for bit and modelled, detector arithmetic not yet in the RTL; MF bank, ACS and survivor memory already sized for it |
+| Carrier, frequency and timing recovery | FLL, NCO, cubic Farrow interpolator, decision-directed phase and early-late timing loops, frequency aid in phase acquisition |
 | Acquisition sequencer | lock detector with hysteresis, Eb/N0 estimate, reacquisition |
 | Output | 128-entry FIFO per channel with drop count and a discontinuity flag on the first bit after a gap |
 | Control | shadow registers applied in configuration epochs, W1C status with interrupt, OFF/HOLD/RUN per channel |
