@@ -79,6 +79,11 @@ package cw_pkg;
   localparam int unsigned CW_SURV_DEPTH        = 64;
   localparam int unsigned CW_SURV_WIDTH        = 256;
 
+  // PCM/FM feed-forward filter and ARTM energy term
+  localparam int unsigned CW_PCMFM_TAPS        = 7;
+  localparam int unsigned CW_PCMFM_HYPOTHESES  = 8;
+  localparam int unsigned CW_ARTM_GAIN_WIDTH   = 16;
+
   // Output
   localparam int unsigned CW_OUT_FIFO_DEPTH    = 128;
   localparam int unsigned CW_RELIABILITY_WIDTH = 4;
@@ -150,6 +155,7 @@ package cw_pkg;
     logic                            fll_enable;
     logic                            agc_subsample;
     logic                            flush;
+    logic                            parity_flip;
   } cw_loop_correction_t;
 
   // Event riding on the released sample at its application index
@@ -220,6 +226,12 @@ package cw_pkg;
     // detector
     logic [CW_DEPTH_WIDTH-1:0]                 traceback_depth;
     logic [3:0]                                margin_shift;
+    // ARTM energy gain and the PCM/FM tables that depend on the index
+    logic [CW_ARTM_GAIN_WIDTH-1:0]             artm_energy_gain;
+    logic [CW_PCMFM_TAPS-1:0][CW_TAP_WIDTH-1:0] pcmfm_feed_forward;
+    cw_cplx16_t [CW_PCMFM_HYPOTHESES-1:0]      pcmfm_expected;
+    logic [CW_PCMFM_HYPOTHESES-1:0][CW_MF_WIDTH-1:0] pcmfm_energy;
+    logic [CW_PHASE_WIDTH-1:0]                 pcmfm_phase_step;
     // loops: acquisition and tracking gains, mantissa and shift
     logic [CW_GAIN_MANT_WIDTH-1:0]             phase_kp_acq_mant;
     logic [CW_GAIN_SHIFT_WIDTH-1:0]            phase_kp_acq_shift;

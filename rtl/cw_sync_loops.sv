@@ -538,7 +538,8 @@ module cw_sync_loops
           counter_kick: timing_step_q,
           fll_enable: fll_enable_q,
           agc_subsample: agc_subsample_q,
-          flush: flush_q
+          flush: flush_q,
+          parity_flip: 1'b0
       };
 
   // Only the gain fields of the configuration are read here

@@ -41,21 +41,40 @@ package cw_trellis_pkg;
     return (mode == CW_MODE_ARTM) || (lane < CW_LANE_WIDTH'(2));
   endfunction
 
-  // The PCM/FM and ARTM shapes below hold the places of tables that are not specified yet. PCM/FM
-  // keeps the last two data bits (state bit 0 newest) and lane c is the bit before them. ARTM keeps
-  // a phase in state bits 4:2 and the last symbol in bits 1:0, and lane c is the symbol before; the
-  // phase step c + parity is a stand-in for the tilted-phase step.
+  // Cycles from a branch lookup to its branch metric, the same in every mode
+  localparam int unsigned CW_BRANCH_LATENCY = 4;
+
+  // ARTM index of the symbol before, k' = 5 - p in sixteenths
+  function automatic logic [2:0] artm_previous_index(logic parity);
+    return parity ? 3'd4 : 3'd5;
+  endfunction
+
+  // Full tilted phase Th of an ARTM candidate in eighths of a turn, from its predecessor's phase, the
+  // feedback bit t of that predecessor and the candidate's step k' c
+  function automatic logic [3:0] artm_full_phase(logic parity, logic [2:0] predecessor_phase,
+                                                  logic feedback_bit,
+                                                  logic [CW_LANE_WIDTH-1:0] lane);
+    logic [3:0] step;
+    step = 4'(artm_previous_index(parity) * lane);
+    return {feedback_bit, predecessor_phase} + step;
+  endfunction
+
+  // PCM/FM keeps the last two data bits (E = 2 a[n] + a[n-1]) and lane c is a[n-2]. ARTM keeps the
+  // tilted phase in state bits 4:2 and the last symbol u in bits 1:0, and lane c is the symbol before.
+  // No rule reads every state bit, which is why the lint waivers below are there.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [CW_STATE_WIDTH-1:0] predecessor(cw_mode_e mode, logic parity,
                                                             logic [CW_STATE_WIDTH-1:0] state,
                                                             logic [CW_LANE_WIDTH-1:0] lane);
     logic [2:0] phase;
-    phase = state[4:2] - 3'(lane) - 3'(parity);
+    phase = state[4:2] - 3'(artm_previous_index(parity) * lane);
     case (mode)
-      CW_MODE_PCMFM: return {3'b000, lane[0], state[1]};
+      CW_MODE_PCMFM: return {3'b000, state[0], lane[0]};
       CW_MODE_ARTM:  return {phase, lane};
       default:       return {4'b0000, state[0] ^ lane[0]};
     endcase
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Candidate 0 is data bit 1 (alpha +1 into state 0, -1 into state 1), candidate 1 is alpha 0
   function automatic logic [1:0] soqpsk_alpha(logic state_bit, logic [CW_LANE_WIDTH-1:0] lane);
@@ -63,16 +82,19 @@ package cw_trellis_pkg;
     return state_bit ? CW_ALPHA_MINUS : CW_ALPHA_PLUS;
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [CW_HYPOTHESIS_WIDTH-1:0] hypothesis(
       cw_mode_e mode, logic [CW_STATE_WIDTH-1:0] state, logic [CW_LANE_WIDTH-1:0] lane);
     case (mode)
       CW_MODE_PCMFM: return CW_HYPOTHESIS_WIDTH'({state[1:0], lane[0]});
-      CW_MODE_ARTM:  return {state, lane};
+      CW_MODE_ARTM:  return CW_HYPOTHESIS_WIDTH'({lane, state[1:0]});
       default:       return CW_HYPOTHESIS_WIDTH'(soqpsk_alpha(state[0], lane));
     endcase
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Feedback phase step in 2^-16 turn, alpha quarter turns for SOQPSK and zero elsewhere for now
+  // Feedback phase step in 2^-16 turn for SOQPSK. PCM/FM steps by its configured phase step, and ARTM
+  // keeps only the bit t, so both are handled in the ACS.
   function automatic logic [CW_PHASE_WIDTH-1:0] phase_step(cw_mode_e mode, logic state_bit,
                                                            logic [CW_LANE_WIDTH-1:0] lane);
     if (is_soqpsk(mode)) begin
