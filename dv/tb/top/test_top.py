@@ -20,16 +20,17 @@ for folder in (MODEL_DIR, TB_DIR):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
+# Test module, test and seed
 TESTS = [
-    ("bit_identical_4000_symbols", 101),
-    ("lock_from_random_start", 102),
-    ("output_overflow", 103),
-    ("block_reset_in_traffic", 104),
-    ("channel_reset_and_off", 105),
-    ("coefficient_access_by_power_state", 106),
-    ("input_pause_and_burst", 107),
-    ("phase_step_in_tracking", 108),
-    ("apply_without_flush", 109),
+    ("top_tests", "bit_identical_4000_symbols", 101),
+    ("top_tests", "lock_from_random_start", 102),
+    ("top_tests", "output_overflow", 103),
+    ("top_tests", "block_reset_in_traffic", 104),
+    ("top_tests", "channel_reset_and_off", 105),
+    ("top_tests", "coefficient_access_by_power_state", 106),
+    ("top_tests", "input_pause_and_burst", 107),
+    ("top_tests", "phase_step_in_tracking", 108),
+    ("top_tests", "apply_without_flush", 109),
 ]
 
 _built = []
@@ -56,8 +57,8 @@ def build():
     _built.append(simulator)
 
 
-@pytest.mark.parametrize(("testcase", "seed"), TESTS, ids=[name for name, _ in TESTS])
-def test_cw_demod(testcase, seed):
+@pytest.mark.parametrize(("module", "testcase", "seed"), TESTS, ids=[name for _, name, _ in TESTS])
+def test_cw_demod(module, testcase, seed):
     build()
     simulator = _built[0]
     test_dir = BUILD_DIR / testcase
@@ -65,7 +66,7 @@ def test_cw_demod(testcase, seed):
     results = simulator.test(
         hdl_toplevel="cw_demod",
         hdl_toplevel_lang="verilog",
-        test_module="top_tests",
+        test_module=module,
         testcase=testcase,
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
