@@ -32,6 +32,8 @@ module cw_acs
     output logic [      CW_LANE_WIDTH-1:0] acs_bm_decision,
     output logic [CW_HYPOTHESIS_WIDTH-1:0] acs_bm_decision_hypothesis,
     output logic [     CW_PHASE_WIDTH-1:0] acs_bm_decision_phase,
+    output logic [     CW_STATE_WIDTH-1:0] acs_bm_decision_predecessor,
+    output logic [      CW_LANE_WIDTH-1:0] acs_bm_decision_previous,
 
     output logic                                 acs_surv_start_valid,
     output cw_symbol_tag_t                       acs_surv_start_tag,
@@ -437,5 +439,7 @@ module cw_acs
   end
 
   assign acs_surv_best_state = acs_bm_decision_state;
+  assign acs_bm_decision_predecessor = '0;
+  assign acs_bm_decision_previous = '0;
 
 endmodule

@@ -37,6 +37,8 @@ module cw_branch_metric
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [CW_HYPOTHESIS_WIDTH-1:0] acs_bm_decision_hypothesis,
     input logic [     CW_PHASE_WIDTH-1:0] acs_bm_decision_phase,
+    input logic [     CW_STATE_WIDTH-1:0] acs_bm_decision_predecessor,
+    input logic [      CW_LANE_WIDTH-1:0] acs_bm_decision_previous,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic           bm_loops_valid,

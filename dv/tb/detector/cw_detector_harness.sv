@@ -74,6 +74,8 @@ module cw_detector_harness
   logic              [      CW_LANE_WIDTH-1:0]                          acs_bm_decision;
   logic              [CW_HYPOTHESIS_WIDTH-1:0]                          acs_bm_decision_hypothesis;
   logic              [     CW_PHASE_WIDTH-1:0]                          acs_bm_decision_phase;
+  logic              [     CW_STATE_WIDTH-1:0]                          acs_bm_decision_predecessor;
+  logic              [      CW_LANE_WIDTH-1:0]                          acs_bm_decision_previous;
   logic                                                                 acs_surv_start_valid;
   cw_symbol_tag_t                                                       acs_surv_start_tag;
   logic                                                                 surv_acs_start_ready;
@@ -152,6 +154,8 @@ module cw_detector_harness
       .acs_bm_decision           (acs_bm_decision),
       .acs_bm_decision_hypothesis(acs_bm_decision_hypothesis),
       .acs_bm_decision_phase     (acs_bm_decision_phase),
+      .acs_bm_decision_predecessor(acs_bm_decision_predecessor),
+      .acs_bm_decision_previous  (acs_bm_decision_previous),
       .bm_loops_valid            (loops_valid),
       .bm_loops_input            (bm_loops_input)
   );
@@ -175,6 +179,8 @@ module cw_detector_harness
       .acs_bm_decision           (acs_bm_decision),
       .acs_bm_decision_hypothesis(acs_bm_decision_hypothesis),
       .acs_bm_decision_phase     (acs_bm_decision_phase),
+      .acs_bm_decision_predecessor(acs_bm_decision_predecessor),
+      .acs_bm_decision_previous  (acs_bm_decision_previous),
       .acs_surv_start_valid      (acs_surv_start_valid),
       .acs_surv_start_tag        (acs_surv_start_tag),
       .surv_acs_start_ready      (surv_acs_start_ready),
