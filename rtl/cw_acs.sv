@@ -1,16 +1,16 @@
 // Radix-4 add-compare-select with a feedback phase kept beside every path metric. One ending state
 // enters per cycle, its predecessors are read from one bank of state records and the survivor is
-// written to the other, so the next pass may start four cycles after the last state entered. The
-// branch-metric unit rotates the hypotheses by the predecessor phases between read and add. After the
-// last state we hand the best state and its winning candidate to the branch-metric unit and the
-// survivor memory.
+// written to the other. The branch metric returns CW_BRANCH_LATENCY cycles after the lookup, so the
+// next pass may start seven cycles after the last state entered, which makes a pass 9, 11 and 39
+// cycles long for 2, 4 and 32 states. After the last state we hand the best state, its winner, its
+// predecessor and that predecessor's previous decision to the branch-metric unit and the survivor.
 module cw_acs
   import cw_pkg::*;
   import cw_trellis_pkg::*;
 (
     input logic clk,
     input logic rst_n,
-    // Only mode and margin_shift are taken from the shared record
+    // Only mode, margin_shift and pcmfm_phase_step are taken from the shared record
     /* verilator lint_off UNUSEDSIGNAL */
     input cw_chan_cfg_t ctrl_chan_pending_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -47,20 +47,24 @@ module cw_acs
 );
 
   localparam int unsigned BANKS = 2;
-  localparam int unsigned WRITE_DISTANCE = 4;
+  localparam int unsigned WRITE_DISTANCE = CW_BRANCH_LATENCY + 3;
   localparam int unsigned GAP_WIDTH = $clog2(CW_MAX_STATES + WRITE_DISTANCE);
   localparam int unsigned PAIRS = CW_RADIX * (CW_RADIX - 1) / 2;
+  localparam int unsigned ARTM_PHASE_WIDTH = 4;
 
   typedef struct packed {
-    cw_mode_e   mode;
-    logic       parity;
-    logic       fresh;
-    logic       slot;
-    logic [3:0] margin_shift;
+    cw_mode_e                  mode;
+    logic                      parity;
+    logic                      fresh;
+    logic                      slot;
+    logic [3:0]                margin_shift;
+    logic [CW_PHASE_WIDTH-1:0] phase_step;
   } pass_context_t;
 
   typedef logic [CW_PM_WIDTH-1:0] metric_t;
   typedef logic [CW_PHASE_WIDTH-1:0] phase_t;
+  typedef logic [CW_STATE_WIDTH-1:0] state_t;
+  typedef logic [CW_LANE_WIDTH-1:0] lane_t;
 
   function automatic int unsigned pair_index(int unsigned low, int unsigned high);
     return low * (2 * CW_RADIX - low - 1) / 2 + high - low - 1;
@@ -72,69 +76,89 @@ module cw_acs
     return !difference[CW_PM_WIDTH-1] && (difference != '0);
   endfunction
 
+  // Feedback phase step of a candidate, ARTM takes its new phase from Th instead
+  function automatic phase_t candidate_step(cw_mode_e mode, phase_t pcmfm_step, logic state_bit,
+                                            lane_t lane);
+    if (mode == CW_MODE_PCMFM) return lane[0] ? pcmfm_step : -pcmfm_step;
+    return phase_step(mode, state_bit, lane);
+  endfunction
+
   // Active configuration
-  logic                               configured_q;
-  logic                               epoch_q;
-  cw_mode_e                           mode_q;
-  logic          [               3:0] margin_shift_q;
-  logic                               adopt;
-  cw_mode_e                           start_mode;
-  logic          [               3:0] start_margin_shift;
+  logic                          configured_q;
+  logic                          epoch_q;
+  cw_mode_e                      mode_q;
+  logic          [          3:0] margin_shift_q;
+  phase_t                        phase_step_q;
+  logic                          adopt;
+  cw_mode_e                      start_mode;
+  logic          [          3:0] start_margin_shift;
+  phase_t                        start_phase_step;
 
   // Pass control
-  logic                               pass_start;
-  logic                               pass_q;
-  logic                               started_q;
-  logic          [     GAP_WIDTH-1:0] gap_q;
-  pass_context_t                      context_q          [BANKS];
+  logic                          pass_start;
+  logic                          pass_q;
+  logic                          started_q;
+  logic          [GAP_WIDTH-1:0] gap_q;
+  pass_context_t                 context_q          [BANKS];
 
   // Index stage
-  logic                               index_valid_q;
-  logic                               index_pass_q;
-  logic          [CW_STATE_WIDTH-1:0] index_state_q;
-  cw_mode_e                           index_mode;
-  logic                               index_parity;
-  logic                               index_last;
+  logic                          index_valid_q;
+  logic                          index_pass_q;
+  state_t                        index_state_q;
+  cw_mode_e                      index_mode;
+  logic                          index_parity;
+  logic                          index_last;
 
   // Stage registers
-  logic valid_s1, valid_s2, valid_s3, valid_s4, valid_s5, valid_s6;
-  logic pass_s1, pass_s2, pass_s3, pass_s4, pass_s5, pass_s6;
-  logic last_s1, last_s2, last_s3, last_s4, last_s5, last_s6;
-  logic [CW_STATE_WIDTH-1:0] state_s1, state_s2, state_s3, state_s4, state_s5, state_s6;
-  logic [CW_RADIX-1:0] lane_valid_s1, lane_valid_s2, lane_valid_s3, lane_valid_s4, lane_valid_s5;
-  logic [CW_RADIX-1:0][CW_STATE_WIDTH-1:0] predecessor_s1;
-  logic [CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0]
-      hypothesis_s1, hypothesis_s2, hypothesis_s3, hypothesis_s4, hypothesis_s5;
-  logic [CW_RADIX-1:0][CW_PHASE_WIDTH-1:0] step_s1, step_s2;
-  metric_t [CW_RADIX-1:0] metric_s2, metric_s3;
-  phase_t [CW_RADIX-1:0] phase_s2, phase_s3, phase_s4, phase_s5;
-  phase_t [CW_RADIX-1:0] new_phase_s3, new_phase_s4, new_phase_s5;
-  metric_t [CW_RADIX-1:0] candidate_s4, candidate_s5;
-  logic [PAIRS-1:0] above_s5, below_s5;
-  metric_t metric_s6, runner_metric_s6;
-  logic [CW_LANE_WIDTH-1:0] decision_s6;
-  logic [CW_HYPOTHESIS_WIDTH-1:0] hypothesis_s6;
-  phase_t phase_s6;
+  logic valid_s1, valid_s2, valid_s3, valid_s4, valid_s5, valid_s6, valid_s7, valid_s8, valid_s9;
+  logic pass_s1, pass_s2, pass_s3, pass_s4, pass_s5, pass_s6, pass_s7, pass_s8, pass_s9;
+  logic last_s1, last_s2, last_s3, last_s4, last_s5, last_s6, last_s7, last_s8, last_s9;
+  state_t state_s1, state_s2, state_s3, state_s4, state_s5, state_s6, state_s7, state_s8, state_s9;
+  logic [CW_RADIX-1:0]
+      lane_valid_s1,
+      lane_valid_s2,
+      lane_valid_s3,
+      lane_valid_s4,
+      lane_valid_s5,
+      lane_valid_s6,
+      lane_valid_s7,
+      lane_valid_s8;
+  state_t [CW_RADIX-1:0] predecessor_s1, predecessor_s2, predecessor_s3, predecessor_s4;
+  state_t [CW_RADIX-1:0] predecessor_s5;
+  logic [CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] hypothesis_s1, hypothesis_s2;
+  phase_t [CW_RADIX-1:0] step_s1, step_s2;
+  phase_t [CW_RADIX-1:0] phase_record;
+  phase_t [CW_RADIX-1:0] phase_s2;
+  phase_t [CW_RADIX-1:0]
+      new_phase_s3, new_phase_s4, new_phase_s5, new_phase_s6, new_phase_s7, new_phase_s8;
+  metric_t [CW_RADIX-1:0] metric_s6;
+  metric_t [CW_RADIX-1:0] candidate_s7, candidate_s8;
+  logic [PAIRS-1:0] above_s8, below_s8;
+  metric_t metric_s9, runner_metric_s9;
+  lane_t decision_s9;
 
-  // State records
+  // State records. The decisions are kept for the ARTM loop input only.
   metric_t metric_bank_q[BANKS][CW_MAX_STATES];
   phase_t phase_bank_q[BANKS][CW_MAX_STATES];
+  lane_t decision_bank_q[BANKS][CW_MAX_STATES];
 
   // Select
   logic [CW_RADIX-1:0][CW_RADIX-1:0] beats;
   logic [CW_RADIX-1:0] winner_onehot, runner_onehot;
-  logic [CW_LANE_WIDTH-1:0] winner, runner;
+  lane_t winner, runner;
 
   // Margin and best state
   metric_t margin_difference;
   metric_t margin_shifted;
   logic best_replace;
   metric_t best_metric_q;
+  state_t scan_predecessor;
 
   // Configuration taken with the first symbol of every epoch
   assign adopt = !configured_q || (bm_acs_tag.epoch != epoch_q);
   assign start_mode = adopt ? ctrl_chan_pending_cfg.mode : mode_q;
   assign start_margin_shift = adopt ? ctrl_chan_pending_cfg.margin_shift : margin_shift_q;
+  assign start_phase_step = adopt ? ctrl_chan_pending_cfg.pcmfm_phase_step : phase_step_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,11 +166,13 @@ module cw_acs
       epoch_q        <= 1'b0;
       mode_q         <= CW_MODE_SOQPSK_MIL;
       margin_shift_q <= '0;
+      phase_step_q   <= '0;
     end else if (pass_start && adopt) begin
       configured_q   <= 1'b1;
       epoch_q        <= bm_acs_tag.epoch;
       mode_q         <= ctrl_chan_pending_cfg.mode;
       margin_shift_q <= ctrl_chan_pending_cfg.margin_shift;
+      phase_step_q   <= ctrl_chan_pending_cfg.pcmfm_phase_step;
     end
   end
 
@@ -178,7 +204,8 @@ module cw_acs
           parity: bm_acs_tag.parity,
           fresh: bm_acs_tag.flush || !started_q,
           slot: bm_acs_slot,
-          margin_shift: start_margin_shift
+          margin_shift: start_margin_shift,
+          phase_step: (start_mode == CW_MODE_PCMFM) ? start_phase_step : '0
       };
     end
   end
@@ -212,6 +239,9 @@ module cw_acs
       valid_s4 <= 1'b0;
       valid_s5 <= 1'b0;
       valid_s6 <= 1'b0;
+      valid_s7 <= 1'b0;
+      valid_s8 <= 1'b0;
+      valid_s9 <= 1'b0;
     end else begin
       valid_s1 <= index_valid_q;
       valid_s2 <= valid_s1;
@@ -219,6 +249,9 @@ module cw_acs
       valid_s4 <= valid_s3;
       valid_s5 <= valid_s4;
       valid_s6 <= valid_s5;
+      valid_s7 <= valid_s6;
+      valid_s8 <= valid_s7;
+      valid_s9 <= valid_s8;
     end
   end
 
@@ -229,17 +262,25 @@ module cw_acs
       last_s1  <= index_last;
       state_s1 <= index_state_q;
       for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
-        lane_valid_s1[lane] <= lane_valid(index_mode, CW_LANE_WIDTH'(lane));
-        predecessor_s1[lane] <= predecessor(
-            index_mode, index_parity, index_state_q, CW_LANE_WIDTH'(lane)
+        lane_valid_s1[lane] <= lane_valid(index_mode, lane_t'(lane));
+        predecessor_s1[lane] <= predecessor(index_mode, index_parity, index_state_q, lane_t'(lane));
+        hypothesis_s1[lane] <= hypothesis(index_mode, index_state_q, lane_t'(lane));
+        step_s1[lane] <= candidate_step(
+            index_mode, context_q[index_pass_q].phase_step, index_state_q[0], lane_t'(lane)
         );
-        hypothesis_s1[lane] <= hypothesis(index_mode, index_state_q, CW_LANE_WIDTH'(lane));
-        step_s1[lane] <= phase_step(index_mode, index_state_q[0], CW_LANE_WIDTH'(lane));
       end
     end
   end
 
-  // Predecessor read, lanes outside the trellis shape hold their registers
+  // Predecessor phase read. ARTM looks up with its full phase Th in bits 15:12, every other mode
+  // with the phase record itself.
+  always_comb begin
+    for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
+      phase_record[lane] = context_q[pass_s1].fresh ? '0
+          : phase_bank_q[pass_s1][predecessor_s1[lane]];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       pass_s2       <= pass_s1;
@@ -249,14 +290,21 @@ module cw_acs
     end
     for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
       if (valid_s1 && lane_valid_s1[lane]) begin
-        hypothesis_s2[lane] <= hypothesis_s1[lane];
-        step_s2[lane]       <= step_s1[lane];
-        if (context_q[pass_s1].fresh) begin
-          metric_s2[lane] <= '0;
-          phase_s2[lane]  <= '0;
+        predecessor_s2[lane] <= predecessor_s1[lane];
+        hypothesis_s2[lane]  <= hypothesis_s1[lane];
+        step_s2[lane]        <= step_s1[lane];
+        if (context_q[pass_s1].mode == CW_MODE_ARTM) begin
+          phase_s2[lane] <= {
+            artm_full_phase(
+                context_q[pass_s1].parity,
+                predecessor_s1[lane][CW_STATE_WIDTH-1-:3],
+                phase_record[lane][CW_PHASE_WIDTH-1],
+                lane_t'(lane)
+            ),
+            (CW_PHASE_WIDTH - ARTM_PHASE_WIDTH)'(0)
+          };
         end else begin
-          metric_s2[lane] <= metric_bank_q[pass_s1][predecessor_s1[lane]];
-          phase_s2[lane]  <= phase_bank_q[pass_s1][predecessor_s1[lane]];
+          phase_s2[lane] <= phase_record[lane];
         end
       end
     end
@@ -268,6 +316,7 @@ module cw_acs
   assign acs_bm_lookup_hypothesis = hypothesis_s2;
   assign acs_bm_lookup_phase = phase_s2;
 
+  // New phase of every candidate, for ARTM 2^15 (Th >> 3)
   always_ff @(posedge clk) begin
     if (valid_s2) begin
       pass_s3       <= pass_s2;
@@ -277,15 +326,17 @@ module cw_acs
     end
     for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
       if (valid_s2 && lane_valid_s2[lane]) begin
-        hypothesis_s3[lane] <= hypothesis_s2[lane];
-        metric_s3[lane]     <= metric_s2[lane];
-        phase_s3[lane]      <= phase_s2[lane];
-        new_phase_s3[lane]  <= phase_s2[lane] + step_s2[lane];
+        predecessor_s3[lane] <= predecessor_s2[lane];
+        if (context_q[pass_s2].mode == CW_MODE_ARTM) begin
+          new_phase_s3[lane] <= {phase_s2[lane][CW_PHASE_WIDTH-1], (CW_PHASE_WIDTH - 1)'(0)};
+        end else begin
+          new_phase_s3[lane] <= phase_s2[lane] + step_s2[lane];
+        end
       end
     end
   end
 
-  // Add
+  // Wait for the branch metric
   always_ff @(posedge clk) begin
     if (valid_s3) begin
       pass_s4       <= pass_s3;
@@ -295,10 +346,57 @@ module cw_acs
     end
     for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
       if (valid_s3 && lane_valid_s3[lane]) begin
-        hypothesis_s4[lane] <= hypothesis_s3[lane];
-        phase_s4[lane] <= phase_s3[lane];
-        new_phase_s4[lane] <= new_phase_s3[lane];
-        candidate_s4[lane] <= metric_s3[lane] + $unsigned(
+        predecessor_s4[lane] <= predecessor_s3[lane];
+        new_phase_s4[lane]   <= new_phase_s3[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      pass_s5       <= pass_s4;
+      last_s5       <= last_s4;
+      state_s5      <= state_s4;
+      lane_valid_s5 <= lane_valid_s4;
+    end
+    for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
+      if (valid_s4 && lane_valid_s4[lane]) begin
+        predecessor_s5[lane] <= predecessor_s4[lane];
+        new_phase_s5[lane]   <= new_phase_s4[lane];
+      end
+    end
+  end
+
+  // Predecessor metric read. The metric is read this late to save carrying it, which is safe
+  // because the bank is written again only by the pass after next.
+  always_ff @(posedge clk) begin
+    if (valid_s5) begin
+      pass_s6       <= pass_s5;
+      last_s6       <= last_s5;
+      state_s6      <= state_s5;
+      lane_valid_s6 <= lane_valid_s5;
+    end
+    for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
+      if (valid_s5 && lane_valid_s5[lane]) begin
+        new_phase_s6[lane] <= new_phase_s5[lane];
+        metric_s6[lane] <= context_q[pass_s5].fresh ? '0
+            : metric_bank_q[pass_s5][predecessor_s5[lane]];
+      end
+    end
+  end
+
+  // Add
+  always_ff @(posedge clk) begin
+    if (valid_s6) begin
+      pass_s7       <= pass_s6;
+      last_s7       <= last_s6;
+      state_s7      <= state_s6;
+      lane_valid_s7 <= lane_valid_s6;
+    end
+    for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
+      if (valid_s6 && lane_valid_s6[lane]) begin
+        new_phase_s7[lane] <= new_phase_s6[lane];
+        candidate_s7[lane] <= metric_s6[lane] + $unsigned(
             CW_PM_WIDTH'($signed(bm_acs_branch[lane]))
         );
       end
@@ -307,24 +405,22 @@ module cw_acs
 
   // Compare, every pair
   always_ff @(posedge clk) begin
-    if (valid_s4) begin
-      pass_s5       <= pass_s4;
-      last_s5       <= last_s4;
-      state_s5      <= state_s4;
-      lane_valid_s5 <= lane_valid_s4;
+    if (valid_s7) begin
+      pass_s8       <= pass_s7;
+      last_s8       <= last_s7;
+      state_s8      <= state_s7;
+      lane_valid_s8 <= lane_valid_s7;
       for (int unsigned low = 0; low < CW_RADIX; low++) begin
         for (int unsigned high = low + 1; high < CW_RADIX; high++) begin
-          above_s5[pair_index(low, high)] <= metric_beats(candidate_s4[low], candidate_s4[high]);
-          below_s5[pair_index(low, high)] <= metric_beats(candidate_s4[high], candidate_s4[low]);
+          above_s8[pair_index(low, high)] <= metric_beats(candidate_s7[low], candidate_s7[high]);
+          below_s8[pair_index(low, high)] <= metric_beats(candidate_s7[high], candidate_s7[low]);
         end
       end
     end
     for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
-      if (valid_s4 && lane_valid_s4[lane]) begin
-        hypothesis_s5[lane] <= hypothesis_s4[lane];
-        phase_s5[lane]      <= phase_s4[lane];
-        new_phase_s5[lane]  <= new_phase_s4[lane];
-        candidate_s5[lane]  <= candidate_s4[lane];
+      if (valid_s7 && lane_valid_s7[lane]) begin
+        new_phase_s8[lane] <= new_phase_s7[lane];
+        candidate_s8[lane] <= candidate_s7[lane];
       end
     end
   end
@@ -334,15 +430,15 @@ module cw_acs
     beats = '0;
     for (int unsigned low = 0; low < CW_RADIX; low++) begin
       for (int unsigned high = low + 1; high < CW_RADIX; high++) begin
-        beats[low][high] = above_s5[pair_index(low, high)];
-        beats[high][low] = below_s5[pair_index(low, high)];
+        beats[low][high] = above_s8[pair_index(low, high)];
+        beats[high][low] = below_s8[pair_index(low, high)];
       end
     end
 
     for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
-      winner_onehot[lane] = lane_valid_s5[lane];
+      winner_onehot[lane] = lane_valid_s8[lane];
       for (int unsigned other = 0; other < CW_RADIX; other++) begin
-        if (other != lane && lane_valid_s5[other]) begin
+        if (other != lane && lane_valid_s8[other]) begin
           if (other < lane) begin
             winner_onehot[lane] &= beats[lane][other];
           end else begin
@@ -353,9 +449,9 @@ module cw_acs
     end
 
     for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
-      runner_onehot[lane] = lane_valid_s5[lane] && !winner_onehot[lane];
+      runner_onehot[lane] = lane_valid_s8[lane] && !winner_onehot[lane];
       for (int unsigned other = 0; other < CW_RADIX; other++) begin
-        if (other != lane && lane_valid_s5[other] && !winner_onehot[other]) begin
+        if (other != lane && lane_valid_s8[other] && !winner_onehot[other]) begin
           if (other < lane) begin
             runner_onehot[lane] &= beats[lane][other];
           end else begin
@@ -367,37 +463,41 @@ module cw_acs
 
     winner = '0;
     for (int lane = CW_RADIX - 1; lane >= 0; lane--) begin
-      if (winner_onehot[lane]) winner = CW_LANE_WIDTH'(unsigned'(lane));
+      if (winner_onehot[lane]) winner = lane_t'(unsigned'(lane));
     end
     runner = winner;
     for (int lane = CW_RADIX - 1; lane >= 0; lane--) begin
-      if (runner_onehot[lane]) runner = CW_LANE_WIDTH'(unsigned'(lane));
+      if (runner_onehot[lane]) runner = lane_t'(unsigned'(lane));
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s5) begin
-      metric_bank_q[!pass_s5][state_s5] <= candidate_s5[winner];
-      phase_bank_q[!pass_s5][state_s5]  <= new_phase_s5[winner];
+    if (valid_s8) begin
+      metric_bank_q[!pass_s8][state_s8] <= candidate_s8[winner];
+      phase_bank_q[!pass_s8][state_s8]  <= new_phase_s8[winner];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s5) begin
-      pass_s6          <= pass_s5;
-      last_s6          <= last_s5;
-      state_s6         <= state_s5;
-      metric_s6        <= candidate_s5[winner];
-      runner_metric_s6 <= candidate_s5[runner];
-      decision_s6      <= winner;
-      hypothesis_s6    <= hypothesis_s5[winner];
-      phase_s6         <= phase_s5[winner];
+    if (valid_s8 && (context_q[pass_s8].mode == CW_MODE_ARTM)) begin
+      decision_bank_q[!pass_s8][state_s8] <= winner;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s8) begin
+      pass_s9          <= pass_s8;
+      last_s9          <= last_s8;
+      state_s9         <= state_s8;
+      metric_s9        <= candidate_s8[winner];
+      runner_metric_s9 <= candidate_s8[runner];
+      decision_s9      <= winner;
     end
   end
 
   // Margin
-  assign margin_difference = metric_s6 - runner_metric_s6;
-  assign margin_shifted = margin_difference >> context_q[pass_s6].margin_shift;
+  assign margin_difference = metric_s9 - runner_metric_s9;
+  assign margin_shifted = margin_difference >> context_q[pass_s9].margin_shift;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -405,41 +505,51 @@ module cw_acs
       acs_surv_best_valid     <= 1'b0;
       acs_bm_decision_valid   <= 1'b0;
     end else begin
-      acs_surv_decision_valid <= valid_s6;
-      acs_surv_best_valid     <= valid_s6 && last_s6;
-      acs_bm_decision_valid   <= valid_s6 && last_s6;
+      acs_surv_decision_valid <= valid_s9;
+      acs_surv_best_valid     <= valid_s9 && last_s9;
+      acs_bm_decision_valid   <= valid_s9 && last_s9;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s6) begin
-      acs_surv_decision_state <= state_s6;
-      acs_surv_decision       <= decision_s6;
+    if (valid_s9) begin
+      acs_surv_decision_state <= state_s9;
+      acs_surv_decision       <= decision_s9;
       acs_surv_margin         <= (margin_shifted >= CW_PM_WIDTH'(15)) ? 4'd15 : margin_shifted[3:0];
     end
   end
 
-  // Best state scan
-  assign best_replace = (state_s6 == '0) || metric_beats(metric_s6, best_metric_q);
+  // Best state scan. The predecessor's phase record and previous decision are read back from the
+  // bank this pass reads, which only the pass after next overwrites.
+  assign best_replace = (state_s9 == '0) || metric_beats(metric_s9, best_metric_q);
+  assign scan_predecessor = predecessor(
+      context_q[pass_s9].mode, context_q[pass_s9].parity, state_s9, decision_s9
+  );
 
   always_ff @(posedge clk) begin
-    if (valid_s6 && best_replace) begin
-      best_metric_q              <= metric_s6;
-      acs_bm_decision_state      <= state_s6;
-      acs_bm_decision            <= decision_s6;
-      acs_bm_decision_hypothesis <= hypothesis_s6;
-      acs_bm_decision_phase      <= phase_s6;
+    if (valid_s9 && best_replace) begin
+      best_metric_q <= metric_s9;
+      acs_bm_decision_state <= state_s9;
+      acs_bm_decision <= decision_s9;
+      acs_bm_decision_hypothesis <= hypothesis(context_q[pass_s9].mode, state_s9, decision_s9);
+      acs_bm_decision_predecessor <= scan_predecessor;
+      acs_bm_decision_phase <= context_q[pass_s9].fresh ? '0 : phase_bank_q[pass_s9][scan_predecessor];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s6 && last_s6) begin
-      acs_bm_decision_slot <= context_q[pass_s6].slot;
+    if (valid_s9 && best_replace && (context_q[pass_s9].mode == CW_MODE_ARTM)) begin
+      acs_bm_decision_previous <= context_q[pass_s9].fresh ? '0
+          : decision_bank_q[pass_s9][scan_predecessor];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s9 && last_s9) begin
+      acs_bm_decision_slot <= context_q[pass_s9].slot;
     end
   end
 
   assign acs_surv_best_state = acs_bm_decision_state;
-  assign acs_bm_decision_predecessor = '0;
-  assign acs_bm_decision_previous = '0;
 
 endmodule

@@ -2,19 +2,21 @@
 module cw_acs_checker
   import cw_pkg::*;
 #(
-    parameter int unsigned PASS_LIMIT = 40
+    parameter int unsigned PASS_LIMIT = 40,
+    parameter int unsigned LATENCY_LIMIT = 42,
+    parameter int unsigned GAP_WIDTH = 6
 ) (
     input logic                                clk,
     input logic                                rst_n,
-    input logic                                parity_offset,
     input logic                                acs_surv_start_valid,
     input logic                                surv_acs_start_ready,
     input cw_symbol_tag_t                      acs_surv_start_tag,
     input logic                                pass_start,
-    input logic                                valid_s6,
-    input logic                                last_s6,
-    input logic           [CW_STATE_WIDTH-1:0] state_s6,
-    input logic           [   CW_PM_WIDTH-1:0] metric_s6,
+    input logic           [     GAP_WIDTH-1:0] gap_q,
+    input logic                                valid_s9,
+    input logic                                last_s9,
+    input logic           [CW_STATE_WIDTH-1:0] state_s9,
+    input logic           [   CW_PM_WIDTH-1:0] metric_s9,
     input logic                                acs_surv_best_valid,
     input logic                                acs_bm_decision_valid
 );
@@ -47,9 +49,7 @@ module cw_acs_checker
   localparam int unsigned SPREAD_LIMIT = 1 << 21;
   localparam int unsigned TIME_WIDTH = 16;
 
-  // Parity offset of the epoch
-  logic                          offset_seen_q;
-  logic                          offset_epoch_q;
+  // Parity offset of the trellis, taken from its first symbol
   logic                          offset_q;
   logic                          offset;
 
@@ -63,40 +63,61 @@ module cw_acs_checker
   logic signed [CW_PM_WIDTH-1:0] low;
   logic signed [CW_PM_WIDTH-1:0] high;
 
-  // Start to best-state time of the two passes that can be in flight
+  // Largest spread seen since reset, for the tests to report
+  logic        [  CW_PM_WIDTH:0] spread_max_q;
+
+  // Start to best-state time of the two passes that can be in flight, and the pass length
+  logic        [  GAP_WIDTH-1:0] busy_q;
   logic        [ TIME_WIDTH-1:0] now_q;
   logic        [ TIME_WIDTH-1:0] start_time_q   [2];
   logic                          start_write_q;
   logic                          start_read_q;
 
-  assign offset = (!offset_seen_q || (acs_surv_start_tag.epoch != offset_epoch_q))
-      ? parity_offset : offset_q;
+  assign offset = acs_surv_start_tag.flush ? (acs_surv_start_tag.parity ^ acs_surv_start_tag.count[0])
+      : offset_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      offset_seen_q  <= 1'b0;
-      offset_epoch_q <= 1'b0;
-      offset_q       <= 1'b0;
+      offset_q <= 1'b0;
     end else if (pass_start) begin
-      offset_seen_q  <= 1'b1;
-      offset_epoch_q <= acs_surv_start_tag.epoch;
-      offset_q       <= offset;
+      offset_q <= offset;
     end
   end
 
-  assign metric_offset = metric_s6 - first_metric_q;
-  assign relative = $signed((state_s6 == '0) ? '0 : metric_offset);
-  assign low = (state_s6 == '0 || relative < low_q) ? relative : low_q;
-  assign high = (state_s6 == '0 || relative > high_q) ? relative : high_q;
+  assign metric_offset = metric_s9 - first_metric_q;
+  assign relative = $signed((state_s9 == '0) ? '0 : metric_offset);
+  assign low = (state_s9 == '0 || relative < low_q) ? relative : low_q;
+  assign high = (state_s9 == '0 || relative > high_q) ? relative : high_q;
   assign spread = (CW_PM_WIDTH + 1)'(high) - (CW_PM_WIDTH + 1)'(low);
 
   always_ff @(posedge clk) begin
-    if (valid_s6) begin
-      if (state_s6 == '0) begin
-        first_metric_q <= metric_s6;
+    if (valid_s9) begin
+      if (state_s9 == '0) begin
+        first_metric_q <= metric_s9;
       end
       low_q  <= low;
       high_q <= high;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spread_max_q <= '0;
+    end else if (valid_s9 && last_s9 && (spread > $signed(spread_max_q))) begin
+      spread_max_q <= spread;
+    end
+  end
+
+  // Cycles from a pass start until the next start may be taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+    end else if (pass_start) begin
+      busy_q <= GAP_WIDTH'(1);
+    end else if ((busy_q != '0) && (gap_q != '0)) begin
+      busy_q <= busy_q + 1'b1;
+    end else begin
+      busy_q <= '0;
     end
   end
 
@@ -125,7 +146,7 @@ module cw_acs_checker
       acs_surv_start_tag
   ));
 
-  // Index parity follows the symbol count
+  // Index parity follows the symbol count within a trellis. A parity flip always flushes.
   ParityMatchesCount :
   assert property (@(posedge clk) disable iff (!checks_on)
     pass_start |-> acs_surv_start_tag.parity == (acs_surv_start_tag.count[0] ^ offset));
@@ -133,12 +154,15 @@ module cw_acs_checker
   // Path metrics stay inside the normalization window
   MetricSpread :
   assert property (@(posedge clk) disable iff (!checks_on)
-    valid_s6 && last_s6 |-> spread < (CW_PM_WIDTH + 1)'(SPREAD_LIMIT));
+    valid_s9 && last_s9 |-> spread < (CW_PM_WIDTH + 1)'(SPREAD_LIMIT));
 
-  // Pass length
+  // Pass length and latency
   PassWithinLimit :
+  assert property (@(posedge clk) disable iff (!checks_on) busy_q <= GAP_WIDTH'(PASS_LIMIT));
+
+  LatencyWithinLimit :
   assert property (@(posedge clk) disable iff (!checks_on)
-    acs_surv_best_valid |-> now_q - start_time_q[start_read_q] <= TIME_WIDTH'(PASS_LIMIT));
+    acs_surv_best_valid |-> now_q - start_time_q[start_read_q] <= TIME_WIDTH'(LATENCY_LIMIT));
 
   BestWithDecision :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -146,18 +170,20 @@ module cw_acs_checker
 
 endmodule
 
-bind cw_acs cw_acs_checker u_cw_acs_checker (
+bind cw_acs cw_acs_checker #(
+    .GAP_WIDTH(GAP_WIDTH)
+) u_cw_acs_checker (
     .clk                  (clk),
     .rst_n                (rst_n),
-    .parity_offset        (ctrl_chan_pending_cfg.parity_offset),
     .acs_surv_start_valid (acs_surv_start_valid),
     .surv_acs_start_ready (surv_acs_start_ready),
     .acs_surv_start_tag   (acs_surv_start_tag),
     .pass_start           (pass_start),
-    .valid_s6             (valid_s6),
-    .last_s6              (last_s6),
-    .state_s6             (state_s6),
-    .metric_s6            (metric_s6),
+    .gap_q                (gap_q),
+    .valid_s9             (valid_s9),
+    .last_s9              (last_s9),
+    .state_s9             (state_s9),
+    .metric_s9            (metric_s9),
     .acs_surv_best_valid  (acs_surv_best_valid),
     .acs_bm_decision_valid(acs_bm_decision_valid)
 );

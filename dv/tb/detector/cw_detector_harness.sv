@@ -54,6 +54,11 @@ module cw_detector_harness
     output logic                       bitout_block_last
 );
 
+  // The branch-metric unit of this build returns its metric one cycle after the lookup, and the ACS
+  // expects it CW_BRANCH_LATENCY cycles after. The harness pads the difference with registers.
+  localparam int unsigned BM_LATENCY = 1;
+  localparam int unsigned BRANCH_PAD = CW_BRANCH_LATENCY - BM_LATENCY;
+
   cw_chan_cfg_t                                                         ctrl_chan_pending_cfg;
   cw_mf_record_t                                                        mf_bm_record;
   cw_loop_input_t                                                       bm_loops_input;
@@ -67,6 +72,7 @@ module cw_detector_harness
   logic                                                                 acs_bm_lookup_slot;
   logic              [           CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] acs_bm_lookup_hypothesis;
   logic              [           CW_RADIX-1:0][     CW_PHASE_WIDTH-1:0] acs_bm_lookup_phase;
+  logic              [           CW_RADIX-1:0][        CW_BM_WIDTH-1:0] bm_pad_branch;
   logic              [           CW_RADIX-1:0][        CW_BM_WIDTH-1:0] bm_acs_branch;
   logic                                                                 acs_bm_decision_valid;
   logic                                                                 acs_bm_decision_slot;
@@ -133,63 +139,79 @@ module cw_detector_harness
   assign bitout_mode = surv_bitout_symbol.mode;
 
   cw_branch_metric u_branch_metric (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .ctrl_chan_pending_cfg     (ctrl_chan_pending_cfg),
-      .mf_bm_valid               (mf_valid),
-      .mf_bm_ready               (mf_ready),
-      .mf_bm_record              (mf_bm_record),
-      .bm_acs_valid              (bm_acs_valid),
-      .bm_acs_slot               (bm_acs_slot),
-      .bm_acs_tag                (bm_acs_tag),
-      .acs_bm_start              (acs_bm_start),
-      .acs_bm_lookup_valid       (acs_bm_lookup_valid),
-      .acs_bm_lookup_slot        (acs_bm_lookup_slot),
-      .acs_bm_lookup_hypothesis  (acs_bm_lookup_hypothesis),
-      .acs_bm_lookup_phase       (acs_bm_lookup_phase),
-      .bm_acs_branch             (bm_acs_branch),
-      .acs_bm_decision_valid     (acs_bm_decision_valid),
-      .acs_bm_decision_slot      (acs_bm_decision_slot),
-      .acs_bm_decision_state     (acs_bm_decision_state),
-      .acs_bm_decision           (acs_bm_decision),
-      .acs_bm_decision_hypothesis(acs_bm_decision_hypothesis),
-      .acs_bm_decision_phase     (acs_bm_decision_phase),
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .ctrl_chan_pending_cfg      (ctrl_chan_pending_cfg),
+      .mf_bm_valid                (mf_valid),
+      .mf_bm_ready                (mf_ready),
+      .mf_bm_record               (mf_bm_record),
+      .bm_acs_valid               (bm_acs_valid),
+      .bm_acs_slot                (bm_acs_slot),
+      .bm_acs_tag                 (bm_acs_tag),
+      .acs_bm_start               (acs_bm_start),
+      .acs_bm_lookup_valid        (acs_bm_lookup_valid),
+      .acs_bm_lookup_slot         (acs_bm_lookup_slot),
+      .acs_bm_lookup_hypothesis   (acs_bm_lookup_hypothesis),
+      .acs_bm_lookup_phase        (acs_bm_lookup_phase),
+      .bm_acs_branch              (bm_pad_branch),
+      .acs_bm_decision_valid      (acs_bm_decision_valid),
+      .acs_bm_decision_slot       (acs_bm_decision_slot),
+      .acs_bm_decision_state      (acs_bm_decision_state),
+      .acs_bm_decision            (acs_bm_decision),
+      .acs_bm_decision_hypothesis (acs_bm_decision_hypothesis),
+      .acs_bm_decision_phase      (acs_bm_decision_phase),
       .acs_bm_decision_predecessor(acs_bm_decision_predecessor),
-      .acs_bm_decision_previous  (acs_bm_decision_previous),
-      .bm_loops_valid            (loops_valid),
-      .bm_loops_input            (bm_loops_input)
+      .acs_bm_decision_previous   (acs_bm_decision_previous),
+      .bm_loops_valid             (loops_valid),
+      .bm_loops_input             (bm_loops_input)
   );
 
+  // Branch metric padding
+  if (BRANCH_PAD == 0) begin : g_no_pad
+    assign bm_acs_branch = bm_pad_branch;
+  end else begin : g_pad
+    logic [CW_RADIX-1:0][CW_BM_WIDTH-1:0] pad_q[BRANCH_PAD];
+
+    always_ff @(posedge clk) begin
+      pad_q[0] <= bm_pad_branch;
+      for (int unsigned stage = 1; stage < BRANCH_PAD; stage++) begin
+        pad_q[stage] <= pad_q[stage-1];
+      end
+    end
+
+    assign bm_acs_branch = pad_q[BRANCH_PAD-1];
+  end
+
   cw_acs u_acs (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .ctrl_chan_pending_cfg     (ctrl_chan_pending_cfg),
-      .bm_acs_valid              (bm_acs_valid),
-      .bm_acs_slot               (bm_acs_slot),
-      .bm_acs_tag                (bm_acs_tag),
-      .acs_bm_start              (acs_bm_start),
-      .acs_bm_lookup_valid       (acs_bm_lookup_valid),
-      .acs_bm_lookup_slot        (acs_bm_lookup_slot),
-      .acs_bm_lookup_hypothesis  (acs_bm_lookup_hypothesis),
-      .acs_bm_lookup_phase       (acs_bm_lookup_phase),
-      .bm_acs_branch             (bm_acs_branch),
-      .acs_bm_decision_valid     (acs_bm_decision_valid),
-      .acs_bm_decision_slot      (acs_bm_decision_slot),
-      .acs_bm_decision_state     (acs_bm_decision_state),
-      .acs_bm_decision           (acs_bm_decision),
-      .acs_bm_decision_hypothesis(acs_bm_decision_hypothesis),
-      .acs_bm_decision_phase     (acs_bm_decision_phase),
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .ctrl_chan_pending_cfg      (ctrl_chan_pending_cfg),
+      .bm_acs_valid               (bm_acs_valid),
+      .bm_acs_slot                (bm_acs_slot),
+      .bm_acs_tag                 (bm_acs_tag),
+      .acs_bm_start               (acs_bm_start),
+      .acs_bm_lookup_valid        (acs_bm_lookup_valid),
+      .acs_bm_lookup_slot         (acs_bm_lookup_slot),
+      .acs_bm_lookup_hypothesis   (acs_bm_lookup_hypothesis),
+      .acs_bm_lookup_phase        (acs_bm_lookup_phase),
+      .bm_acs_branch              (bm_acs_branch),
+      .acs_bm_decision_valid      (acs_bm_decision_valid),
+      .acs_bm_decision_slot       (acs_bm_decision_slot),
+      .acs_bm_decision_state      (acs_bm_decision_state),
+      .acs_bm_decision            (acs_bm_decision),
+      .acs_bm_decision_hypothesis (acs_bm_decision_hypothesis),
+      .acs_bm_decision_phase      (acs_bm_decision_phase),
       .acs_bm_decision_predecessor(acs_bm_decision_predecessor),
-      .acs_bm_decision_previous  (acs_bm_decision_previous),
-      .acs_surv_start_valid      (acs_surv_start_valid),
-      .acs_surv_start_tag        (acs_surv_start_tag),
-      .surv_acs_start_ready      (surv_acs_start_ready),
-      .acs_surv_decision_valid   (acs_surv_decision_valid),
-      .acs_surv_decision_state   (acs_surv_decision_state),
-      .acs_surv_decision         (acs_surv_decision),
-      .acs_surv_margin           (acs_surv_margin),
-      .acs_surv_best_valid       (acs_surv_best_valid),
-      .acs_surv_best_state       (acs_surv_best_state)
+      .acs_bm_decision_previous   (acs_bm_decision_previous),
+      .acs_surv_start_valid       (acs_surv_start_valid),
+      .acs_surv_start_tag         (acs_surv_start_tag),
+      .surv_acs_start_ready       (surv_acs_start_ready),
+      .acs_surv_decision_valid    (acs_surv_decision_valid),
+      .acs_surv_decision_state    (acs_surv_decision_state),
+      .acs_surv_decision          (acs_surv_decision),
+      .acs_surv_margin            (acs_surv_margin),
+      .acs_surv_best_valid        (acs_surv_best_valid),
+      .acs_surv_best_state        (acs_surv_best_state)
   );
 
   cw_survivor u_survivor (

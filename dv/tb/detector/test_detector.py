@@ -69,8 +69,8 @@ def derotate(value, phase):
     return [(i, q), (q, -i), (-i, -q), (-q, i)][(phase >> 14) & 3]
 
 
-# Trellis shapes. SOQPSK follows the numerics; PCM/FM and ARTM are the stand-in tables that hold
-# the places of the shapes still to be specified (zero branch metrics, zero phase steps).
+# Trellis shapes of doc/numerics.rst. This bench runs the branch-metric unit of the build, which gives
+# zero branch metrics outside SOQPSK, so only the connectivity of PCM/FM and ARTM is seen here.
 
 def state_count(mode):
     return {PCMFM: 4, ARTM: 32}.get(mode, 2)
@@ -79,9 +79,10 @@ def state_count(mode):
 def lanes(mode, state, parity):
     """Predecessor and alpha (None outside SOQPSK) of every candidate of an ending state."""
     if mode == PCMFM:
-        return [(((lane & 1) << 1) | ((state >> 1) & 1), None) for lane in range(2)]
+        return [(2 * (state & 1) + lane, None) for lane in range(2)]
     if mode == ARTM:
-        return [(((((state >> 2) - lane - parity) & 7) << 2) | lane, None) for lane in range(4)]
+        before = 5 - parity
+        return [(4 * (((state >> 2) - before * lane) % 8) + lane, None) for lane in range(4)]
     return [(state, 1 if state == 0 else -1), (1 - state, 0)]
 
 
@@ -584,7 +585,7 @@ async def soqpsk_mil_noise_free(dut):
 
 @cocotb.test()
 async def pcmfm_artm_shapes(dut):
-    """PCM/FM and ARTM stand-in shapes, mode changes among all four modes, ARTM tilt rotation."""
+    """PCM/FM and ARTM connectivity, mode changes among all four modes, ARTM tilt rotation."""
     bench, rng = await start_bench(dut, 303, gap_max=6, ready_rate=0.8)
     epochs = [
         Epoch(70, ARTM, 48, 0, 0),
