@@ -41,18 +41,22 @@ module cw_bit_out
   logic pop;
   logic reversal_clk;
 
-  // Symbol to bits
+  // Symbol to bits. ARTM sends u = E mod 4 Gray mapped as u[1] and then u[1] xor u[0], PCM/FM sends
+  // a[n-2] = E >> 1, and SOQPSK candidate 0 carries data bit 1.
   always_comb begin
     push_entry.pair          = surv_bitout_symbol.mode == CW_MODE_ARTM;
     push_entry.margin        = surv_bitout_symbol.margin;
     push_entry.locked        = surv_bitout_symbol.locked;
     push_entry.trellis_first = surv_bitout_symbol.trellis_first;
-    if (surv_bitout_symbol.mode == CW_MODE_ARTM) begin
-      push_entry.bits = surv_bitout_symbol.decision;
-    end else begin
-      // Candidate 0 carries data bit 1
-      push_entry.bits = {~surv_bitout_symbol.decision[0], 1'b0};
-    end
+    case (surv_bitout_symbol.mode)
+      CW_MODE_ARTM: begin
+        push_entry.bits = {
+          surv_bitout_symbol.state[1], surv_bitout_symbol.state[1] ^ surv_bitout_symbol.state[0]
+        };
+      end
+      CW_MODE_PCMFM: push_entry.bits = {surv_bitout_symbol.state[1], 1'b0};
+      default: push_entry.bits = {~surv_bitout_symbol.decision[0], 1'b0};
+    endcase
   end
 
   // Reversal stack
@@ -122,8 +126,12 @@ module cw_bit_out
 
   assign surv_bitout_ready = ready_q;
 
-  // Count and state are not needed to map a symbol
+  // Only part of the symbol is needed to map it
   logic unused_symbol;
-  assign unused_symbol = ^{surv_bitout_symbol.count, surv_bitout_symbol.state};
+  assign unused_symbol = ^{
+    surv_bitout_symbol.count,
+    surv_bitout_symbol.state[CW_STATE_WIDTH-1:2],
+    surv_bitout_symbol.decision[1]
+  };
 
 endmodule
