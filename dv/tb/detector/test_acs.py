@@ -1,0 +1,586 @@
+# ACS, survivor and bit output in PCM/FM and ARTM, with the testbench as the branch-metric unit
+
+import os
+import random
+import sys
+from collections import deque
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb_tools import runner as cocotb_runner
+from cocotb_tools.check_results import get_results
+
+REPO_ROOT = Path(__file__).resolve().parents[3]
+BUILD_ROOT = Path(os.environ.get("CW_BUILD_ROOT", REPO_ROOT / "build"))
+BUILD_JOBS = int(os.environ.get("CW_BUILD_JOBS", "2"))
+MODEL_DIR = REPO_ROOT / "dv" / "model"
+UNIT_LISTS = ["rtl/cw_acs.f", "rtl/cw_survivor.f", "rtl/cw_output.f"]
+CLOCK_PERIOD_NS = 2
+
+# The runner hands sys.path to the simulator as PYTHONPATH
+if str(MODEL_DIR) not in sys.path:
+    sys.path.insert(0, str(MODEL_DIR))
+
+from cwmodel import channel, fixed_artm, fixed_pcmfm, waveforms  # noqa: E402
+
+PCMFM, ARTM = 2, 3
+LANES = 4
+BRANCH_LATENCY = 4
+HYPOTHESIS_BITS = 7
+PHASE_BITS = 16
+BRANCH_BITS = 20
+PM_BITS = 24
+SPS = 4
+
+
+def wrap(value, bits):
+    return int(value) & ((1 << bits) - 1)
+
+
+def to_signed(value, bits):
+    value = wrap(value, bits)
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def clamp_depth(depth):
+    return min(48, max(16, depth & ~7))
+
+
+# Stimulus: segments of one waveform, each an epoch or a flush inside one
+
+@dataclass
+class Segment:
+    length: int
+    depth: int = 48
+    margin_shift: int = 0
+    new_epoch: bool = True
+    flip: bool = False
+    index: float = 0.7
+
+
+@dataclass
+class Symbol:
+    count: int
+    parity: int
+    epoch: int
+    flush: int
+    depth: int
+    margin_shift: int
+    phase_step: int
+    record: object
+
+
+@dataclass
+class Expected:
+    decisions: list
+    margins: list
+    best: int
+    decision: int
+    hypothesis: int
+    predecessor: int
+    phase: int
+    previous: int
+    table: object
+    energy: object
+    branch: object
+
+
+def noisy_interpolants(mode, bits, ebn0_db, amplitude, rng, index=None):
+    wave = waveforms.transmit(mode, bits, SPS, index=index)
+    bits_per_symbol = 2 if mode == waveforms.ARTM_CPM else 1
+    noisy = channel.add_noise(wave.samples, SPS, ebn0_db, bits_per_symbol, rng)
+    return fixed_pcmfm.quantize(noisy[None], amplitude)
+
+
+def artm_symbols(segments, seed, ebn0_db=8.0):
+    """ARTM records for the segments, with the pulses of each symbol's own parity."""
+    rng = np.random.default_rng(seed)
+    count = sum(segment.length for segment in segments)
+    settings = fixed_artm.artm_settings(fixed_pcmfm.signal_amplitude(ebn0_db, 2, SPS))
+    x = noisy_interpolants(waveforms.ARTM_CPM, rng.integers(0, 2, 2 * count + 16).astype(np.int8),
+                           ebn0_db, settings.amplitude, rng)
+    by_parity = [fixed_artm.records_from_interpolants(x, settings, count, offset)[0] for offset in (0, 1)]
+    symbols = []
+    offset = 0
+    epoch = 0
+    n = 0
+    for position, segment in enumerate(segments):
+        if position > 0 and segment.new_epoch:
+            epoch ^= 1
+        if segment.flip:
+            offset ^= 1
+        for k in range(segment.length):
+            parity = (n + offset) & 1
+            symbols.append(Symbol(n, parity, epoch, int(k == 0), segment.depth, segment.margin_shift, 0,
+                                  by_parity[parity ^ (n & 1)][n]))
+            n += 1
+    return symbols, settings.energy_gain
+
+
+def pcmfm_symbols(segments, seed, ebn0_db=7.0):
+    """PCM/FM records, each segment from its own transmission at its own index."""
+    rng = np.random.default_rng(seed)
+    symbols = []
+    registers = []
+    epoch = 0
+    n = 0
+    for position, segment in enumerate(segments):
+        if position > 0 and segment.new_epoch:
+            epoch ^= 1
+        settings = fixed_pcmfm.pcmfm_settings(segment.index, fixed_pcmfm.signal_amplitude(ebn0_db, 1, SPS))
+        x = noisy_interpolants(waveforms.PCM_FM, rng.integers(0, 2, segment.length + 16).astype(np.int8),
+                               ebn0_db, settings.amplitude, rng, segment.index)
+        y, y_el = fixed_pcmfm.records_from_interpolants(x, settings, segment.length)
+        for k in range(segment.length):
+            symbols.append(Symbol(n, n & 1, epoch, int(k == 0), segment.depth, segment.margin_shift,
+                                  settings.registers.phase_step, (y[0, k], y_el[0, k])))
+            registers.append(settings.registers)
+            n += 1
+    return symbols, registers
+
+
+# Bit-exact expectations from the model
+
+def metric_spread(metric):
+    relative = [to_signed(int(value) - int(metric[0]), PM_BITS) for value in metric]
+    return max(relative) - min(relative)
+
+
+def artm_expected(symbols, energy_gain):
+    trellis = fixed_artm.ArtmTrellis(energy_gain)
+    expected = []
+    spread = 0
+    last_winners = None
+    for symbol in symbols:
+        if symbol.flush:
+            trellis.flush()
+            last_winners = None
+        phase = trellis.phase[0].copy()
+        result = trellis.step(symbol.record[None], symbol.parity, symbol.margin_shift)
+        best = int(result.best_state[0])
+        decision = int(result.decision[0])
+        source = int(fixed_artm.PREDECESSORS[symbol.parity][best, decision])
+        previous = 0 if last_winners is None else int(last_winners[source])
+        expected.append(Expected(
+            [int(v) for v in result.decisions[0]], [int(v) for v in result.margins[0]], best, decision,
+            (decision << 2) | (best & 3), source, int(phase[source]), previous,
+            result.hypotheses[0], result.energy, result.branch[0]))
+        last_winners = result.decisions[0].copy()
+        spread = max(spread, metric_spread(trellis.metric[0]))
+    return expected, spread
+
+
+def pcmfm_expected(symbols, registers):
+    trellis = fixed_pcmfm.PcmfmTrellis(registers[0])
+    expected = []
+    spread = 0
+    for symbol, regs in zip(symbols, registers):
+        trellis.registers = regs
+        if symbol.flush:
+            trellis.flush()
+        phase = trellis.phase[0].copy()
+        y, y_el = symbol.record
+        result = trellis.step(y[None], y_el[None], symbol.margin_shift)
+        best = int(result.best_state[0])
+        decision = int(result.decision[0])
+        source = int(fixed_pcmfm.PREDECESSOR[best, decision])
+        expected.append(Expected(
+            [int(v) for v in result.decisions[0]], [int(v) for v in result.margins[0]], best, decision,
+            2 * best + decision, source, int(phase[source]), 0,
+            result.hypotheses[0], np.asarray(regs.energy, dtype=np.int64), result.branch[0]))
+        spread = max(spread, metric_spread(trellis.metric[0]))
+    return expected, spread
+
+
+def trellises(symbols):
+    """Index ranges of the trellises that a later flush closes."""
+    starts = [n for n, symbol in enumerate(symbols) if symbol.flush]
+    return list(zip(starts[:-1], [start - 1 for start in starts[1:]]))
+
+
+def traced_expected(mode, symbols, expected, locked):
+    """Traced symbols by count, and the output bits in order, from the model traceback."""
+    traced = {}
+    bits = []
+    for first, last in trellises(symbols):
+        part = range(first, last + 1)
+        decisions = np.array([[expected[n].decisions for n in part]])
+        margins = np.array([[expected[n].margins for n in part]])
+        best = np.array([[expected[n].best for n in part]])
+        depth = clamp_depth(symbols[first].depth)
+        if mode == ARTM:
+            predecessor = fixed_artm.artm_predecessor_of([symbols[n].parity for n in part])
+        else:
+            predecessor = fixed_pcmfm.pcmfm_predecessor
+        result = fixed_pcmfm.traceback(decisions, margins, best, depth, predecessor)
+        states = result.states[0]
+        if mode == ARTM:
+            symbol_bits = fixed_artm.artm_bits(states[None])[0].reshape(-1, 2)
+        else:
+            symbol_bits = fixed_pcmfm.pcmfm_bits(states)[:, None]
+        for r, n in enumerate(part):
+            state = int(states[r])
+            margin = int(result.margins[0, r])
+            count = symbols[n].count
+            traced[count] = (state, expected[n].decisions[state], margin, locked(count), int(r == 0))
+            for k, bit in enumerate(symbol_bits[r]):
+                bits.append((int(bit), margin, locked(count), int(r == 0 and k == 0)))
+    return traced, bits
+
+
+# Branch metrics as the branch-metric unit computes them
+
+def artm_branch(entry, hypothesis, phase):
+    c, u = (hypothesis >> 2) & 3, hypothesis & 3
+    index = 2 * ((phase >> 12) & 15)
+    g = entry.table[c, u]
+    real = fixed_pcmfm.rsh(int(g[0]) * int(fixed_artm.ROTATION_COS[index])
+                           + int(g[1]) * int(fixed_artm.ROTATION_SIN[index]), 14)
+    return real - int(entry.energy[c, u])
+
+
+def pcmfm_branch(entry, hypothesis, phase):
+    e = hypothesis & 7
+    cos, sin = fixed_pcmfm.cos_sin(np.array([phase]))
+    w = entry.table[e]
+    real = fixed_pcmfm.rsh(int(w[0]) * int(cos[0]) + int(w[1]) * int(sin[0]), 14)
+    return real - int(entry.energy[e])
+
+
+# Bench
+
+@dataclass
+class Run:
+    mode: int
+    symbols: list
+    expected: list
+    traced: dict
+    bits: list
+    spread: int
+    received_bits: list = field(default_factory=list)
+
+
+class Bench:
+    def __init__(self, dut, rng, locked, gap_max=3, symbol_cycles=0, ready=None):
+        self.dut = dut
+        self.rng = rng
+        self.locked = locked
+        self.gap_max = gap_max
+        self.symbol_cycles = symbol_cycles
+        self.ready = ready or (lambda cycle: int(rng.random() < 0.7))
+        self.cycle = 0
+        self.fifo_max = 0
+
+    async def reset(self):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        for name in ("bm_valid", "seq_valid", "seq_locked", "m_axis_tready"):
+            getattr(dut, name).value = 0
+        dut.branch.value = 0
+        dut.rst_n.value = 0
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    def configure(self, mode, symbol):
+        dut = self.dut
+        dut.cfg_mode.value = mode
+        dut.cfg_traceback_depth.value = symbol.depth
+        dut.cfg_margin_shift.value = symbol.margin_shift
+        dut.cfg_pcmfm_phase_step.value = symbol.phase_step
+
+    def present(self, symbol, slot):
+        dut = self.dut
+        dut.bm_slot.value = slot
+        dut.bm_sample_index.value = wrap(4 * symbol.count, 16)
+        dut.bm_count.value = wrap(symbol.count, 16)
+        dut.bm_parity.value = symbol.parity
+        dut.bm_epoch.value = symbol.epoch
+        dut.bm_flush.value = symbol.flush
+
+    async def run(self, run, limit):
+        dut = self.dut
+        rng = self.rng
+        symbols, expected = run.symbols, run.expected
+        branch_of = artm_branch if run.mode == ARTM else pcmfm_branch
+        states = 32 if run.mode == ARTM else 4
+        lanes = 4 if run.mode == ARTM else 2
+        lookups = [0, 0]
+
+        slots = [None, None]
+        busy = [False, False]
+        fill = 0
+        pass_slot = 0
+        index = 0
+        gap = 0
+        last_fill = -10**9
+        branch_due = {}
+        in_pass = deque()
+        state_next = 0
+        decided = 0
+        flags = deque()
+        flag_due = 0
+        traced_seen = set()
+        begin = self.cycle
+
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            assert self.cycle - begin < limit, (
+                f"watchdog: {index}/{len(symbols)} symbols, {decided} decided, "
+                f"{len(traced_seen)}/{len(run.traced)} traced, {len(run.received_bits)}/{len(run.bits)} bits")
+
+            # Branch metrics of the lookup four cycles back, noise on every other cycle
+            dut.branch.value = branch_due.pop(self.cycle, rng.getrandbits(LANES * BRANCH_BITS))
+
+            # Slot fill, paced at symbol_cycles when set
+            if gap > 0:
+                gap -= 1
+            elif slots[fill] is None and index < len(symbols) and self.cycle - last_fill >= self.symbol_cycles:
+                slots[fill] = index
+                fill ^= 1
+                index += 1
+                last_fill = self.cycle
+                gap = rng.randint(0, self.gap_max) if rng.random() < 0.5 else 0
+
+            presenting = slots[pass_slot] is not None and not busy[pass_slot]
+            if presenting:
+                symbol = symbols[slots[pass_slot]]
+                self.configure(run.mode, symbol)
+                self.present(symbol, pass_slot)
+            dut.bm_valid.value = int(presenting)
+
+            if flags and flags[0][1] <= self.cycle:
+                count, _ = flags.popleft()
+                dut.seq_valid.value = 1
+                dut.seq_locked.value = self.locked(count)
+            else:
+                dut.seq_valid.value = 0
+
+            ready = self.ready(self.cycle)
+            dut.m_axis_tready.value = ready
+
+            await ReadOnly()
+
+            if presenting and int(dut.bm_start.value):
+                busy[pass_slot] = True
+                in_pass.append(slots[pass_slot])
+                pass_slot ^= 1
+
+            if int(dut.lookup_valid.value):
+                slot = int(dut.lookup_slot.value)
+                n = slots[slot]
+                assert n is not None, "lookup on an empty slot"
+                state = lookups[slot]
+                lookups[slot] = (state + 1) % states
+                hypotheses = int(dut.lookup_hypothesis.value)
+                phases = int(dut.lookup_phase.value)
+                packed = 0
+                for lane in range(LANES):
+                    hypothesis = (hypotheses >> (HYPOTHESIS_BITS * lane)) & 0x7F
+                    phase = (phases >> (PHASE_BITS * lane)) & 0xFFFF
+                    if lane < lanes:
+                        value = branch_of(expected[n], hypothesis, phase)
+                        want = int(expected[n].branch[state, lane])
+                        assert value == want, (
+                            f"symbol {n} state {state} lane {lane}: lookup {hypothesis:#x} at phase {phase:#06x} "
+                            f"gives {value}, the model's branch is {want}")
+                    else:
+                        value = rng.getrandbits(BRANCH_BITS)
+                    packed |= wrap(value, BRANCH_BITS) << (BRANCH_BITS * lane)
+                branch_due[self.cycle + BRANCH_LATENCY] = packed
+
+            if int(dut.state_valid.value):
+                n = in_pass[0]
+                state = int(dut.state_index.value)
+                assert state == state_next, f"symbol {n}: state {state}, expected {state_next}"
+                got = (int(dut.state_decision.value), int(dut.state_margin.value))
+                want = (expected[n].decisions[state], expected[n].margins[state])
+                assert got == want, f"symbol {n} state {state}: decision, margin {got}, expected {want}"
+                state_next += 1
+
+            if int(dut.decision_valid.value):
+                slot = int(dut.decision_slot.value)
+                n = slots[slot]
+                assert n == in_pass[0], f"decision for slot {slot} holds symbol {n}, pass of {in_pass[0]}"
+                assert int(dut.best_valid.value), "decision without best state"
+                assert state_next == states, f"symbol {n}: {state_next} of {states} states"
+                e = expected[n]
+                got = (int(dut.best_state.value), int(dut.decision_state.value), int(dut.decision.value),
+                       int(dut.decision_hypothesis.value), int(dut.decision_predecessor.value),
+                       int(dut.decision_phase.value))
+                want = (e.best, e.best, e.decision, e.hypothesis, e.predecessor, e.phase)
+                assert got == want, f"symbol {n}: best, E*, c*, e*, S*, phase {got}, expected {want}"
+                if run.mode == ARTM:
+                    previous = int(dut.decision_previous.value)
+                    assert previous == e.previous, f"symbol {n}: previous {previous}, expected {e.previous}"
+                slots[slot] = None
+                busy[slot] = False
+                in_pass.popleft()
+                state_next = 0
+                decided += 1
+                flag_due = max(flag_due + 1, self.cycle + rng.randint(1, 30))
+                flags.append((symbols[n].count, flag_due))
+
+            if int(dut.traced_valid.value):
+                count = int(dut.traced_count.value)
+                got = (int(dut.traced_state.value), int(dut.traced_decision.value),
+                       int(dut.traced_margin.value), int(dut.traced_locked.value),
+                       int(dut.traced_trellis_first.value))
+                assert count in run.traced, f"traced symbol {count} not expected"
+                assert count not in traced_seen, f"symbol {count} traced twice"
+                assert got == run.traced[count], f"traced symbol {count}: {got}, expected {run.traced[count]}"
+                traced_seen.add(count)
+
+            if int(dut.m_axis_tvalid.value) and ready:
+                data = int(dut.m_axis_tdata.value)
+                user = int(dut.m_axis_tuser.value)
+                got = (data & 1, data >> 4, user >> 1, user & 1)
+                k = len(run.received_bits)
+                assert k < len(run.bits), f"extra bit {got}"
+                assert got == run.bits[k], f"bit {k}: (bit, reliability, locked, discontinuity) {got}, " \
+                    f"expected {run.bits[k]}"
+                run.received_bits.append(got)
+
+            self.fifo_max = max(self.fifo_max, int(dut.u_out_buffer.level_q.value))
+
+            if (decided == len(symbols) and len(traced_seen) == len(run.traced)
+                    and len(run.received_bits) == len(run.bits) and not flags):
+                break
+
+        for _ in range(50):
+            await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert int(dut.drop_count.value) == 0, f"{int(dut.drop_count.value)} bits dropped"
+        assert int(dut.overflow.value) == 0, "overflow"
+        spread = int(dut.u_acs.u_cw_acs_checker.spread_max_q.value)
+        assert spread == run.spread, f"largest metric spread {spread}, model {run.spread}"
+        return spread
+
+
+def locked_flags(seed):
+    rng = random.Random(seed)
+    flags = [rng.random() < 0.5 for _ in range(1 << 16)]
+    return lambda count: int(flags[count])
+
+
+async def start(dut, seed, **options):
+    dut.rst_n.value = 0
+    cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start())
+    rng = random.Random(seed)
+    locked = locked_flags(seed)
+    bench = Bench(dut, rng, locked, **options)
+    await bench.reset()
+    return bench
+
+
+def prepare(mode, symbols, expected, spread, locked):
+    traced, bits = traced_expected(mode, symbols, expected, locked)
+    return Run(mode, symbols, expected, traced, bits, spread)
+
+
+def stall_ready(rng, rate=0.6, stall_rate=0.004, stall_max=60):
+    stall = [0]
+
+    def ready(cycle):
+        if stall[0] > 0:
+            stall[0] -= 1
+            return 0
+        if rng.random() < stall_rate:
+            stall[0] = rng.randint(10, stall_max)
+            return 0
+        return int(rng.random() < rate)
+
+    return ready
+
+
+@cocotb.test()
+async def artm_against_model(dut):
+    """ARTM through a flush, a depth change and a parity flip, with output back-pressure."""
+    rng = random.Random(31)
+    bench = await start(dut, 31, gap_max=4, ready=stall_ready(rng))
+    segments = [Segment(100, 48, 0), Segment(60, 48, 0, new_epoch=False), Segment(70, 24, 2),
+                Segment(60, 24, 2, new_epoch=False, flip=True), Segment(1, 16, 0)]
+    symbols, gain = artm_symbols(segments, 31)
+    expected, spread = artm_expected(symbols, gain)
+    run = prepare(ARTM, symbols, expected, spread, bench.locked)
+    spread = await bench.run(run, limit=200000)
+    dut._log.info("%d symbols, %d traced, %d bits, largest metric spread %d (limit %d), FIFO peak %d",
+                  len(symbols), len(run.traced), len(run.bits), spread, 1 << 21, bench.fifo_max)
+
+
+@cocotb.test()
+async def pcmfm_against_model(dut):
+    """PCM/FM through a flush, a depth change and an index change, with output back-pressure."""
+    rng = random.Random(41)
+    bench = await start(dut, 41, gap_max=4, ready=stall_ready(rng))
+    segments = [Segment(120, 32, 0), Segment(80, 32, 0, new_epoch=False), Segment(100, 16, 3, index=0.5),
+                Segment(1, 16, 0, index=0.5)]
+    symbols, registers = pcmfm_symbols(segments, 41)
+    expected, spread = pcmfm_expected(symbols, registers)
+    run = prepare(PCMFM, symbols, expected, spread, bench.locked)
+    spread = await bench.run(run, limit=200000)
+    dut._log.info("%d symbols, %d traced, %d bits, largest metric spread %d (limit %d), FIFO peak %d",
+                  len(symbols), len(run.traced), len(run.bits), spread, 1 << 21, bench.fifo_max)
+
+
+@cocotb.test()
+async def artm_final_traceback_at_line_rate(dut):
+    """A 55-symbol ARTM final traceback at D = 48 with the sink at line rate: 110 bits, no drop."""
+    # 10 Msym/s is 48 cycles a symbol at 480 MHz, and the 20 Mb/s sink takes a bit every 24 cycles
+    bench = await start(dut, 51, gap_max=0, symbol_cycles=48, ready=lambda cycle: int(cycle % 24 == 0))
+    segments = [Segment(127, 48, 0), Segment(127, 48, 0, new_epoch=False), Segment(1, 48, 0)]
+    symbols, gain = artm_symbols(segments, 51)
+    expected, spread = artm_expected(symbols, gain)
+    run = prepare(ARTM, symbols, expected, spread, bench.locked)
+    await bench.run(run, limit=200000)
+    dut._log.info("%d bits, output FIFO peak %d of 128", len(run.bits), bench.fifo_max)
+    assert bench.fifo_max > 100, f"FIFO peak {bench.fifo_max}, the final traceback did not arrive at once"
+
+
+# Pytest entry point
+
+def merged_file_list(build_dir, harness):
+    paths = []
+    for file_list in UNIT_LISTS:
+        for line in (REPO_ROOT / file_list).read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("//") and line not in paths:
+                paths.append(line)
+    paths.append(harness)
+    build_dir.mkdir(parents=True, exist_ok=True)
+    merged = build_dir / "sources.f"
+    merged.write_text("".join(f"{REPO_ROOT / path}\n" for path in paths))
+    return merged
+
+
+def test_acs():
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+    build_dir = BUILD_ROOT / "detector" / "acs"
+    testcases = ["artm_against_model", "pcmfm_against_model", "artm_final_traceback_at_line_rate"]
+    simulator = cocotb_runner.get_runner("verilator")
+    simulator.build(
+        hdl_toplevel="cw_acs_harness",
+        build_args=["-f", str(merged_file_list(build_dir, "dv/tb/detector/cw_acs_harness.sv")), "--assert",
+                    "--x-assign", "unique", "--x-initial", "unique"],
+        build_dir=build_dir,
+        cwd=REPO_ROOT,
+        always=True,
+    )
+    results = simulator.test(
+        hdl_toplevel="cw_acs_harness",
+        hdl_toplevel_lang="verilog",
+        test_module=Path(__file__).stem,
+        testcase=testcases,
+        seed=29,
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+29"],
+        build_dir=build_dir,
+        test_dir=build_dir,
+    )
+    test_count, failure_count = get_results(results)
+    assert test_count == len(testcases), f"{test_count} of {len(testcases)} tests ran"
+    assert failure_count == 0, f"{failure_count} of {test_count} tests failed"
