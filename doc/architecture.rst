@@ -113,10 +113,12 @@ pending set stays stable until every unit has switched.
      - a prepared hypothesis table waits for its trellis pass
    * - ``acs_bm_lookup_*, bm_acs_branch``
      - per lane
-     - predecessor phase and hypothesis code out, rotated branch metric back the next cycle
+     - predecessor phase and hypothesis code out, rotated branch metric back ``CW_BRANCH_LATENCY`` (4)
+       cycles later
    * - ``acs_bm_decision_*``
      - 
-     - best state, its winning candidate, hypothesis code and predecessor phase
+     - best state, its winning candidate, hypothesis code, predecessor, the predecessor's phase and its
+       decision in the previous pass
    * - ``bm_loops_valid/input``
      - ``cw_loop_input_t``
      - zero-delay decision with its correlations, once per symbol, never stalled

@@ -102,7 +102,9 @@ First review
      - medium
      - 128-entry FIFO, a reversal buffer that holds a whole final traceback, and new-trellis decisions that
        wait until the final traceback has read the old words.
-     - Not yet covered. Needs ARTM. The final traceback itself is exercised in ``test_detector.py``.
+     - ``test_acs.py::artm_final_traceback_at_line_rate``, two 55-symbol final tracebacks at D = 48 with
+       symbols 48 cycles apart and a bit taken every 24 cycles. No bit is dropped and the FIFO peaks at 107.
+       The branch metrics come from the testbench, not from the branch-metric unit.
    * - R11
      - One channel is past 40,000 cells, and four channels would take hours and about 60 GB to route.
      - medium

@@ -36,9 +36,10 @@ Features not built
 ------------------
 
 * PCM/FM and ARTM CPM detection in the RTL. Both are specified bit for bit in :doc:`numerics` and modelled in
-  fixed and floating point, but the branch-metric unit gives zero branch metrics in these modes, the trellis
-  connectivity in ``cw_trellis_pkg`` is a placeholder, and the new configuration fields (PCM/FM tables, ARTM
-  energy gain) have no registers.
+  fixed and floating point. The ACS, the survivor memory and the bit output run both modes and match the
+  models in ``test_acs.py``, where the testbench supplies the branch metrics. The branch-metric unit still
+  gives zero branch metrics in these modes, and the new configuration fields (PCM/FM tables, ARTM energy
+  gain) have no registers.
 * The ARTM parity retry of the sequencer. Its state exists behind a parameter that is off, and the event
   record has no field to carry a parity flip to the interpolator.
 * SOQPSK-TG at the top level. The RTL and the model support it, and only the unit tests run it.

@@ -72,6 +72,9 @@ reach there. Everything else is tested at the top level.
    * - ``dv/tb/detector/test_detector.py``
      - branch metrics, ACS and traceback against an independent Viterbi, noise-free SOQPSK-MIL, depth epochs and flushes, reliabilities, loop inputs, back-pressure, 16-bit count wrap, survivor layouts for 2, 4 and 32 states
      - cycles per symbol
+   * - ``dv/tb/detector/test_acs.py``
+     - ACS, survivor memory, bit output and output FIFO in PCM/FM and ARTM against the bit-exact models, with the testbench as branch-metric unit: every lookup, decision, margin, best state, predecessor and previous decision, traced symbol and output bit, flushes, depth and index epochs, an ARTM parity flip, back-pressure
+     - metric spread against the window, FIFO peak of an ARTM final traceback at line rate
    * - ``dv/tb/loops/test_loops.py``
      - every loop event, sequencer transition, counter pulse, locked flag and Eb/N0 report against an independent implementation, resets in traffic
      - 
@@ -157,6 +160,8 @@ construction, and only the front-end test counts its holds. Automatic counting a
    * - every sequencer transition
      - ``test_loops.py``
    * - flush with a final traceback
-     - ``test_detector.py``
+     - ``test_detector.py``, ``test_acs.py``
+   * - ARTM final traceback of 55 symbols (110 bits) with the sink at line rate
+     - ``test_acs.py::artm_final_traceback_at_line_rate``
    * - APB access waiting on a cache load
      - ``test_mf_bank.py``
