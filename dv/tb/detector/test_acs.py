@@ -36,6 +36,9 @@ BRANCH_BITS = 20
 PM_BITS = 24
 SPS = 4
 
+# 10 Msym/s at 8 samples per symbol leaves 48 cycles a symbol, and the pass may take 40 of them
+ARTM_PASS_BUDGET = 40
+
 
 def wrap(value, bits):
     return int(value) & ((1 << bits) - 1)
@@ -274,6 +277,7 @@ class Bench:
         self.ready = ready or (lambda cycle: int(rng.random() < 0.7))
         self.cycle = 0
         self.fifo_max = 0
+        self.starts = []
 
     async def reset(self):
         dut = self.dut
@@ -367,6 +371,7 @@ class Bench:
             await ReadOnly()
 
             if presenting and int(dut.bm_start.value):
+                self.starts.append(self.cycle)
                 busy[pass_slot] = True
                 in_pass.append(slots[pass_slot])
                 pass_slot ^= 1
@@ -452,6 +457,9 @@ class Bench:
                     and len(run.received_bits) == len(run.bits) and not flags):
                 break
 
+        await RisingEdge(dut.clk)
+        dut.bm_valid.value = 0
+        dut.seq_valid.value = 0
         for _ in range(50):
             await RisingEdge(dut.clk)
         await ReadOnly()
@@ -460,6 +468,10 @@ class Bench:
         spread = int(dut.u_acs.u_cw_acs_checker.spread_max_q.value)
         assert spread == run.spread, f"largest metric spread {spread}, model {run.spread}"
         return spread
+
+    def pass_cycles(self):
+        """Shortest time between two pass starts."""
+        return min(later - earlier for earlier, later in zip(self.starts, self.starts[1:]))
 
 
 def locked_flags(seed):
@@ -509,8 +521,28 @@ async def artm_against_model(dut):
     expected, spread = artm_expected(symbols, gain)
     run = prepare(ARTM, symbols, expected, spread, bench.locked)
     spread = await bench.run(run, limit=200000)
-    dut._log.info("%d symbols, %d traced, %d bits, largest metric spread %d (limit %d), FIFO peak %d",
-                  len(symbols), len(run.traced), len(run.bits), spread, 1 << 21, bench.fifo_max)
+    dut._log.info("%d symbols, %d traced, %d bits, largest metric spread %d (limit %d), FIFO peak %d, "
+                  "%d cycles per pass", len(symbols), len(run.traced), len(run.bits), spread, 1 << 21,
+                  bench.fifo_max, bench.pass_cycles())
+    assert bench.pass_cycles() <= ARTM_PASS_BUDGET, f"ARTM pass of {bench.pass_cycles()} cycles"
+
+
+@cocotb.test()
+async def artm_ties(dut):
+    """ARTM with the energy term off and silent stretches, so candidates and states tie."""
+    rng = random.Random(61)
+    bench = await start(dut, 61, gap_max=2, ready=stall_ready(rng))
+    segments = [Segment(90, 16, 0), Segment(60, 16, 0, new_epoch=False), Segment(1, 16, 0)]
+    symbols, _ = artm_symbols(segments, 61)
+    for symbol in symbols:
+        if symbol.count % 40 < 25:
+            symbol.record = np.zeros_like(symbol.record)
+    expected, spread = artm_expected(symbols, 0)
+    run = prepare(ARTM, symbols, expected, spread, bench.locked)
+    await bench.run(run, limit=100000)
+    ties = sum(1 for e in expected for m in e.margins if m == 0)
+    dut._log.info("%d symbols, %d state decisions with margin 0", len(symbols), ties)
+    assert ties > 1000, f"only {ties} tied decisions"
 
 
 @cocotb.test()
@@ -524,8 +556,9 @@ async def pcmfm_against_model(dut):
     expected, spread = pcmfm_expected(symbols, registers)
     run = prepare(PCMFM, symbols, expected, spread, bench.locked)
     spread = await bench.run(run, limit=200000)
-    dut._log.info("%d symbols, %d traced, %d bits, largest metric spread %d (limit %d), FIFO peak %d",
-                  len(symbols), len(run.traced), len(run.bits), spread, 1 << 21, bench.fifo_max)
+    dut._log.info("%d symbols, %d traced, %d bits, largest metric spread %d (limit %d), FIFO peak %d, "
+                  "%d cycles per pass", len(symbols), len(run.traced), len(run.bits), spread, 1 << 21,
+                  bench.fifo_max, bench.pass_cycles())
 
 
 @cocotb.test()
@@ -561,7 +594,7 @@ def merged_file_list(build_dir, harness):
 def test_acs():
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
     build_dir = BUILD_ROOT / "detector" / "acs"
-    testcases = ["artm_against_model", "pcmfm_against_model", "artm_final_traceback_at_line_rate"]
+    testcases = ["artm_against_model", "artm_ties", "pcmfm_against_model", "artm_final_traceback_at_line_rate"]
     simulator = cocotb_runner.get_runner("verilator")
     simulator.build(
         hdl_toplevel="cw_acs_harness",
