@@ -1,6 +1,7 @@
 // top: cw_demod
 rtl/cw_pkg.sv
 rtl/cw_trellis_pkg.sv
+rtl/cw_branch_metric_pkg.sv
 rtl/cw_clock_gate.sv
 rtl/cw_reset_sync.sv
 rtl/cw_sram_1p.sv
@@ -11,6 +12,12 @@ rtl/cw_freq_acq.sv
 rtl/cw_interp.sv
 rtl/cw_coef_ram.sv
 rtl/cw_mf_bank.sv
+rtl/cw_branch_metric_sine.sv
+rtl/cw_branch_metric_multiply.sv
+rtl/cw_branch_metric_lane.sv
+rtl/cw_branch_metric_artm.sv
+rtl/cw_branch_metric_pcmfm.sv
+rtl/cw_branch_metric_decision.sv
 rtl/cw_branch_metric.sv
 rtl/cw_acs.sv
 rtl/cw_survivor.sv

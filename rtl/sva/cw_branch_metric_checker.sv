@@ -19,8 +19,11 @@ module cw_branch_metric_checker
     input logic          [                1:0] slot_full_q,
     input logic          [                1:0] slot_busy_q,
     input logic                                prep_take,
-    input cw_mode_e                            take_mode,
-    input logic          [                4:0] take_tilt,
+    input logic                                prep_done,
+    input logic                                prep_busy_q,
+    input logic                                fill_slot_q,
+    input logic                                artm_take,
+    input logic          [                4:0] artm_tilt,
     input logic                                head_flush,
     input logic                                bm_loops_valid,
     input logic          [CW_SYMBOL_WIDTH-1:0] loops_count
@@ -89,10 +92,23 @@ module cw_branch_metric_checker
   BusySlotIsFull :
   assert property (@(posedge clk) disable iff (!checks_on) (slot_busy_q & ~slot_full_q) == '0);
 
+  // One symbol in preparation at a time, into a free slot
+  TakeIntoFreeSlot :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    prep_take |-> !prep_busy_q && !slot_full_q[fill_slot_q]);
+
+  DoneWhileBusy :
+  assert property (@(posedge clk) disable iff (!checks_on) prep_done |-> prep_busy_q);
+
   // The tilt restarts at every flush
   TiltZeroAtFlush :
   assert property (@(posedge clk) disable iff (!checks_on)
-    prep_take && (take_mode == CW_MODE_ARTM) && head_flush |-> take_tilt == '0);
+    artm_take && head_flush |=> artm_tilt == '0);
+
+  // A decision is held until its loop input leaves
+  DecisionsSpaced :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    acs_bm_decision_valid |=> !acs_bm_decision_valid [* (LOOPS_SPACING - 1)]);
 
   // The loops have no ready and take one input per symbol, in symbol order
   LoopsSpaced :
@@ -121,8 +137,11 @@ bind cw_branch_metric cw_branch_metric_checker u_cw_branch_metric_checker (
     .slot_full_q          (slot_full_q),
     .slot_busy_q          (slot_busy_q),
     .prep_take            (prep_take),
-    .take_mode            (take_mode),
-    .take_tilt            (take_tilt),
+    .prep_done            (prep_done),
+    .prep_busy_q          (prep_busy_q),
+    .fill_slot_q          (fill_slot_q),
+    .artm_take            (artm_take),
+    .artm_tilt            (artm_tilt),
     .head_flush           (head.tag.flush),
     .bm_loops_valid       (bm_loops_valid),
     .loops_count          (bm_loops_input.tag.count)
