@@ -1,0 +1,586 @@
+# Branch-metric unit against the bit-exact ARTM and PCM/FM models, with the testbench playing the ACS
+
+import os
+import random
+from collections import defaultdict
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb_tools import runner as cocotb_runner
+from cocotb_tools.check_results import get_results
+
+from cwmodel import channel, fixed_artm, fixed_pcmfm, waveforms
+
+REPO_ROOT = Path(__file__).resolve().parents[3]
+BUILD_ROOT = Path(os.environ.get("CW_BUILD_ROOT", REPO_ROOT / "build"))
+BUILD_JOBS = int(os.environ.get("CW_BUILD_JOBS", "2"))
+CLOCK_PERIOD_NS = 2
+
+MIL, TG, PCMFM, ARTM = 0, 1, 2, 3
+RADIX = 4
+BRANCH_LATENCY = 4
+BM_BITS = 20
+CORR_BITS = 20
+QUARTER_TURN = 1 << 14
+ALPHA_CODES = {-1: 3, 0: 0, 1: 1}
+
+# ACS timing: lookups start two cycles after the pass starts, the decision follows five cycles after the
+# last lookup, and the next pass may start three cycles after the last lookup
+LOOKUP_OFFSET = 2
+DECISION_OFFSET = 5
+NEXT_PASS_OFFSET = 3
+
+
+def wrap(value, bits):
+    return value & ((1 << bits) - 1)
+
+
+def to_signed(value, bits):
+    value = wrap(value, bits)
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def rsh(value, shift):
+    return value if shift == 0 else (value + (1 << (shift - 1))) >> shift
+
+
+# Expected values of every symbol
+
+@dataclass
+class Lookup:
+    hypotheses: list
+    phases: list
+    branches: list
+
+
+@dataclass
+class Symbol:
+    count: int
+    parity: int
+    epoch: int
+    flush: int
+    mode: int
+    record: list
+    config: dict
+    lookups: list = field(default_factory=list)
+    decision: dict = field(default_factory=dict)
+    loop: tuple = ()
+
+
+def soqpsk_hypotheses(y0, y1):
+    k_i = rsh(y1[0] * 23170, 15)
+    k_q = rsh(y1[1] * 23170, 15)
+    return {
+        -1: (-y0[1] + k_i - k_q, y0[0] + k_i + k_q),
+        0: (y0[0] + k_i, y0[1] + k_q),
+        1: (y0[1] + k_i + k_q, -y0[0] + k_q - k_i),
+    }
+
+
+def derotate(value, phase):
+    i, q = value
+    return [(i, q), (q, -i), (-i, -q), (-q, i)][(phase >> 14) & 3]
+
+
+def expect_soqpsk(symbol, rng):
+    """Lookups on random quarter-turn phases, and a random decision."""
+    table = soqpsk_hypotheses(symbol.record[0], symbol.record[1])
+    for state in range(2):
+        alphas = [1 if state == 0 else -1, 0]
+        phases = [rng.randrange(4) * QUARTER_TURN for _ in range(2)]
+        symbol.lookups.append(Lookup(
+            [ALPHA_CODES[a] for a in alphas] + [0, 0], phases + [0, 0],
+            [derotate(table[a], p)[0] for a, p in zip(alphas, phases)] + [None, None]))
+    state = rng.randrange(2)
+    lane = rng.randrange(2)
+    alpha = (1 if state == 0 else -1) if lane == 0 else 0
+    theta = rng.randrange(4) * QUARTER_TURN
+    correlation = derotate(table[alpha], theta)
+    timing = derotate(symbol.record[3], wrap(theta + alpha * QUARTER_TURN, 16))[0]
+    symbol.decision = dict(state=state, decision=lane, hypothesis=ALPHA_CODES[alpha], phase=theta,
+                           predecessor=state ^ lane, previous=0)
+    symbol.loop = (symbol.count, state, lane, correlation[0], correlation[1], timing)
+
+
+class ArtmExpectation:
+    def __init__(self):
+        self.trellis = fixed_artm.ArtmTrellis(0)
+        self.winners = None
+
+    def add(self, symbol):
+        trellis = self.trellis
+        trellis.energy_gain = symbol.config["artm_energy_gain"]
+        if symbol.flush:
+            trellis.flush()
+            self.winners = None
+        parity = symbol.parity
+        source = fixed_artm.PREDECESSORS[parity]
+        before = trellis.phase[0].copy()
+        result = trellis.step(np.array(symbol.record, dtype=np.int64)[None], parity)
+        for state in range(32):
+            phases = []
+            for lane in range(RADIX):
+                predecessor = source[state, lane]
+                top = int(before[predecessor]) >> 15
+                full = ((predecessor >> 2) + 8 * top + (5 - parity) * lane) % 16
+                phases.append(full << 12)
+            symbol.lookups.append(Lookup([(lane << 2) | (state & 3) for lane in range(RADIX)], phases,
+                                         [int(result.branch[0, state, lane]) for lane in range(RADIX)]))
+        best = int(result.best_state[0])
+        lane = int(result.decision[0])
+        predecessor = int(source[best, lane])
+        previous = 0 if self.winners is None else int(self.winners[predecessor])
+        symbol.decision = dict(state=best, decision=lane, hypothesis=(lane << 2) | (best & 3),
+                               phase=int(before[predecessor]), predecessor=predecessor, previous=previous)
+        symbol.loop = (symbol.count, best, lane, int(result.correlation[0, 0]), int(result.correlation[0, 1]),
+                       int(result.timing_error[0]))
+        self.winners = result.decisions[0].copy()
+
+
+class PcmfmExpectation:
+    def __init__(self, rng):
+        self.trellis = None
+        self.rng = rng
+
+    def add(self, symbol):
+        registers = symbol.config["pcmfm_registers"]
+        if self.trellis is None:
+            self.trellis = fixed_pcmfm.PcmfmTrellis(registers)
+        trellis = self.trellis
+        trellis.registers = registers
+        if symbol.flush:
+            trellis.flush()
+        before = trellis.phase[0].copy()
+        y = np.array(symbol.record[0], dtype=np.int64)[None]
+        el = np.array(symbol.record[3], dtype=np.int64)[None]
+        result = trellis.step(y, el)
+        for state in range(4):
+            predecessors = [2 * (state & 1) + lane for lane in range(2)]
+            symbol.lookups.append(Lookup(
+                [2 * state + lane for lane in range(2)] + [self.rng.randrange(8), self.rng.randrange(8)],
+                [int(before[p]) for p in predecessors] + [self.rng.randrange(1 << 16) for _ in range(2)],
+                [int(result.branch[0, state, lane]) for lane in range(2)] + [None, None]))
+        best = int(result.best_state[0])
+        lane = int(result.decision[0])
+        predecessor = 2 * (best & 1) + lane
+        symbol.decision = dict(state=best, decision=lane, hypothesis=2 * best + lane, phase=int(before[predecessor]),
+                               predecessor=predecessor, previous=self.rng.randrange(2))
+        symbol.loop = (symbol.count, best, lane, int(result.correlation[0, 0]), int(result.correlation[0, 1]),
+                       int(result.timing_error[0]))
+
+
+# Stimulus
+
+@dataclass
+class Epoch:
+    mode: int
+    records: list
+    config: dict
+    flush: bool = True
+    flush_at: tuple = ()
+    parity_offset: int = 0
+
+
+def random_pair(rng, amplitude):
+    if rng.random() < 0.02:
+        return (rng.choice((-32768, 32767)), rng.choice((-32768, 32767)))
+    return (rng.randint(-amplitude, amplitude), rng.randint(-amplitude, amplitude))
+
+
+def random_records(rng, count, amplitude):
+    return [[random_pair(rng, amplitude) for _ in range(4)] for _ in range(count)]
+
+
+def artm_noisy_records(seed, count, ebn0_db=9.0):
+    """Records of a noisy ARTM CPM burst at the AGC level, and the energy gain for it."""
+    rng = np.random.default_rng(seed)
+    settings = fixed_artm.artm_settings(fixed_pcmfm.signal_amplitude(ebn0_db, 2, 4))
+    bits = rng.integers(0, 2, 2 * count).astype(np.int8)
+    wave = waveforms.transmit(waveforms.ARTM_CPM, bits, 4)
+    noisy = channel.add_noise(wave.samples, 4, ebn0_db, 2, rng)
+    records = fixed_artm.records_from_interpolants(fixed_pcmfm.quantize(noisy[None], settings.amplitude),
+                                                   settings, count)[0]
+    return [[tuple(int(v) for v in pulse) for pulse in record] for record in records], settings.energy_gain
+
+
+def pcmfm_noisy_records(seed, count, ebn0_db=8.0):
+    """Records of a noisy PCM/FM burst with h = 0.7, and the registers for it."""
+    rng = np.random.default_rng(seed)
+    settings = fixed_pcmfm.pcmfm_settings(0.7, fixed_pcmfm.signal_amplitude(ebn0_db, 1, 4))
+    bits = rng.integers(0, 2, count).astype(np.int8)
+    wave = waveforms.transmit(waveforms.PCM_FM, bits, 4, index=0.7)
+    noisy = channel.add_noise(wave.samples, 4, ebn0_db, 1, rng)
+    y, el = fixed_pcmfm.records_from_interpolants(fixed_pcmfm.quantize(noisy[None], settings.amplitude),
+                                                  settings, count)
+    records = [[tuple(int(v) for v in y[0, m]), (0, 0), (0, 0), tuple(int(v) for v in el[0, m])]
+               for m in range(count)]
+    return records, settings.registers
+
+
+def random_pcmfm_registers(rng):
+    return fixed_pcmfm.PcmfmRegisters(
+        np.array([rng.randint(-6000, 6000) for _ in range(7)]),
+        np.array([[rng.randint(-8192, 8192), rng.randint(-8192, 8192)] for _ in range(8)]),
+        np.array([rng.randint(0, 9000) for _ in range(8)]),
+        rng.randrange(1 << 16))
+
+
+def build_symbols(rng, epochs):
+    symbols = []
+    artm = ArtmExpectation()
+    pcmfm = PcmfmExpectation(rng)
+    epoch_bit = 0
+    count = 0
+    for index, epoch in enumerate(epochs):
+        if index > 0:
+            epoch_bit ^= 1
+        for position, record in enumerate(epoch.records):
+            flush = int(count == 0 or (position == 0 and epoch.flush) or position in epoch.flush_at)
+            symbol = Symbol(count=wrap(count, 16), parity=(count + epoch.parity_offset) & 1, epoch=epoch_bit,
+                            flush=flush, mode=epoch.mode, record=record, config=epoch.config)
+            if epoch.mode == ARTM:
+                artm.add(symbol)
+            elif epoch.mode == PCMFM:
+                pcmfm.add(symbol)
+            else:
+                expect_soqpsk(symbol, rng)
+            symbols.append(symbol)
+            count += 1
+    return symbols
+
+
+# Bench
+
+def value_of(signal, bits=None):
+    value = int(signal.value)
+    return to_signed(value, bits) if bits else value
+
+
+def pack(values, bits):
+    word = 0
+    for index, value in enumerate(values):
+        word |= wrap(int(value), bits) << (bits * index)
+    return word
+
+
+class Bench:
+    def __init__(self, dut, rng, gap_max=3, pass_gap_max=3):
+        self.dut = dut
+        self.rng = rng
+        self.gap_max = gap_max
+        self.pass_gap_max = pass_gap_max
+        self.cycle = 0
+        self.branches_checked = 0
+        self.loops_checked = 0
+        self.accepted = []
+        self.preparations = defaultdict(list)
+
+    def set_config(self, symbol):
+        dut = self.dut
+        config = symbol.config
+        dut.cfg_mode.value = symbol.mode
+        dut.cfg_artm_energy_gain.value = config.get("artm_energy_gain", 0)
+        registers = config.get("pcmfm_registers")
+        if registers is None:
+            for name in ("feed_forward", "expected", "energy", "phase_step"):
+                getattr(dut, f"cfg_pcmfm_{name}").value = 0
+            return
+        dut.cfg_pcmfm_feed_forward.value = pack(registers.feed_forward, 16)
+        dut.cfg_pcmfm_expected.value = pack(np.asarray(registers.expected).reshape(-1), 16)
+        dut.cfg_pcmfm_energy.value = pack(registers.energy, 16)
+        dut.cfg_pcmfm_phase_step.value = int(registers.phase_step)
+
+    def drive_record(self, symbol):
+        dut = self.dut
+        dut.mf_valid.value = 1
+        dut.mf_sample_index.value = wrap(4 * symbol.count, 16)
+        dut.mf_count.value = symbol.count
+        dut.mf_parity.value = symbol.parity
+        dut.mf_epoch.value = symbol.epoch
+        dut.mf_flush.value = symbol.flush
+        for name, pair in zip(("y0", "y1", "y2", "el"), symbol.record):
+            getattr(dut, f"mf_{name}_i").value = wrap(pair[0], 16)
+            getattr(dut, f"mf_{name}_q").value = wrap(pair[1], 16)
+
+    def idle_acs(self):
+        dut = self.dut
+        dut.acs_start.value = 0
+        dut.lookup_valid.value = 0
+        dut.decision_valid.value = 0
+
+    async def reset(self, first_symbol):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.mf_valid.value = 0
+        self.idle_acs()
+        self.set_config(first_symbol)
+        dut.rst_n.value = 0
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            assert int(dut.mf_ready.value) == 0, "mf_ready high in reset"
+            assert int(dut.loops_valid.value) == 0, "loop input valid in reset"
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    def schedule_pass(self, events, symbol, start, slot):
+        """Lookups of every ending state back to back, then the decision."""
+        cycle = start + LOOKUP_OFFSET
+        for state, lookup in enumerate(symbol.lookups):
+            events[cycle].append(("lookup", slot, lookup))
+            events[cycle + BRANCH_LATENCY].append(("branch", symbol.count, state, lookup.branches))
+            cycle += 1
+        last = cycle - 1
+        events[last + DECISION_OFFSET].append(("decision", slot, symbol.decision))
+        return last + NEXT_PASS_OFFSET + (self.rng.randint(0, self.pass_gap_max) if self.rng.random() < 0.3 else 0)
+
+    def apply(self, action):
+        dut = self.dut
+        kind, slot, payload = action
+        if kind == "lookup":
+            dut.lookup_valid.value = 1
+            dut.lookup_slot.value = slot
+            dut.lookup_hypothesis.value = pack(payload.hypotheses, 7)
+            dut.lookup_phase.value = pack(payload.phases, 16)
+        else:
+            dut.decision_valid.value = 1
+            dut.decision_slot.value = slot
+            dut.decision_state.value = payload["state"]
+            dut.decision.value = payload["decision"]
+            dut.decision_hypothesis.value = payload["hypothesis"]
+            dut.decision_phase.value = payload["phase"]
+            dut.decision_predecessor.value = payload["predecessor"]
+            dut.decision_previous.value = payload["previous"]
+
+    def check_branches(self, count, state, expected):
+        word = int(self.dut.branch.value)
+        for lane, value in enumerate(expected):
+            if value is None:
+                continue
+            got = to_signed(word >> (BM_BITS * lane), BM_BITS)
+            assert got == value, f"symbol {count} state {state} lane {lane}: branch {got}, expected {value}"
+            self.branches_checked += 1
+
+    def watch_preparation(self, state):
+        """Cycles from taking a record to its full slot, per mode."""
+        unit = self.dut.u_branch_metric
+        if int(unit.prep_take.value):
+            state["start"] = (self.cycle, int(unit.take_mode.value))
+        if int(unit.prep_done.value) and state.get("start") is not None:
+            begin, mode = state.pop("start")
+            self.preparations[mode].append(self.cycle - begin)
+
+    async def run(self, symbols, limit):
+        dut = self.dut
+        rng = self.rng
+        events = defaultdict(list)
+        index = 0
+        presenting = False
+        gap = 0
+        passes = 0
+        next_start = 0
+        start_pending = None
+        loops = 0
+        valid_seen = False
+        prep = {}
+        begin = self.cycle
+
+        while loops < len(symbols):
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            assert self.cycle - begin < limit, (
+                f"watchdog: {index}/{len(symbols)} records, {passes} passes, {loops} loop inputs")
+
+            # Records, a new epoch only once every loop input of the last one is out
+            if not presenting and index < len(symbols):
+                symbol = symbols[index]
+                new_epoch = index > 0 and symbol.epoch != symbols[index - 1].epoch
+                if gap > 0:
+                    gap -= 1
+                elif not new_epoch or loops == index:
+                    if new_epoch:
+                        self.set_config(symbol)
+                    self.drive_record(symbol)
+                    presenting = True
+            if not presenting:
+                dut.mf_valid.value = 0
+
+            # ACS side
+            self.idle_acs()
+            if start_pending is not None:
+                dut.acs_start.value = 1
+                symbol = symbols[passes]
+                next_start = self.schedule_pass(events, symbol, self.cycle, start_pending)
+                passes += 1
+                start_pending = None
+            for action in events.get(self.cycle, []):
+                if action[0] != "branch":
+                    self.apply(action)
+
+            await ReadOnly()
+
+            for action in events.pop(self.cycle, []):
+                if action[0] == "branch":
+                    self.check_branches(*action[1:])
+            self.watch_preparation(prep)
+
+            if presenting and int(dut.mf_ready.value):
+                presenting = False
+                self.accepted.append((self.cycle, symbols[index].mode))
+                index += 1
+                gap = rng.randint(0, self.gap_max) if rng.random() < 0.5 else 0
+
+            valid_seen = bool(int(dut.acs_valid.value))
+            if valid_seen and passes < len(symbols) and self.cycle + 1 >= next_start:
+                count = value_of(dut.acs_count)
+                assert count == symbols[passes].count, (
+                    f"pass {passes}: slot holds symbol {count}, expected {symbols[passes].count}")
+                start_pending = value_of(dut.acs_slot)
+
+            if int(dut.loops_valid.value):
+                got = (value_of(dut.loops_count), value_of(dut.loops_best_state), value_of(dut.loops_decision),
+                       value_of(dut.loops_correlation_i, CORR_BITS), value_of(dut.loops_correlation_q, CORR_BITS),
+                       value_of(dut.loops_timing_error, CORR_BITS))
+                expected = symbols[loops].loop
+                assert got == expected, f"loop input {loops}: got {got}, expected {expected}"
+                loops += 1
+                self.loops_checked += 1
+
+    def report(self, log):
+        names = {MIL: "SOQPSK-MIL", TG: "SOQPSK-TG", PCMFM: "PCM/FM", ARTM: "ARTM"}
+        for mode, cycles in sorted(self.preparations.items()):
+            log.info("%s preparation: %d to %d cycles from take to full slot over %d records", names[mode],
+                     min(cycles), max(cycles), len(cycles))
+
+
+async def start_bench(dut, seed, **options):
+    dut.rst_n.value = 0
+    Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start()
+    rng = random.Random(seed)
+    return Bench(dut, rng, **options), rng
+
+
+def soqpsk_config():
+    return {}
+
+
+# Tests
+
+@cocotb.test()
+async def artm_records(dut):
+    """Noisy and random ARTM records in both parities, a flush inside an epoch, a gain change without a
+    flush and an SOQPSK epoch between two ARTM trellises."""
+    bench, rng = await start_bench(dut, 11)
+    noisy, gain = artm_noisy_records(5, 160)
+    epochs = [
+        Epoch(ARTM, noisy, {"artm_energy_gain": gain}, flush_at=(83,)),
+        Epoch(ARTM, random_records(rng, 90, 12000), {"artm_energy_gain": rng.randrange(1 << 16)},
+              flush=False),
+        Epoch(MIL, random_records(rng, 30, 8000), soqpsk_config(), parity_offset=1),
+        Epoch(ARTM, random_records(rng, 80, 32767), {"artm_energy_gain": 65535}, parity_offset=1),
+    ]
+    symbols = build_symbols(rng, epochs)
+    await bench.reset(symbols[0])
+    await bench.run(symbols, limit=100000)
+    bench.report(dut._log)
+    dut._log.info("%d symbols, %d branch metrics and %d loop inputs checked", len(symbols),
+                  bench.branches_checked, bench.loops_checked)
+
+
+@cocotb.test()
+async def pcmfm_records(dut):
+    """Noisy PCM/FM records with the h = 0.7 tables, a flush inside the epoch, an SOQPSK epoch that
+    leaves the delay lines alone, and random tables."""
+    bench, rng = await start_bench(dut, 22)
+    noisy, registers = pcmfm_noisy_records(7, 200)
+    epochs = [
+        Epoch(PCMFM, noisy, {"pcmfm_registers": registers}, flush_at=(97,)),
+        Epoch(TG, random_records(rng, 30, 8000), soqpsk_config()),
+        Epoch(PCMFM, random_records(rng, 80, 20000), {"pcmfm_registers": random_pcmfm_registers(rng)}),
+        Epoch(PCMFM, random_records(rng, 60, 32767), {"pcmfm_registers": random_pcmfm_registers(rng)},
+              flush=False),
+    ]
+    symbols = build_symbols(rng, epochs)
+    await bench.reset(symbols[0])
+    await bench.run(symbols, limit=100000)
+    bench.report(dut._log)
+    dut._log.info("%d symbols, %d branch metrics and %d loop inputs checked", len(symbols),
+                  bench.branches_checked, bench.loops_checked)
+
+
+@cocotb.test()
+async def soqpsk_records(dut):
+    """Random SOQPSK-MIL and SOQPSK-TG records on random quarter-turn phases."""
+    bench, rng = await start_bench(dut, 33)
+    epochs = [
+        Epoch(MIL, random_records(rng, 150, 32767), soqpsk_config()),
+        Epoch(TG, random_records(rng, 150, 3000), soqpsk_config(), flush_at=(40, 41)),
+    ]
+    symbols = build_symbols(rng, epochs)
+    await bench.reset(symbols[0])
+    await bench.run(symbols, limit=100000)
+    dut._log.info("%d symbols, %d branch metrics and %d loop inputs checked", len(symbols),
+                  bench.branches_checked, bench.loops_checked)
+
+
+@cocotb.test()
+async def preparation_cycles(dut):
+    """Records back to back and the ACS at full speed: cycles per record of every mode."""
+    bench, rng = await start_bench(dut, 44, gap_max=0, pass_gap_max=0)
+    artm, gain = artm_noisy_records(9, 120)
+    pcmfm, registers = pcmfm_noisy_records(10, 120)
+    epochs = [
+        Epoch(ARTM, artm, {"artm_energy_gain": gain}),
+        Epoch(PCMFM, pcmfm, {"pcmfm_registers": registers}),
+        Epoch(MIL, random_records(rng, 120, 8000), soqpsk_config()),
+    ]
+    symbols = build_symbols(rng, epochs)
+    await bench.reset(symbols[0])
+    await bench.run(symbols, limit=100000)
+    bench.report(dut._log)
+    budgets = {ARTM: 46, PCMFM: 22}
+    for mode, budget in budgets.items():
+        worst = max(bench.preparations[mode])
+        assert worst <= budget, f"mode {mode}: preparation takes {worst} cycles"
+    start = 0
+    for epoch in epochs:
+        window = [cycle for cycle, mode in bench.accepted[start + 20:start + len(epoch.records)]]
+        dut._log.info("mode %d: %.2f cycles per record at full speed", epoch.mode,
+                      (window[-1] - window[0]) / (len(window) - 1))
+        start += len(epoch.records)
+
+
+# Pytest entry point
+
+def test_branch_metric():
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+    build_dir = BUILD_ROOT / "branch_metric"
+    simulator = cocotb_runner.get_runner("verilator")
+    testcases = ["artm_records", "pcmfm_records", "soqpsk_records", "preparation_cycles"]
+
+    # Verilator fills every variable with random values, so nothing starts from zero
+    simulator.build(
+        hdl_toplevel="cw_branch_metric_harness",
+        build_args=["-f", "rtl/cw_branch_metric.f", "dv/tb/branch_metric/cw_branch_metric_harness.sv",
+                    "--assert", "--x-assign", "unique", "--x-initial", "unique"],
+        build_dir=build_dir,
+        cwd=REPO_ROOT,
+        always=True,
+    )
+    results = simulator.test(
+        hdl_toplevel="cw_branch_metric_harness",
+        hdl_toplevel_lang="verilog",
+        test_module=Path(__file__).stem,
+        testcase=testcases,
+        seed=31,
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+31"],
+        build_dir=build_dir,
+        test_dir=build_dir,
+    )
+    test_count, failure_count = get_results(results)
+    assert test_count == len(testcases), f"{test_count} of {len(testcases)} tests ran"
+    assert failure_count == 0, f"{failure_count} of {test_count} tests failed"
