@@ -44,7 +44,9 @@ module               job
 ``cw_interp``        modulo-1 decrementing counter, cubic Farrow interpolator, symbol tags, epoch start
 ``cw_coef_ram``      coefficient RAM (``cw_sram_1p``, 256 x 32) and its APB and cache-load arbiter, always on
 ``cw_mf_bank``       interpolant ring, pulse cache, four multipliers, one record per symbol
-``cw_branch_metric`` hypothesis table, per-state rotation, decided correlation and timing error
+``cw_branch_metric`` hypothesis slots and lookup, with its preparation per mode (``_artm``, ``_pcmfm``), four
+                     shared multipliers (``_multiply``), four lane rotators (``_lane``) and the loop inputs
+                     (``_decision``)
 ``cw_acs``           radix-4 add-compare-select, path metrics and feedback phases, best state
 ``cw_survivor``      survivor RAM (``cw_sram_1p``, 64 x 256), block and final traceback
 ``cw_sync_loops``    phase and timing PI loops, one event per symbol

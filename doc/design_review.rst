@@ -24,9 +24,9 @@ First review
        by about 152 degrees a symbol and ARTM never locks.
      - high
      - The branch-metric unit keeps the common tilt in a 5-bit accumulator in units of pi/16, 0 at every flush,
-       and rotates each matched-filter record by it (:doc:`numerics`, "ARTM CPM").
-     - ``test_detector.py`` checks the tilt sequence over 280 ARTM symbols and across flushes. The ARTM
-       arithmetic of :doc:`numerics` is not yet built, so the steady-state case is not yet covered.
+       and folds it into the index of every rotation (:doc:`numerics`, "Branch metrics and trellis, ARTM CPM").
+     - ``test_branch_metric.py`` checks every ARTM branch metric and loop input against the bit-exact model
+       over 330 symbols with flushes. A locked ARTM channel is not yet run at the top level.
    * - R2
      - Software loads coefficients or reads a counter of a channel in OFF or HOLD. The access waits on a
        stopped or reset unit and hangs APB for every channel.

@@ -69,6 +69,9 @@ reach there. Everything else is tested at the top level.
    * - ``dv/tb/mf_bank/test_mf_bank.py``
      - every mode's pulse set, tap counts 0, 1 and 32, ARTM parity sets, cache reload at every epoch, APB against a cache load, a load frozen by a stopped clock, back-pressure, full-rate budget
      - APB wait bound (66 cycles at the RAM), cycles per record
+   * - ``dv/tb/branch_metric/test_branch_metric.py``
+     - branch-metric unit alone with the testbench as ACS: every branch metric and loop input against ``fixed_artm`` and ``fixed_pcmfm`` over noisy and random records, both ARTM parities, a flush inside a trellis, an energy gain change without a flush, PCM/FM h = 0.7 and random tables, delay lines kept across an SOQPSK epoch, SOQPSK on random quarter turns
+     - cycles per ARTM and PCM/FM record
    * - ``dv/tb/detector/test_detector.py``
      - branch metrics, ACS and traceback against an independent Viterbi, noise-free SOQPSK-MIL, depth epochs and flushes, reliabilities, loop inputs, back-pressure, 16-bit count wrap, survivor layouts for 2, 4 and 32 states
      - cycles per symbol

@@ -44,6 +44,7 @@ module cw_branch_metric
 
   localparam int unsigned BUFFER_DEPTH = 2;
   localparam int unsigned SLOTS = 2;
+  localparam int unsigned ALPHAS = 3;
   localparam int unsigned HALF_SQRT2_SHIFT = 15;
   localparam logic signed [CW_BM_B_WIDTH-1:0] HALF_SQRT2 = 17'sd23170;
 
@@ -97,6 +98,7 @@ module cw_branch_metric
   logic                                       reserved_done_q;
   logic signed        [     CW_HYP_WIDTH-1:0] half_i;
   logic signed        [     CW_HYP_WIDTH-1:0] half_q;
+  cw_bm_entry_t       [           ALPHAS-1:0] hypotheses;
   cw_bm_table_write_t                         soqpsk_write;
   cw_bm_table_write_t                         artm_write;
   cw_bm_table_write_t                         pcmfm_write;
@@ -226,19 +228,19 @@ module cw_branch_metric
   assign half_q = $signed(result.total[3][HALF_SQRT2_SHIFT+:CW_HYP_WIDTH]);
 
   always_comb begin
+    hypotheses[0].i = -CW_HYP_WIDTH'(work_q.y[0].q) + CW_HYP_WIDTH'(half_i) - CW_HYP_WIDTH'(half_q);
+    hypotheses[0].q = CW_HYP_WIDTH'(work_q.y[0].i) + CW_HYP_WIDTH'(half_i) + CW_HYP_WIDTH'(half_q);
+    hypotheses[1].i = CW_HYP_WIDTH'(work_q.y[0].i) + CW_HYP_WIDTH'(half_i);
+    hypotheses[1].q = CW_HYP_WIDTH'(work_q.y[0].q) + CW_HYP_WIDTH'(half_q);
+    hypotheses[2].i = CW_HYP_WIDTH'(work_q.y[0].q) + CW_HYP_WIDTH'(half_i) + CW_HYP_WIDTH'(half_q);
+    hypotheses[2].q = -CW_HYP_WIDTH'(work_q.y[0].i) + CW_HYP_WIDTH'(half_q) - CW_HYP_WIDTH'(half_i);
+  end
+
+  always_comb begin
     soqpsk_write = '0;
-    soqpsk_write.entry_write = CW_BM_ENTRIES'(3'b111);
-    soqpsk_write.bias_write = CW_BM_ENTRIES'(3'b111);
-    soqpsk_write.entry[0].i     = -CW_HYP_WIDTH'(work_q.y[0].q) + CW_HYP_WIDTH'(half_i) -
-        CW_HYP_WIDTH'(half_q);
-    soqpsk_write.entry[0].q     = CW_HYP_WIDTH'(work_q.y[0].i) + CW_HYP_WIDTH'(half_i) +
-        CW_HYP_WIDTH'(half_q);
-    soqpsk_write.entry[1].i = CW_HYP_WIDTH'(work_q.y[0].i) + CW_HYP_WIDTH'(half_i);
-    soqpsk_write.entry[1].q = CW_HYP_WIDTH'(work_q.y[0].q) + CW_HYP_WIDTH'(half_q);
-    soqpsk_write.entry[2].i     = CW_HYP_WIDTH'(work_q.y[0].q) + CW_HYP_WIDTH'(half_i) +
-        CW_HYP_WIDTH'(half_q);
-    soqpsk_write.entry[2].q     = -CW_HYP_WIDTH'(work_q.y[0].i) + CW_HYP_WIDTH'(half_q) -
-        CW_HYP_WIDTH'(half_i);
+    soqpsk_write.entry_write = soqpsk_done ? CW_BM_ENTRIES'({ALPHAS{1'b1}}) : '0;
+    soqpsk_write.bias_write = soqpsk_done ? CW_BM_ENTRIES'({ALPHAS{1'b1}}) : '0;
+    soqpsk_write.entry[ALPHAS-1:0] = hypotheses;
   end
 
   // ARTM and PCM/FM preparation
@@ -344,11 +346,7 @@ module cw_branch_metric
     case (work_mode_q)
       CW_MODE_ARTM: table_write = artm_write;
       CW_MODE_PCMFM: table_write = pcmfm_write;
-      CW_MODE_SOQPSK_MIL, CW_MODE_SOQPSK_TG: begin
-        table_write = soqpsk_write;
-        table_write.entry_write = soqpsk_done ? soqpsk_write.entry_write : '0;
-        table_write.bias_write = soqpsk_done ? soqpsk_write.bias_write : '0;
-      end
+      CW_MODE_SOQPSK_MIL, CW_MODE_SOQPSK_TG: table_write = soqpsk_write;
       default: table_write = '0;
     endcase
   end
