@@ -255,11 +255,19 @@ offset register                type reset       fields
 0x074  LOCK_OFF_THRESHOLD      RW   0x00000000  19:0 VALUE ``lock_off_threshold``
 0x078  PHASE_KF_ACQ            RW   0x00000000  7:0 MANT, 12:8 SHIFT
 0x07C  FREQ_AID_DWELL          RW   0x00000000  15:0 VALUE ``freq_aid_dwell``
+0x080  ARTM_ENERGY_GAIN        RW   0x00000000  15:0 VALUE ``artm_energy_gain`` (Q12.4)
+0x084  PCMFM_PHASE_STEP        RW   0x00000000  15:0 VALUE ``pcmfm_phase_step``
+0x0A0  PCMFM_FEED_FORWARD[0]   RW   0x00000000  15:0 VALUE ``pcmfm_feed_forward[k]`` (signed), entry ``k`` at
+       to [6]                                   ``0x0A0 + 4 * k``
+0x0C0  PCMFM_EXPECTED[0] to    RW   0x00000000  15:0 I, 31:16 Q of ``pcmfm_expected[k]`` (signed), entry ``k``
+       [7]                                      at ``0x0C0 + 4 * k``
+0x0E0  PCMFM_ENERGY[0] to [7]  RW   0x00000000  15:0 VALUE ``pcmfm_energy[k]``, entry ``k`` at ``0x0E0 + 4 * k``
 ====== ======================= ==== =========== ==============================================================
 
 The nine loop gain registers map to ``phase_kp_acq_mant`` and ``phase_kp_acq_shift`` and so on (PHASE_KF_ACQ
 is the frequency aid gain ``phase_kf_acq``). They reset to 0, which leaves both loops open and the aid off
-until software writes them. Software must keep ``tap_start + tap_count``
+until software writes them. A change of ARTM_ENERGY_GAIN or of the PCM/FM tables
+does not make an APPLY a flushing one. Software must keep ``tap_start + tap_count``
 at most 36 for every pulse (16 taps per pulse in ARTM) and SUBSAMPLE_LOG2 at most WINDOW_LOG2, which the block does not check.
 
 Channel control and status

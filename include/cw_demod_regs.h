@@ -256,6 +256,37 @@
 #define CW_FREQ_AID_DWELL_VALUE_MASK       0x0000FFFFu
 #define CW_FREQ_AID_DWELL_RESET            0x00000000u
 
+/* ARTM energy gain and the PCM/FM tables */
+#define CW_ARTM_ENERGY_GAIN_OFFSET         0x080u
+#define CW_ARTM_ENERGY_GAIN_VALUE_SHIFT    0u
+#define CW_ARTM_ENERGY_GAIN_VALUE_MASK     0x0000FFFFu
+#define CW_ARTM_ENERGY_GAIN_RESET          0x00000000u
+
+#define CW_PCMFM_PHASE_STEP_OFFSET         0x084u
+#define CW_PCMFM_PHASE_STEP_VALUE_SHIFT    0u
+#define CW_PCMFM_PHASE_STEP_VALUE_MASK     0x0000FFFFu
+#define CW_PCMFM_PHASE_STEP_RESET          0x00000000u
+
+#define CW_PCMFM_FEED_FORWARD_COUNT        7u
+#define CW_PCMFM_FEED_FORWARD_OFFSET(k)    (0x0A0u + 4u * (unsigned)(k))
+#define CW_PCMFM_FEED_FORWARD_VALUE_SHIFT  0u
+#define CW_PCMFM_FEED_FORWARD_VALUE_MASK   0x0000FFFFu
+#define CW_PCMFM_FEED_FORWARD_RESET        0x00000000u
+
+#define CW_PCMFM_EXPECTED_COUNT            8u
+#define CW_PCMFM_EXPECTED_OFFSET(k)        (0x0C0u + 4u * (unsigned)(k))
+#define CW_PCMFM_EXPECTED_I_SHIFT          0u
+#define CW_PCMFM_EXPECTED_I_MASK           0x0000FFFFu
+#define CW_PCMFM_EXPECTED_Q_SHIFT          16u
+#define CW_PCMFM_EXPECTED_Q_MASK           0xFFFF0000u
+#define CW_PCMFM_EXPECTED_RESET            0x00000000u
+
+#define CW_PCMFM_ENERGY_COUNT              8u
+#define CW_PCMFM_ENERGY_OFFSET(k)          (0x0E0u + 4u * (unsigned)(k))
+#define CW_PCMFM_ENERGY_VALUE_SHIFT        0u
+#define CW_PCMFM_ENERGY_VALUE_MASK         0x0000FFFFu
+#define CW_PCMFM_ENERGY_RESET              0x00000000u
+
 /* Channel control and status */
 #define CW_APPLY_OFFSET                    0x100u
 #define CW_APPLY_BUSY_SHIFT                0u

@@ -81,6 +81,11 @@ module cw_ctrl_regs
   localparam logic [OFFSET_WIDTH-1:0] RegLockOffThreshold = 10'h01D;
   localparam logic [OFFSET_WIDTH-1:0] RegPhaseKfAcq = 10'h01E;
   localparam logic [OFFSET_WIDTH-1:0] RegFreqAidDwell = 10'h01F;
+  localparam logic [OFFSET_WIDTH-1:0] RegArtmEnergyGain = 10'h020;
+  localparam logic [OFFSET_WIDTH-1:0] RegPcmfmPhaseStep = 10'h021;
+  localparam logic [OFFSET_WIDTH-1:0] RegPcmfmFeedForward = 10'h028;
+  localparam logic [OFFSET_WIDTH-1:0] RegPcmfmExpected = 10'h030;
+  localparam logic [OFFSET_WIDTH-1:0] RegPcmfmEnergy = 10'h038;
   localparam logic [OFFSET_WIDTH-1:0] RegApply = 10'h040;
   localparam logic [OFFSET_WIDTH-1:0] RegStatus = 10'h041;
   localparam logic [OFFSET_WIDTH-1:0] RegIrqEnable = 10'h042;
@@ -94,6 +99,13 @@ module cw_ctrl_regs
   localparam logic [OFFSET_WIDTH-1:0] RegDropCount = 10'h04A;
   localparam logic [OFFSET_WIDTH-1:0] RegLockLossCount = 10'h04B;
   localparam logic [OFFSET_WIDTH-1:0] RegReacqCount = 10'h04C;
+
+  // PCM/FM tables, one word per entry
+  localparam int unsigned IndexWidth = 3;
+  localparam int unsigned SelectWidth = OFFSET_WIDTH - IndexWidth;
+  localparam logic [SelectWidth-1:0] TableFeedForward = RegPcmfmFeedForward[OFFSET_WIDTH-1:IndexWidth];
+  localparam logic [SelectWidth-1:0] TableExpected = RegPcmfmExpected[OFFSET_WIDTH-1:IndexWidth];
+  localparam logic [SelectWidth-1:0] TableEnergy = RegPcmfmEnergy[OFFSET_WIDTH-1:IndexWidth];
 
   // Coefficient words 0x800 to 0xBFC
   localparam logic [1:0] CoefWindow = 2'b10;
@@ -143,6 +155,11 @@ module cw_ctrl_regs
   logic                                                 commit;
   logic                                                 shadow_write;
   logic         [     DATA_WIDTH-1:0]                   wdata;
+  logic         [    SelectWidth-1:0]                   table_select;
+  logic         [     IndexWidth-1:0]                   table_index;
+  logic                                                 feed_forward_hit;
+  logic                                                 expected_hit;
+  logic                                                 energy_hit;
 
   logic                                                 core_in_reset;
   logic                                                 apply_write;
@@ -166,6 +183,12 @@ module cw_ctrl_regs
   logic         [      NumCounts-1:0]                   count_clear;
 
   assign wdata = bus_regs_write_data;
+
+  assign table_select = bus_regs_offset[OFFSET_WIDTH-1:IndexWidth];
+  assign table_index = bus_regs_offset[IndexWidth-1:0];
+  assign feed_forward_hit = table_select == TableFeedForward && table_index < IndexWidth'(CW_PCMFM_TAPS);
+  assign expected_hit = table_select == TableExpected;
+  assign energy_hit = table_select == TableEnergy;
 
   // Read path and decode
   always_comb begin
@@ -226,6 +249,8 @@ module cw_ctrl_regs
       RegLockOffThreshold: read_data[CW_LOCK_WIDTH-1:0] = shadow_q.lock_off_threshold;
       RegPhaseKfAcq: read_data[12:0] = {shadow_q.phase_kf_acq_shift, shadow_q.phase_kf_acq_mant};
       RegFreqAidDwell: read_data[15:0] = shadow_q.freq_aid_dwell;
+      RegArtmEnergyGain: read_data[15:0] = shadow_q.artm_energy_gain;
+      RegPcmfmPhaseStep: read_data[15:0] = shadow_q.pcmfm_phase_step;
       RegApply:
       read_data[2:0] = {
         ctrl_chan_apply_flushing, apply_pending_q, apply_pending_q | apply_running_q
@@ -259,7 +284,18 @@ module cw_ctrl_regs
       RegDropCount: read_data = chan_ctrl_drop_count;
       RegLockLossCount: read_data = count_q[CountLockLoss];
       RegReacqCount: read_data = count_q[CountReacquire];
-      default: read_hit = 1'b0;
+      default: begin
+        read_hit = feed_forward_hit | expected_hit | energy_hit;
+        if (feed_forward_hit) begin
+          read_data[15:0] = shadow_q.pcmfm_feed_forward[table_index];
+        end
+        if (expected_hit) begin
+          read_data = shadow_q.pcmfm_expected[table_index];
+        end
+        if (energy_hit) begin
+          read_data[15:0] = shadow_q.pcmfm_energy[table_index];
+        end
+      end
     endcase
   end
 
@@ -289,7 +325,7 @@ module cw_ctrl_regs
   assign regs_bus_read_data = read_data;
 
   assign commit = bus_regs_valid & bus_regs_write & read_hit & ~regs_bus_error;
-  assign shadow_write = commit & (bus_regs_offset <= RegFreqAidDwell);
+  assign shadow_write = commit & (bus_regs_offset < RegApply);
 
   // The three banks also clock during reset, so a reset that is already low at time zero, with no falling
   // edge for the simulator to see, still loads the reset values
@@ -370,7 +406,19 @@ module cw_ctrl_regs
         RegLockOffThreshold: shadow_q.lock_off_threshold <= wdata[CW_LOCK_WIDTH-1:0];
         RegPhaseKfAcq: {shadow_q.phase_kf_acq_shift, shadow_q.phase_kf_acq_mant} <= wdata[12:0];
         RegFreqAidDwell: shadow_q.freq_aid_dwell <= wdata[15:0];
-        default: shadow_q <= shadow_q;
+        RegArtmEnergyGain: shadow_q.artm_energy_gain <= wdata[15:0];
+        RegPcmfmPhaseStep: shadow_q.pcmfm_phase_step <= wdata[15:0];
+        default: begin
+          if (feed_forward_hit) begin
+            shadow_q.pcmfm_feed_forward[table_index] <= wdata[15:0];
+          end
+          if (expected_hit) begin
+            shadow_q.pcmfm_expected[table_index] <= wdata;
+          end
+          if (energy_hit) begin
+            shadow_q.pcmfm_energy[table_index] <= wdata[15:0];
+          end
+        end
       endcase
     end
   end

@@ -7,6 +7,7 @@ from cwmodel.fixed_common import ChannelConfig
 
 HEADER = Path(__file__).resolve().parents[3] / "include" / "cw_demod_regs.h"
 
+INDEXED = re.compile(r"^(\w+)\[(\d+)\]$")
 DEFINE = re.compile(r"^\s*#define\s+(CW_\w+)(\(([^)]*)\))?\s+(.+?)\s*(/\*.*)?$")
 UNSIGNED_SUFFIX = re.compile(r"\b(0x[0-9A-Fa-f]+|\d+)[uU]\b")
 
@@ -72,8 +73,40 @@ class RegisterMap:
         mask = self.names[f"CW_{register}_{field_name}_MASK"]
         return (word & mask) >> shift
 
+    def offset(self, register):
+        """Channel offset of a register, with table entries named as in the interface, PCMFM_ENERGY[3]."""
+        indexed = INDEXED.match(register)
+        if indexed:
+            name, index = indexed.group(1), int(indexed.group(2))
+            if index >= self.names[f"CW_{name}_COUNT"]:
+                raise ValueError(f"{register}: {name} has {self.names[f'CW_{name}_COUNT']} entries")
+            return self.names[f"CW_{name}_OFFSET"](index)
+        return self.names[f"CW_{register}_OFFSET"]
+
     def channel_address(self, channel, register):
-        return self.CW_CHAN_BASE(channel) + self.names[f"CW_{register}_OFFSET"]
+        return self.CW_CHAN_BASE(channel) + self.offset(register)
+
+    def table_writes(self, config):
+        """(register, value) pairs for the ARTM gain and the PCM/FM tables. The model's configuration may not
+        carry these fields yet, and a missing field is written with its reset value 0."""
+        f = self.field
+        feed_forward = getattr(config, "pcmfm_feed_forward", None) or [0] * self.CW_PCMFM_FEED_FORWARD_COUNT
+        expected = getattr(config, "pcmfm_expected", None) or [0] * self.CW_PCMFM_EXPECTED_COUNT
+        energy = getattr(config, "pcmfm_energy", None) or [0] * self.CW_PCMFM_ENERGY_COUNT
+        writes = [
+            ("ARTM_ENERGY_GAIN", f("ARTM_ENERGY_GAIN", "VALUE", getattr(config, "artm_energy_gain", 0))),
+            ("PCMFM_PHASE_STEP", f("PCMFM_PHASE_STEP", "VALUE", getattr(config, "pcmfm_phase_step", 0))),
+        ]
+        for index, tap in enumerate(feed_forward):
+            writes.append((f"PCMFM_FEED_FORWARD[{index}]", f("PCMFM_FEED_FORWARD", "VALUE", int(tap) & 0xFFFF)))
+        for index, value in enumerate(expected):
+            real, imaginary = (value.real, value.imag) if isinstance(value, complex) else \
+                (value if isinstance(value, (tuple, list)) else (value, 0))
+            writes.append((f"PCMFM_EXPECTED[{index}]", f("PCMFM_EXPECTED", "I", int(real) & 0xFFFF)
+                           | f("PCMFM_EXPECTED", "Q", int(imaginary) & 0xFFFF)))
+        for index, value in enumerate(energy):
+            writes.append((f"PCMFM_ENERGY[{index}]", f("PCMFM_ENERGY", "VALUE", value)))
+        return writes
 
     def configuration_writes(self, config):
         """(register, value) pairs that program every shadow from a ChannelConfig."""
@@ -122,4 +155,5 @@ class RegisterMap:
              | f("LOCK_CTRL", "EBN0_WINDOW_LOG2", config.ebn0_window_log2)),
             ("LOCK_ON_THRESHOLD", f("LOCK_ON_THRESHOLD", "VALUE", config.lock_on_threshold)),
             ("LOCK_OFF_THRESHOLD", f("LOCK_OFF_THRESHOLD", "VALUE", config.lock_off_threshold)),
+            *self.table_writes(config),
         ]
