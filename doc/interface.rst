@@ -280,7 +280,7 @@ offset register              type reset       fields
                                               (RO)
 0x104  STATUS                W1C  0x00000000  sticky event bits, see below
 0x108  IRQ_ENABLE            RW   0x00000000  one enable per STATUS bit, same positions
-0x10C  STATE                 RO   0x00000001  2:0 SEQ sequencer state, 4 LOCKED, 8 CORE_CLOCK
+0x10C  STATE                 RO   0x00000001  2:0 SEQ sequencer state, 4 LOCKED, 5 PARITY, 8 CORE_CLOCK
 0x110  AGC_GAIN              RO   0x00000000  15:0 VALUE, the gain in use (Q4.12)
 0x114  FLL_FREQUENCY         RO   0x00000000  31:0 VALUE, the FLL register ``F_fll`` (signed)
 0x118  EBN0                  RO   0x00000000  31:0 VALUE, ``ebn0_log2`` of the last window (signed, eighths of
@@ -298,8 +298,10 @@ offset register              type reset       fields
 
 STATE.SEQ uses the codes IDLE 0, FREQ_ACQ 1, PHASE_ACQ 2, TRACK 3, LOCKED 4. STATE.LOCKED is the locked flag
 of the latest symbol (1 when the sequencer was in LOCKED at that symbol), and CORE_CLOCK is 1 while the
-channel core clock runs. The status values (STATE.SEQ, LOCKED, AGC_GAIN, FLL_FREQUENCY, EBN0) come from the
-channel core. They hold their last value in HOLD and read their reset values (FREQ_ACQ and zeros) while the
+channel core clock runs. STATE.PARITY is the active parity offset ``o`` of the latest symbol, which is
+PARITY_OFFSET unless an ARTM parity retry has flipped it (:doc:`numerics`, "ARTM parity retry"). It reads 0
+until the first symbol. The status values (STATE.SEQ, LOCKED, PARITY, AGC_GAIN, FLL_FREQUENCY, EBN0) come
+from the channel core. They hold their last value in HOLD and read their reset values (FREQ_ACQ and zeros) while the
 core is in reset.
 
 The counters saturate at 0xFFFFFFFF. A write of any value clears a counter.
@@ -317,7 +319,7 @@ bit name              set when
 0   OVERFLOW          a bit is dropped because the output FIFO is full
 1   INPUT_STALL       a beat waits while the meter holds a sample back for credit, room or a loop event
 2   LOCK_LOSS         LOCK_LOSS_COUNT counts (the sequencer leaves TRACK or LOCKED on loss of lock)
-3   REACQUIRE         REACQ_COUNT counts (PHASE_ACQ ran out of dwell)
+3   REACQUIRE         REACQ_COUNT counts (PHASE_ACQ ran out of dwell, in ARTM after its parity retry)
 4   LOCK              the locked flag rises
 5   EPOCH_DONE        APPLY.BUSY falls after every unit of a running channel switched
 6   INPUT_SATURATION  INPUT_SAT_COUNT counts
@@ -335,7 +337,7 @@ pending set that the units read, the epoch starts with that symbol (``m_e``), EP
 PENDING falls. The units switch as the new epoch reaches them. BUSY falls, and EPOCH_DONE is set, when the
 survivor memory hands out symbol ``m_e``, which happens only after every unit has switched. That is at most
 ``D + 7`` symbols after ``m_e``, with ``D`` the traceback depth of the new epoch, and earlier when a
-reacquisition flushes the trellis in between.
+flush (a reacquisition, a loss of lock or an ARTM parity flip) ends the trellis in between.
 
 While PENDING is high, FLUSHING shows whether the change is a flushing one, that is whether the snapshot
 differs from the pending set in MODE, COUNTER_STEP, COUNTER_RECIPROCAL, TAP_COUNT, TAP_START, MF_SHIFT or

@@ -12,7 +12,7 @@ signed N-bit range, ``wrap_N(x)`` keeps the low N bits, and a rounding shift ``r
 ``(x + 2^(s-1)) >>> s`` for ``s > 0`` and ``x`` for ``s = 0``. All products are exact. Complex values are
 processed per component, I then Q, with the same rule.
 
-Every mode is specified. The ARTM parity retry of the sequencer is not yet specified.
+Every mode is specified.
 
 Indices and the start of a channel
 ----------------------------------
@@ -175,10 +175,22 @@ Interpolant ``k`` (counted from the start) has phase ``k mod 4``. Phase 0 is the
 symbol ``m = k / 4`` and carries the symbol tag:
 
 * ``count = wrap_16(m)`` and ``sample_index = wrap_16(b)``, which is ``s(m)``,
-* ``parity = (m + parity_offset) mod 2``,
+* ``parity = (m + o(m)) mod 2``, with the active offset ``o(m)`` below,
 * ``epoch``, the configuration epoch bit (see :ref:`epochs`),
 * ``flush``, set on the first symbol of a fresh trellis: symbol 0, the first symbol of a flushing epoch, and
-  the first symbol emitted at a basepoint at or after ``A(n)`` of a reacquisition event of symbol ``n``.
+  the first symbol emitted at a basepoint at or after ``A(n)`` of an event of symbol ``n`` that carries a
+  flush (a reacquisition, a loss of lock or a parity flip).
+
+The active offset is ``o(m) = parity_offset xor f(m)``. Here ``parity_offset`` is the field of the epoch of
+symbol ``m``, so it changes exactly at ``m_e`` like every symbol-rate field. ``f(m)`` is the flip bit of the
+interpolator. It is 0 at the channel start, and an event that carries a parity flip toggles it from the first
+symbol emitted at a basepoint at or after the event's application index. That symbol is also the one that
+carries the event's flush flag, so the new parity starts with a new trellis. An epoch never changes ``f``.
+Every unit takes the parity from the tag, and none derives it from the count.
+
+For example, with ``parity_offset = 0``, a flip event of symbol 208 applied at ``A = 850`` and symbols
+209 and 210 emitted at basepoints 848 and 852, symbol 209 has parity 1 and symbol 210 has parity 1 as well,
+with the flush flag. From there on ``o = 1``.
 
 Matched-filter bank
 -------------------
@@ -339,24 +351,58 @@ The sequencer is updated once per symbol after the loops, in this order:
    ============== ========================================================== ====================
    FREQ_ACQ       ``t + 1 >= freq_dwell``                                    PHASE_ACQ
    PHASE_ACQ      ``M > lock_on_threshold`` and ``t + 1 > freq_aid_dwell``   TRACK
+   PHASE_ACQ      otherwise, ``t + 1 >= phase_dwell``, ARTM and ``r = 0``    PHASE_ACQ (parity flip)
    PHASE_ACQ      otherwise, ``t + 1 >= phase_dwell``                        FREQ_ACQ (reacquire)
    TRACK          ``M < lock_off_threshold``                                 FREQ_ACQ (loss)
    TRACK          otherwise, ``t + 1 >= track_dwell``                        LOCKED
    LOCKED         ``M < lock_off_threshold``                                 FREQ_ACQ (loss)
    ============== ========================================================== ====================
 
-   ``t`` is 0 after a transition and counts up otherwise (saturating at 2^16 - 1). The state before symbol 0
-   is FREQ_ACQ. With ``freq_aid_dwell = 0`` the aid never runs and PHASE_ACQ goes to TRACK on the lock metric
-   alone.
+   ``t`` is 0 after a transition or a parity flip and counts up otherwise (saturating at 2^16 - 1). The
+   state before symbol 0 is FREQ_ACQ. With ``freq_aid_dwell = 0`` the aid never runs and PHASE_ACQ goes to
+   TRACK on the lock metric alone. ARTM means that the epoch of symbol ``n`` has ``mode`` ARTM, and ``r`` is
+   the retry flag described below.
 3. A reacquisition or a loss of lock counts in the lock-loss counter (loss only) or the reacquisition counter,
-   clears ``L_i`` and ``L_q``, and flushes the trellis as an event of symbol ``n + 8``.
+   clears ``L_i`` and ``L_q``, and flushes the trellis as an event of symbol ``n + 8``. A parity flip also
+   clears ``L_i`` and ``L_q`` and flushes, and its event carries the flip as well.
 
 When symbol ``n`` enters FREQ_ACQ, its own event already carries ``I_phase = 0``, while the phase step
 computed from ``n`` is kept. The thresholds are unsigned 20-bit values compared with the signed 21-bit ``M``.
 
+ARTM parity retry
+~~~~~~~~~~~~~~~~~
+
+The ARTM trellis locks only if the tags give the even symbols the index 4/16, which the receiver cannot know
+at the start. So in ARTM a PHASE_ACQ that runs out of dwell first tries the other parity before it gives up.
+At such a symbol ``n`` (ARTM, PHASE_ACQ, no lock, ``t + 1 >= phase_dwell``, ``r = 0``) the sequencer
+
+* stays in PHASE_ACQ with ``t = 0`` for symbol ``n + 1``, so the retry has a full ``phase_dwell`` and the
+  frequency aid runs again for its first ``freq_aid_dwell`` symbols,
+* clears ``L_i`` and ``L_q``, and sets ``r = 1``,
+* keeps ``I_phase``, ``I_timing`` and the ``C(n - 1)`` of the frequency aid,
+* counts in no counter and sets no status bit, because the state does not change,
+* sends the flip with a flush in the event of symbol ``n + 8``, applied at ``A(n + 8)``.
+
+The interpolator toggles ``f`` at that event (see "Interpolator"), and the first symbol it emits at a basepoint
+at or after ``A(n + 8)`` carries the flush flag and the new parity. The old trellis ends with its final
+traceback, and the new one runs on the new parity from fresh metrics with the tilt ``tau`` at 0. The first
+bit of the new trellis carries the discontinuity flag. The symbols from ``n + 1`` up to the one before the
+flush symbol still run in the old trellis with the old parity, and they count in the dwell of the retry.
+
+``r`` is 0 at the channel start, is cleared when the sequencer leaves PHASE_ACQ (to TRACK or FREQ_ACQ) and by
+a restart, and is otherwise kept. So each acquisition, from FREQ_ACQ to PHASE_ACQ, gets one retry. If the
+retry also runs out of dwell, the sequencer goes to FREQ_ACQ as a reacquisition (counted, with its flush).
+The flip is not undone, so the next acquisition starts on the parity of the retry. Outside ARTM ``r`` stays 0
+and the table reads as if the parity row were not there.
+
+An epoch that changes ``parity_offset`` toggles ``o`` from ``m_e`` whatever ``f`` is, and it neither clears
+``f`` nor ``r``. If the epoch is not a flushing one, the trellis runs on across the change of parity. Software
+reads the active offset ``o`` of the latest symbol in STATE.PARITY, and ``f`` is STATE.PARITY xor
+PARITY_OFFSET once the epoch has started.
+
 A flushing epoch that changes ``mode``, ``counter_step`` or ``counter_reciprocal`` restarts the sequencer
-before the first symbol of the epoch: that symbol runs in FREQ_ACQ with ``t = 0``, the lock filters and
-``I_phase`` are cleared, and ``I_timing`` is kept. A restart counts in no counter and adds no flush beyond the
+before the first symbol of the epoch: that symbol runs in FREQ_ACQ with ``t = 0``, the lock filters,
+``I_phase`` and ``r`` are cleared, and ``I_timing`` and ``f`` are kept. A restart counts in no counter and adds no flush beyond the
 epoch's own.
 
 ``st(n)`` is the state before symbol ``n`` is counted. The state change made at symbol ``n`` is an event of

@@ -341,6 +341,8 @@
 #define CW_STATE_SEQ_MASK                  0x00000007u
 #define CW_STATE_LOCKED_SHIFT              4u
 #define CW_STATE_LOCKED_MASK               0x00000010u
+#define CW_STATE_PARITY_SHIFT              5u
+#define CW_STATE_PARITY_MASK               0x00000020u
 #define CW_STATE_CORE_CLOCK_SHIFT          8u
 #define CW_STATE_CORE_CLOCK_MASK           0x00000100u
 #define CW_STATE_RESET                     0x00000001u
