@@ -36,11 +36,8 @@ Features not built
 ------------------
 
 * PCM/FM and ARTM CPM detection in the RTL. Both are specified bit for bit in :doc:`numerics` and modelled in
-  fixed and floating point, but the branch-metric unit gives zero branch metrics in these modes, the trellis
-  connectivity in ``cw_trellis_pkg`` is a placeholder, and the new configuration fields (PCM/FM tables, ARTM
-  energy gain) have no registers.
-* The ARTM parity retry of the sequencer. Its state exists behind a parameter that is off, and the event
-  record has no field to carry a parity flip to the interpolator.
+  fixed and floating point, but the branch-metric unit gives zero branch metrics in these modes, and the
+  trellis connectivity in ``cw_trellis_pkg`` is a placeholder.
 * SOQPSK-TG at the top level. The RTL and the model support it, and only the unit tests run it.
 
 Tests not yet written
@@ -48,6 +45,8 @@ Tests not yet written
 
 * A mode change on a live channel, and a reacquisition that lands on the wrong ARTM parity. Both need a second
   mode in the RTL.
+* The ARTM parity retry at the top level and in the bit-exact channel model. The unit tests of the loops and
+  of the interpolator run it (``test_loops.py::test_loops_parity_retry``, ``test_interp.py::test_interp[parity_flip]``).
 * A PCM/FM index far from 0.7 in the RTL. The model covers 0.55, 0.6, 0.8 and 0.9.
 * Live traceback depth changes at the top level. The detector unit test runs them.
 * HOLD requested during a cache load at the top level. The MF bank unit test runs a load frozen by a stopped
@@ -74,6 +73,9 @@ Weaknesses
   known. The test passes with the default settings.
 * APPLY.BUSY stays high if the input stops before the first symbol of the new epoch leaves the survivor
   memory. A power-state change or a soft reset clears it.
+* The parity check bound to the ACS cannot see a parity flip, so it learns the flip bit from every symbol
+  with the flush flag and checks the parity of the other symbols only. The interpolator's checker follows
+  the flip events and checks every symbol.
 * The bound checkers arm only after they have seen ``rst_n`` go from high to low, or low for three clock
   edges, so a shorter first reset runs without them.
 * The mutant table was drawn once before any run but first committed after the first run, during which five

@@ -64,7 +64,7 @@ reach there. Everything else is tested at the top level.
      - ingress, AGC and NCO chained against an independent implementation: DC removal, gain updates and clamps, subsampling, FLL pull-in, phase steps, meter spacing, in-flight bound, holds for late events and for room, index wrap
      - 
    * - ``dv/tb/interp/test_interp.py``
-     - every interpolant, phase and tag at 4 samples per symbol +100 ppm (two underflows in one sample), 8 samples per symbol -100 ppm (a symbol longer than 8 samples), 5.3 samples per symbol, counter events, epochs, reset
+     - every interpolant, phase and tag at 4 samples per symbol +100 ppm (two underflows in one sample), 8 samples per symbol -100 ppm (a symbol longer than 8 samples), 5.3 samples per symbol, counter events, epochs, ARTM parity flips against plain flushes and an epoch that changes the parity offset, reset
      - two underflows in one sample, none in a symbol
    * - ``dv/tb/mf_bank/test_mf_bank.py``
      - every mode's pulse set, tap counts 0, 1 and 32, ARTM parity sets, cache reload at every epoch, APB against a cache load, a load frozen by a stopped clock, back-pressure, full-rate budget
@@ -73,7 +73,7 @@ reach there. Everything else is tested at the top level.
      - branch metrics, ACS and traceback against an independent Viterbi, noise-free SOQPSK-MIL, depth epochs and flushes, reliabilities, loop inputs, back-pressure, 16-bit count wrap, survivor layouts for 2, 4 and 32 states
      - cycles per symbol
    * - ``dv/tb/loops/test_loops.py``
-     - every loop event, sequencer transition, counter pulse, locked flag and Eb/N0 report against an independent implementation, resets in traffic
+     - every loop event, sequencer transition, counter pulse, locked flag, active parity offset and Eb/N0 report against an independent implementation, ARTM parity retries (one seed with ARTM only), resets in traffic
      - 
    * - ``dv/tb/output/test_output.py``
      - bit order, drops, discontinuity, counter clear during drops, saturation, channel reset with a stalled sink, no clock edges while idle

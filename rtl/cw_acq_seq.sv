@@ -1,14 +1,11 @@
 // Acquisition sequencer of one channel. The loops hand us each symbol after they have read its
 // state st(n), and we then run the lock filters, the state machine with its dwell counter and the
-// Eb/N0 estimator for that symbol. A reacquisition or a loss of lock clears the lock filters and
-// returns a flush to the loops for the event of the symbol, and the state after the symbol decides
-// the FLL and AGC flags of that event.
+// Eb/N0 estimator for that symbol. A reacquisition, a loss of lock or an ARTM parity flip clears the
+// lock filters and returns a flush to the loops for the event of the symbol, and the state after the
+// symbol decides the FLL and AGC flags of that event.
 module cw_acq_seq
   import cw_pkg::*;
 #(
-    // The PHASE_ACQ timeout in ARTM flips the parity offset once before it falls back to FREQ_ACQ.
-    // Off until the loop event carries the flip to the interpolator.
-    parameter bit ARTM_PARITY_RETRY = 1'b0,
     localparam int unsigned EBN0_WIDTH = 10
 ) (
     input logic clk,
@@ -33,6 +30,7 @@ module cw_acq_seq
 
     output cw_seq_state_e                  seq_ctrl_state,
     output logic                           seq_ctrl_locked,
+    output logic                           seq_ctrl_parity,
     output logic                           seq_ctrl_lock_loss,
     output logic                           seq_ctrl_reacquire,
     output logic                           seq_ctrl_ebn0_valid,
@@ -150,6 +148,7 @@ module cw_acq_seq
   logic          [         LOG_WIDTH-1:0] variance_log_t5_q;
   logic signed   [        EBN0_WIDTH-1:0] ebn0_q;
   logic                                   locked_q;
+  logic                                   parity_q;
 
   // Configuration epochs
   assign pending_config = '{
@@ -274,7 +273,7 @@ module cw_acq_seq
         if (lock_on && aid_done) begin
           state_next = CW_SEQ_TRACK;
         end else if (dwell_done) begin
-          if (ARTM_PARITY_RETRY && (config_q.mode == CW_MODE_ARTM) && !retry_q) begin
+          if ((config_q.mode == CW_MODE_ARTM) && !retry_q) begin
             parity_flip = 1'b1;
           end else begin
             state_next = CW_SEQ_FREQ_ACQ;
@@ -440,6 +439,15 @@ module cw_acq_seq
     end
   end
 
+  // Active parity offset of the latest symbol, read back from its tag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_q <= 1'b0;
+    end else if (loops_seq_valid) begin
+      parity_q <= loops_seq_input.tag.parity ^ loops_seq_input.tag.count[0];
+    end
+  end
+
   // Outputs
   assign seq_loops_state_valid  = symbol_s1_q;
   assign seq_loops_state        = state_q;
@@ -455,6 +463,7 @@ module cw_acq_seq
 
   assign seq_ctrl_state         = state_q;
   assign seq_ctrl_locked        = locked_q;
+  assign seq_ctrl_parity        = parity_q;
   assign seq_ctrl_lock_loss     = symbol_s5_q & lock_loss_q;
   assign seq_ctrl_reacquire     = symbol_s5_q & reacquire_q;
   assign seq_ctrl_ebn0_valid    = ebn0_t6_q;
@@ -464,8 +473,7 @@ module cw_acq_seq
   logic unused_input;
   assign unused_input = ^{
           loops_seq_input.tag.sample_index,
-          loops_seq_input.tag.count,
-          loops_seq_input.tag.parity,
+          loops_seq_input.tag.count[CW_SYMBOL_WIDTH-1:1],
           loops_seq_input.tag.flush,
           loops_seq_input.best_state,
           loops_seq_input.decision,

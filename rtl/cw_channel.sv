@@ -29,6 +29,7 @@ module cw_channel
     output logic                                   chan_ctrl_epoch_done,
     output cw_seq_state_e                          chan_ctrl_seq_state,
     output logic                                   chan_ctrl_locked,
+    output logic                                   chan_ctrl_parity,
     output logic          [     CW_GAIN_WIDTH-1:0] chan_ctrl_agc_gain,
     output logic          [      CW_NCO_WIDTH-1:0] chan_ctrl_fll_frequency,
     output logic          [        EBN0_WIDTH-1:0] chan_ctrl_ebn0,
@@ -139,9 +140,9 @@ module cw_channel
   cw_seq_state_e seq_loops_next_state;
   logic seq_loops_phase_clear;
   logic seq_loops_flush;
-  // The loops take no parity flip yet, and the estimate is read whenever software asks
-  /* verilator lint_off UNUSEDSIGNAL */
   logic seq_loops_parity_flip;
+  // The estimate is read whenever software asks
+  /* verilator lint_off UNUSEDSIGNAL */
   logic seq_ctrl_ebn0_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   logic loops_ingress_valid;
@@ -150,6 +151,7 @@ module cw_channel
   logic seq_surv_locked;
   cw_seq_state_e seq_ctrl_state;
   logic seq_ctrl_locked;
+  logic seq_ctrl_parity;
   logic seq_ctrl_lock_loss;
   logic seq_ctrl_reacquire;
   logic signed [SEQ_EBN0_WIDTH-1:0] seq_ctrl_ebn0;
@@ -422,6 +424,7 @@ module cw_channel
       .seq_loops_next_state  (seq_loops_next_state),
       .seq_loops_phase_clear (seq_loops_phase_clear),
       .seq_loops_flush       (seq_loops_flush),
+      .seq_loops_parity_flip (seq_loops_parity_flip),
       .loops_ingress_valid   (loops_ingress_valid),
       .loops_ingress_event   (loops_ingress_event)
   );
@@ -444,6 +447,7 @@ module cw_channel
       .seq_surv_locked       (seq_surv_locked),
       .seq_ctrl_state        (seq_ctrl_state),
       .seq_ctrl_locked       (seq_ctrl_locked),
+      .seq_ctrl_parity       (seq_ctrl_parity),
       .seq_ctrl_lock_loss    (seq_ctrl_lock_loss),
       .seq_ctrl_reacquire    (seq_ctrl_reacquire),
       .seq_ctrl_ebn0_valid   (seq_ctrl_ebn0_valid),
@@ -512,6 +516,7 @@ module cw_channel
   assign chan_ctrl_epoch_done = epoch_done_q & core_clock_enable_q;
   assign chan_ctrl_seq_state = seq_ctrl_state;
   assign chan_ctrl_locked = seq_ctrl_locked;
+  assign chan_ctrl_parity = seq_ctrl_parity;
   assign chan_ctrl_agc_gain = agc_ctrl_gain;
   assign chan_ctrl_fll_frequency = freq_ctrl_fll_frequency;
   assign chan_ctrl_ebn0 = EBN0_WIDTH'(seq_ctrl_ebn0);

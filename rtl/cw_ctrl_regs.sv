@@ -36,6 +36,7 @@ module cw_ctrl_regs
     input logic                                chan_ctrl_epoch_done,
     input cw_seq_state_e                       chan_ctrl_seq_state,
     input logic                                chan_ctrl_locked,
+    input logic                                chan_ctrl_parity,
     input logic          [  CW_GAIN_WIDTH-1:0] chan_ctrl_agc_gain,
     input logic          [   CW_NCO_WIDTH-1:0] chan_ctrl_fll_frequency,
     input logic          [     EBN0_WIDTH-1:0] chan_ctrl_ebn0,
@@ -261,6 +262,7 @@ module cw_ctrl_regs
         read_only      = 1'b1;
         read_data[2:0] = chan_ctrl_seq_state;
         read_data[4]   = chan_ctrl_locked;
+        read_data[5]   = chan_ctrl_parity;
         read_data[8]   = chan_ctrl_core_clock;
       end
       RegAgcGain: begin

@@ -54,6 +54,7 @@ module cw_demod
   logic          [      NUM_CHANNELS-1:0]                         chan_ctrl_epoch_done;
   cw_seq_state_e [      NUM_CHANNELS-1:0]                         chan_ctrl_seq_state;
   logic          [      NUM_CHANNELS-1:0]                         chan_ctrl_locked;
+  logic          [      NUM_CHANNELS-1:0]                         chan_ctrl_parity;
   logic          [      NUM_CHANNELS-1:0][     CW_GAIN_WIDTH-1:0] chan_ctrl_agc_gain;
   logic          [      NUM_CHANNELS-1:0][      CW_NCO_WIDTH-1:0] chan_ctrl_fll_frequency;
   logic          [      NUM_CHANNELS-1:0][         EbN0Width-1:0] chan_ctrl_ebn0;
@@ -109,6 +110,7 @@ module cw_demod
       .chan_ctrl_epoch_done      (chan_ctrl_epoch_done),
       .chan_ctrl_seq_state       (chan_ctrl_seq_state),
       .chan_ctrl_locked          (chan_ctrl_locked),
+      .chan_ctrl_parity          (chan_ctrl_parity),
       .chan_ctrl_agc_gain        (chan_ctrl_agc_gain),
       .chan_ctrl_fll_frequency   (chan_ctrl_fll_frequency),
       .chan_ctrl_ebn0            (chan_ctrl_ebn0),
@@ -146,6 +148,7 @@ module cw_demod
         .chan_ctrl_epoch_done      (chan_ctrl_epoch_done[chan]),
         .chan_ctrl_seq_state       (chan_ctrl_seq_state[chan]),
         .chan_ctrl_locked          (chan_ctrl_locked[chan]),
+        .chan_ctrl_parity          (chan_ctrl_parity[chan]),
         .chan_ctrl_agc_gain        (chan_ctrl_agc_gain[chan]),
         .chan_ctrl_fll_frequency   (chan_ctrl_fll_frequency[chan]),
         .chan_ctrl_ebn0            (chan_ctrl_ebn0[chan]),

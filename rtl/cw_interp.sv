@@ -59,8 +59,8 @@ module cw_interp
     logic [1:0]             count;
     logic [CW_MU_WIDTH-1:0] mu_first;
     logic [CW_MU_WIDTH-1:0] mu_second;
-    logic                   parity_offset;
     logic                   flush;
+    logic                   parity_flip;
   } basepoint_t;
 
   typedef struct packed {
@@ -76,10 +76,10 @@ module cw_interp
   // Active interpolator fields and the latest event
   logic           [                  CW_COUNTER_WIDTH-1:0] active_step_q;
   logic           [               CW_RECIPROCAL_WIDTH-1:0] active_reciprocal_q;
-  logic                                                    active_parity_q;
   logic signed    [                  CW_COUNTER_WIDTH-1:0] integrator_q;
   logic signed    [                  CW_COUNTER_WIDTH-1:0] kick_q;
   logic                                                    flush_request_q;
+  logic                                                    flip_request_q;
 
   // Counter pipeline
   logic signed    [                         SUM_WIDTH-1:0] step_sum_q;
@@ -125,7 +125,12 @@ module cw_interp
   logic                                                    flush_pending;
   logic                                                    apply_armed_q;
   logic                                                    apply_take;
+  logic                                                    flip_q;
+  logic                                                    flip;
+  logic                                                    apply_copied_q;
+  logic           [                                   1:0] epoch_parity_q;
   cw_symbol_tag_t                                          strobe_tag;
+  cw_symbol_tag_t                                          fifo_tag;
 
   // Tags between issue and output
   cw_symbol_tag_t                                          tag_fifo_q          [            2];
@@ -204,7 +209,6 @@ module cw_interp
     if (load_fields) begin
       active_step_q <= ctrl_chan_pending_cfg.counter_step;
       active_reciprocal_q <= ctrl_chan_pending_cfg.counter_reciprocal;
-      active_parity_q <= ctrl_chan_pending_cfg.parity_offset;
     end
     if (freq_interp_valid) begin
       if (freq_interp_record.feedback.correction_valid) begin
@@ -214,6 +218,8 @@ module cw_interp
       end
       flush_request_q <= freq_interp_record.feedback.correction_valid &
           freq_interp_record.feedback.correction.flush;
+      flip_request_q <= freq_interp_record.feedback.correction_valid &
+          freq_interp_record.feedback.correction.parity_flip;
     end
   end
 
@@ -272,8 +278,8 @@ module cw_interp
           count: interpolant_count,
           mu_first: mu_first_q,
           mu_second: mu_second_q,
-          parity_offset: active_parity_q,
-          flush: flush_request_q
+          flush: flush_request_q,
+          parity_flip: flip_request_q
       };
     end
   end
@@ -294,10 +300,15 @@ module cw_interp
   assign flush_pending = flush_pending_q | (beat_q[0] & older_q.flush);
   assign apply_take = symbol_strobe & ctrl_chan_apply_pending & apply_armed_q;
 
+  // A parity flip toggles from the first symbol of its basepoint, the one that also takes its flush
+  assign flip = flip_q ^ (beat_q[0] & older_q.parity_flip);
+
+  // The tag carries only the count and flip part of the parity here. The epoch's offset is added as the
+  // tag leaves, because the pending set of a new epoch is copied two cycles after its first strobe.
   assign strobe_tag = '{
           sample_index: basepoint_q,
           count: symbol_count_q,
-          parity: symbol_count_q[0] ^ older_q.parity_offset,
+          parity: symbol_count_q[0] ^ flip,
           epoch: epoch_q ^ apply_take,
           flush: flush_pending | (apply_take & ctrl_chan_apply_flushing)
       };
@@ -310,6 +321,7 @@ module cw_interp
       basepoint_q <= '0;
       epoch_q <= 1'b0;
       flush_pending_q <= 1'b1;
+      flip_q <= 1'b0;
       apply_armed_q <= 1'b1;
       interp_ingress_symbol_valid <= 1'b0;
       interp_ctrl_apply_take <= 1'b0;
@@ -326,6 +338,9 @@ module cw_interp
       end
       if (beat_q[0] || symbol_strobe) begin
         flush_pending_q <= flush_pending & !symbol_strobe;
+      end
+      if (beat_q[0]) begin
+        flip_q <= flip;
       end
       epoch_q <= epoch_q ^ apply_take;
       if (apply_take) begin
@@ -348,10 +363,24 @@ module cw_interp
     end
   end
 
+  // Parity offset of the current and the previous epoch
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_copied_q <= 1'b0;
+      epoch_parity_q <= '0;
+    end else begin
+      apply_copied_q <= interp_ctrl_apply_take;
+      if ((freq_interp_valid && !started_q) || apply_copied_q) begin
+        epoch_parity_q[epoch_q] <= ctrl_chan_pending_cfg.parity_offset;
+      end
+    end
+  end
+
   // Tag FIFO
 
   assign tag_push = symbol_strobe;
   assign tag_pop  = farrow_deliver & (farrow_beat_q[FARROW_STAGES-1].phase == 2'd0);
+  assign fifo_tag = tag_fifo_q[tag_read_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -498,7 +527,13 @@ module cw_interp
       interp_mf_interpolant.phase  <= farrow_beat_q[FARROW_STAGES-1].phase;
     end
     if (tag_pop) begin
-      interp_mf_interpolant.tag <= tag_fifo_q[tag_read_q];
+      interp_mf_interpolant.tag <= '{
+          sample_index: fifo_tag.sample_index,
+          count: fifo_tag.count,
+          parity: fifo_tag.parity ^ epoch_parity_q[fifo_tag.epoch],
+          epoch: fifo_tag.epoch,
+          flush: fifo_tag.flush
+      };
     end
   end
 

@@ -26,6 +26,7 @@ module cw_sync_loops
     input  cw_seq_state_e  seq_loops_next_state,
     input  logic           seq_loops_phase_clear,
     input  logic           seq_loops_flush,
+    input  logic           seq_loops_parity_flip,
 
     output logic                loops_ingress_valid,
     output cw_loop_correction_t loops_ingress_event
@@ -171,6 +172,7 @@ module cw_sync_loops
   logic fll_enable_q;
   logic agc_subsample_q;
   logic flush_q;
+  logic parity_flip_q;
   logic phase_clear_q;
 
   // Input queue
@@ -521,6 +523,7 @@ module cw_sync_loops
       agc_subsample_q <= (seq_loops_next_state == CW_SEQ_TRACK) |
           (seq_loops_next_state == CW_SEQ_LOCKED);
       flush_q <= seq_loops_flush;
+      parity_flip_q <= seq_loops_parity_flip;
       phase_clear_q <= seq_loops_phase_clear;
     end
   end
@@ -539,7 +542,7 @@ module cw_sync_loops
           fll_enable: fll_enable_q,
           agc_subsample: agc_subsample_q,
           flush: flush_q,
-          parity_flip: 1'b0
+          parity_flip: parity_flip_q
       };
 
   // Only the gain fields of the configuration are read here

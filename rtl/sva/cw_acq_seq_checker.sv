@@ -24,6 +24,8 @@ module cw_acq_seq_checker
     input logic                             seq_ctrl_lock_loss,
     input logic                             seq_ctrl_reacquire,
     input logic                             seq_loops_parity_flip,
+    input logic                             artm,
+    input logic                             retry_q,
     input logic                             seq_surv_valid,
     input logic                             seq_surv_locked
 );
@@ -109,6 +111,22 @@ module cw_acq_seq_checker
       seq_surv_locked
   ));
 
+  // One parity retry per acquisition, in ARTM only, staying in PHASE_ACQ
+  ParityFlipInArtmPhaseAcq :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    seq_loops_parity_flip |-> artm && state_q == CW_SEQ_PHASE_ACQ && $past(
+      state_q
+  ) == CW_SEQ_PHASE_ACQ && dwell_q == '0);
+
+  ParityFlipOnce :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    seq_loops_parity_flip |-> retry_q && !$past(
+      retry_q
+  ));
+
+  RetryOnlyInPhaseAcq :
+  assert property (@(posedge clk) disable iff (!checks_on) retry_q |-> state_q == CW_SEQ_PHASE_ACQ);
+
   // The Eb/N0 report of a window is done before the next window ends
   WindowAfterReport :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -139,6 +157,8 @@ bind cw_acq_seq cw_acq_seq_checker #(
     .seq_ctrl_lock_loss   (seq_ctrl_lock_loss),
     .seq_ctrl_reacquire   (seq_ctrl_reacquire),
     .seq_loops_parity_flip(seq_loops_parity_flip),
+    .artm                 (config_q.mode == CW_MODE_ARTM),
+    .retry_q              (retry_q),
     .seq_surv_valid       (seq_surv_valid),
     .seq_surv_locked      (seq_surv_locked)
 );

@@ -47,11 +47,14 @@ module cw_acs_checker
   localparam int unsigned SPREAD_LIMIT = 1 << 21;
   localparam int unsigned TIME_WIDTH = 16;
 
-  // Parity offset of the epoch
+  // Parity offset of the epoch, and the ARTM flip bit, which can change only on a symbol with the flush
+  // flag and is learnt there
   logic                          offset_seen_q;
   logic                          offset_epoch_q;
   logic                          offset_q;
   logic                          offset;
+  logic                          flip_q;
+  logic                          flip;
 
   // Metric spread within a pass, relative to state 0
   logic        [CW_PM_WIDTH-1:0] first_metric_q;
@@ -71,16 +74,20 @@ module cw_acs_checker
 
   assign offset = (!offset_seen_q || (acs_surv_start_tag.epoch != offset_epoch_q))
       ? parity_offset : offset_q;
+  assign flip = acs_surv_start_tag.flush ?
+      acs_surv_start_tag.parity ^ acs_surv_start_tag.count[0] ^ offset : flip_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offset_seen_q  <= 1'b0;
       offset_epoch_q <= 1'b0;
       offset_q       <= 1'b0;
+      flip_q         <= 1'b0;
     end else if (pass_start) begin
       offset_seen_q  <= 1'b1;
       offset_epoch_q <= acs_surv_start_tag.epoch;
       offset_q       <= offset;
+      flip_q         <= flip;
     end
   end
 
@@ -128,7 +135,7 @@ module cw_acs_checker
   // Index parity follows the symbol count
   ParityMatchesCount :
   assert property (@(posedge clk) disable iff (!checks_on)
-    pass_start |-> acs_surv_start_tag.parity == (acs_surv_start_tag.count[0] ^ offset));
+    pass_start |-> acs_surv_start_tag.parity == (acs_surv_start_tag.count[0] ^ offset ^ flip));
 
   // Path metrics stay inside the normalization window
   MetricSpread :

@@ -8,6 +8,10 @@ module cw_interp_checker
     input logic                                   rst_n,
     input logic                                   freq_interp_valid,
     input logic            [  CW_INDEX_WIDTH-1:0] freq_interp_index,
+    input logic                                   freq_interp_correction_valid,
+    input logic                                   freq_interp_flip,
+    input logic                                   freq_interp_flush,
+    input logic                                   parity_offset,
     input logic                                   ctrl_chan_apply_pending,
     input logic                                   interp_ingress_taken,
     input logic                                   interp_ingress_symbol_valid,
@@ -59,6 +63,46 @@ module cw_interp_checker
   logic [CW_SYMBOL_WIDTH-1:0] report_count_q;
   logic [CW_SYMBOL_WIDTH-1:0] tag_count_expected_q;
   logic [1:0] phase_q;
+
+  // Active parity offset. The flip bit is kept per sample index for the last eight basepoints, and
+  // the epoch's offset is read from the pending set at the first tag of the epoch.
+  localparam int unsigned FLIP_HISTORY = 8;
+  localparam int unsigned FLIP_INDEX_WIDTH = $clog2(FLIP_HISTORY);
+  logic flip_q;
+  logic flip_event;
+  logic flip_next;
+  logic [FLIP_HISTORY-1:0] flip_history_q;
+  logic offset_seen_q;
+  logic offset_epoch_q;
+  logic epoch_offset_q;
+  logic epoch_offset;
+  logic tag_out;
+
+  assign flip_event = freq_interp_valid & freq_interp_correction_valid & freq_interp_flip;
+  assign flip_next = flip_q ^ flip_event;
+  assign tag_out = interp_mf_valid && interp_mf_interpolant.phase == 2'd0;
+  assign epoch_offset = (!offset_seen_q || interp_mf_interpolant.tag.epoch != offset_epoch_q) ?
+      parity_offset : epoch_offset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flip_q <= 1'b0;
+      flip_history_q <= '0;
+      offset_seen_q <= 1'b0;
+      offset_epoch_q <= 1'b0;
+      epoch_offset_q <= 1'b0;
+    end else begin
+      if (freq_interp_valid) begin
+        flip_q <= flip_next;
+        flip_history_q[freq_interp_index[FLIP_INDEX_WIDTH-1:0]] <= flip_next;
+      end
+      if (tag_out) begin
+        offset_seen_q  <= 1'b1;
+        offset_epoch_q <= interp_mf_interpolant.tag.epoch;
+        epoch_offset_q <= epoch_offset;
+      end
+    end
+  end
 
   // Expected sequences
   always_ff @(posedge clk or negedge rst_n) begin
@@ -146,6 +190,14 @@ module cw_interp_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     interp_mf_valid |-> interp_mf_interpolant.phase == phase_q);
 
+  ParityMatchesCount :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    tag_out |-> interp_mf_interpolant.tag.parity == (interp_mf_interpolant.tag.count[0] ^ epoch_offset ^
+        flip_history_q[interp_mf_interpolant.tag.sample_index[FLIP_INDEX_WIDTH-1:0]]));
+
+  FlipComesWithFlush :
+  assert property (@(posedge clk) disable iff (!checks_on) flip_event |-> freq_interp_flush);
+
   TagCountInOrder :
   assert property (@(posedge clk) disable iff (!checks_on)
     interp_mf_valid && interp_mf_interpolant.phase == 2'd0 |->
@@ -176,6 +228,10 @@ bind cw_interp cw_interp_checker #(
     .rst_n                            (rst_n),
     .freq_interp_valid                (freq_interp_valid),
     .freq_interp_index                (freq_interp_record.index),
+    .freq_interp_correction_valid     (freq_interp_record.feedback.correction_valid),
+    .freq_interp_flip                 (freq_interp_record.feedback.correction.parity_flip),
+    .freq_interp_flush                (freq_interp_record.feedback.correction.flush),
+    .parity_offset                    (ctrl_chan_pending_cfg.parity_offset),
     .ctrl_chan_apply_pending          (ctrl_chan_apply_pending),
     .interp_ingress_taken             (interp_ingress_taken),
     .interp_ingress_symbol_valid      (interp_ingress_symbol_valid),

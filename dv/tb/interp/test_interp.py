@@ -51,7 +51,7 @@ def signed(value, width):
 SAMPLE_RECORD = Packed(
     ("q", 12), ("i", 12), ("index", 16), ("correction_valid", 1), ("count", 16),
     ("nco_frequency", 32), ("nco_phase_step", 32), ("counter_step", 32), ("counter_kick", 32),
-    ("fll_enable", 1), ("agc_subsample", 1), ("flush", 1), ("epoch_switch", 1),
+    ("fll_enable", 1), ("agc_subsample", 1), ("flush", 1), ("parity_flip", 1), ("epoch_switch", 1),
 )
 INTERPOLANT = Packed(
     ("q", 12), ("i", 12), ("phase", 2), ("sample_index", 16), ("count", 16), ("parity", 1),
@@ -64,7 +64,9 @@ CHAN_CFG = Packed(
     ("agc_decay_shift", 5), ("agc_track_subsample_log2", 3), ("nco_frequency_init", 32),
     ("fll_shift", 5), ("counter_step", 32), ("counter_reciprocal", 16), ("parity_offset", 1),
     ("tap_count", 24), ("tap_start", 16), ("mf_shift", 4), ("traceback_depth", 6),
-    ("margin_shift", 4), *[(f"gain{index}", 13) for index in range(9)], ("freq_dwell", 16),
+    ("margin_shift", 4), ("artm_energy_gain", 16), ("pcmfm_feed_forward", 7 * 16),
+    ("pcmfm_expected", 8 * 32), ("pcmfm_energy", 8 * 16), ("pcmfm_phase_step", 16),
+    *[(f"gain{index}", 13) for index in range(9)], ("freq_dwell", 16),
     ("phase_dwell", 16), ("freq_aid_dwell", 16), ("track_dwell", 16), ("lock_shift", 4),
     ("lock_on_threshold", 20), ("lock_off_threshold", 20), ("ebn0_window_log2", 4),
 )
@@ -100,6 +102,8 @@ class InterpolatorModel:
         self.integrator = 0
         self.count = 0
         self.epoch = 0
+        self.epoch_parity = fields[2]
+        self.flip = 0
         self.flush_pending = True
         self.doubles = 0
         self.double_basepoints = []
@@ -109,7 +113,8 @@ class InterpolatorModel:
         self.basepoints = []
         self.tail_counts = []
 
-    def run(self, samples, events, switches, takes):
+    def run(self, samples, events, switches, takes, take_fields=None):
+        """The epoch's parity offset holds from its first symbol, the other fields from its switch."""
         interpolants, reports = [], []
 
         def window(index, component):
@@ -119,12 +124,13 @@ class InterpolatorModel:
             event = events[base]
             if base in switches:
                 self.fields = switches[base]
-            step, reciprocal, parity_offset = self.fields
+            step, reciprocal, _ = self.fields
             kick = 0
             if event["correction_valid"]:
                 self.integrator = signed(event["timing"] & 0xFFFFFFFF, 32)
                 kick = signed(event["kick"] & 0xFFFFFFFF, 32)
                 self.flush_pending |= event["flush"]
+                self.flip ^= event.get("parity_flip", 0)
             width = step + self.integrator + kick
             self.clamps[0] += width < (1 << 29)
             self.clamps[1] += width > (3 << 30)
@@ -159,10 +165,12 @@ class InterpolatorModel:
                 if phase == 0:
                     take = self.count in takes
                     self.epoch ^= int(take)
+                    if take and take_fields is not None:
+                        self.epoch_parity = take_fields[self.count][2]
                     tag = {
                         "sample_index": base & 0xFFFF,
                         "count": self.count & 0xFFFF,
-                        "parity": (self.count + parity_offset) & 1,
+                        "parity": (self.count + (self.epoch_parity ^ self.flip)) & 1,
                         "epoch": self.epoch,
                         "flush": int(self.flush_pending or (take and takes[self.count])),
                     }
@@ -187,6 +195,7 @@ class Bench:
         self.interpolants = []
         self.reports = []
         self.takes = {}
+        self.take_fields = {}
         self.cycle = 0
         self.send_cycles = []
 
@@ -283,7 +292,8 @@ class Bench:
                     nco_frequency=self.rng.getrandbits(32), nco_phase_step=self.rng.getrandbits(32),
                     counter_step=event["timing"], counter_kick=event["kick"],
                     fll_enable=self.rng.getrandbits(1), agc_subsample=self.rng.getrandbits(1),
-                    flush=event["flush"], epoch_switch=int(switch),
+                    flush=event["flush"], parity_flip=event.get("parity_flip", 0),
+                    epoch_switch=int(switch),
                 )
                 sent += 1
                 self.send_cycles.append(self.cycle)
@@ -298,6 +308,7 @@ class Bench:
             if take:
                 flushing, new_fields = apply_state
                 self.takes[report["count"]] = flushing
+                self.take_fields[report["count"]] = new_fields
                 switch_at[report["basepoint"] + FEEDBACK_GAP] = new_fields
                 apply_state = None
                 taken_apply = new_fields
@@ -443,8 +454,9 @@ async def loop_events(dut):
 
 @cocotb.test()
 async def epoch_apply(dut):
-    """A flushing epoch with a new rate and a non-flushing one that flips the parity offset, each
-    taken at the next symbol strobe and switched at its application index."""
+    """A flushing epoch with a new rate and a non-flushing one that changes the parity offset, each
+    taken at the next symbol strobe. The rate switches at the application index and the parity offset at
+    the first symbol of the epoch."""
     rng = random.Random(105)
     step_a = round(ONE * 4 / 6.1)
     step_b = round(ONE * 4 / 4.3)
@@ -462,8 +474,57 @@ async def epoch_apply(dut):
                                                  applies)
     assert len(takes) == 3 and len(switches) == 3, f"takes {takes}, switches {list(switches)}"
     model = InterpolatorModel(fields)
-    interpolants, reports = model.run(samples, events, switches, takes)
+    interpolants, reports = model.run(samples, events, switches, takes, bench.take_fields)
     bench.check(interpolants, reports)
+
+
+@cocotb.test()
+async def parity_flip(dut):
+    """ARTM parity flips carried by loop events with their flush, between plain flushes and an epoch
+    that changes the parity offset. The index parity repeats exactly at the flushed symbol of a flip."""
+    rng = random.Random(108)
+    step = round(ONE * 4 / 4.4)
+    fields = (step, reciprocal_of(step), 1)
+    samples = tone_samples(rng, 4000, 4.4)
+    planned = {}
+    for index in range(25, 3950, 41):
+        kind = rng.choice(["flip", "flip", "flush", "quiet"])
+        planned[index] = {
+            "correction_valid": 1,
+            "timing": rng.randint(-ONE // 500, ONE // 500),
+            "kick": rng.randint(-ONE // 50, ONE // 50),
+            "flush": int(kind != "quiet"),
+            "parity_flip": int(kind == "flip"),
+        }
+
+    def event_for(index):
+        return planned.get(index, quiet_event(index))
+
+    applies = [(1500, False, (step, reciprocal_of(step), 0)), (2700, False, (step, reciprocal_of(step), 1))]
+    bench = Bench(dut, 9)
+    await bench.start()
+    await bench.reset()
+    events, switches, takes, _ = await bench.run(samples, event_for, gaps([0, 1, 4]), fields, applies)
+    assert len(takes) == 2, f"takes {takes}"
+    model = InterpolatorModel(fields)
+    interpolants, reports = model.run(samples, events, switches, takes, bench.take_fields)
+    bench.check(interpolants, reports)
+
+    # Independent of the model: a flip lands on the first symbol at or after its index, with the flush
+    # flag, and the parity repeats there. Both epochs change the offset, so it repeats at their first
+    # symbols as well, unless a flip lands on the same symbol.
+    flips = sorted(index for index, event in planned.items() if event["parity_flip"])
+    tags = [got for got in bench.interpolants if got["phase"] == 0]
+    flip_symbols = set()
+    for index in flips:
+        first = next(tag for tag in tags if tag["sample_index"] >= index)
+        assert first["flush"], f"flip at {index}: symbol {first['count']} has no flush flag"
+        flip_symbols ^= {first["count"]}
+    repeats = {later["count"] for earlier, later in zip(tags, tags[1:]) if later["parity"] == earlier["parity"]}
+    expected = flip_symbols ^ set(takes)
+    assert repeats == expected, f"parity repeats at {sorted(repeats)}, expected {sorted(expected)}"
+    dut._log.info("%d flips, %d parity repeats", len(flips), len(repeats))
+    assert len(flips) > 20
 
 
 @cocotb.test()
@@ -519,6 +580,7 @@ TESTCASES = [
     "fractional_ratio",
     "loop_events",
     "epoch_apply",
+    "parity_flip",
     "saturation_and_mu_clamp",
     "reset_in_traffic",
 ]

@@ -1,9 +1,7 @@
 // Test harness: loops and sequencer wired as in the channel, records as plain ports
 module cw_loops_tb
   import cw_pkg::*;
-#(
-    parameter bit ARTM_PARITY_RETRY = 1'b0
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -43,11 +41,13 @@ module cw_loops_tb
     output logic                               event_fll_enable,
     output logic                               event_agc_subsample,
     output logic                               event_flush,
+    output logic                               event_parity_flip,
 
     output logic       surv_valid,
     output logic       surv_locked,
     output logic [2:0] ctrl_state,
     output logic       ctrl_locked,
+    output logic       ctrl_parity,
     output logic       ctrl_lock_loss,
     output logic       ctrl_reacquire,
     output logic       ctrl_ebn0_valid,
@@ -67,6 +67,7 @@ module cw_loops_tb
   cw_seq_state_e       seq_loops_next_state;
   logic                seq_loops_phase_clear;
   logic                seq_loops_flush;
+  logic                seq_loops_parity_flip;
   cw_seq_state_e       seq_ctrl_state;
 
   // Fields the units must not read carry a changing pattern
@@ -141,13 +142,12 @@ module cw_loops_tb
       .seq_loops_next_state  (seq_loops_next_state),
       .seq_loops_phase_clear (seq_loops_phase_clear),
       .seq_loops_flush       (seq_loops_flush),
+      .seq_loops_parity_flip (seq_loops_parity_flip),
       .loops_ingress_valid   (event_valid),
       .loops_ingress_event   (loops_ingress_event)
   );
 
-  cw_acq_seq #(
-      .ARTM_PARITY_RETRY(ARTM_PARITY_RETRY)
-  ) u_acq_seq (
+  cw_acq_seq u_acq_seq (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .ctrl_chan_pending_cfg (pending_cfg),
@@ -160,11 +160,12 @@ module cw_loops_tb
       .seq_loops_next_state  (seq_loops_next_state),
       .seq_loops_phase_clear (seq_loops_phase_clear),
       .seq_loops_flush       (seq_loops_flush),
-      .seq_loops_parity_flip (parity_flip),
+      .seq_loops_parity_flip (seq_loops_parity_flip),
       .seq_surv_valid        (surv_valid),
       .seq_surv_locked       (surv_locked),
       .seq_ctrl_state        (seq_ctrl_state),
       .seq_ctrl_locked       (ctrl_locked),
+      .seq_ctrl_parity       (ctrl_parity),
       .seq_ctrl_lock_loss    (ctrl_lock_loss),
       .seq_ctrl_reacquire    (ctrl_reacquire),
       .seq_ctrl_ebn0_valid   (ctrl_ebn0_valid),
@@ -180,5 +181,7 @@ module cw_loops_tb
   assign event_fll_enable     = loops_ingress_event.fll_enable;
   assign event_agc_subsample  = loops_ingress_event.agc_subsample;
   assign event_flush          = loops_ingress_event.flush;
+  assign event_parity_flip    = loops_ingress_event.parity_flip;
+  assign parity_flip          = seq_loops_parity_flip;
 
 endmodule

@@ -67,18 +67,19 @@ def test_loops(seed):
         test_name=f"test_loops_{seed}",
         testcase="loops_random",
         seed=seed,
-        parameters={"ARTM_PARITY_RETRY": 0},
-        settings={"CW_PARITY_RETRY": 0, "CW_FREQ_AID": 0},
+        parameters={},
+        settings={"CW_ARTM_ONLY": 0, "CW_FREQ_AID": 0},
     )
 
 
+# Every epoch is ARTM, so the parity retry runs often
 def test_loops_parity_retry():
     run_simulation(
         test_name="test_loops_parity_retry",
         testcase="loops_random",
         seed=34,
-        parameters={"ARTM_PARITY_RETRY": 1},
-        settings={"CW_PARITY_RETRY": 1, "CW_FREQ_AID": 0},
+        parameters={},
+        settings={"CW_ARTM_ONLY": 1, "CW_FREQ_AID": 0},
     )
 
 
@@ -89,8 +90,8 @@ def test_loops_freq_aid(seed):
         test_name=f"test_loops_freq_aid_{seed}",
         testcase="loops_random",
         seed=seed,
-        parameters={"ARTM_PARITY_RETRY": 0},
-        settings={"CW_PARITY_RETRY": 0, "CW_FREQ_AID": 1},
+        parameters={},
+        settings={"CW_ARTM_ONLY": 0, "CW_FREQ_AID": 1},
     )
 
 
@@ -134,9 +135,10 @@ def lg(value):
 class LoopModel:
     """Per-symbol model of the loops and the sequencer, written from the numerics."""
 
-    def __init__(self, parity_retry):
-        self.parity_retry = parity_retry
+    def __init__(self):
         self.restarts_in_lock = 0
+        self.retry_fallbacks = 0
+        self.retry_locks = 0
         self.aid_terms = 0
         self.aid_blocked_locks = 0
         self.reset()
@@ -221,7 +223,7 @@ class LoopModel:
             if metric > cfg["lock_on"] and aid_done:
                 next_state = TRACK
             elif dwell_done:
-                if self.parity_retry and cfg["mode"] == MODE_ARTM and not self.retry:
+                if cfg["mode"] == MODE_ARTM and not self.retry:
                     pulse = "parity_flip"
                 else:
                     next_state = FREQ_ACQ
@@ -236,6 +238,8 @@ class LoopModel:
             self.dwell = 0
         else:
             self.dwell = min(self.dwell + 1, 0xFFFF)
+        self.retry_fallbacks += int(self.retry and pulse == "reacquire")
+        self.retry_locks += int(self.retry and next_state == TRACK)
         self.retry = pulse == "parity_flip" or (self.retry and next_state == PHASE_ACQ)
         if pulse is not None:
             self.lock_i = self.lock_q = 0
@@ -252,6 +256,7 @@ class LoopModel:
             int(next_state == FREQ_ACQ),
             int(next_state in (TRACK, LOCKED)),
             int(pulse is not None),
+            int(pulse == "parity_flip"),
         )
 
         # Eb/N0 window
@@ -270,6 +275,7 @@ class LoopModel:
         return {
             "event": event,
             "locked": int(state == LOCKED),
+            "parity": symbol["parity"] ^ (symbol["count"] & 1),
             "state_after": next_state,
             "pulse": pulse,
             "ebn0": ebn0,
@@ -381,7 +387,7 @@ def drive_symbol(dut, rng, valid, symbol=None):
     dut.in_correlation_q.value = symbol["corr_q"]
     dut.in_timing_error.value = symbol["timing_error"]
     dut.in_sample_index.value = rng.getrandbits(16)
-    dut.in_parity.value = rng.getrandbits(1)
+    dut.in_parity.value = symbol.get("parity", rng.getrandbits(1))
     dut.in_flush.value = rng.getrandbits(1)
     dut.in_best_state.value = rng.getrandbits(5)
     dut.in_decision.value = rng.getrandbits(2)
@@ -401,6 +407,7 @@ class Scoreboard:
         self.events_seen = 0
         self.locked_seen = []
         self.locked_expected = []
+        self.parity_expected = []
         self.pulses_seen = []
         self.pulses_expected = []
         self.ebn0_seen = []
@@ -410,6 +417,7 @@ class Scoreboard:
         index = len(self.locked_expected)
         self.expected.append(result)
         self.locked_expected.append(result["locked"])
+        self.parity_expected.append(result["parity"])
         if result["pulse"] is not None:
             self.pulses_expected.append((index, result["pulse"]))
         if result["ebn0"] is not None:
@@ -453,9 +461,9 @@ def signed(handle):
 
 @cocotb.test()
 async def loops_random(dut):
-    parity_retry = bool(int(os.environ["CW_PARITY_RETRY"]))
+    artm_only = bool(int(os.environ["CW_ARTM_ONLY"]))
     rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")))
-    model = LoopModel(parity_retry)
+    model = LoopModel()
     board = Scoreboard()
     source = SymbolSource(rng)
     num_symbols = 2500
@@ -463,7 +471,7 @@ async def loops_random(dut):
 
     freq_aid = bool(int(os.environ["CW_FREQ_AID"]))
     config = random_config(rng, freq_aid=freq_aid)
-    if parity_retry:
+    if artm_only:
         config["mode"] = MODE_ARTM
     drive_config(dut, config)
     dut.cfg_filler.value = rng.getrandbits(32)
@@ -504,6 +512,7 @@ async def loops_random(dut):
                 int(dut.event_fll_enable.value),
                 int(dut.event_agc_subsample.value),
                 int(dut.event_flush.value),
+                int(dut.event_parity_flip.value),
             )
             state = int(dut.ctrl_state.value)
             board.event(observed, state)
@@ -513,6 +522,8 @@ async def loops_random(dut):
                 timing["spacing"].append(timing["cycle"] - timing["last_event"])
             timing["last_event"] = timing["cycle"]
             assert int(dut.ctrl_locked.value) == board.locked_expected[board.events_seen - 1]
+            assert int(dut.ctrl_parity.value) == board.parity_expected[board.events_seen - 1], (
+                f"symbol {board.events_seen - 1}: active parity offset {int(dut.ctrl_parity.value)}")
             state_counts[state] += 1
             transitions.add((previous_state, state))
             previous_state = state
@@ -542,7 +553,7 @@ async def loops_random(dut):
             for _ in range(rng.randint(1, 4)):
                 await cycle()
             config = random_config(rng, freq_aid=freq_aid)
-            if parity_retry:
+            if artm_only:
                 config["mode"] = MODE_ARTM
             drive_config(dut, config)
             count = 0
@@ -567,15 +578,15 @@ async def loops_random(dut):
         if until_epoch == 0:
             until_epoch = rng.randint(30, 200)
             config = random_config(rng, config, freq_aid)
-            if parity_retry:
+            if artm_only:
                 config["mode"] = MODE_ARTM
             drive_config(dut, config)
             epoch ^= 1
             dut.cfg_filler.value = rng.getrandbits(32)
 
         corr_i, corr_q, timing_error = source.errors(config)
-        symbol = {"count": count, "epoch": epoch, "corr_i": corr_i, "corr_q": corr_q,
-                  "timing_error": timing_error}
+        symbol = {"count": count, "epoch": epoch, "parity": rng.getrandbits(1), "corr_i": corr_i,
+                  "corr_q": corr_q, "timing_error": timing_error}
         board.add(model.symbol(symbol, config))
         drive_symbol(dut, rng, True, symbol)
         timing["sent"].append(timing["cycle"])
@@ -607,8 +618,10 @@ async def loops_random(dut):
     assert (LOCKED, FREQ_ACQ) in transitions and (PHASE_ACQ, FREQ_ACQ) in transitions
     assert board.totals["pulses"] > 0
     assert model.restarts_in_lock > 0, "no restart while the phase integrator was in use"
-    if parity_retry:
-        assert board.totals["parity_flips"] > 0
+    dut._log.info("%d parity flips, %d reacquisitions after a retry, %d locks after a retry",
+                  board.totals["parity_flips"], model.retry_fallbacks, model.retry_locks)
+    if artm_only:
+        assert board.totals["parity_flips"] > 0 and model.retry_fallbacks > 0 and model.retry_locks > 0
     dut._log.info("%d aid terms, %d lock-ons held back by the aid", model.aid_terms, model.aid_blocked_locks)
     if freq_aid:
         assert model.aid_terms > 0 and model.aid_blocked_locks > 0
