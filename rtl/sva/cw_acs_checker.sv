@@ -49,9 +49,14 @@ module cw_acs_checker
   localparam int unsigned SPREAD_LIMIT = 1 << 21;
   localparam int unsigned TIME_WIDTH = 16;
 
-  // Parity offset of the trellis, taken from its first symbol
+  // Parity offset of the epoch, and the ARTM flip bit, which can change only on a symbol with the flush
+  // flag and is learnt there
+  logic                          offset_seen_q;
+  logic                          offset_epoch_q;
   logic                          offset_q;
   logic                          offset;
+  logic                          flip_q;
+  logic                          flip;
 
   // Metric spread within a pass, relative to state 0
   logic        [CW_PM_WIDTH-1:0] first_metric_q;
@@ -73,14 +78,22 @@ module cw_acs_checker
   logic                          start_write_q;
   logic                          start_read_q;
 
-  assign offset = acs_surv_start_tag.flush ? (acs_surv_start_tag.parity ^ acs_surv_start_tag.count[0])
-      : offset_q;
+  assign offset = (!offset_seen_q || (acs_surv_start_tag.epoch != offset_epoch_q))
+      ? parity_offset : offset_q;
+  assign flip = acs_surv_start_tag.flush ?
+      acs_surv_start_tag.parity ^ acs_surv_start_tag.count[0] ^ offset : flip_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      offset_q <= 1'b0;
+      offset_seen_q  <= 1'b0;
+      offset_epoch_q <= 1'b0;
+      offset_q       <= 1'b0;
+      flip_q         <= 1'b0;
     end else if (pass_start) begin
-      offset_q <= offset;
+      offset_seen_q  <= 1'b1;
+      offset_epoch_q <= acs_surv_start_tag.epoch;
+      offset_q       <= offset;
+      flip_q         <= flip;
     end
   end
 
@@ -149,7 +162,7 @@ module cw_acs_checker
   // Index parity follows the symbol count within a trellis. A parity flip always flushes.
   ParityMatchesCount :
   assert property (@(posedge clk) disable iff (!checks_on)
-    pass_start |-> acs_surv_start_tag.parity == (acs_surv_start_tag.count[0] ^ offset));
+    pass_start |-> acs_surv_start_tag.parity == (acs_surv_start_tag.count[0] ^ offset ^ flip));
 
   // Path metrics stay inside the normalization window
   MetricSpread :
