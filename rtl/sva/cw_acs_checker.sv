@@ -8,6 +8,7 @@ module cw_acs_checker
 ) (
     input logic                                clk,
     input logic                                rst_n,
+    input logic                                parity_offset,
     input logic                                acs_surv_start_valid,
     input logic                                surv_acs_start_ready,
     input cw_symbol_tag_t                      acs_surv_start_tag,
@@ -188,6 +189,7 @@ bind cw_acs cw_acs_checker #(
 ) u_cw_acs_checker (
     .clk                  (clk),
     .rst_n                (rst_n),
+    .parity_offset        (ctrl_chan_pending_cfg.parity_offset),
     .acs_surv_start_valid (acs_surv_start_valid),
     .surv_acs_start_ready (surv_acs_start_ready),
     .acs_surv_start_tag   (acs_surv_start_tag),
