@@ -8,6 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import Event, FallingEdge, ReadOnly, Timer
 
 CLOCK_PERIOD_NS = 2
+FOREVER = 1 << 62
 
 
 def lane(word, channel, width):
@@ -65,6 +66,9 @@ class Bench:
         self.waiters = []
         self.cycle_limit = None
         self.idle_limit = None
+        self.fast_forward = False
+        self.skipping = False
+        self.skipped_edges = 0
         self.last_activity = 0
         self.reset_edges = []
         self.s_axis_tvalid = PortBank(dut.s_axis_tvalid, 1, channels)
@@ -93,6 +97,8 @@ class Bench:
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
+            if self.fast_forward:
+                await self._skip_quiet_edges()
             for component in self.components:
                 component.drive(self)
             for bank in self.banks:
@@ -128,6 +134,28 @@ class Bench:
                     remaining.append((target, event))
             self.waiters = remaining
 
+    async def _skip_quiet_edges(self):
+        """Lets the clock run without the per-cycle loop while every component drives quiet ports. The last
+        quiet edge is sampled as usual."""
+        quiet = min([component.quiet_edges(self) for component in self.components]
+                    + [target - self.edge for target, _ in self.waiters] + [FOREVER])
+        if quiet < 3 or quiet == FOREVER:
+            return
+        self.skipping = True
+        for component in self.components:
+            component.drive(self)
+        for bank in self.banks:
+            bank.flush()
+        # Wake up between the last skipped rising edge and the falling edge after it
+        skipped = quiet - 1
+        await Timer(skipped * CLOCK_PERIOD_NS * 1000 - 250, unit="ps")
+        await FallingEdge(self.dut.clk)
+        self.skipping = False
+        self.edge += skipped
+        self.skipped_edges += skipped
+        for component in self.components:
+            component.skip(skipped)
+
     def _watchdog(self):
         if self.cycle_limit is not None and self.edge > self.cycle_limit:
             raise AssertionError(f"watchdog: test still running at edge {self.edge}")
@@ -161,12 +189,15 @@ class Bench:
 
 
 class AxisSource:
-    """Presents words on one channel, with random gaps between beats from its own generator."""
+    """Presents words on one channel, with random gaps of gap_min to gap_max cycles between beats from its own
+    generator, or the gap that gap_for gives for the index of the next word."""
 
-    def __init__(self, channel, rng, gap_max=10):
+    def __init__(self, channel, rng, gap_max=10, gap_min=0):
         self.channel = channel
         self.rng = rng
         self.gap_max = gap_max
+        self.gap_min = gap_min
+        self.gap_for = None
         self.words = deque()
         self.index = 0
         self.current = None
@@ -178,6 +209,9 @@ class AxisSource:
         self.words.extend(words)
 
     def drive(self, bench):
+        if bench.skipping:
+            bench.s_axis_tvalid.set(self.channel, 0)
+            return
         if self.current is None and not self.paused and self.words:
             if self.gap > 0:
                 self.gap -= 1
@@ -193,8 +227,22 @@ class AxisSource:
             return
         self.accepted.append((snapshot.edge, self.current[0], self.current[1]))
         self.current = None
-        self.gap = int(self.rng.integers(0, self.gap_max + 1)) if self.gap_max else 0
+        if self.gap_for is not None:
+            self.gap = self.gap_for(self.index)
+        else:
+            self.gap = int(self.rng.integers(self.gap_min, self.gap_max + 1)) if self.gap_max else 0
         bench.activity()
+
+    def quiet_edges(self, bench):
+        if self.current is not None:
+            return 0
+        if self.paused or not self.words:
+            return FOREVER
+        return self.gap
+
+    def skip(self, edges):
+        if self.words and not self.paused:
+            self.gap -= edges
 
     @property
     def done(self):
@@ -226,6 +274,7 @@ class AxisSink:
         self.channel = channel
         self.rng = rng
         self.stall_probability = stall_probability
+        self.stall_when_quiet = False
         self.stalls = []
         self.hold = False
         self.ready = 0
@@ -239,7 +288,7 @@ class AxisSink:
     def drive(self, bench):
         upcoming = bench.edge + 1
         hold = self.hold() if callable(self.hold) else self.hold
-        stalled = hold or any(a <= upcoming <= b for a, b in self.stalls)
+        stalled = bench.skipping or hold or any(a <= upcoming <= b for a, b in self.stalls)
         if not stalled and self.stall_probability:
             stalled = self.rng.random() < self.stall_probability
         self.ready = 0 if stalled else 1
@@ -263,6 +312,12 @@ class AxisSink:
         else:
             self.presented = (data, user)
 
+    def quiet_edges(self, bench):
+        return FOREVER if self.stall_when_quiet else 0
+
+    def skip(self, edges):
+        pass
+
 
 class IdleChannels:
     """Channels that must neither take nor present a beat."""
@@ -279,6 +334,12 @@ class IdleChannels:
                 raise AssertionError(f"channel {channel} is OFF but has s_axis_tready="
                                      f"{lane(snapshot.s_axis_tready, channel, 1)} m_axis_tvalid="
                                      f"{lane(snapshot.m_axis_tvalid, channel, 1)} at edge {snapshot.edge}")
+
+    def quiet_edges(self, bench):
+        return FOREVER
+
+    def skip(self, edges):
+        pass
 
 
 class ResetWatcher:
@@ -301,6 +362,12 @@ class ResetWatcher:
                 raise AssertionError(f"port active in reset at edge {snapshot.edge}: tready "
                                      f"{snapshot.s_axis_tready:#x} tvalid {snapshot.m_axis_tvalid:#x} "
                                      f"pready {snapshot.apb_pready}")
+
+    def quiet_edges(self, bench):
+        return FOREVER if bench.reset_level and self.high_edges > self.release_edges else 0
+
+    def skip(self, edges):
+        self.high_edges += edges
 
 
 # APB4 requester
@@ -366,6 +433,12 @@ class ApbRequester:
             self.transfer.completion_edge = snapshot.edge
             self.completed = True
             bench.activity()
+
+    def quiet_edges(self, bench):
+        return FOREVER if self.phase == "idle" and not self.queue else 0
+
+    def skip(self, edges):
+        pass
 
     def post(self, write, address, data=0, strobe=0xF):
         transfer = ApbTransfer(write, address, data, strobe)

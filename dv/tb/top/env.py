@@ -1,4 +1,4 @@
-"""Testbench of one active channel, with the other channels held OFF and checked idle."""
+"""Testbench of the active channels, with the other channels held OFF and checked idle."""
 
 import functools
 import os
@@ -15,18 +15,31 @@ REGISTER_ACCESS_CYCLES = 2
 
 
 class TopEnv:
-    def __init__(self, dut, seed, channel=ACTIVE_CHANNEL, gap_max=10, stall_probability=0.3):
+    """One active channel by default. With channels, each listed channel gets its own source and sink, and
+    the channel given as channel is the default target of the register helpers."""
+
+    def __init__(self, dut, seed, channel=ACTIVE_CHANNEL, gap_max=10, stall_probability=0.3, channels=None):
         self.dut = dut
         self.seed = seed
         self.regs = RegisterMap()
         self.num_channels = len(dut.s_axis_tvalid)
         self.channel = channel
+        self.channels = [channel] if channels is None else list(channels)
         self.rng = np.random.default_rng(seed)
         self.bench = Bench(dut, self.num_channels)
         self.apb = self.bench.add(ApbRequester(dut))
-        self.source = self.bench.add(AxisSource(channel, np.random.default_rng(seed + 1), gap_max))
-        self.sink = self.bench.add(AxisSink(channel, np.random.default_rng(seed + 2), stall_probability))
-        others = [c for c in range(self.num_channels) if c != channel]
+        self.sources = {}
+        self.sinks = {}
+        for active in self.channels:
+            # The first channel keeps the generators of the single-channel tests
+            offset = 0 if active == self.channels[0] else 100 * (active + 1)
+            self.sources[active] = self.bench.add(
+                AxisSource(active, np.random.default_rng(seed + offset + 1), gap_max))
+            self.sinks[active] = self.bench.add(
+                AxisSink(active, np.random.default_rng(seed + offset + 2), stall_probability))
+        self.source = self.sources.get(channel)
+        self.sink = self.sinks.get(channel)
+        others = [c for c in range(self.num_channels) if c not in self.channels]
         self.idle = self.bench.add(IdleChannels(others))
         self.reset_watch = self.bench.add(ResetWatcher())
         self.coefficient_cycles = []
@@ -106,37 +119,50 @@ class TopEnv:
         channel = self.channel if channel is None else channel
         return self.regs.CW_CHAN_BASE(channel) + self.regs.CW_COEF_WORD_OFFSET(word)
 
-    async def program(self, config):
+    async def program(self, config, channel=None):
         """Writes every shadow and applies them, which in OFF goes straight to the pending set."""
         for register, value in self.regs.configuration_writes(config):
-            await self.write(register, value)
-        await self.write("APPLY", self.regs.CW_APPLY_BUSY_MASK)
+            await self.write(register, value, channel)
+        await self.write("APPLY", self.regs.CW_APPLY_BUSY_MASK, channel)
 
-    async def set_power(self, state):
+    async def set_power(self, state, channel=None):
         """Returns the completion edge E of the POWER write."""
+        channel = self.channel if channel is None else channel
         word = await self.read("POWER")
-        word &= ~self.regs.CW_POWER_CHAN_MASK(self.channel)
-        word |= state << self.regs.CW_POWER_CHAN_SHIFT(self.channel)
+        word &= ~self.regs.CW_POWER_CHAN_MASK(channel)
+        word |= state << self.regs.CW_POWER_CHAN_SHIFT(channel)
         transfer = await self.write("POWER", word)
         return transfer.completion_edge
 
-    async def soft_reset(self):
-        transfer = await self.write("SOFT_RESET", self.regs.CW_SOFT_RESET_CHAN_MASK(self.channel))
+    async def soft_reset(self, channel=None):
+        channel = self.channel if channel is None else channel
+        transfer = await self.write("SOFT_RESET", self.regs.CW_SOFT_RESET_CHAN_MASK(channel))
         return transfer.completion_edge
 
-    async def bring_up(self, config, image):
-        await self.load_coefficients(image)
-        await self.program(config)
-        return await self.set_power(self.regs.CW_POWER_RUN)
+    async def bring_up(self, config, image, channel=None):
+        await self.load_coefficients(image, channel)
+        await self.program(config, channel)
+        return await self.set_power(self.regs.CW_POWER_RUN, channel)
+
+    async def wait_epoch_done(self, channel=None, polls=200, spacing=200):
+        """Polls APPLY until BUSY falls and returns EPOCH_SYMBOL."""
+        for _ in range(polls):
+            if not (await self.read("APPLY", channel)) & self.regs.CW_APPLY_BUSY_MASK:
+                return await self.read("EPOCH_SYMBOL", channel)
+            await self.bench.cycles(spacing)
+        raise AssertionError(f"APPLY.BUSY of channel {self.channel if channel is None else channel} did not fall")
 
     # traffic
 
-    async def run_until_quiet(self, quiet_cycles=3000, limit=2_000_000):
-        """Waits until the source is done and no beat has come out for quiet_cycles."""
+    async def run_until_quiet(self, quiet_cycles=3000, limit=2_000_000, poll=1):
+        """Waits until every source is done and no beat has come out for quiet_cycles."""
         start = self.bench.edge
-        await self.bench.wait_for(lambda: self.source.done, limit, "sending every input beat")
+        while not all(source.done for source in self.sources.values()):
+            if self.bench.edge - start > limit:
+                raise AssertionError(f"sending every input beat did not happen within {limit} cycles")
+            await self.bench.cycles(poll)
         while True:
-            last = self.sink.beats[-1].edge if self.sink.beats else start
+            last = max([start] + [sink.beats[-1].edge for sink in self.sinks.values() if sink.beats])
             if self.bench.edge - last >= quiet_cycles:
                 return
             if self.bench.edge - start > limit:
@@ -158,9 +184,10 @@ def recorded(test):
                     cases.write(f"\n## {test.__name__} (seed {os.environ.get('CW_TEST_SEED')})\n\n")
                     cases.write(f"{error}\n\n")
                     frames = traceback.extract_tb(error.__traceback__)
-                    where = [f for f in frames if f.filename.endswith("top_tests.py")]
+                    where = [f for f in frames if os.path.basename(f.filename).startswith("top_")]
                     if where:
-                        cases.write(f"Check at top_tests.py line {where[-1].lineno}: `{where[-1].line}`\n")
+                        cases.write(f"Check at {os.path.basename(where[-1].filename)} line {where[-1].lineno}: "
+                                    f"`{where[-1].line}`\n")
             raise
 
     return wrapper

@@ -23,7 +23,8 @@ class Signal:
 
 
 def soqpsk_signal(num_symbols, seed, mode=waveforms.SOQPSK_MIL, ebn0_db=None, frequency_offset=0.0,
-                  rate_error_ppm=0.0, carrier_phase=None, timing_offset=None, phase_step=None):
+                  rate_error_ppm=0.0, carrier_phase=None, timing_offset=None, phase_step=None,
+                  samples_per_symbol=SAMPLES_PER_SYMBOL):
     """12-bit samples of a random SOQPSK frame. Phase and timing are drawn from the seed when not given.
     phase_step = (symbol, radians) turns the carrier from that symbol on."""
     rng = np.random.default_rng(seed)
@@ -35,23 +36,23 @@ def soqpsk_signal(num_symbols, seed, mode=waveforms.SOQPSK_MIL, ebn0_db=None, fr
     impairments = dict(carrier_phase=carrier_phase, frequency_offset=frequency_offset, timing_offset=timing_offset,
                        rate_error_ppm=rate_error_ppm, ebn0_db=ebn0_db)
     sent = waveforms.transmit(mode, bits, 16)
-    config = channel.ChannelConfig(output_sps=SAMPLES_PER_SYMBOL, seed=seed, adc_peak=None, **impairments)
+    config = channel.ChannelConfig(output_sps=samples_per_symbol, seed=seed, adc_peak=None, **impairments)
     received = channel.apply_channel(sent, config, rng).samples
     if phase_step is not None:
         symbol, radians = phase_step
-        received[symbol * SAMPLES_PER_SYMBOL :] *= np.exp(1j * radians)
+        received[int(round(symbol * samples_per_symbol)) :] *= np.exp(1j * radians)
     codes, _ = channel.adc(received, fixed_settings.ADC_PEAK)
     words = [fixed_common.pack_axis_word(int(s.real), int(s.imag)) for s in codes]
-    return Signal(bits, words, SAMPLES_PER_SYMBOL, impairments)
+    return Signal(bits, words, samples_per_symbol, impairments)
 
 
-def channel_config(**overrides):
+def channel_config(mode=fixed_common.MODE_SOQPSK_MIL, samples_per_symbol=SAMPLES_PER_SYMBOL, **overrides):
     """Register settings of every top-level test, from the loop targets of the model package."""
-    return fixed_settings.soqpsk_config(fixed_common.MODE_SOQPSK_MIL, SAMPLES_PER_SYMBOL, **overrides)
+    return fixed_settings.soqpsk_config(mode, samples_per_symbol, **overrides)
 
 
-def quick_lock_config(**overrides):
-    return fixed_settings.quick_lock(channel_config()).copy(**overrides)
+def quick_lock_config(mode=fixed_common.MODE_SOQPSK_MIL, samples_per_symbol=SAMPLES_PER_SYMBOL, **overrides):
+    return fixed_settings.quick_lock(channel_config(mode, samples_per_symbol)).copy(**overrides)
 
 
 def coefficient_image():
