@@ -77,7 +77,10 @@ class Bench:
         self.banks = (self.s_axis_tvalid, self.s_axis_tdata, self.m_axis_tready)
 
     async def start(self):
-        # rst_n is low for a few periods before the clock runs, so every flop is reset asynchronously first
+        # rst_n is low for a few periods before the clock runs, so every flop is reset asynchronously first.
+        # It starts high because a random initial 0 would give no falling edge and leave the flops unreset.
+        self.dut.rst_n.value = 1
+        await Timer(1, unit="ns")
         self.dut.rst_n.value = 0
         self.reset_written = 0
         for bank in self.banks:
