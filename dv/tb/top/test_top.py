@@ -31,6 +31,12 @@ TESTS = [
     ("top_tests", "input_pause_and_burst", 107),
     ("top_tests", "phase_step_in_tracking", 108),
     ("top_tests", "apply_without_flush", 109),
+    ("top_soqpsk_tests", "tg_bit_identical_4000_symbols", 201),
+    ("top_soqpsk_tests", "tg_lock_from_random_start", 202),
+    ("top_soqpsk_tests", "two_underflows_at_20_msym", 203),
+    ("top_soqpsk_tests", "symbol_without_strobe_at_50_ksym", 204),
+    ("top_soqpsk_tests", "tg_phase_step_in_tracking", 205),
+    ("top_multi_tests", "four_channels_with_apb_traffic", 301),
 ]
 
 _built = []
