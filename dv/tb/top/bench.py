@@ -5,10 +5,11 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, ReadOnly, Timer
+from cocotb.triggers import ClockCycles, Event, FallingEdge, ReadOnly, Timer
 
 CLOCK_PERIOD_NS = 2
 FOREVER = 1 << 62
+RESET_EDGES_UNCHECKED = 2
 
 
 def lane(word, channel, width):
@@ -90,6 +91,10 @@ class Bench:
         self.dut.clk.value = 0
         await Timer(3 * CLOCK_PERIOD_NS, unit="ns")
         Clock(self.dut.clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False)
+
+        # An internal reset net that starts at a random 0 also has no falling edge, and its flops reset only at
+        # a clock edge, so the checks start after two edges in reset
+        await ClockCycles(self.dut.clk, RESET_EDGES_UNCHECKED)
         cocotb.start_soon(self._run())
 
     def add(self, component):

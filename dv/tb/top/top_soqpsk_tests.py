@@ -119,10 +119,10 @@ async def tg_lock_from_random_start(dut):
     await env.bring_up(config, stimulus.coefficient_image())
 
     lock_times = {}
-    for trial, sign in enumerate((1, -1)):
+    for trial, (frequency_sign, rate_sign) in enumerate(((1, 1), (-1, -1), (1, -1))):
         seed = SEED + trial
-        signal = tg_signal(LOCK_TARGET + 200, seed, ebn0_db=12, frequency_offset=0.02 * sign,
-                           rate_error_ppm=100 * sign)
+        signal = tg_signal(LOCK_TARGET + 200, seed, ebn0_db=12, frequency_offset=0.02 * frequency_sign,
+                           rate_error_ppm=100 * rate_sign)
         if trial:
             await env.bench.wait_for(lambda: env.source.current is None, 100, "the source going idle")
             reset_edge = await env.soft_reset()
@@ -144,7 +144,7 @@ async def tg_lock_from_random_start(dut):
         scoreboard.compare(beats, result, label=f"seed {seed}: ")
         locked = [index for index, beat in enumerate(beats) if beat.locked]
         lock_times[seed] = locked[0] if locked else None
-        log(dut, f"seed {seed}, offset {0.02 * sign:+.2f}, {100 * sign:+d} ppm: lock at symbol "
+        log(dut, f"seed {seed}, offset {0.02 * frequency_sign:+.2f}, {100 * rate_sign:+d} ppm: lock at symbol "
                  f"{lock_times[seed]}, model {result.first_locked_symbol()}")
 
     worst = None if None in lock_times.values() else max(lock_times.values())
