@@ -202,7 +202,7 @@ acquisition:
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.acquisition $(ACQUISITION_FLAGS) --processes $(JOBS) \
 	  --mode soqpsk_mil soqpsk_tg
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.acquisition $(ACQUISITION_FLAGS) --processes $(JOBS) \
-	  --mode soqpsk_mil --frequency-aid
+	  --mode soqpsk_mil soqpsk_tg --frequency-aid
 
 format:
 	$(VERIBLE_FORMAT) --inplace rtl/*.sv rtl/sva/*.sv

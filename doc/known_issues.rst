@@ -13,16 +13,18 @@ None at present.
 Missed targets
 --------------
 
-* Lock within 3,000 symbols at Eb/N0 = 12 dB with 2 % carrier offset and 100 ppm. The top-level test passes on
-  its three seeds (worst 2,907 symbols), but the bit-exact model, run over 200 random starts of SOQPSK-MIL
-  (100 seeds at 4 and at 5.3 samples per symbol), locks in time on only 143. Every failing start times out in
-  PHASE_ACQ, because the cross-product FLL leaves about 0.01 cycles per symbol of residual frequency (the SOQPSK
-  data modulates its discriminator), while the phase loop pulls in only about 0.005. The frequency aid of
-  PHASE_ACQ (:doc:`numerics`, "Synchronization loops") is built and bit-exact between RTL and model, and with
-  the acquisition settings ``AID_SETTINGS`` of ``cwmodel.fixed_settings`` the model locks 192 of 200 starts in
-  time (median 887 symbols, worst 2,925). The aid stays off in the settings the top-level tests use, because
-  with the aid settings one of the three seeds of ``test_cw_demod[lock_from_random_start]`` (seed 103) does
-  not lock within 3,200 symbols.
+* Lock within 3,000 symbols at Eb/N0 = 12 dB with 2 % carrier offset and 100 ppm. The top-level tests pass on
+  their seeds (``test_cw_demod[lock_from_random_start]`` for SOQPSK-MIL, worst 2,907 symbols, and
+  ``[tg_lock_from_random_start]`` for SOQPSK-TG), but in ``make acquisition`` the bit-exact model with the
+  settings of those tests locks in time on only 141 of 200 random starts of SOQPSK-MIL and 143 of 200 of
+  SOQPSK-TG (table in :doc:`verification`). Every failing start times out in PHASE_ACQ, because the
+  cross-product FLL leaves about 0.01 cycles per symbol of residual frequency (the SOQPSK data modulates its
+  discriminator), while the phase loop pulls in only about 0.005. The frequency aid of PHASE_ACQ
+  (:doc:`numerics`, "Synchronization loops") is built and bit-exact between RTL and model, and with the
+  acquisition settings ``AID_SETTINGS`` of ``cwmodel.fixed_settings`` the model locks 197 of 200 SOQPSK-MIL
+  starts and 174 of 200 SOQPSK-TG starts in time. The aid stays off in the settings the top-level tests use,
+  because with the aid settings one of the three seeds of ``test_cw_demod[lock_from_random_start]`` (seed 103)
+  does not lock within 3,200 symbols.
 * Power of a disabled channel under 3 % and of an SOQPSK channel under 40 % of an ARTM channel. Not measured,
   because no ARTM channel runs yet and there is no ``make power`` target.
 * Line and branch coverage of 90 %. No ``make coverage`` target exists yet.
@@ -41,7 +43,6 @@ Features not built
   energy gain) have no registers.
 * The ARTM parity retry of the sequencer. Its state exists behind a parameter that is off, and the event
   record has no field to carry a parity flip to the interpolator.
-* SOQPSK-TG at the top level. The RTL and the model support it, and only the unit tests run it.
 
 Tests not yet written
 ---------------------
@@ -76,5 +77,11 @@ Weaknesses
   memory. A power-state change or a soft reset clears it.
 * The bound checkers arm only after they have seen ``rst_n`` go from high to low, or low for three clock
   edges, so a shorter first reset runs without them.
+* A carrier phase step of 45 degrees or more in SOQPSK-TG tracking can turn the trellis by a quarter turn. In
+  the model, steps of 45 and 57 degrees at 20 dB each cost one of two seeds a lock loss, while 30 degree steps
+  settle in about 220 symbols without one, so ``test_cw_demod[tg_phase_step_in_tracking]`` uses 30 degrees.
+* The top-level bench checks the ports of a block in reset only from the third clock edge on. Verilator starts
+  every net at a random value, and a reset net that starts at 0 has no falling edge, so its flops reset only at
+  the first clock edge. Before that edge an idle channel was seen with ``m_axis_tvalid`` high.
 * The mutant table was drawn once before any run but first committed after the first run, during which five
   rows were pointed at a narrower test and one row that did not build was replaced.

@@ -38,6 +38,9 @@ Make targets
    * - ``make ber``
      - BER in the model, fixed point against floating point
      - no
+   * - ``make acquisition``
+     - lock times of the bit-exact model over 200 random starts per mode
+     - no
    * - ``make synth``, ``make pnr``
      - full-design synthesis, layout of one unit
      - no
@@ -105,6 +108,34 @@ reach there. Everything else is tested at the top level.
    * - ``dv/tb/top/test_top.py::test_cw_demod[apply_without_flush]``
      - a non-flushing APPLY of a new tracking gain in mid-traffic, bits identical to the model
      - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[tg_bit_identical_4000_symbols]``
+     - SOQPSK-TG with the 12-tap windows in slots 3 to 5, otherwise as ``bit_identical_4000_symbols``
+     - bit identity
+   * - ``dv/tb/top/test_top.py::test_cw_demod[tg_lock_from_random_start]``
+     - SOQPSK-TG at Eb/N0 12 dB, random phase and timing, +2 % with +100 ppm, then -2 % with -100 ppm after a
+       soft reset, bits against the model
+     - lock within 3,000 symbols
+   * - ``dv/tb/top/test_top.py::test_cw_demod[two_underflows_at_20_msym]``
+     - SOQPSK-TG at 20 Msym/s and 4 samples per symbol (one beat every 6 cycles) from a source 100 ppm slow,
+       bits against the model, with the basepoints that give two interpolants and the counter steps above one
+       sample counted in the model trace
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[symbol_without_strobe_at_50_ksym]``
+     - SOQPSK-MIL at 8 samples per symbol and -100 ppm, bits against the model, with the symbol windows that
+       hold no strobe counted in the model trace. The source keeps the 50 ksym/s rate (one beat every 1,200
+       cycles) for 40 samples on either side of each such window and sends at 80 Msample/s elsewhere.
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[tg_phase_step_in_tracking]``
+     - a 30 degree carrier phase step in SOQPSK-TG tracking, no lock loss, settling identical to the model
+     - settling time
+   * - ``dv/tb/top/test_top.py::test_cw_demod[four_channels_with_apb_traffic]``
+     - four channels at once (SOQPSK-MIL at 2 Msym/s, SOQPSK-TG at 20 Msym/s, SOQPSK-MIL at 10 Msym/s with 8
+       samples per symbol, SOQPSK-TG at 5 Msym/s with 5.3), each with its own input gaps and output stalls,
+       while APB reads status, clears the counters and STATUS, writes and reads back the unused coefficient
+       slots of every channel, and rewrites the slots in use of one channel before a re-APPLY whose cache load
+       meets queued reads. Every channel's bits against its own model. The 2 Msym/s channel hands out about
+       300 bits and does not reach lock within the run.
+     - 
    * - ``dv/tb/top/test_header.py``
      - the C register header compiles and every macro has a value
      - 
@@ -124,6 +155,50 @@ killed by the test it names. The table was drawn before any run and first commit
 in that run five rows were pointed at a narrower existing test case, one row (m024, which did not build) left
 the table and m031 was drawn in its place, and m025 followed its line when the file grew.
 
+Acquisition in the model
+------------------------
+
+The top-level lock tests run only a few starts, so the lock rate is measured in the bit-exact model with
+``make acquisition`` (``cwmodel.acquisition``). Each mode gets 200 starts at Eb/N0 = 12 dB, half at 4 and half
+at 8 samples per symbol, with random carrier phase and timing, a carrier offset drawn uniformly within +-2 % of
+the symbol rate and a rate error of +100 or -100 ppm. The first four starts take +2 % and -2 % at both rates. A
+start counts when the sequencer reaches LOCKED within 3,000 symbols, and its lock time is the first symbol in
+LOCKED. A mode joins the sweep with one entry in ``cwmodel.acquisition.MODES`` once the channel model runs it.
+With 2 processes (``JOBS``) a mode takes 3 to 10 minutes.
+
+The figures below are from one run of ``make acquisition``, with times in symbols over the starts that lock in
+time. The first two rows use the settings of the top-level tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 30 14 14
+
+   * - settings
+     - mode
+     - locked within 3,000 symbols (4 and 8 samples per symbol)
+     - median
+     - worst
+   * - ``soqpsk_config``
+     - SOQPSK-MIL
+     - 141 of 200 (73 and 68)
+     - 1,267
+     - 2,916
+   * - ``soqpsk_config``
+     - SOQPSK-TG
+     - 143 of 200 (77 and 66)
+     - 1,326
+     - 2,918
+   * - ``AID_SETTINGS``
+     - SOQPSK-MIL
+     - 197 of 200 (99 and 98)
+     - 851
+     - 2,947
+   * - ``AID_SETTINGS``
+     - SOQPSK-TG
+     - 174 of 200 (90 and 84)
+     - 881
+     - 2,901
+
 Cases still to be written
 -------------------------
 
@@ -137,7 +212,8 @@ Cover points
 ------------
 
 The test plan's cover points and the test that reaches each are listed below. The tests reach them by
-construction, and only the front-end test counts its holds. Automatic counting and line and branch coverage
+construction. The front-end test counts its holds, and the two interpolator tests at the top level count their
+cases in the model trace and fail when there are none. Automatic counting and line and branch coverage
 (``make coverage``) are not yet built.
 
 .. list-table::
@@ -147,9 +223,11 @@ construction, and only the front-end test counts its holds. Automatic counting a
    * - cover point
      - reached in
    * - two interpolants in one sample
-     - ``test_interp.py`` (4 samples per symbol, +100 ppm)
+     - ``test_interp.py`` (4 samples per symbol, +100 ppm), ``test_top.py::test_cw_demod[two_underflows_at_20_msym]``
+       (counted)
    * - no symbol strobe in a nominal symbol window
-     - ``test_interp.py`` (8 samples per symbol, -100 ppm)
+     - ``test_interp.py`` (8 samples per symbol, -100 ppm),
+       ``test_top.py::test_cw_demod[symbol_without_strobe_at_50_ksym]`` (counted)
    * - meter hold for a missing loop event, for stage room
      - ``test_front.py`` (counted)
    * - FIFO drop, counter clear meeting an increment

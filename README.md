@@ -23,7 +23,7 @@ power states are reached over APB4.
 | feature | state |
 |---|---|
 | SOQPSK-MIL, 2-state PAM detector with per-survivor phase | built, bit-exact against the model at the top level |
-| SOQPSK-TG, same detector with truncated TG pulses | built in the RTL and the model, not yet run at the top level |
+| SOQPSK-TG, same detector with truncated TG pulses | built, bit-exact against the model at the top level |
 | PCM/FM, 4-state detector behind the SRC filter | specified bit for bit and modelled, detector arithmetic not yet in the RTL |
 | ARTM CPM, 32-state detector with p' = 8 | specified bit for bit and modelled, detector arithmetic not yet in the RTL; MF bank, ACS and survivor memory already sized for it |
 | Carrier, frequency and timing recovery | FLL, NCO, cubic Farrow interpolator, decision-directed phase and early-late timing loops, frequency aid in phase acquisition |
@@ -54,6 +54,7 @@ slang, Verible, Yosys with `read_slang` and SymbiYosys must be on PATH.
 | `make test` | unit, top-level and model tests, fixed seeds, assertions on |
 | `make formal` | SymbiYosys proofs in `dv/formal` |
 | `make ber` | BER of the bit-exact models against the float detectors (outside CI) |
+| `make acquisition` | lock times of the bit-exact model over 200 random starts per mode (outside CI) |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` against its tests |
 | `make synth`, `make pnr UNIT=cw_xxx` | ASAP7 synthesis of the whole design, layout of one unit (outside CI) |
 
@@ -65,7 +66,9 @@ Every figure names the make target that measured it. Targets are the customer's,
 | figure | target | measured | by |
 |---|---|---|---|
 | RTL against the bit-exact model, SOQPSK-MIL, loops closed, random input gaps and output stalls | bit-identical over 4,000 symbols | 3,968 of 3,968 bits identical, with reliability and both flags | `make test` (`test_cw_demod[bit_identical_4000_symbols]`) |
-| Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm | within 3,000 symbols | 2,907 symbols worst over the test's three seeds, but 143 of 200 random starts in the model, and 192 of 200 with the frequency aid on | `make test` (`test_cw_demod[lock_from_random_start]`), model sweep |
+| The same for SOQPSK-TG | bit-identical over 4,000 symbols | 3,977 bits identical, with reliability and both flags | `make test` (`test_cw_demod[tg_bit_identical_4000_symbols]`) |
+| Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm | within 3,000 symbols | SOQPSK-MIL 2,907 symbols worst over the test's three seeds, SOQPSK-TG 2,564 symbols worst over three | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
+| The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols | SOQPSK-MIL 141 of 200 and SOQPSK-TG 143 of 200, with the frequency aid on 197 and 174 of 200 | `make acquisition` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.05 dB (9.03 and 9.08 dB, about 1.0e6 bits a point) | `make ber` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.03 dB (9.36 and 9.39 dB) | `make ber` |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7 and ARTM CPM (detector models, no RTL yet) | within 0.25 dB | -0.003 dB and -0.001 dB (4.0e6 and 3.0e6 bits a point) | `make ber` (its detector-level PCM/FM and ARTM runs) |
