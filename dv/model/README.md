@@ -17,6 +17,7 @@ channel model will build on the same waveforms, channel and pulses.
 | `fixed_common`, `fixed_front`, `fixed_detector`, `fixed_channel`, `fixed_settings` | bit-exact model of a whole channel (SOQPSK) and the register settings the tests use |
 | `fixed_pcmfm`, `fixed_artm` | bit-exact PCM/FM and ARTM detectors from matched-filter records to decisions |
 | `ber_fixed` | BER of the bit-exact channel against the float detector (`python -m cwmodel.ber_fixed`, `make ber`) |
+| `acquisition` | lock times of the bit-exact channel over random starts (`python -m cwmodel.acquisition`, `make acquisition`) |
 
 The model needs NumPy only, and the tests need pytest. From this folder:
 
