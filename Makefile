@@ -194,7 +194,7 @@ ber:
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.fixed_pcmfm $(BER_FLAGS)
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.fixed_artm $(BER_FLAGS)
 
-# Lock times of the bit-exact model over random starts, outside CI (about 5 minutes a mode on 2 processes)
+# Lock times of the bit-exact model over random starts, outside CI (3 to 10 minutes a mode on 2 processes)
 ACQUISITION_FLAGS ?= --starts 200
 
 acquisition:
