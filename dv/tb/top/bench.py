@@ -5,9 +5,11 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, ReadOnly, Timer
+from cocotb.triggers import ClockCycles, Event, FallingEdge, ReadOnly, Timer
 
 CLOCK_PERIOD_NS = 2
+FOREVER = 1 << 62
+RESET_EDGES_UNCHECKED = 2
 
 
 def lane(word, channel, width):
@@ -65,6 +67,9 @@ class Bench:
         self.waiters = []
         self.cycle_limit = None
         self.idle_limit = None
+        self.fast_forward = False
+        self.skipping = False
+        self.skipped_edges = 0
         self.last_activity = 0
         self.reset_edges = []
         self.s_axis_tvalid = PortBank(dut.s_axis_tvalid, 1, channels)
@@ -73,7 +78,10 @@ class Bench:
         self.banks = (self.s_axis_tvalid, self.s_axis_tdata, self.m_axis_tready)
 
     async def start(self):
-        # rst_n is low for a few periods before the clock runs, so every flop is reset asynchronously first
+        # rst_n is low for a few periods before the clock runs, so every flop is reset asynchronously first.
+        # It starts high because a random initial 0 would give no falling edge and leave the flops unreset.
+        self.dut.rst_n.value = 1
+        await Timer(1, unit="ns")
         self.dut.rst_n.value = 0
         self.reset_written = 0
         for bank in self.banks:
@@ -83,6 +91,10 @@ class Bench:
         self.dut.clk.value = 0
         await Timer(3 * CLOCK_PERIOD_NS, unit="ns")
         Clock(self.dut.clk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False)
+
+        # An internal reset net that starts at a random 0 also has no falling edge, and its flops reset only at
+        # a clock edge, so the checks start after two edges in reset
+        await ClockCycles(self.dut.clk, RESET_EDGES_UNCHECKED)
         cocotb.start_soon(self._run())
 
     def add(self, component):
@@ -93,6 +105,8 @@ class Bench:
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
+            if self.fast_forward:
+                await self._skip_quiet_edges()
             for component in self.components:
                 component.drive(self)
             for bank in self.banks:
@@ -128,6 +142,28 @@ class Bench:
                     remaining.append((target, event))
             self.waiters = remaining
 
+    async def _skip_quiet_edges(self):
+        """Lets the clock run without the per-cycle loop while every component drives quiet ports. The last
+        quiet edge is sampled as usual."""
+        quiet = min([component.quiet_edges(self) for component in self.components]
+                    + [target - self.edge for target, _ in self.waiters] + [FOREVER])
+        if quiet < 3 or quiet == FOREVER:
+            return
+        self.skipping = True
+        for component in self.components:
+            component.drive(self)
+        for bank in self.banks:
+            bank.flush()
+        # Wake up between the last skipped rising edge and the falling edge after it
+        skipped = quiet - 1
+        await Timer(skipped * CLOCK_PERIOD_NS * 1000 - 250, unit="ps")
+        await FallingEdge(self.dut.clk)
+        self.skipping = False
+        self.edge += skipped
+        self.skipped_edges += skipped
+        for component in self.components:
+            component.skip(skipped)
+
     def _watchdog(self):
         if self.cycle_limit is not None and self.edge > self.cycle_limit:
             raise AssertionError(f"watchdog: test still running at edge {self.edge}")
@@ -161,12 +197,15 @@ class Bench:
 
 
 class AxisSource:
-    """Presents words on one channel, with random gaps between beats from its own generator."""
+    """Presents words on one channel, with random gaps of gap_min to gap_max cycles between beats from its own
+    generator, or the gap that gap_for gives for the index of the next word."""
 
-    def __init__(self, channel, rng, gap_max=10):
+    def __init__(self, channel, rng, gap_max=10, gap_min=0):
         self.channel = channel
         self.rng = rng
         self.gap_max = gap_max
+        self.gap_min = gap_min
+        self.gap_for = None
         self.words = deque()
         self.index = 0
         self.current = None
@@ -178,6 +217,9 @@ class AxisSource:
         self.words.extend(words)
 
     def drive(self, bench):
+        if bench.skipping:
+            bench.s_axis_tvalid.set(self.channel, 0)
+            return
         if self.current is None and not self.paused and self.words:
             if self.gap > 0:
                 self.gap -= 1
@@ -193,8 +235,22 @@ class AxisSource:
             return
         self.accepted.append((snapshot.edge, self.current[0], self.current[1]))
         self.current = None
-        self.gap = int(self.rng.integers(0, self.gap_max + 1)) if self.gap_max else 0
+        if self.gap_for is not None:
+            self.gap = self.gap_for(self.index)
+        else:
+            self.gap = int(self.rng.integers(self.gap_min, self.gap_max + 1)) if self.gap_max else 0
         bench.activity()
+
+    def quiet_edges(self, bench):
+        if self.current is not None:
+            return 0
+        if self.paused or not self.words:
+            return FOREVER
+        return self.gap
+
+    def skip(self, edges):
+        if self.words and not self.paused:
+            self.gap -= edges
 
     @property
     def done(self):
@@ -226,6 +282,7 @@ class AxisSink:
         self.channel = channel
         self.rng = rng
         self.stall_probability = stall_probability
+        self.stall_when_quiet = False
         self.stalls = []
         self.hold = False
         self.ready = 0
@@ -239,7 +296,7 @@ class AxisSink:
     def drive(self, bench):
         upcoming = bench.edge + 1
         hold = self.hold() if callable(self.hold) else self.hold
-        stalled = hold or any(a <= upcoming <= b for a, b in self.stalls)
+        stalled = bench.skipping or hold or any(a <= upcoming <= b for a, b in self.stalls)
         if not stalled and self.stall_probability:
             stalled = self.rng.random() < self.stall_probability
         self.ready = 0 if stalled else 1
@@ -263,6 +320,12 @@ class AxisSink:
         else:
             self.presented = (data, user)
 
+    def quiet_edges(self, bench):
+        return FOREVER if self.stall_when_quiet else 0
+
+    def skip(self, edges):
+        pass
+
 
 class IdleChannels:
     """Channels that must neither take nor present a beat."""
@@ -279,6 +342,12 @@ class IdleChannels:
                 raise AssertionError(f"channel {channel} is OFF but has s_axis_tready="
                                      f"{lane(snapshot.s_axis_tready, channel, 1)} m_axis_tvalid="
                                      f"{lane(snapshot.m_axis_tvalid, channel, 1)} at edge {snapshot.edge}")
+
+    def quiet_edges(self, bench):
+        return FOREVER
+
+    def skip(self, edges):
+        pass
 
 
 class ResetWatcher:
@@ -301,6 +370,12 @@ class ResetWatcher:
                 raise AssertionError(f"port active in reset at edge {snapshot.edge}: tready "
                                      f"{snapshot.s_axis_tready:#x} tvalid {snapshot.m_axis_tvalid:#x} "
                                      f"pready {snapshot.apb_pready}")
+
+    def quiet_edges(self, bench):
+        return FOREVER if bench.reset_level and self.high_edges > self.release_edges else 0
+
+    def skip(self, edges):
+        self.high_edges += edges
 
 
 # APB4 requester
@@ -366,6 +441,12 @@ class ApbRequester:
             self.transfer.completion_edge = snapshot.edge
             self.completed = True
             bench.activity()
+
+    def quiet_edges(self, bench):
+        return FOREVER if self.phase == "idle" and not self.queue else 0
+
+    def skip(self, edges):
+        pass
 
     def post(self, write, address, data=0, strobe=0xF):
         transfer = ApbTransfer(write, address, data, strobe)
