@@ -77,14 +77,17 @@ def test_output_drop_counter():
 
 def symbol_bits(symbol):
     """Bits of one symbol as (bit, reliability, locked, trellis first), in transmission order."""
-    decision = symbol["decision"]
+    state = symbol["state"]
     if symbol["mode"] == MODE_ARTM:
+        high, low = (state >> 1) & 1, state & 1
         return [
-            (decision >> 1, symbol["margin"], symbol["locked"], symbol["first"]),
-            (decision & 1, symbol["margin"], symbol["locked"], 0),
+            (high, symbol["margin"], symbol["locked"], symbol["first"]),
+            (high ^ low, symbol["margin"], symbol["locked"], 0),
         ]
-    # Candidate 0 carries data bit 1
-    return [(1 - (decision & 1), symbol["margin"], symbol["locked"], symbol["first"])]
+    if symbol["mode"] == MODE_PCMFM:
+        return [((state >> 1) & 1, symbol["margin"], symbol["locked"], symbol["first"])]
+    # SOQPSK candidate 0 carries data bit 1
+    return [(1 - (symbol["decision"] & 1), symbol["margin"], symbol["locked"], symbol["first"])]
 
 
 class TracebackSource:
