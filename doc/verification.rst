@@ -74,7 +74,7 @@ reach there. Everything else is tested at the top level.
      - cycles per symbol
    * - ``dv/tb/detector/test_acs.py``
      - ACS, survivor memory, bit output and output FIFO in PCM/FM and ARTM against the bit-exact models, with the testbench as branch-metric unit: every lookup, decision, margin, best state, predecessor and previous decision, traced symbol and output bit, flushes, depth and index epochs, an ARTM parity flip, back-pressure
-     - metric spread against the window, FIFO peak of an ARTM final traceback at line rate
+     - cycles per pass (11 for PCM/FM, 39 for ARTM against 40), metric spread against the window, FIFO peak of an ARTM final traceback at line rate
    * - ``dv/tb/loops/test_loops.py``
      - every loop event, sequencer transition, counter pulse, locked flag and Eb/N0 report against an independent implementation, resets in traffic
      - 
