@@ -54,11 +54,6 @@ module cw_detector_harness
     output logic                       bitout_block_last
 );
 
-  // The branch-metric unit of this build returns its metric one cycle after the lookup, and the ACS
-  // expects it CW_BRANCH_LATENCY cycles after. The harness pads the difference with registers.
-  localparam int unsigned BM_LATENCY = 1;
-  localparam int unsigned BRANCH_PAD = CW_BRANCH_LATENCY - BM_LATENCY;
-
   cw_chan_cfg_t                                                         ctrl_chan_pending_cfg;
   cw_mf_record_t                                                        mf_bm_record;
   cw_loop_input_t                                                       bm_loops_input;
@@ -72,7 +67,6 @@ module cw_detector_harness
   logic                                                                 acs_bm_lookup_slot;
   logic              [           CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] acs_bm_lookup_hypothesis;
   logic              [           CW_RADIX-1:0][     CW_PHASE_WIDTH-1:0] acs_bm_lookup_phase;
-  logic              [           CW_RADIX-1:0][        CW_BM_WIDTH-1:0] bm_pad_branch;
   logic              [           CW_RADIX-1:0][        CW_BM_WIDTH-1:0] bm_acs_branch;
   logic                                                                 acs_bm_decision_valid;
   logic                                                                 acs_bm_decision_slot;
@@ -153,7 +147,7 @@ module cw_detector_harness
       .acs_bm_lookup_slot         (acs_bm_lookup_slot),
       .acs_bm_lookup_hypothesis   (acs_bm_lookup_hypothesis),
       .acs_bm_lookup_phase        (acs_bm_lookup_phase),
-      .bm_acs_branch              (bm_pad_branch),
+      .bm_acs_branch              (bm_acs_branch),
       .acs_bm_decision_valid      (acs_bm_decision_valid),
       .acs_bm_decision_slot       (acs_bm_decision_slot),
       .acs_bm_decision_state      (acs_bm_decision_state),
@@ -165,22 +159,6 @@ module cw_detector_harness
       .bm_loops_valid             (loops_valid),
       .bm_loops_input             (bm_loops_input)
   );
-
-  // Branch metric padding
-  if (BRANCH_PAD == 0) begin : g_no_pad
-    assign bm_acs_branch = bm_pad_branch;
-  end else begin : g_pad
-    logic [CW_RADIX-1:0][CW_BM_WIDTH-1:0] pad_q[BRANCH_PAD];
-
-    always_ff @(posedge clk) begin
-      pad_q[0] <= bm_pad_branch;
-      for (int unsigned stage = 1; stage < BRANCH_PAD; stage++) begin
-        pad_q[stage] <= pad_q[stage-1];
-      end
-    end
-
-    assign bm_acs_branch = pad_q[BRANCH_PAD-1];
-  end
 
   cw_acs u_acs (
       .clk                        (clk),
