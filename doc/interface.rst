@@ -360,6 +360,29 @@ The copy depends on the power state:
 * If the core enters reset while BUSY is high, a snapshot still pending is copied at once and BUSY falls
   without EPOCH_DONE.
 
+Both steps of an epoch are driven by the input. The copy needs a symbol strobe, and the hand-out of ``m_e``
+needs about ``D + 7`` more symbols to pass through the matched filters and the trellis. So when the input
+stops, for example at the end of a transmission, APPLY stays as it is for as long as no sample arrives:
+
+========= ======= ==================================================================================
+BUSY      PENDING meaning
+========= ======= ==================================================================================
+1         1       the snapshot waits for a symbol strobe
+1         0       the epoch started at EPOCH_SYMBOL and waits for that symbol to leave the trellis
+0         0       the last APPLY is complete
+========= ======= ==================================================================================
+
+Nothing is lost while it waits, and a second APPLY is refused as usual. Software has two ways to go on:
+
+* Resume the input. The epoch completes as it would have without the pause, with EPOCH_DONE, and every bit
+  comes out.
+* Write 1 to the channel's SOFT_RESET bit (or set OFF and RUN again). BUSY and PENDING read 0 in the
+  next access after that write, EPOCH_DONE is not set, and EPOCH_SYMBOL reads 0. A snapshot that was still waiting
+  is copied first, so the core starts again with the set of the last APPLY either way. The bits still in the
+  detector (up to ``D + 7`` symbols) are lost without being counted, as at every channel reset.
+
+HOLD keeps BUSY and PENDING as they are.
+
 Reset and power states
 ----------------------
 

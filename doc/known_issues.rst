@@ -71,8 +71,6 @@ Weaknesses
 * With the aid settings, ``test_cw_demod[channel_reset_and_off]`` saw the beat waiting on ``m_axis`` taken
   one clock edge later than the test expects at the OFF step (the soft-reset step passed). The cause is not
   known. The test passes with the default settings.
-* APPLY.BUSY stays high if the input stops before the first symbol of the new epoch leaves the survivor
-  memory. A power-state change or a soft reset clears it.
 * The parity check bound to the ACS cannot see a parity flip, so it learns the flip bit from every symbol
   with the flush flag and checks the parity of the other symbols only. The interpolator's checker follows
   the flip events and checks every symbol.

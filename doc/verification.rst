@@ -105,6 +105,9 @@ reach there. Everything else is tested at the top level.
    * - ``dv/tb/top/test_top.py::test_cw_demod[apply_without_flush]``
      - a non-flushing APPLY of a new tracking gain in mid-traffic, bits identical to the model
      - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[apply_busy_after_input_stops]``
+     - APPLY taken and APPLY waiting while the input is stopped for 20,000 cycles, completion when the input resumes, a soft reset that clears BUSY and starts the channel from the copied set, bits identical to the model
+     - 
    * - ``dv/tb/top/test_header.py``
      - the C register header compiles and every macro has a value
      - 

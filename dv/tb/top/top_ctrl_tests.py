@@ -1,0 +1,118 @@
+import os
+
+import cocotb
+
+import scoreboard
+import stimulus
+from cwmodel import fixed_channel
+from env import TopEnv, recorded
+
+SEED = int(os.environ.get("CW_TEST_SEED", "1"))
+STOPPED_CYCLES = 20_000
+POLL_CYCLES = 2_000
+
+
+def log(dut, message):
+    dut._log.info(message)
+
+
+async def apply_bits(env):
+    word = await env.read("APPLY")
+    return {
+        "busy": env.regs.read_field("APPLY", "BUSY", word),
+        "pending": env.regs.read_field("APPLY", "PENDING", word),
+        "flushing": env.regs.read_field("APPLY", "FLUSHING", word),
+    }
+
+
+async def hold_while_stopped(env, expected):
+    """APPLY keeps its value for as long as no input arrives."""
+    for _ in range(STOPPED_CYCLES // POLL_CYCLES):
+        await env.bench.cycles(POLL_CYCLES)
+        seen = await apply_bits(env)
+        assert seen == expected, f"APPLY {seen} with the input stopped, expected {expected}"
+
+
+async def wait_busy_low(env, limit_polls=200):
+    for _ in range(limit_polls):
+        if not (await apply_bits(env))["busy"]:
+            return
+        await env.bench.cycles(200)
+    raise AssertionError("APPLY.BUSY did not fall")
+
+
+def gain_word(env, mant, shift):
+    return env.regs.field("GAIN", "MANT", mant) | env.regs.field("GAIN", "SHIFT", shift)
+
+
+# APPLY with the input stopped
+
+
+@cocotb.test()
+@recorded
+async def apply_busy_after_input_stops(dut):
+    env = TopEnv(dut, SEED)
+    config = stimulus.quick_lock_config()
+    first = stimulus.soqpsk_signal(1400, SEED, ebn0_db=20, frequency_offset=0.001)
+    await env.start()
+    await env.bring_up(config, stimulus.coefficient_image())
+    busy_mask = env.regs.CW_APPLY_BUSY_MASK
+    epoch_done = env.regs.CW_STATUS_EPOCH_DONE_MASK
+
+    # An epoch taken about 15 symbols before the input stops cannot reach the survivor output
+    split = len(first.words) - 400
+    env.source.send(first.words[:split])
+    await env.bench.wait_for(lambda: len(env.source.words) <= 60, 400_000, "the last 15 symbols")
+    changed = config.copy(phase_kp_trk_shift=config.phase_kp_trk_shift + 1)
+    await env.write("PHASE_KP_TRK", gain_word(env, changed.phase_kp_trk_mant, changed.phase_kp_trk_shift))
+    await env.write("APPLY", busy_mask)
+    await env.bench.wait_for(lambda: env.source.done, 100_000, "the end of the first part")
+    await env.bench.cycles(3000)
+    taken = {"busy": 1, "pending": 0, "flushing": 0}
+    assert await apply_bits(env) == taken, "the epoch was not taken before the input stopped"
+    epoch_symbol = await env.read("EPOCH_SYMBOL")
+    await hold_while_stopped(env, taken)
+    assert not await env.read("STATUS") & epoch_done
+    log(dut, f"epoch taken at symbol {epoch_symbol} and held {STOPPED_CYCLES} cycles with the input stopped")
+
+    # More input completes the epoch, and no bit is lost
+    env.source.send(first.words[split:])
+    await wait_busy_low(env)
+    assert await env.read("STATUS") & epoch_done, "BUSY fell without EPOCH_DONE"
+    assert await env.read("EPOCH_SYMBOL") == epoch_symbol
+    await env.run_until_quiet()
+    result = stimulus.model(env.source.accepted_words(), config, [fixed_channel.Epoch(epoch_symbol, changed)])
+    outcome = scoreboard.compare(env.sink.beats, result)
+    scoreboard.check_count(outcome.matched, 0, result)
+    log(dut, f"{outcome.matched} bits identical across the stop")
+
+    # A snapshot waits for a symbol strobe that never comes, and a soft reset copies it
+    await env.write("STATUS", env.regs.CW_STATUS_MASK)
+    again = changed.copy(track_dwell=changed.track_dwell + 37)
+    await env.write("TRACK_DWELL", env.regs.field("TRACK_DWELL", "VALUE", again.track_dwell))
+    await env.write("APPLY", busy_mask)
+    waiting = {"busy": 1, "pending": 1, "flushing": 0}
+    assert await apply_bits(env) == waiting
+    await hold_while_stopped(env, waiting)
+    await env.write("APPLY", busy_mask, expect_error=1)
+    reset_edge = await env.soft_reset()
+    assert await apply_bits(env) == {"busy": 0, "pending": 0, "flushing": 0}, "BUSY stays through the soft reset"
+    assert not await env.read("STATUS") & epoch_done, "the soft reset set EPOCH_DONE"
+    assert await env.read("EPOCH_SYMBOL") == 0
+    first_beat = len(env.sink.beats)
+
+    # The channel starts again from the copied set, and the next APPLY completes as usual
+    second = stimulus.soqpsk_signal(1200, SEED + 1, ebn0_db=20, frequency_offset=0.001)
+    env.source.send(second.words)
+    await env.bench.wait_for(lambda: len(env.sink.beats) > first_beat + 500, 400_000, "500 bits after the reset")
+    await env.write("APPLY", busy_mask)
+    await wait_busy_low(env)
+    assert await env.read("STATUS") & epoch_done, "the APPLY after the reset set no EPOCH_DONE"
+    last_epoch = await env.read("EPOCH_SYMBOL")
+    await env.run_until_quiet()
+    result = stimulus.model(env.source.accepted_words(after_edge=reset_edge), again,
+                            [fixed_channel.Epoch(last_epoch, again)])
+    beats = env.sink.beats[first_beat:]
+    outcome = scoreboard.compare(beats, result, label="after the soft reset: ")
+    scoreboard.check_count(outcome.matched, 0, result, label="after the soft reset: ")
+    log(dut, f"{outcome.matched} bits identical after the soft reset, epoch at symbol {last_epoch}")
