@@ -280,7 +280,8 @@ offset register              type reset       fields
                                               (RO)
 0x104  STATUS                W1C  0x00000000  sticky event bits, see below
 0x108  IRQ_ENABLE            RW   0x00000000  one enable per STATUS bit, same positions
-0x10C  STATE                 RO   0x00000001  2:0 SEQ sequencer state, 4 LOCKED, 5 PARITY, 8 CORE_CLOCK
+0x10C  STATE                 RO   0x00000001  2:0 SEQ sequencer state, 4 LOCKED, 5 PARITY, 8
+                                              CORE_CLOCK
 0x110  AGC_GAIN              RO   0x00000000  15:0 VALUE, the gain in use (Q4.12)
 0x114  FLL_FREQUENCY         RO   0x00000000  31:0 VALUE, the FLL register ``F_fll`` (signed)
 0x118  EBN0                  RO   0x00000000  31:0 VALUE, ``ebn0_log2`` of the last window (signed, eighths of
@@ -301,8 +302,8 @@ of the latest symbol (1 when the sequencer was in LOCKED at that symbol), and CO
 channel core clock runs. STATE.PARITY is the active parity offset ``o`` of the latest symbol, which is
 PARITY_OFFSET unless an ARTM parity retry has flipped it (:doc:`numerics`, "ARTM parity retry"). It reads 0
 until the first symbol. The status values (STATE.SEQ, LOCKED, PARITY, AGC_GAIN, FLL_FREQUENCY, EBN0) come
-from the channel core. They hold their last value in HOLD and read their reset values (FREQ_ACQ and zeros) while the
-core is in reset.
+from the channel core. They hold their last value in HOLD and read their reset values (FREQ_ACQ and zeros)
+while the core is in reset.
 
 The counters saturate at 0xFFFFFFFF. A write of any value clears a counter.
 

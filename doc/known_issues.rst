@@ -46,7 +46,8 @@ Tests not yet written
 * A mode change on a live channel, and a reacquisition that lands on the wrong ARTM parity. Both need a second
   mode in the RTL.
 * The ARTM parity retry at the top level and in the bit-exact channel model. The unit tests of the loops and
-  of the interpolator run it (``test_loops.py::test_loops_parity_retry``, ``test_interp.py::test_interp[parity_flip]``).
+  of the interpolator run it (``test_loops.py::test_loops_parity_retry`` and
+  ``test_interp.py::test_interp[parity_flip]``).
 * A PCM/FM index far from 0.7 in the RTL. The model covers 0.55, 0.6, 0.8 and 0.9.
 * Live traceback depth changes at the top level. The detector unit test runs them.
 * HOLD requested during a cache load at the top level. The MF bank unit test runs a load frozen by a stopped

@@ -369,12 +369,28 @@ The sequencer is updated once per symbol after the loops, in this order:
 When symbol ``n`` enters FREQ_ACQ, its own event already carries ``I_phase = 0``, while the phase step
 computed from ``n`` is kept. The thresholds are unsigned 20-bit values compared with the signed 21-bit ``M``.
 
+A flushing epoch that changes ``mode``, ``counter_step`` or ``counter_reciprocal`` restarts the sequencer
+before the first symbol of the epoch: that symbol runs in FREQ_ACQ with ``t = 0``, the lock filters,
+``I_phase`` and the retry flag ``r`` are cleared, and ``I_timing`` and the flip bit ``f`` are kept. A restart
+counts in no counter and adds no flush beyond the epoch's own.
+
+``st(n)`` is the state before symbol ``n`` is counted. The state change made at symbol ``n`` is an event of
+symbol ``n + 8`` for the sample-rate units (FLL run or freeze, AGC subsampling), and takes effect in the loops
+and the locked flag from symbol ``n + 1``.
+
+The Eb/N0 estimator sums ``|C_i|`` and ``C_i^2`` over windows of ``2^ebn0_window_log2`` symbols. At a window
+end, with ``mu = S1 >> k`` and ``v = (S2 >> k) - mu^2`` (0 if negative), it reports
+``ebn0_log2 = lg(mu^2) - lg(v)``, where ``lg(x)`` is ``8 * floor(log2 x)`` plus the three bits below the
+leading one (zero bits below bit 0 for ``x < 8``, and 0 for ``x = 0``), a signed value in eighths of an octave.
+The windows restart at the channel start and at every epoch. It is a status value and feeds nothing.
+
 ARTM parity retry
 ~~~~~~~~~~~~~~~~~
 
-The ARTM trellis locks only if the tags give the even symbols the index 4/16, which the receiver cannot know
-at the start. So in ARTM a PHASE_ACQ that runs out of dwell first tries the other parity before it gives up.
-At such a symbol ``n`` (ARTM, PHASE_ACQ, no lock, ``t + 1 >= phase_dwell``, ``r = 0``) the sequencer
+The ARTM trellis locks only if the parity in the tags follows the transmitter's alternation of the indexes
+4/16 and 5/16, which the receiver cannot know at the start. So in ARTM a PHASE_ACQ that runs out of dwell
+first tries the other parity before it gives up. At such a symbol ``n`` (ARTM, PHASE_ACQ, no lock,
+``t + 1 >= phase_dwell``, ``r = 0``) the sequencer
 
 * stays in PHASE_ACQ with ``t = 0`` for symbol ``n + 1``, so the retry has a full ``phase_dwell`` and the
   frequency aid runs again for its first ``freq_aid_dwell`` symbols,
@@ -399,21 +415,6 @@ An epoch that changes ``parity_offset`` toggles ``o`` from ``m_e`` whatever ``f`
 ``f`` nor ``r``. If the epoch is not a flushing one, the trellis runs on across the change of parity. Software
 reads the active offset ``o`` of the latest symbol in STATE.PARITY, and ``f`` is STATE.PARITY xor
 PARITY_OFFSET once the epoch has started.
-
-A flushing epoch that changes ``mode``, ``counter_step`` or ``counter_reciprocal`` restarts the sequencer
-before the first symbol of the epoch: that symbol runs in FREQ_ACQ with ``t = 0``, the lock filters,
-``I_phase`` and ``r`` are cleared, and ``I_timing`` and ``f`` are kept. A restart counts in no counter and adds no flush beyond the
-epoch's own.
-
-``st(n)`` is the state before symbol ``n`` is counted. The state change made at symbol ``n`` is an event of
-symbol ``n + 8`` for the sample-rate units (FLL run or freeze, AGC subsampling), and takes effect in the loops
-and the locked flag from symbol ``n + 1``.
-
-The Eb/N0 estimator sums ``|C_i|`` and ``C_i^2`` over windows of ``2^ebn0_window_log2`` symbols. At a window
-end, with ``mu = S1 >> k`` and ``v = (S2 >> k) - mu^2`` (0 if negative), it reports
-``ebn0_log2 = lg(mu^2) - lg(v)``, where ``lg(x)`` is ``8 * floor(log2 x)`` plus the three bits below the
-leading one (zero bits below bit 0 for ``x < 8``, and 0 for ``x = 0``), a signed value in eighths of an octave.
-The windows restart at the channel start and at every epoch. It is a status value and feeds nothing.
 
 Survivor memory and traceback
 -----------------------------
