@@ -106,7 +106,10 @@ reach there. Everything else is tested at the top level.
      - a non-flushing APPLY of a new tracking gain in mid-traffic, bits identical to the model
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[apply_busy_after_input_stops]``
-     - APPLY taken and APPLY waiting while the input is stopped for 20,000 cycles, completion when the input resumes, a soft reset that clears BUSY and starts the channel from the copied set, bits identical to the model
+     - APPLY taken and APPLY waiting while the input is stopped for 20,000 cycles, completion when the input resumes, a soft reset that clears BUSY and starts the channel from the copied set (with a new PARITY_OFFSET seen in STATE.PARITY), a PCM/FM table change that is not flushing, bits identical to the model
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[table_registers]``
+     - reset values of the ARTM gain and PCM/FM table registers in every channel, every field bit written and read back, no write reaching another channel, errors on the gaps around the tables
      - 
    * - ``dv/tb/top/test_header.py``
      - the C register header compiles and every macro has a value

@@ -32,6 +32,7 @@ TESTS = [
     ("top_tests", "phase_step_in_tracking", 108),
     ("top_tests", "apply_without_flush", 109),
     ("top_ctrl_tests", "apply_busy_after_input_stops", 110),
+    ("top_ctrl_tests", "table_registers", 111),
 ]
 
 _built = []

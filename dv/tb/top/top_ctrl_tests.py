@@ -1,6 +1,7 @@
 import os
 
 import cocotb
+import numpy as np
 
 import scoreboard
 import stimulus
@@ -43,6 +44,52 @@ async def wait_busy_low(env, limit_polls=200):
 
 def gain_word(env, mant, shift):
     return env.regs.field("GAIN", "MANT", mant) | env.regs.field("GAIN", "SHIFT", shift)
+
+
+# Registers
+
+
+@cocotb.test()
+@recorded
+async def table_registers(dut):
+    env = TopEnv(dut, SEED)
+    regs = env.regs
+    rng = np.random.default_rng(SEED)
+    await env.start()
+
+    tables = [("ARTM_ENERGY_GAIN", "VALUE"), ("PCMFM_PHASE_STEP", "VALUE")]
+    tables += [(f"PCMFM_FEED_FORWARD[{k}]", "VALUE") for k in range(regs.CW_PCMFM_FEED_FORWARD_COUNT)]
+    tables += [(f"PCMFM_EXPECTED[{k}]", ("I", "Q")) for k in range(regs.CW_PCMFM_EXPECTED_COUNT)]
+    tables += [(f"PCMFM_ENERGY[{k}]", "VALUE") for k in range(regs.CW_PCMFM_ENERGY_COUNT)]
+    for channel in range(env.num_channels):
+        for register, _ in tables:
+            assert await env.read(register, channel) == 0, f"{register} of channel {channel} not 0 after reset"
+
+    # Every bit of every field, and nothing outside the fields
+    written = {}
+    for register, fields in tables:
+        stem = register.split("[")[0]
+        mask = 0
+        for name in (fields if isinstance(fields, tuple) else (fields,)):
+            mask |= regs.names[f"CW_{stem}_{name}_MASK"]
+        value = int(rng.integers(0, 1 << 32))
+        await env.write(register, value)
+        written[register] = value & mask
+    for register, expected in written.items():
+        seen = await env.read(register)
+        assert seen == expected, f"{register} reads {seen:#010x}, wrote {expected:#010x} within its fields"
+    for channel in range(env.num_channels):
+        if channel != env.channel:
+            assert await env.read("ARTM_ENERGY_GAIN", channel) == 0, "a write reached another channel"
+
+    # The gaps around the tables answer with an error
+    base = regs.CW_CHAN_BASE(env.channel)
+    gaps = (0x088, 0x08C, 0x090, 0x094, 0x098, 0x09C, 0x0BC)
+    for offset in gaps:
+        read = await env.apb.read(base + offset)
+        write = await env.apb.write(base + offset, 0xFFFFFFFF)
+        assert read.error and write.error and read.rdata == 0, f"offset {offset:#05x} is not a gap"
+    log(dut, f"{len(tables)} table registers per channel, {len(gaps)} gaps checked")
 
 
 # APPLY with the input stopped
@@ -88,8 +135,11 @@ async def apply_busy_after_input_stops(dut):
 
     # A snapshot waits for a symbol strobe that never comes, and a soft reset copies it
     await env.write("STATUS", env.regs.CW_STATUS_MASK)
-    again = changed.copy(track_dwell=changed.track_dwell + 37)
+    assert not env.regs.read_field("STATE", "PARITY", await env.read("STATE"))
+    again = changed.copy(track_dwell=changed.track_dwell + 37, parity_offset=1)
     await env.write("TRACK_DWELL", env.regs.field("TRACK_DWELL", "VALUE", again.track_dwell))
+    await env.write("PARITY_OFFSET", env.regs.field("PARITY_OFFSET", "VALUE", again.parity_offset))
+    await env.write("PCMFM_ENERGY[3]", 0x1234)
     await env.write("APPLY", busy_mask)
     waiting = {"busy": 1, "pending": 1, "flushing": 0}
     assert await apply_bits(env) == waiting
@@ -109,6 +159,7 @@ async def apply_busy_after_input_stops(dut):
     await wait_busy_low(env)
     assert await env.read("STATUS") & epoch_done, "the APPLY after the reset set no EPOCH_DONE"
     last_epoch = await env.read("EPOCH_SYMBOL")
+    assert env.regs.read_field("STATE", "PARITY", await env.read("STATE")) == 1, "STATE.PARITY is not the offset"
     await env.run_until_quiet()
     result = stimulus.model(env.source.accepted_words(after_edge=reset_edge), again,
                             [fixed_channel.Epoch(last_epoch, again)])
