@@ -142,13 +142,25 @@ module cw_ctrl_regs_formal
     end
   end
 
+  // ARTM gain and PCM/FM tables, and the gaps between them
+  logic                  table_offset;
+  logic                  gap_offset;
+  logic [DATA_WIDTH-1:0] table_mask;
+
+  assign table_offset = bus_regs_offset inside {10'h020, 10'h021, [10'h028 : 10'h02E], [10'h030 : 10'h03F]};
+  assign gap_offset = bus_regs_offset inside {[10'h022 : 10'h027], 10'h02F};
+  assign table_mask = bus_regs_offset inside {[10'h030 : 10'h037]} ? '1 : DATA_WIDTH'(16'hFFFF);
+
   // Previous cycle
-  logic [StatusWidth-1:0]                 status_event_prev_q;
-  logic [StatusWidth-1:0]                 status_clear_prev_q;
-  logic [StatusWidth-1:0]                 status_prev_q;
-  logic [  NumCounts-1:0]                 count_increment_prev_q;
-  logic [  NumCounts-1:0]                 count_clear_prev_q;
-  logic [  NumCounts-1:0][DATA_WIDTH-1:0] count_prev_q;
+  logic [ StatusWidth-1:0]                 status_event_prev_q;
+  logic [ StatusWidth-1:0]                 status_clear_prev_q;
+  logic [ StatusWidth-1:0]                 status_prev_q;
+  logic [   NumCounts-1:0]                 count_increment_prev_q;
+  logic [   NumCounts-1:0]                 count_clear_prev_q;
+  logic [   NumCounts-1:0][DATA_WIDTH-1:0] count_prev_q;
+  logic                                    table_write_prev_q;
+  logic [OFFSET_WIDTH-1:0]                 offset_prev_q;
+  logic [  DATA_WIDTH-1:0]                 write_data_prev_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,6 +171,9 @@ module cw_ctrl_regs_formal
       count_increment_prev_q <= '0;
       count_clear_prev_q     <= '0;
       count_prev_q           <= '0;
+      table_write_prev_q     <= 1'b0;
+      offset_prev_q          <= '0;
+      write_data_prev_q      <= '0;
     end else begin
       locked_prev_q          <= chan_ctrl_locked;
       status_event_prev_q    <= status_event;
@@ -167,6 +182,9 @@ module cw_ctrl_regs_formal
       count_increment_prev_q <= count_increment;
       count_clear_prev_q     <= count_clear;
       count_prev_q           <= count_read;
+      table_write_prev_q     <= write_access & table_offset;
+      offset_prev_q          <= bus_regs_offset;
+      write_data_prev_q      <= bus_regs_write_data;
     end
   end
 
@@ -180,10 +198,21 @@ module cw_ctrl_regs_formal
       DropClearOnWrite :
       assert (ctrl_chan_drop_clear == (write_access && bus_regs_offset == RegDropCount));
 
+      if (table_offset) begin
+        TableHit : assert (regs_bus_hit && !regs_bus_error);
+      end
+      if (gap_offset) begin
+        GapMiss : assert (!regs_bus_hit && regs_bus_error);
+      end
+      if (table_write_prev_q && bus_regs_offset == offset_prev_q) begin
+        TableReadBack : assert (regs_bus_read_data == (write_data_prev_q & table_mask));
+      end
+
       // Reachability of the cases above
       EventMeetsClear : cover ((status_event_prev_q & status_clear_prev_q) != '0);
       EpochDoneMeetsClear : cover (status_event_prev_q[5] && status_clear_prev_q[5]);
       IncrementMeetsClear : cover ((count_increment_prev_q & count_clear_prev_q) != '0);
+      TableWriteRead : cover (table_write_prev_q && bus_regs_offset == offset_prev_q);
       CountReadTwo :
       cover (bus_regs_offset == CountOffset[0] && regs_bus_read_data == DATA_WIDTH'(2));
     end

@@ -13,6 +13,9 @@ module cw_ctrl_regs_formal_checker #(
     input logic [OFFSET_WIDTH-1:0] bus_regs_offset,
     input logic [STATUS_WIDTH-1:0] bus_regs_write_data,
     input logic [  DATA_WIDTH-1:0] regs_bus_read_data,
+    input logic                    regs_bus_hit,
+    input logic                    regs_bus_error,
+    input logic [  DATA_WIDTH-1:0] table_write_data,
     input logic                    ctrl_chan_drop_clear,
 
     input logic chan_ctrl_core_in_reset,
@@ -104,6 +107,29 @@ module cw_ctrl_regs_formal_checker #(
     assert property (!status_clear[index] && !status_event[index] |=> $stable(status_q[index]));
   end
 
+  // ARTM gain and PCM/FM tables: offsets 0x020, 0x021, 0x028 to 0x02E and 0x030 to 0x03F. The PCM/FM
+  // expected response keeps all 32 bits, the others 16.
+  logic                  table_offset;
+  logic                  gap_offset;
+  logic [DATA_WIDTH-1:0] table_mask;
+
+  assign table_offset = bus_regs_offset inside {10'h020, 10'h021, [10'h028 : 10'h02E], [10'h030 : 10'h03F]};
+  assign gap_offset = bus_regs_offset inside {[10'h022 : 10'h027], 10'h02F};
+  assign table_mask = bus_regs_offset inside {[10'h030 : 10'h037]} ? '1 : DATA_WIDTH'(16'hFFFF);
+
+  TableHit :
+  assert property (table_offset |-> regs_bus_hit && !regs_bus_error);
+
+  GapMiss :
+  assert property (gap_offset |-> !regs_bus_hit && regs_bus_error);
+
+  TableReadBack :
+  assert property (write_access && table_offset ##1 bus_regs_offset == $past(
+      bus_regs_offset
+  ) |-> regs_bus_read_data == ($past(
+      table_write_data
+  ) & table_mask));
+
   // Saturating counters against a clear in the same cycle
   for (genvar index = 0; index < NUM_COUNTS; index++) begin : g_count
     logic count_clear;
@@ -148,6 +174,9 @@ bind cw_ctrl_regs cw_ctrl_regs_formal_checker #(
     .bus_regs_offset           (bus_regs_offset),
     .bus_regs_write_data       (bus_regs_write_data[StatusWidth-1:0]),
     .regs_bus_read_data        (regs_bus_read_data),
+    .regs_bus_hit              (regs_bus_hit),
+    .regs_bus_error            (regs_bus_error),
+    .table_write_data          (bus_regs_write_data),
     .ctrl_chan_drop_clear      (ctrl_chan_drop_clear),
     .chan_ctrl_core_in_reset   (chan_ctrl_core_in_reset),
     .chan_ctrl_epoch_done      (chan_ctrl_epoch_done),
