@@ -280,7 +280,8 @@ offset register              type reset       fields
                                               (RO)
 0x104  STATUS                W1C  0x00000000  sticky event bits, see below
 0x108  IRQ_ENABLE            RW   0x00000000  one enable per STATUS bit, same positions
-0x10C  STATE                 RO   0x00000001  2:0 SEQ sequencer state, 4 LOCKED, 5 PARITY, 8 CORE_CLOCK
+0x10C  STATE                 RO   0x00000001  2:0 SEQ sequencer state, 4 LOCKED, 5 PARITY, 8
+                                              CORE_CLOCK
 0x110  AGC_GAIN              RO   0x00000000  15:0 VALUE, the gain in use (Q4.12)
 0x114  FLL_FREQUENCY         RO   0x00000000  31:0 VALUE, the FLL register ``F_fll`` (signed)
 0x118  EBN0                  RO   0x00000000  31:0 VALUE, ``ebn0_log2`` of the last window (signed, eighths of
@@ -301,8 +302,8 @@ of the latest symbol (1 when the sequencer was in LOCKED at that symbol), and CO
 channel core clock runs. STATE.PARITY is the active parity offset ``o`` of the latest symbol, which is
 PARITY_OFFSET unless an ARTM parity retry has flipped it (:doc:`numerics`, "ARTM parity retry"). It reads 0
 until the first symbol. The status values (STATE.SEQ, LOCKED, PARITY, AGC_GAIN, FLL_FREQUENCY, EBN0) come
-from the channel core. They hold their last value in HOLD and read their reset values (FREQ_ACQ and zeros) while the
-core is in reset.
+from the channel core. They hold their last value in HOLD and read their reset values (FREQ_ACQ and zeros)
+while the core is in reset.
 
 The counters saturate at 0xFFFFFFFF. A write of any value clears a counter.
 
@@ -359,6 +360,29 @@ The copy depends on the power state:
   EPOCH_DONE is not set.
 * If the core enters reset while BUSY is high, a snapshot still pending is copied at once and BUSY falls
   without EPOCH_DONE.
+
+Both steps of an epoch are driven by the input. The copy needs a symbol strobe, and the hand-out of ``m_e``
+needs about ``D + 7`` more symbols to pass through the matched filters and the trellis. So when the input
+stops, for example at the end of a transmission, APPLY stays as it is for as long as no sample arrives:
+
+========= ======= ==================================================================================
+BUSY      PENDING meaning
+========= ======= ==================================================================================
+1         1       the snapshot waits for a symbol strobe
+1         0       the epoch started at EPOCH_SYMBOL and waits for that symbol to leave the trellis
+0         0       the last APPLY is complete
+========= ======= ==================================================================================
+
+Nothing is lost while it waits, and a second APPLY is refused as usual. Software has two ways to go on:
+
+* Resume the input. The epoch completes as it would have without the pause, with EPOCH_DONE, and every bit
+  comes out.
+* Write 1 to the channel's SOFT_RESET bit (or set OFF and RUN again). BUSY and PENDING read 0 in the
+  next access after that write, EPOCH_DONE is not set, and EPOCH_SYMBOL reads 0. A snapshot that was still waiting
+  is copied first, so the core starts again with the set of the last APPLY either way. The bits still in the
+  detector (up to ``D + 7`` symbols) are lost without being counted, as at every channel reset.
+
+HOLD keeps BUSY and PENDING as they are.
 
 Reset and power states
 ----------------------

@@ -47,7 +47,8 @@ Tests not yet written
 * A mode change on a live channel, and a reacquisition that lands on the wrong ARTM parity. Both need a second
   mode in the RTL.
 * The ARTM parity retry at the top level and in the bit-exact channel model. The unit tests of the loops and
-  of the interpolator run it (``test_loops.py::test_loops_parity_retry``, ``test_interp.py::test_interp[parity_flip]``).
+  of the interpolator run it (``test_loops.py::test_loops_parity_retry`` and
+  ``test_interp.py::test_interp[parity_flip]``).
 * A PCM/FM index far from 0.7 in the RTL. The model covers 0.55, 0.6, 0.8 and 0.9.
 * Live traceback depth changes at the top level. The detector unit test runs them.
 * HOLD requested during a cache load at the top level. The MF bank unit test runs a load frozen by a stopped
@@ -72,8 +73,6 @@ Weaknesses
 * With the aid settings, ``test_cw_demod[channel_reset_and_off]`` saw the beat waiting on ``m_axis`` taken
   one clock edge later than the test expects at the OFF step (the soft-reset step passed). The cause is not
   known. The test passes with the default settings.
-* APPLY.BUSY stays high if the input stops before the first symbol of the new epoch leaves the survivor
-  memory. A power-state change or a soft reset clears it.
 * The parity check bound to the ACS cannot see a parity flip, so it learns the flip bit from every symbol
   with the flush flag and checks the parity of the other symbols only. The interpolator's checker follows
   the flip events and checks every symbol.

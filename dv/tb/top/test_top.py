@@ -37,6 +37,8 @@ TESTS = [
     ("top_soqpsk_tests", "symbol_without_strobe_at_50_ksym", 204),
     ("top_soqpsk_tests", "tg_phase_step_in_tracking", 205),
     ("top_multi_tests", "four_channels_with_apb_traffic", 301),
+    ("top_ctrl_tests", "apply_busy_after_input_stops", 110),
+    ("top_ctrl_tests", "table_registers", 111),
 ]
 
 _built = []
