@@ -8,7 +8,10 @@ reported as an expected failure, so it cannot fail CI, and it leaves this list w
 Failing tests
 -------------
 
-None at present.
+* ``dv/tb/detector/test_detector.py::test_detector``, marked as an expected failure while ``cw_acs`` adds the
+  branch metric in the cycle after its lookup. The branch-metric unit now returns it ``CW_BRANCH_LATENCY``
+  (4) cycles after the lookup, so every pass of the joined detector adds metrics of the wrong states. The
+  mark lifts itself once ``cw_acs.sv`` uses ``CW_BRANCH_LATENCY``.
 
 Missed targets
 --------------
@@ -36,9 +39,9 @@ Features not built
 ------------------
 
 * PCM/FM and ARTM CPM detection in the RTL. Both are specified bit for bit in :doc:`numerics` and modelled in
-  fixed and floating point, but the branch-metric unit gives zero branch metrics in these modes, the trellis
-  connectivity in ``cw_trellis_pkg`` is a placeholder, and the new configuration fields (PCM/FM tables, ARTM
-  energy gain) have no registers.
+  fixed and floating point. The branch-metric unit computes both modes and matches the models at its own
+  ports (``test_branch_metric.py``), but the new configuration fields (PCM/FM tables, ARTM energy gain) have
+  no registers, so no test runs either mode through a channel.
 * The ARTM parity retry of the sequencer. Its state exists behind a parameter that is off, and the event
   record has no field to carry a parity flip to the interpolator.
 * SOQPSK-TG at the top level. The RTL and the model support it, and only the unit tests run it.

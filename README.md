@@ -24,8 +24,8 @@ power states are reached over APB4.
 |---|---|
 | SOQPSK-MIL, 2-state PAM detector with per-survivor phase | built, bit-exact against the model at the top level |
 | SOQPSK-TG, same detector with truncated TG pulses | built in the RTL and the model, not yet run at the top level |
-| PCM/FM, 4-state detector behind the SRC filter | specified bit for bit and modelled, detector arithmetic not yet in the RTL |
-| ARTM CPM, 32-state detector with p' = 8 | specified bit for bit and modelled, detector arithmetic not yet in the RTL; MF bank, ACS and survivor memory already sized for it |
+| PCM/FM, 4-state detector behind the SRC filter | specified bit for bit and modelled, branch metrics and loop inputs in the RTL and bit-exact at the unit's ports, table registers not yet built |
+| ARTM CPM, 32-state detector with p' = 8 | specified bit for bit and modelled, branch metrics and loop inputs in the RTL and bit-exact at the unit's ports, energy gain register not yet built; MF bank, ACS and survivor memory already sized for it |
 | Carrier, frequency and timing recovery | FLL, NCO, cubic Farrow interpolator, decision-directed phase and early-late timing loops, frequency aid in phase acquisition |
 | Acquisition sequencer | lock detector with hysteresis, Eb/N0 estimate, reacquisition |
 | Output | 128-entry FIFO per channel with drop count and a discontinuity flag on the first bit after a gap |
