@@ -12,6 +12,8 @@ Failing tests
   branch metric in the cycle after its lookup. The branch-metric unit now returns it ``CW_BRANCH_LATENCY``
   (4) cycles after the lookup, so every pass of the joined detector adds metrics of the wrong states. The
   mark lifts itself once ``cw_acs.sv`` uses ``CW_BRANCH_LATENCY``.
+* ``dv/tb/top/test_top.py::test_cw_demod``, every case, marked as an expected failure for the same reason,
+  because every channel joins the two units.
 
 Missed targets
 --------------
@@ -34,6 +36,11 @@ Missed targets
   routed, no hold analysis was run, and the gate-level test of the synthesized netlist from X in Icarus does
   not exist yet. The reset nets are unbuffered before placement, so those figures leave out paths from
   ``rst_n``.
+* Every mutant row killed. Row m035 (``cw_branch_metric_decision.sv``, the owner check on the multiplier
+  results) survives its test, and we believe it is equivalent. With the mutant, the correlation and timing
+  registers of the loop inputs also take results of the preparation, but never between the two results of a
+  decision and the loop input formed from them, so the outputs cannot change. No eqy or mcy proof has been
+  run. Rows m013 and m015 name lines of the former ``cw_branch_metric.sv`` that no longer exist.
 
 Features not built
 ------------------
