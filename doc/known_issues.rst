@@ -37,10 +37,12 @@ Missed targets
   not exist yet. The reset nets are unbuffered before placement, so those figures leave out paths from
   ``rst_n``.
 * Every mutant row killed. Row m035 (``cw_branch_metric_decision.sv``, the owner check on the multiplier
-  results) survives its test, and we believe it is equivalent. With the mutant, the correlation and timing
-  registers of the loop inputs also take results of the preparation, but never between the two results of a
-  decision and the loop input formed from them, so the outputs cannot change. No eqy or mcy proof has been
-  run. Rows m013 and m015 name lines of the former ``cw_branch_metric.sv`` that no longer exist.
+  results) survives its test because it is equivalent. With the mutant, the correlation and timing registers
+  of the loop inputs also take results of the preparation, but never between the two results of a decision
+  and the loop input formed from them. ``dv/formal/cw_branch_metric_decision.sby`` proves this by
+  k-induction (``make formal``), with SymbiYosys rather than eqy or mcy, so the row still counts as a
+  survivor until it is waived. Rows m013 and m015 name lines of the former ``cw_branch_metric.sv`` that no
+  longer exist.
 
 Features not built
 ------------------

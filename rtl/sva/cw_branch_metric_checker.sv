@@ -1,32 +1,37 @@
 // Checker for cw_branch_metric
 module cw_branch_metric_checker
   import cw_pkg::*;
+  import cw_branch_metric_pkg::*;
 #(
     parameter int unsigned LOOPS_SPACING = 6
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                mf_bm_valid,
-    input logic                                mf_bm_ready,
-    input cw_mf_record_t                       mf_bm_record,
-    input logic          [                1:0] buffer_count_q,
-    input logic                                bm_acs_valid,
-    input logic                                acs_bm_start,
-    input logic                                acs_bm_lookup_valid,
-    input logic                                acs_bm_lookup_slot,
-    input logic                                acs_bm_decision_valid,
-    input logic                                acs_bm_decision_slot,
-    input logic          [                1:0] slot_full_q,
-    input logic          [                1:0] slot_busy_q,
-    input logic                                prep_take,
-    input logic                                prep_done,
-    input logic                                prep_busy_q,
-    input logic                                fill_slot_q,
-    input logic                                artm_take,
-    input logic          [                4:0] artm_tilt,
-    input logic                                head_flush,
-    input logic                                bm_loops_valid,
-    input logic          [CW_SYMBOL_WIDTH-1:0] loops_count
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 mf_bm_valid,
+    input logic                                 mf_bm_ready,
+    input cw_mf_record_t                        mf_bm_record,
+    input logic          [                 1:0] buffer_count_q,
+    input logic                                 bm_acs_valid,
+    input logic                                 acs_bm_start,
+    input logic                                 acs_bm_lookup_valid,
+    input logic                                 acs_bm_lookup_slot,
+    input logic                                 acs_bm_decision_valid,
+    input logic                                 acs_bm_decision_slot,
+    input cw_mode_e                             decision_mode,
+    input logic                                 result_valid,
+    input cw_bm_owner_e                         result_owner,
+    input logic          [CW_BM_STEP_WIDTH-1:0] result_step,
+    input logic          [                 1:0] slot_full_q,
+    input logic          [                 1:0] slot_busy_q,
+    input logic                                 prep_take,
+    input logic                                 prep_done,
+    input logic                                 prep_busy_q,
+    input logic                                 fill_slot_q,
+    input logic                                 artm_take,
+    input logic          [                 4:0] artm_tilt,
+    input logic                                 head_flush,
+    input logic                                 bm_loops_valid,
+    input logic          [ CW_SYMBOL_WIDTH-1:0] loops_count
 );
 
   // Flops start random in simulation, and a reset synchronizer that powers up low holds its output low
@@ -110,6 +115,13 @@ module cw_branch_metric_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     acs_bm_decision_valid |=> !acs_bm_decision_valid [* (LOOPS_SPACING - 1)]);
 
+  // The loop inputs read their two multiplier results four and five cycles after the decision
+  DecisionResultsOnTime :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    acs_bm_decision_valid && ((decision_mode == CW_MODE_PCMFM) || (decision_mode == CW_MODE_ARTM))
+    |-> ##4 result_valid && (result_owner == CW_BM_OWNER_DECISION) && (result_step == '0)
+    ##1 result_valid && (result_owner == CW_BM_OWNER_DECISION) && (result_step == 5'd1));
+
   // The loops have no ready and take one input per symbol, in symbol order
   LoopsSpaced :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -134,6 +146,10 @@ bind cw_branch_metric cw_branch_metric_checker u_cw_branch_metric_checker (
     .acs_bm_lookup_slot   (acs_bm_lookup_slot),
     .acs_bm_decision_valid(acs_bm_decision_valid),
     .acs_bm_decision_slot (acs_bm_decision_slot),
+    .decision_mode        (slot_q[acs_bm_decision_slot].mode),
+    .result_valid         (result_valid),
+    .result_owner         (result.owner),
+    .result_step          (result.step),
     .slot_full_q          (slot_full_q),
     .slot_busy_q          (slot_busy_q),
     .prep_take            (prep_take),
