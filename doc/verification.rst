@@ -119,7 +119,10 @@ Formal proofs (``make formal``) are complete k-induction proofs, not bounded run
 full 128 entries (order, nothing lost or duplicated, drop accounting, discontinuity, stream stability across a
 channel reset), the status and counter rules of the register banks, the APB response rules, and the gated clock
 of the RAM wrapper. Each proved property is also a concurrent assertion in a ``*_formal_checker.sv`` bound
-checker, so simulation runs it too.
+checker, so simulation runs it too. A further proof shows that the loop inputs of the branch-metric unit get
+their two multiplier results four and five cycles after the decision, whatever the preparation issues, and
+that mutant m035 cannot change them. The timing half is also ``DecisionResultsOnTime`` in
+``cw_branch_metric_checker.sv``.
 
 The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults over every channel unit and the control
 unit, 15 in control logic and 15 in the datapath, drawn once by ``scripts/draw_mutants.sh``. Every row is
