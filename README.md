@@ -71,7 +71,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7 and ARTM CPM (detector models, no RTL yet) | within 0.25 dB | -0.003 dB and -0.001 dB (4.0e6 and 3.0e6 bits a point) | `make ber` (its detector-level PCM/FM and ARTM runs) |
 | Branch-metric unit alone, records back to back, testbench as ACS | 48 cycles per ARTM symbol, 24 per PCM/FM symbol | ARTM 36 cycles per record (preparation 24 to 25), PCM/FM 21 (preparation 18 to 20) | `make test` (`test_branch_metric.py`, `preparation_cycles`) |
 | Mutants | every row killed, at most two waived | 30 of 30 killed | `make mutants` |
-| Formal proofs | complete | 4 of 4 proved by k-induction | `make formal` |
+| Formal proofs | complete | 5 of 5 proved by k-induction | `make formal` |
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 573,751 cells, 72,912 flops, 83,159 um2 with 8 RAM macros, worst slack +180 ps before placement | `make synth`, then OpenSTA on its netlist |
 | Power of a disabled and an SOQPSK channel against an ARTM channel | under 3 % and 40 % | not measured | |
 | Line and branch coverage | 90 % | not measured | |
