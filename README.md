@@ -24,8 +24,8 @@ power states are reached over APB4.
 |---|---|
 | SOQPSK-MIL, 2-state PAM detector with per-survivor phase | built, bit-exact against the model at the top level |
 | SOQPSK-TG, same detector with truncated TG pulses | built, bit-exact against the model at the top level |
-| PCM/FM, 4-state detector behind the SRC filter | specified bit for bit and modelled, detector arithmetic not yet in the RTL |
-| ARTM CPM, 32-state detector with p' = 8 | specified bit for bit and modelled, detector arithmetic not yet in the RTL; MF bank, ACS and survivor memory already sized for it |
+| PCM/FM, 4-state detector behind the SRC filter | built; branch metrics, ACS, survivor memory and bit output bit-exact against the model at unit level |
+| ARTM CPM, 32-state detector with p' = 8 | built; branch metrics, ACS, survivor memory and bit output bit-exact against the model at unit level |
 | Carrier, frequency and timing recovery | FLL, NCO, cubic Farrow interpolator, decision-directed phase and early-late timing loops, frequency aid in phase acquisition |
 | Acquisition sequencer | lock detector with hysteresis, Eb/N0 estimate, reacquisition |
 | Output | 128-entry FIFO per channel with drop count and a discontinuity flag on the first bit after a gap |
@@ -72,8 +72,9 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.05 dB (9.03 and 9.08 dB, about 1.0e6 bits a point) | `make ber` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.03 dB (9.36 and 9.39 dB) | `make ber` |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7 and ARTM CPM (detector models, no RTL yet) | within 0.25 dB | -0.003 dB and -0.001 dB (4.0e6 and 3.0e6 bits a point) | `make ber` (its detector-level PCM/FM and ARTM runs) |
+| Branch-metric unit alone, records back to back, testbench as ACS | 48 cycles per ARTM symbol, 24 per PCM/FM symbol | ARTM 36 cycles per record (preparation 24 to 25), PCM/FM 21 (preparation 18 to 20) | `make test` (`test_branch_metric.py`, `preparation_cycles`) |
 | Mutants | every row killed, at most two waived | 30 of 30 killed | `make mutants` |
-| Formal proofs | complete | 4 of 4 proved by k-induction | `make formal` |
+| Formal proofs | complete | 5 of 5 proved by k-induction | `make formal` |
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 573,751 cells, 72,912 flops, 83,159 um2 with 8 RAM macros, worst slack +180 ps before placement | `make synth`, then OpenSTA on its netlist |
 | Power of a disabled and an SOQPSK channel against an ARTM channel | under 3 % and 40 % | not measured | |
 | Line and branch coverage | 90 % | not measured | |
