@@ -8,12 +8,7 @@ reported as an expected failure, so it cannot fail CI, and it leaves this list w
 Failing tests
 -------------
 
-* ``dv/tb/detector/test_detector.py::test_detector``, marked as an expected failure while ``cw_acs`` adds the
-  branch metric in the cycle after its lookup. The branch-metric unit now returns it ``CW_BRANCH_LATENCY``
-  (4) cycles after the lookup, so every pass of the joined detector adds metrics of the wrong states. The
-  mark lifts itself once ``cw_acs.sv`` uses ``CW_BRANCH_LATENCY``.
-* ``dv/tb/top/test_top.py::test_cw_demod``, every case, marked as an expected failure for the same reason,
-  because every channel joins the two units.
+None at present.
 
 Missed targets
 --------------

@@ -878,14 +878,6 @@ def run_bench(name, top, harness, testcases, seed):
     assert failure_count == 0, f"{failure_count} of {test_count} tests failed"
 
 
-# The branch-metric unit returns its metric CW_BRANCH_LATENCY cycles after the lookup. An ACS that still
-# adds it in the cycle after the lookup cannot run with it, so the bench is an expected failure until the
-# ACS waits for the metric.
-ACS_WAITS_FOR_BRANCH = "CW_BRANCH_LATENCY" in (REPO_ROOT / "rtl" / "cw_acs.sv").read_text()
-
-
-@pytest.mark.xfail(not ACS_WAITS_FOR_BRANCH, strict=False,
-                   reason="the ACS of this build adds the branch metric one cycle after the lookup")
 def test_detector():
     run_bench("detector", "cw_detector_harness", "dv/tb/detector/cw_detector_harness.sv",
               ["soqpsk_random_records", "soqpsk_mil_noise_free", "pcmfm_artm_shapes",

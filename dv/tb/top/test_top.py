@@ -65,13 +65,6 @@ def build():
     _built.append(simulator)
 
 
-# The branch-metric unit returns its metric CW_BRANCH_LATENCY cycles after the lookup, and a channel whose
-# ACS still adds it in the cycle after the lookup cannot detect
-ACS_WAITS_FOR_BRANCH = "CW_BRANCH_LATENCY" in (REPO_ROOT / "rtl" / "cw_acs.sv").read_text()
-
-
-@pytest.mark.xfail(not ACS_WAITS_FOR_BRANCH, strict=False,
-                   reason="the ACS of this build adds the branch metric one cycle after the lookup")
 @pytest.mark.parametrize(("module", "testcase", "seed"), TESTS, ids=[name for _, name, _ in TESTS])
 def test_cw_demod(module, testcase, seed):
     build()
