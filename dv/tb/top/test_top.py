@@ -39,6 +39,10 @@ TESTS = [
     ("top_multi_tests", "four_channels_with_apb_traffic", 301),
     ("top_ctrl_tests", "apply_busy_after_input_stops", 110),
     ("top_ctrl_tests", "table_registers", 111),
+    ("top_power_state_tests", "power_states_beside_running_channels", 401),
+    ("top_power_state_tests", "real_time_source_through_holds", 402),
+    ("top_power_state_tests", "slow_pulses_stall_input", 403),
+    ("top_power_state_tests", "tg_real_time_source", 404),
 ]
 
 _built = []
@@ -65,7 +69,22 @@ def build():
     _built.append(simulator)
 
 
-@pytest.mark.parametrize(("module", "testcase", "seed"), TESTS, ids=[name for _, name, _ in TESTS])
+# Tests that fail on the design today, each listed in doc/known_issues.rst
+EXPECTED_FAILURES = {
+    "tg_real_time_source": "SOQPSK-TG at 4 samples per symbol holds its input for up to about 120 cycles, so a "
+                           "real-time source at 80 Msample/s discards samples",
+}
+
+
+def cases():
+    for module, testcase, seed in TESTS:
+        marks = []
+        if testcase in EXPECTED_FAILURES:
+            marks.append(pytest.mark.xfail(strict=False, reason=EXPECTED_FAILURES[testcase]))
+        yield pytest.param(module, testcase, seed, marks=marks, id=testcase)
+
+
+@pytest.mark.parametrize(("module", "testcase", "seed"), list(cases()))
 def test_cw_demod(module, testcase, seed):
     build()
     simulator = _built[0]

@@ -1,0 +1,466 @@
+import os
+from collections import deque
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ValueChange
+
+import scoreboard
+import stimulus
+from bench import FOREVER, AxisSink, lane
+from cwmodel import fixed_channel, waveforms
+from cwmodel.fixed_common import MODE_SOQPSK_MIL, MODE_SOQPSK_TG
+from env import TopEnv, recorded
+
+SEED = int(os.environ.get("CW_TEST_SEED", "1"))
+
+# 480 MHz over 80 Msample/s
+REAL_TIME_PERIOD = 6
+
+# Flops of the channel core that must stay still while its clock is stopped or its core is in reset
+CORE_FLOPS = (
+    "u_ingress.meter_index_q",
+    "u_agc.gain_q",
+    "u_freq_acq.phase_q",
+    "u_interp.integrator_q",
+    "u_interp.symbol_count_q",
+    "u_mf_bank.engine_state_q",
+    "u_acs.state_s9",
+    "u_acs.metric_s9",
+    "u_survivor.write_address_q",
+    "u_survivor.tb_state_q",
+    "u_sync_loops.phase_integral_q",
+    "u_acq_seq.state_q",
+    "u_bit_out.level_q",
+)
+
+# Flops that only ARTM or PCM/FM load, so an SOQPSK channel must leave them alone
+ARTM_FLOPS = tuple(f"u_branch_metric.u_artm.{name}" for name in (
+    "gain_q", "tilt_q", "parity_q", "step_q", "issuing_q", "record_q", "tilted_q", "first_q", "low_q", "high_q",
+    "partial_q"))
+PCMFM_FLOPS = tuple(f"u_branch_metric.u_pcmfm.{name}" for name in (
+    "issuing_q", "step_q", "filtered_q", "record_q", "early_late_q", "record_line_q", "early_late_line_q",
+    "filter_i_q", "filter_q_q", "feed_forward_q", "energy_q", "expected_q"))
+DECISION_BANK = "u_acs.decision_bank_q"
+DECISION_BANKS = 2
+DECISION_STATES = 32
+
+
+def log(dut, message):
+    dut._log.info(message)
+
+
+def channel_scope(dut, channel):
+    return dut.g_channel[channel].u_channel
+
+
+def handle(dut, channel, path):
+    scope = channel_scope(dut, channel)
+    for name in path.split("."):
+        scope = getattr(scope, name)
+    return scope
+
+
+def mode_flops(dut, channel):
+    """Named handles of the ARTM and PCM/FM flops and of every entry of the ACS decision bank."""
+    named = {path: handle(dut, channel, path) for path in ARTM_FLOPS + PCMFM_FLOPS}
+    bank = handle(dut, channel, DECISION_BANK)
+    for index in range(DECISION_BANKS):
+        for state in range(DECISION_STATES):
+            named[f"{DECISION_BANK}[{index}][{state}]"] = bank[index][state]
+    return named
+
+
+class ChangeWatch:
+    """Records the edge of every value change of a set of signals from start() on."""
+
+    def __init__(self, bench, label, signals):
+        self.bench = bench
+        self.label = label
+        self.signals = signals
+        self.changes = {name: [] for name in signals}
+        self.tasks = []
+
+    def start(self):
+        self.tasks = [cocotb.start_soon(self._watch(name, signal)) for name, signal in self.signals.items()]
+        return self
+
+    def stop(self):
+        for task in self.tasks:
+            task.cancel()
+        self.tasks = []
+
+    async def _watch(self, name, signal):
+        while True:
+            await ValueChange(signal)
+            self.changes[name].append(self.bench.edge)
+
+    def changed(self):
+        return {name: edges for name, edges in self.changes.items() if edges}
+
+    def check_still(self, what):
+        moved = self.changed()
+        if moved:
+            summary = ", ".join(f"{name} at edges {edges[:3]}" for name, edges in list(moved.items())[:6])
+            raise AssertionError(f"{self.label}: {len(moved)} signals changed {what}: {summary}")
+
+
+def core_watch(env, channel, label):
+    dut = env.dut
+    signals = {"core_clk": channel_scope(dut, channel).core_clk}
+    signals.update({path: handle(dut, channel, path) for path in CORE_FLOPS})
+    return ChangeWatch(env.bench, label, signals)
+
+
+class Recorder:
+    """Samples a few signals at every edge while active."""
+
+    def __init__(self, signals):
+        self.signals = signals
+        self.active = False
+        self.rows = []
+
+    def drive(self, bench):
+        pass
+
+    def sample(self, bench, snapshot):
+        if self.active:
+            self.rows.append((snapshot.edge, {name: int(s.value) for name, s in self.signals.items()}))
+
+    def quiet_edges(self, bench):
+        return 0 if self.active else FOREVER
+
+    def skip(self, edges):
+        pass
+
+    def edges_where(self, name, value):
+        return [edge for edge, row in self.rows if row[name] == value]
+
+    def value_at(self, name, edge):
+        for seen, row in self.rows:
+            if seen == edge:
+                return row[name]
+        raise AssertionError(f"{name} was not recorded at edge {edge}")
+
+
+class RealTimeSource:
+    """An ADC at a fixed sample rate with a single output register: a sample that arrives while the previous
+    one still waits on s_axis is discarded."""
+
+    def __init__(self, channel, period):
+        self.channel = channel
+        self.period = period
+        self.words = deque()
+        self.index = 0
+        self.current = None
+        self.phase = 0
+        self.accepted = []
+        self.discarded = []
+
+    def send(self, words):
+        self.words.extend(words)
+
+    def drive(self, bench):
+        if self.words:
+            if self.phase == 0:
+                word = (self.index, self.words.popleft())
+                self.index += 1
+                if self.current is None:
+                    self.current = word
+                else:
+                    self.discarded.append((bench.edge + 1, word[0]))
+            self.phase = (self.phase + 1) % self.period
+        valid = self.current is not None
+        bench.s_axis_tvalid.set(self.channel, int(valid))
+        bench.s_axis_tdata.set(self.channel, self.current[1] if valid else 0)
+
+    def sample(self, bench, snapshot):
+        if self.current is None or not lane(snapshot.s_axis_tready, self.channel, 1):
+            return
+        self.accepted.append((snapshot.edge, self.current[0], self.current[1]))
+        self.current = None
+        bench.activity()
+
+    def quiet_edges(self, bench):
+        return 0 if self.current is not None or self.words else FOREVER
+
+    def skip(self, edges):
+        pass
+
+    @property
+    def done(self):
+        return self.current is None and not self.words
+
+    def accepted_words(self, after_edge=0, up_to_edge=None):
+        return [word for edge, _, word in self.accepted
+                if edge > after_edge and (up_to_edge is None or edge <= up_to_edge)]
+
+
+def taken_between(source, first_edge, last_edge):
+    return [edge for edge, _, _ in source.accepted if first_edge <= edge <= last_edge]
+
+
+def first_taken_after(source, edge):
+    later = [e for e, _, _ in source.accepted if e > edge]
+    return later[0] if later else None
+
+
+def power_word(env, states):
+    word = 0
+    for channel, state in states.items():
+        word |= state << env.regs.CW_POWER_CHAN_SHIFT(channel)
+    return word
+
+
+def check_bits(env, channel, config, epochs=(), after_edge=0, label=""):
+    result = stimulus.model(env.sources[channel].accepted_words(after_edge=after_edge), config, epochs)
+    beats = [beat for beat in env.sinks[channel].beats if beat.edge > after_edge]
+    outcome = scoreboard.compare(beats, result, label=label)
+    scoreboard.check_count(outcome.matched, 0, result, label=label)
+    return outcome, result
+
+
+# Power states beside running channels
+
+
+@cocotb.test()
+@recorded
+async def power_states_beside_running_channels(dut):
+    hold_channel = 2
+    off_channel = 3
+    running = {0: MODE_SOQPSK_MIL, 1: MODE_SOQPSK_TG}
+    env = TopEnv(dut, SEED, channel=hold_channel, channels=[*running, hold_channel])
+    assert env.idle.channels == {off_channel}
+    image = stimulus.coefficient_image()
+    configs = {channel: stimulus.quick_lock_config(mode) for channel, mode in running.items()}
+    configs[hold_channel] = stimulus.quick_lock_config()
+    deep = configs[hold_channel].copy(traceback_depth=48)
+    signals = {}
+    for channel, config in configs.items():
+        waveform = waveforms.SOQPSK_TG if config.mode == MODE_SOQPSK_TG else waveforms.SOQPSK_MIL
+        signals[channel] = stimulus.soqpsk_signal(1500, SEED + channel, mode=waveform, ebn0_db=20,
+                                                  frequency_offset=0.001)
+
+    await env.start()
+    await env.bench.cycles(20)
+    off_watch = core_watch(env, off_channel, f"channel {off_channel} in OFF").start()
+    for channel, config in configs.items():
+        await env.load_coefficients(image, channel)
+        await env.program(config, channel)
+        await env.set_power(env.regs.CW_POWER_RUN, channel)
+    await env.bench.cycles(20)
+    mode_watches = {channel: ChangeWatch(env.bench, f"SOQPSK channel {channel}", mode_flops(dut, channel)).start()
+                    for channel in running}
+    for channel, signal in signals.items():
+        env.sources[channel].send(signal.words)
+
+    # HOLD written while the flushing epoch to depth 48 loads the pulse cache
+    scope = channel_scope(dut, hold_channel)
+    load = scope.mf_ctrl_load_busy
+    recorder = env.bench.add(Recorder({"load": load}))
+    clock_watch = ChangeWatch(env.bench, "core clock", {"core_clk": scope.core_clk})
+    await env.bench.wait_for(lambda: len(env.sinks[hold_channel].beats) > 300, 200_000, "300 bits")
+    await env.write("TRACEBACK_DEPTH", env.regs.field("TRACEBACK_DEPTH", "VALUE", 48))
+    recorder.active = True
+    await env.write("APPLY", env.regs.CW_APPLY_BUSY_MASK)
+    await env.bench.wait_for(lambda: int(load.value), 5000, "the cache load of the new epoch")
+    load_seen = env.bench.edge
+    clock_watch.start()
+    states = {channel: env.regs.CW_POWER_RUN for channel in configs}
+    states[hold_channel] = env.regs.CW_POWER_HOLD
+    hold = await env.apb.write(env.address("POWER"), power_word(env, states))
+    hold_edge = hold.completion_edge
+    await env.bench.wait_for(lambda: not int(load.value), 2000,
+                             "the end of the cache load (a stopped core clock freezes it)")
+    await env.bench.cycles(50)
+    state = await env.read("STATE")
+    recorder.active = False
+    clock_watch.stop()
+    env.bench.components.remove(recorder)
+    load_end = max(recorder.edges_where("load", 1))
+    last_clock = max(clock_watch.changes["core_clk"])
+    log(dut, f"cache load seen at edge {load_seen}, HOLD from edge {hold_edge - 1}, load ends at edge {load_end}, "
+             f"last core clock change at edge {last_clock}")
+    assert recorder.value_at("load", hold_edge - 1), "HOLD took effect after the cache load had ended"
+    assert not state & env.regs.CW_STATE_CORE_CLOCK_MASK, "core clock still running in HOLD after the load"
+    assert hold_edge < last_clock <= load_end + 8, \
+        f"the core clock stopped at edge {last_clock}, the load ended at edge {load_end}"
+
+    # Channel in HOLD beside the running ones: no clock, still flops, no input, RAM accesses without waiting
+    hold_watch = core_watch(env, hold_channel, f"channel {hold_channel} in HOLD").start()
+    control = core_watch(env, 0, "channel 0 in RUN").start()
+    window_start = env.bench.edge
+    env.coefficient_cycles.clear()
+    assert await env.read_coefficients() == image
+    hold_reads = max(env.coefficient_cycles)
+    await env.bench.cycles(4000)
+    assert (await env.read("APPLY")) & env.regs.CW_APPLY_BUSY_MASK, "BUSY fell in HOLD"
+    hold_watch.stop()
+    control.stop()
+    hold_watch.check_still(f"in HOLD between edges {window_start} and {env.bench.edge}")
+
+    # The same probes on a running channel see its clock and most of its flops move
+    moving = control.changed()
+    assert "core_clk" in moving and len(moving) > len(CORE_FLOPS) // 2, \
+        f"only {sorted(moving)} changed in a running channel, the probes do not work"
+    late = taken_between(env.sources[hold_channel], hold_edge + 1, env.bench.edge)
+    assert not late, f"s_axis of the channel in HOLD took beats at edges {late[:4]}"
+    assert hold_reads == 5, f"coefficient reads in HOLD took {hold_reads} cycles, 5 without a load"
+
+    states[hold_channel] = env.regs.CW_POWER_RUN
+    resume = await env.apb.write(env.address("POWER"), power_word(env, states))
+    await env.bench.cycles(20)
+    first = first_taken_after(env.sources[hold_channel], hold_edge)
+    assert first == resume.completion_edge + 1, f"first beat after HOLD at edge {first}, expected " \
+                                                f"{resume.completion_edge + 1}"
+    epoch_symbol = await env.wait_epoch_done(hold_channel)
+    await env.run_until_quiet(poll=100)
+    for watch in mode_watches.values():
+        watch.stop()
+    off_watch.stop()
+
+    for channel, config in configs.items():
+        epochs = [fixed_channel.Epoch(epoch_symbol, deep)] if channel == hold_channel else []
+        outcome, _ = check_bits(env, channel, config, epochs, label=f"channel {channel}: ")
+        log(dut, f"channel {channel}: {outcome.matched} bits identical")
+    off_watch.check_still("in OFF for the whole run")
+    for watch in mode_watches.values():
+        watch.check_still("in SOQPSK")
+    log(dut, f"epoch at symbol {epoch_symbol}, {len(off_watch.signals)} signals still in OFF, "
+             f"{len(hold_watch.signals)} in HOLD, {len(mode_watches[0].signals)} ARTM, PCM/FM and decision bank "
+             f"signals still in each SOQPSK channel")
+
+
+# Real-time source
+
+
+def real_time_source(env):
+    source = RealTimeSource(env.channel, REAL_TIME_PERIOD)
+    components = env.bench.components
+    components[components.index(env.source)] = source
+    env.sources[env.channel] = env.source = source
+    return source
+
+
+def symbol_of_sample(result, index):
+    return int(np.searchsorted(result.trace.basepoints, index))
+
+
+def discard_bursts(source, result, spacing=300):
+    """(symbol, discarded samples) of every burst of discards, placed by the samples taken before it."""
+    bursts = []
+    last = None
+    for edge, _ in source.discarded:
+        before = sum(1 for taken, _, _ in source.accepted if taken < edge)
+        if last is None or edge - last > spacing:
+            bursts.append([symbol_of_sample(result, before), 0, 0])
+        bursts[-1][1] += 1
+        bursts[-1][2] = symbol_of_sample(result, before)
+        last = edge
+    return [tuple(burst) for burst in bursts]
+
+
+def flush_symbols(result):
+    return [bit.symbol for bit in result.bits if bit.discontinuity]
+
+
+@cocotb.test()
+@recorded
+async def real_time_source_through_holds(dut):
+    env = TopEnv(dut, SEED)
+    source = real_time_source(env)
+    # Short dwells and a lock threshold never reached, so the channel reacquires every 128 symbols
+    config = stimulus.quick_lock_config(freq_dwell=64, phase_dwell=64, lock_on_threshold=(1 << 20) - 1)
+    deep = config.copy(traceback_depth=48)
+    retuned = deep.copy(phase_kp_acq_shift=deep.phase_kp_acq_shift + 1)
+    signal = stimulus.soqpsk_signal(2000, SEED, ebn0_db=20, frequency_offset=0.001)
+    await env.start()
+    await env.bring_up(config, stimulus.coefficient_image())
+    source.send(signal.words)
+
+    # A flushing change to depth 48 that reloads the cache, then a gain change that does not flush
+    await env.bench.wait_for(lambda: len(env.sink.beats) > 500, 200_000, "500 bits")
+    await env.write("TRACEBACK_DEPTH", env.regs.field("TRACEBACK_DEPTH", "VALUE", 48))
+    await env.write("APPLY", env.regs.CW_APPLY_BUSY_MASK)
+    first_epoch = await env.wait_epoch_done()
+    await env.bench.wait_for(lambda: len(env.sink.beats) > 1000, 200_000, "1,000 bits")
+    await env.write("PHASE_KP_ACQ", env.regs.field("GAIN", "MANT", retuned.phase_kp_acq_mant)
+                    | env.regs.field("GAIN", "SHIFT", retuned.phase_kp_acq_shift))
+    await env.write("APPLY", env.regs.CW_APPLY_BUSY_MASK)
+    second_epoch = await env.wait_epoch_done()
+    await env.run_until_quiet()
+
+    epochs = [fixed_channel.Epoch(first_epoch, deep), fixed_channel.Epoch(second_epoch, retuned)]
+    result = stimulus.model(source.accepted_words(), config, epochs)
+    outcome = scoreboard.compare(env.sink.beats, result)
+    scoreboard.check_count(outcome.matched, 0, result)
+    status = await env.read("STATUS")
+    reacquisitions = await env.read("REACQ_COUNT")
+    taken = [edge for edge, _, _ in source.accepted]
+    gaps = [b - a for a, b in zip(taken, taken[1:])]
+    log(dut, f"{outcome.matched} bits identical, epochs at symbols {first_epoch} and {second_epoch}, "
+             f"{result.reacquisitions} reacquisitions in the model and {reacquisitions} counted, "
+             f"{len(source.discarded)} samples discarded, longest wait {max(gaps) - REAL_TIME_PERIOD} cycles, "
+             f"STATUS {status:#x}")
+    if source.discarded:
+        log(dut, f"discards by symbol: {discard_bursts(source, result)}")
+        log(dut, f"flushes at symbols {flush_symbols(result)}")
+    assert not source.discarded, f"{len(source.discarded)} samples discarded, first at edges " \
+                                 f"{[edge for edge, _ in source.discarded[:4]]}"
+    assert result.reacquisitions >= 4, f"only {result.reacquisitions} reacquisitions in the model"
+    assert reacquisitions == result.reacquisitions
+
+
+@cocotb.test()
+@recorded
+async def tg_real_time_source(dut):
+    env = TopEnv(dut, SEED)
+    source = real_time_source(env)
+    config = stimulus.quick_lock_config(MODE_SOQPSK_TG)
+    signal = stimulus.soqpsk_signal(1000, SEED, mode=waveforms.SOQPSK_TG, ebn0_db=20, frequency_offset=0.001)
+    await env.start()
+    await env.bring_up(config, stimulus.coefficient_image())
+    source.send(signal.words)
+    await env.run_until_quiet()
+
+    result = stimulus.model(source.accepted_words(), config)
+    outcome = scoreboard.compare(env.sink.beats, result)
+    scoreboard.check_count(outcome.matched, 0, result)
+    taken = [edge for edge, _, _ in source.accepted]
+    gaps = [b - a for a, b in zip(taken, taken[1:])]
+    log(dut, f"{outcome.matched} bits identical, {len(source.discarded)} of {len(signal.words)} samples discarded "
+             f"{discard_bursts(source, result)}, longest wait {max(gaps) - REAL_TIME_PERIOD} cycles, "
+             f"STATUS {await env.read('STATUS'):#x}")
+    assert not source.discarded, f"{len(source.discarded)} samples discarded, first at edges " \
+                                 f"{[edge for edge, _ in source.discarded[:4]]}"
+
+
+# Slow configuration
+
+
+@cocotb.test()
+@recorded
+async def slow_pulses_stall_input(dut):
+    env = TopEnv(dut, SEED, gap_max=0)
+    config = stimulus.quick_lock_config(tap_count=[32, 32, 0, 32], tap_start=[0, 0, 0, 0])
+    signal = stimulus.soqpsk_signal(800, SEED, ebn0_db=20, frequency_offset=0.001)
+    stall = env.regs.CW_STATUS_INPUT_STALL_MASK
+    await env.start()
+    await env.bring_up(config, stimulus.coefficient_image())
+    await env.write("STATUS", env.regs.CW_STATUS_MASK)
+    assert not await env.read("STATUS") & stall, "INPUT_STALL set before any input"
+    env.source.send(signal.words)
+    await env.run_until_quiet()
+
+    result = stimulus.model(signal.words, config)
+    outcome = scoreboard.compare(env.sink.beats, result)
+    scoreboard.check_count(outcome.matched, 0, result)
+    status = await env.read("STATUS")
+    taken = [edge for edge, _, _ in env.source.accepted]
+    period = (taken[-1] - taken[0]) / (len(taken) - 1)
+    log(dut, f"{outcome.matched} bits identical, one beat per {period:.2f} cycles with the source never idle, "
+             f"STATUS {status:#x}")
+    assert len(taken) == len(signal.words)
+    assert period > REAL_TIME_PERIOD, f"one beat per {period:.2f} cycles, the channel kept up at 80 Msample/s"
+    assert status & stall, "the channel held its input back without INPUT_STALL"
+
