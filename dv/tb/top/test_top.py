@@ -42,7 +42,8 @@ TESTS = [
     ("top_power_state_tests", "power_states_beside_running_channels", 401),
     ("top_power_state_tests", "real_time_source_through_holds", 402),
     ("top_power_state_tests", "slow_pulses_stall_input", 403),
-    ("top_power_state_tests", "tg_real_time_source", 404),
+    ("top_power_state_tests", "each_reset_in_traffic", 404),
+    ("top_power_state_tests", "tg_real_time_source", 405),
 ]
 
 _built = []

@@ -435,6 +435,140 @@ async def tg_real_time_source(dut):
                                  f"{[edge for edge, _ in source.discarded[:4]]}"
 
 
+# Resets in traffic
+
+
+def split_at_reset(beats, reset_edge):
+    """Beats of the old run and of the new one. The beat waiting on m_axis at a channel reset belongs to the
+    old run, and the new run starts with a flagged bit."""
+    old = [beat for beat in beats if beat.edge <= reset_edge]
+    later = [beat for beat in beats if beat.edge > reset_edge]
+    starts = [index for index, beat in enumerate(later) if beat.discontinuity]
+    assert starts and starts[0] <= 1, f"after the reset at edge {reset_edge} the first flagged beat is beat " \
+                                      f"{starts[0] if starts else None} of the new run"
+    return old + later[: starts[0]], later[starts[0] :]
+
+
+async def register_reads(env, transfers, label):
+    for transfer in transfers:
+        await transfer.done.wait()
+        assert not transfer.error and transfer.access_cycles == 2, \
+            f"{label}: read at {transfer.address:#06x} took {transfer.access_cycles} cycles, error {transfer.error}"
+    return [(transfer.completion_edge, transfer.rdata) for transfer in transfers]
+
+
+@cocotb.test()
+@recorded
+async def each_reset_in_traffic(dut):
+    target = 1
+    neighbour = 0
+    env = TopEnv(dut, SEED, channel=target, channels=[target, neighbour])
+    source = env.sources[target]
+    source.gap_max = 0
+    config = stimulus.quick_lock_config()
+    image = stimulus.coefficient_image()
+    signals = {channel: stimulus.soqpsk_signal(2600, SEED + channel, ebn0_db=20, frequency_offset=0.001)
+               for channel in env.channels}
+    soft_reset_bit = env.regs.CW_SOFT_RESET_CHAN_MASK(target)
+    await env.start()
+    for channel in env.channels:
+        await env.load_coefficients(image, channel)
+        await env.program(config, channel)
+        await env.set_power(env.regs.CW_POWER_RUN, channel)
+    for channel, signal in signals.items():
+        env.sources[channel].send(signal.words)
+    resets = []
+
+    # Soft reset: s_axis takes nothing from E to E + 3, APB answers at once, the bit clears
+    await env.bench.wait_for(lambda: len(env.sink.beats) > 300, 200_000, "300 bits")
+    write = env.apb.post(True, env.address("SOFT_RESET"), soft_reset_bit)
+    reads = [env.apb.post(False, env.address("SOFT_RESET")) for _ in range(4)]
+    await write.done.wait()
+    edge = write.completion_edge
+    seen = await register_reads(env, reads, "soft reset")
+    log(dut, f"soft reset at edge {edge}, SOFT_RESET reads {[(e, v & soft_reset_bit) for e, v in seen]}")
+    assert not taken_between(source, edge, edge + 3), "s_axis took a beat while the core was in reset"
+    assert first_taken_after(source, edge - 1) == edge + 4, \
+        f"first beat after the soft reset at edge {first_taken_after(source, edge - 1)}, expected {edge + 4}"
+    assert not [v for e, v in seen if e >= edge + 6 and v & soft_reset_bit], "SOFT_RESET reads 1 after the release"
+    resets.append(("soft reset", edge))
+
+    # OFF, then RUN: nothing taken in OFF, the first beat at E + 3
+    await env.bench.wait_for(lambda: len(env.sink.beats) > 700, 200_000, "700 bits")
+    states = {target: env.regs.CW_POWER_OFF, neighbour: env.regs.CW_POWER_RUN}
+    off = await env.apb.write(env.address("POWER"), power_word(env, states))
+    await env.bench.cycles(300)
+    state = await env.read("STATE")
+    assert state == env.regs.CW_STATE_RESET, f"STATE reads {state:#x} in OFF"
+    assert await env.read("SOFT_RESET") & soft_reset_bit, "SOFT_RESET reads 0 in OFF"
+    states[target] = env.regs.CW_POWER_RUN
+    run = env.apb.post(True, env.address("POWER"), power_word(env, states))
+    reads = [env.apb.post(False, env.address(name)) for name in ("STATE", "SOFT_RESET", "STATE", "SOFT_RESET")]
+    await run.done.wait()
+    seen = await register_reads(env, reads, "OFF to RUN")
+    run_edge = run.completion_edge
+    log(dut, f"OFF at edge {off.completion_edge}, RUN at edge {run_edge}, STATE and SOFT_RESET read {seen}")
+    assert not taken_between(source, off.completion_edge, run_edge + 2), "s_axis took a beat in OFF"
+    assert first_taken_after(source, off.completion_edge - 1) == run_edge + 3, \
+        f"first beat after RUN at edge {first_taken_after(source, off.completion_edge - 1)}, expected {run_edge + 3}"
+    resets.append(("OFF", off.completion_edge))
+
+    # rst_n with no beat waiting on m_axis, which it empties
+    await env.bench.wait_for(lambda: len(env.sink.beats) > 1100, 200_000, "1,100 bits")
+    for sink in env.sinks.values():
+        sink.stall_probability = 0.0
+    await env.bench.cycles(2)
+    env.bench.reset_level = 0
+    reset_edge = env.bench.edge + 1
+    await env.bench.cycles(4)
+    env.bench.reset_level = 1
+    release_edge = env.bench.edge + 1
+
+    # A read in setup in the first cycle after the block leaves reset, at the second edge with rst_n high
+    await env.bench.cycles(2)
+    read = env.apb.post(False, env.address("ID"))
+    await read.done.wait()
+    log(dut, f"rst_n low from edge {reset_edge}, high from edge {release_edge}, ID read from edge {read.start_edge} "
+             f"completes at edge {read.completion_edge}")
+    assert read.start_edge == release_edge + 2
+    assert read.rdata == env.regs.CW_ID_RESET and not read.error and read.access_cycles == 2
+    assert read.completion_edge == release_edge + 4
+    for sink in env.sinks.values():
+        sink.stall_probability = 0.3
+    restart = {}
+    for channel in (neighbour, target):
+        await env.program(config, channel)
+        restart[channel] = await env.set_power(env.regs.CW_POWER_RUN, channel)
+        await env.bench.cycles(6)
+    assert not taken_between(source, reset_edge, restart[target] + 2), "s_axis took a beat before RUN"
+    assert first_taken_after(source, reset_edge) == restart[target] + 3, \
+        f"first beat after rst_n at edge {first_taken_after(source, reset_edge)}, expected {restart[target] + 3}"
+    await env.run_until_quiet()
+
+    # Every run against the model of a channel started from reset
+    starts = [0] + [edge for _, edge in resets]
+    remaining = env.sink.beats
+    for (name, edge), start in zip(resets + [("rst_n", reset_edge)], starts):
+        beats, remaining = split_at_reset(remaining, edge)
+        result = stimulus.model(source.accepted_words(after_edge=start - 1, up_to_edge=edge - 1), config)
+        outcome = scoreboard.compare(beats, result, label=f"before the {name}: ")
+        log(dut, f"{outcome.matched} bits identical before the {name}, model {len(result.bits)}")
+        assert outcome.matched > 200
+    remaining = [beat for beat in remaining if beat.edge > reset_edge]
+    result = stimulus.model(source.accepted_words(after_edge=reset_edge), config)
+    outcome = scoreboard.compare(remaining, result, label="after rst_n: ")
+    scoreboard.check_count(outcome.matched, 0, result, label="after rst_n: ")
+
+    # The neighbour runs through the channel resets undisturbed
+    neighbour_beats = env.sinks[neighbour].beats
+    result = stimulus.model(env.sources[neighbour].accepted_words(up_to_edge=reset_edge - 1), config)
+    before = scoreboard.compare([b for b in neighbour_beats if b.edge <= reset_edge], result,
+                                label="neighbour before rst_n: ")
+    assert not any(b.discontinuity for b in neighbour_beats[1:] if b.edge <= reset_edge)
+    outcome, _ = check_bits(env, neighbour, config, after_edge=reset_edge, label="neighbour after rst_n: ")
+    log(dut, f"neighbour: {before.matched} bits identical before rst_n and {outcome.matched} after")
+
+
 # Slow configuration
 
 
