@@ -7,6 +7,8 @@ import numpy as np
 from .fixed_common import (
     FEEDBACK_GAP,
     LOOP_DELAY,
+    MODE_ARTM,
+    PM_WIDTH,
     MAX_TAPS,
     TAP_WINDOW_MAX,
     SEQ_FREQ_ACQ,
@@ -19,6 +21,7 @@ from .fixed_common import (
     is_flushing_change,
     is_restart_change,
     wrap,
+    wrap_signed,
 )
 from .fixed_detector import (
     LoopCorrection,
@@ -31,7 +34,71 @@ from .fixed_detector import (
     pulse_taps,
     window_end,
 )
+from .fixed_artm import PREDECESSORS as ARTM_PREDECESSORS, ArtmTrellis
 from .fixed_front import Agc, DcRemover, FrequencyAcquisition, InterpolatorCounter, farrow
+
+
+# Trellis units, one per mode. step() takes the MF record of a symbol and returns the decisions, margins, best
+# state, C and e_t. bits() maps a traced state and its decision to the output bits of that symbol.
+
+
+@dataclass
+class TrellisStep:
+    decisions: tuple
+    margins: tuple
+    best_state: int
+    decision: int
+    correlation: tuple
+    timing_error: int
+    metric_spread: int = None
+
+
+class SoqpskUnit:
+    def __init__(self):
+        self.trellis = SoqpskTrellis()
+
+    def flush(self):
+        self.trellis = SoqpskTrellis()
+
+    def step(self, record, config, tag):
+        y0, y1, _, y_el = record
+        return self.trellis.step(y0, y1, y_el, config.margin_shift)
+
+    @staticmethod
+    def predecessor(state, decision, parity=0):
+        return SoqpskTrellis.predecessor(state, decision)
+
+    @staticmethod
+    def bits(state, decision):
+        return (1 - decision,)
+
+
+class ArtmUnit:
+    def __init__(self):
+        self.trellis = ArtmTrellis(0)
+
+    def flush(self):
+        self.trellis.flush()
+
+    def step(self, record, config, tag):
+        self.trellis.energy_gain = int(config.artm_energy_gain)
+        out = self.trellis.step(np.array([record], dtype=np.int64), tag.parity, config.margin_shift)
+        metric = self.trellis.metric[0]
+        relative = [wrap_signed(int(value) - int(metric[0]), PM_WIDTH) for value in metric]
+        return TrellisStep(tuple(int(d) for d in out.decisions[0]), tuple(int(m) for m in out.margins[0]),
+                           int(out.best_state[0]), int(out.decision[0]),
+                           (int(out.correlation[0, 0]), int(out.correlation[0, 1])), int(out.timing_error[0]),
+                           max(relative) - min(relative))
+
+    @staticmethod
+    def predecessor(state, decision, parity=0):
+        return int(ARTM_PREDECESSORS[parity][state, decision])
+
+    @staticmethod
+    def bits(state, decision):
+        # Gray mapping, u[1] first
+        first = (state >> 1) & 1
+        return (first, first ^ (state & 1))
 
 
 @dataclass
@@ -80,6 +147,7 @@ class Trace:
     basepoints: list = field(default_factory=list)
     mf_records: list = field(default_factory=list)
     decisions: list = field(default_factory=list)
+    metric_spread: list = field(default_factory=list)
     states: list = field(default_factory=list)
     lock_metric: list = field(default_factory=list)
     events: list = field(default_factory=list)
@@ -114,6 +182,8 @@ class ChannelResult:
     ebn0_log2: int
     state: int
     epoch_starts: list
+    parity_flips: int = 0
+    parity_offset: int = 0
 
     @property
     def bit_values(self):
@@ -176,6 +246,8 @@ class FixedChannel:
         self.events = {}
         self.interp_events = {}
         self.pending_flush = False
+        self.pending_flip = False
+        self.flip = 0
         self.pending_epoch_config = None
         self.epoch_bit = 0
         self.xi = []
@@ -251,6 +323,8 @@ class FixedChannel:
                 kick = correction.timing_step
                 if correction.flush:
                     self.pending_flush = True
+                if correction.parity_flip:
+                    self.pending_flip = True
 
         step, mus = self.counter.step(self.interp_config, kick)
         if self.keep_trace:
@@ -282,6 +356,9 @@ class FixedChannel:
         if self.pending_flush:
             flush = True
             self.pending_flush = False
+        if self.pending_flip:
+            self.flip ^= 1
+            self.pending_flip = False
 
         epoch_config = None
         index = len(self.symbol_configs) - 1
@@ -299,8 +376,8 @@ class FixedChannel:
         self.pending_epoch_config = epoch_config
 
         config = self.symbol_configs[index][1]
-        tag = SymbolTag(wrap(m, SYMBOL_WIDTH), wrap(b, INDEX_WIDTH), (m + config.parity_offset) & 1,
-                        self.epoch_bit, int(flush))
+        offset = config.parity_offset ^ self.flip
+        tag = SymbolTag(wrap(m, SYMBOL_WIDTH), wrap(b, INDEX_WIDTH), (m + offset) & 1, self.epoch_bit, int(flush))
         self.tags.append(tag)
         self.basepoints.append(b)
         self.symbol_epoch.append(index)
@@ -355,19 +432,19 @@ class FixedChannel:
         if max(len(t) for _, t in taps) > MAX_TAPS or window_end(taps) > TAP_WINDOW_MAX:
             raise ValueError("tap count above 32 or a window past interpolant 40")
         record = mf_record(self.xi, self.xq, n, taps, config.mf_shift)
-        y0, y1, _, y_el = record
 
         # new trellis
         if tag.flush:
             if self.survivor is not None:
                 self._hand_out(self.survivor.final(), n)
-            self.trellis = SoqpskTrellis()
-            self.survivor = Survivor(n, config.traceback_depth)
+            self.trellis = self._trellis_unit(config.mode)
+            self.trellis.flush()
+            self.survivor = Survivor(n, config.traceback_depth, self.trellis.predecessor)
 
-        acs = self.trellis.step(y0, y1, y_el, config.margin_shift)
+        acs = self.trellis.step(record, config, tag)
         state = self.sequencer.state
         locked = int(state == SEQ_LOCKED)
-        self.survivor.store(acs.decisions, acs.margins, locked, acs.best_state)
+        self.survivor.store(acs.decisions, acs.margins, locked, acs.best_state, tag.parity)
         self._hand_out(self.survivor.block_end(), n)
 
         # loops, then the sequencer
@@ -388,6 +465,7 @@ class FixedChannel:
             fll_enable=next_state == SEQ_FREQ_ACQ,
             agc_subsample=next_state in (SEQ_TRACK, SEQ_LOCKED),
             flush=outcome is not None,
+            parity_flip=outcome == "parity_flip",
         )
         late = self.late_events.pop(n + LOOP_DELAY, None)
         if late is not None:
@@ -400,17 +478,25 @@ class FixedChannel:
             trace = self.trace
             trace.mf_records.append(record)
             trace.decisions.append(acs)
+            trace.metric_spread.append(getattr(acs, "metric_spread", None))
             trace.states.append(state)
             trace.lock_metric.append(lock_metric)
             trace.events.append(correction)
+
+    def _trellis_unit(self, mode):
+        if mode == MODE_ARTM:
+            return ArtmUnit()
+        return SoqpskUnit()
 
     def _enter_freq_acq(self):
         self.loops.phase_integrator = 0
 
     def _hand_out(self, traced, trigger):
         for symbol, state, decision, margin, locked, first in traced:
-            self.bits.append(OutputBit(bit=1 - decision, reliability=margin, locked=locked,
-                                       discontinuity=int(first), symbol=symbol, state=state, trigger=trigger))
+            for index, bit in enumerate(self.trellis.bits(state, decision)):
+                self.bits.append(OutputBit(bit=bit, reliability=margin, locked=locked,
+                                           discontinuity=int(first and index == 0), symbol=symbol, state=state,
+                                           trigger=trigger))
 
     def result(self):
         return ChannelResult(
@@ -429,6 +515,8 @@ class FixedChannel:
             ebn0_log2=self.sequencer.ebn0_log2,
             state=self.sequencer.state,
             epoch_starts=list(self.epoch_starts),
+            parity_flips=self.sequencer.parity_flips,
+            parity_offset=(self.tags[-1].parity - len(self.tags) + 1) & 1 if self.tags else 0,
         )
 
 

@@ -174,6 +174,7 @@ class ChannelConfig:
     lock_on_threshold: int = 0
     lock_off_threshold: int = 0
     ebn0_window_log2: int = 0
+    artm_energy_gain: int = 0
 
     @classmethod
     def from_dict(cls, values):

@@ -183,6 +183,7 @@ class LoopCorrection:
     fll_enable: bool
     agc_subsample: bool
     flush: bool
+    parity_flip: bool = False
 
 
 def frequency_error(correlation, previous):
@@ -248,6 +249,8 @@ class Sequencer:
         self.lock_q = 0
         self.reacquisitions = 0
         self.lock_losses = 0
+        self.retried = False
+        self.parity_flips = 0
         self.ebn0_sum = 0
         self.ebn0_square_sum = 0
         self.ebn0_count = 0
@@ -258,6 +261,7 @@ class Sequencer:
         self.time_in_state = 0
         self.lock_i = 0
         self.lock_q = 0
+        self.retried = False
 
     def restart_estimator(self):
         self.ebn0_sum = 0
@@ -265,7 +269,7 @@ class Sequencer:
         self.ebn0_count = 0
 
     def update(self, correlation, config):
-        """One symbol. Returns 'reacquire', 'loss' or None."""
+        """One symbol. Returns 'reacquire', 'loss', 'parity_flip' or None."""
         ci, cq = abs(correlation[0]), abs(correlation[1])
         self.lock_i = self.lock_i + ((ci - self.lock_i) >> config.lock_shift)
         self.lock_q = self.lock_q + ((cq - self.lock_q) >> config.lock_shift)
@@ -282,6 +286,8 @@ class Sequencer:
         elif state == SEQ_PHASE_ACQ:
             if margin > config.lock_on_threshold and dwell > config.freq_aid_dwell:
                 next_state = SEQ_TRACK
+            elif dwell >= config.phase_dwell and config.mode == MODE_ARTM and not self.retried:
+                outcome = "parity_flip"
             elif dwell >= config.phase_dwell:
                 next_state = SEQ_FREQ_ACQ
                 outcome = "reacquire"
@@ -299,6 +305,11 @@ class Sequencer:
         if next_state != state:
             self.state = next_state
             self.time_in_state = 0
+            self.retried = False
+        elif outcome == "parity_flip":
+            self.time_in_state = 0
+            self.retried = True
+            self.parity_flips += 1
         else:
             self.time_in_state = min(dwell, DWELL_MAX)
 
@@ -351,20 +362,23 @@ class OutputBit:
 class Survivor:
     """Decisions of one trellis, block traceback and the final traceback at a flush."""
 
-    def __init__(self, first_symbol, depth):
+    def __init__(self, first_symbol, depth, predecessor=None):
         self.first_symbol = first_symbol
         self.depth = depth
+        self.predecessor = predecessor or (lambda state, decision, parity=0: SoqpskTrellis.predecessor(state, decision))
         self.decisions = []
         self.margins = []
         self.locked = []
         self.best = []
+        self.parities = []
         self.handed_out = 0
 
-    def store(self, decisions, margins, locked, best):
+    def store(self, decisions, margins, locked, best, parity=0):
         self.decisions.append(decisions)
         self.margins.append(margins)
         self.locked.append(locked)
         self.best.append(best)
+        self.parities.append(parity)
 
     def block_end(self):
         """Traced symbols handed out after the newest stored symbol, oldest first."""
@@ -385,7 +399,7 @@ class Survivor:
         for index in range(r, self.handed_out - 1, -1):
             if index <= last:
                 path[index] = state
-            state = SoqpskTrellis.predecessor(state, self.decisions[index][state])
+            state = self.predecessor(state, self.decisions[index][state], self.parities[index])
         out = []
         for index in range(self.handed_out, last + 1):
             state = path[index]

@@ -8,6 +8,7 @@ import numpy as np
 from . import pulses, waveforms
 from .fixed_common import (
     COUNTER_ONE,
+    MODE_ARTM,
     MODE_SOQPSK_MIL,
     MODE_SOQPSK_TG,
     MODE_SLOTS,
@@ -310,3 +311,124 @@ def open_loop(config):
     zero = {name: 0 for name in config.as_dict() if name.endswith("_mant")}
     return config.copy(agc_enable=0, fll_shift=31, freq_dwell=0, phase_dwell=0xFFFF,
                        lock_on_threshold=(1 << 20) - 1, **zero)
+
+
+# ARTM CPM
+
+ARTM_PHASE_KP_ACQ = 0.04
+ARTM_PHASE_KP_TRK = 0.01
+ARTM_TIMING_KP_ACQ = 0.04
+ARTM_TIMING_KP_TRK = 0.005
+ARTM_FLL_GAIN = 1 / 1024
+ARTM_FREQ_DWELL = 600
+ARTM_PHASE_DWELL = 800
+ARTM_TRACK_DWELL = 128
+ARTM_LOCK_SHIFT = 7
+ARTM_LOCK_ON = 0.4
+ARTM_LOCK_OFF = 0.25
+ARTM_TRACEBACK_DEPTH = 48
+
+
+def artm_images():
+    from . import fixed_artm
+    return fixed_artm.artm_settings()
+
+
+def artm_coefficient_slots():
+    return {slot: tuple(int(t) for t in taps) for slot, taps in artm_images().slots.items()}
+
+
+def artm_tap_counts():
+    slots = artm_images().slots
+    return [len(slots[slot]) for slot in (8, 9, 10, 11)]
+
+
+def _artm_decided_values(delay, amplitude=AGC_AMPLITUDE, num_symbols=400, oversample=16, seed=7):
+    """Fixed-point C and e_t of a clean ARTM signal sampled `delay` symbols late, one symbol late as the loops
+    take them."""
+    from . import fixed_artm, fixed_pcmfm
+
+    rng = np.random.default_rng(seed)
+    bits = rng.integers(0, 2, 2 * num_symbols).astype(np.int8)
+    sent = waveforms.transmit(waveforms.ARTM_CPM, bits, INTERPOLANTS_PER_SYMBOL * oversample)
+    shift = int(round(delay * INTERPOLANTS_PER_SYMBOL * oversample))
+    positions = np.arange(sent.samples.size // oversample) * oversample + shift
+    inside = (positions >= 0) & (positions < sent.samples.size)
+    x = np.zeros(positions.size, dtype=complex)
+    x[inside] = sent.samples[positions[inside]]
+    settings = fixed_artm.artm_settings(amplitude)
+    records = fixed_artm.records_from_interpolants(fixed_pcmfm.quantize(x[None], amplitude), settings,
+                                                   num_symbols)
+    run = fixed_artm.run_artm(records, settings.energy_gain)
+    steps = run.steps[8:-8]
+    correlation = np.array([s.correlation[0] for s in steps], dtype=float)
+    timing = np.array([s.timing_error[0] for s in steps], dtype=float)
+    return correlation, timing, settings
+
+
+@lru_cache(maxsize=None)
+def artm_scales(amplitude=AGC_AMPLITUDE):
+    """Decided correlation amplitude and the slope of e_t per symbol of late sampling."""
+    correlation, _, settings = _artm_decided_values(0.0, amplitude)
+    step = 1 / 32
+    _, late, _ = _artm_decided_values(step, amplitude)
+    _, early, _ = _artm_decided_values(-step, amplitude)
+    return {
+        "correlation": float(np.mean(correlation[:, 0])),
+        "timing_slope": float((np.mean(late) - np.mean(early)) / (2 * step)),
+        "mf_shift": settings.mf_shift,
+        "energy_gain": settings.energy_gain,
+    }
+
+
+def artm_config(samples_per_symbol=8, adc_peak=ADC_PEAK, **overrides):
+    """Register values for an ARTM CPM channel with both loops closed."""
+    scales = artm_scales()
+    correlation = scales["correlation"]
+    sps = samples_per_symbol
+    values = soqpsk_config(MODE_SOQPSK_MIL, sps, adc_peak).as_dict()
+
+    phase_unit = 2 * math.pi * correlation * 2.0**16 / 2.0**32
+    timing_unit = scales["timing_slope"] * 2.0**16 / 2.0**33
+    gains = {
+        "phase_kp_acq": gain_code(ARTM_PHASE_KP_ACQ, phase_unit),
+        "phase_ki_acq": gain_code(integral_gain(ARTM_PHASE_KP_ACQ, PHASE_DAMPING_ACQ), phase_unit * sps),
+        "phase_kf_acq": (0, 0),
+        "phase_kp_trk": gain_code(ARTM_PHASE_KP_TRK, phase_unit),
+        "phase_ki_trk": gain_code(integral_gain(ARTM_PHASE_KP_TRK), phase_unit * sps),
+        "timing_kp_acq": gain_code(ARTM_TIMING_KP_ACQ, timing_unit),
+        "timing_ki_acq": (0, 0),
+        "timing_kp_trk": gain_code(ARTM_TIMING_KP_TRK, timing_unit),
+        "timing_ki_trk": gain_code(integral_gain(ARTM_TIMING_KP_TRK), timing_unit * sps),
+    }
+    for name, (mantissa, shift) in gains.items():
+        values[f"{name}_mant"] = mantissa
+        values[f"{name}_shift"] = shift
+
+    fll_unit = AGC_REFERENCE * 2 * math.pi * 2.0**16 / 2.0**32
+    values.update(
+        mode=MODE_ARTM,
+        fll_shift=int(round(math.log2(fll_unit / ARTM_FLL_GAIN))),
+        tap_count=artm_tap_counts(),
+        tap_start=[0, 0, 0, 0],
+        mf_shift=scales["mf_shift"],
+        artm_energy_gain=scales["energy_gain"],
+        traceback_depth=ARTM_TRACEBACK_DEPTH,
+        margin_shift=max(0, int(round(math.log2(correlation))) - 2),
+        freq_dwell=ARTM_FREQ_DWELL,
+        phase_dwell=ARTM_PHASE_DWELL,
+        freq_aid_dwell=0,
+        track_dwell=ARTM_TRACK_DWELL,
+        lock_shift=ARTM_LOCK_SHIFT,
+        lock_on_threshold=int(round(ARTM_LOCK_ON * correlation)),
+        lock_off_threshold=int(round(ARTM_LOCK_OFF * correlation)),
+    )
+    values.update(overrides)
+    return ChannelConfig.from_dict(values)
+
+
+def artm_coefficient_image(modes=(MODE_SOQPSK_MIL, MODE_SOQPSK_TG)):
+    """RAM image with the SOQPSK slots and both ARTM parity sets."""
+    slots = coefficient_slots(modes)
+    slots.update(artm_coefficient_slots())
+    return build_image(slots)

@@ -1,0 +1,120 @@
+"""Lock time of the bit-exact channel over random starts."""
+
+import argparse
+import sys
+import time
+from concurrent.futures import ProcessPoolExecutor
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import channel, fixed_channel, fixed_common, fixed_settings, waveforms
+
+
+@dataclass
+class ReceivedSignal:
+    bits: np.ndarray
+    words: list
+    samples_per_symbol: int
+    impairments: dict
+
+
+def artm_signal(num_symbols, seed, samples_per_symbol=8, ebn0_db=None, frequency_offset=0.0, rate_error_ppm=0.0,
+                carrier_phase=None, timing_offset=None, phase_step=None, level=1.0, fade=None):
+    """12-bit input words of a random ARTM CPM frame. Phase and timing are drawn from the seed when not given.
+    phase_step = (symbol, radians) turns the carrier from that symbol on, level scales the ADC input, and
+    fade = (first, last) leaves only the noise from symbol first up to symbol last."""
+    rng = np.random.default_rng(seed)
+    bits = rng.integers(0, 2, 2 * num_symbols).astype(np.int8)
+    if carrier_phase is None:
+        carrier_phase = float(rng.uniform(0, 2 * np.pi))
+    if timing_offset is None:
+        timing_offset = float(rng.uniform(0, 1))
+    impairments = dict(carrier_phase=carrier_phase, frequency_offset=frequency_offset, timing_offset=timing_offset,
+                       rate_error_ppm=rate_error_ppm, ebn0_db=ebn0_db)
+    sent = waveforms.transmit(waveforms.ARTM_CPM, bits, 16)
+    config = channel.ChannelConfig(output_sps=samples_per_symbol, seed=seed, adc_peak=None, **impairments)
+    received = channel.apply_channel(sent, config, rng).samples
+    if fade is not None:
+        clean = channel.ChannelConfig(output_sps=samples_per_symbol, seed=seed, adc_peak=None,
+                                      **dict(impairments, ebn0_db=None))
+        signal = channel.apply_channel(sent, clean, np.random.default_rng(seed)).samples
+        first, last = (int(round(symbol * samples_per_symbol)) for symbol in fade)
+        received[first:last] -= signal[first:last]
+    if phase_step is not None:
+        symbol, radians = phase_step
+        received[symbol * samples_per_symbol :] *= np.exp(1j * radians)
+    codes, _ = channel.adc(received, fixed_settings.ADC_PEAK * level)
+    words = [fixed_common.pack_axis_word(int(s.real), int(s.imag)) for s in codes]
+    return ReceivedSignal(bits, words, samples_per_symbol, impairments)
+
+
+def artm_trial(arguments):
+    seed, sign, samples_per_symbol, num_symbols, ebn0_db, overrides = arguments
+    signal = artm_signal(num_symbols, seed, samples_per_symbol, ebn0_db, frequency_offset=0.02 * sign,
+                         rate_error_ppm=100 * sign)
+    config = fixed_settings.artm_config(samples_per_symbol, **overrides)
+    image = fixed_settings.artm_coefficient_image()
+    result = fixed_channel.run_channel(signal.words, config, image, trace=True)
+    lock = result.first_locked_symbol()
+    return seed, sign, lock, result.reacquisitions, result.lock_losses, error_rate_after(result, signal.bits, lock)
+
+
+def error_rate_after(result, sent, symbol, guard=100, slip=6):
+    """Bit error rate from `symbol + guard` on, against the sent bits at the best alignment within `slip`
+    symbols, or None without such bits."""
+    if symbol is None:
+        return None
+    bits = result.bit_values
+    chosen = np.nonzero(np.array([bit.symbol for bit in result.bits]) >= symbol + guard)[0]
+    best = None
+    for offset in range(-2 * slip, 2 * slip + 1, 2):
+        index = chosen + offset
+        inside = (index >= 0) & (index < len(sent))
+        if not np.any(inside):
+            continue
+        rate = np.count_nonzero(bits[chosen[inside]] != sent[index[inside]]) / np.count_nonzero(inside)
+        best = rate if best is None else min(best, rate)
+    return best
+
+
+def sweep(seeds, samples_per_symbol=8, num_symbols=3200, ebn0_db=12.0, processes=2, overrides=None):
+    jobs = [(seed, 1 if seed % 2 == 0 else -1, samples_per_symbol, num_symbols, ebn0_db, overrides or {})
+            for seed in seeds]
+    with ProcessPoolExecutor(max_workers=processes) as pool:
+        return list(pool.map(artm_trial, jobs))
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="python -m cwmodel.lock_sweep",
+                                     description="ARTM CPM lock time over random phase and timing, +-2 % carrier "
+                                                 "offset and +-100 ppm")
+    parser.add_argument("--starts", type=int, default=50)
+    parser.add_argument("--first-seed", type=int, default=1000)
+    parser.add_argument("--sps", type=int, default=8)
+    parser.add_argument("--symbols", type=int, default=3200)
+    parser.add_argument("--ebn0", type=float, default=12.0)
+    parser.add_argument("--processes", type=int, default=2)
+    parser.add_argument("--target", type=int, default=3000)
+    parser.add_argument("--ber-limit", type=float, default=0.01)
+    args = parser.parse_args(argv)
+
+    start = time.time()
+    results = sweep(range(args.first_seed, args.first_seed + args.starts), args.sps, args.symbols, args.ebn0,
+                    args.processes)
+    for seed, sign, lock, reacquisitions, losses, rate in results:
+        print(f"seed {seed} offset {'+' if sign > 0 else '-'}: lock {lock} reacquisitions {reacquisitions} "
+              f"losses {losses} BER after lock {rate}", flush=True)
+    times = [lock for _, _, lock, _, _, _ in results if lock is not None]
+    within = [lock for lock in times if lock <= args.target]
+    correct = [lock for _, _, lock, _, _, rate in results
+               if lock is not None and lock <= args.target and rate is not None and rate < args.ber_limit]
+    print(f"{len(within)} of {len(results)} starts reach LOCKED within {args.target} symbols, worst "
+          f"{max(times) if times else None}")
+    print(f"{len(correct)} of {len(results)} lock with a BER below {args.ber_limit} after lock")
+    print(f"{time.time() - start:.0f} s")
+    return 0 if len(correct) == len(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
