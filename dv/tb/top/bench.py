@@ -205,6 +205,38 @@ class AxisSource:
                 if edge > after_edge and (up_to_edge is None or edge <= up_to_edge)]
 
 
+class PacedSource(AxisSource):
+    """A real-time source: word n is due `period` cycles after word n - 1 was due, and a word that the block
+    does not take in time stays presented while the next ones queue behind it."""
+
+    def __init__(self, channel, period):
+        super().__init__(channel, None, gap_max=0)
+        self.period = period
+        self.due = None
+        self.lateness = []
+
+    def drive(self, bench):
+        upcoming = bench.edge + 1
+        if self.current is None and not self.paused and self.words:
+            if self.due is None:
+                self.due = upcoming
+            if upcoming >= self.due:
+                self.current = (self.index, self.words.popleft())
+                self.index += 1
+        valid = self.current is not None
+        bench.s_axis_tvalid.set(self.channel, int(valid))
+        bench.s_axis_tdata.set(self.channel, self.current[1] if valid else 0)
+
+    def sample(self, bench, snapshot):
+        if self.current is None or not lane(snapshot.s_axis_tready, self.channel, 1):
+            return
+        self.accepted.append((snapshot.edge, self.current[0], self.current[1]))
+        self.lateness.append(snapshot.edge - self.due)
+        self.current = None
+        self.due += self.period
+        bench.activity()
+
+
 # AXI4-Stream sink
 
 

@@ -1,11 +1,11 @@
-"""Received SOQPSK signals and channel settings shared by the top-level tests and their model runs."""
+"""Received SOQPSK and ARTM signals and channel settings shared by the top-level tests and their model runs."""
 
 from dataclasses import dataclass, field
 
 import numpy as np
 
 from cwmodel import channel, waveforms
-from cwmodel import fixed_channel, fixed_common, fixed_settings
+from cwmodel import fixed_channel, fixed_common, fixed_settings, lock_sweep
 
 SAMPLES_PER_SYMBOL = 4
 
@@ -60,3 +60,33 @@ def coefficient_image():
 
 def model(words, config, epochs=()):
     return fixed_channel.run_channel(words, config, coefficient_image(), epochs=epochs)
+
+
+# ARTM CPM
+
+ARTM_SAMPLES_PER_SYMBOL = 8
+
+
+def artm_signal(num_symbols, seed, samples_per_symbol=ARTM_SAMPLES_PER_SYMBOL, **impairments):
+    """12-bit samples of a random ARTM CPM frame, two bits per symbol (see cwmodel.lock_sweep.artm_signal)."""
+    received = lock_sweep.artm_signal(num_symbols, seed, samples_per_symbol, **impairments)
+    return Signal(received.bits, received.words, samples_per_symbol, received.impairments)
+
+
+def artm_config(samples_per_symbol=ARTM_SAMPLES_PER_SYMBOL, **overrides):
+    return fixed_settings.artm_config(samples_per_symbol, **overrides)
+
+
+def artm_quick_config(samples_per_symbol=ARTM_SAMPLES_PER_SYMBOL, **overrides):
+    """Frozen FLL and short dwells, for a carrier offset well below 1% of the symbol rate."""
+    values = dict(fll_shift=31, freq_dwell=64, phase_dwell=600, track_dwell=64)
+    values.update(overrides)
+    return artm_config(samples_per_symbol, **values)
+
+
+def artm_coefficient_image():
+    return fixed_settings.artm_coefficient_image()
+
+
+def artm_model(words, config, epochs=()):
+    return fixed_channel.run_channel(words, config, artm_coefficient_image(), epochs=epochs)
