@@ -8,7 +8,11 @@ reported as an expected failure, so it cannot fail CI, and it leaves this list w
 Failing tests
 -------------
 
-None at present.
+* ``test_cw_demod[artm_bit_identical_8_sps]``, ``[artm_bit_identical_4_sps]``, ``[artm_lock_from_random_start]``,
+  ``[artm_parity_retry]``, ``[artm_flush_at_depth_48]``, ``[artm_metric_spread_strong_input]`` and
+  ``[artm_throughput_line_rate]``. The RTL gives zero branch metrics in ARTM and has no ARTM_ENERGY_GAIN
+  register, so every ARTM top-level test stops at the bring-up or at the first bit. They are written from
+  :doc:`numerics` and the model and are marked as expected failures until the ARTM detector is in the RTL.
 
 Missed targets
 --------------
@@ -23,6 +27,11 @@ Missed targets
   time (median 887 symbols, worst 2,925). The aid stays off in the settings the top-level tests use, because
   with the aid settings one of the three seeds of ``test_cw_demod[lock_from_random_start]`` (seed 103) does
   not lock within 3,200 symbols.
+* ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm. The sequencer of
+  the bit-exact model reaches LOCKED in every start, but mostly on a false lock. Over 50 random starts at 8
+  samples per symbol (``python -m cwmodel.lock_sweep``, the settings of ``fixed_settings.artm_config``) all 50
+  reached LOCKED by symbol 729, and only 3 had a BER below 1 % after lock. The others run at a BER of 5 % to
+  30 %. The causes are in "Weaknesses" below, and no choice of gains and dwells removes them.
 * Power of a disabled channel under 3 % and of an SOQPSK channel under 40 % of an ARTM channel. Not measured,
   because no ARTM channel runs yet and there is no ``make power`` target.
 * Line and branch coverage of 90 %. No ``make coverage`` target exists yet.
@@ -46,10 +55,7 @@ Features not built
 Tests not yet written
 ---------------------
 
-* A mode change on a live channel, and a reacquisition that lands on the wrong ARTM parity. Both need a second
-  mode in the RTL.
 * A PCM/FM index far from 0.7 in the RTL. The model covers 0.55, 0.6, 0.8 and 0.9.
-* Live traceback depth changes at the top level. The detector unit test runs them.
 * HOLD requested during a cache load at the top level. The MF bank unit test runs a load frozen by a stopped
   clock, and the channel keeps its clock on until the load ends.
 * A real-time source that discards samples while TREADY is low, to show a backlog always drains.
@@ -67,6 +73,21 @@ Weaknesses
 * When the trellis and the loops start on noisy symbols, the trellis can settle on a path one symbol late,
   and the timing loop then pulls the symbol clock fast while the lock metric stays high. In the model this
   spoiled about 1 frame in 204 at 9 dB with noise from the first symbol.
+* The ARTM lock metric does not see the wrong parity. With the parities swapped the trellis still finds a path
+  whose decided correlation is as large, and ``M`` averages about 9,000 with either parity (0.56 of the
+  decided correlation), while the bits are wrong at a rate of 0.19. A start on the wrong parity therefore goes
+  to TRACK and LOCKED and never reaches the parity retry, which runs only when PHASE_ACQ runs out of dwell.
+  A random start lands on either parity.
+* The ARTM loop inputs do not see a timing error beyond about 0.2 symbol or a carrier frequency the trellis can
+  follow. ``e_t`` of a clean signal is linear only within +-0.15 symbol and is near zero or of the wrong sign
+  from 0.25 to 0.5 symbol, with a second stable point near 0.42 symbol. ``C`` and ``M`` hardly change with the
+  timing error. The trellis also follows a residual carrier frequency in steps of pi/8, so the phase loop
+  settles with a residual of a few thousandths of a cycle per symbol and the trellis slips. The cross-product
+  FLL leaves a residual of about 0.01 cycles per symbol on ARTM data, and the frequency aid averages to zero
+  because the pi/8 steps of the trellis undo the turn it measures.
+* ARTM without a carrier offset and on the right parity still shows error bursts in tracking at 12 dB (6 and
+  12 bit errors in 100-symbol stretches of ``test_cw_demod[artm_parity_retry]``'s model run), which suggests
+  cycle slips of the phase loop against the pi/8 steps of the trellis.
 * ``ctrl_chan_drop_clear`` is decoded from APB without a register and fans out to every channel. It meets
   timing in the placed control unit with 74 ps to spare, which a full layout may not keep.
 * With the aid settings, ``test_cw_demod[channel_reset_and_off]`` saw the beat waiting on ``m_axis`` taken

@@ -105,12 +105,43 @@ reach there. Everything else is tested at the top level.
    * - ``dv/tb/top/test_top.py::test_cw_demod[apply_without_flush]``
      - a non-flushing APPLY of a new tracking gain in mid-traffic, bits identical to the model
      - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[artm_bit_identical_8_sps]``, ``[artm_bit_identical_4_sps]``
+     - ARTM CPM at 10 Msym/s, 8 and 4 samples per symbol, 4,000 symbols, loops closed with a frozen FLL,
+       random input gaps and output stalls, every bit, reliability and flag, counters, status and STATE.PARITY
+       against the model, more than 2,500 symbols in tracking (the common tilt in steady state)
+     - bit identity
+   * - ``dv/tb/top/test_top.py::test_cw_demod[artm_lock_from_random_start]``
+     - ARTM at Eb/N0 12 dB, random phase and timing, carrier offsets of +2 % and -2 % of the symbol rate with
+       +100 and -100 ppm, four starts, bits against the model, model BER after lock logged
+     - lock within 3,000 symbols
+   * - ``dv/tb/top/test_top.py::test_cw_demod[artm_parity_retry]``
+     - ARTM started on the wrong PARITY_OFFSET behind a 420-symbol fade (noise only), so PHASE_ACQ runs out of
+       dwell and the retry flips the parity, then lock on the new parity, bits, flags, counters and
+       STATE.PARITY against the model
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[artm_flush_at_depth_48]``
+     - three flushing APPLYs on a running ARTM channel (depth 48 to 40, 40 to 48, ARTM to SOQPSK-MIL) with the
+       source and the sink at line rate, no drop, every bit against the model
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[artm_metric_spread_strong_input]``
+     - ARTM with the AGC off at twice the nominal gain and the ADC near full scale, so the records come near
+       16 bits, bound checkers quiet, bits against the model, the model's largest path-metric spread logged
+     - spread below 2^21
+   * - ``dv/tb/top/test_top.py::test_cw_demod[artm_throughput_line_rate]``
+     - ARTM at 80 Msample/s (a sample due every 6 cycles, late samples queued) and 8 samples per symbol, no
+       INPUT_STALL in 800 symbols after the start-up and 800 after a flushing APPLY, then back-to-back samples,
+       bits against the model
+     - cycles per ARTM symbol
    * - ``dv/tb/top/test_header.py``
      - the C register header compiles and every macro has a value
      - 
    * - ``dv/model/tests/``
-     - the model itself: transmitters, precoders, PAM reconstruction, float detectors, fixed-point models against the float ones
+     - the model itself: transmitters, precoders, PAM reconstruction, float detectors, fixed-point models against the float ones, the ARTM channel against the stand-alone ARTM detector, the parity retry and its dwell
      - 
+   * - ``python -m cwmodel.lock_sweep`` (in ``dv/model``)
+     - ARTM lock time and BER after lock over random starts of the bit-exact channel at 12 dB, +-2 % and
+       +-100 ppm
+     - lock within 3,000 symbols
 
 Formal proofs (``make formal``) are complete k-induction proofs, not bounded runs: the output buffer at its
 full 128 entries (order, nothing lost or duplicated, drop accounting, discontinuity, stream stability across a
@@ -127,11 +158,10 @@ the table and m031 was drawn in its place, and m025 followed its line when the f
 Cases still to be written
 -------------------------
 
-These cases from the requirements and the design review have no test yet: a mode change on a live channel, a
-reacquisition that lands on the wrong ARTM parity, a PCM/FM index far from 0.7 in the RTL (the model covers
-0.55, 0.6, 0.8 and 0.9), live traceback depth changes at the top level, HOLD requested during a cache load at
-the top level, and a real-time source that discards samples while TREADY is low. The power comparison is not
-yet run, because it needs an ARTM channel.
+These cases from the requirements and the design review have no test yet: a PCM/FM index far from 0.7 in the
+RTL (the model covers 0.55, 0.6, 0.8 and 0.9), HOLD requested during a cache load at the top level, and a
+real-time source that discards samples while TREADY is low. The power comparison is not yet run, because it
+needs an ARTM channel.
 
 Cover points
 ------------

@@ -14,8 +14,9 @@ channel model will build on the same waveforms, channel and pulses.
 | `float_detector` | matched filters, branch metrics, `SoqpskPamDetector`, ideal interpolants |
 | `ber` | BER sweep of the floating-point detector (`python -m cwmodel.ber`) |
 | `pcmfm`, `artm` | PCM/FM and ARTM CPM pulses, tables and floating-point detectors |
-| `fixed_common`, `fixed_front`, `fixed_detector`, `fixed_channel`, `fixed_settings` | bit-exact model of a whole channel (SOQPSK) and the register settings the tests use |
+| `fixed_common`, `fixed_front`, `fixed_detector`, `fixed_channel`, `fixed_settings` | bit-exact model of a whole channel (SOQPSK and ARTM CPM) and the register settings the tests use |
 | `fixed_pcmfm`, `fixed_artm` | bit-exact PCM/FM and ARTM detectors from matched-filter records to decisions |
+| `lock_sweep` | ARTM lock time and BER after lock over random starts (`python -m cwmodel.lock_sweep`) |
 | `ber_fixed` | BER of the bit-exact channel against the float detector (`python -m cwmodel.ber_fixed`, `make ber`) |
 
 The model needs NumPy only, and the tests need pytest. From this folder:
