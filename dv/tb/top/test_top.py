@@ -31,7 +31,26 @@ TESTS = [
     ("top_tests", "input_pause_and_burst", 107),
     ("top_tests", "phase_step_in_tracking", 108),
     ("top_tests", "apply_without_flush", 109),
+    ("top_artm_tests", "artm_bit_identical_8_sps", 201),
+    ("top_artm_tests", "artm_bit_identical_4_sps", 202),
+    ("top_artm_tests", "artm_lock_from_random_start", 203),
+    ("top_artm_tests", "artm_parity_retry", 204),
+    ("top_artm_tests", "artm_flush_at_depth_48", 215),
+    ("top_artm_tests", "artm_metric_spread_strong_input", 206),
+    ("top_artm_tests", "artm_throughput_line_rate", 207),
 ]
+
+# Tests listed as failing in doc/known_issues.rst
+ARTM_PENDING = "ARTM branch metrics and the ARTM_ENERGY_GAIN register are not yet in the RTL"
+EXPECTED_FAILURES = {name: ARTM_PENDING for module, name, _ in TESTS if module == "top_artm_tests"}
+
+
+def _parameters():
+    for module, name, seed in TESTS:
+        marks = []
+        if name in EXPECTED_FAILURES:
+            marks.append(pytest.mark.xfail(strict=False, reason=EXPECTED_FAILURES[name]))
+        yield pytest.param(module, name, seed, id=name, marks=marks)
 
 _built = []
 
@@ -57,7 +76,7 @@ def build():
     _built.append(simulator)
 
 
-@pytest.mark.parametrize(("module", "testcase", "seed"), TESTS, ids=[name for _, name, _ in TESTS])
+@pytest.mark.parametrize(("module", "testcase", "seed"), list(_parameters()))
 def test_cw_demod(module, testcase, seed):
     build()
     simulator = _built[0]
