@@ -62,12 +62,12 @@ SLANG_ASAP7_WAIVERS := --suppress-warnings $(LISTS_DIR)/asap7_cells.v
 VERILATOR_LINT := $(VERILATOR) --quiet --lint-only -Wall
 SLANG_LINT := $(SLANG) -q -Werror
 
-.PHONY: all help lint elab test formal ber format mutants mutants-ci synth pnr tools
+.PHONY: all help lint elab test formal ber lock-artm format mutants mutants-ci synth pnr tools
 all: lint elab test
 
 help:
 	@echo "CI targets: lint elab test mutants-ci"
-	@echo "Other targets: format mutants synth pnr (UNIT=cw_xxx)"
+	@echo "Other targets: format mutants ber lock-artm synth pnr (UNIT=cw_xxx)"
 	@echo "Builds: $(BUILDS)"
 
 tools:
@@ -193,6 +193,14 @@ ber:
 	  --ebn0 9.0 --float-ebn0 8.5 8.75 9.25
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.fixed_pcmfm $(BER_FLAGS)
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.fixed_artm $(BER_FLAGS)
+
+# ARTM lock time and BER after lock over random starts of the bit-exact channel, outside CI (about 10 minutes
+# on 2 processes)
+lock-artm:
+	@test -x $(PYTHON) || { echo "lock-artm: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.lock_sweep --starts 50 --sps 8 --processes 2
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.lock_sweep --starts 20 --sps 4 --processes 2 \
+	  --first-seed 2000
 
 format:
 	$(VERIBLE_FORMAT) --inplace rtl/*.sv rtl/sva/*.sv

@@ -27,11 +27,13 @@ Missed targets
   time (median 887 symbols, worst 2,925). The aid stays off in the settings the top-level tests use, because
   with the aid settings one of the three seeds of ``test_cw_demod[lock_from_random_start]`` (seed 103) does
   not lock within 3,200 symbols.
-* ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm. The sequencer of
-  the bit-exact model reaches LOCKED in every start, but mostly on a false lock. Over 50 random starts at 8
-  samples per symbol (``python -m cwmodel.lock_sweep``, the settings of ``fixed_settings.artm_config``) all 50
-  reached LOCKED by symbol 729, and only 3 had a BER below 1 % after lock. The others run at a BER of 5 % to
-  30 %. The causes are in "Weaknesses" below, and no choice of gains and dwells removes them.
+* ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm. The sequencer of the
+  bit-exact model reaches LOCKED in every start, but mostly on a false lock. Over 50 random starts at 8 samples
+  per symbol (``make lock-artm``, the settings of ``fixed_settings.artm_config``) all 50 reached LOCKED by symbol
+  729, and only 3 had a BER below 1 % after lock. At 4 samples per symbol 20 of 20 reached LOCKED by symbol 729
+  and 1 had a BER below 1 %. The others run at a BER of 1.5 % to 35 %, and the same happens without a carrier
+  offset, because the FLL leaves the residual described below. The causes are in "Weaknesses" below, and none of
+  the settings tried (FLL shifts 14 to 18, the frequency aid, timing gains of 0.01 and 0.04) removes them.
 * Power of a disabled channel under 3 % and of an SOQPSK channel under 40 % of an ARTM channel. Not measured,
   because no ARTM channel runs yet and there is no ``make power`` target.
 * Line and branch coverage of 90 %. No ``make coverage`` target exists yet.

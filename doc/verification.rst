@@ -38,6 +38,9 @@ Make targets
    * - ``make ber``
      - BER in the model, fixed point against floating point
      - no
+   * - ``make lock-artm``
+     - ARTM lock time and BER after lock over random starts of the bit-exact channel
+     - no
    * - ``make synth``, ``make pnr``
      - full-design synthesis, layout of one unit
      - no
@@ -138,7 +141,7 @@ reach there. Everything else is tested at the top level.
    * - ``dv/model/tests/``
      - the model itself: transmitters, precoders, PAM reconstruction, float detectors, fixed-point models against the float ones, the ARTM channel against the stand-alone ARTM detector, the parity retry and its dwell
      - 
-   * - ``python -m cwmodel.lock_sweep`` (in ``dv/model``)
+   * - ``make lock-artm``
      - ARTM lock time and BER after lock over random starts of the bit-exact channel at 12 dB, +-2 % and
        +-100 ppm
      - lock within 3,000 symbols
