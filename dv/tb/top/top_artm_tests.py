@@ -15,6 +15,7 @@ LOCK_TARGET = 3000
 BITS_PER_SYMBOL = 2
 SPREAD_LIMIT = 1 << 21
 LINE_RATE_PERIOD = 6
+AFTER_LOCK = 300
 
 
 def log(dut, message):
@@ -161,7 +162,12 @@ async def artm_lock_from_random_start(dut):
             return env.source.done or any(b.locked for b in env.sink.beats[first_beat:])
 
         await env.bench.wait_for(locked_or_done, 4_000_000, "lock or the end of the frame")
+
+        # 300 symbols more give the BER after lock in the model
+        keep = list(env.source.words)[: AFTER_LOCK * signal.samples_per_symbol]
         env.source.words.clear()
+        env.source.send(keep)
+        await env.bench.wait_for(lambda: env.source.done, 200_000, "the symbols after lock")
         await env.bench.wait_for(lambda: env.source.current is None, 100, "the source going idle")
         await env.bench.cycles(8000)
 
