@@ -25,8 +25,10 @@ First review
      - high
      - The branch-metric unit keeps the common tilt in a 5-bit accumulator in units of pi/16, 0 at every flush,
        and rotates each matched-filter record by it (:doc:`numerics`, "ARTM CPM").
-     - ``test_detector.py`` checks the tilt sequence over 280 ARTM symbols and across flushes. The ARTM
-       arithmetic of :doc:`numerics` is not yet built, so the steady-state case is not yet covered.
+     - ``test_detector.py`` checks the tilt sequence over 280 ARTM symbols and across flushes. The steady
+       state is ``test_top.py::test_cw_demod[artm_bit_identical_8_sps]`` and ``[artm_bit_identical_4_sps]``
+       (more than 2,500 symbols in tracking, every bit against the model), listed as failing until the ARTM
+       arithmetic is in the RTL.
    * - R2
      - Software loads coefficients or reads a counter of a channel in OFF or HOLD. The access waits on a
        stopped or reset unit and hangs APB for every channel.
@@ -102,7 +104,9 @@ First review
      - medium
      - 128-entry FIFO, a reversal buffer that holds a whole final traceback, and new-trellis decisions that
        wait until the final traceback has read the old words.
-     - Not yet covered. Needs ARTM. The final traceback itself is exercised in ``test_detector.py``.
+     - ``test_top.py::test_cw_demod[artm_flush_at_depth_48]`` (three flushes of a running ARTM channel with the
+       sink at line rate, DROP_COUNT 0, every bit against the model), listed as failing until the ARTM
+       arithmetic is in the RTL. The final traceback itself is exercised in ``test_detector.py``.
    * - R11
      - One channel is past 40,000 cells, and four channels would take hours and about 60 GB to route.
      - medium
