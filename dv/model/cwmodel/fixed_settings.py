@@ -5,7 +5,7 @@ from functools import lru_cache
 
 import numpy as np
 
-from . import pulses, waveforms
+from . import fixed_artm, fixed_pcmfm, pulses, waveforms
 from .fixed_common import (
     COUNTER_ONE,
     MODE_ARTM,
@@ -329,8 +329,8 @@ ARTM_LOCK_OFF = 0.25
 ARTM_TRACEBACK_DEPTH = 48
 
 
+@lru_cache(maxsize=None)
 def artm_images():
-    from . import fixed_artm
     return fixed_artm.artm_settings()
 
 
@@ -346,8 +346,6 @@ def artm_tap_counts():
 def _artm_decided_values(delay, amplitude=AGC_AMPLITUDE, num_symbols=400, oversample=16, seed=7):
     """Fixed-point C and e_t of a clean ARTM signal sampled `delay` symbols late, one symbol late as the loops
     take them."""
-    from . import fixed_artm, fixed_pcmfm
-
     rng = np.random.default_rng(seed)
     bits = rng.integers(0, 2, 2 * num_symbols).astype(np.int8)
     sent = waveforms.transmit(waveforms.ARTM_CPM, bits, INTERPOLANTS_PER_SYMBOL * oversample)
