@@ -39,7 +39,25 @@ TESTS = [
     ("top_multi_tests", "four_channels_with_apb_traffic", 301),
     ("top_ctrl_tests", "apply_busy_after_input_stops", 110),
     ("top_ctrl_tests", "table_registers", 111),
+    ("top_artm_tests", "artm_bit_identical_8_sps", 201),
+    ("top_artm_tests", "artm_bit_identical_4_sps", 202),
+    ("top_artm_tests", "artm_lock_from_random_start", 203),
+    ("top_artm_tests", "artm_parity_retry", 204),
+    ("top_artm_tests", "artm_flush_at_depth_48", 215),
+    ("top_artm_tests", "artm_metric_spread_strong_input", 206),
+    ("top_artm_tests", "artm_throughput_line_rate", 207),
 ]
+
+# Tests listed as failing in doc/known_issues.rst, with the reason given there
+EXPECTED_FAILURES = {}
+
+
+def _parameters():
+    for module, name, seed in TESTS:
+        marks = []
+        if name in EXPECTED_FAILURES:
+            marks.append(pytest.mark.xfail(strict=False, reason=EXPECTED_FAILURES[name]))
+        yield pytest.param(module, name, seed, id=name, marks=marks)
 
 _built = []
 
@@ -65,7 +83,7 @@ def build():
     _built.append(simulator)
 
 
-@pytest.mark.parametrize(("module", "testcase", "seed"), TESTS, ids=[name for _, name, _ in TESTS])
+@pytest.mark.parametrize(("module", "testcase", "seed"), list(_parameters()))
 def test_cw_demod(module, testcase, seed):
     build()
     simulator = _built[0]
