@@ -39,12 +39,33 @@ TESTS = [
     ("top_multi_tests", "four_channels_with_apb_traffic", 301),
     ("top_ctrl_tests", "apply_busy_after_input_stops", 110),
     ("top_ctrl_tests", "table_registers", 111),
+    ("top_artm_tests", "artm_bit_identical_8_sps", 201),
+    ("top_artm_tests", "artm_bit_identical_4_sps", 202),
+    ("top_artm_tests", "artm_lock_from_random_start", 203),
+    ("top_artm_tests", "artm_parity_retry", 204),
+    ("top_artm_tests", "artm_flush_at_depth_48", 215),
+    ("top_artm_tests", "artm_metric_spread_strong_input", 206),
+    ("top_artm_tests", "artm_throughput_line_rate", 207),
     ("top_power_state_tests", "power_states_beside_running_channels", 401),
     ("top_power_state_tests", "real_time_source_through_holds", 402),
     ("top_power_state_tests", "slow_pulses_stall_input", 403),
     ("top_power_state_tests", "each_reset_in_traffic", 404),
     ("top_power_state_tests", "tg_real_time_source", 405),
 ]
+
+# Tests listed as failing in doc/known_issues.rst, with the reason given there
+EXPECTED_FAILURES = {
+    "tg_real_time_source": "SOQPSK-TG at 4 samples per symbol takes about one sample per 6.3 cycles, so a "
+                           "real-time source at 80 Msample/s discards samples",
+}
+
+
+def _parameters():
+    for module, name, seed in TESTS:
+        marks = []
+        if name in EXPECTED_FAILURES:
+            marks.append(pytest.mark.xfail(strict=False, reason=EXPECTED_FAILURES[name]))
+        yield pytest.param(module, name, seed, id=name, marks=marks)
 
 _built = []
 
@@ -70,22 +91,7 @@ def build():
     _built.append(simulator)
 
 
-# Tests that fail on the design today, each listed in doc/known_issues.rst
-EXPECTED_FAILURES = {
-    "tg_real_time_source": "SOQPSK-TG at 4 samples per symbol holds its input for up to about 120 cycles, so a "
-                           "real-time source at 80 Msample/s discards samples",
-}
-
-
-def cases():
-    for module, testcase, seed in TESTS:
-        marks = []
-        if testcase in EXPECTED_FAILURES:
-            marks.append(pytest.mark.xfail(strict=False, reason=EXPECTED_FAILURES[testcase]))
-        yield pytest.param(module, testcase, seed, marks=marks, id=testcase)
-
-
-@pytest.mark.parametrize(("module", "testcase", "seed"), list(cases()))
+@pytest.mark.parametrize(("module", "testcase", "seed"), list(_parameters()))
 def test_cw_demod(module, testcase, seed):
     build()
     simulator = _built[0]
