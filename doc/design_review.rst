@@ -65,7 +65,9 @@ First review
        stage buffers carry overflow assertions.
      - ``test_front.py`` (meter rules, holds for late events and for room) and
        ``test_top.py::test_cw_demod[input_pause_and_burst]`` and ``[bit_identical_4000_symbols]`` (random
-       input gaps, bits identical to the model). A slow configuration at the top level is not yet run.
+       input gaps, bits identical to the model), and ``[slow_pulses_stall_input]`` at the top level (32-tap
+       windows from a source that never pauses, one sample taken per 16 cycles, INPUT_STALL set, every bit
+       identical to the model).
    * - R6
      - Phase loop entering PHASE_ACQ with a 1 rad step. With the integrator on the frequency and the
        proportional term only offsetting the phase, the loop has no damping and diverges at delay L.
@@ -135,17 +137,21 @@ Second review
      - high
      - The meter releases one sample every 5 cycles when credit allows, and every sample-rate unit takes a
        sample every 5 cycles, so a backlog drains at one sample per 30 cycles of an 80 Msample/s source.
-     - ``test_front.py`` (back-to-back input released exactly every 5 cycles) and
-       ``test_top.py::test_cw_demod[input_pause_and_burst]``. A real-time source that discards samples on a
-       low TREADY is not yet written.
+     - ``test_front.py`` (back-to-back input released exactly every 5 cycles),
+       ``test_top.py::test_cw_demod[input_pause_and_burst]`` and ``[real_time_source_through_holds]`` (SOQPSK-MIL
+       at 80 Msample/s from a source that discards a sample arriving while the previous one waits, through
+       reacquisitions and flushing epochs at depth 48, nothing discarded). SOQPSK-TG at the same rate still
+       discards samples (``[tg_real_time_source]``, listed in :doc:`known_issues`).
    * - S2
      - Software enters HOLD while the MF bank loads its pulse cache. The core clock stops with the load
        holding the coefficient RAM, so every later APB access to the RAM waits forever.
      - high
      - The channel keeps its core clock running in HOLD until a running load has captured its last word, and
        only then gates it.
-     - ``test_mf_bank.py::test_mf_bank[frozen_load_keeps_apb_bound]`` at the unit. HOLD requested during a
-       cache load at the top level is not yet covered.
+     - ``test_mf_bank.py::test_mf_bank[frozen_load_keeps_apb_bound]`` at the unit, and
+       ``test_top.py::test_cw_demod[power_states_beside_running_channels]`` at the top level (HOLD written
+       during the cache load of a flushing epoch, the core clock stops within two edges of the end of the load,
+       coefficient reads in HOLD take 5 cycles, bits after RUN identical to the model).
    * - S3
      - ARTM needs one pulse set per index (4/16 and 5/16), 18 filters in all, but the plan gave it one set of
        four slots loaded once per epoch, so every second symbol used the wrong pulses.

@@ -13,6 +13,14 @@ Failing tests
   ``[artm_throughput_line_rate]``. The RTL gives zero branch metrics in ARTM and has no ARTM_ENERGY_GAIN
   register, so every ARTM top-level test stops at the bring-up or at the first bit. They are written from
   :doc:`numerics` and the model and are marked as expected failures until the ARTM detector is in the RTL.
+* ``test_cw_demod[tg_real_time_source]``. SOQPSK-TG at 20 Msym/s and 4 samples per symbol (quick-lock settings,
+  20 dB, 1,000 symbols) from a source that delivers one sample every 6 cycles and discards a sample that arrives
+  while the previous one still waits on ``s_axis``. We expect no sample to be discarded, because
+  :doc:`interface` takes 80 Msample/s. In the run 164 of 4,039 samples were discarded, spread over the whole
+  run, up to 45 cycles passed between two samples taken, and INPUT_STALL was set. SOQPSK-MIL at the same rate
+  discards nothing, even through reacquisitions and flushing epochs at depth 48
+  (``[real_time_source_through_holds]``). We suspect the TG windows, which end 23 interpolants after the
+  symbol, but the cause is not known.
 
 Missed targets
 --------------
@@ -63,9 +71,6 @@ Tests not yet written
 ---------------------
 
 * A PCM/FM index far from 0.7 in the RTL. The model covers 0.55, 0.6, 0.8 and 0.9.
-* HOLD requested during a cache load at the top level. The MF bank unit test runs a load frozen by a stopped
-  clock, and the channel keeps its clock on until the load ends.
-* A real-time source that discards samples while TREADY is low, to show a backlog always drains.
 
 Weaknesses
 ----------

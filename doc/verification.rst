@@ -178,6 +178,37 @@ reach there. Everything else is tested at the top level.
        INPUT_STALL in 800 symbols after the start-up and 800 after a flushing APPLY, then back-to-back samples,
        bits against the model
      - cycles per ARTM symbol
+   * - ``dv/tb/top/test_top.py::test_cw_demod[power_states_beside_running_channels]``
+     - SOQPSK-MIL and SOQPSK-TG running on channels 0 and 1 while channel 3 stays in OFF and channel 2 goes to
+       HOLD. HOLD is written during the pulse-cache load of a flushing epoch to depth 48, the core clock runs
+       on until the load ends, coefficient reads in HOLD take 5 cycles, s_axis takes nothing, and the first
+       beat after RUN comes one edge after the write. The gated clock and 13 core flops of the channels in OFF
+       and HOLD are probed and never change. In the two SOQPSK channels the ARTM and PCM/FM preparation flops
+       (11 in ``u_branch_metric.u_artm``, 12 in ``u_branch_metric.u_pcmfm``) and the 64 entries of the ACS
+       decision bank never change. Every channel's bits against its own model.
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[real_time_source_through_holds]``
+     - SOQPSK-MIL at 80 Msample/s from a source that discards a sample arriving while the previous one still
+       waits, through 15 reacquisitions (final tracebacks at depth 48), a flushing epoch to depth 48 that
+       reloads the cache and a gain epoch that does not flush. No sample is discarded, bits against the model.
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[slow_pulses_stall_input]``
+     - SOQPSK-MIL with 32-tap windows on every pulse from a source that never pauses. The channel takes one
+       sample per 16 cycles, sets INPUT_STALL, and every bit matches the model.
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[each_reset_in_traffic]``
+     - a soft reset, OFF to RUN and ``rst_n``, each alone in the traffic of channel 1 with channel 0 running
+       beside it. After each one s_axis takes nothing until the first edge given in :doc:`interface`
+       (``E + 4``, ``E + 3`` after RUN), and register reads answer in two cycles from the first cycle after the
+       change. SOFT_RESET reads 1 in OFF and 0 from the sixth edge after a soft reset, and STATE reads its reset
+       value in OFF. The read after ``rst_n`` starts in the first cycle out of reset and completes at the fourth
+       edge with ``rst_n`` high. Every run is checked against the model of a channel started from reset, and
+       channel 0 keeps its trellis through the channel resets.
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[tg_real_time_source]``
+     - SOQPSK-TG at 20 Msym/s and 4 samples per symbol from the discarding source of
+       ``[real_time_source_through_holds]``. Fails today (:doc:`known_issues`).
+     - 
    * - ``dv/tb/top/test_header.py``
      - the C register header compiles and every macro has a value
      - 
@@ -252,9 +283,8 @@ Cases still to be written
 -------------------------
 
 These cases from the requirements and the design review have no test yet: a PCM/FM index far from 0.7 in the
-RTL (the model covers 0.55, 0.6, 0.8 and 0.9), HOLD requested during a cache load at the top level, and a
-real-time source that discards samples while TREADY is low. The power comparison is not yet run, because it
-needs an ARTM channel.
+RTL (the model covers 0.55, 0.6, 0.8 and 0.9). The power comparison is not yet run, because it needs an ARTM
+channel.
 
 Cover points
 ------------
