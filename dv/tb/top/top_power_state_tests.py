@@ -1,5 +1,6 @@
 import os
 from collections import deque
+from dataclasses import dataclass
 
 import cocotb
 import numpy as np
@@ -8,8 +9,8 @@ from cocotb.triggers import ValueChange
 import scoreboard
 import stimulus
 from bench import FOREVER, AxisSink, lane
-from cwmodel import fixed_channel, waveforms
-from cwmodel.fixed_common import MODE_SOQPSK_MIL, MODE_SOQPSK_TG
+from cwmodel import fixed_channel, fixed_settings, waveforms
+from cwmodel.fixed_common import MODE_SOQPSK_MIL, MODE_SOQPSK_TG, build_image
 from env import TopEnv, recorded
 
 SEED = int(os.environ.get("CW_TEST_SEED", "1"))
@@ -598,3 +599,116 @@ async def slow_pulses_stall_input(dut):
     assert period > REAL_TIME_PERIOD, f"one beat per {period:.2f} cycles, the channel kept up at 80 Msample/s"
     assert status & stall, "the channel held its input back without INPUT_STALL"
 
+
+
+# Mode and depth changes on a live channel
+
+
+@dataclass
+class Stage:
+    """One waveform of the live channel, its settings, and the symbols sent before the next APPLY."""
+
+    name: str
+    config: object
+    words: list
+
+
+def every_mode_image():
+    slots = fixed_settings.coefficient_slots()
+    slots.update(fixed_settings.artm_coefficient_slots())
+    if hasattr(fixed_settings, "pcmfm_coefficient_slots"):
+        slots.update(fixed_settings.pcmfm_coefficient_slots(True))
+    return build_image(slots)
+
+
+def mode_stages(seed):
+    impairments = dict(ebn0_db=20, frequency_offset=0.0005, timing_offset=0.05)
+    mil = stimulus.quick_lock_config(MODE_SOQPSK_MIL, traceback_depth=48)
+    artm = stimulus.artm_quick_config()
+    tg = stimulus.quick_lock_config(MODE_SOQPSK_TG, traceback_depth=48)
+    stages = [
+        Stage("SOQPSK-MIL", mil, stimulus.soqpsk_signal(500, seed, **impairments).words),
+        Stage("ARTM", artm, stimulus.artm_signal(500, seed + 1, **impairments).words),
+    ]
+    if hasattr(stimulus, "pcmfm_config"):
+        pcmfm = stimulus.pcmfm_config(traceback_depth=48)
+        stages.append(Stage("PCM/FM", pcmfm, stimulus.pcmfm_signal(500, seed + 2, **impairments).words))
+    stages.append(Stage("SOQPSK-TG", tg, stimulus.soqpsk_signal(1300, seed + 3, mode=waveforms.SOQPSK_TG,
+                                                                **impairments).words))
+    return stages
+
+
+# Flop families a mode may load, by stage name
+MODE_FAMILIES = {"ARTM": ("artm", "decision bank"), "PCM/FM": ("pcmfm", "decision bank")}
+
+
+def family(name):
+    if name.startswith(DECISION_BANK):
+        return "decision bank"
+    return "artm" if ".u_artm." in name else "pcmfm"
+
+
+def check_mode_windows(watch, windows):
+    """No flop of another mode changes between an epoch's end and the next APPLY, and a mode's own flops do."""
+    for stage, first_edge, last_edge in windows:
+        own = MODE_FAMILIES.get(stage, ())
+        moved = {name: [e for e in edges if first_edge < e <= last_edge] for name, edges in watch.changes.items()}
+        foreign = {name: edges[:3] for name, edges in moved.items() if edges and family(name) not in own}
+        assert not foreign, f"{stage} between edges {first_edge} and {last_edge}: {len(foreign)} flops of other " \
+                            f"modes changed, {dict(list(foreign.items())[:4])}"
+        for kind in own:
+            members = [name for name in moved if family(name) == kind]
+            active = [name for name in members if moved[name]]
+            assert len(active) * 2 > len(members), f"{stage}: only {len(active)} of {len(members)} {kind} flops " \
+                                                   "changed, the probes do not see the mode run"
+
+
+async def apply_live(env, config):
+    await env.program(config)
+    return fixed_channel.Epoch(await env.wait_epoch_done(), config)
+
+
+@cocotb.test()
+@recorded
+async def mode_and_depth_changes_live(dut):
+    env = TopEnv(dut, SEED)
+    image = every_mode_image()
+    stages = mode_stages(SEED)
+    missing = {"SOQPSK-MIL", "ARTM", "PCM/FM", "SOQPSK-TG"} - {stage.name for stage in stages}
+    assert not missing, f"no settings or stimulus for {sorted(missing)} in this tree"
+    await env.start()
+    await env.bring_up(stages[0].config, image)
+    watch = ChangeWatch(env.bench, "mode flops", mode_flops(dut, env.channel)).start()
+    windows = []
+    settled = env.bench.edge
+    for stage in stages:
+        env.source.send(stage.words)
+
+    # Each APPLY goes in as the source reaches the next waveform, and TG changes depth twice
+    epochs = []
+    remaining = sum(len(stage.words) for stage in stages)
+    for stage, following in zip(stages, stages[1:]):
+        remaining -= len(stage.words)
+        await env.bench.wait_for(lambda: len(env.source.words) <= remaining, 2_000_000, f"the end of {stage.name}")
+        windows.append((stage.name, settled, env.bench.edge))
+        epochs.append(await apply_live(env, following.config))
+        settled = env.bench.edge
+    tg = stages[-1].config
+    for depth, fraction in ((16, 0.6), (48, 0.3)):
+        await env.bench.wait_for(lambda: len(env.source.words) <= fraction * len(stages[-1].words), 2_000_000,
+                                 f"depth {depth}")
+        windows.append((stages[-1].name, settled, env.bench.edge))
+        epochs.append(await apply_live(env, tg.copy(traceback_depth=depth)))
+        settled = env.bench.edge
+    await env.run_until_quiet()
+    watch.stop()
+    windows.append((stages[-1].name, settled, env.bench.edge))
+
+    result = fixed_channel.run_channel(env.source.accepted_words(), stages[0].config, image, epochs=epochs)
+    outcome = scoreboard.compare(env.sink.beats, result)
+    scoreboard.check_count(outcome.matched, 0, result)
+    flagged = [index for index, beat in enumerate(env.sink.beats) if beat.discontinuity]
+    log(dut, f"epochs at symbols {[epoch.symbol for epoch in epochs]}, {outcome.matched} bits identical, "
+             f"new trellises at beats {flagged}, {sum(b.locked for b in env.sink.beats)} locked")
+    assert len(flagged) >= len(epochs) + 1, "an APPLY did not start a new trellis"
+    check_mode_windows(watch, windows)
