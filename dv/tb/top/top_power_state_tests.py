@@ -8,7 +8,7 @@ from cocotb.triggers import ValueChange
 
 import scoreboard
 import stimulus
-from bench import FOREVER, AxisSink, lane
+from bench import FOREVER, lane
 from cwmodel import fixed_channel, fixed_settings, waveforms
 from cwmodel.fixed_common import MODE_SOQPSK_MIL, MODE_SOQPSK_TG, build_image
 from env import TopEnv, recorded
