@@ -55,8 +55,8 @@ TESTS = [
 
 # Tests listed as failing in doc/known_issues.rst, with the reason given there
 EXPECTED_FAILURES = {
-    "tg_real_time_source": "SOQPSK-TG at 4 samples per symbol takes about one sample per 6.3 cycles, so a "
-                           "real-time source at 80 Msample/s discards samples",
+    "tg_real_time_source": "SOQPSK-TG at 20 Msym/s and 4 samples per symbol holds its input back, so a real-time "
+                           "source at 80 Msample/s discards samples",
 }
 
 
