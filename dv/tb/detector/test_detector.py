@@ -1,7 +1,6 @@
 # Detector group testbench: branch metrics, ACS and survivor memory against a Python Viterbi
 
 import math
-import os
 import random
 from collections import deque
 from dataclasses import dataclass
@@ -10,12 +9,10 @@ from pathlib import Path
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
-from cocotb_tools import runner as cocotb_runner
-from cocotb_tools.check_results import get_results
 
-REPO_ROOT = Path(__file__).resolve().parents[3]
-BUILD_ROOT = Path(os.environ.get("CW_BUILD_ROOT", REPO_ROOT / "build"))
-BUILD_JOBS = int(os.environ.get("CW_BUILD_JOBS", "2"))
+import cw_runner
+from cw_runner import BUILD_ROOT, REPO_ROOT
+
 UNIT_LISTS = ["rtl/cw_branch_metric.f", "rtl/cw_acs.f", "rtl/cw_survivor.f"]
 CLOCK_PERIOD_NS = 2
 
@@ -860,32 +857,10 @@ def merged_file_list(build_dir, harness):
 
 
 def run_bench(name, top, harness, testcases, seed):
-    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
     build_dir = BUILD_ROOT / "detector" / name
-    simulator = cocotb_runner.get_runner("verilator")
-
-    # Verilator fills every variable with random values, so nothing starts from zero
-    simulator.build(
-        hdl_toplevel=top,
-        build_args=["-f", str(merged_file_list(build_dir, harness)), "--assert", "--x-assign",
-                    "unique", "--x-initial", "unique"],
-        build_dir=build_dir,
-        cwd=REPO_ROOT,
-        always=True,
-    )
-    results = simulator.test(
-        hdl_toplevel=top,
-        hdl_toplevel_lang="verilog",
-        test_module=Path(__file__).stem,
-        testcase=testcases,
-        seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-        build_dir=build_dir,
-        test_dir=build_dir,
-    )
-    test_count, failure_count = get_results(results)
-    assert test_count == len(testcases), f"{test_count} of {len(testcases)} tests ran"
-    assert failure_count == 0, f"{failure_count} of {test_count} tests failed"
+    cw_runner.build_and_run(top, build_dir, Path(__file__).stem, testcases, seed,
+                            file_lists=[merged_file_list(build_dir, harness)],
+                            expected_count=len(testcases))
 
 
 def test_detector():

@@ -10,9 +10,9 @@ from pathlib import Path
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
-from cocotb_tools import runner as cocotb_runner
-from cocotb_tools.check_results import get_results
 
+import cw_runner
+from cw_runner import BUILD_ROOT, REPO_ROOT
 from front_model import (
     FEEDBACK_GAP,
     LOOP_DELAY,
@@ -25,9 +25,6 @@ from front_model import (
     wrap,
 )
 
-REPO_ROOT = Path(__file__).resolve().parents[3]
-BUILD_ROOT = Path(os.environ.get("CW_BUILD_ROOT", REPO_ROOT / "build"))
-BUILD_JOBS = int(os.environ.get("CW_BUILD_JOBS", "2"))
 FILE_LISTS = ["rtl/cw_ingress.f", "rtl/cw_agc.f", "rtl/cw_freq_acq.f"]
 WRAPPER = "dv/tb/front/cw_front_tb.sv"
 TOP = "cw_front_tb"
@@ -820,28 +817,6 @@ def file_list_sources():
 
 
 def test_front():
-    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
-    build_dir = BUILD_ROOT / "front"
-    simulator = cocotb_runner.get_runner("verilator")
-    seed = 4242
-
-    # Verilator fills every variable with random values, so nothing starts from zero
-    simulator.build(
-        sources=file_list_sources(),
-        hdl_toplevel=TOP,
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
-        build_dir=build_dir / "sim",
-        always=True,
-    )
-    results = simulator.test(
-        hdl_toplevel=TOP,
-        hdl_toplevel_lang="verilog",
-        test_module=Path(__file__).stem,
-        seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-        build_dir=build_dir / "sim",
-        test_dir=build_dir / "sim",
-    )
-    test_count, failure_count = get_results(results)
-    assert test_count == 9, f"{test_count} tests ran"
-    assert failure_count == 0, f"{failure_count} of {test_count} tests failed"
+    build_dir = BUILD_ROOT / "front" / "sim"
+    cw_runner.build_and_run(TOP, build_dir, Path(__file__).stem, None, 4242,
+                            sources=file_list_sources(), expected_count=9)

@@ -9,12 +9,10 @@ import cocotb
 import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
-from cocotb_tools import runner as cocotb_runner
-from cocotb_tools.check_results import get_results
 
-REPO_ROOT = Path(__file__).resolve().parents[3]
-BUILD_ROOT = Path(os.environ.get("CW_BUILD_ROOT", REPO_ROOT / "build"))
-BUILD_JOBS = int(os.environ.get("CW_BUILD_JOBS", "2"))
+import cw_runner
+from cw_runner import BUILD_ROOT
+
 CLOCK_PERIOD_NS = 10
 WATCHDOG_CYCLES = 400
 
@@ -25,38 +23,10 @@ CORR_MIN, CORR_MAX = -(1 << 19), (1 << 19) - 1
 
 
 def run_simulation(test_name, testcase, seed, parameters, settings):
-    """Build the harness with Verilator and run one cocotb test on it."""
-    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
-    build_dir = BUILD_ROOT / test_name
-    simulator = cocotb_runner.get_runner("verilator")
-
-    # Verilator fills every variable with random values, so nothing starts from zero
-    simulator.build(
-        hdl_toplevel="cw_loops_tb",
-        build_args=[
-            "-f", "rtl/cw_loops.f", "dv/tb/loops/cw_loops_tb.sv",
-            "--assert", "--x-assign", "unique", "--x-initial", "unique",
-        ],
-        parameters=parameters,
-        build_dir=build_dir,
-        cwd=REPO_ROOT,
-        always=True,
-    )
-    results = simulator.test(
-        hdl_toplevel="cw_loops_tb",
-        hdl_toplevel_lang="verilog",
-        test_module=Path(__file__).stem,
-        testcase=testcase,
-        seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-        extra_env={name: str(value) for name, value in settings.items()},
-        build_dir=build_dir,
-        test_dir=build_dir,
-    )
-
-    test_count, failure_count = get_results(results)
-    assert test_count >= 1, f"{testcase} did not run"
-    assert failure_count == 0
+    cw_runner.build_and_run("cw_loops_tb", BUILD_ROOT / test_name, Path(__file__).stem, testcase,
+                            seed, file_lists=["rtl/cw_loops.f"],
+                            sources=["dv/tb/loops/cw_loops_tb.sv"], parameters=parameters,
+                            settings=settings)
 
 
 # Pytest entry points

@@ -1,6 +1,5 @@
 # Unit tests of cw_mf_bank and cw_coef_ram against an independent model of the matched-filter numerics
 
-import os
 import random
 from pathlib import Path
 
@@ -8,12 +7,10 @@ import cocotb
 import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
-from cocotb_tools import runner as cocotb_runner
-from cocotb_tools.check_results import get_results
 
-REPO_ROOT = Path(__file__).resolve().parents[3]
-BUILD_ROOT = Path(os.environ.get("CW_BUILD_ROOT", REPO_ROOT / "build"))
-BUILD_JOBS = int(os.environ.get("CW_BUILD_JOBS", "2"))
+import cw_runner
+from cw_runner import BUILD_ROOT
+
 HARNESS = Path(__file__).resolve().parent / "cw_mf_bank_tb.sv"
 CLOCK_PERIOD_NS = 10
 
@@ -742,36 +739,15 @@ TESTCASES = [
 
 @pytest.fixture(scope="module")
 def mf_bank_build():
-    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
     build_dir = BUILD_ROOT / "test_mf_bank"
-    simulator = cocotb_runner.get_runner("verilator")
-    simulator.build(
-        hdl_toplevel="cw_mf_bank_tb",
-        sources=[HARNESS],
-        build_args=["-f", "rtl/cw_mf_bank.f", "--assert", "--x-assign", "unique", "--x-initial",
-                    "unique"],
-        build_dir=build_dir,
-        cwd=REPO_ROOT,
-        always=True,
-    )
+    simulator = cw_runner.build("cw_mf_bank_tb", build_dir, file_lists=["rtl/cw_mf_bank.f"],
+                                sources=[HARNESS])
     return simulator, build_dir
 
 
 @pytest.mark.parametrize("testcase", TESTCASES)
 def test_mf_bank(mf_bank_build, testcase):
     simulator, build_dir = mf_bank_build
-    seed = 2000 + TESTCASES.index(testcase)
-    results = simulator.test(
-        hdl_toplevel="cw_mf_bank_tb",
-        hdl_toplevel_lang="verilog",
-        test_module=Path(__file__).stem,
-        testcase=testcase,
-        seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-        build_dir=build_dir,
-        test_dir=build_dir,
-        results_xml=str(build_dir / f"results_{testcase}.xml"),
-    )
-    test_count, failure_count = get_results(results)
-    assert test_count >= 1, f"{testcase} did not run"
-    assert failure_count == 0
+    cw_runner.run(simulator, "cw_mf_bank_tb", Path(__file__).stem, testcase,
+                  2000 + TESTCASES.index(testcase), build_dir,
+                  results_xml=build_dir / f"results_{testcase}.xml")

@@ -1,24 +1,21 @@
 # Top-level tests of cw_demod against the bit-exact channel model
 
-import os
 import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools import runner as cocotb_runner
-from cocotb_tools.check_results import get_results
 
-REPO_ROOT = Path(__file__).resolve().parents[3]
-BUILD_ROOT = Path(os.environ.get("CW_BUILD_ROOT", REPO_ROOT / "build"))
-BUILD_DIR = BUILD_ROOT / "top"
-BUILD_JOBS = int(os.environ.get("CW_BUILD_JOBS", "2"))
+import cw_runner
+
 TB_DIR = Path(__file__).resolve().parent
-MODEL_DIR = REPO_ROOT / "dv" / "model"
+MODEL_DIR = TB_DIR.parents[1] / "model"
 
 # The runner hands sys.path to the simulator as PYTHONPATH
 for folder in (MODEL_DIR, TB_DIR):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
+
+BUILD_DIR = cw_runner.BUILD_ROOT / "top"
 
 # Test module, test and seed
 TESTS = [
@@ -37,46 +34,18 @@ _built = []
 
 
 def build():
-    if _built:
-        return
-    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
-    simulator = cocotb_runner.get_runner("verilator")
-    simulator.build(
-        hdl_toplevel="cw_demod",
-        build_args=[
-            "-f", "rtl/cw_demod.f",
-            "-f", "rtl/cw_demod_sva.f",
-            "--assert",
-            "--x-assign", "unique",
-            "--x-initial", "unique",
-        ],
-        build_dir=BUILD_DIR / "sim",
-        cwd=REPO_ROOT,
-        always=False,
-    )
-    _built.append(simulator)
+    if not _built:
+        _built.append(cw_runner.build("cw_demod", BUILD_DIR / "sim",
+                                      file_lists=["rtl/cw_demod.f", "rtl/cw_demod_sva.f"],
+                                      always=False))
+    return _built[0]
 
 
 @pytest.mark.parametrize(("module", "testcase", "seed"), TESTS, ids=[name for _, name, _ in TESTS])
 def test_cw_demod(module, testcase, seed):
-    build()
-    simulator = _built[0]
-    test_dir = BUILD_DIR / testcase
-    test_dir.mkdir(parents=True, exist_ok=True)
-    results = simulator.test(
-        hdl_toplevel="cw_demod",
-        hdl_toplevel_lang="verilog",
-        test_module=module,
-        testcase=testcase,
-        seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-        extra_env={"CW_TEST_SEED": str(seed), "CW_CASES_FILE": str(BUILD_DIR / "cases.md")},
-        build_dir=BUILD_DIR / "sim",
-        test_dir=test_dir,
-    )
-    test_count, failure_count = get_results(results)
-    assert test_count >= 1, f"{testcase} did not run"
-    assert failure_count == 0, f"{testcase} failed, see {test_dir}"
+    cw_runner.run(build(), "cw_demod", module, testcase, seed, BUILD_DIR / "sim",
+                  test_dir=BUILD_DIR / testcase,
+                  settings={"CW_TEST_SEED": seed, "CW_CASES_FILE": BUILD_DIR / "cases.md"})
 
 
 if __name__ == "__main__":

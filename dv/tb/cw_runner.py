@@ -1,0 +1,64 @@
+# Verilator build and cocotb run shared by the testbenches
+
+import os
+from pathlib import Path
+
+from cocotb_tools import runner as cocotb_runner
+from cocotb_tools.check_results import get_results
+
+REPO_ROOT = Path(__file__).resolve().parents[2]
+BUILD_ROOT = Path(os.environ.get("CW_BUILD_ROOT", REPO_ROOT / "build"))
+BUILD_JOBS = int(os.environ.get("CW_BUILD_JOBS", "2"))
+
+# Verilator fills every variable with random values, so nothing starts from zero
+VERILATOR_OPTIONS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
+
+
+def build(top, build_dir, file_lists=(), sources=(), parameters=None, always=True):
+    """Builds top from the file lists and then the sources, paths taken from the repository root."""
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+    simulator = cocotb_runner.get_runner("verilator")
+    list_args = [arg for file_list in file_lists for arg in ("-f", str(file_list))]
+    simulator.build(
+        hdl_toplevel=top,
+        sources=[REPO_ROOT / source for source in sources],
+        build_args=list_args + VERILATOR_OPTIONS,
+        parameters=parameters or {},
+        build_dir=build_dir,
+        cwd=REPO_ROOT,
+        always=always,
+    )
+    return simulator
+
+
+def run(simulator, top, module, testcase, seed, build_dir, test_dir=None, settings=None,
+        results_xml=None, expected_count=None):
+    """Runs one cocotb test, a list of them, or every test of the module (testcase None)."""
+    test_dir = Path(build_dir if test_dir is None else test_dir)
+    test_dir.mkdir(parents=True, exist_ok=True)
+    results = simulator.test(
+        hdl_toplevel=top,
+        hdl_toplevel_lang="verilog",
+        test_module=module,
+        testcase=testcase,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env={name: str(value) for name, value in (settings or {}).items()},
+        build_dir=build_dir,
+        test_dir=test_dir,
+        results_xml=None if results_xml is None else str(results_xml),
+    )
+    test_count, failure_count = get_results(results)
+    if expected_count is None:
+        assert test_count >= 1, f"{testcase} did not run"
+    else:
+        assert test_count == expected_count, f"{test_count} of {expected_count} tests ran"
+    assert failure_count == 0, f"{failure_count} of {test_count} tests failed, see {test_dir}"
+
+
+def build_and_run(top, build_dir, module, testcase, seed, file_lists=(), sources=(),
+                  parameters=None, settings=None, expected_count=None):
+    """Builds a bench afresh and runs it, for benches built once per test."""
+    simulator = build(top, build_dir, file_lists, sources, parameters)
+    run(simulator, top, module, testcase, seed, build_dir, settings=settings,
+        expected_count=expected_count)
