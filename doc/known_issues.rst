@@ -74,7 +74,5 @@ Weaknesses
   known. The test passes with the default settings.
 * APPLY.BUSY stays high if the input stops before the first symbol of the new epoch leaves the survivor
   memory. A power-state change or a soft reset clears it.
-* The bound checkers arm only after they have seen ``rst_n`` go from high to low, or low for three clock
-  edges, so a shorter first reset runs without them.
 * The mutant table was drawn once before any run but first committed after the first run, during which five
   rows were pointed at a narrower test and one row that did not build was replaced.

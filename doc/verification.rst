@@ -10,6 +10,18 @@ drivers, and every run has the bound assertion checkers switched on.
 
 Where the model and the RTL disagree, :doc:`numerics` decides which one is fixed.
 
+Every bench is built and run through ``dv/tb/cw_runner.py``. It builds with ``--assert`` and random initial
+values, passes the seed to Verilator's random reset, and fails a test that reports a failure or did not run.
+Builds go to ``CW_BUILD_ROOT`` with ``CW_BUILD_JOBS`` compile jobs, which ``make test`` sets from ``BUILD``
+and ``JOBS``.
+
+Each checker is armed by ``rtl/sva/cw_checker_arm.sv`` at the first rising clock edge after time zero at
+which its ``rst_n`` is low, so a reset of one clock edge is enough. Checks of the outputs during reset
+start at the next edge. A reset that is low from time zero has no falling edge in simulation, so a flop on a
+gated clock clears only when its gate is open during reset. The output buffer opens its control clock while
+``rst_n`` is low, and the register bank opens its gates one edge into a block reset, which the reset
+synchronizer always holds for three edges.
+
 Make targets
 ------------
 

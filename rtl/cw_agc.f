@@ -2,4 +2,5 @@
 rtl/cw_pkg.sv
 rtl/cw_agc.sv
 // sva
+rtl/sva/cw_checker_arm.sv
 rtl/sva/cw_agc_checker.sv

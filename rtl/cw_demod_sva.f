@@ -1,4 +1,5 @@
 // sva
+rtl/sva/cw_checker_arm.sv
 rtl/sva/cw_sram_1p_checker.sv
 rtl/sva/cw_ingress_checker.sv
 rtl/sva/cw_agc_checker.sv

@@ -49,7 +49,6 @@ module cw_out_buffer
   logic slice_valid_q;
   cw_out_entry_t slice_q;
 
-  logic reset_kick_q;
   logic control_work;
   logic control_clk;
   logic fifo_clk;
@@ -66,19 +65,11 @@ module cw_out_buffer
   assign take = slice_valid_q & m_axis_tready;
   assign load = (!slice_valid_q | m_axis_tready) & !empty & !reset_edge;
 
-  // The control flops also clock during reset, so a reset that is already low at time zero, with no
-  // falling edge for the simulator to see, still clears them
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_kick_q <= 1'b1;
-    end else begin
-      reset_kick_q <= 1'b0;
-    end
-  end
-
-  // Clocks open only for work. Every enable below is one of these terms.
+  // Clocks open only for work. Every enable below is one of these terms. The control clock also runs
+  // while rst_n is low, so a reset that is low from time zero, with no falling edge for the simulator
+  // to see, clears the control flops at its first clock edge.
   assign control_work = bitout_outbuf_valid | (chan_reset ^ chan_reset_q) | ctrl_outbuf_drop_clear |
-      overflow_q | take | (!slice_valid_q & !empty) | reset_kick_q;
+      overflow_q | take | (!slice_valid_q & !empty) | !rst_n;
 
   cw_clock_gate u_control_gate (
       .clk_i        (clk),

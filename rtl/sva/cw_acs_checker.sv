@@ -19,28 +19,14 @@ module cw_acs_checker
     input logic                                acs_bm_decision_valid
 );
 
-  // Flops start random in simulation, and a reset synchronizer that powers up low holds its output low
-  // for up to two edges without resetting gated flops. So the checks arm only on a reset that reaches
-  // every flop: rst_n seen high and then low, or low at three edges in a row. The flags rely on their
-  // declared start values and have no reset of their own.
+  logic armed;
   logic checks_on;
-  /* verilator lint_off PROCASSINIT */
-  logic reset_was_high = 1'b0;
-  logic [1:0] reset_low_edges = 2'd0;
-  logic armed = 1'b0;
 
-  always @(posedge clk) begin
-    reset_was_high <= rst_n;
-    if (rst_n) begin
-      reset_low_edges <= 2'd0;
-    end else if (reset_low_edges != 2'd3) begin
-      reset_low_edges <= reset_low_edges + 2'd1;
-    end
-    if (!rst_n && (reset_was_high || reset_low_edges == 2'd2)) begin
-      armed <= 1'b1;
-    end
-  end
-  /* verilator lint_on PROCASSINIT */
+  cw_checker_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
 
   assign checks_on = rst_n & armed;
 

@@ -29,20 +29,16 @@ module cw_ctrl_formal_checker
   localparam int unsigned WindowWidth = 4;
   localparam int unsigned CycleWidth = 3;
 
-  // Flops start random in simulation, so the checks wait until a reset has been seen. The flag needs
-  // its declared start value for that, which is why it has no reset of its own.
+  logic armed;
   logic checks_on;
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
-  /* verilator lint_on PROCASSINIT */
+  cw_checker_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
 
-  assign checks_on = rst_n & reset_seen;
+  assign checks_on = rst_n & armed;
 
   // Transfer class. A coefficient access is a well-formed access to the coefficient words of an
   // existing channel, and every other access is a register access.

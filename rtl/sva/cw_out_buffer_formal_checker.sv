@@ -29,18 +29,16 @@ module cw_out_buffer_formal_checker
   localparam int unsigned CountWidth = CW_COUNTER32_WIDTH;
   localparam logic [CountWidth-1:0] CountFull = '1;
 
-  // With random initial values the simulator can see a clock edge at time 0 before any flop is
-  // reset, so the checks start one cycle into the first reset
-  logic reset_seen;
   logic armed;
-  initial begin
-    reset_seen = 1'b0;
-    armed = 1'b0;
-  end
-  always @(posedge clk) begin
-    reset_seen <= reset_seen | !rst_n;
-    armed <= armed | reset_seen;
-  end
+  logic checks_on;
+
+  cw_checker_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  assign checks_on = rst_n & armed;
 
   // Port events
   logic chan_reset_prev_q;
@@ -151,7 +149,7 @@ module cw_out_buffer_formal_checker
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || !armed);
+  default disable iff (!checks_on);
 
   // Every bit offered is taken, held or counted as lost
   CountBalance :

@@ -438,12 +438,11 @@ async def loops_random(dut):
     drive_config(dut, config)
     dut.cfg_filler.value = rng.getrandbits(32)
     drive_symbol(dut, rng, False)
-    # Reset settles before the first clock edge, because every flop starts random, and it lasts three
-    # edges so the checkers arm
+    # Reset settles before the first clock edge, because every flop starts random
     dut.rst_n.value = 0
     await Timer(1, unit="ns")
     Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start()
-    for _ in range(rng.randint(3, 5)):
+    for _ in range(rng.randint(2, 5)):
         await FallingEdge(dut.clk)
     dut.rst_n.value = 1
 

@@ -343,7 +343,7 @@ class Bench:
         dut.drop_clear.value = 0
         await Timer(1, unit="ns")
         Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start()
-        for _ in range(self.rng.randint(3, 4)):
+        for _ in range(self.rng.randint(2, 4)):
             await FallingEdge(dut.clk)
         self.segment_start()
 
