@@ -20,7 +20,7 @@ which its ``rst_n`` is low, so a reset of one clock edge is enough. Checks of th
 start at the next edge. A reset that is low from time zero has no falling edge in simulation, so a flop on a
 gated clock clears only when its gate is open during reset. The output buffer opens its control clock while
 ``rst_n`` is low, and the register bank opens its gates one edge into a block reset, which the reset
-synchronizer always holds for three edges.
+synchronizer holds for at least two edges.
 
 Make targets
 ------------
