@@ -153,9 +153,10 @@ pending set stays stable until every unit has switched.
    * - ``interp_ctrl_apply_take``
      - 1
      - the strobe that starts the new epoch
-   * - ``chan_ctrl_epoch_done``
-     - 1
-     - the survivor memory handed out the first symbol of the new epoch
+   * - ``chan_ctrl_status``
+     - ``cw_chan_status_t``
+     - status, events and counters of the channel for its register bank. Its ``epoch_done`` field marks
+       that the survivor memory handed out the first symbol of the new epoch
    * - ``ctrl_chan_power, ctrl_chan_core_reset, ctrl_outbuf_drop_clear``
      - 
      - power state, soft reset and drop-counter clear

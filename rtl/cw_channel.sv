@@ -7,7 +7,6 @@ module cw_channel
   import cw_pkg::*;
   import cw_trellis_pkg::*;
 #(
-    parameter  int unsigned EBN0_WIDTH      = 16,
     localparam int unsigned AXIS_DATA_WIDTH = 32,
     localparam int unsigned PENDING_WIDTH   = 4,
     localparam int unsigned SEQ_EBN0_WIDTH  = 10
@@ -22,23 +21,7 @@ module cw_channel
     input logic         ctrl_chan_apply_flushing,
     input logic         ctrl_chan_drop_clear,
 
-    output logic                                   chan_ctrl_core_in_reset,
-    output logic                                   chan_ctrl_core_clock,
-    output logic                                   chan_ctrl_apply_take,
-    output logic          [   CW_SYMBOL_WIDTH-1:0] chan_ctrl_epoch_symbol,
-    output logic                                   chan_ctrl_epoch_done,
-    output cw_seq_state_e                          chan_ctrl_seq_state,
-    output logic                                   chan_ctrl_locked,
-    output logic          [     CW_GAIN_WIDTH-1:0] chan_ctrl_agc_gain,
-    output logic          [      CW_NCO_WIDTH-1:0] chan_ctrl_fll_frequency,
-    output logic          [        EBN0_WIDTH-1:0] chan_ctrl_ebn0,
-    output logic                                   chan_ctrl_overflow,
-    output logic                                   chan_ctrl_input_stall,
-    output logic                                   chan_ctrl_input_saturation,
-    output logic                                   chan_ctrl_agc_saturation,
-    output logic                                   chan_ctrl_lock_loss,
-    output logic                                   chan_ctrl_reacquire,
-    output logic          [CW_COUNTER32_WIDTH-1:0] chan_ctrl_drop_count,
+    output cw_chan_status_t chan_ctrl_status,
 
     input  logic                          ctrl_coef_request,
     input  logic                          ctrl_coef_write,
@@ -469,8 +452,8 @@ module cw_channel
       .bitout_outbuf_valid   (bitout_outbuf_valid & core_clock_enable_q),
       .bitout_outbuf_entry   (bitout_outbuf_entry),
       .ctrl_outbuf_drop_clear(ctrl_chan_drop_clear),
-      .outbuf_ctrl_drop_count(chan_ctrl_drop_count),
-      .outbuf_ctrl_overflow  (chan_ctrl_overflow),
+      .outbuf_ctrl_drop_count(chan_ctrl_status.drop_count),
+      .outbuf_ctrl_overflow  (chan_ctrl_status.overflow),
       .m_axis_tvalid         (m_axis_tvalid),
       .m_axis_tready         (m_axis_tready),
       .m_axis_tdata          (m_axis_tdata),
@@ -505,20 +488,20 @@ module cw_channel
   end
 
   // Towards the control unit
-  assign chan_ctrl_core_in_reset = core_in_reset;
-  assign chan_ctrl_core_clock = core_clock_enable_q;
-  assign chan_ctrl_apply_take = interp_ctrl_apply_take & core_clock_enable_q;
-  assign chan_ctrl_epoch_symbol = interp_ingress_symbol.count;
-  assign chan_ctrl_epoch_done = epoch_done_q & core_clock_enable_q;
-  assign chan_ctrl_seq_state = seq_ctrl_state;
-  assign chan_ctrl_locked = seq_ctrl_locked;
-  assign chan_ctrl_agc_gain = agc_ctrl_gain;
-  assign chan_ctrl_fll_frequency = freq_ctrl_fll_frequency;
-  assign chan_ctrl_ebn0 = EBN0_WIDTH'(seq_ctrl_ebn0);
-  assign chan_ctrl_input_stall = ingress_ctrl_input_stall & core_clock_enable_q;
-  assign chan_ctrl_input_saturation = ingress_ctrl_input_saturation & core_clock_enable_q;
-  assign chan_ctrl_agc_saturation = agc_ctrl_output_saturation & core_clock_enable_q;
-  assign chan_ctrl_lock_loss = seq_ctrl_lock_loss & core_clock_enable_q;
-  assign chan_ctrl_reacquire = seq_ctrl_reacquire & core_clock_enable_q;
+  assign chan_ctrl_status.core_in_reset = core_in_reset;
+  assign chan_ctrl_status.core_clock = core_clock_enable_q;
+  assign chan_ctrl_status.apply_take = interp_ctrl_apply_take & core_clock_enable_q;
+  assign chan_ctrl_status.epoch_symbol = interp_ingress_symbol.count;
+  assign chan_ctrl_status.epoch_done = epoch_done_q & core_clock_enable_q;
+  assign chan_ctrl_status.seq_state = seq_ctrl_state;
+  assign chan_ctrl_status.locked = seq_ctrl_locked;
+  assign chan_ctrl_status.agc_gain = agc_ctrl_gain;
+  assign chan_ctrl_status.fll_frequency = freq_ctrl_fll_frequency;
+  assign chan_ctrl_status.ebn0 = CW_EBN0_WIDTH'(seq_ctrl_ebn0);
+  assign chan_ctrl_status.input_stall = ingress_ctrl_input_stall & core_clock_enable_q;
+  assign chan_ctrl_status.input_saturation = ingress_ctrl_input_saturation & core_clock_enable_q;
+  assign chan_ctrl_status.agc_saturation = agc_ctrl_output_saturation & core_clock_enable_q;
+  assign chan_ctrl_status.lock_loss = seq_ctrl_lock_loss & core_clock_enable_q;
+  assign chan_ctrl_status.reacquire = seq_ctrl_reacquire & core_clock_enable_q;
 
 endmodule

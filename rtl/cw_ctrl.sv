@@ -8,7 +8,6 @@ module cw_ctrl
   import cw_pkg::*;
 #(
     parameter  int unsigned NUM_CHANNELS = CW_NUM_CHANNELS,
-    parameter  int unsigned EBN0_WIDTH   = 16,
     localparam int unsigned ADDR_WIDTH   = 16,
     localparam int unsigned DATA_WIDTH   = 32,
     localparam int unsigned STRB_WIDTH   = DATA_WIDTH / 8
@@ -38,23 +37,7 @@ module cw_ctrl
     output logic         [NUM_CHANNELS-1:0] ctrl_chan_apply_flushing,
     output logic         [NUM_CHANNELS-1:0] ctrl_chan_drop_clear,
 
-    input logic          [NUM_CHANNELS-1:0]                      chan_ctrl_core_in_reset,
-    input logic          [NUM_CHANNELS-1:0]                      chan_ctrl_core_clock,
-    input logic          [NUM_CHANNELS-1:0]                      chan_ctrl_apply_take,
-    input logic          [NUM_CHANNELS-1:0][CW_SYMBOL_WIDTH-1:0] chan_ctrl_epoch_symbol,
-    input logic          [NUM_CHANNELS-1:0]                      chan_ctrl_epoch_done,
-    input cw_seq_state_e [NUM_CHANNELS-1:0]                      chan_ctrl_seq_state,
-    input logic          [NUM_CHANNELS-1:0]                      chan_ctrl_locked,
-    input logic          [NUM_CHANNELS-1:0][  CW_GAIN_WIDTH-1:0] chan_ctrl_agc_gain,
-    input logic          [NUM_CHANNELS-1:0][   CW_NCO_WIDTH-1:0] chan_ctrl_fll_frequency,
-    input logic          [NUM_CHANNELS-1:0][     EBN0_WIDTH-1:0] chan_ctrl_ebn0,
-    input logic          [NUM_CHANNELS-1:0]                      chan_ctrl_overflow,
-    input logic          [NUM_CHANNELS-1:0]                      chan_ctrl_input_stall,
-    input logic          [NUM_CHANNELS-1:0]                      chan_ctrl_input_saturation,
-    input logic          [NUM_CHANNELS-1:0]                      chan_ctrl_agc_saturation,
-    input logic          [NUM_CHANNELS-1:0]                      chan_ctrl_lock_loss,
-    input logic          [NUM_CHANNELS-1:0]                      chan_ctrl_reacquire,
-    input logic          [NUM_CHANNELS-1:0][     DATA_WIDTH-1:0] chan_ctrl_drop_count,
+    input cw_chan_status_t [NUM_CHANNELS-1:0] chan_ctrl_status,
 
     output logic [      NUM_CHANNELS-1:0]                         ctrl_coef_request,
     output logic                                                  ctrl_coef_write,
@@ -102,6 +85,7 @@ module cw_ctrl
   logic      [      NUM_CHANNELS-1:0]                 regs_bus_coef;
   logic      [      NUM_CHANNELS-1:0][DATA_WIDTH-1:0] regs_bus_read_data;
   logic      [      NUM_CHANNELS-1:0]                 regs_ctrl_irq;
+  logic      [      NUM_CHANNELS-1:0]                 chan_ctrl_core_in_reset;
 
   logic                                               selected_hit;
   logic                                               selected_error;
@@ -221,8 +205,10 @@ module cw_ctrl
 
   // Channel register banks
   for (genvar chan = 0; chan < NUM_CHANNELS; chan++) begin : g_chan
+    assign chan_ctrl_core_in_reset[chan] = chan_ctrl_status[chan].core_in_reset;
+
     cw_ctrl_regs #(
-        .EBN0_WIDTH(EBN0_WIDTH)
+        .EBN0_WIDTH(CW_EBN0_WIDTH)
     ) u_regs (
         .clk                       (clk),
         .rst_n                     (rst_n),
@@ -240,22 +226,22 @@ module cw_ctrl
         .ctrl_chan_apply_flushing  (ctrl_chan_apply_flushing[chan]),
         .ctrl_chan_drop_clear      (ctrl_chan_drop_clear[chan]),
         .chan_ctrl_core_in_reset   (chan_ctrl_core_in_reset[chan]),
-        .chan_ctrl_core_clock      (chan_ctrl_core_clock[chan]),
-        .chan_ctrl_apply_take      (chan_ctrl_apply_take[chan]),
-        .chan_ctrl_epoch_symbol    (chan_ctrl_epoch_symbol[chan]),
-        .chan_ctrl_epoch_done      (chan_ctrl_epoch_done[chan]),
-        .chan_ctrl_seq_state       (chan_ctrl_seq_state[chan]),
-        .chan_ctrl_locked          (chan_ctrl_locked[chan]),
-        .chan_ctrl_agc_gain        (chan_ctrl_agc_gain[chan]),
-        .chan_ctrl_fll_frequency   (chan_ctrl_fll_frequency[chan]),
-        .chan_ctrl_ebn0            (chan_ctrl_ebn0[chan]),
-        .chan_ctrl_overflow        (chan_ctrl_overflow[chan]),
-        .chan_ctrl_input_stall     (chan_ctrl_input_stall[chan]),
-        .chan_ctrl_input_saturation(chan_ctrl_input_saturation[chan]),
-        .chan_ctrl_agc_saturation  (chan_ctrl_agc_saturation[chan]),
-        .chan_ctrl_lock_loss       (chan_ctrl_lock_loss[chan]),
-        .chan_ctrl_reacquire       (chan_ctrl_reacquire[chan]),
-        .chan_ctrl_drop_count      (chan_ctrl_drop_count[chan])
+        .chan_ctrl_core_clock      (chan_ctrl_status[chan].core_clock),
+        .chan_ctrl_apply_take      (chan_ctrl_status[chan].apply_take),
+        .chan_ctrl_epoch_symbol    (chan_ctrl_status[chan].epoch_symbol),
+        .chan_ctrl_epoch_done      (chan_ctrl_status[chan].epoch_done),
+        .chan_ctrl_seq_state       (chan_ctrl_status[chan].seq_state),
+        .chan_ctrl_locked          (chan_ctrl_status[chan].locked),
+        .chan_ctrl_agc_gain        (chan_ctrl_status[chan].agc_gain),
+        .chan_ctrl_fll_frequency   (chan_ctrl_status[chan].fll_frequency),
+        .chan_ctrl_ebn0            (chan_ctrl_status[chan].ebn0),
+        .chan_ctrl_overflow        (chan_ctrl_status[chan].overflow),
+        .chan_ctrl_input_stall     (chan_ctrl_status[chan].input_stall),
+        .chan_ctrl_input_saturation(chan_ctrl_status[chan].input_saturation),
+        .chan_ctrl_agc_saturation  (chan_ctrl_status[chan].agc_saturation),
+        .chan_ctrl_lock_loss       (chan_ctrl_status[chan].lock_loss),
+        .chan_ctrl_reacquire       (chan_ctrl_status[chan].reacquire),
+        .chan_ctrl_drop_count      (chan_ctrl_status[chan].drop_count)
     );
   end
 

@@ -36,41 +36,23 @@ module cw_demod
     output logic irq
 );
 
-  localparam int unsigned EbN0Width = 16;
+  logic                                                             block_rst_n;
 
-  logic                                                           block_rst_n;
+  cw_power_e       [      NUM_CHANNELS-1:0]                         ctrl_chan_power;
+  logic            [      NUM_CHANNELS-1:0]                         ctrl_chan_core_reset;
+  cw_chan_cfg_t    [      NUM_CHANNELS-1:0]                         ctrl_chan_pending_cfg;
+  logic            [      NUM_CHANNELS-1:0]                         ctrl_chan_apply_pending;
+  logic            [      NUM_CHANNELS-1:0]                         ctrl_chan_apply_flushing;
+  logic            [      NUM_CHANNELS-1:0]                         ctrl_chan_drop_clear;
 
-  cw_power_e     [      NUM_CHANNELS-1:0]                         ctrl_chan_power;
-  logic          [      NUM_CHANNELS-1:0]                         ctrl_chan_core_reset;
-  cw_chan_cfg_t  [      NUM_CHANNELS-1:0]                         ctrl_chan_pending_cfg;
-  logic          [      NUM_CHANNELS-1:0]                         ctrl_chan_apply_pending;
-  logic          [      NUM_CHANNELS-1:0]                         ctrl_chan_apply_flushing;
-  logic          [      NUM_CHANNELS-1:0]                         ctrl_chan_drop_clear;
+  cw_chan_status_t [      NUM_CHANNELS-1:0]                         chan_ctrl_status;
 
-  logic          [      NUM_CHANNELS-1:0]                         chan_ctrl_core_in_reset;
-  logic          [      NUM_CHANNELS-1:0]                         chan_ctrl_core_clock;
-  logic          [      NUM_CHANNELS-1:0]                         chan_ctrl_apply_take;
-  logic          [      NUM_CHANNELS-1:0][   CW_SYMBOL_WIDTH-1:0] chan_ctrl_epoch_symbol;
-  logic          [      NUM_CHANNELS-1:0]                         chan_ctrl_epoch_done;
-  cw_seq_state_e [      NUM_CHANNELS-1:0]                         chan_ctrl_seq_state;
-  logic          [      NUM_CHANNELS-1:0]                         chan_ctrl_locked;
-  logic          [      NUM_CHANNELS-1:0][     CW_GAIN_WIDTH-1:0] chan_ctrl_agc_gain;
-  logic          [      NUM_CHANNELS-1:0][      CW_NCO_WIDTH-1:0] chan_ctrl_fll_frequency;
-  logic          [      NUM_CHANNELS-1:0][         EbN0Width-1:0] chan_ctrl_ebn0;
-  logic          [      NUM_CHANNELS-1:0]                         chan_ctrl_overflow;
-  logic          [      NUM_CHANNELS-1:0]                         chan_ctrl_input_stall;
-  logic          [      NUM_CHANNELS-1:0]                         chan_ctrl_input_saturation;
-  logic          [      NUM_CHANNELS-1:0]                         chan_ctrl_agc_saturation;
-  logic          [      NUM_CHANNELS-1:0]                         chan_ctrl_lock_loss;
-  logic          [      NUM_CHANNELS-1:0]                         chan_ctrl_reacquire;
-  logic          [      NUM_CHANNELS-1:0][CW_COUNTER32_WIDTH-1:0] chan_ctrl_drop_count;
-
-  logic          [      NUM_CHANNELS-1:0]                         ctrl_coef_request;
-  logic                                                           ctrl_coef_write;
-  logic          [CW_COEF_ADDR_WIDTH-1:0]                         ctrl_coef_address;
-  logic          [CW_COEF_DATA_WIDTH-1:0]                         ctrl_coef_write_data;
-  logic          [      NUM_CHANNELS-1:0]                         coef_ctrl_done;
-  logic          [      NUM_CHANNELS-1:0][CW_COEF_DATA_WIDTH-1:0] coef_ctrl_read_data;
+  logic            [      NUM_CHANNELS-1:0]                         ctrl_coef_request;
+  logic                                                             ctrl_coef_write;
+  logic            [CW_COEF_ADDR_WIDTH-1:0]                         ctrl_coef_address;
+  logic            [CW_COEF_DATA_WIDTH-1:0]                         ctrl_coef_write_data;
+  logic            [      NUM_CHANNELS-1:0]                         coef_ctrl_done;
+  logic            [      NUM_CHANNELS-1:0][CW_COEF_DATA_WIDTH-1:0] coef_ctrl_read_data;
 
   // Block reset
   cw_reset_sync u_reset_sync (
@@ -80,95 +62,60 @@ module cw_demod
   );
 
   cw_ctrl #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .EBN0_WIDTH  (EbN0Width)
+      .NUM_CHANNELS(NUM_CHANNELS)
   ) u_ctrl (
-      .clk                       (clk),
-      .rst_n                     (block_rst_n),
-      .apb_psel                  (apb_psel),
-      .apb_penable               (apb_penable),
-      .apb_pwrite                (apb_pwrite),
-      .apb_paddr                 (apb_paddr),
-      .apb_pwdata                (apb_pwdata),
-      .apb_pstrb                 (apb_pstrb),
-      .apb_pprot                 (apb_pprot),
-      .apb_prdata                (apb_prdata),
-      .apb_pready                (apb_pready),
-      .apb_pslverr               (apb_pslverr),
-      .irq                       (irq),
-      .ctrl_chan_power           (ctrl_chan_power),
-      .ctrl_chan_core_reset      (ctrl_chan_core_reset),
-      .ctrl_chan_pending_cfg     (ctrl_chan_pending_cfg),
-      .ctrl_chan_apply_pending   (ctrl_chan_apply_pending),
-      .ctrl_chan_apply_flushing  (ctrl_chan_apply_flushing),
-      .ctrl_chan_drop_clear      (ctrl_chan_drop_clear),
-      .chan_ctrl_core_in_reset   (chan_ctrl_core_in_reset),
-      .chan_ctrl_core_clock      (chan_ctrl_core_clock),
-      .chan_ctrl_apply_take      (chan_ctrl_apply_take),
-      .chan_ctrl_epoch_symbol    (chan_ctrl_epoch_symbol),
-      .chan_ctrl_epoch_done      (chan_ctrl_epoch_done),
-      .chan_ctrl_seq_state       (chan_ctrl_seq_state),
-      .chan_ctrl_locked          (chan_ctrl_locked),
-      .chan_ctrl_agc_gain        (chan_ctrl_agc_gain),
-      .chan_ctrl_fll_frequency   (chan_ctrl_fll_frequency),
-      .chan_ctrl_ebn0            (chan_ctrl_ebn0),
-      .chan_ctrl_overflow        (chan_ctrl_overflow),
-      .chan_ctrl_input_stall     (chan_ctrl_input_stall),
-      .chan_ctrl_input_saturation(chan_ctrl_input_saturation),
-      .chan_ctrl_agc_saturation  (chan_ctrl_agc_saturation),
-      .chan_ctrl_lock_loss       (chan_ctrl_lock_loss),
-      .chan_ctrl_reacquire       (chan_ctrl_reacquire),
-      .chan_ctrl_drop_count      (chan_ctrl_drop_count),
-      .ctrl_coef_request         (ctrl_coef_request),
-      .ctrl_coef_write           (ctrl_coef_write),
-      .ctrl_coef_address         (ctrl_coef_address),
-      .ctrl_coef_write_data      (ctrl_coef_write_data),
-      .coef_ctrl_done            (coef_ctrl_done),
-      .coef_ctrl_read_data       (coef_ctrl_read_data)
+      .clk                     (clk),
+      .rst_n                   (block_rst_n),
+      .apb_psel                (apb_psel),
+      .apb_penable             (apb_penable),
+      .apb_pwrite              (apb_pwrite),
+      .apb_paddr               (apb_paddr),
+      .apb_pwdata              (apb_pwdata),
+      .apb_pstrb               (apb_pstrb),
+      .apb_pprot               (apb_pprot),
+      .apb_prdata              (apb_prdata),
+      .apb_pready              (apb_pready),
+      .apb_pslverr             (apb_pslverr),
+      .irq                     (irq),
+      .ctrl_chan_power         (ctrl_chan_power),
+      .ctrl_chan_core_reset    (ctrl_chan_core_reset),
+      .ctrl_chan_pending_cfg   (ctrl_chan_pending_cfg),
+      .ctrl_chan_apply_pending (ctrl_chan_apply_pending),
+      .ctrl_chan_apply_flushing(ctrl_chan_apply_flushing),
+      .ctrl_chan_drop_clear    (ctrl_chan_drop_clear),
+      .chan_ctrl_status        (chan_ctrl_status),
+      .ctrl_coef_request       (ctrl_coef_request),
+      .ctrl_coef_write         (ctrl_coef_write),
+      .ctrl_coef_address       (ctrl_coef_address),
+      .ctrl_coef_write_data    (ctrl_coef_write_data),
+      .coef_ctrl_done          (coef_ctrl_done),
+      .coef_ctrl_read_data     (coef_ctrl_read_data)
   );
 
   for (genvar chan = 0; chan < NUM_CHANNELS; chan++) begin : g_channel
-    cw_channel #(
-        .EBN0_WIDTH(EbN0Width)
-    ) u_channel (
-        .clk                       (clk),
-        .rst_n                     (block_rst_n),
-        .ctrl_chan_power           (ctrl_chan_power[chan]),
-        .ctrl_chan_core_reset      (ctrl_chan_core_reset[chan]),
-        .ctrl_chan_pending_cfg     (ctrl_chan_pending_cfg[chan]),
-        .ctrl_chan_apply_pending   (ctrl_chan_apply_pending[chan]),
-        .ctrl_chan_apply_flushing  (ctrl_chan_apply_flushing[chan]),
-        .ctrl_chan_drop_clear      (ctrl_chan_drop_clear[chan]),
-        .chan_ctrl_core_in_reset   (chan_ctrl_core_in_reset[chan]),
-        .chan_ctrl_core_clock      (chan_ctrl_core_clock[chan]),
-        .chan_ctrl_apply_take      (chan_ctrl_apply_take[chan]),
-        .chan_ctrl_epoch_symbol    (chan_ctrl_epoch_symbol[chan]),
-        .chan_ctrl_epoch_done      (chan_ctrl_epoch_done[chan]),
-        .chan_ctrl_seq_state       (chan_ctrl_seq_state[chan]),
-        .chan_ctrl_locked          (chan_ctrl_locked[chan]),
-        .chan_ctrl_agc_gain        (chan_ctrl_agc_gain[chan]),
-        .chan_ctrl_fll_frequency   (chan_ctrl_fll_frequency[chan]),
-        .chan_ctrl_ebn0            (chan_ctrl_ebn0[chan]),
-        .chan_ctrl_overflow        (chan_ctrl_overflow[chan]),
-        .chan_ctrl_input_stall     (chan_ctrl_input_stall[chan]),
-        .chan_ctrl_input_saturation(chan_ctrl_input_saturation[chan]),
-        .chan_ctrl_agc_saturation  (chan_ctrl_agc_saturation[chan]),
-        .chan_ctrl_lock_loss       (chan_ctrl_lock_loss[chan]),
-        .chan_ctrl_reacquire       (chan_ctrl_reacquire[chan]),
-        .chan_ctrl_drop_count      (chan_ctrl_drop_count[chan]),
-        .ctrl_coef_request         (ctrl_coef_request[chan]),
-        .ctrl_coef_write           (ctrl_coef_write),
-        .ctrl_coef_address         (ctrl_coef_address),
-        .ctrl_coef_write_data      (ctrl_coef_write_data),
-        .coef_ctrl_done            (coef_ctrl_done[chan]),
-        .coef_ctrl_read_data       (coef_ctrl_read_data[chan]),
-        .s_axis_tvalid             (s_axis_tvalid[chan]),
-        .s_axis_tdata              (s_axis_tdata[chan]),
-        .s_axis_tready             (s_axis_tready[chan]),
-        .m_axis_tvalid             (m_axis_tvalid[chan]),
-        .m_axis_tready             (m_axis_tready[chan]),
-        .m_axis_tdata              (m_axis_tdata[chan]),
-        .m_axis_tuser              (m_axis_tuser[chan])
+    cw_channel u_channel (
+        .clk                     (clk),
+        .rst_n                   (block_rst_n),
+        .ctrl_chan_power         (ctrl_chan_power[chan]),
+        .ctrl_chan_core_reset    (ctrl_chan_core_reset[chan]),
+        .ctrl_chan_pending_cfg   (ctrl_chan_pending_cfg[chan]),
+        .ctrl_chan_apply_pending (ctrl_chan_apply_pending[chan]),
+        .ctrl_chan_apply_flushing(ctrl_chan_apply_flushing[chan]),
+        .ctrl_chan_drop_clear    (ctrl_chan_drop_clear[chan]),
+        .chan_ctrl_status        (chan_ctrl_status[chan]),
+        .ctrl_coef_request       (ctrl_coef_request[chan]),
+        .ctrl_coef_write         (ctrl_coef_write),
+        .ctrl_coef_address       (ctrl_coef_address),
+        .ctrl_coef_write_data    (ctrl_coef_write_data),
+        .coef_ctrl_done          (coef_ctrl_done[chan]),
+        .coef_ctrl_read_data     (coef_ctrl_read_data[chan]),
+        .s_axis_tvalid           (s_axis_tvalid[chan]),
+        .s_axis_tdata            (s_axis_tdata[chan]),
+        .s_axis_tready           (s_axis_tready[chan]),
+        .m_axis_tvalid           (m_axis_tvalid[chan]),
+        .m_axis_tready           (m_axis_tready[chan]),
+        .m_axis_tdata            (m_axis_tdata[chan]),
+        .m_axis_tuser            (m_axis_tuser[chan])
     );
   end
 

@@ -88,6 +88,7 @@ package cw_pkg;
   localparam int unsigned CW_OUT_FIFO_DEPTH    = 128;
   localparam int unsigned CW_RELIABILITY_WIDTH = 4;
   localparam int unsigned CW_COUNTER32_WIDTH   = 32;
+  localparam int unsigned CW_EBN0_WIDTH        = 16;
 
   // Loops
   localparam int unsigned CW_GAIN_MANT_WIDTH   = 8;
@@ -197,6 +198,27 @@ package cw_pkg;
     logic [CW_RELIABILITY_WIDTH-1:0]  reliability;
     logic                             bit_value;
   } cw_out_entry_t;
+
+  // Channel status into the register bank, events qualified with the core clock enable
+  typedef struct packed {
+    logic                             core_in_reset;
+    logic                             core_clock;
+    logic                             apply_take;
+    logic [CW_SYMBOL_WIDTH-1:0]       epoch_symbol;
+    logic                             epoch_done;
+    cw_seq_state_e                    seq_state;
+    logic                             locked;
+    logic [CW_GAIN_WIDTH-1:0]         agc_gain;
+    logic [CW_NCO_WIDTH-1:0]          fll_frequency;
+    logic [CW_EBN0_WIDTH-1:0]         ebn0;
+    logic                             overflow;
+    logic                             input_stall;
+    logic                             input_saturation;
+    logic                             agc_saturation;
+    logic                             lock_loss;
+    logic                             reacquire;
+    logic [CW_COUNTER32_WIDTH-1:0]    drop_count;
+  } cw_chan_status_t;
 
   // Channel configuration, one copy per epoch
   typedef struct packed {

@@ -110,7 +110,7 @@ bind cw_channel cw_channel_checker u_cw_channel_checker (
     .m_axis_tready          (m_axis_tready),
     .m_axis_tdata           (m_axis_tdata),
     .m_axis_tuser           (m_axis_tuser),
-    .chan_ctrl_apply_take   (chan_ctrl_apply_take),
+    .chan_ctrl_apply_take   (chan_ctrl_status.apply_take),
     .ctrl_chan_apply_pending(ctrl_chan_apply_pending),
-    .chan_ctrl_epoch_done   (chan_ctrl_epoch_done)
+    .chan_ctrl_epoch_done   (chan_ctrl_status.epoch_done)
 );
