@@ -150,8 +150,8 @@ APB
 
 The completer takes one transfer at a time. Register accesses have exactly one wait state, so the access
 phase lasts two cycles and PREADY is high in its second cycle. A register write takes effect at the rising
-edge that ends the first cycle of the access phase, and a register read returns the value held just before
-that edge. Coefficient accesses wait for the channel's coefficient RAM. Their access phase lasts five cycles when
+edge that ends the first cycle of the access phase (a clear of DROP_COUNT one edge later, see "Requests that
+meet"), and a register read returns the value held just before that edge. Coefficient accesses wait for the channel's coefficient RAM. Their access phase lasts five cycles when
 no pulse-cache load is running and at most 72 cycles in every case.
 
 Every register is 32 bits wide and ``apb_paddr[1:0]`` must be 0. A write must have ``apb_pstrb`` equal to
@@ -437,6 +437,13 @@ write to an undefined or read-only address                PSLVERR, nothing chang
 write of a reserved code                                  PSLVERR, nothing changes
 write with a byte strobe low                              PSLVERR, nothing changes
 ========================================================= =================================================
+
+A counter clear meets an increment when both take effect at the same rising edge. With ``E`` the edge at which
+the APB write completes (as in "First cycles after a change"), a write clears STATUS bits and the counters of
+the register bank at ``E - 1``. DROP_COUNT is held in the output buffer of the channel and is cleared one edge
+later, at ``E``, because the clear is registered on its way there. A bit dropped at ``E - 1`` is therefore
+cleared with the rest of the count, and a bit dropped at ``E`` is kept. A read that follows the write always
+sees the cleared counter.
 
 DROP_COUNT can grow by more than 1 in one cycle when a channel reset discards the FIFO. If a clear meets that
 increment, the counter holds the number of bits discarded in that cycle.

@@ -67,8 +67,6 @@ Weaknesses
 * When the trellis and the loops start on noisy symbols, the trellis can settle on a path one symbol late,
   and the timing loop then pulls the symbol clock fast while the lock metric stays high. In the model this
   spoiled about 1 frame in 204 at 9 dB with noise from the first symbol.
-* ``ctrl_chan_drop_clear`` is decoded from APB without a register and fans out to every channel. It meets
-  timing in the placed control unit with 74 ps to spare, which a full layout may not keep.
 * With the aid settings, ``test_cw_demod[channel_reset_and_off]`` saw the beat waiting on ``m_axis`` taken
   one clock edge later than the test expects at the OFF step (the soft-reset step passed). The cause is not
   known. The test passes with the default settings.

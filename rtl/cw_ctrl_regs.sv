@@ -525,6 +525,18 @@ module cw_ctrl_regs
     end
   end
 
-  assign ctrl_chan_drop_clear = commit && bus_regs_offset == RegDropCount;
+  // DROP_COUNT lives in the channel's output buffer. The clear is registered here because it travels to
+  // every channel, so it takes effect one edge after the other counters' clears.
+  logic drop_clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_clear_q <= 1'b0;
+    end else begin
+      drop_clear_q <= commit && bus_regs_offset == RegDropCount;
+    end
+  end
+
+  assign ctrl_chan_drop_clear = drop_clear_q;
 
 endmodule

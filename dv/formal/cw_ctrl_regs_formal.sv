@@ -147,24 +147,27 @@ module cw_ctrl_regs_formal
   logic [  NumCounts-1:0]                 count_increment_prev_q;
   logic [  NumCounts-1:0]                 count_clear_prev_q;
   logic [  NumCounts-1:0][DATA_WIDTH-1:0] count_prev_q;
+  logic                                   drop_clear_write_prev_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      locked_prev_q          <= 1'b0;
-      status_event_prev_q    <= '0;
-      status_clear_prev_q    <= '0;
-      status_prev_q          <= '0;
-      count_increment_prev_q <= '0;
-      count_clear_prev_q     <= '0;
-      count_prev_q           <= '0;
+      locked_prev_q           <= 1'b0;
+      status_event_prev_q     <= '0;
+      status_clear_prev_q     <= '0;
+      status_prev_q           <= '0;
+      count_increment_prev_q  <= '0;
+      count_clear_prev_q      <= '0;
+      count_prev_q            <= '0;
+      drop_clear_write_prev_q <= 1'b0;
     end else begin
-      locked_prev_q          <= chan_ctrl_locked;
-      status_event_prev_q    <= status_event;
-      status_clear_prev_q    <= status_clear;
-      status_prev_q          <= u_dut.status_q;
-      count_increment_prev_q <= count_increment;
-      count_clear_prev_q     <= count_clear;
-      count_prev_q           <= count_read;
+      locked_prev_q           <= chan_ctrl_locked;
+      status_event_prev_q     <= status_event;
+      status_clear_prev_q     <= status_clear;
+      status_prev_q           <= u_dut.status_q;
+      count_increment_prev_q  <= count_increment;
+      count_clear_prev_q      <= count_clear;
+      count_prev_q            <= count_read;
+      drop_clear_write_prev_q <= write_access && bus_regs_offset == RegDropCount;
     end
   end
 
@@ -174,9 +177,8 @@ module cw_ctrl_regs_formal
         StatusRead : assert (regs_bus_read_data == DATA_WIDTH'(u_dut.status_q));
       end
 
-      // A write to DROP_COUNT clears the counter in the output buffer
-      DropClearOnWrite :
-      assert (ctrl_chan_drop_clear == (write_access && bus_regs_offset == RegDropCount));
+      // A write to DROP_COUNT clears the counter in the output buffer one edge later
+      DropClearOnWrite : assert (ctrl_chan_drop_clear == drop_clear_write_prev_q);
 
       // Reachability of the cases above
       EventMeetsClear : cover ((status_event_prev_q & status_clear_prev_q) != '0);

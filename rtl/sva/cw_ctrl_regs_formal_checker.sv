@@ -125,9 +125,11 @@ module cw_ctrl_regs_formal_checker #(
     ));
   end
 
-  // A write to DROP_COUNT clears the counter in the output buffer
+  // A write to DROP_COUNT clears the counter in the output buffer one edge later
   DropClearOnWrite :
-  assert property (ctrl_chan_drop_clear == (write_access && bus_regs_offset == RegDropCount));
+  assert property (1'b1 |=> ctrl_chan_drop_clear == $past(
+      write_access && bus_regs_offset == RegDropCount
+  ));
 
 endmodule
 
