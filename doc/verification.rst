@@ -103,7 +103,8 @@ reach there. Everything else is tested at the top level.
      - rst_n in mid-traffic, an APB access and an input transfer in the first cycles after it
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[channel_reset_and_off]``
-     - soft reset and OFF in mid-traffic with the sink stalled, TREADY rising in the first cycle after
+     - soft reset and OFF in mid-traffic with the sink stalled, TREADY high from the first cycle after the
+       write until the waiting beat is taken
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[coefficient_access_by_power_state]``
      - coefficient write and read-back in OFF, HOLD and RUN, bits identical to the model across a flushing epoch

@@ -246,7 +246,8 @@ async def channel_reset_and_off(dut):
         assert presented is not None, "no beat waiting on m_axis while the sink stalls"
         beats_before = len(env.sink.beats)
 
-        # TREADY rises in the first cycle after the write completes
+        # TREADY rises in the first cycle after the write completes. The sink's random stalls stay off
+        # until the waiting beat is taken, or one of them could move the take to a later edge.
         address = env.address("SOFT_RESET") if action == "soft_reset" else env.address("POWER")
         if action == "soft_reset":
             value = env.regs.CW_SOFT_RESET_CHAN_MASK(env.channel)
@@ -254,12 +255,15 @@ async def channel_reset_and_off(dut):
             power = await env.read("POWER")
             value = power & ~env.regs.CW_POWER_CHAN_MASK(env.channel)
         drops_before = await env.read("DROP_COUNT")
+        stall_probability = env.sink.stall_probability
+        env.sink.stall_probability = 0
         transfer = env.apb.post(True, address, value)
         env.sink.hold = lambda: not transfer.completion_edge
         await transfer.done.wait()
         edge = transfer.completion_edge
         env.sink.hold = False
         await env.bench.cycles(8)
+        env.sink.stall_probability = stall_probability
         taken = env.sink.beats[beats_before]
         assert taken.edge == edge + 1 and (taken.bit | taken.reliability << 4, taken.discontinuity
                                            | taken.locked << 1) == presented, \
