@@ -102,16 +102,9 @@ Weaknesses
   pulling it low does not change it. It may be a flop whose reset comes only from an edge of a synchronized
   reset, which Verilator does not give when the random initial value is already 0. The ARTM flush test uses
   seed 215 instead.
-* ``ctrl_chan_drop_clear`` is decoded from APB without a register and fans out to every channel. It meets
-  timing in the placed control unit with 74 ps to spare, which a full layout may not keep.
-* With the aid settings, ``test_cw_demod[channel_reset_and_off]`` saw the beat waiting on ``m_axis`` taken
-  one clock edge later than the test expects at the OFF step (the soft-reset step passed). The cause is not
-  known. The test passes with the default settings.
 * The parity check bound to the ACS cannot see a parity flip, so it learns the flip bit from every symbol
   with the flush flag and checks the parity of the other symbols only. The interpolator's checker follows
   the flip events and checks every symbol.
-* The bound checkers arm only after they have seen ``rst_n`` go from high to low, or low for three clock
-  edges, so a shorter first reset runs without them.
 * A carrier phase step of 45 degrees or more in SOQPSK-TG tracking can turn the trellis by a quarter turn. In
   the model, steps of 45 and 57 degrees at 20 dB each cost one of two seeds a lock loss, while 30 degree steps
   settle in about 220 symbols without one, so ``test_cw_demod[tg_phase_step_in_tracking]`` uses 30 degrees.
