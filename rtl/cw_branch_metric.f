@@ -11,4 +11,5 @@ rtl/cw_branch_metric_pcmfm.sv
 rtl/cw_branch_metric_decision.sv
 rtl/cw_branch_metric.sv
 // sva
+rtl/sva/cw_checker_arm.sv
 rtl/sva/cw_branch_metric_checker.sv
