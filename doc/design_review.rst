@@ -45,8 +45,10 @@ First review
        tag and each unit switches with the first record of the new epoch. Flushing changes end the old trellis
        with a final traceback.
      - ``test_detector.py`` runs depth changes with flushes and final tracebacks against an independent
-       Viterbi, and ``test_top.py::test_cw_demod[apply_without_flush]`` a live APPLY against the model. A
-       live mode change is not yet covered, because only SOQPSK runs at the top level.
+       Viterbi, ``test_top.py::test_cw_demod[apply_without_flush]`` a live APPLY against the model, and
+       ``[mode_and_depth_changes_live]`` APPLYs on a running channel from SOQPSK-MIL to ARTM to SOQPSK-TG and
+       from depth 48 to 16 and back, every bit against the model with each epoch placed at EPOCH_SYMBOL. The
+       PCM/FM stage of that test waits for the PCM/FM settings of the model package.
    * - R4
      - The sink stalls with a beat presented and software puts the channel in OFF or soft reset. TVALID drops
        without a handshake and FIFO bits vanish uncounted.

@@ -218,6 +218,14 @@ reach there. Everything else is tested at the top level.
        edge with ``rst_n`` high. Every run is checked against the model of a channel started from reset, and
        channel 0 keeps its trellis through the channel resets.
      - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[mode_and_depth_changes_live]``
+     - one running channel taken by live APPLYs from SOQPSK-MIL at 4 samples per symbol to ARTM at 8 and to
+       SOQPSK-TG at 4 (the input switches waveform at about the same time), then from depth 48 to 16 and back.
+       Every bit against the model with each epoch placed at EPOCH_SYMBOL, a new trellis at every APPLY.
+       Between the end of one epoch and the next APPLY, no ARTM or PCM/FM flop and no entry of the ACS decision
+       bank changes unless its own mode runs, and most of the ARTM flops and bank entries change in ARTM. The
+       PCM/FM stage is left out until the model package has PCM/FM settings.
+     - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[tg_real_time_source]``
      - SOQPSK-TG at 20 Msym/s and 4 samples per symbol from the discarding source of
        ``[real_time_source_through_holds]``. Fails today (:doc:`known_issues`).

@@ -48,6 +48,7 @@ TESTS = [
     ("top_power_state_tests", "slow_pulses_stall_input", 403),
     ("top_power_state_tests", "each_reset_in_traffic", 404),
     ("top_power_state_tests", "tg_real_time_source", 405),
+    ("top_power_state_tests", "mode_and_depth_changes_live", 406),
 ]
 
 # Tests listed as failing in doc/known_issues.rst, with the reason given there
