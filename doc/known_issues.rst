@@ -71,6 +71,8 @@ Tests not yet written
 ---------------------
 
 * A PCM/FM index far from 0.7 in the RTL. The model covers 0.55, 0.6, 0.8 and 0.9.
+* A live change into and out of PCM/FM. ``test_cw_demod[mode_and_depth_changes_live]`` takes the PCM/FM stage
+  as soon as the model package has PCM/FM settings, and runs SOQPSK-MIL, ARTM and SOQPSK-TG until then.
 
 Weaknesses
 ----------
