@@ -183,7 +183,7 @@ formal:
 	test -z "$$failed" || { echo "formal: failed:$$failed, logs in $(BUILD)/formal"; exit 1; }
 
 # BER of the bit-exact models against the float detectors, outside CI (the SOQPSK channel runs take about
-# 17 minutes on 3 processes)
+# 17 minutes on 3 processes, the PCM/FM channel run about 45 minutes on 2)
 BER_FLAGS ?= --bits 1000000
 
 ber:
@@ -191,6 +191,8 @@ ber:
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode soqpsk_mil soqpsk_tg
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode soqpsk_mil --sps 5.3 \
 	  --ebn0 9.0 --float-ebn0 8.5 8.75 9.25
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode pcm_fm --processes 2 \
+	  --float-ebn0 8.5
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.fixed_pcmfm $(BER_FLAGS)
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.fixed_artm $(BER_FLAGS)
 

@@ -10,15 +10,20 @@ from functools import lru_cache
 
 import numpy as np
 
-from . import channel, fixed_channel, fixed_settings, float_detector, pulses, waveforms
+from . import channel, fixed_channel, fixed_settings, float_detector, pcmfm, pulses, waveforms
 from .ber import ebn0_at
-from .fixed_common import MODE_SOQPSK_MIL, MODE_SOQPSK_TG
+from .fixed_common import MODE_PCMFM, MODE_SOQPSK_MIL, MODE_SOQPSK_TG
 
-MODE_CODES = {waveforms.SOQPSK_MIL: MODE_SOQPSK_MIL, waveforms.SOQPSK_TG: MODE_SOQPSK_TG}
+MODE_CODES = {waveforms.SOQPSK_MIL: MODE_SOQPSK_MIL, waveforms.SOQPSK_TG: MODE_SOQPSK_TG,
+              waveforms.PCM_FM: MODE_PCMFM}
 DEFAULT_POINTS = {
     waveforms.SOQPSK_MIL: (8.5, 9.0, 9.5),
     waveforms.SOQPSK_TG: (9.0, 9.5, 10.0),
+    waveforms.PCM_FM: (7.0, 7.5, 8.0),
 }
+
+# Record m of PCM/FM carries the bit of data symbol m - 2
+BIT_DELAY = {waveforms.PCM_FM: 2}
 
 TRANSMIT_SPS = 16
 MAX_PROCESSES = 3
@@ -58,6 +63,9 @@ class Point:
     ebn0_db: float
     samples_per_symbol: float = 4.0
     fixed: bool = True
+    index: float = waveforms.PCM_FM_NOMINAL_INDEX
+    table_index: float = waveforms.PCM_FM_NOMINAL_INDEX
+    acquire: bool = False
 
 
 @dataclass
@@ -103,6 +111,21 @@ def channel_config(mode, samples_per_symbol, adc_peak=ADC_PEAK):
 
 
 @lru_cache(maxsize=None)
+def pcmfm_channel_config(samples_per_symbol, table_index, acquire, adc_peak=ADC_PEAK):
+    """PCM/FM settings for the tables of table_index. With acquire the channel starts in FREQ_ACQ with the
+    normal dwells and thresholds, otherwise it goes straight to LOCKED as channel_config does."""
+    config = fixed_settings.pcmfm_config(table_index, samples_per_symbol, adc_peak=adc_peak)
+    if acquire:
+        return config
+    return config.copy(freq_dwell=1, lock_on_threshold=0, lock_off_threshold=0, track_dwell=1, fll_shift=31)
+
+
+@lru_cache(maxsize=None)
+def pcmfm_float_detector(table_index):
+    return pcmfm.PcmfmDetector(pcmfm.design_tables(table_index), traceback_depth=fixed_settings.TRACEBACK_DEPTH)
+
+
+@lru_cache(maxsize=None)
 def float_pulses(mode):
     return pulses.soqpsk_pulses(mode, float_detector.INTERPOLANTS_PER_SYMBOL)
 
@@ -110,6 +133,8 @@ def float_pulses(mode):
 def frame_rng(seed, point, frame):
     noise_key = 0 if math.isinf(point.ebn0_db) else round(100 * point.ebn0_db) % (1 << 32)
     key = [seed, MODE_CODES[point.mode], round(100 * point.samples_per_symbol), noise_key, frame]
+    if point.mode == waveforms.PCM_FM:
+        key.append(round(1000 * point.index))
     return np.random.default_rng(key)
 
 
@@ -125,7 +150,8 @@ def run_frame(point, frame, layout=FrameLayout(), seed=1, adc_peak=ADC_PEAK):
     start = time.process_time()
     rng = frame_rng(seed, point, frame)
     bits = rng.integers(0, 2, layout.symbols).astype(np.int8)
-    sent = waveforms.transmit(point.mode, bits, TRANSMIT_SPS)
+    pcm = point.mode == waveforms.PCM_FM
+    sent = waveforms.transmit(point.mode, bits, TRANSMIT_SPS, index=point.index if pcm else None)
     config = channel.ChannelConfig(output_sps=point.samples_per_symbol, adc_peak=None)
     received = channel.apply_channel(sent, config).samples
 
@@ -141,20 +167,30 @@ def run_frame(point, frame, layout=FrameLayout(), seed=1, adc_peak=ADC_PEAK):
 
     # float detector on ideal interpolants
     interpolants = float_detector.ideal_interpolants(received, point.samples_per_symbol)
-    detector = float_detector.SoqpskPamDetector(float_pulses(point.mode), fixed_settings.TRACEBACK_DEPTH)
-    decided = detector.detect(interpolants, bits.size).bits
+    if pcm:
+        decided = pcmfm_float_detector(point.table_index).detect(interpolants, bits.size).bits
+    else:
+        detector = float_detector.SoqpskPamDetector(float_pulses(point.mode), fixed_settings.TRACEBACK_DEPTH)
+        decided = detector.detect(interpolants, bits.size).bits
     tally.float_errors = int(np.count_nonzero(decided[counted] != bits[counted]))
 
     # bit-exact channel on the ADC codes of the same signal
     if point.fixed:
         codes, tally.adc_clips = channel.adc(received, adc_peak)
         samples = list(zip(codes.real.astype(np.int64).tolist(), codes.imag.astype(np.int64).tolist()))
-        config = channel_config(point.mode, point.samples_per_symbol, adc_peak)
-        result = fixed_channel.run_channel(samples, config, fixed_settings.coefficient_image(), trace=False)
-        last = counted.stop - 1
+        if pcm:
+            config = pcmfm_channel_config(point.samples_per_symbol, point.table_index, point.acquire, adc_peak)
+            short = config.tap_count[0] < fixed_settings.PCMFM_FULL_WINDOWS[0]
+            image = fixed_settings.pcmfm_coefficient_image(short)
+        else:
+            config = channel_config(point.mode, point.samples_per_symbol, adc_peak)
+            image = fixed_settings.coefficient_image()
+        result = fixed_channel.run_channel(samples, config, image, trace=False)
+        delay = BIT_DELAY.get(point.mode, 0)
+        last = counted.stop - 1 + delay
         if len(result.bits) <= last or result.bits[last].symbol != last:
             raise RuntimeError(f"{point}, frame {frame}: symbol {last} was not handed out as bit {last}")
-        output = result.bit_values[counted]
+        output = result.bit_values[counted.start + delay : counted.stop + delay]
         errors = {slip: int(np.count_nonzero(output != bits[counted.start + slip : counted.stop + slip]))
                   for slip in SLIPS}
         slip = min(SLIPS, key=lambda slip: (errors[slip], abs(slip)))
@@ -275,7 +311,14 @@ def main(argv=None):
     parser.add_argument("--processes", type=int, default=MAX_PROCESSES, choices=range(1, MAX_PROCESSES + 1))
     parser.add_argument("--target", type=float, default=1e-4)
     parser.add_argument("--tolerance", type=float, default=0.25)
+    parser.add_argument("--index", type=float, default=waveforms.PCM_FM_NOMINAL_INDEX,
+                        help="PCM/FM modulation index of the signal")
+    parser.add_argument("--table-index", type=float, help="PCM/FM index of the tables (default --index)")
+    parser.add_argument("--acquire", action="store_true",
+                        help="PCM/FM: acquire with the normal sequencer settings instead of starting in LOCKED")
     args = parser.parse_args(argv)
+    table_index = args.index if args.table_index is None else args.table_index
+    extra = dict(index=args.index, table_index=table_index, acquire=args.acquire)
 
     layout = FrameLayout(args.frame_symbols, args.settle, TAIL_SYMBOLS, min(PREAMBLE_SYMBOLS, args.settle))
     if layout.counted <= 0:
@@ -283,8 +326,9 @@ def main(argv=None):
     points = []
     for mode in args.mode:
         fixed = args.ebn0 if args.ebn0 else DEFAULT_POINTS[mode]
-        points += [Point(mode, ebn0, args.sps) for ebn0 in fixed]
-        points += [Point(mode, ebn0, args.sps, fixed=False) for ebn0 in args.float_ebn0 if ebn0 not in fixed]
+        points += [Point(mode, ebn0, args.sps, **extra) for ebn0 in fixed]
+        points += [Point(mode, ebn0, args.sps, fixed=False, **extra) for ebn0 in args.float_ebn0
+                   if ebn0 not in fixed]
 
     print(f"{int(args.bits)} bits per point in frames of {layout.symbols} symbols, noise from symbol "
           f"{layout.preamble}, symbols {layout.settle} to {layout.symbols - layout.tail - 1} counted, "

@@ -6,6 +6,7 @@ import numpy as np
 
 from .fixed_common import (
     FEEDBACK_GAP,
+    MODE_PCMFM,
     LOOP_DELAY,
     MAX_TAPS,
     TAP_WINDOW_MAX,
@@ -32,6 +33,75 @@ from .fixed_detector import (
     window_end,
 )
 from .fixed_front import Agc, DcRemover, FrequencyAcquisition, InterpolatorCounter, farrow
+from .fixed_pcmfm import PcmfmRegisters, PcmfmTrellis, pcmfm_predecessor
+
+
+# Trellis units, one per mode. step() takes the MF record of a symbol and returns the decisions, margins, best
+# state, C and e_t. bits() maps a traced state and its decision to the output bits of that symbol.
+
+
+@dataclass
+class TrellisStep:
+    decisions: tuple
+    margins: tuple
+    best_state: int
+    decision: int
+    correlation: tuple
+    timing_error: int
+
+
+class SoqpskUnit:
+    def __init__(self):
+        self.trellis = SoqpskTrellis()
+
+    def flush(self):
+        self.trellis = SoqpskTrellis()
+
+    def step(self, record, config, tag):
+        y0, y1, _, y_el = record
+        return self.trellis.step(y0, y1, y_el, config.margin_shift)
+
+    @staticmethod
+    def predecessor(state, decision):
+        return SoqpskTrellis.predecessor(state, decision)
+
+    @staticmethod
+    def bits(state, decision):
+        return (1 - decision,)
+
+
+class PcmfmUnit:
+    """Keeps its record delay lines from the channel start on, because a flush only restarts the trellis."""
+
+    def __init__(self):
+        self.trellis = PcmfmTrellis(None)
+        self.fields = None
+
+    def flush(self):
+        self.trellis.flush()
+
+    def step(self, record, config, tag):
+        fields = (tuple(config.pcmfm_feed_forward), tuple(tuple(z) for z in config.pcmfm_expected),
+                  tuple(config.pcmfm_energy), config.pcmfm_phase_step)
+        if fields != self.fields:
+            self.fields = fields
+            self.trellis.registers = PcmfmRegisters(np.array(fields[0], dtype=np.int64),
+                                                    np.array(fields[1], dtype=np.int64),
+                                                    np.array(fields[2], dtype=np.int64), fields[3])
+        y, _, _, y_el = record
+        out = self.trellis.step(np.array([y], dtype=np.int64), np.array([y_el], dtype=np.int64),
+                                config.margin_shift)
+        return TrellisStep(tuple(int(d) for d in out.decisions[0]), tuple(int(m) for m in out.margins[0]),
+                           int(out.best_state[0]), int(out.decision[0]),
+                           (int(out.correlation[0, 0]), int(out.correlation[0, 1])), int(out.timing_error[0]))
+
+    @staticmethod
+    def predecessor(state, decision):
+        return pcmfm_predecessor(state, decision)
+
+    @staticmethod
+    def bits(state, decision):
+        return (state >> 1,)
 
 
 @dataclass
@@ -189,6 +259,8 @@ class FixedChannel:
         self.next_record = 0
         self.trellis = None
         self.survivor = None
+        self.pcmfm = PcmfmUnit()
+        self.pulse_cache = {}
         self.loops = SyncLoops()
         self.sequencer = Sequencer()
         self.bits = []
@@ -330,9 +402,17 @@ class FixedChannel:
 
     # symbol path
 
+    def _pulses(self, m):
+        key = (self.symbol_epoch[m], self.tags[m].parity)
+        taps = self.pulse_cache.get(key)
+        if taps is None:
+            _, config, coefficients, _ = self.symbol_configs[key[0]]
+            taps = pulse_taps(coefficients, config, key[1])
+            self.pulse_cache[key] = taps
+        return taps
+
     def _record_length(self, m):
-        _, config, coefficients, _ = self.symbol_configs[self.symbol_epoch[m]]
-        return window_end(pulse_taps(coefficients, config, self.tags[m].parity))
+        return window_end(self._pulses(m))
 
     def _records_ready(self, k):
         while self.next_record < len(self.tags):
@@ -351,20 +431,20 @@ class FixedChannel:
                 self._enter_freq_acq()
                 self.sequencer.restart()
 
-        taps = pulse_taps(coefficients, config, tag.parity)
+        taps = self._pulses(n)
         if max(len(t) for _, t in taps) > MAX_TAPS or window_end(taps) > TAP_WINDOW_MAX:
             raise ValueError("tap count above 32 or a window past interpolant 40")
         record = mf_record(self.xi, self.xq, n, taps, config.mf_shift)
-        y0, y1, _, y_el = record
 
         # new trellis
         if tag.flush:
             if self.survivor is not None:
                 self._hand_out(self.survivor.final(), n)
-            self.trellis = SoqpskTrellis()
-            self.survivor = Survivor(n, config.traceback_depth)
+            self.trellis = self._trellis_unit(config.mode)
+            self.trellis.flush()
+            self.survivor = Survivor(n, config.traceback_depth, self.trellis.predecessor)
 
-        acs = self.trellis.step(y0, y1, y_el, config.margin_shift)
+        acs = self.trellis.step(record, config, tag)
         state = self.sequencer.state
         locked = int(state == SEQ_LOCKED)
         self.survivor.store(acs.decisions, acs.margins, locked, acs.best_state)
@@ -404,13 +484,20 @@ class FixedChannel:
             trace.lock_metric.append(lock_metric)
             trace.events.append(correction)
 
+    def _trellis_unit(self, mode):
+        if mode == MODE_PCMFM:
+            return self.pcmfm
+        return SoqpskUnit()
+
     def _enter_freq_acq(self):
         self.loops.phase_integrator = 0
 
     def _hand_out(self, traced, trigger):
         for symbol, state, decision, margin, locked, first in traced:
-            self.bits.append(OutputBit(bit=1 - decision, reliability=margin, locked=locked,
-                                       discontinuity=int(first), symbol=symbol, state=state, trigger=trigger))
+            for index, bit in enumerate(self.trellis.bits(state, decision)):
+                self.bits.append(OutputBit(bit=bit, reliability=margin, locked=locked,
+                                           discontinuity=int(first and index == 0), symbol=symbol, state=state,
+                                           trigger=trigger))
 
     def result(self):
         return ChannelResult(

@@ -174,6 +174,10 @@ class ChannelConfig:
     lock_on_threshold: int = 0
     lock_off_threshold: int = 0
     ebn0_window_log2: int = 0
+    pcmfm_feed_forward: list = field(default_factory=lambda: [0] * 7)
+    pcmfm_expected: list = field(default_factory=lambda: [[0, 0] for _ in range(8)])
+    pcmfm_energy: list = field(default_factory=lambda: [0] * 8)
+    pcmfm_phase_step: int = 0
 
     @classmethod
     def from_dict(cls, values):
@@ -185,16 +189,23 @@ class ChannelConfig:
 
     def as_dict(self):
         values = {f.name: getattr(self, f.name) for f in fields(self)}
-        values["tap_count"] = list(self.tap_count)
-        values["tap_start"] = list(self.tap_start)
+        for name in LIST_FIELDS:
+            values[name] = _copy_list(values[name])
         return values
 
     def copy(self, **changes):
         changed = replace(self, **changes)
-        for name in ("tap_count", "tap_start"):
+        for name in LIST_FIELDS:
             if name not in changes:
-                setattr(changed, name, list(getattr(self, name)))
+                setattr(changed, name, _copy_list(getattr(self, name)))
         return changed
+
+
+LIST_FIELDS = ("tap_count", "tap_start", "pcmfm_feed_forward", "pcmfm_expected", "pcmfm_energy")
+
+
+def _copy_list(values):
+    return [list(v) if isinstance(v, (list, tuple)) else v for v in values]
 
 
 FLUSHING_FIELDS = ("mode", "counter_step", "counter_reciprocal", "tap_count", "tap_start", "mf_shift",

@@ -351,9 +351,10 @@ class OutputBit:
 class Survivor:
     """Decisions of one trellis, block traceback and the final traceback at a flush."""
 
-    def __init__(self, first_symbol, depth):
+    def __init__(self, first_symbol, depth, predecessor=None):
         self.first_symbol = first_symbol
         self.depth = depth
+        self.predecessor = SoqpskTrellis.predecessor if predecessor is None else predecessor
         self.decisions = []
         self.margins = []
         self.locked = []
@@ -385,7 +386,7 @@ class Survivor:
         for index in range(r, self.handed_out - 1, -1):
             if index <= last:
                 path[index] = state
-            state = SoqpskTrellis.predecessor(state, self.decisions[index][state])
+            state = self.predecessor(state, self.decisions[index][state])
         out = []
         for index in range(self.handed_out, last + 1):
             state = path[index]

@@ -1,13 +1,15 @@
-"""Coefficient images and register settings for SOQPSK, shared by the model tests and the top-level testbench."""
+"""Coefficient images and register settings, shared by the model tests and the top-level testbench."""
 
 import math
+from dataclasses import dataclass
 from functools import lru_cache
 
 import numpy as np
 
-from . import pulses, waveforms
+from . import fixed_pcmfm, pcmfm, pulses, waveforms
 from .fixed_common import (
     COUNTER_ONE,
+    MODE_PCMFM,
     MODE_SOQPSK_MIL,
     MODE_SOQPSK_TG,
     MODE_SLOTS,
@@ -210,43 +212,61 @@ def soqpsk_config(mode=MODE_SOQPSK_MIL, samples_per_symbol=4, adc_peak=ADC_PEAK,
                   **overrides):
     """Register values for an SOQPSK channel with both loops closed."""
     scales = detector_scales(mode)
-    correlation = scales["correlation"]
-    slope = scales["timing_slope"]
+    acquisition = {name: globals()[name] for name in AID_SETTINGS}
+    if frequency_aid:
+        acquisition.update(AID_SETTINGS)
+    values = loop_registers(scales["correlation"], scales["timing_slope"], samples_per_symbol, adc_peak,
+                            acquisition)
+    values.update(
+        mode=mode,
+        tap_count=tap_counts(mode),
+        tap_start=tap_starts(mode),
+        mf_shift=scales["mf_shift"],
+    )
+    values.update(overrides)
+    return ChannelConfig.from_dict(values)
+
+
+def loop_registers(correlation, slope, samples_per_symbol, adc_peak, acquisition):
+    """Front end, loop, sequencer and output fields for a detector whose decided correlation averages
+    `correlation` and whose e_t grows by `slope` per symbol of late sampling."""
     sps = samples_per_symbol
     step, reciprocal = counter_registers(sps)
+    targets = dict(PHASE_KP_ACQ=PHASE_KP_ACQ, TIMING_KP_ACQ=TIMING_KP_ACQ, TIMING_KP_TRK=TIMING_KP_TRK,
+                   PHASE_DAMPING_ACQ=PHASE_DAMPING_ACQ, TIMING_KI_ACQ=TIMING_KI_ACQ, TRACK_DWELL=TRACK_DWELL,
+                   LOCK_SHIFT=LOCK_SHIFT, LOCK_OFF=LOCK_OFF, FLL_GAIN=FLL_GAIN)
+    targets.update(acquisition)
+    acquisition = targets
 
     # One unit of mantissa * 2^-shift is the loop gain per symbol of that register.
     # Phase: C_q = |C| phi, step in 2^-32 turn, integrator added once per sample.
     phase_unit = 2 * math.pi * correlation * 2.0**16 / 2.0**32
     # Timing: e_t = slope tau, a counter kick K moves every later interpolant by K / 2^33 symbols.
     timing_unit = slope * 2.0**16 / 2.0**33
-    phase_kp_acq = gain_code(PHASE_KP_ACQ, phase_unit)
-    phase_ki_acq = gain_code(integral_gain(PHASE_KP_ACQ, PHASE_DAMPING_ACQ), phase_unit * sps)
-    acquisition = {name: globals()[name] for name in AID_SETTINGS}
-    if frequency_aid:
-        acquisition.update(AID_SETTINGS)
+    phase_kp_acq = gain_code(acquisition["PHASE_KP_ACQ"], phase_unit)
+    phase_ki_acq = gain_code(integral_gain(acquisition["PHASE_KP_ACQ"], acquisition["PHASE_DAMPING_ACQ"]),
+                             phase_unit * sps)
     phase_kp_trk = gain_code(acquisition["PHASE_KP_TRK"], phase_unit)
     phase_ki_trk = gain_code(integral_gain(acquisition["PHASE_KP_TRK"]), phase_unit * sps)
     # Frequency aid: the folded cross product of two decided correlations is |C|^2 2 pi f / 2^14 for f in
     # cycles per symbol, and the integrator is added once per sample.
     frequency_unit = 2.0**16 * correlation**2 * 2 * math.pi * sps / 2.0**46
     phase_kf_acq = gain_code(acquisition["FREQ_AID_GAIN"], frequency_unit)
-    timing_kp_acq = gain_code(TIMING_KP_ACQ, timing_unit)
-    timing_ki_acq = gain_code(TIMING_KI_ACQ, timing_unit * sps)
-    timing_kp_trk = gain_code(TIMING_KP_TRK, timing_unit)
-    timing_ki_trk = gain_code(integral_gain(TIMING_KP_TRK), timing_unit * sps)
+    timing_kp_acq = gain_code(acquisition["TIMING_KP_ACQ"], timing_unit)
+    timing_ki_acq = gain_code(acquisition["TIMING_KI_ACQ"], timing_unit * sps)
+    timing_kp_trk = gain_code(acquisition["TIMING_KP_TRK"], timing_unit)
+    timing_ki_trk = gain_code(integral_gain(acquisition["TIMING_KP_TRK"]), timing_unit * sps)
 
     # FLL: e_j is about A^2 * 2 pi * f for a residual f in cycles per sample
     fll_unit = AGC_REFERENCE * 2 * math.pi * 2.0**16 / 2.0**32
-    fll_shift = int(round(math.log2(fll_unit / FLL_GAIN)))
+    fll_shift = int(round(math.log2(fll_unit / acquisition["FLL_GAIN"])))
 
     # AGC: d(power)/d(gain code) is about 2 * reference / gain
     gain_nominal = int(round(AGC_AMPLITUDE / adc_peak * 4096))
     agc_slope = 2 * AGC_REFERENCE / gain_nominal
     decay_shift = int(round(math.log2(agc_slope / 0.1)))
 
-    values = dict(
-        mode=mode,
+    return dict(
         dc_shift=0,
         agc_enable=1,
         agc_gain_init=gain_nominal,
@@ -262,9 +282,6 @@ def soqpsk_config(mode=MODE_SOQPSK_MIL, samples_per_symbol=4, adc_peak=ADC_PEAK,
         counter_step=step,
         counter_reciprocal=reciprocal,
         parity_offset=0,
-        tap_count=tap_counts(mode),
-        tap_start=tap_starts(mode),
-        mf_shift=scales["mf_shift"],
         traceback_depth=TRACEBACK_DEPTH,
         margin_shift=max(0, int(round(math.log2(correlation))) - 2),
         phase_kp_acq_mant=phase_kp_acq[0],
@@ -288,14 +305,12 @@ def soqpsk_config(mode=MODE_SOQPSK_MIL, samples_per_symbol=4, adc_peak=ADC_PEAK,
         freq_dwell=acquisition["FREQ_DWELL"],
         phase_dwell=acquisition["PHASE_DWELL"],
         freq_aid_dwell=acquisition["FREQ_AID_DWELL"],
-        track_dwell=TRACK_DWELL,
-        lock_shift=LOCK_SHIFT,
+        track_dwell=acquisition["TRACK_DWELL"],
+        lock_shift=acquisition["LOCK_SHIFT"],
         lock_on_threshold=int(round(acquisition["LOCK_ON"] * correlation)),
-        lock_off_threshold=int(round(LOCK_OFF * correlation)),
+        lock_off_threshold=int(round(acquisition["LOCK_OFF"] * correlation)),
         ebn0_window_log2=8,
     )
-    values.update(overrides)
-    return ChannelConfig.from_dict(values)
 
 
 def quick_lock(config):
@@ -310,3 +325,137 @@ def open_loop(config):
     zero = {name: 0 for name in config.as_dict() if name.endswith("_mant")}
     return config.copy(agc_enable=0, fll_shift=31, freq_dwell=0, phase_dwell=0xFFFF,
                        lock_on_threshold=(1 << 20) - 1, **zero)
+
+
+# PCM/FM
+
+# At 20 Msym/s the MF bank has too few products per symbol for two 32-tap windows, so software writes the
+# centre 24 taps of the SRC filter and the centre 20 of its early-late pulse. A window off centre would bias
+# the timing error.
+PCMFM_FULL_WINDOWS = (32, 32)
+PCMFM_SHORT_WINDOWS = (24, 20)
+PCMFM_SLOTS = (6, 7)
+
+# Loop targets and dwells of PCM/FM, chosen with the lock sweep of cwmodel.pcmfm_lock
+PCMFM_ACQUISITION = dict(FREQ_AID_GAIN=0.015, FREQ_AID_DWELL=250, FREQ_DWELL=300, PHASE_DWELL=650, LOCK_ON=0.6,
+                         PHASE_KP_TRK=0.01)
+
+
+@dataclass(frozen=True)
+class PcmfmFilters:
+    src: object
+    slots: dict
+    tap_count: tuple
+    tap_start: tuple
+    tap_scale: float
+    mf_shift: int
+
+
+@lru_cache(maxsize=None)
+def pcmfm_filters(short=False):
+    """SRC and early-late windows in slots 6 and 7. The design filter of a short window is the window itself,
+    so the tables match the records the channel computes."""
+    full = pcmfm.src_filter()
+    images, scale = pcmfm.coefficient_images(full)
+    counts = PCMFM_SHORT_WINDOWS if short else PCMFM_FULL_WINDOWS
+    offsets = [(taps.size - count) // 2 for taps, count in zip((full.taps, full.early_late), counts)]
+    slots = {slot: tuple(int(t) for t in images[slot][offset : offset + count])
+             for slot, offset, count in zip(PCMFM_SLOTS, offsets, counts)}
+    starts = tuple(full.start + offset for offset in offsets)
+    src = pcmfm.SrcFilter(full.samples_per_symbol, full.rolloff, full.taps[offsets[0] : offsets[0] + counts[0]],
+                          full.early_late[offsets[1] : offsets[1] + counts[1]], starts[0])
+    mf_shift = fixed_pcmfm.mf_shift_for(np.array(slots[6]))
+    return PcmfmFilters(src, slots, counts, starts, float(scale), mf_shift)
+
+
+def pcmfm_coefficient_slots(short=False):
+    return dict(pcmfm_filters(short).slots)
+
+
+def pcmfm_coefficient_image(short=False, with_soqpsk=True):
+    slots = coefficient_slots() if with_soqpsk else {}
+    slots.update(pcmfm_coefficient_slots(short))
+    return build_image(slots)
+
+
+@lru_cache(maxsize=None)
+def pcmfm_tables(index, short=False):
+    return pcmfm.design_tables(index, pcmfm_filters(short).src)
+
+
+@lru_cache(maxsize=None)
+def pcmfm_detector_registers(index=waveforms.PCM_FM_NOMINAL_INDEX, short=False, amplitude=AGC_AMPLITUDE):
+    filters = pcmfm_filters(short)
+    record_gain = amplitude * filters.tap_scale / 2**filters.mf_shift
+    return fixed_pcmfm.pcmfm_registers(pcmfm_tables(index, short), record_gain)
+
+
+def pcmfm_fields(index=waveforms.PCM_FM_NOMINAL_INDEX, short=False, amplitude=AGC_AMPLITUDE):
+    registers = pcmfm_detector_registers(index, short, amplitude)
+    return dict(
+        pcmfm_feed_forward=[int(v) for v in registers.feed_forward],
+        pcmfm_expected=[[int(v) for v in pair] for pair in registers.expected],
+        pcmfm_energy=[int(v) for v in registers.energy],
+        pcmfm_phase_step=int(registers.phase_step),
+    )
+
+
+def _pcmfm_decided_values(index, short, delay, num_symbols=600, oversample=16, seed=7):
+    """C and e_t of the bit-exact detector on a clean signal sampled `delay` symbols late."""
+    filters = pcmfm_filters(short)
+    rng = np.random.default_rng(seed)
+    bits = rng.integers(0, 2, num_symbols).astype(np.int8)
+    sps = INTERPOLANTS_PER_SYMBOL * oversample
+    sent = waveforms.transmit(waveforms.PCM_FM, bits, sps, index=index).samples
+    shift = int(round(delay * sps))
+    positions = np.arange(sent.size // oversample) * oversample + shift
+    inside = (positions >= 0) & (positions < sent.size)
+    x = np.zeros(positions.size, dtype=complex)
+    x[inside] = sent[positions[inside]]
+    interpolants = fixed_pcmfm.quantize(x[None], AGC_AMPLITUDE)
+    count = num_symbols - 12
+    y = fixed_pcmfm.matched_filter(interpolants, filters.slots[6], filters.tap_start[0], filters.mf_shift, count)
+    y_el = fixed_pcmfm.matched_filter(interpolants, filters.slots[7], filters.tap_start[1], filters.mf_shift,
+                                      count)
+    run = fixed_pcmfm.run_pcmfm(y, y_el, pcmfm_detector_registers(index, short))
+    steps = run.steps[32:]
+    correlation = np.array([step.correlation[0] for step in steps], dtype=float)
+    timing = np.array([step.timing_error[0] for step in steps], dtype=float)
+    return correlation[:, 0] + 1j * correlation[:, 1], timing
+
+
+@lru_cache(maxsize=None)
+def pcmfm_scales(index=waveforms.PCM_FM_NOMINAL_INDEX, short=False):
+    correlations, _ = _pcmfm_decided_values(index, short, 0.0)
+    step = 1 / 32
+    _, late = _pcmfm_decided_values(index, short, step)
+    _, early = _pcmfm_decided_values(index, short, -step)
+    return {
+        "correlation": float(np.mean(correlations.real)),
+        "timing_slope": float((np.mean(late) - np.mean(early)) / (2 * step)),
+        "mf_shift": pcmfm_filters(short).mf_shift,
+    }
+
+
+def pcmfm_config(index=waveforms.PCM_FM_NOMINAL_INDEX, samples_per_symbol=4, short=None, adc_peak=ADC_PEAK,
+                 acquisition=None, **overrides):
+    """Register values for a PCM/FM channel with both loops closed. The short windows are the default at 4
+    samples per symbol (20 Msym/s), the full ones at lower rates."""
+    if short is None:
+        short = samples_per_symbol <= 4
+    scales = pcmfm_scales(index, short)
+    targets = {name: globals()[name] for name in AID_SETTINGS}
+    targets.update(PCMFM_ACQUISITION)
+    if acquisition:
+        targets.update(acquisition)
+    filters = pcmfm_filters(short)
+    values = loop_registers(scales["correlation"], scales["timing_slope"], samples_per_symbol, adc_peak, targets)
+    values.update(
+        mode=MODE_PCMFM,
+        tap_count=[filters.tap_count[0], 0, 0, filters.tap_count[1]],
+        tap_start=[filters.tap_start[0], 0, 0, filters.tap_start[1]],
+        mf_shift=filters.mf_shift,
+        **pcmfm_fields(index, short),
+    )
+    values.update(overrides)
+    return ChannelConfig.from_dict(values)

@@ -1,4 +1,4 @@
-"""Received SOQPSK signals and channel settings shared by the top-level tests and their model runs."""
+"""Received signals and channel settings shared by the top-level tests and their model runs."""
 
 from dataclasses import dataclass, field
 
@@ -23,9 +23,10 @@ class Signal:
 
 
 def soqpsk_signal(num_symbols, seed, mode=waveforms.SOQPSK_MIL, ebn0_db=None, frequency_offset=0.0,
-                  rate_error_ppm=0.0, carrier_phase=None, timing_offset=None, phase_step=None):
-    """12-bit samples of a random SOQPSK frame. Phase and timing are drawn from the seed when not given.
-    phase_step = (symbol, radians) turns the carrier from that symbol on."""
+                  rate_error_ppm=0.0, carrier_phase=None, timing_offset=None, phase_step=None,
+                  samples_per_symbol=SAMPLES_PER_SYMBOL, index=None):
+    """12-bit samples of a random frame (SOQPSK unless mode says otherwise). Phase and timing are drawn from
+    the seed when not given. phase_step = (symbol, radians) turns the carrier from that symbol on."""
     rng = np.random.default_rng(seed)
     bits = rng.integers(0, 2, num_symbols).astype(np.int8)
     if carrier_phase is None:
@@ -34,15 +35,21 @@ def soqpsk_signal(num_symbols, seed, mode=waveforms.SOQPSK_MIL, ebn0_db=None, fr
         timing_offset = float(rng.uniform(0, 1))
     impairments = dict(carrier_phase=carrier_phase, frequency_offset=frequency_offset, timing_offset=timing_offset,
                        rate_error_ppm=rate_error_ppm, ebn0_db=ebn0_db)
-    sent = waveforms.transmit(mode, bits, 16)
-    config = channel.ChannelConfig(output_sps=SAMPLES_PER_SYMBOL, seed=seed, adc_peak=None, **impairments)
+    sent = waveforms.transmit(mode, bits, 16, index=index)
+    config = channel.ChannelConfig(output_sps=samples_per_symbol, seed=seed, adc_peak=None, **impairments)
     received = channel.apply_channel(sent, config, rng).samples
     if phase_step is not None:
         symbol, radians = phase_step
-        received[symbol * SAMPLES_PER_SYMBOL :] *= np.exp(1j * radians)
+        received[symbol * samples_per_symbol :] *= np.exp(1j * radians)
     codes, _ = channel.adc(received, fixed_settings.ADC_PEAK)
     words = [fixed_common.pack_axis_word(int(s.real), int(s.imag)) for s in codes]
-    return Signal(bits, words, SAMPLES_PER_SYMBOL, impairments)
+    return Signal(bits, words, samples_per_symbol, impairments)
+
+
+def pcmfm_signal(num_symbols, seed, index=waveforms.PCM_FM_NOMINAL_INDEX, samples_per_symbol=SAMPLES_PER_SYMBOL,
+                 **impairments):
+    return soqpsk_signal(num_symbols, seed, mode=waveforms.PCM_FM, index=index,
+                         samples_per_symbol=samples_per_symbol, **impairments)
 
 
 def channel_config(**overrides):
@@ -60,3 +67,17 @@ def coefficient_image():
 
 def model(words, config, epochs=()):
     return fixed_channel.run_channel(words, config, coefficient_image(), epochs=epochs)
+
+
+def pcmfm_config(index=waveforms.PCM_FM_NOMINAL_INDEX, samples_per_symbol=SAMPLES_PER_SYMBOL, **overrides):
+    """PCM/FM settings, with the short windows of 20 Msym/s at 4 samples per symbol."""
+    return fixed_settings.pcmfm_config(index, samples_per_symbol, **overrides)
+
+
+def pcmfm_coefficient_image(short):
+    return fixed_settings.pcmfm_coefficient_image(short)
+
+
+def pcmfm_model(words, config, epochs=()):
+    short = config.tap_count[0] < fixed_settings.PCMFM_FULL_WINDOWS[0]
+    return fixed_channel.run_channel(words, config, pcmfm_coefficient_image(short), epochs=epochs)
