@@ -158,9 +158,10 @@ def recorded(test):
                     cases.write(f"\n## {test.__name__} (seed {os.environ.get('CW_TEST_SEED')})\n\n")
                     cases.write(f"{error}\n\n")
                     frames = traceback.extract_tb(error.__traceback__)
-                    where = [f for f in frames if f.filename.endswith("top_tests.py")]
+                    where = [f for f in frames if f.filename.endswith("_tests.py")]
                     if where:
-                        cases.write(f"Check at top_tests.py line {where[-1].lineno}: `{where[-1].line}`\n")
+                        name = os.path.basename(where[-1].filename)
+                        cases.write(f"Check at {name} line {where[-1].lineno}: `{where[-1].line}`\n")
             raise
 
     return wrapper

@@ -3,12 +3,22 @@
 import re
 from pathlib import Path
 
-from cwmodel.fixed_common import ChannelConfig
+from cwmodel.fixed_common import MODE_PCMFM, ChannelConfig
 
 HEADER = Path(__file__).resolve().parents[3] / "include" / "cw_demod_regs.h"
 
 DEFINE = re.compile(r"^\s*#define\s+(CW_\w+)(\(([^)]*)\))?\s+(.+?)\s*(/\*.*)?$")
 UNSIGNED_SUFFIX = re.compile(r"\b(0x[0-9A-Fa-f]+|\d+)[uU]\b")
+INDEXED = re.compile(r"^(\w+)\[(\d+)\]$")
+
+# Offsets of the detector table registers, used until the header defines them
+TABLE_OFFSETS = {
+    "CW_ARTM_ENERGY_GAIN_OFFSET": 0x080,
+    "CW_PCMFM_PHASE_STEP_OFFSET": 0x084,
+    "CW_PCMFM_FEED_FORWARD_OFFSET": 0x0A0,
+    "CW_PCMFM_EXPECTED_OFFSET": 0x0C0,
+    "CW_PCMFM_ENERGY_OFFSET": 0x0E0,
+}
 
 
 def _python_expression(text):
@@ -50,6 +60,8 @@ class RegisterMap:
         else:
             self.unparsed = []
         del namespace["__builtins__"]
+        for name, offset in TABLE_OFFSETS.items():
+            namespace.setdefault(name, offset)
         self.names = namespace
 
     def __getattr__(self, name):
@@ -73,7 +85,17 @@ class RegisterMap:
         return (word & mask) >> shift
 
     def channel_address(self, channel, register):
-        return self.CW_CHAN_BASE(channel) + self.names[f"CW_{register}_OFFSET"]
+        return self.CW_CHAN_BASE(channel) + self.offset(register)
+
+    def offset(self, register):
+        """Offset of REGISTER or of entry k of a table register written REGISTER[k], whether the header gives
+        the table as a macro of k or as its base."""
+        match = INDEXED.match(register)
+        if not match:
+            return self.names[f"CW_{register}_OFFSET"]
+        base = self.names[f"CW_{match.group(1)}_OFFSET"]
+        entry = int(match.group(2))
+        return base(entry) if callable(base) else base + 4 * entry
 
     def configuration_writes(self, config):
         """(register, value) pairs that program every shadow from a ChannelConfig."""
@@ -122,4 +144,17 @@ class RegisterMap:
              | f("LOCK_CTRL", "EBN0_WINDOW_LOG2", config.ebn0_window_log2)),
             ("LOCK_ON_THRESHOLD", f("LOCK_ON_THRESHOLD", "VALUE", config.lock_on_threshold)),
             ("LOCK_OFF_THRESHOLD", f("LOCK_OFF_THRESHOLD", "VALUE", config.lock_off_threshold)),
+            *self.pcmfm_writes(config),
         ]
+
+    def pcmfm_writes(self, config):
+        """The PCM/FM table registers, written only for a PCM/FM configuration so that the other modes run on a
+        register bank without them."""
+        if config.mode != MODE_PCMFM:
+            return []
+        writes = [("PCMFM_PHASE_STEP", config.pcmfm_phase_step & 0xFFFF)]
+        writes += [(f"PCMFM_FEED_FORWARD[{k}]", tap & 0xFFFF) for k, tap in enumerate(config.pcmfm_feed_forward)]
+        writes += [(f"PCMFM_EXPECTED[{e}]", (i & 0xFFFF) | ((q & 0xFFFF) << 16))
+                   for e, (i, q) in enumerate(config.pcmfm_expected)]
+        writes += [(f"PCMFM_ENERGY[{e}]", energy & 0xFFFF) for e, energy in enumerate(config.pcmfm_energy)]
+        return writes

@@ -31,7 +31,17 @@ TESTS = [
     ("top_tests", "input_pause_and_burst", 107),
     ("top_tests", "phase_step_in_tracking", 108),
     ("top_tests", "apply_without_flush", 109),
+    ("top_pcmfm_tests", "pcmfm_bit_identical_20_msym", 201),
+    ("top_pcmfm_tests", "pcmfm_bit_identical_low_rate", 202),
+    ("top_pcmfm_tests", "pcmfm_lock_from_random_start", 203),
+    ("top_pcmfm_tests", "pcmfm_index_0_55", 207),
+    ("top_pcmfm_tests", "pcmfm_index_0_9", 208),
+    ("top_pcmfm_tests", "pcmfm_throughput", 209),
 ]
+
+# Tests listed as failing in doc/known_issues.rst
+PCMFM_PENDING = "PCM/FM branch metrics, trellis and table registers are not yet in the RTL"
+EXPECTED_FAILURES = {name: PCMFM_PENDING for module, name, _ in TESTS if module == "top_pcmfm_tests"}
 
 _built = []
 
@@ -57,7 +67,15 @@ def build():
     _built.append(simulator)
 
 
-@pytest.mark.parametrize(("module", "testcase", "seed"), TESTS, ids=[name for _, name, _ in TESTS])
+def _parameters():
+    for module, name, seed in TESTS:
+        marks = []
+        if name in EXPECTED_FAILURES:
+            marks.append(pytest.mark.xfail(strict=False, reason=EXPECTED_FAILURES[name]))
+        yield pytest.param(module, name, seed, id=name, marks=marks)
+
+
+@pytest.mark.parametrize(("module", "testcase", "seed"), list(_parameters()))
 def test_cw_demod(module, testcase, seed):
     build()
     simulator = _built[0]
