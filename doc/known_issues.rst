@@ -8,7 +8,10 @@ reported as an expected failure, so it cannot fail CI, and it leaves this list w
 Failing tests
 -------------
 
-None at present.
+* The six PCM/FM top-level tests of ``dv/tb/top/top_pcmfm_tests.py`` (``test_cw_demod[pcmfm_*]``) fail,
+  because the RTL has no PCM/FM table registers yet (the first write, PCMFM_PHASE_STEP at 0x084, returns
+  PSLVERR) and gives zero branch metrics in PCM/FM. They are written from :doc:`numerics` and the model and
+  are marked as expected failures until the PCM/FM detector is in the RTL.
 
 Missed targets
 --------------
@@ -48,7 +51,6 @@ Tests not yet written
 
 * A mode change on a live channel, and a reacquisition that lands on the wrong ARTM parity. Both need a second
   mode in the RTL.
-* A PCM/FM index far from 0.7 in the RTL. The model covers 0.55, 0.6, 0.8 and 0.9.
 * Live traceback depth changes at the top level. The detector unit test runs them.
 * HOLD requested during a cache load at the top level. The MF bank unit test runs a load frozen by a stopped
   clock, and the channel keeps its clock on until the load ends.

@@ -36,7 +36,7 @@ Make targets
      - the mutant table against the test named in each row
      - rows of the units listed in ``dv/mutants/units_ci.txt``
    * - ``make ber``
-     - BER in the model, fixed point against floating point
+     - BER in the model, fixed point against floating point, for PCM/FM on the whole channel model
      - no
    * - ``make synth``, ``make pnr``
      - full-design synthesis, layout of one unit
@@ -105,12 +105,41 @@ reach there. Everything else is tested at the top level.
    * - ``dv/tb/top/test_top.py::test_cw_demod[apply_without_flush]``
      - a non-flushing APPLY of a new tracking gain in mid-traffic, bits identical to the model
      - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[pcmfm_bit_identical_20_msym]``
+     - PCM/FM at h = 0.7, 20 Msym/s with 4 samples per symbol and the short 24- and 20-tap windows, 4,000
+       symbols, loops closed, random input gaps and output stalls, every bit, reliability and flag against the
+       model, counters and status against the model
+     - bit identity
+   * - ``dv/tb/top/test_top.py::test_cw_demod[pcmfm_bit_identical_low_rate]``
+     - the same at 8 samples per symbol with the full 32-tap windows
+     - bit identity
+   * - ``dv/tb/top/test_top.py::test_cw_demod[pcmfm_lock_from_random_start]``
+     - PCM/FM at Eb/N0 12 dB, random phase and timing, four seeds at +2 % and +100 ppm, -2 % and -100 ppm,
+       +2 % and -100 ppm, -2 % and +100 ppm, bits against the model
+     - lock within 3,000 symbols
+   * - ``dv/tb/top/test_top.py::test_cw_demod[pcmfm_index_0_55]`` and ``[pcmfm_index_0_9]``
+     - PCM/FM at h = 0.55 and h = 0.9 with the tables software designs for that index, lock and bits against
+       the model
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[pcmfm_throughput]``
+     - PCM/FM at 20 Msym/s from a source that presents a sample every 6 cycles, no INPUT_STALL after the first
+       400 symbols, bits against the model
+     - cycles per symbol
    * - ``dv/tb/top/test_header.py``
      - the C register header compiles and every macro has a value
      - 
    * - ``dv/model/tests/``
      - the model itself: transmitters, precoders, PAM reconstruction, float detectors, fixed-point models against the float ones
      - 
+   * - ``dv/model/tests/test_fixed_channel_pcmfm.py``
+     - the PCM/FM channel model: register fields for h = 0.55, 0.7 and 0.9 at both window lengths, every trellis
+       step of the channel against ``cwmodel.fixed_pcmfm``, delay lines kept across a flush, table changes
+       without a flush, a mode switch from SOQPSK, lock and bits at three indexes
+     - 
+   * - ``python -m cwmodel.lock_fixed`` (outside CI)
+     - PCM/FM lock time of the bit-exact channel over random starts at Eb/N0 12 dB, 2 % carrier offset and
+       100 ppm
+     - lock within 3,000 symbols
 
 Formal proofs (``make formal``) are complete k-induction proofs, not bounded runs: the output buffer at its
 full 128 entries (order, nothing lost or duplicated, drop accounting, discontinuity, stream stability across a
@@ -128,8 +157,7 @@ Cases still to be written
 -------------------------
 
 These cases from the requirements and the design review have no test yet: a mode change on a live channel, a
-reacquisition that lands on the wrong ARTM parity, a PCM/FM index far from 0.7 in the RTL (the model covers
-0.55, 0.6, 0.8 and 0.9), live traceback depth changes at the top level, HOLD requested during a cache load at
+reacquisition that lands on the wrong ARTM parity, live traceback depth changes at the top level, HOLD requested during a cache load at
 the top level, and a real-time source that discards samples while TREADY is low. The power comparison is not
 yet run, because it needs an ARTM channel.
 

@@ -30,10 +30,10 @@ def received_words(num_symbols, seed, index, samples_per_symbol, ebn0_db, freque
 
 
 def run_start(job):
-    seed, index, sps, ebn0_db, corner, symbols, overrides = job
+    seed, index, table_index, sps, ebn0_db, corner, symbols, overrides = job
     frequency_offset, ppm = CORNERS[corner % len(CORNERS)]
     bits, words = received_words(symbols, seed, index, sps, ebn0_db, frequency_offset, ppm)
-    config = fixed_settings.pcmfm_config(index, sps, **overrides)
+    config = fixed_settings.pcmfm_config(table_index, sps, **overrides)
     short = config.tap_count[0] < fixed_settings.PCMFM_FULL_WINDOWS[0]
     result = fixed_channel.run_channel(words, config, fixed_settings.pcmfm_coefficient_image(short), trace=True)
     lock = result.first_locked_symbol()
@@ -55,6 +55,7 @@ def run_start(job):
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python -m cwmodel.lock_fixed", description=__doc__)
     parser.add_argument("--index", type=float, default=waveforms.PCM_FM_NOMINAL_INDEX)
+    parser.add_argument("--table-index", type=float, help="index of the tables (default --index)")
     parser.add_argument("--sps", type=int, default=4)
     parser.add_argument("--ebn0", type=float, default=12.0)
     parser.add_argument("--starts", type=int, default=50)
@@ -69,8 +70,9 @@ def main(argv=None):
     for item in args.set:
         name, value = item.split("=")
         overrides[name] = int(value)
-    jobs = [(args.seed + k, args.index, args.sps, args.ebn0, k, args.symbols, overrides) for k in range(args.starts)]
-    print(f"PCM/FM h = {args.index}, {args.sps} samples per symbol, Eb/N0 {args.ebn0} dB, {args.starts} starts, "
+    table_index = args.index if args.table_index is None else args.table_index
+    jobs = [(args.seed + k, args.index, table_index, args.sps, args.ebn0, k, args.symbols, overrides) for k in range(args.starts)]
+    print(f"PCM/FM h = {args.index}, tables for h = {table_index}, {args.sps} samples per symbol, Eb/N0 {args.ebn0} dB, {args.starts} starts, "
           f"overrides {overrides}")
     start = time.time()
     if args.processes == 1:
