@@ -48,6 +48,7 @@ class TrellisStep:
     decision: int
     correlation: tuple
     timing_error: int
+    metric_spread: int = None
 
 
 class SoqpskUnit:
@@ -62,7 +63,7 @@ class SoqpskUnit:
         return self.trellis.step(y0, y1, y_el, config.margin_shift)
 
     @staticmethod
-    def predecessor(state, decision):
+    def predecessor(state, decision, parity=0):
         return SoqpskTrellis.predecessor(state, decision)
 
     @staticmethod
@@ -96,7 +97,7 @@ class PcmfmUnit:
                            (int(out.correlation[0, 0]), int(out.correlation[0, 1])), int(out.timing_error[0]))
 
     @staticmethod
-    def predecessor(state, decision):
+    def predecessor(state, decision, parity=0):
         return pcmfm_predecessor(state, decision)
 
     @staticmethod
