@@ -122,8 +122,8 @@ reach there. Everything else is tested at the top level.
        the model
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[pcmfm_throughput]``
-     - PCM/FM at 20 Msym/s from a source that presents a sample every 6 cycles, no INPUT_STALL after the first
-       400 symbols, bits against the model
+     - PCM/FM at 20 Msym/s from a source that presents a sample every 6 cycles, no INPUT_STALL after lock
+       (800 symbols), bits against the model
      - cycles per symbol
    * - ``dv/tb/top/test_header.py``
      - the C register header compiles and every macro has a value

@@ -193,18 +193,20 @@ async def pcmfm_throughput(dut):
     env = TopEnv(dut, SEED, stall_probability=0.0)
     PacedSource(env.source)
     config = stimulus.pcmfm_config()
-    symbols = 2000
-    settle_symbols = 400
+    symbols = 2400
+    settle_symbols = 800
     signal = stimulus.pcmfm_signal(symbols, SEED, ebn0_db=15, frequency_offset=0.002)
     result = stimulus.pcmfm_model(signal.words, config)
+    lock = result.first_locked_symbol()
+    assert lock is not None and lock < settle_symbols, f"the model locks at symbol {lock}"
     await bring_up(env, config)
     env.source.send(signal.words)
 
-    # Clear the sticky status once the channel runs in steady state
+    # Clear the sticky status once the channel is locked and runs in steady state
     samples = stimulus.SAMPLES_PER_SYMBOL
     await env.bench.wait_for(lambda: len(env.source.accepted) >= settle_symbols * samples, 200_000,
                              f"{settle_symbols} symbols of input")
-    await env.write("STATUS", 0xFFFFFFFF)
+    await env.write("STATUS", env.regs.CW_STATUS_INPUT_STALL_MASK)
     first_edge, first_index, _ = env.source.accepted[-1]
     first_beats = len(env.sink.beats)
     await env.bench.wait_for(lambda: env.source.done, 1_000_000, "every input sample")
