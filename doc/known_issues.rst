@@ -56,6 +56,27 @@ Tests not yet written
   clock, and the channel keeps its clock on until the load ends.
 * A real-time source that discards samples while TREADY is low, to show a backlog always drains.
 
+Limits of this release
+----------------------
+
+* A PCM/FM channel decodes only the index its tables were designed for. Every survivor steps its feedback
+  phase by ``P`` per symbol while the signal steps by pi h, and the phase loop cannot follow the random walk
+  that the difference leaves, so a receiver left at the h = 0.7 tables has an error floor on any other index.
+  On the whole bit-exact channel with the loops in tracking, over about 1e5 bits a point:
+
+  ============== ======================= =======================
+  signal         BER at Eb/N0 = 10 dB    BER at Eb/N0 = 14 dB
+  ============== ======================= =======================
+  h = 0.6        1.2e-1                  1.0e-1
+  h = 0.8        5.8e-2                  5.0e-2
+  ============== ======================= =======================
+
+  BER 1e-4 is not reached at any Eb/N0, and the floating-point detector with the same tables has the same
+  floor. The figures come from ``python -m cwmodel.ber_fixed --mode pcm_fm --index 0.6 --table-index 0.7
+  --ebn0 10 14 --bits 100000`` and the same with ``--index 0.8``. Software must write the tables of the
+  signal's own index (``cwmodel.pcmfm.design_tables``), with which the model locks and decodes at 0.55 and
+  0.9 as it does at 0.7.
+
 Weaknesses
 ----------
 

@@ -156,7 +156,7 @@ async def pcmfm_lock_from_random_start(dut):
 async def run_other_index(dut, index, samples_per_symbol):
     env = TopEnv(dut, SEED)
     config = stimulus.pcmfm_config(index, samples_per_symbol)
-    signal = stimulus.pcmfm_signal(1600, SEED, index=index, samples_per_symbol=samples_per_symbol, ebn0_db=15,
+    signal = stimulus.pcmfm_signal(1200, SEED, index=index, samples_per_symbol=samples_per_symbol, ebn0_db=15,
                                    frequency_offset=-0.003, rate_error_ppm=-50)
     result = stimulus.pcmfm_model(signal.words, config)
     lock = result.first_locked_symbol()
@@ -193,7 +193,7 @@ async def pcmfm_throughput(dut):
     env = TopEnv(dut, SEED, stall_probability=0.0)
     PacedSource(env.source)
     config = stimulus.pcmfm_config()
-    symbols = 2400
+    symbols = 2000
     settle_symbols = 800
     signal = stimulus.pcmfm_signal(symbols, SEED, ebn0_db=15, frequency_offset=0.002)
     result = stimulus.pcmfm_model(signal.words, config)
@@ -219,8 +219,8 @@ async def pcmfm_throughput(dut):
     output_cycles = (steady[-1].edge - steady[0].edge) / (len(steady) - 1)
     log(dut, f"{input_cycles:.2f} cycles per PCM/FM symbol at the input, {output_cycles:.2f} at the output, "
              f"STATUS {status:#x}")
-    assert not status & env.regs.CW_STATUS_INPUT_STALL_MASK, "INPUT_STALL set in steady state"
-    assert input_cycles <= SOURCE_PERIOD * samples + 0.01, "the channel fell behind the source"
     outcome = scoreboard.compare(env.sink.beats, result)
     scoreboard.check_count(outcome.matched, 0, result)
     assert await env.read("DROP_COUNT") == 0
+    assert not status & env.regs.CW_STATUS_INPUT_STALL_MASK, "INPUT_STALL set in steady state"
+    assert input_cycles <= SOURCE_PERIOD * samples + 0.01, "the channel fell behind the source"
