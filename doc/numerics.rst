@@ -505,7 +505,12 @@ Let ``g`` be the record gain, the fixed-point record per unit of that floating-p
 * ``P = round(h * 2^15)``, for example 22938 for ``h = 0.7``.
 
 At ``h = 0.7`` and the AGC level (``V = 724``, ``mf_shift = 13``) the taps are -220, 435, -534, 1201, -2958,
-10669, 3468 and ``C_i`` averages about 7400. The rounding of ``P`` leaves a phase error of up to 2^-17 turn per
+10669, 3468 and ``C_i`` averages about 7400.
+
+The short windows of 20 Msym/s keep the centre of each pulse, taps 4 to 27 of the SRC filter with
+``tap_start = 6`` and taps 6 to 25 of the early-minus-late pulse with ``tap_start = 8``, and software designs
+the tables for the 24-tap SRC window (``cwmodel.fixed_settings.pcmfm_config``). A window off centre would
+bias ``e_t``. The rounding of ``P`` leaves a phase error of up to 2^-17 turn per
 symbol that adds up with the running sum of ``A``. The phase loop removes it like any slow carrier drift.
 
 Branch metrics and trellis, ARTM CPM
