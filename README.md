@@ -69,6 +69,8 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.05 dB (9.03 and 9.08 dB, about 1.0e6 bits a point) | `make ber` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.03 dB (9.36 and 9.39 dB) | `make ber` |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7 and ARTM CPM (detector models, no RTL yet) | within 0.25 dB | -0.003 dB and -0.001 dB (4.0e6 and 3.0e6 bits a point) | `make ber` (its detector-level PCM/FM and ARTM runs) |
+| Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7, whole bit-exact channel (short 20 Msym/s windows, loops in tracking from the first symbol) | within 0.25 dB | -0.15 dB (7.62 and 7.47 dB, 1.0e6 bits a point) | `make ber` (its PCM/FM channel run) |
+| PCM/FM lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, bit-exact model | within 3,000 symbols | 52 of 52 random starts at 4 samples per symbol (worst 1,333 symbols, median 690) and 24 of 24 at 8 (worst 1,306) | `python -m cwmodel.lock_fixed` (`--sps 8` for the second) |
 | Mutants | every row killed, at most two waived | 30 of 30 killed | `make mutants` |
 | Formal proofs | complete | 4 of 4 proved by k-induction | `make formal` |
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 573,751 cells, 72,912 flops, 83,159 um2 with 8 RAM macros, worst slack +180 ps before placement | `make synth`, then OpenSTA on its netlist |
