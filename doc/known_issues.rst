@@ -90,6 +90,10 @@ Weaknesses
 * When the trellis and the loops start on noisy symbols, the trellis can settle on a path one symbol late,
   and the timing loop then pulls the symbol clock fast while the lock metric stays high. In the model this
   spoiled about 1 frame in 204 at 9 dB with noise from the first symbol.
+* With the PCM/FM acquisition settings the channel does not hold lock near BER 1e-4. Started in FREQ_ACQ,
+  the bit-exact channel counted 7 lock losses and reacquisitions in 9 frames of 6,000 symbols at 7.5 dB
+  (BER 5.2e-3) and 1 at 9 dB (BER 8.8e-4), so the PCM/FM run of ``make ber`` also starts in LOCKED
+  (``python -m cwmodel.ber_fixed --mode pcm_fm --acquire --ebn0 7.5 9.0 --bits 40000``).
 * ``ctrl_chan_drop_clear`` is decoded from APB without a register and fans out to every channel. It meets
   timing in the placed control unit with 74 ps to spare, which a full layout may not keep.
 * With the aid settings, ``test_cw_demod[channel_reset_and_off]`` saw the beat waiting on ``m_axis`` taken
