@@ -8,11 +8,12 @@ reported as an expected failure, so it cannot fail CI, and it leaves this list w
 Failing tests
 -------------
 
-* ``test_cw_demod[artm_bit_identical_8_sps]``, ``[artm_bit_identical_4_sps]``, ``[artm_lock_from_random_start]``,
-  ``[artm_parity_retry]``, ``[artm_flush_at_depth_48]``, ``[artm_metric_spread_strong_input]`` and
-  ``[artm_throughput_line_rate]``. The RTL gives zero branch metrics in ARTM and has no ARTM_ENERGY_GAIN
-  register, so every ARTM top-level test stops at the bring-up or at the first bit. They are written from
-  :doc:`numerics` and the model and are marked as expected failures until the ARTM detector is in the RTL.
+* ``test_cw_demod[pcmfm_throughput]``. At 20 Msym/s with 4 samples per symbol and a sample every 6 cycles the
+  channel takes about 55 cycles per PCM/FM symbol where 24 are available, and INPUT_STALL is set. The centred
+  24-tap window ends 30 interpolants after the start of its symbol, so a record is complete only about 36
+  cycles before the loop event it feeds is due at ``A(m + 8)``, while the MF burst, the branch-metric
+  preparation, the trellis pass, the decision and the loop update take about 65 cycles in a row. The meter
+  then holds the input each symbol.
 
 Missed targets
 --------------
@@ -62,10 +63,31 @@ Features not built
 Tests not yet written
 ---------------------
 
-* A PCM/FM index far from 0.7 in the RTL. The model covers 0.55, 0.6, 0.8 and 0.9.
+* A mode change on a live channel through every mode, and live traceback depth changes at the top level.
 * HOLD requested during a cache load at the top level. The MF bank unit test runs a load frozen by a stopped
   clock, and the channel keeps its clock on until the load ends.
 * A real-time source that discards samples while TREADY is low, to show a backlog always drains.
+
+Limits of this release
+----------------------
+
+* A PCM/FM channel decodes only the index its tables were designed for. Every survivor steps its feedback
+  phase by ``P`` per symbol while the signal steps by pi h, and the phase loop cannot follow the random walk
+  that the difference leaves, so a receiver left at the h = 0.7 tables has an error floor on any other index.
+  On the whole bit-exact channel with the loops in tracking, over about 1e5 bits a point:
+
+  ============== ======================= =======================
+  signal         BER at Eb/N0 = 10 dB    BER at Eb/N0 = 14 dB
+  ============== ======================= =======================
+  h = 0.6        1.2e-1                  1.0e-1
+  h = 0.8        5.8e-2                  5.0e-2
+  ============== ======================= =======================
+
+  BER 1e-4 is not reached at any Eb/N0, and the floating-point detector with the same tables has the same
+  floor. The figures come from ``python -m cwmodel.ber_fixed --mode pcm_fm --index 0.6 --table-index 0.7
+  --ebn0 10 14 --bits 100000`` and the same with ``--index 0.8``. Software must write the tables of the
+  signal's own index (``cwmodel.pcmfm.design_tables``), with which the model locks and decodes at 0.55 and
+  0.9 as it does at 0.7.
 
 Weaknesses
 ----------
@@ -111,5 +133,9 @@ Weaknesses
 * The top-level bench checks the ports of a block in reset only from the third clock edge on. Verilator starts
   every net at a random value, and a reset net that starts at 0 has no falling edge, so its flops reset only at
   the first clock edge. Before that edge an idle channel was seen with ``m_axis_tvalid`` high.
+* With the PCM/FM acquisition settings the channel does not hold lock near BER 1e-4. Started in FREQ_ACQ,
+  the bit-exact channel counted 7 lock losses and reacquisitions in 9 frames of 6,000 symbols at 7.5 dB
+  (BER 5.2e-3) and 1 at 9 dB (BER 8.8e-4), so the PCM/FM run of ``make ber`` also starts in LOCKED
+  (``python -m cwmodel.ber_fixed --mode pcm_fm --acquire --ebn0 7.5 9.0 --bits 40000``).
 * The mutant table was drawn once before any run but first committed after the first run, during which five
   rows were pointed at a narrower test and one row that did not build was replaced.

@@ -43,10 +43,18 @@ TESTS = [
     ("top_artm_tests", "artm_flush_at_depth_48", 215),
     ("top_artm_tests", "artm_metric_spread_strong_input", 206),
     ("top_artm_tests", "artm_throughput_line_rate", 207),
+    ("top_pcmfm_tests", "pcmfm_bit_identical_20_msym", 201),
+    ("top_pcmfm_tests", "pcmfm_bit_identical_low_rate", 202),
+    ("top_pcmfm_tests", "pcmfm_lock_from_random_start", 203),
+    ("top_pcmfm_tests", "pcmfm_index_0_55", 207),
+    ("top_pcmfm_tests", "pcmfm_index_0_9", 208),
+    ("top_pcmfm_tests", "pcmfm_throughput", 209),
 ]
 
 # Tests listed as failing in doc/known_issues.rst, with the reason given there
-EXPECTED_FAILURES = {}
+EXPECTED_FAILURES = {
+    "pcmfm_throughput": "the channel needs about 55 cycles per PCM/FM symbol at 20 Msym/s, not 24",
+}
 
 
 def _parameters():
@@ -55,6 +63,7 @@ def _parameters():
         if name in EXPECTED_FAILURES:
             marks.append(pytest.mark.xfail(strict=False, reason=EXPECTED_FAILURES[name]))
         yield pytest.param(module, name, seed, id=name, marks=marks)
+
 
 _built = []
 
