@@ -37,6 +37,7 @@ module cw_front_tb
     input logic                        event_fll_enable,
     input logic                        event_agc_subsample,
     input logic                        event_flush,
+    input logic                        event_parity_flip,
     input logic                        mf_ingress_room,
 
     output logic                                ingress_valid,
@@ -65,6 +66,7 @@ module cw_front_tb
     output logic                        freq_event_fll_enable,
     output logic                        freq_event_agc_subsample,
     output logic                        freq_event_flush,
+    output logic                        freq_event_parity_flip,
 
     output logic                     input_saturation,
     output logic                     input_stall,
@@ -112,6 +114,7 @@ module cw_front_tb
   assign loop_event.fll_enable = event_fll_enable;
   assign loop_event.agc_subsample = event_agc_subsample;
   assign loop_event.flush = event_flush;
+  assign loop_event.parity_flip = event_parity_flip;
 
   cw_ingress u_ingress (
       .clk                          (clk),
@@ -183,5 +186,6 @@ module cw_front_tb
   assign freq_event_fll_enable = freq_interp_record.feedback.correction.fll_enable;
   assign freq_event_agc_subsample = freq_interp_record.feedback.correction.agc_subsample;
   assign freq_event_flush = freq_interp_record.feedback.correction.flush;
+  assign freq_event_parity_flip = freq_interp_record.feedback.correction.parity_flip;
 
 endmodule

@@ -70,6 +70,7 @@ class LoopEvent:
     fll_enable: bool = True
     agc_subsample: bool = False
     flush: bool = False
+    parity_flip: bool = False
 
 
 @dataclass(frozen=True)

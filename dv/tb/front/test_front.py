@@ -120,6 +120,7 @@ def make_loop_events(rng, symbols, frequency_range=1 << 22, step_range=1 << 28, 
                 fll_enable=fll(n) if fll else rng.random() < 0.5,
                 agc_subsample=subsample(n) if subsample else rng.random() < 0.5,
                 flush=rng.random() < 0.1,
+                parity_flip=rng.random() < 0.05,
             )
         )
     return events
@@ -194,6 +195,7 @@ def pack_feedback(event):
         (int(correction.fll_enable), 1),
         (int(correction.agc_subsample), 1),
         (int(correction.flush), 1),
+        (int(correction.parity_flip), 1),
     ):
         value = (value << width) | wrap(field_value, width)
     return (value << 1) | int(event.epoch_switch)
@@ -372,6 +374,7 @@ class FrontBench:
                 self.drive("event_fll_enable", int(loop_event.fll_enable))
                 self.drive("event_agc_subsample", int(loop_event.agc_subsample))
                 self.drive("event_flush", int(loop_event.flush))
+                self.drive("event_parity_flip", int(loop_event.parity_flip))
                 event_cycle[n] = cycle
             else:
                 self.drive("event_valid", 0)
@@ -521,8 +524,9 @@ class FrontBench:
                              correction.counter_kick)
             self.check_equal(f"event flags {j}",
                              (read(dut.freq_event_fll_enable), read(dut.freq_event_agc_subsample),
-                              read(dut.freq_event_flush)),
-                             (int(correction.fll_enable), int(correction.agc_subsample), int(correction.flush)))
+                              read(dut.freq_event_flush), read(dut.freq_event_parity_flip)),
+                             (int(correction.fll_enable), int(correction.agc_subsample), int(correction.flush),
+                              int(correction.parity_flip)))
 
 
 async def start_bench(dut, seed):

@@ -61,7 +61,9 @@ CHAN_CFG = Packed(
     ("agc_decay_shift", 5), ("agc_track_subsample_log2", 3), ("nco_frequency_init", 32),
     ("fll_shift", 5), ("counter_step", 32), ("counter_reciprocal", 16), ("parity_offset", 1),
     ("tap_count", 24), ("tap_start", 16), ("mf_shift", 4), ("traceback_depth", 6),
-    ("margin_shift", 4), *[(f"gain{index}", 13) for index in range(9)], ("freq_dwell", 16),
+    ("margin_shift", 4), ("artm_energy_gain", 16), ("pcmfm_feed_forward", 7 * 16),
+    ("pcmfm_expected", 8 * 32), ("pcmfm_energy", 8 * 16), ("pcmfm_phase_step", 16),
+    *[(f"gain{index}", 13) for index in range(9)], ("freq_dwell", 16),
     ("phase_dwell", 16), ("freq_aid_dwell", 16), ("track_dwell", 16), ("lock_shift", 4),
     ("lock_on_threshold", 20), ("lock_off_threshold", 20), ("ebn0_window_log2", 4),
 )
