@@ -46,6 +46,18 @@ if ((jobs > 1)); then
 fi
 
 [[ -f $table ]] || die "no table at $table"
+
+# Survivors shown to be equivalent by a proof that is not eqy or mcy, at most two, each with a reason
+waiver_file=$root/dv/mutants/waivers.tsv
+declare -A waived
+if [[ -f $waiver_file ]]; then
+  while IFS=$'\t' read -r id reason; do
+    [[ -z $id || $id == \#* || $id == id ]] && continue
+    [[ -n $reason ]] || die "waiver of $id has no reason"
+    waived[$id]=$reason
+  done < "$waiver_file"
+fi
+((${#waived[@]} <= 2)) || die "more than two waivers in $waiver_file"
 rows=$(awk -F '\t' '!/^#/ && $1 != "id" && NF' "$table")
 
 if [[ -n $units_file ]]; then
@@ -157,16 +169,24 @@ wait
 
 killed=0
 survived=0
+waived_count=0
 not_run=0
 while IFS=$'\t' read -r id unit file line old new test_id; do
   status=$(cat "$build/mutants/$id.result" 2> /dev/null || echo "no result")
   case $status in
     killed) killed=$((killed + 1)) ;;
-    survived) survived=$((survived + 1)) ;;
+    survived)
+      if [[ -n ${waived[$id]:-} ]]; then
+        status="survived, waived: ${waived[$id]}"
+        waived_count=$((waived_count + 1))
+      else
+        survived=$((survived + 1))
+      fi
+      ;;
     *) not_run=$((not_run + 1)) ;;
   esac
   printf '%s\t%s\t%s:%s\t%s\n' "$id" "$unit" "$file" "$line" "$status"
 done <<< "$rows"
 
-echo "mutants: $killed killed, $survived survived, $not_run not run"
+echo "mutants: $killed killed, $survived survived, $waived_count waived, $not_run not run"
 ((survived == 0 && not_run == 0))
