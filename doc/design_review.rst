@@ -46,9 +46,9 @@ First review
        with a final traceback.
      - ``test_detector.py`` runs depth changes with flushes and final tracebacks against an independent
        Viterbi, ``test_top.py::test_cw_demod[apply_without_flush]`` a live APPLY against the model, and
-       ``[mode_and_depth_changes_live]`` APPLYs on a running channel from SOQPSK-MIL to ARTM to SOQPSK-TG and
-       from depth 48 to 16 and back, every bit against the model with each epoch placed at EPOCH_SYMBOL. The
-       PCM/FM stage of that test waits for the PCM/FM settings of the model package.
+       ``[mode_and_depth_changes_live]`` APPLYs on a running channel from SOQPSK-MIL to ARTM, PCM/FM and
+       SOQPSK-TG and from depth 48 to 16 and back, every bit against the model with each epoch placed at
+       EPOCH_SYMBOL.
    * - R4
      - The sink stalls with a beat presented and software puts the channel in OFF or soft reset. TVALID drops
        without a handshake and FIFO bits vanish uncounted.

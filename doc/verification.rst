@@ -48,7 +48,7 @@ Make targets
      - the mutant table against the test named in each row
      - rows of the units listed in ``dv/mutants/units_ci.txt``
    * - ``make ber``
-     - BER in the model, fixed point against floating point
+     - BER in the model, fixed point against floating point, for PCM/FM on the whole channel model
      - no
    * - ``make acquisition``
      - lock times of the bit-exact model over 200 random starts per mode
@@ -191,6 +191,26 @@ reach there. Everything else is tested at the top level.
        INPUT_STALL in 800 symbols after the start-up and 800 after a flushing APPLY, then back-to-back samples,
        bits against the model
      - cycles per ARTM symbol
+   * - ``dv/tb/top/test_top.py::test_cw_demod[pcmfm_bit_identical_20_msym]``
+     - PCM/FM at h = 0.7, 20 Msym/s with 4 samples per symbol and the short 24- and 20-tap windows, 4,000
+       symbols, loops closed, random input gaps and output stalls, every bit, reliability and flag against the
+       model, counters and status against the model
+     - bit identity
+   * - ``dv/tb/top/test_top.py::test_cw_demod[pcmfm_bit_identical_low_rate]``
+     - the same at 8 samples per symbol with the full 32-tap windows
+     - bit identity
+   * - ``dv/tb/top/test_top.py::test_cw_demod[pcmfm_lock_from_random_start]``
+     - PCM/FM at Eb/N0 12 dB, random phase and timing, four seeds at +2 % and +100 ppm, -2 % and -100 ppm,
+       +2 % and -100 ppm, -2 % and +100 ppm, bits against the model
+     - lock within 3,000 symbols
+   * - ``dv/tb/top/test_top.py::test_cw_demod[pcmfm_index_0_55]`` and ``[pcmfm_index_0_9]``
+     - PCM/FM at h = 0.55 and h = 0.9 with the tables software designs for that index, lock and bits against
+       the model
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[pcmfm_throughput]``
+     - PCM/FM at 20 Msym/s from a source that presents a sample every 6 cycles, no INPUT_STALL after lock
+       (800 symbols), bits against the model
+     - cycles per symbol
    * - ``dv/tb/top/test_top.py::test_cw_demod[power_states_beside_running_channels]``
      - SOQPSK-MIL and SOQPSK-TG running on channels 0 and 1 while channel 3 stays in OFF and channel 2 goes to
        HOLD. HOLD is written during the pulse-cache load of a flushing epoch to depth 48, the core clock runs
@@ -219,12 +239,12 @@ reach there. Everything else is tested at the top level.
        channel 0 keeps its trellis through the channel resets.
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[mode_and_depth_changes_live]``
-     - one running channel taken by live APPLYs from SOQPSK-MIL at 4 samples per symbol to ARTM at 8 and to
-       SOQPSK-TG at 4 (the input switches waveform at about the same time), then from depth 48 to 16 and back.
-       Every bit against the model with each epoch placed at EPOCH_SYMBOL, a new trellis at every APPLY.
-       Between the end of one epoch and the next APPLY, no ARTM or PCM/FM flop and no entry of the ACS decision
-       bank changes unless its own mode runs, and most of the ARTM flops and bank entries change in ARTM. The
-       PCM/FM stage is left out until the model package has PCM/FM settings.
+     - one running channel taken by live APPLYs from SOQPSK-MIL at 4 samples per symbol to ARTM at 8, to
+       PCM/FM at 4 with the short windows and to SOQPSK-TG at 4 (the input switches waveform at about the same
+       time), then from depth 48 to 16 and back. Every bit against the model with each epoch placed at
+       EPOCH_SYMBOL, a new trellis at every APPLY. Between the end of one epoch and the next APPLY, no ARTM or
+       PCM/FM flop and no entry of the ACS decision bank changes unless its own mode runs, and most of the own
+       flops of ARTM and of PCM/FM change while that mode runs.
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[tg_real_time_source]``
      - SOQPSK-TG at 20 Msym/s and 4 samples per symbol from the discarding source of
@@ -239,6 +259,15 @@ reach there. Everything else is tested at the top level.
    * - ``make lock-artm``
      - ARTM lock time and BER after lock over random starts of the bit-exact channel at 12 dB, +-2 % and
        +-100 ppm
+     - 
+   * - ``dv/model/tests/test_fixed_channel_pcmfm.py``
+     - the PCM/FM channel model: register fields for h = 0.55, 0.7 and 0.9 at both window lengths, every trellis
+       step of the channel against ``cwmodel.fixed_pcmfm``, delay lines kept across a flush, table changes
+       without a flush, a mode switch from SOQPSK, lock and bits at three indexes
+     - 
+   * - ``python -m cwmodel.lock_fixed`` (outside CI)
+     - PCM/FM lock time of the bit-exact channel over random starts at Eb/N0 12 dB, 2 % carrier offset and
+       100 ppm
      - lock within 3,000 symbols
 
 Formal proofs (``make formal``) are complete k-induction proofs, not bounded runs: the output buffer at its
@@ -303,9 +332,7 @@ time. The first two rows use the settings of the top-level tests.
 Cases still to be written
 -------------------------
 
-These cases from the requirements and the design review have no test yet: a PCM/FM index far from 0.7 in the
-RTL (the model covers 0.55, 0.6, 0.8 and 0.9). The power comparison is not yet run, because it needs an ARTM
-channel.
+The power comparison is not yet run, because it needs a ``make power`` target.
 
 Cover points
 ------------

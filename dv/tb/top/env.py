@@ -186,8 +186,8 @@ def recorded(test):
                     frames = traceback.extract_tb(error.__traceback__)
                     where = [f for f in frames if f.filename.endswith("_tests.py")]
                     if where:
-                        cases.write(f"Check at {os.path.basename(where[-1].filename)} line {where[-1].lineno}: "
-                                    f"`{where[-1].line}`\n")
+                        name = os.path.basename(where[-1].filename)
+                        cases.write(f"Check at {name} line {where[-1].lineno}: `{where[-1].line}`\n")
             raise
 
     return wrapper

@@ -43,6 +43,12 @@ TESTS = [
     ("top_artm_tests", "artm_flush_at_depth_48", 215),
     ("top_artm_tests", "artm_metric_spread_strong_input", 206),
     ("top_artm_tests", "artm_throughput_line_rate", 207),
+    ("top_pcmfm_tests", "pcmfm_bit_identical_20_msym", 201),
+    ("top_pcmfm_tests", "pcmfm_bit_identical_low_rate", 202),
+    ("top_pcmfm_tests", "pcmfm_lock_from_random_start", 203),
+    ("top_pcmfm_tests", "pcmfm_index_0_55", 207),
+    ("top_pcmfm_tests", "pcmfm_index_0_9", 208),
+    ("top_pcmfm_tests", "pcmfm_throughput", 209),
     ("top_power_state_tests", "power_states_beside_running_channels", 401),
     ("top_power_state_tests", "real_time_source_through_holds", 402),
     ("top_power_state_tests", "slow_pulses_stall_input", 403),
@@ -53,6 +59,7 @@ TESTS = [
 
 # Tests listed as failing in doc/known_issues.rst, with the reason given there
 EXPECTED_FAILURES = {
+    "pcmfm_throughput": "the channel needs about 55 cycles per PCM/FM symbol at 20 Msym/s, not 24",
     "tg_real_time_source": "SOQPSK-TG at 20 Msym/s and 4 samples per symbol holds its input back, so a real-time "
                            "source at 80 Msample/s discards samples",
 }
@@ -64,6 +71,7 @@ def _parameters():
         if name in EXPECTED_FAILURES:
             marks.append(pytest.mark.xfail(strict=False, reason=EXPECTED_FAILURES[name]))
         yield pytest.param(module, name, seed, id=name, marks=marks)
+
 
 _built = []
 

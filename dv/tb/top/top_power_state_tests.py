@@ -616,8 +616,7 @@ class Stage:
 def every_mode_image():
     slots = fixed_settings.coefficient_slots()
     slots.update(fixed_settings.artm_coefficient_slots())
-    if hasattr(fixed_settings, "pcmfm_coefficient_slots"):
-        slots.update(fixed_settings.pcmfm_coefficient_slots(True))
+    slots.update(fixed_settings.pcmfm_coefficient_slots(short=True))
     return build_image(slots)
 
 
@@ -626,16 +625,14 @@ def mode_stages(seed):
     mil = stimulus.quick_lock_config(MODE_SOQPSK_MIL, traceback_depth=48)
     artm = stimulus.artm_quick_config()
     tg = stimulus.quick_lock_config(MODE_SOQPSK_TG, traceback_depth=48)
-    stages = [
+    pcmfm = stimulus.pcmfm_config(traceback_depth=48)
+    return [
         Stage("SOQPSK-MIL", mil, stimulus.soqpsk_signal(500, seed, **impairments).words),
         Stage("ARTM", artm, stimulus.artm_signal(500, seed + 1, **impairments).words),
+        Stage("PCM/FM", pcmfm, stimulus.pcmfm_signal(500, seed + 2, **impairments).words),
+        Stage("SOQPSK-TG", tg, stimulus.soqpsk_signal(1300, seed + 3, mode=waveforms.SOQPSK_TG,
+                                                      **impairments).words),
     ]
-    if hasattr(stimulus, "pcmfm_config"):
-        pcmfm = stimulus.pcmfm_config(traceback_depth=48)
-        stages.append(Stage("PCM/FM", pcmfm, stimulus.pcmfm_signal(500, seed + 2, **impairments).words))
-    stages.append(Stage("SOQPSK-TG", tg, stimulus.soqpsk_signal(1300, seed + 3, mode=waveforms.SOQPSK_TG,
-                                                                **impairments).words))
-    return stages
 
 
 # Flop families a mode may load, by stage name
@@ -675,8 +672,6 @@ async def mode_and_depth_changes_live(dut):
     image = every_mode_image()
     stages = mode_stages(SEED)
     names = [stage.name for stage in stages]
-    if "PCM/FM" not in names:
-        log(dut, "no PCM/FM settings in the model package yet, so the PCM/FM stage is left out")
     await env.start()
     await env.bring_up(stages[0].config, image)
     watch = ChangeWatch(env.bench, "mode flops", mode_flops(dut, env.channel)).start()
