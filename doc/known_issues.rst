@@ -17,8 +17,8 @@ Failing tests
 * ``test_cw_demod[tg_real_time_source]``. SOQPSK-TG at 20 Msym/s and 4 samples per symbol (quick-lock settings,
   20 dB, 1,000 symbols) from a source that delivers one sample every 6 cycles and discards a sample that arrives
   while the previous one still waits on ``s_axis``. We expect no sample to be discarded, because
-  :doc:`interface` takes 80 Msample/s. In the run 164 of 4,039 samples were discarded, spread over the whole
-  run, up to 45 cycles passed between two samples taken, and INPUT_STALL was set. SOQPSK-MIL at the same rate
+  :doc:`interface` takes 80 Msample/s. In the run 164 of 4,038 samples were discarded, spread over the whole
+  run, up to 59 cycles passed between two samples taken, and INPUT_STALL was set. SOQPSK-MIL at the same rate
   discards nothing, even through reacquisitions and flushing epochs at depth 48
   (``[real_time_source_through_holds]``). We suspect the hold described for ``[pcmfm_throughput]`` above,
   because the TG windows end 23 interpolants after the start of their symbol where the SOQPSK-MIL ones end

@@ -243,8 +243,8 @@ reach there. Everything else is tested at the top level.
        PCM/FM at 4 with the short windows and to SOQPSK-TG at 4 (the input switches waveform at about the same
        time), then from depth 48 to 16 and back. Every bit against the model with each epoch placed at
        EPOCH_SYMBOL, a new trellis at every APPLY. Between the end of one epoch and the next APPLY, no ARTM or
-       PCM/FM flop and no entry of the ACS decision bank changes unless its own mode runs, and most of the own
-       flops of ARTM and of PCM/FM change while that mode runs.
+       PCM/FM flop and no entry of the ACS decision bank changes unless its own mode runs (the bank belongs to
+       ARTM), and most of the own flops of ARTM and of PCM/FM change while that mode runs.
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[tg_real_time_source]``
      - SOQPSK-TG at 20 Msym/s and 4 samples per symbol from the discarding source of

@@ -636,7 +636,7 @@ def mode_stages(seed):
 
 
 # Flop families a mode may load, by stage name
-MODE_FAMILIES = {"ARTM": ("artm", "decision bank"), "PCM/FM": ("pcmfm", "decision bank")}
+MODE_FAMILIES = {"ARTM": ("artm", "decision bank"), "PCM/FM": ("pcmfm",)}
 
 
 def family(name):
