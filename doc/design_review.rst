@@ -161,3 +161,42 @@ Second review
        and it travels with the traced symbol into its own FIFO entry.
      - ``test_top.py::test_cw_demod[bit_identical_4000_symbols]`` compares the locked flag of every bit with
        the model under random output stalls.
+
+Found when the detectors were joined
+------------------------------------
+
+These cases were found by the top-level tests and the model sweeps once PCM/FM and ARTM ran through a whole
+channel. Neither has a fix in the design yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - PCM/FM at 20 Msym/s and 4 samples per symbol. The centred 24-tap SRC window of record ``m`` ends 30
+       interpolants after the start of symbol ``m``, so the record is complete only about 36 cycles before
+       its loop event is due at ``A(m + 8)``. The MF burst, the hypothesis preparation, the trellis pass, the
+       decision and the loop update take about 65 cycles one after the other, so the meter holds the input
+       on every symbol and the channel runs at about 55 cycles per symbol against 24. With the full 32-tap
+       windows at 8 samples per symbol the record ends after the loop event is due, and a symbol takes about
+       146 cycles.
+     - high
+     - None yet. The loop delay ``L`` must cover the span of the longest record plus the detector latency,
+       which for PCM/FM needs about 11 symbols. A mode-dependent ``L`` needs a rule for the epoch at which
+       it changes, because events of the old and the new epoch must not meet on one symbol.
+     - ``test_top.py::test_cw_demod[pcmfm_throughput]``, listed as failing in :doc:`known_issues`.
+   * - T2
+     - ARTM started on the wrong index parity. The trellis finds a path whose decided correlation is as large
+       as on the right parity, so the lock metric passes the lock-on threshold, the sequencer goes to TRACK
+       and LOCKED, and the parity retry, which runs only when PHASE_ACQ runs out of dwell, never runs. The
+       bits are wrong at a rate near 0.2.
+     - high
+     - None yet. The lock detector must separate a right from a wrong parity (and a slipped timing) before
+       the retry can work.
+     - ``make lock-artm`` (BER after lock over random starts). ``test_cw_demod[artm_parity_retry]`` reaches
+       the retry only through a fade that keeps PHASE_ACQ from locking.
