@@ -198,6 +198,9 @@ channel. Neither has a fix in the design yet.
        which for PCM/FM needs about 11 symbols. A mode-dependent ``L`` needs a rule for the epoch at which
        it changes, because events of the old and the new epoch must not meet on one symbol.
      - ``test_top.py::test_cw_demod[pcmfm_throughput]``, listed as failing in :doc:`known_issues`.
+       SOQPSK-TG at 20 Msym/s, whose windows end 23 interpolants after the start of the symbol, also holds its
+       input now and then, so a real-time source discards samples (``[tg_real_time_source]``, failing). The
+       same cause is likely but was not traced.
    * - T2
      - ARTM started on the wrong index parity. The trellis finds a path whose decided correlation is as large
        as on the right parity, so the lock metric passes the lock-on threshold, the sequencer goes to TRACK
