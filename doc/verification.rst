@@ -151,12 +151,12 @@ reach there. Everything else is tested at the top level.
      - a 30 degree carrier phase step in SOQPSK-TG tracking, no lock loss, settling identical to the model
      - settling time
    * - ``dv/tb/top/test_top.py::test_cw_demod[four_channels_with_apb_traffic]``
-     - four channels at once (SOQPSK-MIL at 2 Msym/s, SOQPSK-TG at 20 Msym/s, SOQPSK-MIL at 10 Msym/s with 8
-       samples per symbol, SOQPSK-TG at 5 Msym/s with 5.3), each with its own input gaps and output stalls,
-       while APB reads status, clears the counters and STATUS, writes and reads back the unused coefficient
-       slots of every channel, and rewrites the slots in use of one channel before a re-APPLY whose cache load
-       meets queued reads. Every channel's bits against its own model. The 2 Msym/s channel hands out about
-       300 bits and does not reach lock within the run.
+     - four channels at once, each in its own mode (SOQPSK-MIL at 2 Msym/s, SOQPSK-TG at 20 Msym/s, ARTM at
+       10 Msym/s with 8 samples per symbol, PCM/FM at 5 Msym/s with 4), each with its own input gaps and output
+       stalls, while APB reads status, clears the counters and STATUS, writes and reads back the unused
+       coefficient slots of every channel, and rewrites the slots in use of the SOQPSK-MIL channel before a
+       re-APPLY whose cache load meets queued reads. Every channel's bits against its own model. The 2 Msym/s
+       channel hands out about 300 bits and does not reach lock within the run.
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[apply_busy_after_input_stops]``
      - APPLY taken and APPLY waiting while the input is stopped for 20,000 cycles, completion when the input resumes, a soft reset that clears BUSY and starts the channel from the copied set (with a new PARITY_OFFSET seen in STATE.PARITY), a PCM/FM table change that is not flushing, bits identical to the model

@@ -6,8 +6,8 @@ import numpy as np
 
 import scoreboard
 import stimulus
-from cwmodel import fixed_channel, waveforms
-from cwmodel.fixed_common import MODE_SLOTS, MODE_SOQPSK_MIL, MODE_SOQPSK_TG
+from cwmodel import fixed_channel, fixed_settings, waveforms
+from cwmodel.fixed_common import ARTM_SLOTS, MODE_ARTM, MODE_PCMFM, MODE_SLOTS, MODE_SOQPSK_MIL, MODE_SOQPSK_TG
 from env import TopEnv, recorded
 
 SEED = int(os.environ.get("CW_TEST_SEED", "1"))
@@ -34,23 +34,45 @@ class Lane:
     def cycles_per_sample(self):
         return CLOCK_MHZ / (self.symbol_rate * self.samples_per_symbol)
 
-    @property
-    def waveform(self):
-        return waveforms.SOQPSK_TG if self.mode == MODE_SOQPSK_TG else waveforms.SOQPSK_MIL
+    def config(self):
+        if self.mode == MODE_ARTM:
+            return stimulus.artm_quick_config(self.samples_per_symbol)
+        if self.mode == MODE_PCMFM:
+            return stimulus.pcmfm_config(samples_per_symbol=self.samples_per_symbol)
+        return stimulus.quick_lock_config(self.mode, self.samples_per_symbol)
+
+    def signal(self, symbols, seed, **impairments):
+        if self.mode == MODE_ARTM:
+            return stimulus.artm_signal(symbols, seed, samples_per_symbol=self.samples_per_symbol, **impairments)
+        if self.mode == MODE_PCMFM:
+            return stimulus.pcmfm_signal(symbols, seed, samples_per_symbol=self.samples_per_symbol, **impairments)
+        waveform = waveforms.SOQPSK_TG if self.mode == MODE_SOQPSK_TG else waveforms.SOQPSK_MIL
+        return stimulus.soqpsk_signal(symbols, seed, mode=waveform, samples_per_symbol=self.samples_per_symbol,
+                                      **impairments)
 
 
-# A later mode joins by adding its lane here
+# Every mode at once, ARTM at its highest rate and SOQPSK-TG at 20 Msym/s
 LANES = {
     0: Lane(MODE_SOQPSK_MIL, 2.0, 4),
     1: Lane(MODE_SOQPSK_TG, 20.0, 4),
-    2: Lane(MODE_SOQPSK_MIL, 10.0, 8),
-    3: Lane(MODE_SOQPSK_TG, 5.0, 5.3),
+    2: Lane(MODE_ARTM, 10.0, 8),
+    3: Lane(MODE_PCMFM, 5.0, 4),
 }
-REAPPLY_CHANNEL = 2
+REAPPLY_CHANNEL = 0
 
 
 def slots_in_use(mode):
+    if mode == MODE_ARTM:
+        return {slot for parity_set in ARTM_SLOTS for slot in parity_set}
     return {slot for slot in MODE_SLOTS[mode] if slot is not None}
+
+
+def coefficient_image():
+    """One RAM image with the slots of every mode and the short PCM/FM windows of 4 samples per symbol."""
+    slots = fixed_settings.coefficient_slots()
+    slots.update(fixed_settings.artm_coefficient_slots())
+    slots.update(fixed_settings.pcmfm_coefficient_slots(short=True))
+    return fixed_settings.build_image(slots)
 
 
 async def coefficient_traffic(env, channel, lane, image, rng):
@@ -115,7 +137,7 @@ async def four_channels_with_apb_traffic(dut):
         f"the env drives channels {sorted(env.sources)} of {env.num_channels}"
     assert not env.idle.channels
     rng = np.random.default_rng(SEED)
-    image = stimulus.coefficient_image()
+    image = coefficient_image()
 
     configs = {}
     signals = {}
@@ -123,12 +145,11 @@ async def four_channels_with_apb_traffic(dut):
         # Random gaps with the mean of a real-time source at this rate
         mean_gap = lane.cycles_per_sample - 1
         env.sources[channel].gap_max = int(round(2 * mean_gap))
-        configs[channel] = stimulus.quick_lock_config(lane.mode, lane.samples_per_symbol)
+        configs[channel] = lane.config()
         symbols = int(TRAFFIC_CYCLES / (lane.cycles_per_sample * lane.samples_per_symbol))
-        signals[channel] = stimulus.soqpsk_signal(symbols, SEED + channel, mode=lane.waveform, ebn0_db=20,
-                                                  frequency_offset=0.001 * (1 - 2 * (channel % 2)),
-                                                  rate_error_ppm=100 * (1 - 2 * (channel // 2)),
-                                                  samples_per_symbol=lane.samples_per_symbol)
+        signals[channel] = lane.signal(symbols, SEED + channel, ebn0_db=20,
+                                       frequency_offset=0.001 * (1 - 2 * (channel % 2)),
+                                       rate_error_ppm=100 * (1 - 2 * (channel // 2)))
 
     await env.start()
     for channel in LANES:
@@ -150,7 +171,7 @@ async def four_channels_with_apb_traffic(dut):
         if channel == REAPPLY_CHANNEL:
             epochs = [fixed_channel.Epoch(record["epoch_symbol"], configs[channel])]
         words = env.sources[channel].accepted_words()
-        result = stimulus.model(words, configs[channel], epochs)
+        result = fixed_channel.run_channel(words, configs[channel], image, epochs=epochs)
         beats = env.sinks[channel].beats
         outcome = scoreboard.compare(beats, result, label=f"channel {channel}: ")
         scoreboard.check_count(outcome.matched, 0, result, label=f"channel {channel}: ")
