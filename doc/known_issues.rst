@@ -39,13 +39,29 @@ Missed targets
   starts and 174 of 200 SOQPSK-TG starts in time. The aid stays off in the settings the top-level tests use,
   because with the aid settings one of the three seeds of ``test_cw_demod[lock_from_random_start]`` (seed 103)
   does not lock within 3,200 symbols.
+  Probes of the model with scripts that are not part of the project found four causes: the FLL estimate on
+  SOQPSK data wanders by about 0.8 % of the symbol rate at 4 samples per symbol and 1.1 % at 8, the phase loop
+  pulls in only about 0.5 %, the frequency aid's wrong decisions leave about 0.3 % to 0.5 % of jitter, and the
+  lock metric of an unlocked channel peaks near 0.5 of the decided correlation because the trellis always picks
+  the path with the largest real part. Settings with the aid on, a tracking phase gain of 0.02 and lock-on
+  thresholds of 0.55 and 0.6 raised the starts that hold a true lock to about 187 of 200 (SOQPSK-MIL) and 162 of
+  200 (SOQPSK-TG) in the model, but seed 103 of ``test_cw_demod[lock_from_random_start]`` then no longer locks
+  within 3,200 symbols, so those settings are not in this release.
 * ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm. The sequencer of the
   bit-exact model reaches LOCKED in every start, but mostly on a false lock. Over 50 random starts at 8 samples
   per symbol (``make lock-artm``, the settings of ``fixed_settings.artm_config``) all 50 reached LOCKED by symbol
   729, and only 3 had a BER below 1 % after lock. At 4 samples per symbol 20 of 20 reached LOCKED by symbol 729
   and 1 had a BER below 1 %. The others run at a BER of 1.5 % to 35 %, and the same happens without a carrier
-  offset, because the FLL leaves the residual described below. The causes are in "Weaknesses" below, and none of
-  the settings tried (FLL shifts 14 to 18, the frequency aid, timing gains of 0.01 and 0.04) removes them.
+  offset. ``test_cw_demod[artm_lock_from_random_start]`` passes because it checks LOCKED and the bits against
+  the model, not the BER after lock. The causes are in "Weaknesses" below (finding T2 of :doc:`design_review`).
+  Settings alone did not remove them (FLL shifts 14 to 18, the frequency aid, timing gains of 0.01 and 0.04,
+  lock filter shifts, loop damping). A lock metric that filters the ACS margin of the best state instead of
+  ``|C_i|`` separated a right from a wrong parity or timing in the model (about 0.66 against 0.35 and 0.29 of
+  the decided correlation) and removed most false locks, but then only 8 of 50 starts locked in time, because
+  the FLL does not settle on ARTM data. That metric is not in this release.
+* PCM/FM and SOQPSK-TG at 80 Msample/s. See ``[pcmfm_throughput]`` and ``[tg_real_time_source]`` above and
+  finding T1 of :doc:`design_review`. ARTM at 10 Msym/s with 8 samples per symbol keeps up (48 cycles per
+  symbol, ``test_cw_demod[artm_throughput_line_rate]``).
 * Power of a disabled channel under 3 % and of an SOQPSK channel under 40 % of an ARTM channel. Not measured,
   because no ARTM channel runs yet and there is no ``make power`` target.
 * Line and branch coverage of 90 %. No ``make coverage`` target exists yet.
@@ -65,9 +81,8 @@ Missed targets
 Features not built
 ------------------
 
-* PCM/FM and ARTM CPM detection in the RTL. Both are specified bit for bit in :doc:`numerics` and modelled in
-  fixed and floating point. Their branch metrics, ACS, survivor memory and bit output are built, but no
-  top-level test runs them yet.
+* A rule for a mode-dependent loop delay, which PCM/FM needs at its highest rate (finding T1 of
+  :doc:`design_review`).
 
 Tests not yet written
 ---------------------
@@ -123,22 +138,18 @@ Weaknesses
 * ARTM without a carrier offset and on the right parity still shows error bursts in tracking at 12 dB (6 and
   12 bit errors in 100-symbol stretches of ``test_cw_demod[artm_parity_retry]``'s model run), which suggests
   cycle slips of the phase loop against the pi/8 steps of the trellis.
-* With the Verilator seed 205 (``+verilator+seed+205`` and random reset values), channel 0 presents
-  ``m_axis_tvalid = 1`` in the read-only phase before the first rising edge of ``clk``, while ``rst_n`` has
-  been low since the start. :doc:`interface` requires every TVALID to be low in reset. It happens with
-  ``top_tests.apply_without_flush`` run on that seed as well, and driving ``rst_n`` high for 1 ns before
-  pulling it low does not change it. It may be a flop whose reset comes only from an edge of a synchronized
-  reset, which Verilator does not give when the random initial value is already 0. The ARTM flush test uses
-  seed 215 instead.
 * The parity check bound to the ACS cannot see a parity flip, so it learns the flip bit from every symbol
   with the flush flag and checks the parity of the other symbols only. The interpolator's checker follows
   the flip events and checks every symbol.
 * A carrier phase step of 45 degrees or more in SOQPSK-TG tracking can turn the trellis by a quarter turn. In
   the model, steps of 45 and 57 degrees at 20 dB each cost one of two seeds a lock loss, while 30 degree steps
   settle in about 220 symbols without one, so ``test_cw_demod[tg_phase_step_in_tracking]`` uses 30 degrees.
-* The top-level bench checks the ports of a block in reset only from the third clock edge on. Verilator starts
-  every net at a random value, and a reset net that starts at 0 has no falling edge, so its flops reset only at
-  the first clock edge. Before that edge an idle channel was seen with ``m_axis_tvalid`` high.
+* The top-level bench checks the ports of a block in reset only from the third clock edge on. Verilator models
+  an asynchronous reset by its falling edge, and flops start at random values. When the output of
+  ``cw_reset_sync`` starts at 0, the fall of ``rst_n`` gives it no edge, so the flops behind it keep their random
+  start values until the first clock edge in reset, where silicon holds them by the level. With the seed 205
+  channel 0 showed ``m_axis_tvalid`` high before that edge, so ``test_cw_demod[artm_flush_at_depth_48]`` uses
+  the seed 215.
 * With the PCM/FM acquisition settings the channel does not hold lock near BER 1e-4. Started in FREQ_ACQ,
   the bit-exact channel counted 7 lock losses and reacquisitions in 9 frames of 6,000 symbols at 7.5 dB
   (BER 5.2e-3) and 1 at 9 dB (BER 8.8e-4), so the PCM/FM run of ``make ber`` also starts in LOCKED

@@ -24,12 +24,12 @@ power states are reached over APB4.
 |---|---|
 | SOQPSK-MIL, 2-state PAM detector with per-survivor phase | built, bit-exact against the model at the top level |
 | SOQPSK-TG, same detector with truncated TG pulses | built, bit-exact against the model at the top level |
-| PCM/FM, 4-state detector behind the SRC filter | built; branch metrics, ACS, survivor memory and bit output bit-exact against the model at unit level |
-| ARTM CPM, 32-state detector with p' = 8 | built; branch metrics, ACS, survivor memory and bit output bit-exact against the model at unit level |
+| PCM/FM, 4-state detector behind the SRC filter and a 7-tap feed-forward filter, tables for any index in registers | built, bit-exact against the model at the top level; 20 Msym/s at 4 samples per symbol not reached (about 55 cycles per symbol) |
+| ARTM CPM, 32-state detector with p' = 8, common tilt, parity retry | built, bit-exact against the model at the top level; lock from a random start mostly false (see the results) |
 | Carrier, frequency and timing recovery | FLL, NCO, cubic Farrow interpolator, decision-directed phase and early-late timing loops, frequency aid in phase acquisition |
-| Acquisition sequencer | lock detector with hysteresis, Eb/N0 estimate, reacquisition |
+| Acquisition sequencer | lock detector with hysteresis, Eb/N0 estimate, reacquisition, ARTM parity retry |
 | Output | 128-entry FIFO per channel with drop count and a discontinuity flag on the first bit after a gap |
-| Control | shadow registers applied in configuration epochs, W1C status with interrupt, OFF/HOLD/RUN per channel |
+| Control | shadow registers applied in configuration epochs, W1C status with interrupt, OFF/HOLD/RUN per channel, live mode changes |
 
 The specification is in `doc/`: `interface.rst` (ports and registers), `numerics.rst` (what every unit computes,
 bit for bit), `architecture.rst`, `verification.rst`, `design_review.rst` and `known_issues.rst`. Software sees
@@ -55,6 +55,7 @@ slang, Verible, Yosys with `read_slang` and SymbiYosys must be on PATH.
 | `make formal` | SymbiYosys proofs in `dv/formal` |
 | `make ber` | BER of the bit-exact models against the float detectors (outside CI) |
 | `make acquisition` | lock times of the bit-exact model over 200 random starts per mode (outside CI) |
+| `make lock-artm` | ARTM lock time and BER after lock over random starts of the bit-exact model (outside CI) |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` against its tests |
 | `make synth`, `make pnr UNIT=cw_xxx` | ASAP7 synthesis of the whole design, layout of one unit (outside CI) |
 
