@@ -62,12 +62,12 @@ SLANG_ASAP7_WAIVERS := --suppress-warnings $(LISTS_DIR)/asap7_cells.v
 VERILATOR_LINT := $(VERILATOR) --quiet --lint-only -Wall
 SLANG_LINT := $(SLANG) -q -Werror
 
-.PHONY: all help lint elab test formal ber acquisition format mutants mutants-ci synth pnr tools
+.PHONY: all help lint elab test formal ber acquisition format mutants mutants-ci synth pnr power tools
 all: lint elab test
 
 help:
 	@echo "CI targets: lint elab test mutants-ci"
-	@echo "Other targets: ber acquisition format mutants synth pnr (UNIT=cw_xxx)"
+	@echo "Other targets: ber acquisition format mutants synth power pnr (UNIT=cw_xxx)"
 	@echo "Builds: $(BUILDS)"
 
 tools:
@@ -222,9 +222,35 @@ NUM_CORES ?= $(shell nproc)
 orfs = $(MAKE) -C $(BUILD)/orfs/$(1) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(1) NUM_CORES=$(NUM_CORES)
 
+STA ?= sta
+SYNTH_DIR := $(BUILD)/orfs/$(TOP)
+SYNTH_NETLIST := $(SYNTH_DIR)/results/asap7/$(TOP)/base/1_2_yosys.v
+asap7_corner_libs = $(wildcard $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_*_RVT_$(1)_nldm_2*.lib*) \
+	$(ASAP7_DIR)/lib/NLDM/fakeram7_256x32.lib $(ASAP7_DIR)/lib/NLDM/fakeram7_64x256.lib
+sta_env = CW_LIBS="$(call asap7_corner_libs,$(1))" CW_NETLIST=$(SYNTH_NETLIST) CW_TOP=$(TOP) \
+	CW_SDC=syn/constraint.sdc
+
+# The netlist is timed at the slow corner as soon as it is written
 synth:
-	@mkdir -p $(BUILD)/orfs/$(TOP)
+	@mkdir -p $(SYNTH_DIR)
 	$(call orfs,$(TOP)) synth
+	$(call sta_env,SS) $(STA) -no_init -exit scripts/synth_timing.tcl > $(SYNTH_DIR)/timing.txt
+	grep -E '^(wns|worst slack)|slack \(' $(SYNTH_DIR)/timing.txt | head -3
+	grep -iE 'Number of cells|DFF|Chip area' $(SYNTH_DIR)/reports/asap7/$(TOP)/base/synth_stat.txt | tail -12
+
+# Dynamic power at the typical corner, with the activity of a traced top-level run, outside CI. It needs
+# the netlist of make synth, and takes about ... minutes.
+POWER_DIR := $(BUILD)/top_power/run
+
+power:
+	@test -f $(SYNTH_NETLIST) || { echo "power: no netlist at $(SYNTH_NETLIST), run make synth first"; exit 1; }
+	@test -x $(PYTHON) || { echo "power: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
+	CW_BUILD_ROOT=$(abspath $(BUILD)) CW_BUILD_JOBS=$(JOBS) PYTHONPATH=$(abspath dv/model) \
+	  $(PYTHON) -m pytest -p no:cacheprovider $(PYTEST_FLAGS) dv/tb/top/power_run.py
+	$(PYTHON) scripts/saif_activity.py $(POWER_DIR)/activity.saif > $(POWER_DIR)/activity.txt
+	CW_ACTIVITY=$(POWER_DIR)/activity.txt $(call sta_env,TT) $(STA) -no_init -exit scripts/power.tcl \
+	  > $(POWER_DIR)/power.txt
+	grep -E 'flops with|^Total|g_channel' $(POWER_DIR)/power.txt
 
 pnr:
 	@mkdir -p $(BUILD)/orfs/$(UNIT)

@@ -22,6 +22,14 @@ export SDC_FILE = $(CW_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# The whole design keeps its channels and their units as modules, so that make power can give the
+# dynamic power of each. Modules under about 1,000 NAND2 equivalents (clock gates, sine tables) are
+# flattened into their parents.
+ifeq ($(DESIGN_NAME),cw_demod)
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 1000
+endif
+
 # Slow corner for synthesis and repair, both corners for timing sign-off
 export CORNER = WC
 export CORNERS = WC BC
