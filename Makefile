@@ -62,12 +62,12 @@ SLANG_ASAP7_WAIVERS := --suppress-warnings $(LISTS_DIR)/asap7_cells.v
 VERILATOR_LINT := $(VERILATOR) --quiet --lint-only -Wall
 SLANG_LINT := $(SLANG) -q -Werror
 
-.PHONY: all help lint elab test formal ber acquisition format mutants mutants-ci synth pnr power tools
+.PHONY: all help lint elab test formal ber acquisition lock-artm format mutants mutants-ci synth pnr power tools
 all: lint elab test
 
 help:
 	@echo "CI targets: lint elab test mutants-ci"
-	@echo "Other targets: ber acquisition format mutants synth power pnr (UNIT=cw_xxx)"
+	@echo "Other targets: ber acquisition lock-artm format mutants synth power pnr (UNIT=cw_xxx)"
 	@echo "Builds: $(BUILDS)"
 
 tools:
@@ -203,6 +203,14 @@ acquisition:
 	  --mode soqpsk_mil soqpsk_tg
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.acquisition $(ACQUISITION_FLAGS) --processes $(JOBS) \
 	  --mode soqpsk_mil soqpsk_tg --frequency-aid
+
+# ARTM lock time and BER after lock over random starts of the bit-exact channel, outside CI (about 10 minutes
+# on 2 processes)
+lock-artm:
+	@test -x $(PYTHON) || { echo "lock-artm: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.lock_sweep --starts 50 --sps 8 --processes 2
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.lock_sweep --starts 20 --sps 4 --processes 2 \
+	  --first-seed 2000
 
 format:
 	$(VERIBLE_FORMAT) --inplace rtl/*.sv rtl/sva/*.sv

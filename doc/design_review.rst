@@ -26,7 +26,8 @@ First review
      - The branch-metric unit keeps the common tilt in a 5-bit accumulator in units of pi/16, 0 at every flush,
        and folds it into the index of every rotation (:doc:`numerics`, "Branch metrics and trellis, ARTM CPM").
      - ``test_branch_metric.py`` checks every ARTM branch metric and loop input against the bit-exact model
-       over 330 symbols with flushes. A locked ARTM channel is not yet run at the top level.
+       over 330 symbols with flushes. The steady state is ``test_top.py::test_cw_demod[artm_bit_identical_8_sps]``
+       and ``[artm_bit_identical_4_sps]`` (more than 2,500 symbols in tracking, every bit against the model).
    * - R2
      - Software loads coefficients or reads a counter of a channel in OFF or HOLD. The access waits on a
        stopped or reset unit and hangs APB for every channel.
@@ -103,9 +104,10 @@ First review
      - medium
      - 128-entry FIFO, a reversal buffer that holds a whole final traceback, and new-trellis decisions that
        wait until the final traceback has read the old words.
-     - ``test_acs.py::artm_final_traceback_at_line_rate``, two 55-symbol final tracebacks at D = 48 with
-       symbols 48 cycles apart and a bit taken every 24 cycles. No bit is dropped and the FIFO peaks at 107.
-       The branch metrics come from the testbench, not from the branch-metric unit.
+     - ``test_top.py::test_cw_demod[artm_flush_at_depth_48]`` (three flushes of a running ARTM channel with the
+       sink at line rate, DROP_COUNT 0, every bit against the model), and
+       ``test_acs.py::artm_final_traceback_at_line_rate`` (two 55-symbol final tracebacks at D = 48 with a bit
+       taken every 24 cycles, no drop, FIFO peak 107 of 128).
    * - R11
      - One channel is past 40,000 cells, and four channels would take hours and about 60 GB to route.
      - medium
