@@ -16,7 +16,7 @@ def unescape(name):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("saif")
-    parser.add_argument("--scope", default="TOP.cw_demod", help="dotted instance path of the design top")
+    parser.add_argument("--scope", default="cw_demod", help="dotted instance path of the design top")
     parser.add_argument("--clock", default="clk", help="clock port of the design top")
     arguments = parser.parse_args()
 
