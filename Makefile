@@ -246,8 +246,9 @@ synth:
 	grep -E '^(wns|worst slack)|slack \(' $(SYNTH_DIR)/timing.txt | head -3
 	grep -iE 'Number of cells|DFF|Chip area' $(SYNTH_DIR)/reports/asap7/$(TOP)/base/synth_stat.txt | tail -12
 
-# Dynamic power at the typical corner, with the activity of a traced top-level run, outside CI. It needs
-# the netlist of make synth, and takes about ... minutes.
+# Dynamic power at the typical corner, with the activity of a traced top-level run, outside CI. It takes
+# the netlist of make synth, of the whole design or, with TOP=cw_channel, of one channel that is given
+# each channel's activity in turn.
 POWER_DIR := $(BUILD)/top_power/run
 
 power:
@@ -258,7 +259,8 @@ power:
 	$(PYTHON) scripts/saif_activity.py $(POWER_DIR)/activity.saif > $(POWER_DIR)/activity.txt
 	CW_ACTIVITY=$(POWER_DIR)/activity.txt $(call sta_env,TT) $(STA) -no_init -exit scripts/power.tcl \
 	  > $(POWER_DIR)/power.txt
-	grep -E 'flops with|^Total|g_channel' $(POWER_DIR)/power.txt
+	grep -E '^channel|flops with|^Total|g_channel|^ *[0-9.e+-]+ +[0-9.e+-]+ +[0-9.e+-]+ +[0-9.e+-]+ +u_' \
+	  $(POWER_DIR)/power.txt
 
 pnr:
 	@mkdir -p $(BUILD)/orfs/$(UNIT)

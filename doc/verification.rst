@@ -45,7 +45,10 @@ Make targets
      - ARTM lock time and BER after lock over random starts of the bit-exact channel
      - no
    * - ``make synth``, ``make pnr``
-     - full-design synthesis, layout of one unit
+     - full-design synthesis timed at the slow corner, layout of one unit
+     - no
+   * - ``make power``
+     - dynamic power of each channel on the synthesized netlist, with the activity of a traced top-level run
      - no
 
 Test plan
@@ -253,8 +256,28 @@ Cases still to be written
 
 These cases from the requirements and the design review have no test yet: a PCM/FM index far from 0.7 in the
 RTL (the model covers 0.55, 0.6, 0.8 and 0.9), HOLD requested during a cache load at the top level, and a
-real-time source that discards samples while TREADY is low. The power comparison is not yet run, because it
-needs an ARTM channel.
+real-time source that discards samples while TREADY is low.
+
+Power run
+---------
+
+``make power`` runs one top-level test outside CI (``dv/tb/top/top_power_tests.py``, started by
+``dv/tb/top/power_run.py``). ``make test`` does not collect it, because its build is traced and slower. Channel
+0 runs ARTM CPM at 10 Msym/s and 8 samples per symbol, channel 1 runs SOQPSK-MIL at 20 Mb/s from an 80 Msample/s
+input, channel 2 stays OFF, and channel 3 runs SOQPSK-TG at 5 Msym/s until the other two lock and is then put in
+HOLD. Every source delivers exactly one sample per sample period (6 cycles for channels 0 and 1) and the sinks
+never stall. When channels 0 and 1 both put out locked bits, the test waits 2,000 cycles and then traces 4,000
+cycles into a SAIF. A module bound into ``cw_demod`` starts ``$dumpvars`` at that point, so the cycles before it
+are not counted.
+
+OpenSTA matches SAIF and VCD names to pins only, and the netlist keeps RTL names only on its flops (the register
+bit followed by the Yosys cell type, as in ``u_acs/metric_q[3]$_DFF_PN0_``). ``scripts/saif_activity.py``
+therefore turns the SAIF into a toggle rate and duty per RTL bit, and ``scripts/power.tcl`` sets them on the
+input ports and on the output pin of each flop of the same name. OpenSTA propagates the activity from there
+through the logic, the clock gates and the RAM macros. The power is computed at the typical corner (RVT, TT)
+with the 480 MHz clock of the SDC, before placement, so it has no wire load and no clock tree. A bit that is
+high when the trace starts is counted with one toggle, which adds at most 1/4,000 of a toggle per cycle to a
+flop that holds still.
 
 Cover points
 ------------

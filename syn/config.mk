@@ -8,9 +8,10 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 # Sources from the design's file list, without the assertion files
 cw_rtl_words = $(foreach word,$(shell sed -e 's://.*::' -e 's:^ *-[fF]  *:@:' $(1)),$(if $(findstring /sva/,$(word))$(filter @%_sva.f,$(word)),,$(if $(filter @%,$(word)),$(call cw_rtl_words,$(CW_ROOT)/$(word:@%=%)),$(word))))
-# A unit without a list of its own is found through the // top: line of a shared list
+# A unit without a list of its own is found through the // top: line of a shared list, and any other
+# module (cw_channel) through the list of the whole design
 cw_list_tops = $(shell sed -n '1s:^// *top\: *::p' $(1))
-CW_FILE_LIST ?= $(or $(wildcard $(CW_ROOT)/rtl/$(DESIGN_NAME).f),$(firstword $(foreach list,$(filter-out %_sva.f,$(wildcard $(CW_ROOT)/rtl/*.f)),$(if $(filter $(DESIGN_NAME),$(call cw_list_tops,$(list))),$(list)))))
+CW_FILE_LIST ?= $(or $(wildcard $(CW_ROOT)/rtl/$(DESIGN_NAME).f),$(firstword $(foreach list,$(filter-out %_sva.f,$(wildcard $(CW_ROOT)/rtl/*.f)),$(if $(filter $(DESIGN_NAME),$(call cw_list_tops,$(list))),$(list)))),$(CW_ROOT)/rtl/cw_demod.f)
 $(if $(wildcard $(CW_FILE_LIST)),,$(error No file list $(CW_FILE_LIST) for $(DESIGN_NAME)))
 CW_RTL_WORDS := $(call cw_rtl_words,$(CW_FILE_LIST))
 
@@ -22,10 +23,10 @@ export SDC_FILE = $(CW_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# The whole design keeps its channels and their units as modules, so that make power can give the
-# dynamic power of each. Modules under about 1,000 NAND2 equivalents (clock gates, sine tables) are
-# flattened into their parents.
-ifeq ($(DESIGN_NAME),cw_demod)
+# The whole design and a channel keep their units as modules, so that make power can give the dynamic
+# power of each. Modules under about 1,000 NAND2 equivalents (clock gates, sine tables) are flattened
+# into their parents.
+ifneq ($(filter cw_demod cw_channel,$(DESIGN_NAME)),)
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 1000
 endif
