@@ -39,11 +39,15 @@ Missed targets
 * Power of a disabled channel under 3 % and of an SOQPSK channel under 40 % of an ARTM channel. Not measured,
   because no ARTM channel runs yet and there is no ``make power`` target.
 * Line and branch coverage of 90 %. No ``make coverage`` target exists yet.
-* ``make pnr`` to a routed layout was not run. ``make synth`` of the whole design has no negative slack at the
-  slow corner before placement (worst +180 ps), and ten units were placed with positive slack, but nothing was
-  routed, no hold analysis was run, and the gate-level test of the synthesized netlist from X in Icarus does
-  not exist yet. The reset nets are unbuffered before placement, so those figures leave out paths from
-  ``rst_n``.
+* ``make pnr`` to a routed layout was not run. One channel (``make synth TOP=cw_channel``) has no negative
+  slack at the slow corner before placement (worst +138 ps on data pins), and ten units were placed with
+  positive slack, but nothing was routed, no hold analysis was run, and the gate-level test of the synthesized
+  netlist from X in Icarus does not exist yet. The reset nets are unbuffered before placement, so the timing
+  script leaves out paths from ``rst_n`` and the reset synchronizers and the asynchronous set and reset pins.
+* ``make synth`` of the whole design was not run to the end on the RTL with the ARTM and PCM/FM detectors. It
+  keeps every unit of every channel as a module (about 95 modules), ABC maps them one after the other, and the
+  run takes well over an hour. The README figure for the whole design (573,751 cells, +180 ps) is from the RTL
+  before those detectors, synthesized flat.
 * Every mutant row killed. Row m035 (``cw_branch_metric_decision.sv``, the owner check on the multiplier
   results) survives its test because it is equivalent. With the mutant, the correlation and timing registers
   of the loop inputs also take results of the preparation, but never between the two results of a decision

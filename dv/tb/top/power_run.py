@@ -29,6 +29,8 @@ def test_steady_state_activity():
             "-f", "rtl/cw_demod.f",
             "dv/tb/top/cw_power_trace.sv",
             "--trace-saif",
+            "--trace-max-array", "4096",
+            "--trace-max-width", "65536",
             "--trace-underscore",
             "--x-assign", "unique",
             "--x-initial", "unique",

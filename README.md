@@ -56,7 +56,8 @@ slang, Verible, Yosys with `read_slang` and SymbiYosys must be on PATH.
 | `make ber` | BER of the bit-exact models against the float detectors (outside CI) |
 | `make acquisition` | lock times of the bit-exact model over 200 random starts per mode (outside CI) |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` against its tests |
-| `make synth`, `make pnr UNIT=cw_xxx` | ASAP7 synthesis of the whole design, layout of one unit (outside CI) |
+| `make synth`, `make pnr UNIT=cw_xxx` | ASAP7 synthesis of the whole design (or of one channel with `TOP=cw_channel`) timed at the slow corner, layout of one unit (outside CI) |
+| `make power` | dynamic power of each channel on the netlist of `make synth`, with the activity of a traced top-level run (outside CI) |
 
 ## Measured results
 
@@ -75,7 +76,8 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Branch-metric unit alone, records back to back, testbench as ACS | 48 cycles per ARTM symbol, 24 per PCM/FM symbol | ARTM 36 cycles per record (preparation 24 to 25), PCM/FM 21 (preparation 18 to 20) | `make test` (`test_branch_metric.py`, `preparation_cycles`) |
 | Mutants | every row killed, at most two waived | 30 of 30 killed | `make mutants` |
 | Formal proofs | complete | 5 of 5 proved by k-induction | `make formal` |
-| Full design, ASAP7 slow corner, 480 MHz | no negative slack | 573,751 cells, 72,912 flops, 83,159 um2 with 8 RAM macros, worst slack +180 ps before placement | `make synth`, then OpenSTA on its netlist |
+| Full design, ASAP7 slow corner, 480 MHz | no negative slack | not measured on the RTL with the ARTM and PCM/FM detectors (before them 573,751 cells, 72,912 flops, 83,159 um2 with 8 RAM macros, worst slack +180 ps before placement) | `make synth` |
+| One channel, ASAP7 slow corner, 480 MHz | no negative slack | 240,134 cells, 24,907 flops, 32,184 um2 with 2 RAM macros, worst setup slack +138 ps on data pins before placement, no failing path | `make synth TOP=cw_channel` |
 | Power of a disabled and an SOQPSK channel against an ARTM channel | under 3 % and 40 % | not measured | |
 | Line and branch coverage | 90 % | not measured | |
 
