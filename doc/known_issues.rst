@@ -36,8 +36,6 @@ Missed targets
   and 1 had a BER below 1 %. The others run at a BER of 1.5 % to 35 %, and the same happens without a carrier
   offset, because the FLL leaves the residual described below. The causes are in "Weaknesses" below, and none of
   the settings tried (FLL shifts 14 to 18, the frequency aid, timing gains of 0.01 and 0.04) removes them.
-* Power of a disabled channel under 3 % and of an SOQPSK channel under 40 % of an ARTM channel. Not measured,
-  because no ARTM channel runs yet and there is no ``make power`` target.
 * Line and branch coverage of 90 %. No ``make coverage`` target exists yet.
 * ``make pnr`` to a routed layout was not run. One channel (``make synth TOP=cw_channel``) has no negative
   slack at the slow corner before placement (worst +138 ps on data pins), and ten units were placed with
@@ -106,6 +104,13 @@ Weaknesses
   pulling it low does not change it. It may be a flop whose reset comes only from an edge of a synchronized
   reset, which Verilator does not give when the random initial value is already 0. The ARTM flush test uses
   seed 215 instead.
+* The power figures of ``make power TOP=cw_channel`` give one channel netlist each channel's activity in
+  turn, not the netlist of the whole design, and they are taken before placement (no wires, no clock tree).
+  Only flop outputs and input ports get activity from the run. About 3,100 of the 24,907 flops of a channel
+  find no RTL bit of their name (Yosys names the decision banks of the ACS by flat bit, and some flops have
+  no RTL name at all), and they and all the logic take the activity that OpenSTA propagates, which counts no
+  glitches and treats the inputs of a gate as independent. The ratios (SOQPSK 32.7 % and OFF 0.24 % of ARTM)
+  are therefore estimates, with more margin on the OFF target than on the SOQPSK one.
 * ``ctrl_chan_drop_clear`` is decoded from APB without a register and fans out to every channel. It meets
   timing in the placed control unit with 74 ps to spare, which a full layout may not keep.
 * With the aid settings, ``test_cw_demod[channel_reset_and_off]`` saw the beat waiting on ``m_axis`` taken
