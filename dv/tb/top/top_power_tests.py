@@ -51,6 +51,7 @@ async def steady_state_activity(dut):
                                     frequency_offset=0.001, rate_error_ppm=50)
     held = stimulus.soqpsk_signal(symbols_for(HOLD_CHANNEL, LOCK_LIMIT), SEED + 3, mode=waveforms.SOQPSK_TG,
                                   ebn0_db=15, frequency_offset=0.001, rate_error_ppm=-50)
+
     # The trace starts on a rising edge of trace_start, which comes up at a random value
     dut.u_power_trace.trace_start.value = 0
     await env.start()
@@ -75,7 +76,8 @@ async def steady_state_activity(dut):
         return any(beat.locked for beat in env.sinks[channel].beats)
 
     running = (ARTM_CHANNEL, SOQPSK_CHANNEL)
-    await env.bench.wait_for(lambda: all(locked(c) for c in running), LOCK_LIMIT, "lock of the ARTM and SOQPSK lanes")
+    await env.bench.wait_for(lambda: all(locked(c) for c in running), LOCK_LIMIT,
+                             "lock of the ARTM and SOQPSK lanes")
     await env.set_power(env.regs.CW_POWER_HOLD, HOLD_CHANNEL)
     await env.bench.cycles(SETTLE_CYCLES)
     assert all(not source.done for source in env.sources.values()), "a source ran dry before the window"
