@@ -62,14 +62,16 @@ Missed targets
 * PCM/FM and SOQPSK-TG at 80 Msample/s. See ``[pcmfm_throughput]`` and ``[tg_real_time_source]`` above and
   finding T1 of :doc:`design_review`. ARTM at 10 Msym/s with 8 samples per symbol keeps up (48 cycles per
   symbol, ``test_cw_demod[artm_throughput_line_rate]``).
-* Power of a disabled channel under 3 % and of an SOQPSK channel under 40 % of an ARTM channel. Not measured,
-  because no ARTM channel runs yet and there is no ``make power`` target.
 * Line and branch coverage of 90 %. No ``make coverage`` target exists yet.
-* ``make pnr`` to a routed layout was not run. ``make synth`` of the whole design has no negative slack at the
-  slow corner before placement (worst +180 ps), and ten units were placed with positive slack, but nothing was
-  routed, no hold analysis was run, and the gate-level test of the synthesized netlist from X in Icarus does
-  not exist yet. The reset nets are unbuffered before placement, so those figures leave out paths from
-  ``rst_n``.
+* ``make pnr`` to a routed layout was not run. One channel (``make synth TOP=cw_channel``) has no negative
+  slack at the slow corner before placement (worst +138 ps on data pins), and ten units were placed with
+  positive slack, but nothing was routed, no hold analysis was run, and the gate-level test of the synthesized
+  netlist from X in Icarus does not exist yet. The reset nets are unbuffered before placement, so the timing
+  script leaves out paths from ``rst_n`` and the reset synchronizers and the asynchronous set and reset pins.
+* ``make synth`` of the whole design was not run to the end on the RTL with the ARTM and PCM/FM detectors. It
+  keeps every unit of every channel as a module (about 95 modules), ABC maps them one after the other, and the
+  run takes well over an hour. The README figure for the whole design (573,751 cells, +180 ps) is from the RTL
+  before those detectors, synthesized flat.
 * Every mutant row killed. Row m035 (``cw_branch_metric_decision.sv``, the owner check on the multiplier
   results) survives its test because it is equivalent. With the mutant, the correlation and timing registers
   of the loop inputs also take results of the preparation, but never between the two results of a decision
@@ -138,6 +140,13 @@ Weaknesses
 * ARTM without a carrier offset and on the right parity still shows error bursts in tracking at 12 dB (6 and
   12 bit errors in 100-symbol stretches of ``test_cw_demod[artm_parity_retry]``'s model run), which suggests
   cycle slips of the phase loop against the pi/8 steps of the trellis.
+* The power figures of ``make power TOP=cw_channel`` give one channel netlist each channel's activity in
+  turn, not the netlist of the whole design, and they are taken before placement (no wires, no clock tree).
+  Only flop outputs and input ports get activity from the run. About 3,100 of the 24,907 flops of a channel
+  find no RTL bit of their name (Yosys names the decision banks of the ACS by flat bit, and some flops have
+  no RTL name at all), and they and all the logic take the activity that OpenSTA propagates, which counts no
+  glitches and treats the inputs of a gate as independent. The ratios (SOQPSK 32.7 % and OFF 0.24 % of ARTM)
+  are therefore estimates, with more margin on the OFF target than on the SOQPSK one.
 * The parity check bound to the ACS cannot see a parity flip, so it learns the flip bit from every symbol
   with the flush flag and checks the parity of the other symbols only. The interpolator's checker follows
   the flip events and checks every symbol.

@@ -57,7 +57,10 @@ Make targets
      - ARTM lock time and BER after lock over random starts of the bit-exact channel
      - no
    * - ``make synth``, ``make pnr``
-     - full-design synthesis, layout of one unit
+     - full-design synthesis timed at the slow corner, layout of one unit
+     - no
+   * - ``make power``
+     - dynamic power of each channel on the synthesized netlist, with the activity of a traced top-level run
      - no
 
 Test plan
@@ -332,7 +335,29 @@ time. The first two rows use the settings of the top-level tests.
 Cases still to be written
 -------------------------
 
-The power comparison is not yet run, because it needs a ``make power`` target.
+Every case of the requirements and the design review has a test or a run. The lock target is measured in the
+model by ``make acquisition`` and ``make lock-artm``, and it is missed (:doc:`known_issues`).
+
+Power run
+---------
+
+``make power`` runs one top-level test outside CI (``dv/tb/top/top_power_tests.py``, started by
+``dv/tb/top/power_run.py``). ``make test`` does not collect it, because its build is traced and slower. Channel
+0 runs ARTM CPM at 10 Msym/s and 8 samples per symbol, channel 1 runs SOQPSK-MIL at 20 Mb/s from an 80 Msample/s
+input, channel 2 stays OFF, and channel 3 runs SOQPSK-TG at 5 Msym/s until the other two lock and is then put in
+HOLD. Every source delivers exactly one sample per sample period (6 cycles for channels 0 and 1) and the sinks
+never stall. When channels 0 and 1 both put out locked bits, the test waits 2,000 cycles and then traces 4,000
+cycles into a SAIF. A module bound into ``cw_demod`` starts ``$dumpvars`` at that point, so the cycles before it
+are not counted.
+
+OpenSTA matches SAIF and VCD names to pins only, and the netlist keeps RTL names only on its flops (the register
+bit followed by the Yosys cell type, as in ``u_acs/metric_q[3]$_DFF_PN0_``). ``scripts/saif_activity.py``
+therefore turns the SAIF into a toggle rate and duty per RTL bit, and ``scripts/power.tcl`` sets them on the
+input ports and on the output pin of each flop of the same name. OpenSTA propagates the activity from there
+through the logic, the clock gates and the RAM macros. The power is computed at the typical corner (RVT, TT)
+with the 480 MHz clock of the SDC, before placement, so it has no wire load and no clock tree. A bit that is
+high when the trace starts is counted with one toggle, which adds at most 1/4,000 of a toggle per cycle to a
+flop that holds still.
 
 Cover points
 ------------

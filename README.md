@@ -57,7 +57,8 @@ slang, Verible, Yosys with `read_slang` and SymbiYosys must be on PATH.
 | `make acquisition` | lock times of the bit-exact model over 200 random starts per mode (outside CI) |
 | `make lock-artm` | ARTM lock time and BER after lock over random starts of the bit-exact model (outside CI) |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` against its tests |
-| `make synth`, `make pnr UNIT=cw_xxx` | ASAP7 synthesis of the whole design, layout of one unit (outside CI) |
+| `make synth`, `make pnr UNIT=cw_xxx` | ASAP7 synthesis of the whole design (or of one channel with `TOP=cw_channel`) timed at the slow corner, layout of one unit (outside CI) |
+| `make power` | dynamic power of each channel on the netlist of `make synth`, with the activity of a traced top-level run (outside CI) |
 
 ## Measured results
 
@@ -78,8 +79,9 @@ Every figure names the make target that measured it. Targets are the customer's,
 | PCM/FM lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, bit-exact model | within 3,000 symbols | 52 of 52 random starts at 4 samples per symbol (worst 1,333 symbols, median 690) and 24 of 24 at 8 (worst 1,306) | `python -m cwmodel.lock_fixed` (`--sps 8` for the second) |
 | Mutants | every row killed, at most two waived | 30 of 30 killed | `make mutants` |
 | Formal proofs | complete | 5 of 5 proved by k-induction | `make formal` |
-| Full design, ASAP7 slow corner, 480 MHz | no negative slack | 573,751 cells, 72,912 flops, 83,159 um2 with 8 RAM macros, worst slack +180 ps before placement | `make synth`, then OpenSTA on its netlist |
-| Power of a disabled and an SOQPSK channel against an ARTM channel | under 3 % and 40 % | not measured | |
+| Full design, ASAP7 slow corner, 480 MHz | no negative slack | not measured on the RTL with the ARTM and PCM/FM detectors (before them 573,751 cells, 72,912 flops, 83,159 um2 with 8 RAM macros, worst slack +180 ps before placement) | `make synth` |
+| One channel, ASAP7 slow corner, 480 MHz | no negative slack | 240,134 cells, 24,907 flops, 32,184 um2 with 2 RAM macros, worst setup slack +138 ps on data pins before placement, no failing path | `make synth TOP=cw_channel` |
+| Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 34.9 mW, SOQPSK-MIL at 20 Mb/s 11.4 mW (32.7 %), OFF 0.083 mW (0.24 %), HOLD 0.10 mW (0.29 %). The branch metrics take 24.1 mW of the ARTM channel, and the MF bank (4.5 mW) and interpolator (3.8 mW) most of the SOQPSK channel | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
 | Line and branch coverage | 90 % | not measured | |
 
 Known issues, missed targets and features not yet built are listed in `doc/known_issues.rst`.
