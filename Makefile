@@ -223,8 +223,9 @@ MUTANT_ENV = PYTHON=$(abspath $(PYTHON)) BUILD=$(abspath $(BUILD))
 mutants:
 	$(MUTANT_ENV) scripts/run_mutants.sh
 
+# CI runs two mutants at a time, which a 2-core machine still carries
 mutants-ci:
-	$(MUTANT_ENV) scripts/run_mutants.sh --units dv/mutants/units_ci.txt
+	$(MUTANT_ENV) scripts/run_mutants.sh -j 2 --units dv/mutants/units_ci.txt
 
 # OpenROAD flow on ASAP7, outside CI: synth takes the whole design, pnr one unit (UNIT=cw_xxx)
 

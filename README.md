@@ -44,7 +44,8 @@ bash .ci/run
 ```
 
 It installs what it needs (Debian packages and a Python venv in `build/venv`) and runs `make lint`,
-`make elab`, `make test`, `make formal` and `make mutants-ci`, about 30 minutes in all on 8 cores. Verilator 5,
+`make elab`, `make test`, `make formal` and `make mutants-ci`. On 8 cores this took 56 minutes, of which
+`make test` took 35. Verilator 5,
 slang, Verible, Yosys with `read_slang` and SymbiYosys must be on PATH.
 
 | target | what it does |
@@ -83,7 +84,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Branch-metric unit alone, records back to back, testbench as ACS | 48 cycles per ARTM symbol, 24 per PCM/FM symbol | ARTM 36 cycles per record (preparation 24 to 25), PCM/FM 21 (preparation 18 to 20) | `make test` (`test_branch_metric.py`, `preparation_cycles`) |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7, whole bit-exact channel (short 20 Msym/s windows, loops in tracking from the first symbol) | within 0.25 dB | -0.15 dB (7.62 and 7.47 dB, 1.0e6 bits a point) | `make ber` (its PCM/FM channel run) |
 | PCM/FM lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, bit-exact model | within 3,000 symbols | 52 of 52 random starts at 4 samples per symbol (worst 1,333 symbols, median 690) and 24 of 24 at 8 (worst 1,306) | `python -m cwmodel.lock_fixed` (`--sps 8` for the second) |
-| Mutants | every row killed, at most two waived | 30 of 30 killed | `make mutants` |
+| Mutants | every row killed, at most two waived | 33 of 34 killed, m035 waived as equivalent (proved by `dv/formal/cw_branch_metric_decision.sby`) | `make mutants-ci` |
 | Formal proofs | complete | 5 of 5 proved by k-induction | `make formal` |
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | not measured on the RTL with the ARTM and PCM/FM detectors (before them 573,751 cells, 72,912 flops, 83,159 um2 with 8 RAM macros, worst slack +180 ps before placement) | `make synth` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | 240,134 cells, 24,907 flops, 32,184 um2 with 2 RAM macros, worst setup slack +138 ps on data pins before placement, no failing path | `make synth TOP=cw_channel` |
