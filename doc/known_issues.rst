@@ -75,10 +75,10 @@ Missed targets
 * Every mutant row killed. Row m035 (``cw_branch_metric_decision.sv``, the owner check on the multiplier
   results) survives its test because it is equivalent. With the mutant, the correlation and timing registers
   of the loop inputs also take results of the preparation, but never between the two results of a decision
-  and the loop input formed from them. ``dv/formal/cw_branch_metric_decision.sby`` proves this by
-  k-induction (``make formal``), with SymbiYosys rather than eqy or mcy, so the row still counts as a
-  survivor until it is waived. Rows m013 and m015 name lines of the former ``cw_branch_metric.sv`` that no
-  longer exist.
+  and the loop input formed from them. ``dv/formal/cw_branch_metric_decision.sby`` proves this by k-induction
+  (``make formal``), with SymbiYosys rather than eqy or mcy, so the row is waived in
+  ``dv/mutants/waivers.tsv``, the first of the two waivers allowed. Rows m013 and m015 left the table because
+  their lines of the former ``cw_branch_metric.sv`` are gone.
 
 Features not built
 ------------------

@@ -45,8 +45,7 @@ bash .ci/run
 
 It installs what it needs (Debian packages and a Python venv in `build/venv`) and runs `make lint`,
 `make elab`, `make test`, `make formal` and `make mutants-ci`. On 8 cores this took 56 minutes, of which
-`make test` took 35. Verilator 5,
-slang, Verible, Yosys with `read_slang` and SymbiYosys must be on PATH.
+`make test` took 35. Verilator 5, slang, Verible, Yosys with `read_slang` and SymbiYosys must be on PATH.
 
 | target | what it does |
 |---|---|
