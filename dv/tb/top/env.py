@@ -171,7 +171,7 @@ class TopEnv:
 
 
 def recorded(test):
-    """Adds a short case for the designer to the cases file when a test fails."""
+    """Adds a short case to the cases file when a test fails."""
 
     @functools.wraps(test)
     async def wrapper(dut):
