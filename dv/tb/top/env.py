@@ -154,6 +154,23 @@ class TopEnv:
 
     # traffic
 
+    async def lock_trial(self, words, trial, limit):
+        """Sends the frame of one lock trial and returns at its first locked bit or at its end. Every trial after
+        the first starts from a soft reset. Returns the reset edge (0 for the first trial) and the index of the
+        trial's first beat."""
+        reset_edge = 0
+        if trial:
+            await self.bench.wait_for(lambda: self.source.current is None, 100, "the source going idle")
+            reset_edge = await self.soft_reset()
+        first_beat = len(self.sink.beats)
+        self.source.send(words)
+
+        def locked_or_done():
+            return self.source.done or any(b.locked for b in self.sink.beats[first_beat:])
+
+        await self.bench.wait_for(locked_or_done, limit, "lock or the end of the frame")
+        return reset_edge, first_beat
+
     async def run_until_quiet(self, quiet_cycles=3000, limit=2_000_000, poll=1):
         """Waits until every source is done and no beat has come out for quiet_cycles."""
         start = self.bench.edge

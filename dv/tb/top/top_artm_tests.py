@@ -149,19 +149,7 @@ async def artm_lock_from_random_start(dut):
         seed = SEED + trial
         signal = stimulus.artm_signal(LOCK_TARGET + 200, seed, ebn0_db=12, frequency_offset=offset,
                                       rate_error_ppm=ppm)
-        if trial:
-            await env.bench.wait_for(lambda: env.source.current is None, 100, "the source going idle")
-            reset_edge = await env.soft_reset()
-        else:
-            reset_edge = 0
-        first_beat = len(env.sink.beats)
-        env.source.send(signal.words)
-
-        # Stop once a locked bit has come out, or at the end of the frame
-        def locked_or_done():
-            return env.source.done or any(b.locked for b in env.sink.beats[first_beat:])
-
-        await env.bench.wait_for(locked_or_done, 4_000_000, "lock or the end of the frame")
+        reset_edge, first_beat = await env.lock_trial(signal.words, trial, 4_000_000)
 
         # 300 symbols more give the BER after lock in the model
         keep = list(env.source.words)[: AFTER_LOCK * signal.samples_per_symbol]

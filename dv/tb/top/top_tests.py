@@ -84,19 +84,7 @@ async def lock_from_random_start(dut):
         sign = 1 if trial % 2 == 0 else -1
         signal = stimulus.soqpsk_signal(LOCK_TARGET + 200, seed, ebn0_db=12, frequency_offset=0.02 * sign,
                                         rate_error_ppm=100 * sign)
-        if trial:
-            await env.bench.wait_for(lambda: env.source.current is None, 100, "the source going idle")
-            reset_edge = await env.soft_reset()
-        else:
-            reset_edge = 0
-        first_beat = len(env.sink.beats)
-        env.source.send(signal.words)
-
-        # Stop once a locked bit has come out, or at the end of the frame
-        def locked_or_done():
-            return env.source.done or any(b.locked for b in env.sink.beats[first_beat:])
-
-        await env.bench.wait_for(locked_or_done, 2_000_000, "lock or the end of the frame")
+        reset_edge, first_beat = await env.lock_trial(signal.words, trial, 2_000_000)
         env.source.words.clear()
         await env.bench.wait_for(lambda: env.source.current is None, 100, "the source going idle")
         await env.bench.cycles(6000)
