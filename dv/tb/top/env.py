@@ -6,6 +6,7 @@ import traceback
 
 import numpy as np
 
+import scoreboard
 from bench import ApbRequester, AxisSink, AxisSource, Bench, IdleChannels, ResetWatcher
 from regs import RegisterMap
 
@@ -48,12 +49,15 @@ class TopEnv:
 
     # reset
 
-    async def start(self):
+    async def start(self, config=None, image=None):
+        """Releases rst_n and, given a configuration, brings the channel up in RUN."""
         await self.bench.start()
         await self.bench.cycles(RESET_CYCLES)
         self.bench.reset_level = 1
         await self.bench.cycles(4)
         self.bench.activity()
+        if config is not None:
+            await self.bring_up(config, image)
 
     # registers
 
@@ -170,6 +174,22 @@ class TopEnv:
 
         await self.bench.wait_for(locked_or_done, limit, "lock or the end of the frame")
         return reset_edge, first_beat
+
+    async def drain_and_compare(self, model, words=None, after_edge=0, channel=None, poll=1, label=""):
+        """Sends words when given, waits until the output is quiet and compares every beat of the channel after
+        after_edge with the model, none missing. model is a model result, or a function that takes the words
+        accepted after after_edge and returns one. Returns the comparison and the model result."""
+        channel = self.channel if channel is None else channel
+        if words is not None:
+            self.sources[channel].send(words)
+        await self.run_until_quiet(poll=poll)
+
+        words = self.sources[channel].accepted_words(after_edge=after_edge)
+        result = model(words) if callable(model) else model
+        beats = [beat for beat in self.sinks[channel].beats if beat.edge > after_edge]
+        outcome = scoreboard.compare(beats, result, label=label)
+        scoreboard.check_count(outcome.matched, 0, result, label=label)
+        return outcome, result
 
     async def run_until_quiet(self, quiet_cycles=3000, limit=2_000_000, poll=1):
         """Waits until every source is done and no beat has come out for quiet_cycles."""

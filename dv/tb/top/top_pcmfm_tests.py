@@ -2,7 +2,6 @@ import os
 
 import cocotb
 
-import scoreboard
 import stimulus
 from env import TopEnv, recorded
 
@@ -73,11 +72,7 @@ async def run_bit_identical(dut, samples_per_symbol, gap_max):
     start = env.bench.edge
     for offset in (20_000, 45_000, 80_000):
         env.sink.stall(start + offset, start + offset + 1500)
-    env.source.send(signal.words)
-    await env.run_until_quiet()
-
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
+    outcome, _ = await env.drain_and_compare(result, signal.words)
     assert await env.read("DROP_COUNT") == 0
     expected = {
         "LOCK_LOSS_COUNT": result.lock_losses,
@@ -121,13 +116,9 @@ async def pcmfm_lock_from_random_start(dut):
                                        rate_error_ppm=ppm)
         reset_edge, first_beat = await env.lock_trial(signal.words, trial, 3_000_000)
         env.source.words.clear()
-        await env.bench.wait_for(lambda: env.source.current is None, 100, "the source going idle")
-        await env.bench.cycles(6000)
-
-        accepted = env.source.accepted_words(after_edge=reset_edge)
-        result = stimulus.pcmfm_model(accepted, config)
+        _, result = await env.drain_and_compare(lambda words: stimulus.pcmfm_model(words, config),
+                                                after_edge=reset_edge, label=f"seed {seed}: ")
         beats = env.sink.beats[first_beat:]
-        scoreboard.compare(beats, result, label=f"seed {seed}: ")
         locked = [index for index, beat in enumerate(beats) if beat.locked]
         lock_times[seed] = locked[0] if locked else None
         log(dut, f"seed {seed}, offset {frequency_offset:+.2f}, {ppm:+.0f} ppm: lock at symbol "
@@ -150,11 +141,7 @@ async def run_other_index(dut, index, samples_per_symbol):
     lock = result.first_locked_symbol()
     assert lock is not None and lock <= 1000, f"the model locks at symbol {lock}"
     await bring_up(env, config)
-    env.source.send(signal.words)
-    await env.run_until_quiet()
-
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
+    outcome, _ = await env.drain_and_compare(result, signal.words)
     first_locked = next((index for index, beat in enumerate(env.sink.beats) if beat.locked), None)
     log(dut, f"h = {index}: {outcome.matched} bits identical, lock at bit {first_locked}, model {lock}")
     assert first_locked is not None and first_locked <= LOCK_TARGET
@@ -200,15 +187,13 @@ async def pcmfm_throughput(dut):
     await env.bench.wait_for(lambda: env.source.done, 1_000_000, "every input sample")
     last_edge, last_index, _ = env.source.accepted[-1]
     status = await env.read("STATUS")
-    await env.run_until_quiet()
+    await env.drain_and_compare(result)
 
     input_cycles = (last_edge - first_edge) * samples / (last_index - first_index)
     steady = env.sink.beats[first_beats:]
     output_cycles = (steady[-1].edge - steady[0].edge) / (len(steady) - 1)
     log(dut, f"{input_cycles:.2f} cycles per PCM/FM symbol at the input, {output_cycles:.2f} at the output, "
              f"STATUS {status:#x}")
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
     assert await env.read("DROP_COUNT") == 0
     assert not status & env.regs.CW_STATUS_INPUT_STALL_MASK, "INPUT_STALL set in steady state"
     assert input_cycles <= SOURCE_PERIOD * samples + 0.01, "the channel fell behind the source"

@@ -213,14 +213,6 @@ def power_word(env, states):
     return word
 
 
-def check_bits(env, channel, config, epochs=(), after_edge=0, label=""):
-    result = stimulus.model(env.sources[channel].accepted_words(after_edge=after_edge), config, epochs)
-    beats = [beat for beat in env.sinks[channel].beats if beat.edge > after_edge]
-    outcome = scoreboard.compare(beats, result, label=label)
-    scoreboard.check_count(outcome.matched, 0, result, label=label)
-    return outcome, result
-
-
 # Power states beside running channels
 
 
@@ -246,9 +238,7 @@ async def power_states_beside_running_channels(dut):
     await env.bench.cycles(20)
     off_watch = core_watch(env, off_channel, f"channel {off_channel} in OFF").start()
     for channel, config in configs.items():
-        await env.load_coefficients(image, channel)
-        await env.program(config, channel)
-        await env.set_power(env.regs.CW_POWER_RUN, channel)
+        await env.bring_up(config, image, channel)
     await env.bench.cycles(20)
     mode_watches = {channel: ChangeWatch(env.bench, f"SOQPSK channel {channel}", mode_flops(dut, channel)).start()
                     for channel in running}
@@ -322,7 +312,8 @@ async def power_states_beside_running_channels(dut):
 
     for channel, config in configs.items():
         epochs = [fixed_channel.Epoch(epoch_symbol, deep)] if channel == hold_channel else []
-        outcome, _ = check_bits(env, channel, config, epochs, label=f"channel {channel}: ")
+        outcome, _ = await env.drain_and_compare(lambda words: stimulus.model(words, config, epochs),
+                                                 channel=channel, label=f"channel {channel}: ")
         log(dut, f"channel {channel}: {outcome.matched} bits identical")
     off_watch.check_still("in OFF for the whole run")
     for watch in mode_watches.values():
@@ -348,15 +339,16 @@ def symbol_of_sample(result, index):
 
 
 def discard_bursts(source, result, spacing=300):
-    """(symbol, discarded samples) of every burst of discards, placed by the samples taken before it."""
+    """(first edge, symbol, discarded samples, last symbol) of every burst of discards, placed by the samples
+    taken before it."""
     bursts = []
     last = None
     for edge, _ in source.discarded:
         before = sum(1 for taken, _, _ in source.accepted if taken < edge)
         if last is None or edge - last > spacing:
-            bursts.append([symbol_of_sample(result, before), 0, 0])
-        bursts[-1][1] += 1
-        bursts[-1][2] = symbol_of_sample(result, before)
+            bursts.append([edge, symbol_of_sample(result, before), 0, 0])
+        bursts[-1][2] += 1
+        bursts[-1][3] = symbol_of_sample(result, before)
         last = edge
     return [tuple(burst) for burst in bursts]
 
@@ -375,8 +367,7 @@ async def real_time_source_through_holds(dut):
     deep = config.copy(traceback_depth=48)
     retuned = deep.copy(phase_kp_acq_shift=deep.phase_kp_acq_shift + 1)
     signal = stimulus.soqpsk_signal(2000, SEED, ebn0_db=20, frequency_offset=0.001)
-    await env.start()
-    await env.bring_up(config, stimulus.coefficient_image())
+    await env.start(config, stimulus.coefficient_image())
     source.send(signal.words)
 
     # A flushing change to depth 48 that reloads the cache, then a gain change that does not flush
@@ -389,12 +380,9 @@ async def real_time_source_through_holds(dut):
                     | env.regs.field("GAIN", "SHIFT", retuned.phase_kp_acq_shift))
     await env.write("APPLY", env.regs.CW_APPLY_BUSY_MASK)
     second_epoch = await env.wait_epoch_done()
-    await env.run_until_quiet()
 
     epochs = [fixed_channel.Epoch(first_epoch, deep), fixed_channel.Epoch(second_epoch, retuned)]
-    result = stimulus.model(source.accepted_words(), config, epochs)
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
+    outcome, result = await env.drain_and_compare(lambda words: stimulus.model(words, config, epochs))
     status = await env.read("STATUS")
     reacquisitions = await env.read("REACQ_COUNT")
     taken = [edge for edge, _, _ in source.accepted]
@@ -412,6 +400,83 @@ async def real_time_source_through_holds(dut):
     assert reacquisitions == result.reacquisitions
 
 
+def scaled_artm_image(scale):
+    slots = fixed_settings.coefficient_slots()
+    slots.update({slot: tuple(int(round(tap * scale)) for tap in taps)
+                  for slot, taps in fixed_settings.artm_coefficient_slots().items()})
+    return build_image(slots)
+
+
+async def apply_traceback_depth(env, config):
+    await env.write("TRACEBACK_DEPTH", env.regs.field("TRACEBACK_DEPTH", "VALUE", config.traceback_depth))
+    await env.write("APPLY", env.regs.CW_APPLY_BUSY_MASK)
+    return fixed_channel.Epoch(await env.wait_epoch_done(), config)
+
+
+@cocotb.test()
+@recorded
+async def artm_real_time_source_holds(dut):
+    env = TopEnv(dut, SEED)
+    source = real_time_source(env)
+    # The wrong parity and noise alone over the first PHASE_ACQ force the parity retry
+    config = stimulus.artm_config(parity_offset=1, fll_shift=31, freq_dwell=100, phase_dwell=300)
+    shallow = config.copy(traceback_depth=40)
+    retuned = config.copy(phase_kp_trk_shift=config.phase_kp_trk_shift + 1)
+    image = stimulus.artm_coefficient_image()
+    # Taps 1/16 smaller change some reliabilities after their epoch, so the comparison sees which taps are in use
+    reloaded = scaled_artm_image(15 / 16)
+    signal = stimulus.artm_signal(1450, SEED, ebn0_db=12, carrier_phase=0.5, timing_offset=0.05,
+                                  frequency_offset=0.001, fade=(0, 420))
+    await env.start(config, image)
+    source.send(signal.words)
+
+    # Depth 48 to 40 and back, each flushing a running trellis
+    epochs = []
+    for bits, changed in ((1600, shallow), (1900, config)):
+        await env.bench.wait_for(lambda: len(env.sink.beats) > bits, 200_000, f"{bits} bits")
+        epochs.append(await apply_traceback_depth(env, changed))
+
+    # New taps written in RUN, loaded into the cache by an epoch that changes no field
+    await env.bench.wait_for(lambda: len(env.sink.beats) > 2200, 200_000, "2,200 bits")
+    await env.load_coefficients(reloaded)
+    await env.write("APPLY", env.regs.CW_APPLY_BUSY_MASK)
+    epochs.append(fixed_channel.Epoch(await env.wait_epoch_done(), config, reloaded))
+
+    # A tracking gain, which does not flush
+    await env.bench.wait_for(lambda: len(env.sink.beats) > 2500, 200_000, "2,500 bits")
+    await env.write("PHASE_KP_TRK", env.regs.field("GAIN", "MANT", retuned.phase_kp_trk_mant)
+                    | env.regs.field("GAIN", "SHIFT", retuned.phase_kp_trk_shift))
+    await env.write("APPLY", env.regs.CW_APPLY_BUSY_MASK)
+    epochs.append(fixed_channel.Epoch(await env.wait_epoch_done(), retuned))
+
+    outcome, result = await env.drain_and_compare(lambda words: stimulus.artm_model(words, config, epochs))
+    status = await env.read("STATUS")
+    taken = [edge for edge, _, _ in source.accepted]
+    gaps = [b - a for a, b in zip(taken, taken[1:])]
+    flips = [event.source for event in result.trace.events if event.parity_flip]
+    flushes = flush_symbols(result)
+    log(dut, f"{outcome.matched} bits identical, parity retry at symbol {flips}, epochs at symbols "
+             f"{[epoch.symbol for epoch in epochs]}, new trellises at symbols {flushes}, "
+             f"{len(source.discarded)} samples discarded, longest wait {max(gaps) - REAL_TIME_PERIOD} cycles, "
+             f"STATUS {status:#x}")
+
+    # Every hold took place in the model
+    assert len(flips) == 1 and flips[0] < epochs[0].symbol, f"parity flips at symbols {flips}"
+    assert all(epoch.symbol in flushes for epoch in epochs[:2]), "a change of depth did not flush"
+    assert not [symbol for symbol in flushes if symbol >= epochs[2].symbol], "a later epoch flushed"
+    unchanged = [fixed_channel.Epoch(epoch.symbol, epoch.config) for epoch in epochs]
+    former = stimulus.artm_model(source.accepted_words(), config, unchanged)
+    same = all((old.bit, old.reliability) == (new.bit, new.reliability) for old, new in zip(former.bits, result.bits))
+    assert not same, "the new taps change no bit or reliability"
+
+    if source.discarded:
+        waits = [(a, b - a) for a, b in zip(taken, taken[1:]) if b - a > 4 * REAL_TIME_PERIOD]
+        log(dut, f"discards (edge, symbol, samples, last symbol): {discard_bursts(source, result)}, gaps of more "
+                 f"than 24 cycles between taken samples (edge, cycles): {waits}")
+    assert not source.discarded, f"{len(source.discarded)} samples discarded, first at edges " \
+                                 f"{[edge for edge, _ in source.discarded[:4]]}"
+
+
 @cocotb.test()
 @recorded
 async def tg_real_time_source(dut):
@@ -419,14 +484,8 @@ async def tg_real_time_source(dut):
     source = real_time_source(env)
     config = stimulus.quick_lock_config(MODE_SOQPSK_TG)
     signal = stimulus.soqpsk_signal(1000, SEED, mode=waveforms.SOQPSK_TG, ebn0_db=20, frequency_offset=0.001)
-    await env.start()
-    await env.bring_up(config, stimulus.coefficient_image())
-    source.send(signal.words)
-    await env.run_until_quiet()
-
-    result = stimulus.model(source.accepted_words(), config)
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
+    await env.start(config, stimulus.coefficient_image())
+    outcome, result = await env.drain_and_compare(lambda words: stimulus.model(words, config), signal.words)
     taken = [edge for edge, _, _ in source.accepted]
     gaps = [b - a for a, b in zip(taken, taken[1:])]
     log(dut, f"{outcome.matched} bits identical, {len(source.discarded)} of {len(signal.words)} samples discarded "
@@ -473,9 +532,7 @@ async def each_reset_in_traffic(dut):
     soft_reset_bit = env.regs.CW_SOFT_RESET_CHAN_MASK(target)
     await env.start()
     for channel in env.channels:
-        await env.load_coefficients(image, channel)
-        await env.program(config, channel)
-        await env.set_power(env.regs.CW_POWER_RUN, channel)
+        await env.bring_up(config, image, channel)
     for channel, signal in signals.items():
         env.sources[channel].send(signal.words)
     resets = []
@@ -555,10 +612,8 @@ async def each_reset_in_traffic(dut):
         outcome = scoreboard.compare(beats, result, label=f"before the {name}: ")
         log(dut, f"{outcome.matched} bits identical before the {name}, model {len(result.bits)}")
         assert outcome.matched > 200
-    remaining = [beat for beat in remaining if beat.edge > reset_edge]
-    result = stimulus.model(source.accepted_words(after_edge=reset_edge), config)
-    outcome = scoreboard.compare(remaining, result, label="after rst_n: ")
-    scoreboard.check_count(outcome.matched, 0, result, label="after rst_n: ")
+    await env.drain_and_compare(lambda words: stimulus.model(words, config), after_edge=reset_edge,
+                                label="after rst_n: ")
 
     # The neighbour runs through the channel resets undisturbed
     neighbour_beats = env.sinks[neighbour].beats
@@ -566,7 +621,8 @@ async def each_reset_in_traffic(dut):
     before = scoreboard.compare([b for b in neighbour_beats if b.edge <= reset_edge], result,
                                 label="neighbour before rst_n: ")
     assert not any(b.discontinuity for b in neighbour_beats[1:] if b.edge <= reset_edge)
-    outcome, _ = check_bits(env, neighbour, config, after_edge=reset_edge, label="neighbour after rst_n: ")
+    outcome, _ = await env.drain_and_compare(lambda words: stimulus.model(words, config), after_edge=reset_edge,
+                                             channel=neighbour, label="neighbour after rst_n: ")
     log(dut, f"neighbour: {before.matched} bits identical before rst_n and {outcome.matched} after")
 
 
@@ -580,16 +636,10 @@ async def slow_pulses_stall_input(dut):
     config = stimulus.quick_lock_config(tap_count=[32, 32, 0, 32], tap_start=[0, 0, 0, 0])
     signal = stimulus.soqpsk_signal(800, SEED, ebn0_db=20, frequency_offset=0.001)
     stall = env.regs.CW_STATUS_INPUT_STALL_MASK
-    await env.start()
-    await env.bring_up(config, stimulus.coefficient_image())
+    await env.start(config, stimulus.coefficient_image())
     await env.write("STATUS", env.regs.CW_STATUS_MASK)
     assert not await env.read("STATUS") & stall, "INPUT_STALL set before any input"
-    env.source.send(signal.words)
-    await env.run_until_quiet()
-
-    result = stimulus.model(signal.words, config)
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
+    outcome, _ = await env.drain_and_compare(lambda words: stimulus.model(words, config), signal.words)
     status = await env.read("STATUS")
     taken = [edge for edge, _, _ in env.source.accepted]
     period = (taken[-1] - taken[0]) / (len(taken) - 1)
@@ -672,8 +722,7 @@ async def mode_and_depth_changes_live(dut):
     image = every_mode_image()
     stages = mode_stages(SEED)
     names = [stage.name for stage in stages]
-    await env.start()
-    await env.bring_up(stages[0].config, image)
+    await env.start(stages[0].config, image)
     watch = ChangeWatch(env.bench, "mode flops", mode_flops(dut, env.channel)).start()
     windows = []
     settled = env.bench.edge
@@ -700,9 +749,8 @@ async def mode_and_depth_changes_live(dut):
     watch.stop()
     windows.append((stages[-1].name, settled, env.bench.edge))
 
-    result = fixed_channel.run_channel(env.source.accepted_words(), stages[0].config, image, epochs=epochs)
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
+    outcome, _ = await env.drain_and_compare(
+        lambda words: fixed_channel.run_channel(words, stages[0].config, image, epochs=epochs))
     flagged = [index for index, beat in enumerate(env.sink.beats) if beat.discontinuity]
     log(dut, f"{' to '.join(names)}, epochs at symbols {[epoch.symbol for epoch in epochs]}, "
              f"{outcome.matched} bits identical, "

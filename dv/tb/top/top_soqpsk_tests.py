@@ -4,7 +4,6 @@ from collections import Counter
 import cocotb
 import numpy as np
 
-import scoreboard
 import stimulus
 from cwmodel import waveforms
 from cwmodel.fixed_common import COUNTER_ONE, MODE_SOQPSK_TG
@@ -88,17 +87,12 @@ async def tg_bit_identical_4000_symbols(dut):
     result = stimulus.model(signal.words, config)
     lock = result.first_locked_symbol()
     assert lock is not None, "the model does not lock on this signal"
-    await env.start()
-    await env.bring_up(config, image)
+    await env.start(config, image)
 
     start = env.bench.edge
     for offset in (20_000, 45_000, 80_000):
         env.sink.stall(start + offset, start + offset + 1500)
-    env.source.send(signal.words)
-    await env.run_until_quiet()
-
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
+    outcome, _ = await env.drain_and_compare(result, signal.words)
     assert await env.read("DROP_COUNT") == 0
     await check_status(env, result, dut)
     locked = sum(beat.locked for beat in env.sink.beats)
@@ -115,8 +109,7 @@ async def tg_bit_identical_4000_symbols(dut):
 async def tg_lock_from_random_start(dut):
     env = TopEnv(dut, SEED)
     config = stimulus.channel_config(MODE_SOQPSK_TG)
-    await env.start()
-    await env.bring_up(config, stimulus.coefficient_image())
+    await env.start(config, stimulus.coefficient_image())
 
     lock_times = {}
     for trial, (frequency_sign, rate_sign) in enumerate(((1, 1), (-1, -1), (1, -1))):
@@ -125,12 +118,9 @@ async def tg_lock_from_random_start(dut):
                            rate_error_ppm=100 * rate_sign)
         reset_edge, first_beat = await env.lock_trial(signal.words, trial, 2_000_000)
         env.source.words.clear()
-        await env.bench.wait_for(lambda: env.source.current is None, 100, "the source going idle")
-        await env.bench.cycles(6000)
-
-        result = stimulus.model(env.source.accepted_words(after_edge=reset_edge), config)
+        _, result = await env.drain_and_compare(lambda words: stimulus.model(words, config), after_edge=reset_edge,
+                                                label=f"seed {seed}: ")
         beats = env.sink.beats[first_beat:]
-        scoreboard.compare(beats, result, label=f"seed {seed}: ")
         locked = [index for index, beat in enumerate(beats) if beat.locked]
         lock_times[seed] = locked[0] if locked else None
         log(dut, f"seed {seed}, offset {0.02 * frequency_sign:+.2f}, {100 * rate_sign:+d} ppm: lock at symbol "
@@ -160,12 +150,8 @@ async def two_underflows_at_20_msym(dut):
     assert doubles, "the model trace has no sample with two underflows"
     assert above, "the counter step never exceeds one sample"
 
-    await env.start()
-    await env.bring_up(config, stimulus.coefficient_image())
-    env.source.send(signal.words)
-    await env.run_until_quiet()
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
+    await env.start(config, stimulus.coefficient_image())
+    outcome, _ = await env.drain_and_compare(result, signal.words)
     taken = [edge for edge, _, _ in env.source.accepted]
     period = (taken[-1] - taken[0]) / (len(taken) - 1)
     log(dut, f"{outcome.matched} bits identical, one beat per {period:.2f} cycles")
@@ -203,12 +189,8 @@ async def symbol_without_strobe_at_50_ksym(dut):
     # Between slow beats every port is quiet, so the bench lets the clock run and the sink stalls
     env.bench.fast_forward = True
     env.sink.stall_when_quiet = True
-    await env.start()
-    await env.bring_up(config, stimulus.coefficient_image())
-    env.source.send(signal.words)
-    await env.run_until_quiet(poll=200)
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
+    await env.start(config, stimulus.coefficient_image())
+    outcome, _ = await env.drain_and_compare(result, signal.words, poll=200)
     slow_taken = sum(1 for _, index, _ in env.source.accepted if index in slow)
     log(dut, f"{outcome.matched} bits identical, {slow_taken} beats at the 50 ksym/s rate, {env.bench.edge} "
              f"cycles of which {env.bench.skipped_edges} without the per-cycle loop")
@@ -243,12 +225,8 @@ async def tg_phase_step_in_tracking(dut):
     assert settled is not None and 0 < settled < 800, "the model does not settle after the phase step"
     assert result.lock_losses == 0 and result.reacquisitions == 0
 
-    await env.start()
-    await env.bring_up(config, stimulus.coefficient_image())
-    env.source.send(signal.words)
-    await env.run_until_quiet()
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
+    await env.start(config, stimulus.coefficient_image())
+    outcome, _ = await env.drain_and_compare(result, signal.words)
     assert await env.read("LOCK_LOSS_COUNT") == 0
     assert await env.read("REACQ_COUNT") == 0
     assert all(beat.locked for beat in env.sink.beats[step_symbol : outcome.matched])

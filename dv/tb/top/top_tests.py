@@ -35,18 +35,13 @@ async def bit_identical_4000_symbols(dut):
     config = stimulus.channel_config()
     signal = stimulus.soqpsk_signal(4000, SEED, ebn0_db=15, frequency_offset=0.005, rate_error_ppm=100)
     result = stimulus.model(signal.words, config)
-    await env.start()
-    await env.bring_up(config, stimulus.coefficient_image())
+    await env.start(config, stimulus.coefficient_image())
 
     # Long stalls stay well below the 3,000 cycles that fill the FIFO at this bit rate
     start = env.bench.edge
     for offset in (20_000, 45_000, 80_000):
         env.sink.stall(start + offset, start + offset + 1500)
-    env.source.send(signal.words)
-    await env.run_until_quiet()
-
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
+    outcome, _ = await env.drain_and_compare(result, signal.words)
     assert await env.read("DROP_COUNT") == 0
 
     # Counters and sample-rate status after every sample has been released
@@ -76,8 +71,7 @@ async def bit_identical_4000_symbols(dut):
 async def lock_from_random_start(dut):
     env = TopEnv(dut, SEED)
     config = stimulus.channel_config()
-    await env.start()
-    await env.bring_up(config, stimulus.coefficient_image())
+    await env.start(config, stimulus.coefficient_image())
 
     lock_times = {}
     for trial, seed in enumerate((SEED, SEED + 1, SEED + 2)):
@@ -86,13 +80,9 @@ async def lock_from_random_start(dut):
                                         rate_error_ppm=100 * sign)
         reset_edge, first_beat = await env.lock_trial(signal.words, trial, 2_000_000)
         env.source.words.clear()
-        await env.bench.wait_for(lambda: env.source.current is None, 100, "the source going idle")
-        await env.bench.cycles(6000)
-
-        accepted = env.source.accepted_words(after_edge=reset_edge)
-        result = stimulus.model(accepted, config)
+        _, result = await env.drain_and_compare(lambda words: stimulus.model(words, config), after_edge=reset_edge,
+                                                label=f"seed {seed}: ")
         beats = env.sink.beats[first_beat:]
-        scoreboard.compare(beats, result, label=f"seed {seed}: ")
         locked = [index for index, beat in enumerate(beats) if beat.locked]
         lock_times[seed] = locked[0] if locked else None
         log(dut, f"seed {seed}: lock at symbol {lock_times[seed]}, model {result.first_locked_symbol()}")
@@ -112,8 +102,7 @@ async def output_overflow(dut):
     config = stimulus.quick_lock_config()
     signal = stimulus.soqpsk_signal(1600, SEED, ebn0_db=20, frequency_offset=0.001)
     result = stimulus.model(signal.words, config)
-    await env.start()
-    await env.bring_up(config, stimulus.coefficient_image())
+    await env.start(config, stimulus.coefficient_image())
     env.source.send(signal.words)
 
     # First overflow, counted exactly
@@ -163,8 +152,7 @@ async def block_reset_in_traffic(dut):
     first = stimulus.soqpsk_signal(800, SEED, ebn0_db=20, frequency_offset=0.001)
     second = stimulus.soqpsk_signal(800, SEED + 7, ebn0_db=20, frequency_offset=-0.001)
     image = stimulus.coefficient_image()
-    await env.start()
-    await env.bring_up(config, image)
+    await env.start(config, image)
     env.source.send(first.words)
     await env.bench.wait_for(lambda: len(env.source.accepted) >= 1600, 100_000, "400 symbols of input")
 
@@ -207,10 +195,8 @@ async def block_reset_in_traffic(dut):
     assert taken[0] == run_edge + 3, f"first beat at edge {taken[0]}, expected {run_edge + 3}"
 
     env.sink.stall_probability = 0.3
-    await env.run_until_quiet()
-    result = stimulus.model(env.source.accepted_words(after_edge=run_edge), config)
-    outcome = scoreboard.compare(beats_after(env.sink.beats, run_edge), result, label="after rst_n: ")
-    scoreboard.check_count(outcome.matched, 0, result)
+    await env.drain_and_compare(lambda words: stimulus.model(words, config), after_edge=run_edge,
+                                label="after rst_n: ")
 
 
 @cocotb.test()
@@ -219,8 +205,7 @@ async def channel_reset_and_off(dut):
     env = TopEnv(dut, SEED, gap_max=0)
     config = stimulus.quick_lock_config()
     signal = stimulus.soqpsk_signal(2400, SEED, ebn0_db=20, frequency_offset=0.001)
-    await env.start()
-    await env.bring_up(config, stimulus.coefficient_image())
+    await env.start(config, stimulus.coefficient_image())
     env.source.send(signal.words)
     segments = []
     segment_start = 0
@@ -340,13 +325,7 @@ async def coefficient_access_by_power_state(dut):
         await transfer.done.wait()
         env._check_coefficient_access(transfer, word)
         assert transfer.rdata == image[word]
-    for _ in range(200):
-        if not (await env.read("APPLY")) & env.regs.CW_APPLY_BUSY_MASK:
-            break
-        await env.bench.cycles(200)
-    else:
-        raise AssertionError("APPLY.BUSY did not fall")
-    epoch_symbol = await env.read("EPOCH_SYMBOL")
+    epoch_symbol = await env.wait_epoch_done()
 
     # HOLD: the core clock stops, RAM accesses still complete, and the channel continues in RUN
     await env.bench.wait_for(lambda: len(env.sink.beats) > 700, 200_000, "700 bits")
@@ -363,11 +342,8 @@ async def coefficient_access_by_power_state(dut):
     first_after = min(e for e, _, _ in env.source.accepted if e > hold_edge)
     assert first_after == run_edge + 1, f"first beat after HOLD at edge {first_after}, expected {run_edge + 1}"
 
-    await env.run_until_quiet()
     epochs = [fixed_channel.Epoch(epoch_symbol, config.copy(traceback_depth=24))]
-    result = stimulus.model(env.source.accepted_words(), config, epochs)
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
+    await env.drain_and_compare(lambda words: stimulus.model(words, config, epochs))
     log(dut, f"epoch at symbol {epoch_symbol}, longest coefficient access phase {max(env.coefficient_cycles)} "
              f"cycles over {len(env.coefficient_cycles)} accesses")
 
@@ -382,8 +358,7 @@ async def input_pause_and_burst(dut):
     config = stimulus.quick_lock_config()
     signal = stimulus.soqpsk_signal(1500, SEED, ebn0_db=20, frequency_offset=0.001)
     result = stimulus.model(signal.words, config)
-    await env.start()
-    await env.bring_up(config, stimulus.coefficient_image())
+    await env.start(config, stimulus.coefficient_image())
 
     split = 600 * stimulus.SAMPLES_PER_SYMBOL
     env.source.send(signal.words[:split])
@@ -391,10 +366,7 @@ async def input_pause_and_burst(dut):
     await env.bench.cycles(20_000)
 
     env.source.gap_max = 0
-    env.source.send(signal.words[split:])
-    await env.run_until_quiet()
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
+    outcome, _ = await env.drain_and_compare(result, signal.words[split:])
     status = await env.read("STATUS")
     log(dut, f"{outcome.matched} bits identical, STATUS {status:#x}")
 
@@ -428,12 +400,8 @@ async def phase_step_in_tracking(dut):
     assert settled is not None and settled < 800, "the model does not settle after the phase step"
     assert result.lock_losses == 0
 
-    await env.start()
-    await env.bring_up(config, stimulus.coefficient_image())
-    env.source.send(signal.words)
-    await env.run_until_quiet()
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
+    await env.start(config, stimulus.coefficient_image())
+    outcome, _ = await env.drain_and_compare(result, signal.words)
     assert await env.read("LOCK_LOSS_COUNT") == 0
     assert all(beat.locked for beat in env.sink.beats[step_symbol : outcome.matched])
 
@@ -447,25 +415,16 @@ async def apply_without_flush(dut):
     env = TopEnv(dut, SEED)
     config = stimulus.quick_lock_config()
     signal = stimulus.soqpsk_signal(1600, SEED, ebn0_db=20, frequency_offset=0.001)
-    await env.start()
-    await env.bring_up(config, stimulus.coefficient_image())
+    await env.start(config, stimulus.coefficient_image())
     env.source.send(signal.words)
 
     # A tracking gain is no flushing field, so the channel keeps its trellis across the epoch
     await env.bench.wait_for(lambda: len(env.sink.beats) > 600, 200_000, "600 bits")
     changed = config.copy(phase_kp_trk_shift=config.phase_kp_trk_shift + 1)
     await env.program(changed)
-    for _ in range(200):
-        if not (await env.read("APPLY")) & env.regs.CW_APPLY_BUSY_MASK:
-            break
-        await env.bench.cycles(200)
-    else:
-        raise AssertionError("APPLY.BUSY did not fall")
-    epoch_symbol = await env.read("EPOCH_SYMBOL")
+    epoch_symbol = await env.wait_epoch_done()
 
-    await env.run_until_quiet()
-    result = stimulus.model(env.source.accepted_words(), config, [fixed_channel.Epoch(epoch_symbol, changed)])
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
+    epochs = [fixed_channel.Epoch(epoch_symbol, changed)]
+    outcome, _ = await env.drain_and_compare(lambda words: stimulus.model(words, config, epochs))
     assert not any(beat.discontinuity for beat in env.sink.beats[1:]), "the epoch flushed the trellis"
     log(dut, f"epoch at symbol {epoch_symbol}, {outcome.matched} bits identical")
