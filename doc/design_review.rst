@@ -143,7 +143,10 @@ Second review
        ``test_top.py::test_cw_demod[input_pause_and_burst]`` and ``[real_time_source_through_holds]`` (SOQPSK-MIL
        at 80 Msample/s from a source that discards a sample arriving while the previous one waits, through
        reacquisitions and flushing epochs at depth 48, nothing discarded). SOQPSK-TG at the same rate still
-       discards samples (``[tg_real_time_source]``, listed in :doc:`known_issues`).
+       discards samples (``[tg_real_time_source]``, listed in :doc:`known_issues`). ARTM at 10 Msym/s with 8
+       samples per symbol from the same source (``[artm_real_time_source_holds]``) keeps up through a cache load
+       of new taps and a gain epoch, but discards 7 to 14 samples at every flush of a running trellis (a parity
+       retry, changes of depth between 48 and 40), also listed there.
    * - S2
      - Software enters HOLD while the MF bank loads its pulse cache. The core clock stops with the load
        holding the coefficient RAM, so every later APB access to the RAM waits forever.

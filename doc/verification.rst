@@ -228,6 +228,14 @@ reach there. Everything else is tested at the top level.
        waits, through 15 reacquisitions (final tracebacks at depth 48), a flushing epoch to depth 48 that
        reloads the cache and a gain epoch that does not flush. No sample is discarded, bits against the model.
      - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[artm_real_time_source_holds]``
+     - ARTM at 10 Msym/s and 8 samples per symbol from the same discarding source. The channel starts on the
+       wrong parity with only noise over its first PHASE_ACQ, so the sequencer's parity retry flushes the trellis
+       at depth 48. Then come flushing epochs from depth 48 to 40 and back, new taps written to the RAM in RUN and
+       loaded by an epoch that changes no field, and a tracking-gain epoch. No sample may be discarded, and every
+       bit against the model. The model run must show each of these holds, and taps 1/16 smaller must change the
+       bits or reliabilities after their epoch. Fails today (:doc:`known_issues`).
+     - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[slow_pulses_stall_input]``
      - SOQPSK-MIL with 32-tap windows on every pulse from a source that never pauses. The channel takes one
        sample per 16 cycles, sets INPUT_STALL, and every bit matches the model.

@@ -184,8 +184,8 @@ class TopEnv:
             self.sources[channel].send(words)
         await self.run_until_quiet(poll=poll)
 
-        words = self.sources[channel].accepted_words(after_edge=after_edge)
-        result = model(words) if callable(model) else model
+        accepted = self.sources[channel].accepted_words(after_edge=after_edge)
+        result = model(accepted) if callable(model) else model
         beats = [beat for beat in self.sinks[channel].beats if beat.edge > after_edge]
         outcome = scoreboard.compare(beats, result, label=label)
         scoreboard.check_count(outcome.matched, 0, result, label=label)

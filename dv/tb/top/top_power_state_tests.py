@@ -469,12 +469,10 @@ async def artm_real_time_source_holds(dut):
     same = all((old.bit, old.reliability) == (new.bit, new.reliability) for old, new in zip(former.bits, result.bits))
     assert not same, "the new taps change no bit or reliability"
 
-    if source.discarded:
-        waits = [(a, b - a) for a, b in zip(taken, taken[1:]) if b - a > 4 * REAL_TIME_PERIOD]
-        log(dut, f"discards (edge, symbol, samples, last symbol): {discard_bursts(source, result)}, gaps of more "
-                 f"than 24 cycles between taken samples (edge, cycles): {waits}")
-    assert not source.discarded, f"{len(source.discarded)} samples discarded, first at edges " \
-                                 f"{[edge for edge, _ in source.discarded[:4]]}"
+    waits = [(a, b - a) for a, b in zip(taken, taken[1:]) if b - a > 4 * REAL_TIME_PERIOD]
+    assert not source.discarded, f"{len(source.discarded)} samples discarded, bursts (first edge, symbol, " \
+                                 f"samples, last symbol) {discard_bursts(source, result)}, gaps of more than " \
+                                 f"24 cycles between samples taken (edge, cycles) {waits}"
 
 
 @cocotb.test()
