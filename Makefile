@@ -211,6 +211,7 @@ lock-artm:
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.lock_sweep --starts 50 --sps 8 --processes 2
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.lock_sweep --starts 20 --sps 4 --processes 2 \
 	  --first-seed 2000
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.lock_sweep --levels
 
 format:
 	$(VERIBLE_FORMAT) --inplace rtl/*.sv rtl/sva/*.sv

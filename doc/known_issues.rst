@@ -10,9 +10,11 @@ Failing tests
 
 * ``test_cw_demod[artm_bit_identical_8_sps]``, ``[artm_bit_identical_4_sps]``, ``[artm_lock_from_random_start]``,
   ``[artm_parity_retry]``, ``[artm_flush_at_depth_48]``, ``[artm_metric_spread_strong_input]`` and
-  ``[artm_throughput_line_rate]``. The RTL gives zero branch metrics in ARTM and has no ARTM_ENERGY_GAIN
-  register, so every ARTM top-level test stops at the bring-up or at the first bit. They are written from
-  :doc:`numerics` and the model and are marked as expected failures until the ARTM detector is in the RTL.
+  ``[artm_throughput_line_rate]``. :doc:`numerics` ("ARTM lock metric") now feeds the ARTM lock filter with the
+  ACS margin of the best state, and the model follows it, while the RTL still filters ``|C_i|``. The sequencer,
+  the loop gains and the locked flag of every bit therefore leave the model once the lock metric matters, so
+  these tests are marked as expected failures until the RTL takes the new input. They were not rerun after the
+  change.
 
 Missed targets
 --------------

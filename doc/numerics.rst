@@ -342,8 +342,10 @@ Acquisition sequencer
 
 The sequencer is updated once per symbol after the loops, in this order:
 
-1. Lock filters: ``L_i = L_i + ((|C_i| - L_i) >>> lock_shift)``, the same for ``L_q`` with ``|C_q|``, both
-   21-bit signed. ``M = L_i - L_q``.
+1. Lock filters: ``L_i = L_i + ((a - L_i) >>> lock_shift)`` and ``L_q = L_q + ((|C_q| - L_q) >>> lock_shift)``,
+   both 21-bit signed, and ``M = L_i - L_q``. In SOQPSK and PCM/FM ``a = |C_i|``. In ARTM ``a = min(d*, 2^20 - 1)``,
+   where ``d*`` is the distance ``d`` of the best state of symbol ``n`` (the one that gives the zero-delay
+   decision), before the margin shift. See "ARTM lock metric" below.
 2. Transition, with ``t`` the count of symbols already spent in the state:
 
    ============== ========================================================== ====================
@@ -383,6 +385,30 @@ end, with ``mu = S1 >> k`` and ``v = (S2 >> k) - mu^2`` (0 if negative), it repo
 ``ebn0_log2 = lg(mu^2) - lg(v)``, where ``lg(x)`` is ``8 * floor(log2 x)`` plus the three bits below the
 leading one (zero bits below bit 0 for ``x < 8``, and 0 for ``x = 0``), a signed value in eighths of an octave.
 The windows restart at the channel start and at every epoch. It is a status value and feeds nothing.
+
+ARTM lock metric
+~~~~~~~~~~~~~~~~
+
+In ARTM the decided correlation cannot tell a right trellis from a false one. With the wrong index parity, or
+with the symbol timing a quarter symbol or more away, the trellis still finds a path whose ``C_i`` is within a
+few percent of the right one, and ``C_q`` carries a data-dependent part about 0.4 times ``C_i`` even on a clean,
+synchronized signal, so ``|C_i| - |C_q|`` is the same on both. What drops on a false path is the distance by
+which the best state's winner beats its best losing candidate. On the right path the losers differ from the
+received signal by at least the minimum distance of an error event, while on a false path the trellis keeps
+choosing between hypotheses that fit about equally badly. So ARTM filters ``d*`` in place of ``|C_i|``, and
+keeps ``L_q`` as it is, because a phase error both lowers ``d*`` and raises ``|C_q|``.
+
+``d*`` is the ACS margin of the best state before it is cut to the 4-bit reliability, so the RTL takes it
+from the best-state scan together with ``E*`` and ``c*``. It is at most ``2^24 - 1`` in principle and is clamped
+to 20 bits, which leaves ``M`` in its 21-bit range. Only the lock filter input changes. The thresholds keep
+their format and meaning (software writes them as fractions of the decided correlation amplitude), and the
+retry, reacquisition and loss rules are those of the table above, so a false lock now runs out of
+``phase_dwell`` and triggers the parity retry and then a reacquisition.
+
+In the model at Eb/N0 = 12 dB, with the right parity and timing, ``M`` settles near 0.66 of the decided
+correlation amplitude, and on the wrong parity or a timing error of 0.2 symbol or more near 0.3, so
+``lock_on_threshold = 0.5`` and ``lock_off_threshold = 0.38`` of that amplitude separate the two. The
+SOQPSK and PCM/FM lock metrics are unchanged.
 
 ARTM parity retry
 ~~~~~~~~~~~~~~~~~

@@ -142,6 +142,7 @@ class ArtmStep:
     energy: np.ndarray
     branch: np.ndarray
     tilt: int
+    best_distance: np.ndarray = None
 
 
 class ArtmTrellis:
@@ -227,7 +228,7 @@ class ArtmTrellis:
             timing_error, _ = rotate(early_late[:, 0], early_late[:, 1], index_el)
 
         result = ArtmStep(winner, margins, best, decision, correlation, timing_error, table, energy, branch,
-                          self.tilt)
+                          self.tilt, distance[index, best])
         self.previous = (table, records, self.tilt, parity, winner)
         self.metric = metric
         self.phase = phase

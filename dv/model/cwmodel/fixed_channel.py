@@ -51,6 +51,7 @@ class TrellisStep:
     correlation: tuple
     timing_error: int
     metric_spread: int = None
+    best_distance: int = 0
 
 
 class SoqpskUnit:
@@ -88,7 +89,7 @@ class ArtmUnit:
         return TrellisStep(tuple(int(d) for d in out.decisions[0]), tuple(int(m) for m in out.margins[0]),
                            int(out.best_state[0]), int(out.decision[0]),
                            (int(out.correlation[0, 0]), int(out.correlation[0, 1])), int(out.timing_error[0]),
-                           max(relative) - min(relative))
+                           max(relative) - min(relative), int(out.best_distance[0]))
 
     @staticmethod
     def predecessor(state, decision, parity=0):
@@ -450,7 +451,7 @@ class FixedChannel:
         # loops, then the sequencer
         phase_step, timing_step = self.loops.update(state, self.sequencer.time_in_state, acs.correlation,
                                                     acs.timing_error, config)
-        outcome, lock_metric = self.sequencer.update(acs.correlation, config)
+        outcome, lock_metric = self.sequencer.update(acs.correlation, config, acs.best_distance)
         if self.sequencer.state == SEQ_FREQ_ACQ and state != SEQ_FREQ_ACQ:
             self._enter_freq_acq()
 

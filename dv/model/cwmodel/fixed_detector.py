@@ -27,6 +27,7 @@ from .fixed_common import (
 
 INV_SQRT2 = 23170
 QUARTER_TURN = 1 << 14
+LOCK_DISTANCE_MAX = (1 << 20) - 1
 
 
 # Matched-filter bank
@@ -268,9 +269,12 @@ class Sequencer:
         self.ebn0_square_sum = 0
         self.ebn0_count = 0
 
-    def update(self, correlation, config):
-        """One symbol. Returns 'reacquire', 'loss', 'parity_flip' or None."""
+    def update(self, correlation, config, distance=0):
+        """One symbol. Returns 'reacquire', 'loss', 'parity_flip' or None. distance is the ACS margin of the
+        best state, which replaces |C_i| in ARTM."""
         ci, cq = abs(correlation[0]), abs(correlation[1])
+        if config.mode == MODE_ARTM:
+            ci = min(distance, LOCK_DISTANCE_MAX)
         self.lock_i = self.lock_i + ((ci - self.lock_i) >> config.lock_shift)
         self.lock_q = self.lock_q + ((cq - self.lock_q) >> config.lock_shift)
         margin = self.lock_i - self.lock_q

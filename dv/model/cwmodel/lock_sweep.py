@@ -85,6 +85,23 @@ def sweep(seeds, samples_per_symbol=8, num_symbols=3200, ebn0_db=12.0, processes
         return list(pool.map(artm_trial, jobs))
 
 
+def lock_metric_levels(samples_per_symbol=8, num_symbols=1200, seed=5, ebn0_db=12.0, settle=400):
+    """Mean lock metric M over the decided correlation amplitude, with the FLL and the timing loop frozen and
+    the sequencer held in PHASE_ACQ, on the right parity and timing and on two false ones."""
+    cases = (("right parity and timing", 0, 0.0), ("wrong parity", 1, 0.0), ("timing 0.3 symbol off", 0, 0.3))
+    correlation = fixed_settings.artm_scales()["correlation"]
+    frozen = dict(fll_shift=31, freq_dwell=64, phase_dwell=0xFFFF, lock_on_threshold=(1 << 20) - 1,
+                  timing_kp_acq_mant=0, timing_kp_trk_mant=0, timing_ki_trk_mant=0)
+    levels = []
+    for name, parity, timing in cases:
+        signal = artm_signal(num_symbols, seed, samples_per_symbol, ebn0_db, carrier_phase=0.5, timing_offset=timing)
+        config = fixed_settings.artm_config(samples_per_symbol, parity_offset=parity, **frozen)
+        result = fixed_channel.run_channel(signal.words, config, fixed_settings.artm_coefficient_image())
+        metric = np.array(result.trace.lock_metric[settle:])
+        levels.append((name, float(np.mean(metric)) / correlation, error_rate_after(result, signal.bits, settle)))
+    return levels
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python -m cwmodel.lock_sweep",
                                      description="ARTM CPM lock time over random phase and timing, +-2 % carrier "
@@ -97,7 +114,13 @@ def main(argv=None):
     parser.add_argument("--processes", type=int, default=2)
     parser.add_argument("--target", type=int, default=3000)
     parser.add_argument("--ber-limit", type=float, default=0.01)
+    parser.add_argument("--levels", action="store_true", help="print the lock metric on right and false trellises")
     args = parser.parse_args(argv)
+
+    if args.levels:
+        for name, level, rate in lock_metric_levels(args.sps, ebn0_db=args.ebn0):
+            print(f"{name}: M {level:.2f} of the decided correlation, BER {rate:.3f}")
+        return 0
 
     start = time.time()
     results = sweep(range(args.first_seed, args.first_seed + args.starts), args.sps, args.symbols, args.ebn0,

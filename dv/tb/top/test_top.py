@@ -49,7 +49,9 @@ TESTS = [
 ]
 
 # Tests listed as failing in doc/known_issues.rst, with the reason given there
-EXPECTED_FAILURES = {}
+ARTM_LOCK_RULE = ("numerics.rst feeds the ARTM lock filter with the best state's ACS margin, and the RTL still "
+                  "filters |C_i|, so the sequencer, the loops and the locked flags leave the model")
+EXPECTED_FAILURES = {name: ARTM_LOCK_RULE for module, name, _ in TESTS if module == "top_artm_tests"}
 
 
 def _parameters():
