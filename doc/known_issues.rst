@@ -15,6 +15,12 @@ Failing tests
   the loop gains and the locked flag of every bit therefore leave the model once the lock metric matters, so
   these tests are marked as expected failures until the RTL takes the new input. They were not rerun after the
   change.
+* ``dv/model/tests/test_fixed_channel_artm.py::test_parity_retry_flips_once_then_locks``. The retry runs once
+  as it should and the channel locks on the new parity at symbol 773, but with a BER of 0.04 after lock (2 to
+  8 bit errors in every 100 symbols), where the former lock metric locked at symbol 641 with 2 errors in 500
+  symbols. The case has a carrier offset of 0.001 cycles per symbol and the FLL frozen, and ``M`` stays near
+  0.5 of the decided correlation on the right parity, so the lock is declared on a phase loop that has not
+  settled on the offset (see "Weaknesses").
 
 Missed targets
 --------------
@@ -31,13 +37,15 @@ Missed targets
   starts and 174 of 200 SOQPSK-TG starts in time. The aid stays off in the settings the top-level tests use,
   because with the aid settings one of the three seeds of ``test_cw_demod[lock_from_random_start]`` (seed 103)
   does not lock within 3,200 symbols.
-* ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm. The sequencer of the
-  bit-exact model reaches LOCKED in every start, but mostly on a false lock. Over 50 random starts at 8 samples
-  per symbol (``make lock-artm``, the settings of ``fixed_settings.artm_config``) all 50 reached LOCKED by symbol
-  729, and only 3 had a BER below 1 % after lock. At 4 samples per symbol 20 of 20 reached LOCKED by symbol 729
-  and 1 had a BER below 1 %. The others run at a BER of 1.5 % to 35 %, and the same happens without a carrier
-  offset, because the FLL leaves the residual described below. The causes are in "Weaknesses" below, and none of
-  the settings tried (FLL shifts 14 to 18, the frequency aid, timing gains of 0.01 and 0.04) removes them.
+* ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm. With the lock
+  metric of :doc:`numerics` ("ARTM lock metric") and the settings of ``fixed_settings.artm_config`` (FLL gain
+  1/4096 per sample, ``freq_dwell`` 600, ``phase_dwell`` 300, thresholds 0.5 and 0.38), ``make lock-artm`` locks
+  8 of 50 random starts at 8 samples per symbol in time with a BER below 1 % after lock (worst lock at symbol
+  2,216), and 2 of 20 at 4 samples per symbol (worst at symbol 2,483). Two more starts at 8 samples per symbol reached
+  LOCKED once with a BER of 1.2 % and 2.8 % after a lock loss, and the other 40 never locked. With the former
+  lock metric (``|C_i|``, thresholds 0.4 and 0.25, FLL gain 1/1024, ``phase_dwell`` 800) all starts reached
+  LOCKED by symbol 729, but only 3 of 50 and 1 of 20 with a BER below 1 %, the rest on a false lock. The
+  remaining miss is frequency acquisition (see "Weaknesses").
 * Power of a disabled channel under 3 % and of an SOQPSK channel under 40 % of an ARTM channel. Not measured,
   because no ARTM channel runs yet and there is no ``make power`` target.
 * Line and branch coverage of 90 %. No ``make coverage`` target exists yet.
@@ -82,18 +90,29 @@ Weaknesses
 * When the trellis and the loops start on noisy symbols, the trellis can settle on a path one symbol late,
   and the timing loop then pulls the symbol clock fast while the lock metric stays high. In the model this
   spoiled about 1 frame in 204 at 9 dB with noise from the first symbol.
-* The ARTM lock metric does not see the wrong parity. With the parities swapped the trellis still finds a path
-  whose decided correlation is as large, and ``M`` averages about 9,000 with either parity (0.56 of the
-  decided correlation), while the bits are wrong at a rate of 0.19. A start on the wrong parity therefore goes
-  to TRACK and LOCKED and never reaches the parity retry, which runs only when PHASE_ACQ runs out of dwell.
-  A random start lands on either parity.
-* The ARTM loop inputs do not see a timing error beyond about 0.2 symbol or a carrier frequency the trellis can
-  follow. ``e_t`` of a clean signal is linear only within +-0.15 symbol and is near zero or of the wrong sign
-  from 0.25 to 0.5 symbol, with a second stable point near 0.42 symbol. ``C`` and ``M`` hardly change with the
-  timing error. The trellis also follows a residual carrier frequency in steps of pi/8, so the phase loop
-  settles with a residual of a few thousandths of a cycle per symbol and the trellis slips. The cross-product
-  FLL leaves a residual of about 0.01 cycles per symbol on ARTM data, and the frequency aid averages to zero
-  because the pi/8 steps of the trellis undo the turn it measures.
+* The RTL lock filter of ARTM still takes ``|C_i|``, which does not see the wrong parity or a slipped timing
+  (``M`` is about 0.5 of the decided correlation on the right and on a false trellis), so in the RTL a false
+  ARTM lock goes to TRACK and LOCKED and never reaches the parity retry. The model follows :doc:`numerics`. To
+  follow it the RTL must carry the distance ``d`` of the best state (24 bits, clamped to 20) from the ACS
+  best-state scan to the sequencer beside ``E*`` and ``c*``, and feed ``L_i`` with it in ARTM. No register
+  changes. The loops unit bench (``dv/tb/loops``) has its own sequencer model, which still filters ``|C_i|`` in
+  ARTM and must change with the RTL.
+* The ARTM frequency acquisition leaves too large a residual for the phase loop. The phase loop with the
+  trellis pulls in a residual of about 0.003 cycles per symbol (7 of 8 starts locked with the FLL frozen at
+  that offset), but the trellis follows any larger residual by deciding wrong symbols whose phase steps add up
+  to the carrier turn, so the phase loop settles off frequency and the lock filter rejects it. The cross-product
+  FLL wanders on ARTM data by about 0.02 cycles per symbol (standard deviation) at a gain of 1/1024 per sample,
+  and by about 0.003 at 1/8192, where it needs over 1,000 symbols to pull in 2 %. Neither the frequency aid of
+  PHASE_ACQ (the folded turn of ``C`` averages to zero for the same reason) nor a count of the phase jumps of
+  the traced path (probed in the model, it had the wrong sign at 2 %) measures the residual, and a two-gear FLL
+  (gain divided by 8 for the second half of FREQ_ACQ, probed in the model) locked none of 16 starts. Figures
+  from probes of the bit-exact model at 12 dB and 8 samples per symbol.
+* The ARTM timing error of a clean signal is linear only within +-0.15 symbol and has a second stable point
+  near 0.42 symbol, and on the wrong parity it has a bias that drags the symbol timing by 0.3 to 0.4 symbol
+  during the first dwell, so the retry on the right parity can start from a bad timing. With the new lock
+  metric such a start fails its dwells and reacquires instead of locking falsely. With no carrier offset and
+  the FLL frozen, 9 of 12 random starts locked correctly in time, and the 3 failures had timing offsets of
+  0.51, 0.53 and 0.83 symbol.
 * ARTM without a carrier offset and on the right parity still shows error bursts in tracking at 12 dB (6 and
   12 bit errors in 100-symbol stretches of ``test_cw_demod[artm_parity_retry]``'s model run), which suggests
   cycle slips of the phase loop against the pi/8 steps of the trellis.

@@ -405,10 +405,11 @@ their format and meaning (software writes them as fractions of the decided corre
 retry, reacquisition and loss rules are those of the table above, so a false lock now runs out of
 ``phase_dwell`` and triggers the parity retry and then a reacquisition.
 
-In the model at Eb/N0 = 12 dB, with the right parity and timing, ``M`` settles near 0.66 of the decided
-correlation amplitude, and on the wrong parity or a timing error of 0.2 symbol or more near 0.3, so
-``lock_on_threshold = 0.5`` and ``lock_off_threshold = 0.38`` of that amplitude separate the two. The
-SOQPSK and PCM/FM lock metrics are unchanged.
+At Eb/N0 = 12 dB, with the FLL and the timing loop frozen, ``M`` settles at 0.66 of the decided correlation
+amplitude on the right parity and timing, at 0.35 on the wrong parity and at 0.29 with the timing 0.3 symbol
+off (``make lock-artm``, its last line), while ``|C_i| - |C_q|`` gave about 0.52 on all three. So software
+writes ``lock_on_threshold`` at 0.5 and ``lock_off_threshold`` at 0.38 of that amplitude. The SOQPSK and PCM/FM
+lock metrics are unchanged.
 
 ARTM parity retry
 ~~~~~~~~~~~~~~~~~

@@ -42,7 +42,8 @@ Make targets
      - lock times of the bit-exact model over 200 random starts per mode
      - no
    * - ``make lock-artm``
-     - ARTM lock time and BER after lock over random starts of the bit-exact channel
+     - ARTM lock time and BER after lock over random starts of the bit-exact channel, and the lock metric on
+       the right and on false trellises
      - no
    * - ``make synth``, ``make pnr``
      - full-design synthesis, layout of one unit

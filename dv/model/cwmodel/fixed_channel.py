@@ -451,7 +451,7 @@ class FixedChannel:
         # loops, then the sequencer
         phase_step, timing_step = self.loops.update(state, self.sequencer.time_in_state, acs.correlation,
                                                     acs.timing_error, config)
-        outcome, lock_metric = self.sequencer.update(acs.correlation, config, acs.best_distance)
+        outcome, lock_metric = self.sequencer.update(acs.correlation, config, getattr(acs, "best_distance", 0))
         if self.sequencer.state == SEQ_FREQ_ACQ and state != SEQ_FREQ_ACQ:
             self._enter_freq_acq()
 
