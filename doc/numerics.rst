@@ -407,7 +407,7 @@ retry, reacquisition and loss rules are those of the table above, so a false loc
 
 At Eb/N0 = 12 dB, with the FLL and the timing loop frozen, ``M`` settles at 0.66 of the decided correlation
 amplitude on the right parity and timing, at 0.35 on the wrong parity and at 0.29 with the timing 0.3 symbol
-off (``make lock-artm``, its last line), while ``|C_i| - |C_q|`` gave about 0.52 on all three. So software
+off (``make lock-artm``, its last lines), while ``|C_i| - |C_q|`` gave 0.51 to 0.53 on all three. So software
 writes ``lock_on_threshold`` at 0.5 and ``lock_off_threshold`` at 0.38 of that amplitude. The SOQPSK and PCM/FM
 lock metrics are unchanged.
 

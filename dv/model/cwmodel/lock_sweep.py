@@ -98,7 +98,10 @@ def lock_metric_levels(samples_per_symbol=8, num_symbols=1200, seed=5, ebn0_db=1
         config = fixed_settings.artm_config(samples_per_symbol, parity_offset=parity, **frozen)
         result = fixed_channel.run_channel(signal.words, config, fixed_settings.artm_coefficient_image())
         metric = np.array(result.trace.lock_metric[settle:])
-        levels.append((name, float(np.mean(metric)) / correlation, error_rate_after(result, signal.bits, settle)))
+        decided = np.array([step.correlation for step in result.trace.decisions[settle:]])
+        former = np.mean(np.abs(decided[:, 0]) - np.abs(decided[:, 1]))
+        levels.append((name, float(np.mean(metric)) / correlation, float(former) / correlation,
+                       error_rate_after(result, signal.bits, settle)))
     return levels
 
 
@@ -118,8 +121,8 @@ def main(argv=None):
     args = parser.parse_args(argv)
 
     if args.levels:
-        for name, level, rate in lock_metric_levels(args.sps, ebn0_db=args.ebn0):
-            print(f"{name}: M {level:.2f} of the decided correlation, BER {rate:.3f}")
+        for name, level, former, rate in lock_metric_levels(args.sps, ebn0_db=args.ebn0):
+            print(f"{name}: M {level:.2f} of the decided correlation (|C_i| - |C_q| {former:.2f}), BER {rate:.3f}")
         return 0
 
     start = time.time()
