@@ -391,7 +391,7 @@ ARTM lock metric
 
 In ARTM the decided correlation cannot tell a right trellis from a false one. With the wrong index parity, or
 with the symbol timing a quarter symbol or more away, the trellis still finds a path whose ``C_i`` is within a
-few percent of the right one, and ``C_q`` carries a data-dependent part about 0.4 times ``C_i`` even on a clean,
+few percent of the right one, and ``C_q`` carries a data-dependent part about 0.45 times ``C_i`` even on a clean,
 synchronized signal, so ``|C_i| - |C_q|`` is the same on both. What drops on a false path is the distance by
 which the best state's winner beats its best losing candidate. On the right path the losers differ from the
 received signal by at least the minimum distance of an error event, while on a false path the trellis keeps
