@@ -49,8 +49,8 @@ TESTS = [
 ]
 
 # Tests listed as failing in doc/known_issues.rst, with the reason given there
-ARTM_LOCK_RULE = ("numerics.rst feeds the ARTM lock filter with the best state's ACS margin, and the RTL still "
-                  "filters |C_i|, so the sequencer, the loops and the locked flags leave the model")
+ARTM_LOCK_RULE = ("the channel numerics feed the ARTM lock filter with the best state's ACS margin, and the RTL "
+                  "still filters |C_i|, so the sequencer, the loops and the locked flags leave the model")
 EXPECTED_FAILURES = {name: ARTM_LOCK_RULE for module, name, _ in TESTS if module == "top_artm_tests"}
 
 
