@@ -13,8 +13,9 @@ Failing tests
   ``[artm_throughput_line_rate]``. :doc:`numerics` ("ARTM lock metric") now feeds the ARTM lock filter with the
   ACS margin of the best state, and the model follows it, while the RTL still filters ``|C_i|``. The sequencer,
   the loop gains and the locked flag of every bit therefore leave the model once the lock metric matters, so
-  these tests are marked as expected failures until the RTL takes the new input. They were not rerun after the
-  change.
+  these tests are marked as expected failures until the RTL takes the new input. After the change
+  ``[artm_parity_retry]`` was run and its bits left the model at symbol 678, where the model's sequencer had
+  gone to TRACK on the new lock metric. The other six were not rerun.
 * ``dv/model/tests/test_fixed_channel_artm.py::test_parity_retry_flips_once_then_locks``. The retry runs once
   as it should and the channel locks on the new parity at symbol 773, but with a BER of 0.04 after lock (2 to
   8 bit errors in every 100 symbols), where the former lock metric locked at symbol 641 with 2 errors in 500
