@@ -345,7 +345,8 @@ The sequencer is updated once per symbol after the loops, in this order:
 1. Lock filters: ``L_i = L_i + ((a - L_i) >>> lock_shift)`` and ``L_q = L_q + ((|C_q| - L_q) >>> lock_shift)``,
    both 21-bit signed, and ``M = L_i - L_q``. In SOQPSK and PCM/FM ``a = |C_i|``. In ARTM ``a = min(d*, 2^20 - 1)``,
    where ``d*`` is the distance ``d`` of the best state of symbol ``n`` (the one that gives the zero-delay
-   decision), before the margin shift. See "ARTM lock metric" below.
+   decision), before the margin shift. ARTM means that the epoch of symbol ``n`` has ``mode`` ARTM. See
+   "ARTM lock metric" below.
 2. Transition, with ``t`` the count of symbols already spent in the state:
 
    ============== ========================================================== ====================
@@ -398,9 +399,15 @@ received signal by at least the minimum distance of an error event, while on a f
 choosing between hypotheses that fit about equally badly. So ARTM filters ``d*`` in place of ``|C_i|``, and
 keeps ``L_q`` as it is, because a phase error both lowers ``d*`` and raises ``|C_q|``.
 
-``d*`` is the ACS margin of the best state before it is cut to the 4-bit reliability, so the RTL takes it
-from the best-state scan together with ``E*`` and ``c*``. It is at most ``2^24 - 1`` in principle and is clamped
-to 20 bits, which leaves ``M`` in its 21-bit range. Only the lock filter input changes. The thresholds keep
+``d*`` is the distance ``d = wrap_24(m_c* - m_other)`` of the best state ``E*`` of symbol ``n``, the state
+whose winner gives the zero-delay decision ``c*``. It is the unsigned 24-bit value before the
+shift by ``margin_shift``, so ``margin_shift`` has no effect on the lock metric. The loop input of symbol ``n``
+carries ``min(d*, 2^20 - 1)`` as an unsigned 20-bit value beside ``E*`` and ``c*``, and the sequencer filters it
+together with ``|C_q|`` of the same loop input. Note that ``C`` of that loop input is taken one symbol late
+(see "Loop inputs") while ``d*`` is not. The first symbol of a trellis carries the ``d*`` of its fresh trellis,
+although its ``C`` is 0. In SOQPSK and PCM/FM the loop input carries 0 in place of ``d*``.
+
+The clamp leaves ``M`` in its 21-bit range. Only the lock filter input changes. The thresholds keep
 their format and meaning (software writes them as fractions of the decided correlation amplitude), and the
 retry, reacquisition and loss rules are those of the table above, so a false lock now runs out of
 ``phase_dwell`` and triggers the parity retry and then a reacquisition.

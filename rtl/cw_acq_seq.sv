@@ -99,6 +99,9 @@ module cw_acq_seq
   logic signed   [     CW_CORR_WIDTH-1:0] correlation_q;
   logic          [   MAGNITUDE_WIDTH-1:0] magnitude_i_s1_q;
   logic          [   MAGNITUDE_WIDTH-1:0] magnitude_q_s1_q;
+  logic                                   symbol_artm;
+  logic          [     CW_LOCK_WIDTH-1:0] distance_s1_q;
+  logic          [   MAGNITUDE_WIDTH-1:0] lock_input_s1;
 
   logic signed   [      FILTER_WIDTH-1:0] filter_i_q;
   logic signed   [      FILTER_WIDTH-1:0] filter_q_q;
@@ -221,10 +224,23 @@ module cw_acq_seq
     end
   end
 
-  // Lock filters
+  // ARTM lock distance
+  assign symbol_artm = (epoch_switch ? pending_config.mode : config_q.mode) == CW_MODE_ARTM;
+
+  always_ff @(posedge clk) begin
+    if (loops_seq_valid && symbol_artm) begin
+      distance_s1_q <= loops_seq_input.best_distance;
+    end
+  end
+
+  // Lock filters. ARTM filters the ACS distance of the best state in place of |C_i|, because the
+  // trellis finds an equally large C_i on the wrong parity or a slipped timing.
+  assign lock_input_s1 = (config_q.mode == CW_MODE_ARTM) ? MAGNITUDE_WIDTH'(distance_s1_q)
+      : magnitude_i_s1_q;
+
   always_ff @(posedge clk) begin
     if (symbol_s1_q) begin
-      difference_i_s2_q <= $signed({1'b0, magnitude_i_s1_q}) - filter_i_q;
+      difference_i_s2_q <= $signed({1'b0, lock_input_s1}) - filter_i_q;
       difference_q_s2_q <= $signed({1'b0, magnitude_q_s1_q}) - filter_q_q;
     end
   end
@@ -469,7 +485,7 @@ module cw_acq_seq
   assign seq_ctrl_ebn0_valid    = ebn0_t6_q;
   assign seq_ctrl_ebn0          = ebn0_q;
 
-  // The sequencer reads only the epoch bit and the correlation of a symbol
+  // The sequencer reads only the epoch bit, the correlation and the lock distance of a symbol
   logic unused_input;
   assign unused_input = ^{
           loops_seq_input.tag.sample_index,

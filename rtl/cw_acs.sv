@@ -3,7 +3,8 @@
 // written to the other. The branch metric returns CW_BRANCH_LATENCY cycles after the lookup, so the
 // next pass may start seven cycles after the last state entered, which makes a pass 9, 11 and 39
 // cycles long for 2, 4 and 32 states. After the last state we hand the best state, its winner, its
-// predecessor and that predecessor's previous decision to the branch-metric unit and the survivor.
+// predecessor, that predecessor's previous decision and the ARTM lock distance to the branch-metric
+// unit and the survivor.
 module cw_acs
   import cw_pkg::*;
   import cw_trellis_pkg::*;
@@ -34,6 +35,7 @@ module cw_acs
     output logic [     CW_PHASE_WIDTH-1:0] acs_bm_decision_phase,
     output logic [     CW_STATE_WIDTH-1:0] acs_bm_decision_predecessor,
     output logic [      CW_LANE_WIDTH-1:0] acs_bm_decision_previous,
+    output logic [      CW_LOCK_WIDTH-1:0] acs_bm_decision_distance,
 
     output logic                                 acs_surv_start_valid,
     output cw_symbol_tag_t                       acs_surv_start_tag,
@@ -150,6 +152,7 @@ module cw_acs
   // Margin and best state
   metric_t margin_difference;
   metric_t margin_shifted;
+  logic [CW_LOCK_WIDTH-1:0] margin_clamped;
   logic best_replace;
   metric_t best_metric_q;
   state_t scan_predecessor;
@@ -519,6 +522,10 @@ module cw_acs
     end
   end
 
+  // ARTM lock distance, taken before the margin shift
+  assign margin_clamped = (margin_difference[CW_PM_WIDTH-1:CW_LOCK_WIDTH] != '0) ? '1
+      : margin_difference[CW_LOCK_WIDTH-1:0];
+
   // Best state scan. The predecessor's phase record and previous decision are read back from the
   // bank this pass reads, which only the pass after next overwrites.
   assign best_replace = (state_s9 == '0) || metric_beats(metric_s9, best_metric_q);
@@ -541,6 +548,7 @@ module cw_acs
     if (valid_s9 && best_replace && (context_q[pass_s9].mode == CW_MODE_ARTM)) begin
       acs_bm_decision_previous <= context_q[pass_s9].fresh ? '0
           : decision_bank_q[pass_s9][scan_predecessor];
+      acs_bm_decision_distance <= margin_clamped;
     end
   end
 

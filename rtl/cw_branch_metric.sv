@@ -37,6 +37,7 @@ module cw_branch_metric
     input logic [     CW_PHASE_WIDTH-1:0] acs_bm_decision_phase,
     input logic [     CW_STATE_WIDTH-1:0] acs_bm_decision_predecessor,
     input logic [      CW_LANE_WIDTH-1:0] acs_bm_decision_previous,
+    input logic [      CW_LOCK_WIDTH-1:0] acs_bm_decision_distance,
 
     output logic           bm_loops_valid,
     output cw_loop_input_t bm_loops_input
@@ -399,6 +400,7 @@ module cw_branch_metric
       .acs_bm_decision_phase      (acs_bm_decision_phase),
       .acs_bm_decision_predecessor(acs_bm_decision_predecessor),
       .acs_bm_decision_previous   (acs_bm_decision_previous),
+      .acs_bm_decision_distance   (acs_bm_decision_distance),
       .slot_decision_slot         (slot_q[acs_bm_decision_slot]),
       .decision_job_valid         (decision_job_valid),
       .decision_job               (decision_job),

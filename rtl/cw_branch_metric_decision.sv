@@ -21,6 +21,7 @@ module cw_branch_metric_decision
     input cw_bm_slot_t                           slot_decision_slot,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        [      CW_LANE_WIDTH-1:0] acs_bm_decision_previous,
+    input logic        [      CW_LOCK_WIDTH-1:0] acs_bm_decision_distance,
 
     output logic       decision_job_valid,
     output cw_bm_job_t decision_job,
@@ -99,6 +100,7 @@ module cw_branch_metric_decision
   logic           [  CW_PHASE_WIDTH-1:0] timing_phase_q;
   logic           [CW_BM_TILT_WIDTH-1:0] artm_angle_q;
   logic           [CW_BM_TILT_WIDTH-1:0] artm_timing_q;
+  logic           [   CW_LOCK_WIDTH-1:0] distance_q;
 
   // Jobs and results
   logic                                  job_phase_timing;
@@ -206,6 +208,7 @@ module cw_branch_metric_decision
       early_late_q  <= previous_early_late_q;
       artm_angle_q  <= artm_angle;
       artm_timing_q <= artm_timing_index + artm_angle;
+      distance_q    <= acs_bm_decision_distance;
     end
   end
 
@@ -257,9 +260,10 @@ module cw_branch_metric_decision
   // Loop input
   always_ff @(posedge clk) begin
     if (valid_q[OUTPUT_DELAY]) begin
-      bm_loops_input.tag        <= tag_q;
-      bm_loops_input.best_state <= state_q;
-      bm_loops_input.decision   <= decision_q;
+      bm_loops_input.tag           <= tag_q;
+      bm_loops_input.best_state    <= state_q;
+      bm_loops_input.decision      <= decision_q;
+      bm_loops_input.best_distance <= (kind_q == DECIDE_ARTM) ? distance_q : '0;
       case (kind_q)
         DECIDE_QUARTER: begin
           bm_loops_input.correlation  <= quarter_correlation_q;

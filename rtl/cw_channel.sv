@@ -100,6 +100,7 @@ module cw_channel
   logic [CW_PHASE_WIDTH-1:0] acs_bm_decision_phase;
   logic [CW_STATE_WIDTH-1:0] acs_bm_decision_predecessor;
   logic [CW_LANE_WIDTH-1:0] acs_bm_decision_previous;
+  logic [CW_LOCK_WIDTH-1:0] acs_bm_decision_distance;
   logic acs_surv_start_valid;
   cw_symbol_tag_t acs_surv_start_tag;
   logic surv_acs_start_ready;
@@ -333,6 +334,7 @@ module cw_channel
       .acs_bm_decision_phase      (acs_bm_decision_phase),
       .acs_bm_decision_predecessor(acs_bm_decision_predecessor),
       .acs_bm_decision_previous   (acs_bm_decision_previous),
+      .acs_bm_decision_distance   (acs_bm_decision_distance),
       .bm_loops_valid             (bm_loops_valid),
       .bm_loops_input             (bm_loops_input)
   );
@@ -358,6 +360,7 @@ module cw_channel
       .acs_bm_decision_phase      (acs_bm_decision_phase),
       .acs_bm_decision_predecessor(acs_bm_decision_predecessor),
       .acs_bm_decision_previous   (acs_bm_decision_previous),
+      .acs_bm_decision_distance   (acs_bm_decision_distance),
       .acs_surv_start_valid       (acs_surv_start_valid),
       .acs_surv_start_tag         (acs_surv_start_tag),
       .surv_acs_start_ready       (surv_acs_start_ready),

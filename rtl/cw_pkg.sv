@@ -137,13 +137,14 @@ package cw_pkg;
     cw_cplx16_t                      y_el;
   } cw_mf_record_t;
 
-  // Zero-delay decision and its correlations, once per symbol, into the loops
+  // Zero-delay decision, its correlations and the ARTM lock distance, once per symbol, into the loops
   typedef struct packed {
     cw_symbol_tag_t                 tag;
     logic [CW_STATE_WIDTH-1:0]      best_state;
     logic [1:0]                     decision;
     cw_cplx20_t                     correlation;
     logic signed [CW_CORR_WIDTH-1:0] timing_error;
+    logic [CW_LOCK_WIDTH-1:0]        best_distance;
   } cw_loop_input_t;
 
   // Loop corrections of one symbol, applied at a sample index

@@ -48,6 +48,7 @@ module cw_branch_metric_harness
     input logic [     CW_PHASE_WIDTH-1:0] decision_phase,
     input logic [     CW_STATE_WIDTH-1:0] decision_predecessor,
     input logic [      CW_LANE_WIDTH-1:0] decision_previous,
+    input logic [      CW_LOCK_WIDTH-1:0] decision_distance,
 
     output logic                       loops_valid,
     output logic [CW_SYMBOL_WIDTH-1:0] loops_count,
@@ -55,7 +56,8 @@ module cw_branch_metric_harness
     output logic [                1:0] loops_decision,
     output logic [  CW_CORR_WIDTH-1:0] loops_correlation_i,
     output logic [  CW_CORR_WIDTH-1:0] loops_correlation_q,
-    output logic [  CW_CORR_WIDTH-1:0] loops_timing_error
+    output logic [  CW_CORR_WIDTH-1:0] loops_timing_error,
+    output logic [  CW_LOCK_WIDTH-1:0] loops_best_distance
 );
 
   cw_chan_cfg_t                                           ctrl_chan_pending_cfg;
@@ -103,6 +105,7 @@ module cw_branch_metric_harness
   assign loops_correlation_i = bm_loops_input.correlation.i;
   assign loops_correlation_q = bm_loops_input.correlation.q;
   assign loops_timing_error = bm_loops_input.timing_error;
+  assign loops_best_distance = bm_loops_input.best_distance;
 
   cw_branch_metric u_branch_metric (
       .clk                        (clk),
@@ -128,6 +131,7 @@ module cw_branch_metric_harness
       .acs_bm_decision_phase      (decision_phase),
       .acs_bm_decision_predecessor(decision_predecessor),
       .acs_bm_decision_previous   (decision_previous),
+      .acs_bm_decision_distance   (decision_distance),
       .bm_loops_valid             (loops_valid),
       .bm_loops_input             (bm_loops_input)
   );

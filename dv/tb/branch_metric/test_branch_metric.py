@@ -102,14 +102,15 @@ def expect_soqpsk(symbol, rng):
     correlation = derotate(table[alpha], theta)
     timing = derotate(symbol.record[3], wrap(theta + alpha * QUARTER_TURN, 16))[0]
     symbol.decision = dict(state=state, decision=lane, hypothesis=ALPHA_CODES[alpha], phase=theta,
-                           predecessor=state ^ lane, previous=0)
-    symbol.loop = (symbol.count, state, lane, correlation[0], correlation[1], timing)
+                           predecessor=state ^ lane, previous=0, distance=rng.getrandbits(20))
+    symbol.loop = (symbol.count, state, lane, correlation[0], correlation[1], timing, 0)
 
 
 class ArtmExpectation:
-    def __init__(self):
+    def __init__(self, rng):
         self.trellis = fixed_artm.ArtmTrellis(0)
         self.winners = None
+        self.rng = rng
 
     def add(self, symbol):
         trellis = self.trellis
@@ -134,10 +135,12 @@ class ArtmExpectation:
         lane = int(result.decision[0])
         predecessor = int(source[best, lane])
         previous = 0 if self.winners is None else int(self.winners[predecessor])
+        distance = self.rng.getrandbits(20)
         symbol.decision = dict(state=best, decision=lane, hypothesis=(lane << 2) | (best & 3),
-                               phase=int(before[predecessor]), predecessor=predecessor, previous=previous)
+                               phase=int(before[predecessor]), predecessor=predecessor, previous=previous,
+                               distance=distance)
         symbol.loop = (symbol.count, best, lane, int(result.correlation[0, 0]), int(result.correlation[0, 1]),
-                       int(result.timing_error[0]))
+                       int(result.timing_error[0]), distance)
         self.winners = result.decisions[0].copy()
 
 
@@ -168,9 +171,10 @@ class PcmfmExpectation:
         lane = int(result.decision[0])
         predecessor = 2 * (best & 1) + lane
         symbol.decision = dict(state=best, decision=lane, hypothesis=2 * best + lane, phase=int(before[predecessor]),
-                               predecessor=predecessor, previous=self.rng.randrange(2))
+                               predecessor=predecessor, previous=self.rng.randrange(2),
+                               distance=self.rng.getrandbits(20))
         symbol.loop = (symbol.count, best, lane, int(result.correlation[0, 0]), int(result.correlation[0, 1]),
-                       int(result.timing_error[0]))
+                       int(result.timing_error[0]), 0)
 
 
 # Stimulus
@@ -231,7 +235,7 @@ def random_pcmfm_registers(rng):
 
 def build_symbols(rng, epochs):
     symbols = []
-    artm = ArtmExpectation()
+    artm = ArtmExpectation(rng)
     pcmfm = PcmfmExpectation(rng)
     epoch_bit = 0
     count = 0
@@ -355,6 +359,7 @@ class Bench:
             dut.decision_phase.value = payload["phase"]
             dut.decision_predecessor.value = payload["predecessor"]
             dut.decision_previous.value = payload["previous"]
+            dut.decision_distance.value = payload["distance"]
 
     def check_branches(self, count, state, expected):
         word = int(self.dut.branch.value)
@@ -444,7 +449,7 @@ class Bench:
             if int(dut.loops_valid.value):
                 got = (value_of(dut.loops_count), value_of(dut.loops_best_state), value_of(dut.loops_decision),
                        value_of(dut.loops_correlation_i, CORR_BITS), value_of(dut.loops_correlation_q, CORR_BITS),
-                       value_of(dut.loops_timing_error, CORR_BITS))
+                       value_of(dut.loops_timing_error, CORR_BITS), value_of(dut.loops_best_distance))
                 expected = symbols[loops].loop
                 assert got == expected, f"loop input {loops}: got {got}, expected {expected}"
                 loops += 1

@@ -35,6 +35,7 @@ module cw_acs_harness
     output logic [     CW_PHASE_WIDTH-1:0] decision_phase,
     output logic [     CW_STATE_WIDTH-1:0] decision_predecessor,
     output logic [      CW_LANE_WIDTH-1:0] decision_previous,
+    output logic [      CW_LOCK_WIDTH-1:0] decision_distance,
 
     output logic                       state_valid,
     output logic [ CW_STATE_WIDTH-1:0] state_index,
@@ -131,6 +132,7 @@ module cw_acs_harness
       .acs_bm_decision_phase      (decision_phase),
       .acs_bm_decision_predecessor(decision_predecessor),
       .acs_bm_decision_previous   (decision_previous),
+      .acs_bm_decision_distance   (decision_distance),
       .acs_surv_start_valid       (acs_surv_start_valid),
       .acs_surv_start_tag         (acs_surv_start_tag),
       .surv_acs_start_ready       (surv_acs_start_ready),

@@ -38,6 +38,7 @@ module cw_detector_harness
     output logic [  CW_CORR_WIDTH-1:0] loops_correlation_i,
     output logic [  CW_CORR_WIDTH-1:0] loops_correlation_q,
     output logic [  CW_CORR_WIDTH-1:0] loops_timing_error,
+    output logic [  CW_LOCK_WIDTH-1:0] loops_best_distance,
 
     input logic seq_valid,
     input logic seq_locked,
@@ -76,6 +77,7 @@ module cw_detector_harness
   logic              [     CW_PHASE_WIDTH-1:0]                          acs_bm_decision_phase;
   logic              [     CW_STATE_WIDTH-1:0]                          acs_bm_decision_predecessor;
   logic              [      CW_LANE_WIDTH-1:0]                          acs_bm_decision_previous;
+  logic              [      CW_LOCK_WIDTH-1:0]                          acs_bm_decision_distance;
   logic                                                                 acs_surv_start_valid;
   cw_symbol_tag_t                                                       acs_surv_start_tag;
   logic                                                                 surv_acs_start_ready;
@@ -122,6 +124,7 @@ module cw_detector_harness
   assign loops_correlation_i = bm_loops_input.correlation.i;
   assign loops_correlation_q = bm_loops_input.correlation.q;
   assign loops_timing_error = bm_loops_input.timing_error;
+  assign loops_best_distance = bm_loops_input.best_distance;
 
   // Traced symbols
   assign bitout_count = surv_bitout_symbol.count;
@@ -156,6 +159,7 @@ module cw_detector_harness
       .acs_bm_decision_phase      (acs_bm_decision_phase),
       .acs_bm_decision_predecessor(acs_bm_decision_predecessor),
       .acs_bm_decision_previous   (acs_bm_decision_previous),
+      .acs_bm_decision_distance   (acs_bm_decision_distance),
       .bm_loops_valid             (loops_valid),
       .bm_loops_input             (bm_loops_input)
   );
@@ -181,6 +185,7 @@ module cw_detector_harness
       .acs_bm_decision_phase      (acs_bm_decision_phase),
       .acs_bm_decision_predecessor(acs_bm_decision_predecessor),
       .acs_bm_decision_previous   (acs_bm_decision_previous),
+      .acs_bm_decision_distance   (acs_bm_decision_distance),
       .acs_surv_start_valid       (acs_surv_start_valid),
       .acs_surv_start_tag         (acs_surv_start_tag),
       .surv_acs_start_ready       (surv_acs_start_ready),

@@ -34,6 +34,7 @@ HYPOTHESIS_BITS = 7
 PHASE_BITS = 16
 BRANCH_BITS = 20
 PM_BITS = 24
+LOCK_DISTANCE_MAX = (1 << 20) - 1
 SPS = 4
 
 # 10 Msym/s at 8 samples per symbol leaves 48 cycles a symbol, and the pass may take 40 of them
@@ -87,6 +88,7 @@ class Expected:
     predecessor: int
     phase: int
     previous: int
+    distance: int
     table: object
     energy: object
     branch: object
@@ -171,7 +173,8 @@ def artm_expected(symbols, energy_gain):
         expected.append(Expected(
             [int(v) for v in result.decisions[0]], [int(v) for v in result.margins[0]], best, decision,
             (decision << 2) | (best & 3), source, int(phase[source]), previous,
-            result.hypotheses[0], result.energy, result.branch[0]))
+            min(int(result.best_distance[0]), LOCK_DISTANCE_MAX), result.hypotheses[0], result.energy,
+            result.branch[0]))
         last_winners = result.decisions[0].copy()
         spread = max(spread, metric_spread(trellis.metric[0]))
     return expected, spread
@@ -193,7 +196,7 @@ def pcmfm_expected(symbols, registers):
         source = int(fixed_pcmfm.PREDECESSOR[best, decision])
         expected.append(Expected(
             [int(v) for v in result.decisions[0]], [int(v) for v in result.margins[0]], best, decision,
-            2 * best + decision, source, int(phase[source]), 0,
+            2 * best + decision, source, int(phase[source]), 0, 0,
             result.hypotheses[0], np.asarray(regs.energy, dtype=np.int64), result.branch[0]))
         spread = max(spread, metric_spread(trellis.metric[0]))
     return expected, spread
@@ -278,6 +281,7 @@ class Bench:
         self.cycle = 0
         self.fifo_max = 0
         self.starts = []
+        self.distance_max = 0
 
     async def reset(self):
         dut = self.dut
@@ -423,6 +427,9 @@ class Bench:
                 if run.mode == ARTM:
                     previous = int(dut.decision_previous.value)
                     assert previous == e.previous, f"symbol {n}: previous {previous}, expected {e.previous}"
+                    distance = int(dut.decision_distance.value)
+                    assert distance == e.distance, f"symbol {n}: lock distance {distance}, expected {e.distance}"
+                    self.distance_max = max(self.distance_max, distance)
                 slots[slot] = None
                 busy[slot] = False
                 in_pass.popleft()
@@ -522,8 +529,8 @@ async def artm_against_model(dut):
     run = prepare(ARTM, symbols, expected, spread, bench.locked)
     spread = await bench.run(run, limit=200000)
     dut._log.info("%d symbols, %d traced, %d bits, largest metric spread %d (limit %d), FIFO peak %d, "
-                  "%d cycles per pass", len(symbols), len(run.traced), len(run.bits), spread, 1 << 21,
-                  bench.fifo_max, bench.pass_cycles())
+                  "%d cycles per pass, largest lock distance %d", len(symbols), len(run.traced), len(run.bits),
+                  spread, 1 << 21, bench.fifo_max, bench.pass_cycles(), bench.distance_max)
     assert bench.pass_cycles() <= ARTM_PASS_BUDGET, f"ARTM pass of {bench.pass_cycles()} cycles"
 
 

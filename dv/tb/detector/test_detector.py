@@ -23,6 +23,7 @@ CLOCK_PERIOD_NS = 2
 MIL, TG, PCMFM, ARTM = 0, 1, 2, 3
 DEPTHS = (16, 24, 32, 40, 48)
 PM_BITS = 24
+LOCK_DISTANCE_MAX = (1 << 20) - 1
 PHASE_BITS = 16
 QUARTER_TURN = 1 << 14
 BLOCK = 8
@@ -204,7 +205,7 @@ class DetectorModel:
         correlation = derotate(table[alpha], theta)
         timing = derotate(symbol.el, wrap(theta + alpha * QUARTER_TURN, PHASE_BITS))[0]
         self.loops.append((symbol.sample_index, symbol.count, symbol.parity, symbol.epoch,
-                           symbol.flush, best_state, lane, correlation[0], correlation[1], timing))
+                           symbol.flush, best_state, lane, correlation[0], correlation[1], timing, 0))
         self.metrics, self.phases = metrics, phases
         self.survivor.add(symbol, decisions, margins, best_state)
 
@@ -224,7 +225,8 @@ class DetectorModel:
         best_state = int(result.best_state[0])
         self.loops.append((symbol.sample_index, symbol.count, symbol.parity, symbol.epoch, symbol.flush,
                            best_state, int(result.decision[0]), int(result.correlation[0, 0]),
-                           int(result.correlation[0, 1]), int(result.timing_error[0])))
+                           int(result.correlation[0, 1]), int(result.timing_error[0]),
+                           min(int(result.best_distance[0]), LOCK_DISTANCE_MAX) if symbol.mode == ARTM else 0))
         self.survivor.add(symbol, [int(d) for d in result.decisions[0]], [int(m) for m in result.margins[0]],
                           best_state)
 
@@ -464,7 +466,8 @@ class Bench:
                        value_of(dut.loops_parity), value_of(dut.loops_epoch),
                        value_of(dut.loops_flush), value_of(dut.loops_best_state),
                        value_of(dut.loops_decision), value_of(dut.loops_correlation_i, 20),
-                       value_of(dut.loops_correlation_q, 20), value_of(dut.loops_timing_error, 20))
+                       value_of(dut.loops_correlation_q, 20), value_of(dut.loops_timing_error, 20),
+                       value_of(dut.loops_best_distance))
                 assert loops_received < len(model.loops), f"extra loop input {got}"
                 expected = model.loops[loops_received]
                 assert got == expected, (

@@ -31,6 +31,7 @@ module cw_loops_tb
     input logic signed [  CW_CORR_WIDTH-1:0] in_correlation_i,
     input logic signed [  CW_CORR_WIDTH-1:0] in_correlation_q,
     input logic signed [  CW_CORR_WIDTH-1:0] in_timing_error,
+    input logic        [  CW_LOCK_WIDTH-1:0] in_best_distance,
 
     output logic                               event_valid,
     output logic        [ CW_SYMBOL_WIDTH-1:0] event_count,
@@ -124,7 +125,8 @@ module cw_loops_tb
           best_state: in_best_state,
           decision: in_decision,
           correlation: '{q: in_correlation_q, i: in_correlation_i},
-          timing_error: in_timing_error
+          timing_error: in_timing_error,
+          best_distance: in_best_distance
       };
 
   cw_sync_loops u_sync_loops (

@@ -20,6 +20,7 @@ FREQ_ACQ, PHASE_ACQ, TRACK, LOCKED = 1, 2, 3, 4
 MODE_ARTM = 3
 RESTART_FIELDS = ("mode", "counter_step", "counter_reciprocal")
 CORR_MIN, CORR_MAX = -(1 << 19), (1 << 19) - 1
+DISTANCE_MAX = (1 << 20) - 1
 
 
 def run_simulation(test_name, testcase, seed, parameters, settings):
@@ -173,9 +174,10 @@ class LoopModel:
         timing_step = gain(symbol["timing_error"], *kp)
         self.timing_integral = sat(self.timing_integral + gain(symbol["timing_error"], *ki), 32)
 
-        # Lock filters
+        # Lock filters, ARTM on the lock distance of the best state
         shift = cfg["lock_shift"]
-        self.lock_i += (abs(symbol["corr_i"]) - self.lock_i) >> shift
+        lock_input = symbol["distance"] if cfg["mode"] == MODE_ARTM else abs(symbol["corr_i"])
+        self.lock_i += (lock_input - self.lock_i) >> shift
         self.lock_q += (abs(symbol["corr_q"]) - self.lock_q) >> shift
         metric = self.lock_i - self.lock_q
 
@@ -323,24 +325,30 @@ class SymbolSource:
             self.left = rng.randint(10, 90)
         self.left -= 1
         if rng.random() < 0.03:
-            return [rng.choice([CORR_MIN, CORR_MAX, 0, -1]) for _ in range(3)]
+            return [rng.choice([CORR_MIN, CORR_MAX, 0, -1]) for _ in range(3)] + [
+                rng.choice([0, 1, DISTANCE_MAX])]
 
-        # Without filtering the lock metric is |C_i| - |C_q|, so it can sit right on a threshold
+        # Without filtering the lock metric is |C_i| - |C_q| (the distance less |C_q| in ARTM), so it can sit
+        # right on a threshold
         if config["lock_shift"] == 0 and rng.random() < 0.3:
             threshold = rng.choice([config["lock_on"], config["lock_off"]]) + rng.choice([-1, 0, 0, 1])
             corr_q = rng.randint(0, max(0, CORR_MAX - threshold))
             corr_i = threshold + corr_q
             if 0 <= corr_i <= CORR_MAX:
-                return [rng.choice([-1, 1]) * corr_i, rng.choice([-1, 1]) * corr_q, rng.randint(-99, 99)]
+                return [rng.choice([-1, 1]) * corr_i, rng.choice([-1, 1]) * corr_q, rng.randint(-99, 99), corr_i]
         if self.locked:
             amplitude = rng.randint(1 << 16, 1 << 18)
             corr_i = rng.choice([-1, 1]) * (amplitude + rng.randint(-4000, 4000))
             corr_q = rng.randint(-6000, 6000)
+            distance = amplitude + rng.randint(-20000, 20000)
         else:
             corr_i = rng.randint(-(1 << 17), 1 << 17)
             corr_q = rng.randint(-(1 << 17), 1 << 17)
+            distance = rng.randint(0, 1 << 17)
         timing_error = rng.randint(-(1 << 16), 1 << 16) if rng.random() < 0.9 else rng.randint(CORR_MIN, CORR_MAX)
-        return [corr_i, corr_q, timing_error]
+        if rng.random() < 0.01:
+            distance = rng.randint(1 << 19, DISTANCE_MAX)
+        return [corr_i, corr_q, timing_error, distance]
 
 
 def drive_symbol(dut, rng, valid, symbol=None):
@@ -349,13 +357,14 @@ def drive_symbol(dut, rng, valid, symbol=None):
         symbol = {
             "count": rng.getrandbits(16), "epoch": rng.getrandbits(1),
             "corr_i": rng.randint(CORR_MIN, CORR_MAX), "corr_q": rng.randint(CORR_MIN, CORR_MAX),
-            "timing_error": rng.randint(CORR_MIN, CORR_MAX),
+            "timing_error": rng.randint(CORR_MIN, CORR_MAX), "distance": rng.getrandbits(20),
         }
     dut.in_count.value = symbol["count"]
     dut.in_epoch.value = symbol["epoch"]
     dut.in_correlation_i.value = symbol["corr_i"]
     dut.in_correlation_q.value = symbol["corr_q"]
     dut.in_timing_error.value = symbol["timing_error"]
+    dut.in_best_distance.value = symbol["distance"]
     dut.in_sample_index.value = rng.getrandbits(16)
     dut.in_parity.value = symbol.get("parity", rng.getrandbits(1))
     dut.in_flush.value = rng.getrandbits(1)
@@ -553,9 +562,9 @@ async def loops_random(dut):
             epoch ^= 1
             dut.cfg_filler.value = rng.getrandbits(32)
 
-        corr_i, corr_q, timing_error = source.errors(config)
+        corr_i, corr_q, timing_error, distance = source.errors(config)
         symbol = {"count": count, "epoch": epoch, "parity": rng.getrandbits(1), "corr_i": corr_i,
-                  "corr_q": corr_q, "timing_error": timing_error}
+                  "corr_q": corr_q, "timing_error": timing_error, "distance": distance}
         board.add(model.symbol(symbol, config))
         drive_symbol(dut, rng, True, symbol)
         timing["sent"].append(timing["cycle"])
