@@ -42,6 +42,7 @@ module cw_acq_seq_checker
   assign checks_on = rst_n & armed;
 
   localparam logic signed [FILTER_WIDTH-1:0] FILTER_MAX = FILTER_WIDTH'(1 << (CW_CORR_WIDTH - 1));
+  localparam logic signed [FILTER_WIDTH-1:0] DISTANCE_MAX = FILTER_WIDTH'((1 << CW_LOCK_WIDTH) - 1);
 
   logic busy;
   assign busy = symbol_s1_q | symbol_s2_q | symbol_s3_q | symbol_s4_q | symbol_s5_q;
@@ -53,10 +54,11 @@ module cw_acq_seq_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     state_q inside {CW_SEQ_FREQ_ACQ, CW_SEQ_PHASE_ACQ, CW_SEQ_TRACK, CW_SEQ_LOCKED});
 
-  // Lock filters average magnitudes, so they stay between 0 and 2^19
+  // Lock filters average magnitudes, so they stay between 0 and 2^19, or 2^20 - 1 for the ARTM distance
   LockFilterRange :
   assert property (@(posedge clk) disable iff (!checks_on)
-    filter_i_q >= 0 && filter_i_q <= FILTER_MAX && filter_q_q >= 0 && filter_q_q <= FILTER_MAX);
+    filter_i_q >= 0 && filter_i_q <= (artm ? DISTANCE_MAX : FILTER_MAX) &&
+      filter_q_q >= 0 && filter_q_q <= FILTER_MAX);
 
   // TRACK waits for the frequency aid
   TrackAfterAid :
