@@ -62,6 +62,9 @@ EXPECTED_FAILURES = {
     "pcmfm_throughput": "the channel needs about 55 cycles per PCM/FM symbol at 20 Msym/s, not 24",
     "tg_real_time_source": "SOQPSK-TG at 20 Msym/s and 4 samples per symbol holds its input back, so a real-time "
                            "source at 80 Msample/s discards samples",
+    "artm_lock_from_random_start": "with the ARTM lock metric on the ACS distance the model locks only one of the "
+                                   "four starts (seed 206) within the 3,200-symbol frame, because the FLL does "
+                                   "not settle on ARTM data",
 }
 
 

@@ -16,6 +16,7 @@ BITS_PER_SYMBOL = 2
 SPREAD_LIMIT = 1 << 21
 LINE_RATE_PERIOD = 6
 AFTER_LOCK = 300
+TRUE_LOCK_BER = 0.01
 
 
 def log(dut, message):
@@ -169,8 +170,12 @@ async def artm_lock_from_random_start(dut):
                  f"model BER after lock {error_rates[key]}")
         scoreboard.compare(beats, result, label=f"seed {seed}: ")
 
+    # The bits are identical to the model's, so a low model BER after lock means the RTL locked on the
+    # right parity and timing
+    false_locks = {key: rate for key, rate in error_rates.items() if rate is not None and rate >= TRUE_LOCK_BER}
     worst = None if None in lock_times.values() else max(lock_times.values())
     log(dut, f"lock symbols {lock_times}, worst {worst}, model BER after lock {error_rates}")
+    assert not false_locks, f"locked on a false trellis: BER after lock {false_locks}"
     assert worst is not None and worst <= LOCK_TARGET, f"lock symbols {lock_times}, target {LOCK_TARGET}"
 
 
