@@ -174,7 +174,7 @@ Found when the detectors were joined
 ------------------------------------
 
 These cases were found by the top-level tests and the model sweeps once PCM/FM and ARTM ran through a whole
-channel. Neither has a fix in the design yet.
+channel. T2 is fixed in the design, T1 is not yet.
 
 .. list-table::
    :header-rows: 1
@@ -207,7 +207,15 @@ channel. Neither has a fix in the design yet.
        and LOCKED, and the parity retry, which runs only when PHASE_ACQ runs out of dwell, never runs. The
        bits are wrong at a rate near 0.2.
      - high
-     - None yet. The lock detector must separate a right from a wrong parity (and a slipped timing) before
-       the retry can work.
-     - ``make lock-artm`` (BER after lock over random starts). ``test_cw_demod[artm_parity_retry]`` reaches
-       the retry only through a fade that keeps PHASE_ACQ from locking.
+     - In ARTM the lock filter ``L_i`` takes the ACS distance ``d*`` of the best state, clamped to 20 bits,
+       in place of ``|C_i|`` (:doc:`numerics`, "ARTM lock metric"). ``cw_acs`` latches ``d*`` with the best
+       state, the loop input carries it (``best_distance``) and ``cw_acq_seq`` filters it. ``M`` then settles
+       at 0.66 of the decided correlation on the right parity, 0.35 on the wrong one and 0.29 with the timing
+       0.3 symbol off, so with thresholds of 0.5 and 0.38 a false start runs out of ``phase_dwell`` and the
+       retry runs.
+     - ``test_acs.py`` checks ``d*`` of every ARTM symbol against the model, ``test_detector.py`` and
+       ``test_branch_metric.py`` the loop input field, and ``test_loops.py`` the lock filter on it. At the top
+       level ``test_cw_demod[artm_wrong_parity_start]`` starts on the wrong parity with no fade, flips once
+       and locks on the right one with every bit identical to the model. ``[artm_lock_from_random_start]``
+       checks that no start locks on a false trellis, but fails on its lock time (:doc:`known_issues`). ``make lock-artm``
+       gives the lock metric levels and the lock rate over random starts.

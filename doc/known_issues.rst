@@ -128,13 +128,6 @@ Weaknesses
 * When the trellis and the loops start on noisy symbols, the trellis can settle on a path one symbol late,
   and the timing loop then pulls the symbol clock fast while the lock metric stays high. In the model this
   spoiled about 1 frame in 204 at 9 dB with noise from the first symbol.
-* The RTL lock filter of ARTM still takes ``|C_i|``, which does not see the wrong parity or a slipped timing
-  (``M`` is about 0.5 of the decided correlation on the right and on a false trellis), so in the RTL a false
-  ARTM lock goes to TRACK and LOCKED and never reaches the parity retry. The model follows :doc:`numerics`. To
-  follow it the RTL must carry the distance ``d`` of the best state (24 bits, clamped to 20) from the ACS
-  best-state scan to the sequencer beside ``E*`` and ``c*``, and feed ``L_i`` with it in ARTM. No register
-  changes. The loops unit bench (``dv/tb/loops``) has its own sequencer model, which still filters ``|C_i|`` in
-  ARTM and must change with the RTL.
 * The ARTM frequency acquisition leaves too large a residual for the phase loop. The phase loop with the
   trellis pulls in a residual of about 0.003 cycles per symbol (7 of 8 starts locked with the FLL frozen at
   that offset), but the trellis follows any larger residual by deciding wrong symbols whose phase steps add up

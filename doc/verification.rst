@@ -175,12 +175,18 @@ reach there. Everything else is tested at the top level.
      - bit identity
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_lock_from_random_start]``
      - ARTM at Eb/N0 12 dB, random phase and timing, carrier offsets of +2 % and -2 % of the symbol rate with
-       +100 and -100 ppm, four starts, bits against the model, model BER after lock logged
+       +100 and -100 ppm, four starts, bits against the model, and no start locked on a false trellis (model
+       BER after lock of 1 % or more)
      - lock within 3,000 symbols
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_parity_retry]``
      - ARTM started on the wrong PARITY_OFFSET behind a 420-symbol fade (noise only), so PHASE_ACQ runs out of
        dwell and the retry flips the parity, then lock on the new parity, bits, flags, counters and
        STATE.PARITY against the model
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[artm_wrong_parity_start]``
+     - ARTM started on the wrong PARITY_OFFSET with no fade (finding T2 of :doc:`design_review`), so only the
+       lock metric on the ACS distance keeps PHASE_ACQ from a false lock. One retry, then lock on the right
+       parity with a model BER after lock below 1 %, bits, flags, counters and STATE.PARITY against the model
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_flush_at_depth_48]``
      - three flushing APPLYs on a running ARTM channel (depth 48 to 40, 40 to 48, ARTM to SOQPSK-MIL) with the

@@ -43,6 +43,7 @@ TESTS = [
     ("top_artm_tests", "artm_flush_at_depth_48", 215),
     ("top_artm_tests", "artm_metric_spread_strong_input", 206),
     ("top_artm_tests", "artm_throughput_line_rate", 207),
+    ("top_artm_tests", "artm_wrong_parity_start", 204),
     ("top_pcmfm_tests", "pcmfm_bit_identical_20_msym", 201),
     ("top_pcmfm_tests", "pcmfm_bit_identical_low_rate", 202),
     ("top_pcmfm_tests", "pcmfm_lock_from_random_start", 203),

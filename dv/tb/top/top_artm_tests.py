@@ -208,6 +208,35 @@ async def artm_parity_retry(dut):
     assert not (await env.read("STATUS")) & env.regs.CW_STATUS_REACQUIRE_MASK
 
 
+@cocotb.test()
+@recorded
+async def artm_wrong_parity_start(dut):
+    """The wrong parity from the first symbol and no fade: the lock metric must keep PHASE_ACQ from locking, so
+    the retry runs and the channel locks on the right parity."""
+    env = TopEnv(dut, SEED)
+    config = stimulus.artm_config(parity_offset=1, fll_shift=31, freq_dwell=100, phase_dwell=300)
+    signal = stimulus.artm_signal(1100, SEED, ebn0_db=12, carrier_phase=0.5, timing_offset=0.05,
+                                  frequency_offset=0.001)
+    result = stimulus.artm_model(signal.words, config)
+    flips = [event.source for event in result.trace.events if event.parity_flip]
+    lock = result.first_locked_symbol()
+    rate = lock_sweep.error_rate_after(result, signal.bits, lock)
+    log(dut, f"model: parity flip at symbol {flips}, lock at {lock}, BER after lock {rate}")
+    assert len(flips) == 1 and result.reacquisitions == 0, "the model does not retry exactly once"
+    assert lock is not None and lock > flips[0] and rate < TRUE_LOCK_BER, "the model does not lock on the new parity"
+
+    await env.start()
+    await bring_up(env, config)
+    env.source.send(signal.words)
+    await env.run_until_quiet()
+    outcome = scoreboard.compare(env.sink.beats, result)
+    scoreboard.check_count(outcome.matched, 0, result)
+    await check_status(env, result)
+    locked = first_locked_symbol(env.sink.beats)
+    log(dut, f"{outcome.matched} bits identical, first locked bit in symbol {locked}")
+    assert locked is not None and locked > flips[0]
+
+
 # Flush at depth 48 with the sink at line rate
 
 
