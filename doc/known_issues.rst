@@ -23,6 +23,12 @@ Failing tests
   (``[real_time_source_through_holds]``). We suspect the hold described for ``[pcmfm_throughput]`` above,
   because the TG windows end 23 interpolants after the start of their symbol where the SOQPSK-MIL ones end
   after 8, but this was not traced.
+* ``test_cw_demod[artm_lock_from_random_start]``. With the ARTM lock metric on the ACS distance (:doc:`numerics`,
+  "ARTM lock metric") only one of the four starts locks within its 3,200-symbol frame. The start with seed 206
+  (-2 %, +100 ppm) locks at symbol 2,225 on the right parity (model BER after lock below 1 %), and the starts
+  with seeds 203 to 205 reacquire twice and never lock. The RTL follows the model on every bit of all four, so
+  the cause is the frequency acquisition described under "Missed targets" below. The seeds were kept. The
+  check that no start locks on a false trellis passes.
 * ``dv/model/tests/test_fixed_channel_artm.py::test_parity_retry_flips_once_then_locks``. The retry runs once
   as it should and the channel locks on the new parity at symbol 773, but with a BER of 0.04 after lock (2 to
   8 bit errors in every 100 symbols), where the former lock metric locked at symbol 641 with 2 errors in 500
@@ -61,7 +67,8 @@ Missed targets
   LOCKED once with a BER of 1.2 % and 2.8 % after a lock loss, and the other 40 never locked. With the former
   lock metric (``|C_i|``, thresholds 0.4 and 0.25, FLL gain 1/1024, ``phase_dwell`` 800) all starts reached
   LOCKED by symbol 729, but only 3 of 50 and 1 of 20 with a BER below 1 %, the rest on a false lock. The
-  remaining miss is frequency acquisition (see "Weaknesses").
+  remaining miss is frequency acquisition (see "Weaknesses"). The RTL takes the same lock metric, and
+  ``test_cw_demod[artm_lock_from_random_start]`` fails on it (see "Failing tests").
 * PCM/FM and SOQPSK-TG at 80 Msample/s. See ``[pcmfm_throughput]`` and ``[tg_real_time_source]`` above and
   finding T1 of :doc:`design_review`. ARTM at 10 Msym/s with 8 samples per symbol keeps up (48 cycles per
   symbol, ``test_cw_demod[artm_throughput_line_rate]``).

@@ -76,7 +76,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Path-metric spread, ARTM with records at full scale | below 2^21 | 179,191 in the model (8.5 % of 2^21), the RTL's assertion quiet | `make test` (`[artm_metric_spread_strong_input]`) |
 | Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm | within 3,000 symbols | SOQPSK-MIL 2,907 symbols worst over the test's three seeds, SOQPSK-TG 2,564 symbols worst over three | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
 | The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols | SOQPSK-MIL 141 of 200 and SOQPSK-TG 143 of 200, with the frequency aid on 197 and 174 of 200, missed | `make acquisition` |
-| ARTM CPM lock in the model at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, BER after lock below 1 % | within 3,000 symbols | 8 of 50 starts at 8 samples per symbol (worst 2,216 symbols) and 2 of 20 at 4 (worst 2,483) | `make lock-artm` |
+| ARTM CPM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, BER after lock below 1 %, bit-exact model with the lock metric on the ACS distance | within 3,000 symbols | 8 of 50 starts at 8 samples per symbol (worst 2,216 symbols, 10 of 50 reach LOCKED) and 2 of 20 at 4 (worst 2,483), missed | `make lock-artm` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.05 dB (9.03 and 9.08 dB, about 1.0e6 bits a point) | `make ber` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.03 dB (9.36 and 9.39 dB) | `make ber` |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7 and ARTM CPM (detector models) | within 0.25 dB | -0.003 dB and -0.001 dB (4.0e6 and 3.0e6 bits a point) | `make ber` (its detector-level PCM/FM and ARTM runs) |
