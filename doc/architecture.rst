@@ -120,10 +120,10 @@ pending set stays stable until every unit has switched.
    * - ``acs_bm_decision_*``
      - 
      - best state, its winning candidate, hypothesis code, predecessor, the predecessor's phase and its
-       decision in the previous pass
+       decision in the previous pass, and in ARTM the lock distance ``d*`` of the best state
    * - ``bm_loops_valid/input``
      - ``cw_loop_input_t``
-     - zero-delay decision with its correlations, once per symbol, never stalled
+     - zero-delay decision with its correlations and the ARTM lock distance, once per symbol, never stalled
    * - ``acs_surv_start_valid/tag, surv_acs_start_ready``
      - 1, tag / 1
      - a pass starts only when the survivor memory grants it, so a final traceback can finish first
