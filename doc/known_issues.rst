@@ -135,8 +135,8 @@ Weaknesses
 * When the trellis and the loops start on noisy symbols, the trellis can settle on a path one symbol late,
   and the timing loop then pulls the symbol clock fast while the lock metric stays high. In the model this
   spoiled about 1 frame in 204 at 9 dB with noise from the first symbol.
-* No test reaches the clamp of the ARTM lock distance ``d*`` at ``2^20 - 1``. In the model ``d*`` stayed below
-  490,454 over 3,000 symbols of random full-scale ARTM records, and the ACS bench drives the branch metrics of
+* No test reaches the clamp of the ARTM lock distance ``d*`` at ``2^20 - 1``. In the model ``d*`` reached at most
+  490,453 over 3,000 symbols of random full-scale ARTM records, and the ACS bench drives the branch metrics of
   the model, so the clamp in ``cw_acs`` is checked by review only.
 * The ARTM frequency acquisition leaves too large a residual for the phase loop. The phase loop with the
   trellis pulls in a residual of about 0.003 cycles per symbol (7 of 8 starts locked with the FLL frozen at
