@@ -345,8 +345,7 @@ The sequencer is updated once per symbol after the loops, in this order:
 1. Lock filters: ``L_i = L_i + ((a - L_i) >>> lock_shift)`` and ``L_q = L_q + ((|C_q| - L_q) >>> lock_shift)``,
    both 21-bit signed, and ``M = L_i - L_q``. In SOQPSK and PCM/FM ``a = |C_i|``. In ARTM ``a = min(d*, 2^20 - 1)``,
    where ``d*`` is the distance ``d`` of the best state of symbol ``n`` (the one that gives the zero-delay
-   decision), before the margin shift. ARTM means that the epoch of symbol ``n`` has ``mode`` ARTM. See
-   "ARTM lock metric" below.
+   decision), before the margin shift. See "ARTM lock metric" below.
 2. Transition, with ``t`` the count of symbols already spent in the state:
 
    ============== ========================================================== ====================
