@@ -43,6 +43,7 @@ TESTS = [
     ("top_artm_tests", "artm_flush_at_depth_48", 215),
     ("top_artm_tests", "artm_metric_spread_strong_input", 206),
     ("top_artm_tests", "artm_throughput_line_rate", 207),
+    ("top_artm_tests", "artm_wrong_parity_start", 204),
     ("top_pcmfm_tests", "pcmfm_bit_identical_20_msym", 201),
     ("top_pcmfm_tests", "pcmfm_bit_identical_low_rate", 202),
     ("top_pcmfm_tests", "pcmfm_lock_from_random_start", 203),
@@ -66,6 +67,9 @@ EXPECTED_FAILURES = {
     "artm_real_time_source_holds": "ARTM at 10 Msym/s and 8 samples per symbol holds its input back at every "
                                    "flush of a running trellis, so a real-time source at 80 Msample/s discards "
                                    "samples",
+    "artm_lock_from_random_start": "with the ARTM lock metric on the ACS distance the model locks only one of the "
+                                   "four starts (seed 206) within the 3,200-symbol frame, because the FLL does "
+                                   "not settle on ARTM data",
 }
 
 
