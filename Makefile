@@ -62,12 +62,12 @@ SLANG_ASAP7_WAIVERS := --suppress-warnings $(LISTS_DIR)/asap7_cells.v
 VERILATOR_LINT := $(VERILATOR) --quiet --lint-only -Wall
 SLANG_LINT := $(SLANG) -q -Werror
 
-.PHONY: all help lint elab test formal ber acquisition lock-artm format mutants mutants-ci synth pnr power tools
+.PHONY: all help lint elab test formal ber acquisition ebn0 lock-artm format mutants mutants-ci synth pnr power tools
 all: lint elab test
 
 help:
 	@echo "CI targets: lint elab test mutants-ci"
-	@echo "Other targets: ber acquisition lock-artm format mutants synth power pnr (UNIT=cw_xxx)"
+	@echo "Other targets: ber acquisition ebn0 lock-artm format mutants synth power pnr (UNIT=cw_xxx)"
 	@echo "Builds: $(BUILDS)"
 
 tools:
@@ -205,6 +205,14 @@ acquisition:
 	  --mode soqpsk_mil soqpsk_tg
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.acquisition $(ACQUISITION_FLAGS) --processes $(JOBS) \
 	  --mode soqpsk_mil soqpsk_tg --frequency-aid
+
+# EBN0 readings of the bit-exact model in tracking from 6 to 15 dB, every mode, outside CI (about 8 minutes on
+# 2 processes)
+EBN0_FLAGS ?= --seeds 5
+
+ebn0:
+	@test -x $(PYTHON) || { echo "ebn0: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ebn0_table $(EBN0_FLAGS) --processes $(JOBS)
 
 # ARTM lock time and BER after lock over random starts of the bit-exact channel, outside CI (about 10 minutes
 # on 2 processes)

@@ -77,8 +77,9 @@ First review
      - The proportional term is a one-time step of the NCO phase and the integrator steps the frequency, an
        ordinary second-order loop. The loop equations and the margin at the delay are in :doc:`numerics`.
      - ``test_top.py::test_cw_demod[phase_step_in_tracking]`` and ``[lock_from_random_start]`` for
-       SOQPSK-MIL, ``[tg_phase_step_in_tracking]`` and ``[tg_lock_from_random_start]`` for SOQPSK-TG.
-       PCM/FM and ARTM are not yet covered.
+       SOQPSK-MIL, ``[tg_phase_step_in_tracking]`` and ``[tg_lock_from_random_start]`` for SOQPSK-TG,
+       ``[pcmfm_phase_step_in_tracking]`` and ``[pcmfm_lock_from_random_start]`` for PCM/FM,
+       ``[artm_phase_step_in_tracking]`` and ``[artm_lock_from_random_start]`` for ARTM.
    * - R7
      - SOQPSK at 20 Mb/s runs at 20 Msym/s, so its input and filter work equal or exceed ARTM at 10 Msym/s and
        the 40 % power target is missed.

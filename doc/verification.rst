@@ -106,7 +106,7 @@ reach there. Everything else is tested at the top level.
      - bit order, drops, discontinuity, counter clear during drops, saturation, channel reset with a stalled sink, no clock edges while idle
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[bit_identical_4000_symbols]``
-     - SOQPSK-MIL on one channel, 4,000 symbols, loops closed, random input gaps and output stalls, every bit, reliability and flag against the model, counters and status against the model, other channels idle
+     - SOQPSK-MIL on one channel, 4,000 symbols, loops closed, random input gaps and output stalls, every bit, reliability and flag against the model, counters, status and EBN0 against the model, other channels idle
      - bit identity
    * - ``dv/tb/top/test_top.py::test_cw_demod[lock_from_random_start]``
      - Eb/N0 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, three seeds
@@ -169,13 +169,18 @@ reach there. Everything else is tested at the top level.
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_bit_identical_8_sps]``, ``[artm_bit_identical_4_sps]``
      - ARTM CPM at 10 Msym/s, 8 and 4 samples per symbol, 4,000 symbols, loops closed with a frozen FLL,
-       random input gaps and output stalls, every bit, reliability and flag, counters, status and STATE.PARITY
-       against the model, more than 2,500 symbols in tracking (the common tilt in steady state)
+       random input gaps and output stalls, every bit, reliability and flag, counters, status, EBN0 and
+       STATE.PARITY against the model, more than 2,500 symbols in tracking (the common tilt in steady state)
      - bit identity
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_lock_from_random_start]``
      - ARTM at Eb/N0 12 dB, random phase and timing, carrier offsets of +2 % and -2 % of the symbol rate with
        +100 and -100 ppm, four starts, bits against the model, model BER after lock logged
      - lock within 3,000 symbols
+   * - ``dv/tb/top/test_top.py::test_cw_demod[artm_phase_step_in_tracking]``
+     - ARTM at 8 samples per symbol and 20 dB, a 10 degree carrier phase step at symbol 600 in tracking, no
+       lock loss and no bit error in the model, bits, counters, status and EBN0 against the model, the NCO
+       taking up the step within 200 symbols in the model
+     - settling time
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_parity_retry]``
      - ARTM started on the wrong PARITY_OFFSET behind a 420-symbol fade (noise only), so PHASE_ACQ runs out of
        dwell and the retry flips the parity, then lock on the new parity, bits, flags, counters and
@@ -197,7 +202,7 @@ reach there. Everything else is tested at the top level.
    * - ``dv/tb/top/test_top.py::test_cw_demod[pcmfm_bit_identical_20_msym]``
      - PCM/FM at h = 0.7, 20 Msym/s with 4 samples per symbol and the short 24- and 20-tap windows, 4,000
        symbols, loops closed, random input gaps and output stalls, every bit, reliability and flag against the
-       model, counters and status against the model
+       model, counters, status and EBN0 against the model
      - bit identity
    * - ``dv/tb/top/test_top.py::test_cw_demod[pcmfm_bit_identical_low_rate]``
      - the same at 8 samples per symbol with the full 32-tap windows
@@ -210,6 +215,10 @@ reach there. Everything else is tested at the top level.
      - PCM/FM at h = 0.55 and h = 0.9 with the tables software designs for that index, lock and bits against
        the model
      - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[pcmfm_phase_step_in_tracking]``
+     - PCM/FM at 20 Msym/s and 20 dB, a 30 degree carrier phase step at symbol 1,000 in tracking, no lock loss,
+       bits, counters and EBN0 against the model, the NCO taking up the step within 200 symbols in the model
+     - settling time
    * - ``dv/tb/top/test_top.py::test_cw_demod[pcmfm_throughput]``
      - PCM/FM at 20 Msym/s from a source that presents a sample every 6 cycles, no INPUT_STALL after lock
        (800 symbols), bits against the model
@@ -268,6 +277,10 @@ reach there. Everything else is tested at the top level.
        step of the channel against ``cwmodel.fixed_pcmfm``, delay lines kept across a flush, table changes
        without a flush, a mode switch from SOQPSK, lock and bits at three indexes
      - 
+   * - ``make ebn0`` (outside CI)
+     - EBN0 readings of the bit-exact channel in tracking from 6 to 15 dB in every mode (:doc:`numerics`,
+       "Reading the Eb/N0 estimate")
+     - relation to Eb/N0 and its spread
    * - ``python -m cwmodel.lock_fixed`` (outside CI)
      - PCM/FM lock time of the bit-exact channel over random starts at Eb/N0 12 dB, 2 % carrier offset and
        100 ppm

@@ -187,6 +187,7 @@ class Trace:
     states: list = field(default_factory=list)
     lock_metric: list = field(default_factory=list)
     events: list = field(default_factory=list)
+    ebn0_reports: list = field(default_factory=list)
     application_index: dict = field(default_factory=dict)
 
     def array(self, name):
@@ -528,6 +529,10 @@ class FixedChannel:
             trace.states.append(state)
             trace.lock_metric.append(lock_metric)
             trace.events.append(correction)
+
+            # A window has just ended when the estimator's count is back at 0
+            if self.sequencer.ebn0_count == 0:
+                trace.ebn0_reports.append((n, self.sequencer.ebn0_log2))
 
     def _trellis_unit(self, mode):
         if mode == MODE_ARTM:

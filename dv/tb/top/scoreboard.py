@@ -2,6 +2,8 @@
 
 from dataclasses import dataclass, field
 
+import numpy as np
+
 from cwmodel.fixed_common import SEQ_NAMES
 
 # A stretch after a gap is accepted once this many beats agree with the model
@@ -85,3 +87,45 @@ def check_count(beats_seen, dropped, result, label=""):
     if not certain <= total <= len(result.bits):
         raise AssertionError(f"{label}{beats_seen} beats and {dropped} dropped bits, the model hands out "
                              f"{len(result.bits)} bits of which {certain} must have come out")
+
+
+def settled_ebn0(result, config):
+    """EBN0 as the model leaves it once every sample has been released, as a register word. The read is exact
+    only if the last report comes from a symbol that a released sample's loop event proves finished, and the
+    next window ends past the last symbol strobe, so the checks below fail the test rather than let the
+    comparison depend on how far the design has got through the tail."""
+    window = 1 << config.ebn0_window_log2
+    latest_start = max([0, *result.epoch_starts])
+    reports = result.trace.ebn0_reports
+    if reports and reports[-1][0] >= latest_start:
+        last, value = reports[-1]
+        event_symbol = result.trace.events[last].symbol
+        applied = result.trace.application_index.get(event_symbol)
+        if applied is None or applied >= result.samples:
+            raise AssertionError(f"the last Eb/N0 window ends at symbol {last}, too close to the end of the input "
+                                 f"for an exact read")
+        next_end = last + window
+    else:
+        value = reports[-1][1] if reports else 0
+        next_end = latest_start + window - 1
+    if next_end < result.symbols:
+        raise AssertionError(f"an Eb/N0 window ends at symbol {next_end}, inside the last {result.symbols} symbol "
+                             f"strobes but not finished in the model")
+    return value & 0xFFFFFFFF
+
+
+
+def loop_phase_response(result, step_symbol, step_degrees, fit_symbols=300, average=16):
+    """How the NCO takes up a carrier phase step: the symbols until the NCO phase, against its trend over the
+    fit_symbols before the step and averaged over `average` symbols, first reaches 80 % of the step (None if
+    never), and the largest and the last of those averages, in degrees."""
+    phase = np.unwrap(np.array(result.trace.nco_phase, dtype=float) * (2 * np.pi / 2**32))
+    basepoints = np.array(result.trace.basepoints)
+    degrees = np.degrees(phase[basepoints[basepoints < phase.size]])
+    symbols = np.arange(degrees.size)
+    before = slice(step_symbol - fit_symbols, step_symbol)
+    trend = np.polyval(np.polyfit(symbols[before], degrees[before], 1), symbols)
+    change = np.convolve(degrees - trend, np.ones(average) / average, mode="valid")[step_symbol:]
+    reached = np.nonzero(change >= 0.8 * step_degrees)[0]
+    take_up = int(reached[0]) if reached.size else None
+    return take_up, float(np.max(change)), float(change[-1])

@@ -16,6 +16,7 @@ BITS_PER_SYMBOL = 2
 SPREAD_LIMIT = 1 << 21
 LINE_RATE_PERIOD = 6
 AFTER_LOCK = 300
+PHASE_STEP_DEGREES = 10
 
 
 def log(dut, message):
@@ -109,6 +110,8 @@ async def bit_identical(dut, samples_per_symbol):
     scoreboard.check_count(outcome.matched, 0, result)
     assert await env.read("DROP_COUNT") == 0
     await check_status(env, result)
+    ebn0 = await env.read("EBN0")
+    assert ebn0 == scoreboard.settled_ebn0(result, config), f"EBN0 {ebn0:#x}, model {result.ebn0_log2}"
 
     # Steady state: the tilt runs on every symbol and no lock is lost
     tracked = result.trace.states[lock:]
@@ -321,3 +324,41 @@ async def artm_throughput_line_rate(dut):
     assert not second_stall, "INPUT_STALL in steady state after the flush"
     assert first_cycles <= LINE_RATE_PERIOD * samples_per_symbol + 0.5
     assert second_cycles <= LINE_RATE_PERIOD * samples_per_symbol + 0.5
+
+
+# Tracking
+
+
+@cocotb.test()
+@recorded
+async def artm_phase_step_in_tracking(dut):
+    # A step of 20 degrees or more turns the trellis by pi/8 instead, with a pair of bit errors, so the loop
+    # sees the whole step only below that
+    env = TopEnv(dut, SEED, gap_max=4)
+    config = stimulus.artm_quick_config()
+    step_symbol = 600
+    signal = stimulus.artm_signal(1100, SEED, ebn0_db=20, frequency_offset=0.0005, timing_offset=0.05,
+                                  phase_step=(step_symbol, np.radians(PHASE_STEP_DEGREES)))
+    result = stimulus.artm_model(signal.words, config)
+    lock = result.first_locked_symbol()
+    assert lock is not None and lock < step_symbol - 200, f"the model locks at {lock}, after the planned step"
+
+    take_up, peak, last = scoreboard.loop_phase_response(result, step_symbol, PHASE_STEP_DEGREES)
+    rate = lock_sweep.error_rate_after(result, signal.bits, step_symbol - 100, guard=0)
+    log(dut, f"model: lock at {lock}, the NCO takes up 80 % of the step in {take_up} symbols, then "
+             f"{peak:.1f} degrees at most and {last:.1f} at the end, BER {rate} from 100 symbols before the step, "
+             f"{result.lock_losses} lock losses")
+    assert take_up is not None and take_up < 200, "the model's NCO does not take up the phase step"
+    assert rate == 0, "the model makes bit errors at the step"
+    assert result.lock_losses == 0 and result.reacquisitions == 0 and result.parity_flips == 0
+
+    await env.start()
+    await bring_up(env, config)
+    env.source.send(signal.words)
+    await env.run_until_quiet()
+    outcome = scoreboard.compare(env.sink.beats, result)
+    scoreboard.check_count(outcome.matched, 0, result)
+    await check_status(env, result)
+    ebn0 = await env.read("EBN0")
+    assert ebn0 == scoreboard.settled_ebn0(result, config), f"EBN0 {ebn0:#x}, model {result.ebn0_log2}"
+    assert all(beat.locked for beat in env.sink.beats[BITS_PER_SYMBOL * step_symbol : outcome.matched])

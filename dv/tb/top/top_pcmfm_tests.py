@@ -1,6 +1,7 @@
 import os
 
 import cocotb
+import numpy as np
 
 import scoreboard
 import stimulus
@@ -9,6 +10,7 @@ from env import TopEnv, recorded
 SEED = int(os.environ.get("CW_TEST_SEED", "1"))
 LOCK_TARGET = 3000
 LOW_RATE_SPS = 8
+PHASE_STEP_DEGREES = 30
 
 # One sample every 6 cycles is 80 Msample/s at 480 MHz, so 20 Msym/s at 4 samples per symbol
 SOURCE_PERIOD = 6
@@ -84,6 +86,7 @@ async def run_bit_identical(dut, samples_per_symbol, gap_max):
         "REACQ_COUNT": result.reacquisitions,
         "AGC_GAIN": result.agc_gain_in_use,
         "FLL_FREQUENCY": result.fll_frequency & 0xFFFFFFFF,
+        "EBN0": scoreboard.settled_ebn0(result, config),
     }
     seen = {name: await env.read(name) for name in expected}
     assert seen == expected, f"status registers {seen}, model {expected}"
@@ -212,3 +215,39 @@ async def pcmfm_throughput(dut):
     assert await env.read("DROP_COUNT") == 0
     assert not status & env.regs.CW_STATUS_INPUT_STALL_MASK, "INPUT_STALL set in steady state"
     assert input_cycles <= SOURCE_PERIOD * samples + 0.01, "the channel fell behind the source"
+
+
+# Tracking
+
+
+@cocotb.test()
+@recorded
+async def pcmfm_phase_step_in_tracking(dut):
+    env = TopEnv(dut, SEED, gap_max=10)
+    config = stimulus.pcmfm_config()
+    step_symbol = 1000
+    signal = stimulus.pcmfm_signal(1400, SEED, ebn0_db=20, frequency_offset=0.001,
+                                   phase_step=(step_symbol, np.radians(PHASE_STEP_DEGREES)))
+    result = stimulus.pcmfm_model(signal.words, config)
+    lock = result.first_locked_symbol()
+    assert lock is not None and lock < step_symbol - 200, f"the model locks at {lock}, after the planned step"
+
+    take_up, peak, last = scoreboard.loop_phase_response(result, step_symbol, PHASE_STEP_DEGREES)
+    log(dut, f"model: lock at {lock}, the NCO takes up 80 % of the step in {take_up} symbols, then "
+             f"{peak:.1f} degrees at most and {last:.1f} at the end, {result.lock_losses} lock losses")
+    assert take_up is not None and take_up < 200, "the model's NCO does not take up the phase step"
+    assert result.lock_losses == 0 and result.reacquisitions == 0
+
+    await bring_up(env, config)
+    env.source.send(signal.words)
+    await env.run_until_quiet()
+    outcome = scoreboard.compare(env.sink.beats, result)
+    scoreboard.check_count(outcome.matched, 0, result)
+    expected = {
+        "LOCK_LOSS_COUNT": result.lock_losses,
+        "REACQ_COUNT": result.reacquisitions,
+        "EBN0": scoreboard.settled_ebn0(result, config),
+    }
+    seen = {name: await env.read(name) for name in expected}
+    assert seen == expected, f"status registers {seen}, model {expected}"
+    assert all(beat.locked for beat in env.sink.beats[step_symbol : outcome.matched])

@@ -41,7 +41,7 @@ def check_tg_windows(config, image):
             f"slot {slot} does not hold exactly {TG_WINDOW} taps"
 
 
-async def check_status(env, result, dut):
+async def check_status(env, result, config, dut):
     expected = {
         "INPUT_SAT_COUNT": result.input_saturations,
         "AGC_SAT_COUNT": result.agc_saturations,
@@ -49,6 +49,7 @@ async def check_status(env, result, dut):
         "REACQ_COUNT": result.reacquisitions,
         "AGC_GAIN": result.agc_gain_in_use,
         "FLL_FREQUENCY": result.fll_frequency & 0xFFFFFFFF,
+        "EBN0": scoreboard.settled_ebn0(result, config),
     }
     seen = {name: await env.read(name) for name in expected}
     log(dut, f"status {seen}")
@@ -100,7 +101,7 @@ async def tg_bit_identical_4000_symbols(dut):
     outcome = scoreboard.compare(env.sink.beats, result)
     scoreboard.check_count(outcome.matched, 0, result)
     assert await env.read("DROP_COUNT") == 0
-    await check_status(env, result, dut)
+    await check_status(env, result, config, dut)
     locked = sum(beat.locked for beat in env.sink.beats)
     log(dut, f"{outcome.matched} bits identical to the model, {locked} locked, model locks at symbol {lock}, "
              f"{env.bench.edge} cycles")

@@ -57,6 +57,7 @@ async def bit_identical_4000_symbols(dut):
         "REACQ_COUNT": result.reacquisitions,
         "AGC_GAIN": result.agc_gain_in_use,
         "FLL_FREQUENCY": result.fll_frequency & 0xFFFFFFFF,
+        "EBN0": scoreboard.settled_ebn0(result, config),
     }
     seen = {name: await env.read(name) for name in expected}
     log(dut, f"status {seen}")
