@@ -206,8 +206,8 @@ acquisition:
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.acquisition $(ACQUISITION_FLAGS) --processes $(JOBS) \
 	  --mode soqpsk_mil soqpsk_tg --frequency-aid
 
-# EBN0 readings of the bit-exact model in tracking from 6 to 15 dB, every mode, outside CI (about 8 minutes on
-# 2 processes)
+# EBN0 readings of the bit-exact model in tracking from 6 to 15 dB, every mode, outside CI (8 minutes on 2 idle
+# cores)
 EBN0_FLAGS ?= --seeds 5
 
 ebn0:

@@ -153,6 +153,12 @@ Weaknesses
 * A carrier phase step of 45 degrees or more in SOQPSK-TG tracking can turn the trellis by a quarter turn. In
   the model, steps of 45 and 57 degrees at 20 dB each cost one of two seeds a lock loss, while 30 degree steps
   settle in about 220 symbols without one, so ``test_cw_demod[tg_phase_step_in_tracking]`` uses 30 degrees.
+* A carrier phase step of 20 degrees or more in ARTM tracking is taken by the trellis as a turn of pi/8 and not
+  by the phase loop. In the model at 20 dB, steps of 20 and 30 degrees each cost a pair of bit errors on three
+  of three seeds without a lock loss, while a 10 degree step is taken up by the NCO in about 100 symbols
+  without a bit error, so ``test_cw_demod[artm_phase_step_in_tracking]`` uses 10 degrees. After the take-up
+  the NCO phase keeps drifting from its trend before the step, by about 10 degrees in 500 symbols, as the
+  residual carrier frequency of ARTM tracking described above would give.
 * The top-level bench checks the ports of a block in reset only from the third clock edge on. Verilator models
   an asynchronous reset by its falling edge, and flops start at random values. When the output of
   ``cw_reset_sync`` starts at 0, the fall of ``rst_n`` gives it no edge, so the flops behind it keep their random

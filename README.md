@@ -55,6 +55,7 @@ It installs what it needs (Debian packages and a Python venv in `build/venv`) an
 | `make formal` | SymbiYosys proofs in `dv/formal` |
 | `make ber` | BER of the bit-exact models against the float detectors (outside CI) |
 | `make acquisition` | lock times of the bit-exact model over 200 random starts per mode (outside CI) |
+| `make ebn0` | EBN0 readings of the bit-exact model in tracking from 6 to 15 dB in every mode (outside CI) |
 | `make lock-artm` | ARTM lock time and BER after lock over random starts of the bit-exact model (outside CI) |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` against its tests |
 | `make synth`, `make pnr UNIT=cw_xxx` | ASAP7 synthesis of the whole design (or of one channel with `TOP=cw_channel`) timed at the slow corner, layout of one unit (outside CI) |
@@ -71,12 +72,14 @@ Every figure names the make target that measured it. Targets are the customer's,
 | The same for SOQPSK-TG | bit-identical over 4,000 symbols | 3,977 bits identical, with reliability and both flags | `make test` (`test_cw_demod[tg_bit_identical_4000_symbols]`) |
 | The same for ARTM CPM at 10 Msym/s, 8 and 4 samples per symbol | bit-identical over 4,000 symbols | 7,904 of 7,904 bits identical at each rate, with reliability and both flags | `make test` (`test_cw_demod[artm_bit_identical_8_sps]`, `[artm_bit_identical_4_sps]`) |
 | The same for PCM/FM h = 0.7 at 20 Msym/s (short windows) and at 8 samples per symbol | bit-identical over 4,000 symbols | 3,960 bits identical at each rate, with reliability and both flags | `make test` (`test_cw_demod[pcmfm_bit_identical_20_msym]`, `[pcmfm_bit_identical_low_rate]`) |
+| EBN0 register against the model, one test per mode | identical | identical in SOQPSK-MIL, SOQPSK-TG, ARTM (8 and 4 samples per symbol) and PCM/FM (both rates) | `make test` (the six bit-identical tests above) |
 | Four channels at once, one per mode, with APB traffic | every channel bit-identical | SOQPSK-MIL 296, SOQPSK-TG 3,304, ARTM 3,232 and PCM/FM 792 bits identical | `make test` (`test_cw_demod[four_channels_with_apb_traffic]`) |
 | Cycles per symbol at 80 Msample/s (a sample every 6 cycles) | 48 for ARTM at 8 samples per symbol, 24 for SOQPSK and PCM/FM at 4 | ARTM 48.0 with no INPUT_STALL (39.9 with back-to-back samples); PCM/FM about 55, missed; SOQPSK-TG at 20 Msym/s discards 164 of 4,038 samples of a real-time source, missed | `make test` (`[artm_throughput_line_rate]`, `[pcmfm_throughput]`, `[tg_real_time_source]`) |
 | Path-metric spread, ARTM with records at full scale | below 2^21 | 179,191 in the model (8.5 % of 2^21), the RTL's assertion quiet | `make test` (`[artm_metric_spread_strong_input]`) |
 | Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm | within 3,000 symbols | SOQPSK-MIL 2,907 symbols worst over the test's three seeds, SOQPSK-TG 2,564 symbols worst over three | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
 | The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols | SOQPSK-MIL 141 of 200 and SOQPSK-TG 143 of 200, with the frequency aid on 197 and 174 of 200, missed | `make acquisition` |
 | ARTM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, bit-exact model | within 3,000 symbols | LOCKED in 50 of 50 starts at 8 samples per symbol, but a BER below 1 % after lock in only 3 of them (1 of 20 at 4), missed | `make lock-artm` |
+| EBN0 reading against the true Eb/N0 from 6 to 15 dB, loops in tracking, bit-exact model, 256-symbol windows | none set | a table per mode in `doc/numerics.rst`, or one offset of 4.3 dB (SOQPSK-MIL), 4.7 dB (SOQPSK-TG), 2.5 dB (PCM/FM) and 1.6 dB (ARTM). Worst single window through the table 1.2, 1.7, 1.5 and 5.0 dB, seed means within 0.6 dB (ARTM 1.5 dB). ARTM readings move by only 0.3 dB per dB above 11 dB | `make ebn0` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.05 dB (9.03 and 9.08 dB, about 1.0e6 bits a point) | `make ber` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.03 dB (9.36 and 9.39 dB) | `make ber` |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7 and ARTM CPM (detector models) | within 0.25 dB | -0.003 dB and -0.001 dB (4.0e6 and 3.0e6 bits a point) | `make ber` (its detector-level PCM/FM and ARTM runs) |
