@@ -393,7 +393,7 @@ Eb/N0. ARTM shows this most, and its reading hardly moves above 11 dB. A reading
 (an eighth of an octave is ``10 log10(2) / 8`` dB).
 
 We measured the relation in the bit-exact model with ``make ebn0`` (``cwmodel.ebn0_table``). Each run uses the
-settings of the mode's bit-identical top-level test with windows of 256 symbols, at 4 samples per symbol and
+tracking settings of the mode's top-level tests with windows of 256 symbols, at 4 samples per symbol and
 a carrier offset of 0.1 % of the symbol rate (ARTM at 8 samples per symbol and 0.05 %). The channel locks at
 15 dB, and from symbol 960 on the noise is that of the point under test. Only windows that start at symbol
 1,024 or later and run in TRACK or LOCKED throughout count. Each point has five seeds of six windows, and no

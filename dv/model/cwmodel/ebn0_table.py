@@ -37,7 +37,8 @@ def _soqpsk_settings(mode):
     return lambda: fixed_settings.quick_lock(fixed_settings.soqpsk_config(mode))
 
 
-# Settings of each mode's bit-identical top-level test, with the FLL frozen where that test freezes it
+# Settings of each mode's top-level tests. SOQPSK and ARTM take their quick-lock form (short dwells, FLL all but
+# frozen), which only changes acquisition.
 MODES = {
     "soqpsk_mil": Mode(waveforms.SOQPSK_MIL, 4, 0.001, _soqpsk_settings(fixed_common.MODE_SOQPSK_MIL),
                        fixed_settings.coefficient_image),

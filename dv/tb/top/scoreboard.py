@@ -90,10 +90,10 @@ def check_count(beats_seen, dropped, result, label=""):
 
 
 def settled_ebn0(result, config):
-    """EBN0 as the model leaves it once every sample has been released, as a register word. The read is exact
-    only if the last report comes from a symbol that a released sample's loop event proves finished, and the
-    next window ends past the last symbol strobe, so the checks below fail the test rather than let the
-    comparison depend on how far the design has got through the tail."""
+    """EBN0 after the whole input, as a register word. The register only changes at a window end, so the read
+    is exact when the last report comes from a symbol that a released sample's loop event proves finished and
+    the next window would end past the last symbol strobe. Otherwise the test fails here, because the value
+    would depend on how far the design has got through the tail."""
     window = 1 << config.ebn0_window_log2
     latest_start = max([0, *result.epoch_starts])
     reports = result.trace.ebn0_reports
@@ -109,10 +109,9 @@ def settled_ebn0(result, config):
         value = reports[-1][1] if reports else 0
         next_end = latest_start + window - 1
     if next_end < result.symbols:
-        raise AssertionError(f"an Eb/N0 window ends at symbol {next_end}, inside the last {result.symbols} symbol "
-                             f"strobes but not finished in the model")
+        raise AssertionError(f"an Eb/N0 window ends at symbol {next_end}, which has a strobe but is not finished "
+                             f"in the model at the end of the input")
     return value & 0xFFFFFFFF
-
 
 
 def loop_phase_response(result, step_symbol, step_degrees, fit_symbols=300, average=16):

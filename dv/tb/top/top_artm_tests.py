@@ -332,8 +332,8 @@ async def artm_throughput_line_rate(dut):
 @cocotb.test()
 @recorded
 async def artm_phase_step_in_tracking(dut):
-    # A step of 20 degrees or more turns the trellis by pi/8 instead, with a pair of bit errors, so the loop
-    # sees the whole step only below that
+    # From 20 degrees on the trellis takes the step as a pi/8 turn with a pair of bit errors, and the loop
+    # never sees it, so we stay at 10
     env = TopEnv(dut, SEED, gap_max=4)
     config = stimulus.artm_quick_config()
     step_symbol = 600
