@@ -389,8 +389,9 @@ Reading the Eb/N0 estimate
 
 The estimator gives the SNR of the decided correlation ``C_i``, not Eb/N0. Even without noise the data and the
 pulse windows leave some variance in ``C_i``, so the reading depends on the mode and grows more slowly than
-Eb/N0. ARTM shows this most, and its reading hardly moves above 11 dB. A reading ``E`` is ``0.376 * E`` dB
-(an eighth of an octave is ``10 log10(2) / 8`` dB).
+Eb/N0. ARTM shows this most. With no noise at all, the same runs read about 80 in SOQPSK-MIL, 70 in
+SOQPSK-TG, 60 in PCM/FM and only 36 in ARTM, so the ARTM reading hardly moves above 11 dB. A reading ``E`` is
+``0.376 * E`` dB (an eighth of an octave is ``10 log10(2) / 8`` dB).
 
 We measured the relation in the bit-exact model with ``make ebn0`` (``cwmodel.ebn0_table``). Each run uses the
 tracking settings of the mode's top-level tests with windows of 256 symbols, at 4 samples per symbol and
@@ -433,7 +434,7 @@ ARTM         1.6         3.3                4.2                5.0              
 ============ =========== ================== ================== ================== =================
 
 A single window scatters by 0.3 to 0.5 dB (standard deviation) in SOQPSK and PCM/FM and by up to 0.65 dB in
-ARTM. In ARTM a change of 1 dB above 11 dB moves the reading by only about 0.3 dB, so that scatter becomes
+ARTM. In ARTM a change of 1 dB above 11 dB moves the reading by only 0.2 to 0.3 dB, so that scatter becomes
 several dB of Eb/N0 there, and the reading is useful only as "above about 11 dB".
 
 ARTM parity retry
