@@ -213,6 +213,7 @@ EBN0_FLAGS ?= --seeds 5
 ebn0:
 	@test -x $(PYTHON) || { echo "ebn0: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ebn0_table $(EBN0_FLAGS) --processes $(JOBS)
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ebn0_table --noise-free --seeds 2 --processes $(JOBS)
 
 # ARTM lock time and BER after lock over random starts of the bit-exact channel, outside CI (about 10 minutes
 # on 2 processes)

@@ -160,7 +160,7 @@ Weaknesses
   the NCO phase keeps drifting from its trend before the step, by about 10 degrees in 500 symbols, as the
   residual carrier frequency of ARTM tracking described above would give.
 * The ARTM reading of EBN0 moves by only 0.2 to 0.3 dB per dB of Eb/N0 above 11 dB. Even without noise the
-  decided correlation of ARTM varies with the data, and a noise-free run of the model reads about 36 (13.5 dB)
+  decided correlation of ARTM varies with the data, and a noise-free run of the model reads about 38 (14.2 dB)
   where SOQPSK-MIL reads about 80. A single 256-symbol window can be off by up to 5 dB of Eb/N0 there
   (:doc:`numerics`, "Reading the Eb/N0 estimate", ``make ebn0``).
 * The top-level bench checks the ports of a block in reset only from the third clock edge on. Verilator models

@@ -389,9 +389,9 @@ Reading the Eb/N0 estimate
 
 The estimator gives the SNR of the decided correlation ``C_i``, not Eb/N0. Even without noise the data and the
 pulse windows leave some variance in ``C_i``, so the reading depends on the mode and grows more slowly than
-Eb/N0. ARTM shows this most. With no noise at all, the same runs read about 80 in SOQPSK-MIL, 70 in
-SOQPSK-TG, 60 in PCM/FM and only 36 in ARTM, so the ARTM reading hardly moves above 11 dB. A reading ``E`` is
-``0.376 * E`` dB (an eighth of an octave is ``10 log10(2) / 8`` dB).
+Eb/N0. ARTM shows this most. With no noise at all, the runs described below read about 80 in SOQPSK-MIL, 69
+in SOQPSK-TG, 60 in PCM/FM and only 38 in ARTM, so the ARTM reading hardly moves above 11 dB. A reading ``E``
+is ``0.376 * E`` dB (an eighth of an octave is ``10 log10(2) / 8`` dB).
 
 We measured the relation in the bit-exact model with ``make ebn0`` (``cwmodel.ebn0_table``). Each run uses the
 tracking settings of the mode's top-level tests with windows of 256 symbols, at 4 samples per symbol and

@@ -164,14 +164,32 @@ def report(name, points, lock_losses):
     return "\n".join(lines)
 
 
+def noise_free(names, seeds, windows, processes):
+    """Mean reading with no noise after the step, the ceiling of each mode."""
+    jobs = [(name, None, seed, windows) for name in names for seed in range(1, seeds + 1)]
+    with multiprocessing.Pool(processes) as pool:
+        outcomes = pool.map(run_point, jobs, chunksize=1)
+    lines = []
+    for name in names:
+        readings = [value for job_name, _, _, values, _ in outcomes if job_name == name for value in values]
+        mean = np.mean(readings) if readings else float("nan")
+        lines.append(f"{name}: no noise, mean EBN0 {mean:.2f} ({mean * DB_PER_STEP:.2f} dB) over {len(readings)} "
+                     f"windows")
+    return "\n".join(lines)
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--mode", nargs="+", default=list(MODES), choices=list(MODES))
     parser.add_argument("--seeds", type=int, default=5)
     parser.add_argument("--windows", type=int, default=WINDOWS, help="windows after the warm-up in each run")
     parser.add_argument("--processes", type=int, default=2)
+    parser.add_argument("--noise-free", action="store_true", help="only the reading with no noise after the step")
     args = parser.parse_args(argv)
     started = time.time()
+    if args.noise_free:
+        print(noise_free(args.mode, args.seeds, args.windows, args.processes))
+        return
     table, losses = measure(args.mode, args.seeds, args.windows, args.processes)
     for name in args.mode:
         print(report(name, table[name], losses[name]), flush=True)
