@@ -305,6 +305,9 @@ until the first symbol. The status values (STATE.SEQ, LOCKED, PARITY, AGC_GAIN, 
 from the channel core. They hold their last value in HOLD and read their reset values (FREQ_ACQ and zeros)
 while the core is in reset.
 
+EBN0 changes only at the end of an estimator window, and its relation to Eb/N0 depends on the mode
+(:doc:`numerics`, "Reading the Eb/N0 estimate").
+
 The counters saturate at 0xFFFFFFFF. A write of any value clears a counter.
 
 Coefficient word ``w`` is at channel offset ``0x800 + 4 * w``, and slot ``k`` holds words ``16 * k`` to
