@@ -189,6 +189,16 @@ Weaknesses
 * A carrier phase step of 45 degrees or more in SOQPSK-TG tracking can turn the trellis by a quarter turn. In
   the model, steps of 45 and 57 degrees at 20 dB each cost one of two seeds a lock loss, while 30 degree steps
   settle in about 220 symbols without one, so ``test_cw_demod[tg_phase_step_in_tracking]`` uses 30 degrees.
+* A carrier phase step of 20 degrees or more in ARTM tracking is taken by the trellis as a turn of pi/8 and not
+  by the phase loop. In the model at 20 dB, steps of 20 and 30 degrees each cost a pair of bit errors on three
+  of three seeds without a lock loss, while a 10 degree step is taken up by the NCO in about 100 symbols
+  without a bit error, so ``test_cw_demod[artm_phase_step_in_tracking]`` uses 10 degrees. After the take-up
+  the NCO phase keeps drifting from its trend before the step, by about 10 degrees in 500 symbols, as the
+  residual carrier frequency of ARTM tracking described above would give.
+* The ARTM reading of EBN0 moves by only 0.2 to 0.3 dB per dB of Eb/N0 above 11 dB. Even without noise the
+  decided correlation of ARTM varies with the data, and a noise-free run of the model reads about 38 (14.2 dB)
+  where SOQPSK-MIL reads about 80. A single 256-symbol window can be off by up to 5 dB of Eb/N0 there
+  (:doc:`numerics`, "Reading the Eb/N0 estimate", ``make ebn0``).
 * The top-level bench checks the ports of a block in reset only from the third clock edge on. Verilator models
   an asynchronous reset by its falling edge, and flops start at random values. When the output of
   ``cw_reset_sync`` starts at 0, the fall of ``rst_n`` gives it no edge, so the flops behind it keep their random
