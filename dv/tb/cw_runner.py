@@ -1,6 +1,7 @@
 # Verilator build and cocotb run shared by the testbenches
 
 import os
+import re
 from pathlib import Path
 
 from cocotb_tools import runner as cocotb_runner
@@ -36,11 +37,19 @@ def run(simulator, top, module, testcase, seed, build_dir, test_dir=None, settin
     """Runs one cocotb test, a list of them, or every test of the module (testcase None)."""
     test_dir = Path(build_dir if test_dir is None else test_dir)
     test_dir.mkdir(parents=True, exist_ok=True)
+
+    # Exact names, because cocotb matches a bare name as a suffix of every test name
+    names = None
+    if testcase is not None:
+        names = [name.strip() for name in testcase.split(",")] if isinstance(testcase, str) else list(testcase)
+        if expected_count is None:
+            expected_count = len(names)
+
     results = simulator.test(
         hdl_toplevel=top,
         hdl_toplevel_lang="verilog",
         test_module=module,
-        testcase=testcase,
+        test_filter=None if names is None else r"\.(" + "|".join(re.escape(name) for name in names) + ")$",
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         extra_env={name: str(value) for name, value in (settings or {}).items()},
