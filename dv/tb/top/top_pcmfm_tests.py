@@ -3,6 +3,7 @@ import os
 import cocotb
 import numpy as np
 
+import scoreboard
 import stimulus
 from env import TopEnv, recorded
 

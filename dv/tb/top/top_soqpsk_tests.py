@@ -4,6 +4,7 @@ from collections import Counter
 import cocotb
 import numpy as np
 
+import scoreboard
 import stimulus
 from cwmodel import waveforms
 from cwmodel.fixed_common import COUNTER_ONE, MODE_SOQPSK_TG
