@@ -135,7 +135,7 @@ pending set stays stable until every unit has switched.
      - symbol handed to the sequencer, state before and after it, phase-integrator clear and flush
    * - ``loops_ingress_valid/event``
      - ``cw_loop_correction_t``
-     - one event per symbol n, in order, attached by the meter at A(n + 8)
+     - one event per symbol n, in order, attached by the meter at A(n + L) or dropped
    * - ``seq_surv_valid/locked``
      - 1, 1
      - locked flag of every symbol, in order
@@ -165,8 +165,11 @@ pending set stays stable until every unit has switched.
      - 
      - power state, soft reset and drop-counter clear
 
-The loop events enter the meter in symbol order. Events for symbols 0 to 7 are empty, and the event computed
-from symbol ``n`` is attached at ``A(n + 8)``. The interpolator sets ``epoch_start`` in the report of the
+The loop events enter the meter in symbol order. The meter keeps the loop delay ``L`` of the current epoch
+(from the pending mode at the report that starts the epoch) and the symbol of the next event in its queue.
+For the report of symbol ``m`` it attaches the head event if that was computed from ``m - L``, releases the
+sample with no event if ``m - L`` lies before the head (the first ``L`` symbols, and a grown ``L``), and
+pops events without a release while the head lies before ``m - L`` (a shrunk ``L``). The interpolator sets ``epoch_start`` in the report of the
 strobe that took an APPLY, and the meter then also sets ``epoch_switch`` on the sample at ``A`` of that symbol.
 
 Memories

@@ -174,7 +174,7 @@ Found when the detectors were joined
 ------------------------------------
 
 These cases were found by the top-level tests and the model sweeps once PCM/FM and ARTM ran through a whole
-channel. Neither has a fix in the design yet.
+channel. T1 is fixed, and T2 has no fix in the design yet.
 
 .. list-table::
    :header-rows: 1
@@ -194,13 +194,17 @@ channel. Neither has a fix in the design yet.
        windows at 8 samples per symbol the record ends after the loop event is due, and a symbol takes about
        146 cycles.
      - high
-     - None yet. The loop delay ``L`` must cover the span of the longest record plus the detector latency,
-       which for PCM/FM needs about 11 symbols. A mode-dependent ``L`` needs a rule for the epoch at which
-       it changes, because events of the old and the new epoch must not meet on one symbol.
-     - ``test_top.py::test_cw_demod[pcmfm_throughput]``, listed as failing in :doc:`known_issues`.
-       SOQPSK-TG at 20 Msym/s, whose windows end 23 interpolants after the start of the symbol, also holds its
-       input now and then, so a real-time source discards samples (``[tg_real_time_source]``, failing). The
-       same cause is likely but was not traced.
+     - The loop delay depends on the mode (:doc:`numerics`, "Feedback timing"). PCM/FM uses ``L = 12`` and
+       SOQPSK-TG ``L = 9``, while SOQPSK-MIL and ARTM keep 8. Tracing ``[tg_real_time_source]`` showed the
+       same cause there, the meter waited for the loop event on most symbols. The event of a symbol carries
+       the correction computed ``L`` symbols earlier, with ``L`` of that symbol's own epoch. The meter counts
+       the corrections it has taken from its queue, so where ``L`` grows at a change of mode a few symbols
+       carry no correction, and where it shrinks the meter drops the corrections it passed over.
+     - ``test_top.py::test_cw_demod[pcmfm_throughput]`` (24 cycles per symbol, no INPUT_STALL),
+       ``[tg_real_time_source]`` (no sample discarded), ``[mode_and_depth_changes_live]`` (SOQPSK-MIL, ARTM,
+       PCM/FM and SOQPSK-TG in turn, so ``L`` grows and shrinks, bit-identical with the model), and the
+       checks ``EventMatchesSymbol``, ``EventHeadInOrder`` and ``DropOnlyPassedOver`` of
+       ``cw_ingress_checker``.
    * - T2
      - ARTM started on the wrong index parity. The trellis finds a path whose decided correlation is as large
        as on the right parity, so the lock metric passes the lock-on threshold, the sequencer goes to TRACK

@@ -8,21 +8,7 @@ reported as an expected failure, so it cannot fail CI, and it leaves this list w
 Failing tests
 -------------
 
-* ``test_cw_demod[pcmfm_throughput]``. At 20 Msym/s with 4 samples per symbol and a sample every 6 cycles the
-  channel takes about 55 cycles per PCM/FM symbol where 24 are available, and INPUT_STALL is set. The centred
-  24-tap window ends 30 interpolants after the start of its symbol, so a record is complete only about 36
-  cycles before the loop event it feeds is due at ``A(m + 8)``, while the MF burst, the branch-metric
-  preparation, the trellis pass, the decision and the loop update take about 65 cycles in a row. The meter
-  then holds the input each symbol.
-* ``test_cw_demod[tg_real_time_source]``. SOQPSK-TG at 20 Msym/s and 4 samples per symbol (quick-lock settings,
-  20 dB, 1,000 symbols) from a source that delivers one sample every 6 cycles and discards a sample that arrives
-  while the previous one still waits on ``s_axis``. We expect no sample to be discarded, because
-  :doc:`interface` takes 80 Msample/s. In the run 164 of 4,038 samples were discarded, spread over the whole
-  run, up to 59 cycles passed between two samples taken, and INPUT_STALL was set. SOQPSK-MIL at the same rate
-  discards nothing, even through reacquisitions and flushing epochs at depth 48
-  (``[real_time_source_through_holds]``). We suspect the hold described for ``[pcmfm_throughput]`` above,
-  because the TG windows end 23 interpolants after the start of their symbol where the SOQPSK-MIL ones end
-  after 8, but this was not traced.
+None at present.
 
 Missed targets
 --------------
@@ -59,9 +45,6 @@ Missed targets
   ``|C_i|`` separated a right from a wrong parity or timing in the model (about 0.66 against 0.35 and 0.29 of
   the decided correlation) and removed most false locks, but then only 8 of 50 starts locked in time, because
   the FLL does not settle on ARTM data. That metric is not in this release.
-* PCM/FM and SOQPSK-TG at 80 Msample/s. See ``[pcmfm_throughput]`` and ``[tg_real_time_source]`` above and
-  finding T1 of :doc:`design_review`. ARTM at 10 Msym/s with 8 samples per symbol keeps up (48 cycles per
-  symbol, ``test_cw_demod[artm_throughput_line_rate]``).
 * Line and branch coverage of 90 %. No ``make coverage`` target exists yet.
 * ``make pnr`` to a routed layout was not run. One channel (``make synth TOP=cw_channel``) has no negative
   slack at the slow corner before placement (worst +138 ps on data pins), and ten units were placed with
@@ -78,13 +61,13 @@ Missed targets
   and the loop input formed from them. ``dv/formal/cw_branch_metric_decision.sby`` proves this by k-induction
   (``make formal``), with SymbiYosys rather than eqy or mcy, so the row is waived in
   ``dv/mutants/waivers.tsv``, the first of the two waivers allowed. Rows m013 and m015 left the table because
-  their lines of the former ``cw_branch_metric.sv`` are gone.
+  their lines of the former ``cw_branch_metric.sv`` are gone. The line of row m002 (the warm-up compare of the ingress meter) is gone
+  since the loop delay depends on the mode, and the row is still in the table.
 
 Features not built
 ------------------
 
-* A rule for a mode-dependent loop delay, which PCM/FM needs at its highest rate (finding T1 of
-  :doc:`design_review`).
+None at present.
 
 Tests not yet written
 ---------------------
@@ -114,6 +97,15 @@ Limits of this release
 
 Weaknesses
 ----------
+
+* Two model figures were measured with a loop delay of 8 symbols and were not run again after PCM/FM moved to
+  12 and SOQPSK-TG to 9: the PCM/FM channel figure of ``make ber`` in the README (-0.15 dB at BER 1e-4), and
+  the SOQPSK-TG counts of ``make acquisition`` under "Missed targets" (143 and 174 of 200). The PCM/FM lock
+  sweep of ``python -m cwmodel.lock_fixed`` was run again with the new delay.
+* The loop delay of each mode was sized from the cycle margin between the loop event and the release of its
+  sample, read with a monitor of the meter that is not part of the testbench. The tests that guard it check
+  the throughput only (``[pcmfm_throughput]``, ``[tg_real_time_source]``), so a change that eats most of the
+  margin without a hold would go unnoticed.
 
 * A fresh trellis starts with the feedback phase 0 whatever the carrier phase. In 2 of 12 forced
   reacquisitions on a clean signal with the loops open, the new trellis followed the data one symbol late for

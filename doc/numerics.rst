@@ -36,9 +36,57 @@ flush) is an *event of symbol* ``m`` and reaches the sample-rate units at the ap
 ``A(m) = s(m) + CW_FEEDBACK_GAP`` with ``CW_FEEDBACK_GAP = 6``.
 
 It applies to the NCO from sample ``A(m)`` on, and to the interpolator counter from basepoint ``A(m)`` on.
-The loop correction computed from the decision of symbol ``n`` is an event of symbol ``n + L`` with the loop
-delay ``L = CW_LOOP_DELAY = 8``. Events of different symbols never share an application index, because
-``s(m)`` grows by at least two samples per symbol.
+Events of different symbols never share an application index, because ``s(m)`` grows by at least two samples
+per symbol.
+
+The loop correction computed from the decision of symbol ``n`` (phase and timing steps, integrators,
+sequencer state, flush and parity flip) is an event of symbol ``n + L``. The loop delay ``L`` depends on the
+mode of the configuration epoch:
+
+============ ===== ==============================
+mode         ``L`` ``cw_pkg`` constant
+============ ===== ==============================
+SOQPSK-MIL   8     ``CW_LOOP_DELAY_SOQPSK_MIL``
+SOQPSK-TG    9     ``CW_LOOP_DELAY_SOQPSK_TG``
+PCM/FM       12    ``CW_LOOP_DELAY_PCMFM``
+ARTM         8     ``CW_LOOP_DELAY_ARTM``
+============ ===== ==============================
+
+A longer delay costs the loops phase margin, so each mode gets the shortest ``L`` at which the correction of
+symbol ``n`` is in the meter's queue at least 12 cycles (two samples at 80 Msample/s) before the meter could
+release sample ``A(n + L)``, for 99 % of the symbols. This must hold at 80 Msample/s (a sample every 6 cycles)
+at 4 samples per symbol and at 8, with the longest windows that keep up at that rate. The record of symbol ``n`` is complete with
+interpolant ``4n + E - 1``, where ``E`` is the largest ``tap_start + tap_count``, and the matched filters,
+the trellis and the loops then take about a hundred cycles more. The few symbols below the margin
+follow a hold, when the meter releases a backlog at the 5-cycle spacing, and the input FIFO absorbs them.
+
+At 4 samples per symbol these are the short windows of the PCM/FM and SOQPSK-TG settings. Longer ones hold
+the input for room in the matched filters whatever ``L`` is, and so do the three full 32-tap SOQPSK-TG
+windows at 8 samples per symbol. SOQPSK-MIL (at 4 samples per symbol) and ARTM (at 8) keep ``L = 8``, which
+covers windows up to ``tap_start + tap_count = 21``, far beyond their pulses. A window that ends later makes
+the meter hold the input now and then, so the channel falls behind the source, but every value stays as
+defined here.
+
+Delay at a change of mode
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The event of symbol ``m`` carries the correction computed from symbol ``m - L``, with ``L`` of the epoch of
+symbol ``m``, the one that carries it. Corrections are applied in order and at most once. A symbol for which
+``m - L`` is negative, or whose correction was already applied, carries none, which covers the first ``L``
+symbols after the start and the first ``L_new - L_old`` symbols of an epoch that makes ``L`` grow. An epoch
+that makes ``L`` shrink skips the corrections computed from symbols ``m_e - L_old`` to ``m_e - L_new - 1``.
+They are never applied, and neither are the flushes, parity flips and state changes they carry. An epoch
+that changes ``L`` always changes the mode, so it flushes and restarts the sequencer in any case.
+
+For example, from SOQPSK-MIL to PCM/FM at ``m_e = 500``, symbol 499 carries the correction of symbol 491,
+symbols 500 to 503 carry none, and symbol 504 carries that of 492. From there on symbol ``m`` carries that of
+``m - 12``. Back from PCM/FM to SOQPSK-TG (``L = 9``) at ``m_e = 900``, symbol 899 carries the correction of
+887, those of 888 to 890 are skipped, and symbol 900 carries that of 891.
+
+We take ``L`` from the epoch of the symbol that carries the event, not from the one that computed it. The
+meter then needs only the delay of the current epoch and the symbol of the next correction in its queue, and
+the old and the new epoch never meet on one symbol. Note that the corrections computed in the last few symbols
+before such an epoch are therefore applied with the delay of the new mode.
 
 The ingress meter makes these rules hold in hardware by holding a sample back until everything it depends on
 exists. It releases sample ``j`` only when all of the following hold:
@@ -46,7 +94,8 @@ exists. It releases sample ``j`` only when all of the following hold:
 * at least ``CW_SAMPLE_SPACING = 5`` cycles have passed since the previous release,
 * the interpolator input has taken sample ``j - CW_INFLIGHT_MAX`` (at most three samples in flight), so the
   interpolator has decided every basepoint up to ``j - 5`` and the NCO knows every ``A(m) <= j``,
-* every event whose application index is at most ``j`` has been computed,
+* every event whose application index is at most ``j`` has been computed, and every correction skipped before
+  it has been computed and dropped,
 * the symbol stages have room for a symbol that the samples in flight might complete.
 
 The last rule is a cycle-level credit whose exact form is free, because it changes timing only. An input that
@@ -315,7 +364,7 @@ correlation of the symbol before, whatever the state of that symbol, and 0 for s
 kept across epochs and flushes. With ``|C|`` the decided correlation amplitude, ``e_f`` is about
 ``|C|^2 * 2 * pi * f / 2^14`` for a residual ``f`` in cycles per symbol.
 
-Both results are an event of symbol ``n + 8``. The phase step and ``I_phase`` go to the NCO (``K_j`` and
+Both results are an event of symbol ``n + L``. The phase step and ``I_phase`` go to the NCO (``K_j`` and
 ``I_phase(j)``), the timing step and ``I_timing`` to the interpolator counter (``K_b`` and ``I_timing(b)``).
 
 The loops are ordinary second-order loops in which the proportional path is a one-time step of the phase (NCO
@@ -323,7 +372,8 @@ phase or counter value) and the integrator steps the frequency. With a delay of 
 detector and the correction, and a loop gain ``Kp`` per sample of proportional step, the phase margin is
 about ``90 degrees - Kp * D * 57.3 degrees`` for a small integrator gain. With ``L = 8`` symbols plus the
 matched-filter and trellis latency (about 3 symbols at the highest rate), the proportional gain must stay below
-about 0.05 per symbol for 45 degrees of margin. The gain registers reset to 0 (loops open), and software
+about 0.05 per symbol for 45 degrees of margin. The longer delay of PCM/FM (``L = 12``) lowers that limit to
+about 0.04 per symbol. The gain registers reset to 0 (loops open), and software
 writes gains that keep ``Kp`` near 0.04 per symbol in acquisition and 0.01 in tracking, and ``phase_kf_acq``
 near 0.015 per symbol of frequency correction.
 
@@ -363,7 +413,7 @@ The sequencer is updated once per symbol after the loops, in this order:
    TRACK on the lock metric alone. ARTM means that the epoch of symbol ``n`` has ``mode`` ARTM, and ``r`` is
    the retry flag described below.
 3. A reacquisition or a loss of lock counts in the lock-loss counter (loss only) or the reacquisition counter,
-   clears ``L_i`` and ``L_q``, and flushes the trellis as an event of symbol ``n + 8``. A parity flip also
+   clears ``L_i`` and ``L_q``, and flushes the trellis as an event of symbol ``n + L``. A parity flip also
    clears ``L_i`` and ``L_q`` and flushes, and its event carries the flip as well.
 
 When symbol ``n`` enters FREQ_ACQ, its own event already carries ``I_phase = 0``, while the phase step
@@ -375,7 +425,7 @@ before the first symbol of the epoch: that symbol runs in FREQ_ACQ with ``t = 0`
 counts in no counter and adds no flush beyond the epoch's own.
 
 ``st(n)`` is the state before symbol ``n`` is counted. The state change made at symbol ``n`` is an event of
-symbol ``n + 8`` for the sample-rate units (FLL run or freeze, AGC subsampling), and takes effect in the loops
+symbol ``n + L`` for the sample-rate units (FLL run or freeze, AGC subsampling), and takes effect in the loops
 and the locked flag from symbol ``n + 1``.
 
 The Eb/N0 estimator sums ``|C_i|`` and ``C_i^2`` over windows of ``2^ebn0_window_log2`` symbols. At a window
@@ -397,10 +447,10 @@ first tries the other parity before it gives up. At such a symbol ``n`` (ARTM, P
 * clears ``L_i`` and ``L_q``, and sets ``r = 1``,
 * keeps ``I_phase``, ``I_timing`` and the ``C(n - 1)`` of the frequency aid,
 * counts in no counter and sets no status bit, because the state does not change,
-* sends the flip with a flush in the event of symbol ``n + 8``, applied at ``A(n + 8)``.
+* sends the flip with a flush in the event of symbol ``n + L``, applied at ``A(n + L)``.
 
 The interpolator toggles ``f`` at that event (see "Interpolator"), and the first symbol it emits at a basepoint
-at or after ``A(n + 8)`` carries the flush flag and the new parity. The old trellis ends with its final
+at or after ``A(n + L)`` carries the flush flag and the new parity. The old trellis ends with its final
 traceback, and the new one runs on the new parity from fresh metrics with the tilt ``tau`` at 0. The first
 bit of the new trellis carries the discontinuity flag. The symbols from ``n + 1`` up to the one before the
 flush symbol still run in the old trellis with the old parity, and they count in the dwell of the retry.
@@ -682,7 +732,7 @@ decision of ``S*`` at symbol ``n - 1``, ``Th' = phi_S* + 8 t(S*)`` as read by th
 * ``e_t = rot_i(y_el, tau + k * (2u' - 3) + 2 Th')``.
 
 The first symbol of a trellis gives ``C = 0`` and ``e_t = 0``. The loop input carries the tag of symbol ``n``
-and its zero-delay ``E*`` and ``c*``, and its event is still one of symbol ``n + 8``, so the ARTM loops see one
+and its zero-delay ``E*`` and ``c*``, and its event is still one of symbol ``n + L``, so the ARTM loops see one
 symbol more delay than the others. We take the later decision because the zero-delay ``u[n]`` is wrong for about
 one symbol in five even without noise. With it the phase error is linear only within about 3 degrees, and the
 timing error has a bias near a tenth of ``C_i`` and no zero crossing, while one symbol later both follow the

@@ -2,21 +2,23 @@
 //
 // Samples enter through a skid buffer into a small flop FIFO. The meter releases the FIFO head as sample j
 // only when the release spacing, the in-flight bound, the room of the symbol stages and the loop event due at
-// j all allow it, and attaches that event (and the epoch switch of its symbol) to the record. The released
+// j all allow it, and attaches that event (and the epoch switch of its symbol) to the record. The event due at
+// A(m) is the one computed from symbol m - L, with L the loop delay of the mode of the epoch of m, so where L
+// grows a few symbols carry none and where it shrinks the meter drops the events it passed over. The released
 // sample then passes the DC remover on its way to the AGC.
 module cw_ingress
   import cw_pkg::*;
 #(
     parameter  int unsigned INPUT_FIFO_DEPTH   = 8,
     parameter  int unsigned REPORT_QUEUE_DEPTH = 4,
-    parameter  int unsigned EVENT_QUEUE_DEPTH  = 12,
+    parameter  int unsigned EVENT_QUEUE_DEPTH  = CW_LOOP_DELAY_MAX + 4,
     localparam int unsigned AXIS_DATA_WIDTH    = 32
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic         ctrl_ingress_enable,
-    // Only dc_shift is used here
+    // Only dc_shift and mode are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input cw_chan_cfg_t ctrl_chan_pending_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -58,7 +60,6 @@ module cw_ingress
   localparam int unsigned EVENT_COUNT_WIDTH = $clog2(EVENT_QUEUE_DEPTH + 1);
   localparam int unsigned HOLDOFF_WIDTH = $clog2(CW_SAMPLE_SPACING);
   localparam int unsigned INFLIGHT_WIDTH = $clog2(CW_INFLIGHT_MAX + 1);
-  localparam int unsigned WARMUP_WIDTH = $clog2(CW_LOOP_DELAY + 1);
 
   localparam logic signed [CW_SAMPLE_WIDTH-1:0] SAMPLE_MAX = {1'b0, {(CW_SAMPLE_WIDTH - 1) {1'b1}}};
   localparam logic signed [CW_SAMPLE_WIDTH-1:0] SAMPLE_MIN = {1'b1, {(CW_SAMPLE_WIDTH - 1) {1'b0}}};
@@ -140,10 +141,15 @@ module cw_ingress
   // Meter
   logic                [       HOLDOFF_WIDTH-1:0] meter_holdoff_q;
   logic                [      INFLIGHT_WIDTH-1:0] meter_inflight_q;
-  logic                [        WARMUP_WIDTH-1:0] meter_warmup_q;
   logic                [      CW_INDEX_WIDTH-1:0] meter_index_q;
-  logic                                           meter_warm;
+  logic                                           meter_delay_seen_q;
+  logic                [ CW_LOOP_DELAY_WIDTH-1:0] meter_delay_q;
+  logic                [ CW_LOOP_DELAY_WIDTH-1:0] meter_delay;
+  logic                [     CW_SYMBOL_WIDTH-1:0] meter_next_source_q;
+  logic signed         [     CW_SYMBOL_WIDTH-1:0] meter_source_lead;
   logic                                           meter_report_due;
+  logic                                           meter_skip;
+  logic                                           meter_drop;
   logic                                           meter_event_missing;
   logic                                           meter_credit;
   logic                                           meter_hold;
@@ -277,7 +283,7 @@ module cw_ingress
   end
 
   // Loop event queue
-  assign event_pop   = meter_release & meter_attach;
+  assign event_pop   = (meter_release & meter_attach) | meter_drop;
   assign event_empty = event_count_q == '0;
   assign event_head  = event_entry_q[event_read_pointer_q];
 
@@ -308,10 +314,19 @@ module cw_ingress
   end
 
   // Release rules
-  assign meter_warm = meter_warmup_q == WARMUP_WIDTH'(CW_LOOP_DELAY);
   assign meter_report_due = ~report_empty & (report_head.application == meter_index_q);
-  assign meter_attach = meter_report_due & meter_warm;
-  assign meter_event_missing = meter_attach & event_empty;
+
+  // Event source m - L against the next event of the queue
+  assign meter_delay = (!meter_delay_seen_q || report_head.epoch_start) ? cw_loop_delay(
+      ctrl_chan_pending_cfg.mode
+  ) : meter_delay_q;
+  assign meter_source_lead = $signed(
+      report_head.count - CW_SYMBOL_WIDTH'(meter_delay) - meter_next_source_q
+  );
+  assign meter_skip = meter_report_due & meter_source_lead[CW_SYMBOL_WIDTH-1];
+  assign meter_attach = meter_report_due & (meter_source_lead == '0);
+  assign meter_drop = meter_report_due & ~meter_skip & ~meter_attach & ~event_empty;
+  assign meter_event_missing = meter_report_due & ~meter_skip & (event_empty | ~meter_attach);
   assign meter_credit = (meter_inflight_q < INFLIGHT_WIDTH'(CW_INFLIGHT_MAX)) | interp_ingress_taken;
   assign meter_hold = ~meter_credit | ~mf_ingress_room | meter_event_missing;
   assign meter_release = ~fifo_empty & ~meter_hold & (meter_holdoff_q == '0);
@@ -320,8 +335,10 @@ module cw_ingress
     if (!rst_n) begin
       meter_holdoff_q  <= '0;
       meter_inflight_q <= '0;
-      meter_warmup_q   <= '0;
       meter_index_q    <= '0;
+      meter_next_source_q <= '0;
+      meter_delay_seen_q <= 1'b0;
+      meter_delay_q <= '0;
     end else begin
       if (meter_release) begin
         meter_holdoff_q <= HOLDOFF_WIDTH'(CW_SAMPLE_SPACING - 1);
@@ -334,8 +351,14 @@ module cw_ingress
       end else if (interp_ingress_taken && !meter_release) begin
         meter_inflight_q <= meter_inflight_q - 1'b1;
       end
-      if (report_pop && !meter_warm) begin
-        meter_warmup_q <= meter_warmup_q + 1'b1;
+      if (event_pop) begin
+        meter_next_source_q <= meter_next_source_q + 1'b1;
+      end
+      if (!meter_delay_seen_q || report_pop) begin
+        meter_delay_q <= meter_delay;
+      end
+      if (report_pop) begin
+        meter_delay_seen_q <= 1'b1;
       end
     end
   end

@@ -32,10 +32,26 @@ package cw_pkg;
   // Rates and feedback timing (numerics specification, "Feedback timing")
   localparam int unsigned CW_SAMPLE_SPACING   = 5;
   localparam int unsigned CW_INFLIGHT_MAX     = 3;
-  localparam int unsigned CW_LOOP_DELAY       = 8;
   localparam int unsigned CW_FEEDBACK_GAP     = 6;
   localparam int unsigned CW_FLL_DELAY        = 4;
   localparam int unsigned CW_AGC_DELAY        = 4;
+
+  // Loop delay L of each mode, in symbols
+  localparam int unsigned CW_LOOP_DELAY_SOQPSK_MIL = 8;
+  localparam int unsigned CW_LOOP_DELAY_SOQPSK_TG  = 9;
+  localparam int unsigned CW_LOOP_DELAY_PCMFM      = 12;
+  localparam int unsigned CW_LOOP_DELAY_ARTM       = 8;
+  localparam int unsigned CW_LOOP_DELAY_MAX        = 12;
+  localparam int unsigned CW_LOOP_DELAY_WIDTH      = 4;
+
+  function automatic logic [CW_LOOP_DELAY_WIDTH-1:0] cw_loop_delay(cw_mode_e mode);
+    case (mode)
+      CW_MODE_SOQPSK_TG: return CW_LOOP_DELAY_WIDTH'(CW_LOOP_DELAY_SOQPSK_TG);
+      CW_MODE_PCMFM:     return CW_LOOP_DELAY_WIDTH'(CW_LOOP_DELAY_PCMFM);
+      CW_MODE_ARTM:      return CW_LOOP_DELAY_WIDTH'(CW_LOOP_DELAY_ARTM);
+      default:           return CW_LOOP_DELAY_WIDTH'(CW_LOOP_DELAY_SOQPSK_MIL);
+    endcase
+  endfunction
 
   // Sample path widths
   localparam int unsigned CW_SAMPLE_WIDTH      = 12;

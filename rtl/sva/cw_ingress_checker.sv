@@ -4,43 +4,46 @@ module cw_ingress_checker
 #(
     parameter  int unsigned INPUT_FIFO_DEPTH   = 8,
     parameter  int unsigned REPORT_QUEUE_DEPTH = 4,
-    parameter  int unsigned EVENT_QUEUE_DEPTH  = 12,
+    parameter  int unsigned EVENT_QUEUE_DEPTH  = CW_LOOP_DELAY_MAX + 4,
     localparam int unsigned FIFO_COUNT_WIDTH   = $clog2(INPUT_FIFO_DEPTH + 1),
     localparam int unsigned REPORT_COUNT_WIDTH = $clog2(REPORT_QUEUE_DEPTH + 1),
     localparam int unsigned EVENT_COUNT_WIDTH  = $clog2(EVENT_QUEUE_DEPTH + 1),
     localparam int unsigned INFLIGHT_WIDTH     = $clog2(CW_INFLIGHT_MAX + 1)
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          ctrl_ingress_enable,
-    input logic                          s_axis_tvalid,
-    input logic [                  31:0] s_axis_tdata,
-    input logic                          s_axis_tready,
-    input logic                          skid_main_valid_q,
-    input logic                          skid_spare_valid_q,
-    input logic [  FIFO_COUNT_WIDTH-1:0] fifo_count_q,
-    input logic                          fifo_push,
-    input logic                          fifo_pop,
-    input logic [REPORT_COUNT_WIDTH-1:0] report_count_q,
-    input logic                          report_push,
-    input logic                          report_pop,
-    input logic [    CW_INDEX_WIDTH-1:0] report_push_application,
-    input logic [    CW_INDEX_WIDTH-1:0] report_head_application,
-    input logic [   CW_SYMBOL_WIDTH-1:0] report_head_count,
-    input logic [ EVENT_COUNT_WIDTH-1:0] event_count_q,
-    input logic                          event_push,
-    input logic                          event_pop,
-    input logic [   CW_SYMBOL_WIDTH-1:0] event_head_count,
-    input logic                          interp_ingress_taken,
-    input logic                          mf_ingress_room,
-    input logic [    INFLIGHT_WIDTH-1:0] meter_inflight_q,
-    input logic [    CW_INDEX_WIDTH-1:0] meter_index_q,
-    input logic                          meter_release,
-    input logic                          meter_attach,
-    input logic                          meter_event_missing,
-    input logic                          ingress_agc_valid,
-    input logic                          ingress_ctrl_input_saturation,
-    input logic                          ingress_ctrl_input_stall
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           ctrl_ingress_enable,
+    input logic                           s_axis_tvalid,
+    input logic [                   31:0] s_axis_tdata,
+    input logic                           s_axis_tready,
+    input logic                           skid_main_valid_q,
+    input logic                           skid_spare_valid_q,
+    input logic [   FIFO_COUNT_WIDTH-1:0] fifo_count_q,
+    input logic                           fifo_push,
+    input logic                           fifo_pop,
+    input logic [ REPORT_COUNT_WIDTH-1:0] report_count_q,
+    input logic                           report_push,
+    input logic                           report_pop,
+    input logic [     CW_INDEX_WIDTH-1:0] report_push_application,
+    input logic [     CW_INDEX_WIDTH-1:0] report_head_application,
+    input logic [    CW_SYMBOL_WIDTH-1:0] report_head_count,
+    input logic [  EVENT_COUNT_WIDTH-1:0] event_count_q,
+    input logic                           event_push,
+    input logic                           event_pop,
+    input logic [    CW_SYMBOL_WIDTH-1:0] event_head_count,
+    input logic                           interp_ingress_taken,
+    input logic                           mf_ingress_room,
+    input logic [     INFLIGHT_WIDTH-1:0] meter_inflight_q,
+    input logic [     CW_INDEX_WIDTH-1:0] meter_index_q,
+    input logic                           meter_release,
+    input logic                           meter_attach,
+    input logic                           meter_event_missing,
+    input logic                           meter_drop,
+    input logic [CW_LOOP_DELAY_WIDTH-1:0] meter_delay,
+    input logic [    CW_SYMBOL_WIDTH-1:0] meter_next_source_q,
+    input logic                           ingress_agc_valid,
+    input logic                           ingress_ctrl_input_saturation,
+    input logic                           ingress_ctrl_input_stall
 );
 
   localparam logic [FIFO_COUNT_WIDTH-1:0] FIFO_FULL = FIFO_COUNT_WIDTH'(INPUT_FIFO_DEPTH);
@@ -108,11 +111,20 @@ module cw_ingress_checker
   ReportHeadNotPassed :
   assert property (@(posedge clk) report_count_q != '0 |-> head_lead >= 0);
 
-  // The event computed from symbol n rides on the sample at A(n + L)
+  // The event computed from symbol n rides on the sample at A(n + L), L of the epoch of n + L
   EventMatchesSymbol :
   assert property (@(posedge clk)
     meter_release && meter_attach |->
-      event_head_count + CW_SYMBOL_WIDTH'(CW_LOOP_DELAY) == report_head_count);
+      event_head_count + CW_SYMBOL_WIDTH'(meter_delay) == report_head_count);
+
+  EventHeadInOrder :
+  assert property (@(posedge clk) event_count_q != '0 |-> event_head_count == meter_next_source_q);
+
+  // Only events passed over where L shrinks are dropped
+  DropOnlyPassedOver :
+  assert property (@(posedge clk)
+    meter_drop |-> event_head_count + CW_SYMBOL_WIDTH'(meter_delay) != report_head_count
+      && !meter_release);
 
   EventPresentAtRelease :
   assert property (@(posedge clk)
@@ -142,6 +154,9 @@ module cw_ingress_checker
   // Holds and queue levels
   CoverEventHold :
   cover property (@(posedge clk) meter_event_missing && fifo_count_q != '0);
+
+  CoverEventDrop :
+  cover property (@(posedge clk) meter_drop);
 
   CoverFifoFull :
   cover property (@(posedge clk) fifo_count_q == FIFO_FULL);
@@ -185,6 +200,9 @@ bind cw_ingress cw_ingress_checker #(
     .meter_release                (meter_release),
     .meter_attach                 (meter_attach),
     .meter_event_missing          (meter_event_missing),
+    .meter_drop                   (meter_drop),
+    .meter_delay                  (meter_delay),
+    .meter_next_source_q          (meter_next_source_q),
     .ingress_agc_valid            (ingress_agc_valid),
     .ingress_ctrl_input_saturation(ingress_ctrl_input_saturation),
     .ingress_ctrl_input_stall     (ingress_ctrl_input_stall)

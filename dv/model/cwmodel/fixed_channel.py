@@ -7,7 +7,6 @@ import numpy as np
 from .fixed_common import (
     FEEDBACK_GAP,
     MODE_PCMFM,
-    LOOP_DELAY,
     MODE_ARTM,
     PM_WIDTH,
     MAX_TAPS,
@@ -20,6 +19,7 @@ from .fixed_common import (
     as_config,
     as_sample_pairs,
     is_flushing_change,
+    loop_delay,
     is_restart_change,
     wrap,
     wrap_signed,
@@ -159,6 +159,7 @@ class SymbolTag:
 @dataclass
 class SampleEvent:
     symbol: int
+    source: int = None
     correction: LoopCorrection = None
     epoch_config: object = None
     waiting: bool = False
@@ -188,6 +189,7 @@ class Trace:
     lock_metric: list = field(default_factory=list)
     events: list = field(default_factory=list)
     application_index: dict = field(default_factory=dict)
+    correction_index: dict = field(default_factory=dict)
 
     def array(self, name):
         return np.asarray(getattr(self, name))
@@ -247,9 +249,9 @@ class ChannelResult:
         """Bits that every implementation must have handed out by the end of the input: the symbol whose
         record triggered them has an event that some released sample already carries."""
         count = 0
-        applied = self.trace.application_index
+        applied = self.trace.correction_index
         for bit in self.bits:
-            index = applied.get(bit.trigger + LOOP_DELAY)
+            index = applied.get(bit.trigger)
             if index is None or index >= self.samples:
                 break
             count += 1
@@ -294,6 +296,7 @@ class FixedChannel:
 
         self.corrections = {}
         self.late_events = {}
+        self.next_correction = 0
         self.next_record = 0
         self.trellis = None
         self.survivor = None
@@ -428,20 +431,32 @@ class FixedChannel:
         self.trace.application_index[m] = application
         epoch_config = self.pending_epoch_config
         self.pending_epoch_config = None
-        if m < LOOP_DELAY:
+
+        # The delay of the epoch of m picks the correction. Ones already applied are not repeated, and ones
+        # passed over where the delay shrinks are dropped.
+        source = m - loop_delay(self.symbol_configs[self.symbol_epoch[m]][1].mode)
+        if source < self.next_correction:
             if epoch_config is not None:
-                self.events[application] = SampleEvent(m, None, epoch_config)
+                self.events[application] = SampleEvent(m, None, None, epoch_config)
             return
-        correction = self.corrections.pop(m, None)
-        event = SampleEvent(m, correction, epoch_config, waiting=correction is None)
+        for dropped in range(self.next_correction, source):
+            self.corrections.pop(dropped, None)
+            self.trace.correction_index[dropped] = application
+        self.next_correction = source + 1
+        self.trace.correction_index[source] = application
+
+        correction = self.corrections.pop(source, None)
+        if correction is not None:
+            correction.symbol = m
+        event = SampleEvent(m, source, correction, epoch_config, waiting=correction is None)
         if event.waiting:
-            self.late_events[m] = event
+            self.late_events[source] = event
         self.events[application] = event
 
     def _check_ready(self, event, index):
         if event.waiting:
             raise EventTooLate(f"the loop event of symbol {event.symbol} applies at index {index}, before the "
-                               f"record of symbol {event.symbol - LOOP_DELAY} is complete")
+                               f"record of symbol {event.source} is complete")
 
     # symbol path
 
@@ -502,7 +517,7 @@ class FixedChannel:
 
         next_state = self.sequencer.state
         correction = LoopCorrection(
-            symbol=n + LOOP_DELAY,
+            symbol=None,
             source=n,
             phase_integrator=self.loops.phase_integrator,
             phase_step=phase_step,
@@ -513,12 +528,13 @@ class FixedChannel:
             flush=outcome is not None,
             parity_flip=outcome == "parity_flip",
         )
-        late = self.late_events.pop(n + LOOP_DELAY, None)
+        late = self.late_events.pop(n, None)
         if late is not None:
+            correction.symbol = late.symbol
             late.correction = correction
             late.waiting = False
-        else:
-            self.corrections[n + LOOP_DELAY] = correction
+        elif n >= self.next_correction:
+            self.corrections[n] = correction
 
         if self.keep_trace:
             trace = self.trace

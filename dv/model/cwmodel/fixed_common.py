@@ -7,7 +7,6 @@ from dataclasses import dataclass, field, fields, replace
 # cw_pkg constants
 SAMPLE_SPACING = 5
 INFLIGHT_MAX = 3
-LOOP_DELAY = 8
 FEEDBACK_GAP = 6
 FLL_DELAY = 4
 AGC_DELAY = 4
@@ -44,6 +43,20 @@ MODE_SOQPSK_MIL = 0
 MODE_SOQPSK_TG = 1
 MODE_PCMFM = 2
 MODE_ARTM = 3
+
+# Loop delay L per mode, in symbols
+LOOP_DELAYS = {
+    MODE_SOQPSK_MIL: 8,
+    MODE_SOQPSK_TG: 9,
+    MODE_PCMFM: 12,
+    MODE_ARTM: 8,
+}
+LOOP_DELAY_MAX = max(LOOP_DELAYS.values())
+
+
+def loop_delay(mode):
+    return LOOP_DELAYS[mode]
+
 
 # cw_seq_state_e
 SEQ_IDLE = 0

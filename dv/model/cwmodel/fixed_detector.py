@@ -172,7 +172,7 @@ def loop_gain(error, mantissa, shift):
 
 @dataclass
 class LoopCorrection:
-    """Event of symbol n + 8, computed from symbol n."""
+    """Computed from symbol n, applied with the event of symbol n + L, or dropped where L shrinks."""
 
     symbol: int
     source: int

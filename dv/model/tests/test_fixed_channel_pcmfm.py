@@ -151,6 +151,35 @@ def test_mode_switch_from_soqpsk_flushes_and_restarts(locked_run):
     assert result.trace.states[start] != SEQ_LOCKED
 
 
+def test_loop_delay_changes_with_the_mode(locked_run):
+    _, words, config, _ = locked_run
+    soqpsk = fixed_settings.soqpsk_config()
+    image = fixed_settings.pcmfm_coefficient_image(True)
+    epochs = [fixed_channel.Epoch(400, config), fixed_channel.Epoch(900, soqpsk)]
+    result = fixed_channel.run_channel(words, soqpsk, image, epochs=epochs)
+    grow, shrink = result.epoch_starts
+    short, long = fixed_common.loop_delay(soqpsk.mode), fixed_common.loop_delay(MODE_PCMFM)
+    carried = {event.source: event.symbol for event in result.trace.events}
+
+    # L grows: the first symbols of the epoch carry nothing, then every correction waits the new delay
+    assert carried[grow - 1 - short] == grow - 1
+    assert set(range(grow, grow + long - short)).isdisjoint(carried.values())
+    for n in range(grow - short, shrink - long):
+        assert carried[n] == n + long, f"symbol {n}"
+
+    # L shrinks: the corrections passed over are dropped
+    assert carried[shrink - 1 - long] == shrink - 1
+    for n in range(shrink - long, shrink - short):
+        assert carried[n] is None, f"symbol {n}"
+    for n in range(shrink - short, shrink + 100):
+        assert carried[n] == n + short, f"symbol {n}"
+
+    # Applied in order, one per symbol at most
+    applied = sorted((symbol, n) for n, symbol in carried.items() if symbol is not None)
+    assert [n for _, n in applied] == sorted(n for _, n in applied)
+    assert len({symbol for symbol, _ in applied}) == len(applied)
+
+
 @pytest.mark.parametrize("index", [0.55, 0.9])
 def test_other_indexes_lock_with_their_own_tables(index):
     bits, words = _words(3000, 9, index=index, sps=8, carrier_phase=2.0, timing_offset=0.6,
@@ -168,4 +197,7 @@ def test_ber_frame_of_the_channel_model():
     assert tally.fixed_errors == 0 and tally.float_errors == 0 and tally.slipped_frames == 0
     noisy = ber_fixed.run_frame(ber_fixed.Point(waveforms.PCM_FM, 5.0), 0, layout)
     assert 0 < noisy.float_errors < 0.1 * noisy.bits
-    assert 0 < noisy.fixed_errors < 0.1 * noisy.bits
+
+    # With the loops closed this frame's error count at 5 dB moves by about 10 either way with the seed and the
+    # loop delay (51 to 67 of 580 bits), so the bound sits above that spread.
+    assert 0 < noisy.fixed_errors < 0.15 * noisy.bits

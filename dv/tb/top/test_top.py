@@ -58,11 +58,7 @@ TESTS = [
 ]
 
 # Tests listed as failing in doc/known_issues.rst, with the reason given there
-EXPECTED_FAILURES = {
-    "pcmfm_throughput": "the channel needs about 55 cycles per PCM/FM symbol at 20 Msym/s, not 24",
-    "tg_real_time_source": "SOQPSK-TG at 20 Msym/s and 4 samples per symbol holds its input back, so a real-time "
-                           "source at 80 Msample/s discards samples",
-}
+EXPECTED_FAILURES = {}
 
 
 def _parameters():

@@ -181,8 +181,8 @@ async def pcmfm_throughput(dut):
     env = TopEnv(dut, SEED, stall_probability=0.0)
     PacedSource(env.source)
     config = stimulus.pcmfm_config()
-    symbols = 2000
-    settle_symbols = 800
+    symbols = 2200
+    settle_symbols = 1000
     signal = stimulus.pcmfm_signal(symbols, SEED, ebn0_db=15, frequency_offset=0.002)
     result = stimulus.pcmfm_model(signal.words, config)
     lock = result.first_locked_symbol()
