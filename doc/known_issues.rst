@@ -98,10 +98,10 @@ Limits of this release
 Weaknesses
 ----------
 
-* Two model figures were measured with a loop delay of 8 symbols and were not run again after PCM/FM moved to
-  12 and SOQPSK-TG to 9: the PCM/FM channel figure of ``make ber`` in the README (-0.15 dB at BER 1e-4), and
-  the SOQPSK-TG counts of ``make acquisition`` under "Missed targets" (143 and 174 of 200). The PCM/FM lock
-  sweep of ``python -m cwmodel.lock_fixed`` was run again with the new delay.
+* Three model figures were measured with a loop delay of 8 symbols and were not run again after PCM/FM moved
+  to 12 and SOQPSK-TG to 9: the SOQPSK-TG and PCM/FM channel figures of ``make ber`` in the README (+0.03 dB
+  and -0.15 dB at BER 1e-4), and the SOQPSK-TG counts of ``make acquisition`` under "Missed targets" (143 and
+  174 of 200). The PCM/FM lock sweep of ``python -m cwmodel.lock_fixed`` was run again with the new delay.
 * The loop delay of each mode was sized from the cycle margin between the loop event and the release of its
   sample, read with a monitor of the meter that is not part of the testbench. The tests that guard it check
   the throughput only (``[pcmfm_throughput]``, ``[tg_real_time_source]``), so a change that eats most of the
