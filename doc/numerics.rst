@@ -67,6 +67,22 @@ covers windows up to ``tap_start + tap_count = 21``, far beyond their pulses. A 
 the meter hold the input now and then, so the channel falls behind the source, but every value stays as
 defined here.
 
+The ingress meter makes these rules hold in hardware by holding a sample back until everything it depends on
+exists. It releases sample ``j`` only when all of the following hold:
+
+* at least ``CW_SAMPLE_SPACING = 5`` cycles have passed since the previous release,
+* the interpolator input has taken sample ``j - CW_INFLIGHT_MAX`` (at most three samples in flight), so the
+  interpolator has decided every basepoint up to ``j - 5`` and the NCO knows every ``A(m) <= j``,
+* every event whose application index is at most ``j`` has been computed, and every correction skipped before
+  it has been computed and dropped,
+* the symbol stages have room for a symbol that the samples in flight might complete.
+
+The last rule is a cycle-level credit whose exact form is free, because it changes timing only. An input that
+stalls because of it sets the sticky input-stall status bit.
+
+Note that a release spacing of 5 cycles is below the 6 cycles of an 80 Msample/s source. We chose it so that a
+backlog built up during a hold (a flush, a cache load, a short symbol) drains again at the full input rate.
+
 Delay at a change of mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -87,22 +103,6 @@ We take ``L`` from the epoch of the symbol that carries the event, not from the 
 meter then needs only the delay of the current epoch and the symbol of the next correction in its queue, and
 the old and the new epoch never meet on one symbol. Note that the corrections computed in the last few symbols
 before such an epoch are therefore applied with the delay of the new mode.
-
-The ingress meter makes these rules hold in hardware by holding a sample back until everything it depends on
-exists. It releases sample ``j`` only when all of the following hold:
-
-* at least ``CW_SAMPLE_SPACING = 5`` cycles have passed since the previous release,
-* the interpolator input has taken sample ``j - CW_INFLIGHT_MAX`` (at most three samples in flight), so the
-  interpolator has decided every basepoint up to ``j - 5`` and the NCO knows every ``A(m) <= j``,
-* every event whose application index is at most ``j`` has been computed, and every correction skipped before
-  it has been computed and dropped,
-* the symbol stages have room for a symbol that the samples in flight might complete.
-
-The last rule is a cycle-level credit whose exact form is free, because it changes timing only. An input that
-stalls because of it sets the sticky input-stall status bit.
-
-Note that a release spacing of 5 cycles is below the 6 cycles of an 80 Msample/s source. We chose it so that a
-backlog built up during a hold (a flush, a cache load, a short symbol) drains again at the full input rate.
 
 Ingress and DC removal
 ----------------------

@@ -266,7 +266,8 @@ reach there. Everything else is tested at the top level.
    * - ``dv/model/tests/test_fixed_channel_pcmfm.py``
      - the PCM/FM channel model: register fields for h = 0.55, 0.7 and 0.9 at both window lengths, every trellis
        step of the channel against ``cwmodel.fixed_pcmfm``, delay lines kept across a flush, table changes
-       without a flush, a mode switch from SOQPSK, lock and bits at three indexes
+       without a flush, a mode switch from SOQPSK, the loop delay across two mode changes, lock and bits at
+       three indexes
      - 
    * - ``python -m cwmodel.lock_fixed`` (outside CI)
      - PCM/FM lock time of the bit-exact channel over random starts at Eb/N0 12 dB, 2 % carrier offset and
