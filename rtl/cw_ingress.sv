@@ -316,7 +316,8 @@ module cw_ingress
   // Release rules
   assign meter_report_due = ~report_empty & (report_head.application == meter_index_q);
 
-  // Event source m - L against the next event of the queue
+  // Event source m - L against the next event of the queue. A head older than m - L was passed over where L
+  // shrank, so it is popped without a release, one a cycle, while the sample waits.
   assign meter_delay = (!meter_delay_seen_q || report_head.epoch_start) ? cw_loop_delay(
       ctrl_chan_pending_cfg.mode
   ) : meter_delay_q;
