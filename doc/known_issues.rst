@@ -61,8 +61,8 @@ Missed targets
   and the loop input formed from them. ``dv/formal/cw_branch_metric_decision.sby`` proves this by k-induction
   (``make formal``), with SymbiYosys rather than eqy or mcy, so the row is waived in
   ``dv/mutants/waivers.tsv``, the first of the two waivers allowed. Rows m013 and m015 left the table because
-  their lines of the former ``cw_branch_metric.sv`` are gone. The line of row m002 (the warm-up compare of the ingress meter) is gone
-  since the loop delay depends on the mode, and the row is still in the table.
+  their lines of the former ``cw_branch_metric.sv`` are gone. The line of row m002 (the warm-up compare of the
+  ingress meter) is gone since the loop delay depends on the mode, and the row is still in the table.
 
 Features not built
 ------------------
@@ -106,7 +106,6 @@ Weaknesses
   sample, read with a monitor of the meter that is not part of the testbench. The tests that guard it check
   the throughput only (``[pcmfm_throughput]``, ``[tg_real_time_source]``), so a change that eats most of the
   margin without a hold would go unnoticed.
-
 * A fresh trellis starts with the feedback phase 0 whatever the carrier phase. In 2 of 12 forced
   reacquisitions on a clean signal with the loops open, the new trellis followed the data one symbol late for
   its whole length. The floating-point detector does the same. With the loops closed the lock detector

@@ -382,6 +382,9 @@ cases in the model trace and fail when there are none. Automatic counting and li
        ``test_top.py::test_cw_demod[symbol_without_strobe_at_50_ksym]`` (counted)
    * - meter hold for a missing loop event, for stage room
      - ``test_front.py`` (counted)
+   * - loop delay growing and shrinking at a change of mode (symbols without a correction, dropped corrections)
+     - ``test_top.py::test_cw_demod[mode_and_depth_changes_live]`` (SOQPSK-MIL to ARTM to PCM/FM to SOQPSK-TG,
+       so 8 to 12 and 12 to 9), ``test_fixed_channel_pcmfm.py::test_loop_delay_changes_with_the_mode``
    * - FIFO drop, counter clear meeting an increment
      - ``test_output.py``, ``test_top.py::test_cw_demod[output_overflow]``, ``cw_out_buffer`` proof
    * - every sequencer transition
