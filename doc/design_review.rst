@@ -204,7 +204,7 @@ channel. T1 is fixed, and T2 has no fix in the design yet.
        ``[tg_real_time_source]`` (no sample discarded), ``[mode_and_depth_changes_live]`` (SOQPSK-MIL, ARTM,
        PCM/FM and SOQPSK-TG in turn, so ``L`` grows and shrinks, bit-identical with the model), and the
        checks ``EventMatchesSymbol``, ``EventHeadInOrder`` and ``DropOnlyPassedOver`` of
-       ``cw_ingress_checker``.
+       ``cw_ingress_checker``. ``test_front.py::front_random`` changes the mode at random epochs.
    * - T2
      - ARTM started on the wrong index parity. The trellis finds a path whose decided correlation is as large
        as on the right parity, so the lock metric passes the lock-on threshold, the sequencer goes to TRACK

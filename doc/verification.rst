@@ -82,7 +82,7 @@ reach there. Everything else is tested at the top level.
      - RAM wrapper against a Python dictionary for both macro sizes, reset synchronizer release
      - 
    * - ``dv/tb/front/test_front.py``
-     - ingress, AGC and NCO chained against an independent implementation: DC removal, gain updates and clamps, subsampling, FLL pull-in, phase steps, meter spacing, in-flight bound, holds for late events and for room, index wrap
+     - ingress, AGC and NCO chained against an independent implementation: DC removal, gain updates and clamps, subsampling, FLL pull-in, phase steps, meter spacing, in-flight bound, holds for late events and for room, the loop delay of each mode and its changes at epochs, index wrap
      - 
    * - ``dv/tb/interp/test_interp.py``
      - every interpolant, phase and tag at 4 samples per symbol +100 ppm (two underflows in one sample), 8 samples per symbol -100 ppm (a symbol longer than 8 samples), 5.3 samples per symbol, counter events, epochs, ARTM parity flips against plain flushes and an epoch that changes the parity offset, reset
@@ -383,8 +383,9 @@ cases in the model trace and fail when there are none. Automatic counting and li
    * - meter hold for a missing loop event, for stage room
      - ``test_front.py`` (counted)
    * - loop delay growing and shrinking at a change of mode (symbols without a correction, dropped corrections)
-     - ``test_top.py::test_cw_demod[mode_and_depth_changes_live]`` (SOQPSK-MIL to ARTM to PCM/FM to SOQPSK-TG,
-       so 8 to 12 and 12 to 9), ``test_fixed_channel_pcmfm.py::test_loop_delay_changes_with_the_mode``
+     - ``test_front.py`` (random modes, skipped events counted), ``test_top.py::test_cw_demod[mode_and_depth_changes_live]``
+       (SOQPSK-MIL to ARTM to PCM/FM to SOQPSK-TG, so 8 to 12 and 12 to 9),
+       ``test_fixed_channel_pcmfm.py::test_loop_delay_changes_with_the_mode``
    * - FIFO drop, counter clear meeting an increment
      - ``test_output.py``, ``test_top.py::test_cw_demod[output_overflow]``, ``cw_out_buffer`` proof
    * - every sequencer transition

@@ -18,6 +18,7 @@ module cw_front_tb
     input logic        [              2:0] cfg_agc_track_subsample_log2,
     input logic signed [ CW_NCO_WIDTH-1:0] cfg_nco_frequency_init,
     input logic        [              4:0] cfg_fll_shift,
+    input logic        [              2:0] cfg_mode,
 
     input  logic        s_axis_tvalid,
     input  logic [31:0] s_axis_tdata,
@@ -100,6 +101,7 @@ module cw_front_tb
     pending_cfg.agc_track_subsample_log2 = cfg_agc_track_subsample_log2;
     pending_cfg.nco_frequency_init = cfg_nco_frequency_init;
     pending_cfg.fll_shift = cfg_fll_shift;
+    pending_cfg.mode = cw_mode_e'(cfg_mode);
   end
 
   assign symbol.count = symbol_count;

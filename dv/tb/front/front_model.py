@@ -14,7 +14,9 @@ FLL_FRACTION = 16
 AGC_DELAY = 4
 FLL_DELAY = 4
 FEEDBACK_GAP = 6
-LOOP_DELAY = 8
+# Loop delay in symbols of SOQPSK-MIL, SOQPSK-TG, PCM/FM and ARTM
+LOOP_DELAYS = (8, 9, 12, 8)
+LOOP_DELAY = LOOP_DELAYS[0]
 
 SINE_TABLE = [
     math.floor(16383 * math.sin(2 * math.pi * (a + 0.5) / 1024) + 0.5) for a in range(256)
@@ -58,6 +60,7 @@ class FrontConfig:
     agc_track_subsample_log2: int = 0
     nco_frequency_init: int = 0
     fll_shift: int = 16
+    mode: int = 0
 
 
 @dataclass(frozen=True)

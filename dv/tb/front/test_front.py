@@ -16,6 +16,7 @@ from cw_runner import BUILD_ROOT, REPO_ROOT
 from front_model import (
     FEEDBACK_GAP,
     LOOP_DELAY,
+    LOOP_DELAYS,
     FrontConfig,
     LoopEvent,
     SampleEvent,
@@ -48,6 +49,7 @@ CONFIG_PORTS = {
     "agc_track_subsample_log2": "cfg_agc_track_subsample_log2",
     "nco_frequency_init": "cfg_nco_frequency_init",
     "fll_shift": "cfg_fll_shift",
+    "mode": "cfg_mode",
 }
 
 
@@ -77,16 +79,31 @@ class Plan:
     timing: Timing = field(default_factory=Timing)
 
     def expected_inputs(self):
-        """Event and configuration in effect at every sample index, as the meter must attach them."""
+        """Event and configuration in effect at every sample index, as the meter must attach them. Symbol m
+        carries the event of m - L with L of its own epoch, each event once and in order, so a longer L leaves
+        some symbols without one and a shorter L skips some."""
         count = len(self.samples)
         events = [SampleEvent() for _ in range(count)]
         symbol_at = {}
+        self.sources = {}
+        self.skipped = 0
+        mode = self.initial_config.mode
+        next_source = 0
         for m, basepoint in enumerate(self.basepoints):
+            if m in self.epochs:
+                mode = self.epochs[m].mode
             application = basepoint + FEEDBACK_GAP
-            if application < count:
-                correction = self.loop_events[m - LOOP_DELAY] if m >= LOOP_DELAY else None
-                events[application] = SampleEvent(correction, m in self.epochs)
-                symbol_at[application] = m
+            if application >= count:
+                continue
+            source = m - LOOP_DELAYS[mode]
+            correction = None
+            if source >= next_source:
+                correction = self.loop_events[source]
+                self.skipped += source - next_source
+                self.sources[m] = source
+                next_source = source + 1
+            events[application] = SampleEvent(correction, m in self.epochs)
+            symbol_at[application] = m
         configs = []
         config = self.initial_config
         for index in range(count):
@@ -449,8 +466,9 @@ class FrontBench:
                     m = symbol_at[j]
                     if report_cycle.get(m, release) >= release:
                         self.fail(f"sample {j} released before the report of symbol {m}")
-                    if m >= LOOP_DELAY and event_cycle.get(m - LOOP_DELAY, release) >= release:
-                        self.fail(f"sample {j} released before the loop event of symbol {m - LOOP_DELAY}")
+                    source = plan.sources.get(m)
+                    if source is not None and event_cycle.get(source, release) >= release:
+                        self.fail(f"sample {j} released before the loop event of symbol {source}")
 
             if read(dut.agc_valid):
                 j = agc_count
@@ -757,9 +775,11 @@ async def front_reset_and_enable(dut):
 
 @cocotb.test()
 async def front_random(dut):
-    """Everything random: configurations, epochs, events, gaps, holds and full-scale input."""
+    """Everything random: configurations, modes and so loop delays, epochs, events, gaps, holds and full-scale
+    input."""
     bench = await start_bench(dut, 808)
     rng = bench.rng
+    skipped = 0
     for session in range(2):
         count = 3000
         samples = make_samples(rng, count, amplitude=lambda index: 100 + 900 * (index // 700 % 3),
@@ -778,10 +798,13 @@ async def front_random(dut):
         plan = Plan(samples, basepoints,
                     make_loop_events(rng, len(basepoints), frequency_range=1 << 26,
                                      extreme_probability=0.01),
-                    make_epochs(rng, basepoints, count, 8, lambda m: random_config(rng)),
-                    random_config(rng), timing)
+                    make_epochs(rng, basepoints, count, 8, lambda m: random_config(rng, mode=rng.randint(0, 3))),
+                    random_config(rng, mode=rng.randint(0, 3)), timing)
         stats = await bench.run_session(plan)
         report(dut, f"random session {session}", stats)
+        skipped += plan.skipped
+    dut._log.info(f"{skipped} loop events skipped where an epoch shortened the loop delay")
+    assert skipped > 0, "no epoch shortened the loop delay"
 
 
 @cocotb.test()
