@@ -58,7 +58,8 @@ TESTS = [
 ]
 
 # Tests listed as failing in doc/known_issues.rst, with the reason given there
-EXPECTED_FAILURES = {}
+EXPECTED_FAILURES = {
+}
 
 
 def _parameters():
