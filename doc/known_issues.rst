@@ -77,6 +77,11 @@ None at present.
 Limits of this release
 ----------------------
 
+* The loop delay of a mode covers the windows named in :doc:`numerics` ("Feedback timing"). A window that
+  ends later (past about interpolant 21 in SOQPSK-MIL at 4 samples per symbol or ARTM at 8), or the full
+  32-tap windows of SOQPSK-TG and PCM/FM at 20 Msym/s, makes the meter hold the input, so the channel falls
+  behind an 80 Msample/s source. The values stay bit-exact.
+
 * A PCM/FM channel decodes only the index its tables were designed for. Every survivor steps its feedback
   phase by ``P`` per symbol while the signal steps by pi h, and the phase loop cannot follow the random walk
   that the difference leaves, so a receiver left at the h = 0.7 tables has an error floor on any other index.

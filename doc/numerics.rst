@@ -63,7 +63,7 @@ follow a hold, when the meter releases a backlog at the 5-cycle spacing, and the
 At 4 samples per symbol these are the short windows of the PCM/FM and SOQPSK-TG settings. Longer ones hold
 the input for room in the matched filters whatever ``L`` is, and so do the three full 32-tap SOQPSK-TG
 windows at 8 samples per symbol. SOQPSK-MIL (at 4 samples per symbol) and ARTM (at 8) keep ``L = 8``, which
-covers windows up to ``tap_start + tap_count = 21``, far beyond their pulses. A window that ends later makes
+covers windows up to about ``tap_start + tap_count = 21``, far beyond their pulses. A window that ends later makes
 the meter hold the input now and then, so the channel falls behind the source, but every value stays as
 defined here.
 
