@@ -62,12 +62,12 @@ SLANG_ASAP7_WAIVERS := --suppress-warnings $(LISTS_DIR)/asap7_cells.v
 VERILATOR_LINT := $(VERILATOR) --quiet --lint-only -Wall
 SLANG_LINT := $(SLANG) -q -Werror
 
-.PHONY: all help lint elab test formal ber acquisition lock-artm format mutants mutants-ci synth pnr power tools
+.PHONY: all help lint elab test coverage formal ber acquisition lock-artm format mutants mutants-ci synth pnr power tools
 all: lint elab test
 
 help:
 	@echo "CI targets: lint elab test mutants-ci"
-	@echo "Other targets: ber acquisition lock-artm format mutants synth power pnr (UNIT=cw_xxx)"
+	@echo "Other targets: coverage ber acquisition lock-artm format mutants synth power pnr (UNIT=cw_xxx)"
 	@echo "Builds: $(BUILDS)"
 
 tools:
@@ -156,6 +156,24 @@ test:
 	@command -v $(VERILATOR) > /dev/null || { echo "test: $(VERILATOR) not found on PATH"; exit 1; }
 	CW_BUILD_ROOT=$(abspath $(BUILD)) CW_BUILD_JOBS=$(JOBS) PYTHONPATH=$(abspath dv/model) \
 	  $(PYTHON) -m pytest -p no:cacheprovider $(PYTEST_FLAGS) $(TESTS)
+
+# Line and branch coverage, outside CI. Every bench of COVERAGE_TESTS is built with Verilator coverage in
+# its own build root and run on its fixed seeds, then scripts/coverage_report.py merges the data and writes
+# the report and annotated sources. Old data is removed first, so a run that writes nothing is caught.
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_TESTS ?= dv/tb
+VERILATOR_COVERAGE ?= verilator_coverage
+
+coverage:
+	@test -x $(PYTHON) || { echo "coverage: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
+	@command -v $(VERILATOR_COVERAGE) > /dev/null || { echo "coverage: $(VERILATOR_COVERAGE) not found on PATH"; exit 1; }
+	mkdir -p $(COVERAGE_DIR)
+	rm -rf $(COVERAGE_DIR)/coverage_runs.txt $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/report.txt \
+	  $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/normalized
+	find $(COVERAGE_DIR) -name 'coverage_*.dat' -delete
+	CW_COVERAGE=1 CW_BUILD_ROOT=$(abspath $(COVERAGE_DIR)) CW_BUILD_JOBS=$(JOBS) PYTHONPATH=$(abspath dv/model) \
+	  $(PYTHON) -m pytest -p no:cacheprovider $(PYTEST_FLAGS) $(COVERAGE_TESTS)
+	$(PYTHON) scripts/coverage_report.py $(COVERAGE_DIR) --verilator-coverage $(VERILATOR_COVERAGE)
 
 # Formal proofs: every dv/formal/*.sby with its default tasks, one work folder per task in
 # $(BUILD)/formal. A task passes only when its status file reads PASS, so a failed, undecided,

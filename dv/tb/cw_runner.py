@@ -13,6 +13,23 @@ BUILD_JOBS = int(os.environ.get("CW_BUILD_JOBS", "2"))
 # Verilator fills every variable with random values, so nothing starts from zero
 VERILATOR_OPTIONS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
 
+# Coverage builds (make coverage). Every run writes its own data file and lists it in the manifest, so the
+# report can tell a run that wrote nothing from one that was never started.
+COVERAGE = os.environ.get("CW_COVERAGE", "0") == "1"
+COVERAGE_MANIFEST = BUILD_ROOT / "coverage_runs.txt"
+if COVERAGE:
+    VERILATOR_OPTIONS += ["--coverage-line", "--coverage-user"]
+
+
+def coverage_file(test_dir, testcase, seed):
+    if testcase is None:
+        label = "all"
+    elif isinstance(testcase, str):
+        label = testcase
+    else:
+        label = f"{testcase[0]}_and_{len(testcase) - 1}_more"
+    return test_dir / f"coverage_{label}_{seed}.dat"
+
 
 def build(top, build_dir, file_lists=(), sources=(), parameters=None, always=True):
     """Builds top from the file lists and then the sources, paths taken from the repository root."""
@@ -36,18 +53,30 @@ def run(simulator, top, module, testcase, seed, build_dir, test_dir=None, settin
     """Runs one cocotb test, a list of them, or every test of the module (testcase None)."""
     test_dir = Path(build_dir if test_dir is None else test_dir)
     test_dir.mkdir(parents=True, exist_ok=True)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+
+    if COVERAGE:
+        data_file = coverage_file(test_dir, testcase, seed)
+        data_file.unlink(missing_ok=True)
+        with COVERAGE_MANIFEST.open("a") as manifest:
+            manifest.write(f"{data_file}\n")
+        plusargs.append(f"+verilator+coverage+file+{data_file}")
+
     results = simulator.test(
         hdl_toplevel=top,
         hdl_toplevel_lang="verilog",
         test_module=module,
         testcase=testcase,
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=plusargs,
         extra_env={name: str(value) for name, value in (settings or {}).items()},
         build_dir=build_dir,
         test_dir=test_dir,
         results_xml=None if results_xml is None else str(results_xml),
     )
+    if COVERAGE:
+        assert data_file.is_file(), f"no coverage data from {testcase}, see {test_dir}"
+
     test_count, failure_count = get_results(results)
     if expected_count is None:
         assert test_count >= 1, f"{testcase} did not run"

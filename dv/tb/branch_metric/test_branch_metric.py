@@ -1,6 +1,5 @@
 # Branch-metric unit against the bit-exact ARTM and PCM/FM models, with the testbench playing the ACS
 
-import os
 import random
 from collections import defaultdict
 from dataclasses import dataclass, field
@@ -10,14 +9,11 @@ import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
-from cocotb_tools import runner as cocotb_runner
-from cocotb_tools.check_results import get_results
 
+import cw_runner
+from cw_runner import BUILD_ROOT
 from cwmodel import channel, fixed_artm, fixed_pcmfm, waveforms
 
-REPO_ROOT = Path(__file__).resolve().parents[3]
-BUILD_ROOT = Path(os.environ.get("CW_BUILD_ROOT", REPO_ROOT / "build"))
-BUILD_JOBS = int(os.environ.get("CW_BUILD_JOBS", "2"))
 CLOCK_PERIOD_NS = 2
 
 MIL, TG, PCMFM, ARTM = 0, 1, 2, 3
@@ -557,30 +553,8 @@ async def preparation_cycles(dut):
 # Pytest entry point
 
 def test_branch_metric():
-    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
-    build_dir = BUILD_ROOT / "branch_metric"
-    simulator = cocotb_runner.get_runner("verilator")
     testcases = ["artm_records", "pcmfm_records", "soqpsk_records", "preparation_cycles"]
-
-    # Verilator fills every variable with random values, so nothing starts from zero
-    simulator.build(
-        hdl_toplevel="cw_branch_metric_harness",
-        build_args=["-f", "rtl/cw_branch_metric.f", "dv/tb/branch_metric/cw_branch_metric_harness.sv",
-                    "--assert", "--x-assign", "unique", "--x-initial", "unique"],
-        build_dir=build_dir,
-        cwd=REPO_ROOT,
-        always=True,
-    )
-    results = simulator.test(
-        hdl_toplevel="cw_branch_metric_harness",
-        hdl_toplevel_lang="verilog",
-        test_module=Path(__file__).stem,
-        testcase=testcases,
-        seed=31,
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+31"],
-        build_dir=build_dir,
-        test_dir=build_dir,
-    )
-    test_count, failure_count = get_results(results)
-    assert test_count == len(testcases), f"{test_count} of {len(testcases)} tests ran"
-    assert failure_count == 0, f"{failure_count} of {test_count} tests failed"
+    cw_runner.build_and_run("cw_branch_metric_harness", BUILD_ROOT / "branch_metric", Path(__file__).stem,
+                            testcases, 31, file_lists=["rtl/cw_branch_metric.f"],
+                            sources=["dv/tb/branch_metric/cw_branch_metric_harness.sv"],
+                            expected_count=len(testcases))

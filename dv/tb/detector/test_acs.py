@@ -1,6 +1,5 @@
 # ACS, survivor and bit output in PCM/FM and ARTM, with the testbench as the branch-metric unit
 
-import os
 import random
 import sys
 from collections import deque
@@ -11,12 +10,10 @@ import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
-from cocotb_tools import runner as cocotb_runner
-from cocotb_tools.check_results import get_results
 
-REPO_ROOT = Path(__file__).resolve().parents[3]
-BUILD_ROOT = Path(os.environ.get("CW_BUILD_ROOT", REPO_ROOT / "build"))
-BUILD_JOBS = int(os.environ.get("CW_BUILD_JOBS", "2"))
+import cw_runner
+from cw_runner import BUILD_ROOT, REPO_ROOT
+
 MODEL_DIR = REPO_ROOT / "dv" / "model"
 UNIT_LISTS = ["rtl/cw_acs.f", "rtl/cw_survivor.f", "rtl/cw_output.f"]
 CLOCK_PERIOD_NS = 2
@@ -592,28 +589,8 @@ def merged_file_list(build_dir, harness):
 
 
 def test_acs():
-    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
     build_dir = BUILD_ROOT / "detector" / "acs"
     testcases = ["artm_against_model", "artm_ties", "pcmfm_against_model", "artm_final_traceback_at_line_rate"]
-    simulator = cocotb_runner.get_runner("verilator")
-    simulator.build(
-        hdl_toplevel="cw_acs_harness",
-        build_args=["-f", str(merged_file_list(build_dir, "dv/tb/detector/cw_acs_harness.sv")), "--assert",
-                    "--x-assign", "unique", "--x-initial", "unique"],
-        build_dir=build_dir,
-        cwd=REPO_ROOT,
-        always=True,
-    )
-    results = simulator.test(
-        hdl_toplevel="cw_acs_harness",
-        hdl_toplevel_lang="verilog",
-        test_module=Path(__file__).stem,
-        testcase=testcases,
-        seed=29,
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+29"],
-        build_dir=build_dir,
-        test_dir=build_dir,
-    )
-    test_count, failure_count = get_results(results)
-    assert test_count == len(testcases), f"{test_count} of {len(testcases)} tests ran"
-    assert failure_count == 0, f"{failure_count} of {test_count} tests failed"
+    cw_runner.build_and_run("cw_acs_harness", build_dir, Path(__file__).stem, testcases, 29,
+                            file_lists=[merged_file_list(build_dir, "dv/tb/detector/cw_acs_harness.sv")],
+                            expected_count=len(testcases))

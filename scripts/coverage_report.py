@@ -1,0 +1,212 @@
+#!/usr/bin/env python3
+"""Merge the Verilator coverage data of make coverage and report line and branch coverage per RTL file."""
+
+import argparse
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+REPO_ROOT = Path(__file__).resolve().parents[1]
+HEADER = "# SystemC::Coverage-3"
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+LINE_LIST = re.compile(r"^\d+(-\d+)?(,\d+(-\d+)?)*$")
+
+
+class CoverageError(Exception):
+    pass
+
+
+def parse_key(key, origin):
+    fields = {}
+    for item in key.split("\x01")[1:]:
+        name, separator, value = item.partition("\x02")
+        if not separator:
+            raise CoverageError(f"{origin}: key field without a value: {item!r}")
+        fields[name] = value
+    for name in ("f", "l", "n", "t", "o"):
+        if name not in fields:
+            raise CoverageError(f"{origin}: key without the field {name!r}")
+    return fields
+
+
+def read_points(path):
+    """Every point of one data file as (fields, count). A line that is not a point stops the report."""
+    lines = path.read_text().splitlines()
+    if not lines or lines[0] != HEADER:
+        raise CoverageError(f"{path}: not a Verilator coverage file")
+    points = []
+    for number, line in enumerate(lines[1:], start=2):
+        match = POINT.match(line)
+        if not match:
+            raise CoverageError(f"{path}:{number}: cannot parse {line[:80]!r}")
+        points.append((parse_key(match.group(1), f"{path}:{number}"), int(match.group(2))))
+    if not points:
+        raise CoverageError(f"{path}: no coverage points")
+    return points
+
+
+def repo_path(name):
+    path = Path(name)
+    if path.is_absolute():
+        try:
+            path = path.resolve().relative_to(REPO_ROOT)
+        except ValueError:
+            return name
+    return path.as_posix()
+
+
+def source_lines(text, origin):
+    if not LINE_LIST.match(text):
+        raise CoverageError(f"{origin}: cannot read the line list {text!r}")
+    lines = set()
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def normalize(data_files, folder):
+    """Copies of the data files with repository-relative source paths, so that benches that name a
+    source by its absolute path merge with the rest."""
+    folder.mkdir(parents=True, exist_ok=True)
+    for old in folder.glob("*.dat"):
+        old.unlink()
+    copies = []
+    for index, data_file in enumerate(data_files):
+        out = [HEADER]
+        for fields, count in read_points(data_file):
+            fields["f"] = repo_path(fields["f"])
+            key = "".join(f"\x01{name}\x02{value}" for name, value in fields.items())
+            out.append(f"C '{key}' {count}")
+        copy = folder / f"{index:03d}_{data_file.stem}.dat"
+        copy.write_text("\n".join(out) + "\n")
+        copies.append(copy)
+    return copies
+
+
+def summarize(points):
+    """Per source file: hits per line and per branch, with instances, parameter sets and benches added up."""
+    files = defaultdict(lambda: {"lines": defaultdict(int), "branches": defaultdict(int), "user": defaultdict(int)})
+    for fields, count in points:
+        entry = files[fields["f"]]
+        kind = fields["t"]
+        point = (int(fields["l"]), int(fields["n"]), fields["o"])
+        if kind == "user":
+            entry["user"][(point[0], fields.get("h", ""), fields["o"])] += count
+            continue
+        if kind not in ("line", "branch"):
+            raise CoverageError(f"{fields['f']}:{fields['l']}: unknown point type {kind!r}")
+        if kind == "branch":
+            entry["branches"][point] += count
+        if "S" in fields:
+            for line in source_lines(fields["S"], f"{fields['f']}:{fields['l']}"):
+                entry["lines"][line] += count
+        elif kind == "line":
+            entry["lines"][point[0]] += count
+    return files
+
+
+def ranges(numbers):
+    numbers = sorted(numbers)
+    parts = []
+    start = previous = None
+    for number in numbers:
+        if previous is not None and number == previous + 1:
+            previous = number
+            continue
+        if start is not None:
+            parts.append(f"{start}" if start == previous else f"{start}-{previous}")
+        start = previous = number
+    if start is not None:
+        parts.append(f"{start}" if start == previous else f"{start}-{previous}")
+    return ",".join(parts)
+
+
+def percent(hit, total):
+    return f"{100.0 * hit / total:5.1f} %" if total else "    -  "
+
+
+def report(files, data_count):
+    rtl_files = sorted(path.relative_to(REPO_ROOT).as_posix() for path in (REPO_ROOT / "rtl").glob("*.sv"))
+    rows = []
+    misses = []
+    line_hit = line_total = branch_hit = branch_total = 0
+    for name in rtl_files:
+        entry = files.get(name)
+        if entry is None or not (entry["lines"] or entry["branches"]):
+            rows.append(f"{Path(name).stem:30s} {'no coverage points':>40s}")
+            continue
+        lines = entry["lines"]
+        branches = entry["branches"]
+        hit_lines = sum(1 for count in lines.values() if count)
+        hit_branches = sum(1 for count in branches.values() if count)
+        line_hit += hit_lines
+        line_total += len(lines)
+        branch_hit += hit_branches
+        branch_total += len(branches)
+        rows.append(f"{Path(name).stem:30s} {hit_lines:6d} / {len(lines):<6d} {percent(hit_lines, len(lines))}"
+                    f"   {hit_branches:6d} / {len(branches):<6d} {percent(hit_branches, len(branches))}")
+        missed_lines = [line for line, count in lines.items() if not count]
+        missed_branches = sorted({line for (line, _, _), count in branches.items() if not count})
+        if missed_lines or missed_branches:
+            misses.append(f"{name}")
+            misses.append(f"  lines:    {ranges(missed_lines) or '-'}")
+            misses.append(f"  branches: {ranges(missed_branches) or '-'}")
+
+    # Cover properties of the checkers, listed by file and line
+    covers = []
+    for name in sorted(files):
+        for (line, hierarchy, comment), count in sorted(files[name]["user"].items()):
+            covers.append(f"{count:10d}  {name}:{line}  {hierarchy}")
+
+    total = line_total + branch_total
+    hit = line_hit + branch_hit
+    header = f"{'module':30s} {'lines hit / total':>24s}   {'branches hit / total':>24s}"
+    text = [f"Verilator line and branch coverage of rtl/*.sv from {data_count} runs "
+            "(rtl/sva and the benches are left out)", "", header, "-" * len(header), *rows, "-" * len(header),
+            f"{'all':30s} {line_hit:6d} / {line_total:<6d} {percent(line_hit, line_total)}"
+            f"   {branch_hit:6d} / {branch_total:<6d} {percent(branch_hit, branch_total)}",
+            f"{'lines and branches':30s} {hit:6d} / {total:<6d} {percent(hit, total)}",
+            "", "Missed lines and branches (line numbers)", *misses,
+            "", "Cover properties (hits, file:line, instance)", *covers]
+    return "\n".join(text) + "\n"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("folder", type=Path, help="coverage build root with coverage_runs.txt")
+    parser.add_argument("--verilator-coverage", default="verilator_coverage")
+    args = parser.parse_args()
+
+    try:
+        manifest = args.folder / "coverage_runs.txt"
+        if not manifest.is_file():
+            raise CoverageError(f"{manifest} is missing, no simulation ran with CW_COVERAGE=1")
+        data_files = [Path(line) for line in manifest.read_text().splitlines() if line.strip()]
+        missing = [str(path) for path in data_files if not path.is_file()]
+        if not data_files or missing:
+            raise CoverageError("runs without coverage data:\n  " + "\n  ".join(missing or [str(manifest)]))
+
+        copies = normalize(data_files, args.folder / "normalized")
+        merged = args.folder / "merged.dat"
+        annotated = args.folder / "annotated"
+        subprocess.run([args.verilator_coverage, "--write", str(merged), *map(str, copies)],
+                       cwd=REPO_ROOT, check=True)
+        subprocess.run([args.verilator_coverage, "--annotate", str(annotated), "--annotate-min", "1", "--annotate-all",
+                        str(merged)], cwd=REPO_ROOT, check=True, stdout=subprocess.DEVNULL)
+
+        text = report(summarize(read_points(merged)), len(data_files))
+    except (CoverageError, subprocess.CalledProcessError) as error:
+        print(f"coverage: {error}", file=sys.stderr)
+        return 1
+
+    (args.folder / "report.txt").write_text(text)
+    print(text, end="")
+    print(f"Report in {args.folder / 'report.txt'}, annotated sources in {annotated}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
