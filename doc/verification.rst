@@ -62,6 +62,9 @@ Make targets
    * - ``make power``
      - dynamic power of each channel on the synthesized netlist, with the activity of a traced top-level run
      - no
+   * - ``make coverage``
+     - every bench of ``dv/tb`` on its fixed seeds with Verilator line and branch coverage, merged per RTL file
+     - no
 
 Test plan
 ---------
@@ -359,13 +362,42 @@ with the 480 MHz clock of the SDC, before placement, so it has no wire load and 
 high when the trace starts is counted with one toggle, which adds at most 1/4,000 of a toggle per cycle to a
 flop that holds still.
 
+Coverage
+--------
+
+``make coverage`` runs every bench under ``dv/tb`` (the unit benches and the top-level tests, on the same fixed
+seeds as ``make test``) with ``CW_COVERAGE=1`` set. ``cw_runner`` then adds ``--coverage-line`` and
+``--coverage-user`` to the Verilator build, builds under ``build/coverage`` so that the normal builds are left
+alone, and gives every run its own data file, which it lists in ``build/coverage/coverage_runs.txt``.
+``scripts/coverage_report.py`` merges the data files with ``verilator_coverage`` and writes
+``build/coverage/report.txt`` and annotated sources in ``build/coverage/annotated``, where a line whose count
+is below one is marked with ``%``.
+
+Verilator places a line point on each block of statements and a branch point on each arm of an ``if`` or
+``case``, the implicit ``else`` included. The conditional operator is not a branch point. The report counts a source line as covered when a point that spans it
+was hit, and a branch as covered when its arm was taken. Counts are added up over instances, parameter sets and
+benches, so a line reached in channel 2 of one top-level test counts for the four channels. The target is met
+only when lines and branches each reach 90 %.
+
+The following are left out of the figures:
+
+* the bound checkers in ``rtl/sva`` and the bench harnesses in ``dv/tb``, because they are not part of the
+  design. The cover properties of the checkers are listed at the end of the report with their hit counts.
+* continuous assignments, because Verilator gives them no point. A file made only of them, such as
+  ``cw_channel.sv``, is listed in the report as having no coverage points.
+* the ``CW_ASAP7`` arms of the RAM and clock-gate wrappers, because simulation builds the behavioural view.
+
+The target fails when a test fails, when a run listed in the manifest left no data file, and when a line of a
+data file cannot be read. The tests listed as expected failures in :doc:`known_issues` run to the end and write
+their data, so they count like the others. Toggle coverage is not measured.
+
 Cover points
 ------------
 
 The test plan's cover points and the test that reaches each are listed below. The tests reach them by
 construction. The front-end test counts its holds, and the two interpolator tests at the top level count their
-cases in the model trace and fail when there are none. Automatic counting and line and branch coverage
-(``make coverage``) are not yet built.
+cases in the model trace and fail when there are none. The cover properties in the bound checkers are counted
+by ``make coverage``.
 
 .. list-table::
    :header-rows: 1

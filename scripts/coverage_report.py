@@ -94,7 +94,7 @@ def summarize(points):
         kind = fields["t"]
         point = (int(fields["l"]), int(fields["n"]), fields["o"])
         if kind == "user":
-            entry["user"][(point[0], fields.get("h", ""), fields["o"])] += count
+            entry["user"][(point[0], fields["o"])] += count
             continue
         if kind not in ("line", "branch"):
             raise CoverageError(f"{fields['f']}:{fields['l']}: unknown point type {kind!r}")
@@ -155,22 +155,22 @@ def report(files, data_count):
             misses.append(f"  lines:    {ranges(missed_lines) or '-'}")
             misses.append(f"  branches: {ranges(missed_branches) or '-'}")
 
-    # Cover properties of the checkers, listed by file and line
+    # Cover properties of the checkers
     covers = []
     for name in sorted(files):
-        for (line, hierarchy, comment), count in sorted(files[name]["user"].items()):
-            covers.append(f"{count:10d}  {name}:{line}  {hierarchy}")
+        for (line, label), count in sorted(files[name]["user"].items()):
+            covers.append(f"{count:10d}  {name}:{line}  {label}")
 
     total = line_total + branch_total
     hit = line_hit + branch_hit
-    header = f"{'module':30s} {'lines hit / total':>24s}   {'branches hit / total':>24s}"
+    header = f"{'module':30s} {'lines hit / total':>23s}   {'branches hit / total':>23s}"
     text = [f"Verilator line and branch coverage of rtl/*.sv from {data_count} runs "
             "(rtl/sva and the benches are left out)", "", header, "-" * len(header), *rows, "-" * len(header),
             f"{'all':30s} {line_hit:6d} / {line_total:<6d} {percent(line_hit, line_total)}"
             f"   {branch_hit:6d} / {branch_total:<6d} {percent(branch_hit, branch_total)}",
             f"{'lines and branches':30s} {hit:6d} / {total:<6d} {percent(hit, total)}",
             "", "Missed lines and branches (line numbers)", *misses,
-            "", "Cover properties (hits, file:line, instance)", *covers]
+            "", "Cover properties (hits, file:line, label)", *covers]
     return "\n".join(text) + "\n"
 
 
