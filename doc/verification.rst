@@ -374,7 +374,7 @@ alone, and gives every run its own data file, which it lists in ``build/coverage
 is below one is marked with ``%``.
 
 Verilator places a line point on each block of statements and a branch point on each arm of an ``if`` or
-``case``, the implicit ``else`` included. The conditional operator is not a branch point. The report counts a source line as covered when a point that spans it
+``case``, the implicit ``else`` included, and on each side of a conditional operator. The report counts a source line as covered when a point that spans it
 was hit, and a branch as covered when its arm was taken. Counts are added up over instances, parameter sets and
 benches, so a line reached in channel 2 of one top-level test counts for the four channels. The target is met
 only when lines and branches each reach 90 %.
@@ -383,8 +383,8 @@ The following are left out of the figures:
 
 * the bound checkers in ``rtl/sva`` and the bench harnesses in ``dv/tb``, because they are not part of the
   design. The cover properties of the checkers are listed at the end of the report with their hit counts.
-* continuous assignments, because Verilator gives them no point. A file made only of them, such as
-  ``cw_channel.sv``, is listed in the report as having no coverage points.
+* continuous assignments without a conditional operator, because Verilator gives them no point. A file that
+  has no point at all is listed in the report as such.
 * the ``CW_ASAP7`` arms of the RAM and clock-gate wrappers, because simulation builds the behavioural view.
 
 The target fails when a test fails, when a run listed in the manifest left no data file, and when a line of a

@@ -12,6 +12,7 @@ REPO_ROOT = Path(__file__).resolve().parents[1]
 HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 LINE_LIST = re.compile(r"^\d+(-\d+)?(,\d+(-\d+)?)*$")
+RETURN = re.compile(r"\breturn\b")
 
 
 class CoverageError(Exception):
@@ -86,25 +87,53 @@ def normalize(data_files, folder):
     return copies
 
 
+def returns_only(name, lines, sources):
+    """True when the only statement of an arm is a return."""
+    if name not in sources:
+        path = REPO_ROOT / name
+        sources[name] = path.read_text().splitlines() if path.is_file() else []
+    text = sources[name]
+    if max(lines) > len(text):
+        return False
+    code = [text[line - 1].split("//")[0] for line in sorted(lines)]
+    return RETURN.search(code[-1]) is not None and not any(";" in line for line in code[:-1])
+
+
 def summarize(points):
     """Per source file: hits per line and per branch, with instances, parameter sets and benches added up."""
-    files = defaultdict(lambda: {"lines": defaultdict(int), "branches": defaultdict(int), "user": defaultdict(int)})
+    totals = defaultdict(int)
     for fields, count in points:
-        entry = files[fields["f"]]
         kind = fields["t"]
-        point = (int(fields["l"]), int(fields["n"]), fields["o"])
-        if kind == "user":
-            entry["user"][(point[0], fields["o"])] += count
-            continue
-        if kind not in ("line", "branch"):
+        if kind not in ("line", "branch", "user"):
             raise CoverageError(f"{fields['f']}:{fields['l']}: unknown point type {kind!r}")
+        key = (fields["f"], kind, int(fields["l"]), int(fields["n"]), fields["o"], fields.get("S"))
+        totals[key] += count
+
+    files = defaultdict(lambda: {"lines": defaultdict(int), "branches": defaultdict(int), "user": defaultdict(int),
+                                 "excluded": set(), "excluded_lines": set()})
+    sources = {}
+    for (name, kind, line, column, comment, spans), count in totals.items():
+        entry = files[name]
+        if kind == "user":
+            entry["user"][(line, comment)] += count
+            continue
+        lines = source_lines(spans, f"{name}:{line}") if spans else ({line} if kind == "line" else set())
+
+        # Verilator 5.052 counts an arm after its statements, so an arm that returns from a function
+        # always reads zero. Such arms are left out and listed.
+        if (not count and lines and comment not in ("cond_then", "cond_else")
+                and returns_only(name, lines, sources)):
+            entry["excluded"].add((kind, line, column, comment))
+            entry["excluded_lines"].update(lines)
+            continue
+
         if kind == "branch":
-            entry["branches"][point] += count
-        if "S" in fields:
-            for line in source_lines(fields["S"], f"{fields['f']}:{fields['l']}"):
-                entry["lines"][line] += count
-        elif kind == "line":
-            entry["lines"][point[0]] += count
+            entry["branches"][(line, column, comment)] += count
+        for number in lines:
+            entry["lines"][number] += count
+
+    for entry in files.values():
+        entry["excluded_lines"] -= set(entry["lines"])
     return files
 
 
@@ -132,7 +161,9 @@ def report(files, data_count):
     rtl_files = sorted(path.relative_to(REPO_ROOT).as_posix() for path in (REPO_ROOT / "rtl").glob("*.sv"))
     rows = []
     misses = []
+    excluded = []
     line_hit = line_total = branch_hit = branch_total = 0
+    excluded_line_total = excluded_branch_total = 0
     for name in rtl_files:
         entry = files.get(name)
         if entry is None or not (entry["lines"] or entry["branches"]):
@@ -154,6 +185,12 @@ def report(files, data_count):
             misses.append(f"{name}")
             misses.append(f"  lines:    {ranges(missed_lines) or '-'}")
             misses.append(f"  branches: {ranges(missed_branches) or '-'}")
+        if entry["excluded"]:
+            excluded_branches = sum(1 for point in entry["excluded"] if point[0] == "branch")
+            excluded_line_total += len(entry["excluded_lines"])
+            excluded_branch_total += excluded_branches
+            excluded.append(f"{name}: {len(entry['excluded_lines'])} lines, {excluded_branches} branches, "
+                            f"at lines {ranges({point[1] for point in entry['excluded']})}")
 
     # Cover properties of the checkers
     covers = []
@@ -169,6 +206,14 @@ def report(files, data_count):
             f"{'all':30s} {line_hit:6d} / {line_total:<6d} {percent(line_hit, line_total)}"
             f"   {branch_hit:6d} / {branch_total:<6d} {percent(branch_hit, branch_total)}",
             f"{'lines and branches':30s} {hit:6d} / {total:<6d} {percent(hit, total)}",
+            "", f"Arms that only return from a function, left out because Verilator never counts them "
+            f"({excluded_line_total} lines, {excluded_branch_total} branches).",
+            "Counted as misses, the figures would be",
+            f"{'all, with these arms':30s} {line_hit:6d} / {line_total + excluded_line_total:<6d} "
+            f"{percent(line_hit, line_total + excluded_line_total)}"
+            f"   {branch_hit:6d} / {branch_total + excluded_branch_total:<6d} "
+            f"{percent(branch_hit, branch_total + excluded_branch_total)}",
+            *excluded,
             "", "Missed lines and branches (line numbers)", *misses,
             "", "Cover properties (hits, file:line, label)", *covers]
     return "\n".join(text) + "\n"

@@ -52,6 +52,7 @@ It installs what it needs (Debian packages and a Python venv in `build/venv`) an
 | `make lint` | Verilator `-Wall` and slang on the simulation and ASAP7 views |
 | `make elab` | Yosys reads the design and fails on latches, loops, undriven or multiply driven nets |
 | `make test` | unit, top-level and model tests, fixed seeds, assertions on |
+| `make coverage` | line and branch coverage of the RTL over the unit and top-level tests, report in `build/coverage/report.txt` (outside CI) |
 | `make formal` | SymbiYosys proofs in `dv/formal` |
 | `make ber` | BER of the bit-exact models against the float detectors (outside CI) |
 | `make acquisition` | lock times of the bit-exact model over 200 random starts per mode (outside CI) |
