@@ -386,6 +386,12 @@ The following are left out of the figures:
 * continuous assignments without a conditional operator, because Verilator gives them no point. A file that
   has no point at all is listed in the report as such.
 * the ``CW_ASAP7`` arms of the RAM and clock-gate wrappers, because simulation builds the behavioural view.
+* an arm of a function whose only statement is a ``return``. Verilator 5.052 places the counter of an arm after
+  its statements, so such an arm reads zero however often it runs. In ``candidate_step`` of ``cw_acs.sv``, for
+  example, the ``if`` arm that returns the PCM/FM step reads zero while both sides of its conditional operator
+  are counted. The report lists these arms by file and line and also gives the figures with them counted as
+  misses. We cannot tell from the data whether such an arm ran, so a saturation that returns early is not shown
+  to be reached.
 
 The target fails when a test fails, when a run listed in the manifest left no data file, and when a line of a
 data file cannot be read. The tests listed as expected failures in :doc:`known_issues` run to the end and write

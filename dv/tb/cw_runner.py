@@ -17,8 +17,11 @@ VERILATOR_OPTIONS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"
 # report can tell a run that wrote nothing from one that was never started.
 COVERAGE = os.environ.get("CW_COVERAGE", "0") == "1"
 COVERAGE_MANIFEST = BUILD_ROOT / "coverage_runs.txt"
+
+# Coverage builds are compiled at -O1. At the default -Os gcc takes over 15 minutes on each of the larger
+# channel files of the top level, against about 1.5 minutes at -O1.
 if COVERAGE:
-    VERILATOR_OPTIONS += ["--coverage-line", "--coverage-user"]
+    VERILATOR_OPTIONS += ["--coverage-line", "--coverage-user", "-CFLAGS", "-O1"]
 
 
 def coverage_file(test_dir, testcase, seed):
