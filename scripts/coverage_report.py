@@ -229,7 +229,8 @@ def main():
         manifest = args.folder / "coverage_runs.txt"
         if not manifest.is_file():
             raise CoverageError(f"{manifest} is missing, no simulation ran with CW_COVERAGE=1")
-        data_files = [Path(line) for line in manifest.read_text().splitlines() if line.strip()]
+        # A test that was run again lists the same file twice
+        data_files = list(dict.fromkeys(Path(line) for line in manifest.read_text().splitlines() if line.strip()))
         missing = [str(path) for path in data_files if not path.is_file()]
         if not data_files or missing:
             raise CoverageError("runs without coverage data:\n  " + "\n  ".join(missing or [str(manifest)]))
