@@ -62,7 +62,9 @@ Missed targets
 * PCM/FM and SOQPSK-TG at 80 Msample/s. See ``[pcmfm_throughput]`` and ``[tg_real_time_source]`` above and
   finding T1 of :doc:`design_review`. ARTM at 10 Msym/s with 8 samples per symbol keeps up (48 cycles per
   symbol, ``test_cw_demod[artm_throughput_line_rate]``).
-* Line and branch coverage of 90 %. No ``make coverage`` target exists yet.
+* Coverage in CI. The requirements add coverage to CI once every unit runs at the top level, but
+  ``make coverage`` runs outside CI, because on 8 shared cores it takes about 50 minutes, longer than
+  ``make test``. The 90 % target itself is met (:doc:`verification`, "Coverage").
 * ``make pnr`` to a routed layout was not run. One channel (``make synth TOP=cw_channel``) has no negative
   slack at the slow corner before placement (worst +138 ps on data pins), and ten units were placed with
   positive slack, but nothing was routed, no hold analysis was run, and the gate-level test of the synthesized
@@ -89,7 +91,9 @@ Features not built
 Tests not yet written
 ---------------------
 
-None at present.
+* An interrupt test. No test writes IRQ_ENABLE or IRQ_SUMMARY_ENABLE or checks ``irq``, so the interrupt
+  path is only seen with every enable clear. ``make coverage`` finds no test that reaches these writes
+  (``cw_ctrl_regs.sv`` lines 546 and 547, ``cw_ctrl.sv`` lines 198 and 199) or a read of IRQ_ENABLE (line 260).
 
 Limits of this release
 ----------------------
@@ -163,5 +167,14 @@ Weaknesses
   the bit-exact channel counted 7 lock losses and reacquisitions in 9 frames of 6,000 symbols at 7.5 dB
   (BER 5.2e-3) and 1 at 9 dB (BER 8.8e-4), so the PCM/FM run of ``make ber`` also starts in LOCKED
   (``python -m cwmodel.ber_fixed --mode pcm_fm --acquire --ebn0 7.5 9.0 --bits 40000``).
+* Line and branch coverage is coarse. A line counts as covered when any channel in any bench reached it, a
+  continuous assignment without a conditional operator has no point, and a point reached only from the random
+  start values before the first reset counts too. Verilator 5.052 cannot count an arm of a function whose only
+  statement is a ``return``, so ``make coverage`` leaves 89 lines and 15 branches of such arms out, among them
+  the saturation arms of ``cw_freq_acq.sv``, ``cw_sync_loops.sv`` and ``cw_branch_metric_pcmfm.sv``, and
+  whether they run is not known.
+* The default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv`` (lines 276 to 278) and the
+  ``DECIDE_ZERO`` default that feeds it (line 116) can only be reached with a mode above 3, which the
+  registers refuse. They are reached in simulation only from the random start values.
 * The mutant table was drawn once before any run but first committed after the first run, during which five
   rows were pointed at a narrower test and one row that did not build was replaced.

@@ -370,21 +370,25 @@ seeds as ``make test``) with ``CW_COVERAGE=1`` set. ``cw_runner`` then adds ``--
 ``--coverage-user`` to the Verilator build, builds under ``build/coverage`` so that the normal builds are left
 alone, and gives every run its own data file, which it lists in ``build/coverage/coverage_runs.txt``.
 ``scripts/coverage_report.py`` merges the data files with ``verilator_coverage`` and writes
-``build/coverage/report.txt`` and annotated sources in ``build/coverage/annotated``, where a line whose count
-is below one is marked with ``%``.
+``build/coverage/report.txt`` and annotated sources in ``build/coverage/annotated``. In the annotated sources a
+line whose point was never hit is marked with ``%`` and a line with some of its points hit with ``~``.
+
+Coverage builds are compiled at ``-O1``, because gcc at the default ``-Os`` spends more than 15 minutes on each
+of the larger channel files of the instrumented top level. The whole target takes about 50 minutes on 8 shared
+cores with ``JOBS=3``, of which the top-level tests take about 35.
 
 Verilator places a line point on each block of statements and a branch point on each arm of an ``if`` or
-``case``, the implicit ``else`` included, and on each side of a conditional operator. The report counts a source line as covered when a point that spans it
-was hit, and a branch as covered when its arm was taken. Counts are added up over instances, parameter sets and
-benches, so a line reached in channel 2 of one top-level test counts for the four channels. The target is met
-only when lines and branches each reach 90 %.
+``case``, the implicit ``else`` included, and on each side of a conditional operator. The report counts a
+source line as covered when a point that spans it was hit, and a branch as covered when its arm was taken.
+Counts are added up over instances, parameter sets and benches, so a line reached in channel 2 of one top-level
+test counts for the four channels. The target is met only when lines and branches each reach 90 %.
 
 The following are left out of the figures:
 
 * the bound checkers in ``rtl/sva`` and the bench harnesses in ``dv/tb``, because they are not part of the
   design. The cover properties of the checkers are listed at the end of the report with their hit counts.
 * continuous assignments without a conditional operator, because Verilator gives them no point. A file that
-  has no point at all is listed in the report as such.
+  has no point at all (``cw_demod.sv``, ``cw_pkg.sv``) is listed in the report as such.
 * the ``CW_ASAP7`` arms of the RAM and clock-gate wrappers, because simulation builds the behavioural view.
 * an arm of a function whose only statement is a ``return``. Verilator 5.052 places the counter of an arm after
   its statements, so such an arm reads zero however often it runs. In ``candidate_step`` of ``cw_acs.sv``, for
@@ -396,6 +400,36 @@ The following are left out of the figures:
 The target fails when a test fails, when a run listed in the manifest left no data file, and when a line of a
 data file cannot be read. The tests listed as expected failures in :doc:`known_issues` run to the end and write
 their data, so they count like the others. Toggle coverage is not measured.
+
+Note that a point also counts when it was reached from the random start values before the first reset. The
+default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv`` (lines 276 to 278) needs a mode
+above 3, which the registers refuse, and it reads 1 in six top-level tests, once per run, from the start values.
+
+The run on this release covered 3,046 of 3,051 lines (99.8 %) and 1,002 of 1,005 branches (99.7 %) over 67
+runs. With the return-only arms counted as misses (89 lines, 15 branches) the figures are 97.0 % and 98.2 %. The
+top-level tests of that run were started in three pytest processes side by side, with the settings of the
+target. Every RTL file reached 100 % except the three below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 12 56
+
+   * - file
+     - lines
+     - branches
+     - not reached
+   * - ``cw_coef_ram.sv``
+     - 20 of 20
+     - 7 of 8
+     - line 79, the burst counter holding at ``LOAD_WORDS_MAX`` while a load is granted
+   * - ``cw_ctrl.sv``
+     - 93 of 95
+     - 27 of 28
+     - lines 198 and 199, a write of IRQ_SUMMARY_ENABLE
+   * - ``cw_ctrl_regs.sv``
+     - 237 of 240
+     - 39 of 40
+     - line 260, a read of IRQ_ENABLE, and lines 546 and 547, a write of it
 
 Cover points
 ------------

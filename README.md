@@ -89,6 +89,6 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | not measured on the RTL with the ARTM and PCM/FM detectors (before them 573,751 cells, 72,912 flops, 83,159 um2 with 8 RAM macros, worst slack +180 ps before placement) | `make synth` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | 240,134 cells, 24,907 flops, 32,184 um2 with 2 RAM macros, worst setup slack +138 ps on data pins before placement, no failing path | `make synth TOP=cw_channel` |
 | Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 34.9 mW, SOQPSK-MIL at 20 Mb/s 11.4 mW (32.7 %), OFF 0.083 mW (0.24 %), HOLD 0.10 mW (0.29 %). The branch metrics take 24.1 mW of the ARTM channel, and the MF bank (4.5 mW) and interpolator (3.8 mW) most of the SOQPSK channel | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
-| Line and branch coverage | 90 % | not measured | |
+| Line and branch coverage of the RTL, unit and top-level tests | 90 % | lines 99.8 % (3,046 of 3,051), branches 99.7 % (1,002 of 1,005), with 89 lines and 15 branches of return-only function arms left out that Verilator cannot count (97.0 % and 98.2 % with them as misses) | `make coverage` |
 
 Known issues, missed targets and features not yet built are listed in `doc/known_issues.rst`.
