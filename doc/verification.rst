@@ -408,7 +408,8 @@ above 3, which the registers refuse, and it reads 1 in six top-level tests, once
 The run on this release covered 3,046 of 3,051 lines (99.8 %) and 1,002 of 1,005 branches (99.7 %) over 67
 runs. With the return-only arms counted as misses (89 lines, 15 branches) the figures are 97.0 % and 98.2 %. The
 top-level tests of that run were started in three pytest processes side by side, with the settings of the
-target. Every RTL file reached 100 % except the three below.
+target. Every RTL file with coverage points reached 100 % except the three below. The four cover properties
+of the checkers (ingress and AGC) were all hit.
 
 .. list-table::
    :header-rows: 1
