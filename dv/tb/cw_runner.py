@@ -14,6 +14,26 @@ BUILD_JOBS = int(os.environ.get("CW_BUILD_JOBS", "2"))
 # Verilator fills every variable with random values, so nothing starts from zero
 VERILATOR_OPTIONS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
 
+# Coverage builds (make coverage). Every run writes its own data file and lists it in the manifest, so the
+# report can tell a run that wrote nothing from one that was never started.
+COVERAGE = os.environ.get("CW_COVERAGE", "0") == "1"
+COVERAGE_MANIFEST = BUILD_ROOT / "coverage_runs.txt"
+
+# Coverage builds are compiled at -O1. At the default -Os gcc takes over 15 minutes on each of the larger
+# channel files of the top level, against about 1.5 minutes at -O1.
+if COVERAGE:
+    VERILATOR_OPTIONS += ["--coverage-line", "--coverage-user", "-CFLAGS", "-O1"]
+
+
+def coverage_file(test_dir, testcase, seed):
+    if testcase is None:
+        label = "all"
+    elif isinstance(testcase, str):
+        label = testcase
+    else:
+        label = f"{testcase[0]}_and_{len(testcase) - 1}_more"
+    return test_dir / f"coverage_{label}_{seed}.dat"
+
 
 def build(top, build_dir, file_lists=(), sources=(), parameters=None, always=True):
     """Builds top from the file lists and then the sources, paths taken from the repository root."""
@@ -44,6 +64,14 @@ def run(simulator, top, module, testcase, seed, build_dir, test_dir=None, settin
         names = [name.strip() for name in testcase.split(",")] if isinstance(testcase, str) else list(testcase)
         if expected_count is None:
             expected_count = len(names)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+
+    if COVERAGE:
+        data_file = coverage_file(test_dir, testcase, seed)
+        data_file.unlink(missing_ok=True)
+        with COVERAGE_MANIFEST.open("a") as manifest:
+            manifest.write(f"{data_file}\n")
+        plusargs.append(f"+verilator+coverage+file+{data_file}")
 
     results = simulator.test(
         hdl_toplevel=top,
@@ -51,12 +79,15 @@ def run(simulator, top, module, testcase, seed, build_dir, test_dir=None, settin
         test_module=module,
         test_filter=None if names is None else r"\.(" + "|".join(re.escape(name) for name in names) + ")$",
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=plusargs,
         extra_env={name: str(value) for name, value in (settings or {}).items()},
         build_dir=build_dir,
         test_dir=test_dir,
         results_xml=None if results_xml is None else str(results_xml),
     )
+    if COVERAGE:
+        assert data_file.is_file(), f"no coverage data from {testcase}, see {test_dir}"
+
     test_count, failure_count = get_results(results)
     if expected_count is None:
         assert test_count >= 1, f"{testcase} did not run"
