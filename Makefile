@@ -201,8 +201,6 @@ acquisition:
 	@test -x $(PYTHON) || { echo "acquisition: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.acquisition $(ACQUISITION_FLAGS) --processes $(JOBS) \
 	  --mode soqpsk_mil soqpsk_tg
-	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.acquisition $(ACQUISITION_FLAGS) --processes $(JOBS) \
-	  --mode soqpsk_mil soqpsk_tg --frequency-aid
 
 format:
 	$(VERIBLE_FORMAT) --inplace rtl/*.sv rtl/sva/*.sv

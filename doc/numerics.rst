@@ -415,6 +415,58 @@ end, with ``mu = S1 >> k`` and ``v = (S2 >> k) - mu^2`` (0 if negative), it repo
 leading one (zero bits below bit 0 for ``x < 8``, and 0 for ``x = 0``), a signed value in eighths of an octave.
 The windows restart at the channel start and at every epoch. It is a status value and feeds nothing.
 
+Acquisition pull-in
+-------------------
+
+This section explains how far each stage pulls the carrier in and how the dwells spend the 3,000 symbols
+that the lock target allows, for SOQPSK at 4 and 8 samples per symbol. The register values are in
+:doc:`interface` ("Recommended acquisition settings"), and the measured lock times in :doc:`verification`.
+
+**FLL residual.** The FLL is a first-order loop with a gain of ``2^-10`` per sample (``fll_shift`` 16 at the
+AGC reference), so its time constant is 1,024 samples, or ``T = 256`` symbols at 4 samples per symbol and 128
+at 8. Its register settles on an exponentially weighted mean of the instantaneous frequency of the received
+signal, and for SOQPSK that frequency carries the data. The phase moves by a quarter turn per symbol for
+``alpha = +-1`` and stays put for ``alpha = 0``, each half of the time, so the per-symbol phase step has a
+variance of 1/32 cycle squared and the unwrapped phase is a random walk. The mean over ``T`` symbols has a
+standard deviation of about ``sqrt(1/(64 T))`` cycles per symbol, which is 0.8 % of the symbol rate at 4
+samples per symbol and 1.1 % at 8. The FLL therefore leaves a residual of that size whatever the start, and
+it only helps at the edges of the +-2 % range (in the 300 symbols of FREQ_ACQ an offset shrinks by a factor
+of 0.31 at 4 samples per symbol and 0.1 at 8). A smaller gain does not fit in the dwell, because the residual
+falls only with the square root of the time constant.
+
+**Phase-loop pull-in.** The trellis absorbs every quarter turn of the carrier, so the phase detector ``C_q``
+is periodic in 90 degrees and saturates near +-45 degrees. The proportional path then corrects at most
+``Kp * pi/4`` radians per symbol, and the lock-in range is about ``Kp / 8`` cycles per symbol, or 0.5 % of the
+symbol rate at ``Kp = 0.04``. The loop delay (``L = 8`` symbols plus about 3 symbols of matched-filter and
+trellis latency) caps ``Kp`` near 0.05 (see "Synchronization loops"), so the phase loop alone never pulls in
+more than about 0.6 %. Pull-in through the integrator beyond that is slow against the dwell, because the beat
+note averages the detector almost to zero.
+
+**Frequency aid.** The aid compares consecutive decided correlations, so the data drops out, and the fold
+gives it a range of +-1/8 cycle per symbol, far beyond 2 %. With ``kf = 0.015`` it is a first-order loop with
+a time constant of 67 symbols, and ``freq_aid_dwell = 250`` covers 3.7 time constants. Its weakness is noise
+from wrong zero-delay decisions. With the loops open at 40 dB and 8 samples per symbol, the discriminator of
+SOQPSK-MIL keeps its nominal slope within 10 % out to 2 % and has a per-symbol spread of 0.039 cycle per
+symbol. SOQPSK-TG reaches only a quarter to a half of the nominal slope beyond 0.5 % and has a spread of 0.06
+cycle per symbol. The spread leaves a frequency jitter of about ``sigma * sqrt(kf / 2)`` at the end of the aid,
+0.34 % for SOQPSK-MIL and 0.5 % for SOQPSK-TG. That is close to the lock-in range of the phase loop, so some
+attempts still end with the phase loop slipping. A lower ``kf`` was no better in the model, because the aid
+then does not finish within its dwell.
+
+**Dwell budget.** One attempt takes ``freq_dwell + phase_dwell`` = 950 symbols. The earliest lock of an
+attempt comes ``freq_dwell + freq_aid_dwell + track_dwell + 1`` = 679 symbols after its start, because the
+lock detector waits for the aid and TRACK lasts 128 symbols. The three attempts that fit in 3,000 symbols
+give earliest locks at 679, 1,629 and 2,579, so a start that needs a third attempt has less than 450 symbols
+of margin, and the lock target is met with margin only by starts that lock on their first or second attempt.
+
+**Lock metric.** The trellis picks the path whose decided correlation has the largest real part, so ``M`` is
+positive even with no lock at all. With the loops open at 12 dB it averages 0.40 of the nominal decided
+correlation for SOQPSK-MIL and 0.44 for SOQPSK-TG, with peaks of 0.47 and 0.51 over 800 symbols, whatever
+the carrier offset. In a held lock at the Eb/N0 of BER 1e-4 (9.1 and 9.4 dB) it averages 0.69 and 0.52.
+``lock_on_threshold`` must lie above the unlocked peaks, which for SOQPSK-TG leaves no value that also lets
+a channel at 9.4 dB lock. The metric of a
+held lock dips by up to 0.25 for a few hundred symbols at those Eb/N0, so ``lock_off_threshold`` sits at 0.3.
+
 Survivor memory and traceback
 -----------------------------
 

@@ -24,40 +24,37 @@ AGC_REFERENCE = 1 << 19
 AGC_AMPLITUDE = math.sqrt(AGC_REFERENCE)
 ADC_PEAK = 1400.0
 
-# Loop targets, proportional gain per symbol. The FLL leaves a residual of up to about 1% of the symbol rate
-# (the unwrapped SOQPSK phase is a random walk that no cross-product FLL averages out in a few hundred
-# symbols), so the phase loop acquires at 0.04 rather than 0.02, still inside the 0.05 stability limit.
+# Loop targets, proportional gain per symbol. The FLL leaves a residual of about 1% of the symbol rate (the
+# unwrapped SOQPSK phase is a random walk that no cross-product FLL averages out in a few hundred symbols), so
+# the phase loop acquires at 0.04 rather than 0.02, still inside the 0.05 stability limit, and the frequency
+# aid of PHASE_ACQ removes the rest.
 PHASE_KP_ACQ = 0.04
-PHASE_KP_TRK = 0.005
+PHASE_KP_TRK = 0.01
 TIMING_KP_ACQ = 0.02
 TIMING_KP_TRK = 0.005
 PHASE_DAMPING_ACQ = 0.5
 DAMPING_TRK = 1 / math.sqrt(2)
 FLL_GAIN = 1 / 1024
-
-# The frequency aid is off in these settings, which the top-level tests use. AID_SETTINGS below turns it on:
-# the FLL leaves a residual of up to 2% of the symbol rate after its dwell, well outside the pull-in range of
-# the phase loop alone, and the aid removes it during the first FREQ_AID_DWELL symbols of PHASE_ACQ. The lock
-# detector waits for the aid to end because the aid leaves a frequency jitter that only the phase loop
-# integrator settles.
-FREQ_AID_GAIN = 0.0
-FREQ_AID_DWELL = 0
+FREQ_AID_GAIN = 0.015
 
 # The timing integrator stays off during acquisition, because it winds up on the unreliable decisions of a
 # rotating phase and the tracking gains then take a thousand symbols to unwind it.
 TIMING_KI_ACQ = 0.0
 
-FREQ_DWELL = 600
-PHASE_DWELL = 800
+# Dwells in symbols. The lock detector waits for the aid to end, because the aid leaves a frequency jitter
+# that only the phase loop integrator settles.
+FREQ_DWELL = 300
+FREQ_AID_DWELL = 250
+PHASE_DWELL = 650
 TRACK_DWELL = 128
-LOCK_SHIFT = 7
-LOCK_ON = 0.72
-LOCK_OFF = 0.4
 
-# Acquisition with the frequency aid, which the model study found to lock 96 % of random starts within
-# 3,000 symbols at 12 dB against 71 % without it
-AID_SETTINGS = dict(FREQ_AID_GAIN=0.015, FREQ_AID_DWELL=250, FREQ_DWELL=300, PHASE_DWELL=650, LOCK_ON=0.6,
-                    PHASE_KP_TRK=0.01)
+# Lock thresholds as a fraction of the nominal decided correlation. The lock metric of a channel that is not
+# locked peaks near 0.47 for SOQPSK-MIL and 0.51 for SOQPSK-TG, because the trellis picks the path with the
+# largest real part, so LOCK_ON sits above that. LOCK_OFF sits below the dips of a held lock near the
+# BER 1e-4 point.
+LOCK_SHIFT = 7
+LOCK_ON = {MODE_SOQPSK_MIL: 0.55, MODE_SOQPSK_TG: 0.6}
+LOCK_OFF = 0.3
 TRACEBACK_DEPTH = 32
 
 
@@ -206,8 +203,7 @@ def counter_registers(samples_per_symbol):
     return step, reciprocal
 
 
-def soqpsk_config(mode=MODE_SOQPSK_MIL, samples_per_symbol=4, adc_peak=ADC_PEAK, frequency_aid=False,
-                  **overrides):
+def soqpsk_config(mode=MODE_SOQPSK_MIL, samples_per_symbol=4, adc_peak=ADC_PEAK, **overrides):
     """Register values for an SOQPSK channel with both loops closed."""
     scales = detector_scales(mode)
     correlation = scales["correlation"]
@@ -222,15 +218,12 @@ def soqpsk_config(mode=MODE_SOQPSK_MIL, samples_per_symbol=4, adc_peak=ADC_PEAK,
     timing_unit = slope * 2.0**16 / 2.0**33
     phase_kp_acq = gain_code(PHASE_KP_ACQ, phase_unit)
     phase_ki_acq = gain_code(integral_gain(PHASE_KP_ACQ, PHASE_DAMPING_ACQ), phase_unit * sps)
-    acquisition = {name: globals()[name] for name in AID_SETTINGS}
-    if frequency_aid:
-        acquisition.update(AID_SETTINGS)
-    phase_kp_trk = gain_code(acquisition["PHASE_KP_TRK"], phase_unit)
-    phase_ki_trk = gain_code(integral_gain(acquisition["PHASE_KP_TRK"]), phase_unit * sps)
+    phase_kp_trk = gain_code(PHASE_KP_TRK, phase_unit)
+    phase_ki_trk = gain_code(integral_gain(PHASE_KP_TRK), phase_unit * sps)
     # Frequency aid: the folded cross product of two decided correlations is |C|^2 2 pi f / 2^14 for f in
     # cycles per symbol, and the integrator is added once per sample.
     frequency_unit = 2.0**16 * correlation**2 * 2 * math.pi * sps / 2.0**46
-    phase_kf_acq = gain_code(acquisition["FREQ_AID_GAIN"], frequency_unit)
+    phase_kf_acq = gain_code(FREQ_AID_GAIN, frequency_unit)
     timing_kp_acq = gain_code(TIMING_KP_ACQ, timing_unit)
     timing_ki_acq = gain_code(TIMING_KI_ACQ, timing_unit * sps)
     timing_kp_trk = gain_code(TIMING_KP_TRK, timing_unit)
@@ -285,12 +278,12 @@ def soqpsk_config(mode=MODE_SOQPSK_MIL, samples_per_symbol=4, adc_peak=ADC_PEAK,
         timing_kp_trk_shift=timing_kp_trk[1],
         timing_ki_trk_mant=timing_ki_trk[0],
         timing_ki_trk_shift=timing_ki_trk[1],
-        freq_dwell=acquisition["FREQ_DWELL"],
-        phase_dwell=acquisition["PHASE_DWELL"],
-        freq_aid_dwell=acquisition["FREQ_AID_DWELL"],
+        freq_dwell=FREQ_DWELL,
+        phase_dwell=PHASE_DWELL,
+        freq_aid_dwell=FREQ_AID_DWELL,
         track_dwell=TRACK_DWELL,
         lock_shift=LOCK_SHIFT,
-        lock_on_threshold=int(round(acquisition["LOCK_ON"] * correlation)),
+        lock_on_threshold=int(round(LOCK_ON[mode] * correlation)),
         lock_off_threshold=int(round(LOCK_OFF * correlation)),
         ebn0_window_log2=8,
     )
