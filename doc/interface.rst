@@ -292,8 +292,8 @@ TRACK_DWELL           128           128           128           128
 PHASE_KP_ACQ          148, 12       148, 12       154, 13       154, 13
 PHASE_KI_ACQ          189, 19       189, 20       197, 20       197, 21
 PHASE_KF_ACQ          156, 15       156, 16       170, 17       170, 18
-PHASE_KP_TRK          148, 14       148, 14       154, 15       154, 15
-PHASE_KI_TRK          189, 24       189, 25       197, 25       197, 26
+PHASE_KP_TRK          148, 13       148, 13       154, 14       154, 14
+PHASE_KI_TRK          189, 22       189, 23       197, 23       197, 24
 TIMING_KP_ACQ         147, 8        147, 8        228, 9        228, 9
 TIMING_KI_ACQ         0, 0          0, 0          0, 0          0, 0
 TIMING_KP_TRK         147, 10       147, 10       228, 11       228, 11

@@ -27,9 +27,12 @@ ADC_PEAK = 1400.0
 # Loop targets, proportional gain per symbol. The FLL leaves a residual of about 1% of the symbol rate (the
 # unwrapped SOQPSK phase is a random walk that no cross-product FLL averages out in a few hundred symbols), so
 # the phase loop acquires at 0.04 rather than 0.02, still inside the 0.05 stability limit, and the frequency
-# aid of PHASE_ACQ removes the rest.
+# aid of PHASE_ACQ removes the rest. The tracking phase loop keeps a lock-in range of 0.25% (Kp / 8), because
+# the aid leaves up to about 0.3% when the lock is declared. At 0.01 the phase slipped after TRACK began, the
+# phase error biased the timing loop, and its integrator ran the symbol clock 500 to 2,400 ppm fast while the
+# lock metric stayed above the lock-off threshold.
 PHASE_KP_ACQ = 0.04
-PHASE_KP_TRK = 0.01
+PHASE_KP_TRK = 0.02
 TIMING_KP_ACQ = 0.02
 TIMING_KP_TRK = 0.005
 PHASE_DAMPING_ACQ = 0.5

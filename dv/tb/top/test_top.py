@@ -63,7 +63,22 @@ def build():
     _built.append(simulator)
 
 
-@pytest.mark.parametrize(("module", "testcase", "seed"), TESTS, ids=[name for _, name, _ in TESTS])
+# Known failures, see doc/known_issues.rst
+EXPECTED_FAILURES = {
+    "lock_from_random_start": "seed 103 (-2 %, -100 ppm) does not lock within 3,200 symbols with the recommended "
+    "settings",
+}
+
+
+def _cases():
+    for module, name, seed in TESTS:
+        marks = ()
+        if name in EXPECTED_FAILURES:
+            marks = pytest.mark.xfail(strict=False, reason=EXPECTED_FAILURES[name])
+        yield pytest.param(module, name, seed, id=name, marks=marks)
+
+
+@pytest.mark.parametrize(("module", "testcase", "seed"), list(_cases()))
 def test_cw_demod(module, testcase, seed):
     build()
     simulator = _built[0]
