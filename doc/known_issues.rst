@@ -8,23 +8,23 @@ reported as an expected failure, so it cannot fail CI, and it leaves this list w
 Failing tests
 -------------
 
-None at present.
+* ``dv/tb/top/test_top.py::test_cw_demod[lock_from_random_start]`` (expected failure). With the recommended
+  settings, seed 103 (-2 %, -100 ppm) does not lock within the 3,200 symbols of its frame, while seeds 102 and
+  104 lock at 1,033 and 679 symbols. The RTL output matches the model on all three seeds.
 
 Missed targets
 --------------
 
-* Lock within 3,000 symbols at Eb/N0 = 12 dB with 2 % carrier offset and 100 ppm. The top-level tests pass on
-  their seeds (``test_cw_demod[lock_from_random_start]`` for SOQPSK-MIL, worst 2,907 symbols, and
-  ``[tg_lock_from_random_start]`` for SOQPSK-TG), but in ``make acquisition`` the bit-exact model with the
-  settings of those tests locks in time on only 141 of 200 random starts of SOQPSK-MIL and 143 of 200 of
-  SOQPSK-TG (table in :doc:`verification`). Every failing start times out in PHASE_ACQ, because the
-  cross-product FLL leaves about 0.01 cycles per symbol of residual frequency (the SOQPSK data modulates its
-  discriminator), while the phase loop pulls in only about 0.005. The frequency aid of PHASE_ACQ
-  (:doc:`numerics`, "Synchronization loops") is built and bit-exact between RTL and model, and with the
-  acquisition settings ``AID_SETTINGS`` of ``cwmodel.fixed_settings`` the model locks 197 of 200 SOQPSK-MIL
-  starts and 174 of 200 SOQPSK-TG starts in time. The aid stays off in the settings the top-level tests use,
-  because with the aid settings one of the three seeds of ``test_cw_demod[lock_from_random_start]`` (seed 103)
-  does not lock within 3,200 symbols.
+* Lock within 3,000 symbols at Eb/N0 = 12 dB with 2 % carrier offset and 100 ppm. With the recommended
+  settings (aid on, :doc:`interface`) ``make acquisition`` finds a true lock in time on 187 of 200 starts of
+  SOQPSK-MIL (median 774, worst 2,884 symbols) and 162 of 200 of SOQPSK-TG (median 794, worst 2,820), table in
+  :doc:`verification`. The starts that miss either time out in PHASE_ACQ on three attempts (6 SOQPSK-MIL, 34
+  SOQPSK-TG) or reach a false lock (7 and 4). The timeouts come from the noise of the aid at the end of its
+  dwell, which is near the 0.5 % lock-in range of the phase loop, and for SOQPSK-TG also from the lock
+  threshold, which must sit above the metric of an unlocked channel (:doc:`numerics`, "Acquisition pull-in").
+  Meeting the target on every start needs a lock metric that is not biased by the trellis decision and an aid
+  with less self-noise, which is an architecture change. ``test_cw_demod[lock_from_random_start]`` fails on
+  seed 103 for the same reason (see "Failing tests").
 * Power of a disabled channel under 3 % and of an SOQPSK channel under 40 % of an ARTM channel. Not measured,
   because no ARTM channel runs yet and there is no ``make power`` target.
 * Line and branch coverage of 90 %. No ``make coverage`` target exists yet.
@@ -61,17 +61,25 @@ Weaknesses
   reacquisitions on a clean signal with the loops open, the new trellis followed the data one symbol late for
   its whole length. The floating-point detector does the same. With the loops closed the lock detector
   recovers after a lock loss.
-* The default ``lock_on_threshold`` of the test settings (0.72 of the decided correlation) is not reached
-  below about 10 dB, where the lock metric in tracking is 0.65 to 0.70, so at 9 dB the channel reacquires
-  every 1,400 symbols. ``make ber`` therefore runs the loops in tracking from the start.
-* When the trellis and the loops start on noisy symbols, the trellis can settle on a path one symbol late,
-  and the timing loop then pulls the symbol clock fast while the lock metric stays high. In the model this
-  spoiled about 1 frame in 204 at 9 dB with noise from the first symbol.
+* The lock metric ``M`` is biased by the trellis, which picks the path with the largest real part. With no
+  lock at all it averages 0.40 of the decided correlation for SOQPSK-MIL and 0.44 for SOQPSK-TG at 12 dB, with
+  peaks of 0.47 and 0.51, against 0.69 for a held lock at 9.1 and 9.4 dB. The SOQPSK-TG ``lock_on_threshold``
+  of 0.6 leaves about 0.1 on either side, and at 9.4 dB and 8 samples per symbol the hold run of
+  ``make acquisition ACQUISITION_FLAGS="--hold 100000"`` needed 5,489 symbols to lock.
+* False lock with a fast symbol clock. When TRACK begins with the carrier still off by more than the lock-in
+  range of the tracking phase loop, the phase slips, the phase error biases ``e_t`` and the timing integrator
+  runs the clock 400 to 2,600 ppm fast, always fast, while ``M`` stays between 0.3 and 0.5. A tracking gain of
+  0.02 instead of 0.01 cut these cases from 22 to 7 of 200 SOQPSK-MIL starts and from 19 to 4 of 200
+  SOQPSK-TG starts in ``make acquisition``. The timing integrator also keeps its wound-up value through a
+  reacquisition, because only ``I_phase`` is cleared on entering FREQ_ACQ. Detecting the state (a timing
+  integrator far beyond the 100 ppm of the source, say) would need a new sequencer rule. The trellis that
+  settles one symbol late on a noisy start at 9 dB while the timing loop pulls the clock fast, seen earlier
+  in 1 frame of 204, is likely the same state, but this was not shown.
 * ``ctrl_chan_drop_clear`` is decoded from APB without a register and fans out to every channel. It meets
   timing in the placed control unit with 74 ps to spare, which a full layout may not keep.
-* With the aid settings, ``test_cw_demod[channel_reset_and_off]`` saw the beat waiting on ``m_axis`` taken
-  one clock edge later than the test expects at the OFF step (the soft-reset step passed). The cause is not
-  known. The test passes with the default settings.
+* With the earlier aid settings, ``test_cw_demod[channel_reset_and_off]`` saw the beat waiting on ``m_axis``
+  taken one clock edge later than the test expects at the OFF step (the soft-reset step passed). The cause is
+  not known. The test passes with the recommended settings.
 * APPLY.BUSY stays high if the input stops before the first symbol of the new epoch leaves the survivor
   memory. A power-state change or a soft reset clears it.
 * The parity check bound to the ACS cannot see a parity flip, so it learns the flip bit from every symbol

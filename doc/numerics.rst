@@ -324,7 +324,7 @@ detector and the correction, and a loop gain ``Kp`` per sample of proportional s
 about ``90 degrees - Kp * D * 57.3 degrees`` for a small integrator gain. With ``L = 8`` symbols plus the
 matched-filter and trellis latency (about 3 symbols at the highest rate), the proportional gain must stay below
 about 0.05 per symbol for 45 degrees of margin. The gain registers reset to 0 (loops open), and software
-writes gains that keep ``Kp`` near 0.04 per symbol in acquisition and 0.01 in tracking, and ``phase_kf_acq``
+writes gains that keep ``Kp`` near 0.04 per symbol in acquisition and 0.02 in tracking, and ``phase_kf_acq``
 near 0.015 per symbol of frequency correction.
 
 The register values map to loop gains as follows, with ``g = mant * 2^(16 - shift)``:
@@ -453,6 +453,15 @@ cycle per symbol. The spread leaves a frequency jitter of about ``sigma * sqrt(k
 attempts still end with the phase loop slipping. A lower ``kf`` was no better in the model, because the aid
 then does not finish within its dwell.
 
+**Tracking gain.** TRACK starts as soon as the aid has ended and ``M`` is above the threshold, while the
+carrier may still be off by up to about 0.3 %. The tracking phase loop must hold that, so its lock-in range
+``Kp / 8`` must exceed it, which needs ``Kp = 0.02`` in tracking. With 0.01 (a lock-in range of 0.125 %) the
+phase slipped in the first hundred symbols of TRACK, the phase error biased ``e_t`` (see "Synchronization
+loops"), and the timing integrator ran the symbol clock 500 to 2,400 ppm fast. ``M`` stayed between 0.3 and
+0.5 in that state, so LOCKED was reached and often held. In ``make acquisition`` this false lock took 22 of
+200 SOQPSK-MIL starts and 19 of 200 SOQPSK-TG starts with a tracking gain of 0.01, and 7 and 4 with 0.02. The
+remaining cases are listed in :doc:`known_issues`.
+
 **Dwell budget.** One attempt takes ``freq_dwell + phase_dwell`` = 950 symbols. The earliest lock of an
 attempt comes ``freq_dwell + freq_aid_dwell + track_dwell + 1`` = 679 symbols after its start, because the
 lock detector waits for the aid and TRACK lasts 128 symbols. The three attempts that fit in 3,000 symbols
@@ -461,11 +470,11 @@ of margin, and the lock target is met with margin only by starts that lock on th
 
 **Lock metric.** The trellis picks the path whose decided correlation has the largest real part, so ``M`` is
 positive even with no lock at all. With the loops open at 12 dB it averages 0.40 of the nominal decided
-correlation for SOQPSK-MIL and 0.44 for SOQPSK-TG, with peaks of 0.47 and 0.51 over 800 symbols, whatever
-the carrier offset. In a held lock at the Eb/N0 of BER 1e-4 (9.1 and 9.4 dB) it averages 0.69 and 0.52.
-``lock_on_threshold`` must lie above the unlocked peaks, which for SOQPSK-TG leaves no value that also lets
-a channel at 9.4 dB lock. The metric of a
-held lock dips by up to 0.25 for a few hundred symbols at those Eb/N0, so ``lock_off_threshold`` sits at 0.3.
+correlation for SOQPSK-MIL and 0.44 for SOQPSK-TG, with peaks of 0.47 and 0.51 over 800 symbols, whatever the
+carrier offset. In a held lock at the Eb/N0 of BER 1e-4 (9.1 and 9.4 dB) it averages 0.69 in both modes, and
+its least value over 100,000 symbols was 0.60 and 0.64. ``lock_on_threshold`` (0.55 and 0.6) therefore sits
+above the unlocked peaks and below the held lock, with little room on either side for SOQPSK-TG, and
+``lock_off_threshold`` (0.3) sits well below the held lock.
 
 Survivor memory and traceback
 -----------------------------

@@ -168,42 +168,70 @@ The top-level lock tests run only a few starts, so the lock rate is measured in 
 ``make acquisition`` (``cwmodel.acquisition``). Each mode gets 200 starts at Eb/N0 = 12 dB, half at 4 and half
 at 8 samples per symbol, with random carrier phase and timing, a carrier offset drawn uniformly within +-2 % of
 the symbol rate and a rate error of +100 or -100 ppm. The first four starts take +2 % and -2 % at both rates. A
-start counts when the sequencer reaches LOCKED within 3,000 symbols, and its lock time is the first symbol in
-LOCKED. A mode joins the sweep with one entry in ``cwmodel.acquisition.MODES`` once the channel model runs it.
-With 2 processes (``JOBS``) a mode takes 3 to 10 minutes.
+start counts when the sequencer reaches LOCKED within 3,000 symbols and the lock is a true one: the channel
+stays in LOCKED for the next 1,000 symbols, and at the end of them the NCO frequency is within 0.1 % of the
+symbol rate of the carrier offset and the timing integrator within 300 ppm of the rate error. A declared lock
+that fails this check is reported as a false lock. Its lock time is the first symbol in LOCKED. A mode joins
+the sweep with one entry in ``cwmodel.acquisition.MODES`` once the channel model runs it. With 2 processes
+(``JOBS``) a mode takes 4 to 5 minutes.
 
-The figures below are from one run of ``make acquisition``, with times in symbols over the starts that lock in
-time. The first two rows use the settings of the top-level tests.
+The figures below are from ``make acquisition``, with times in symbols over the starts that lock in time. The
+recommended settings (:doc:`interface`) are those of the top-level tests. The rows of the earlier settings were
+measured before the true-lock check existed and count every declared lock, so they overstate those settings.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 16 30 14 14
+   :widths: 26 16 30 14 14
 
    * - settings
      - mode
      - locked within 3,000 symbols (4 and 8 samples per symbol)
      - median
      - worst
-   * - ``soqpsk_config``
+   * - earlier test settings (no aid), declared locks
      - SOQPSK-MIL
      - 141 of 200 (73 and 68)
      - 1,267
      - 2,916
-   * - ``soqpsk_config``
+   * - earlier test settings (no aid), declared locks
      - SOQPSK-TG
      - 143 of 200 (77 and 66)
      - 1,326
      - 2,918
-   * - ``AID_SETTINGS``
+   * - earlier aid settings, declared locks
      - SOQPSK-MIL
      - 197 of 200 (99 and 98)
      - 851
      - 2,947
-   * - ``AID_SETTINGS``
+   * - earlier aid settings, declared locks
      - SOQPSK-TG
      - 174 of 200 (90 and 84)
      - 881
      - 2,901
+   * - recommended, true locks (declared)
+     - SOQPSK-MIL
+     - 187 of 200 (93 and 94), declared 194
+     - 774
+     - 2,884
+   * - recommended, true locks (declared)
+     - SOQPSK-TG
+     - 162 of 200 (83 and 79), declared 166
+     - 794
+     - 2,820
+
+``make acquisition ACQUISITION_FLAGS="--hold 100000"`` runs one start per mode and rate (1.3 % offset,
++100 ppm) for 100,000 symbols at the Eb/N0 of BER 1e-4 (9.1 dB for SOQPSK-MIL and 9.4 dB for SOQPSK-TG) and
+reports the first lock, the lock losses and the lock metric in LOCKED.
+
+=========== ================= ========= ============== ================ ===================
+mode        samples/symbol    Eb/N0     first lock     lock losses      M in LOCKED, mean
+                                                                        and least
+=========== ================= ========= ============== ================ ===================
+SOQPSK-MIL  4                 9.1 dB    679            0 in 100,000     0.69, 0.60
+SOQPSK-MIL  8                 9.1 dB    679            0 in 100,000     0.70, 0.60
+SOQPSK-TG   4                 9.4 dB    940            0 in 100,000     0.69, 0.64
+SOQPSK-TG   8                 9.4 dB    5,489          0 in 100,000     0.69, 0.64
+=========== ================= ========= ============== ================ ===================
 
 Cases still to be written
 -------------------------

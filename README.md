@@ -67,8 +67,8 @@ Every figure names the make target that measured it. Targets are the customer's,
 |---|---|---|---|
 | RTL against the bit-exact model, SOQPSK-MIL, loops closed, random input gaps and output stalls | bit-identical over 4,000 symbols | 3,968 of 3,968 bits identical, with reliability and both flags | `make test` (`test_cw_demod[bit_identical_4000_symbols]`) |
 | The same for SOQPSK-TG | bit-identical over 4,000 symbols | 3,977 bits identical, with reliability and both flags | `make test` (`test_cw_demod[tg_bit_identical_4000_symbols]`) |
-| Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm | within 3,000 symbols | SOQPSK-MIL 2,907 symbols worst over the test's three seeds, SOQPSK-TG 2,564 symbols worst over three | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
-| The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols | SOQPSK-MIL 141 of 200 and SOQPSK-TG 143 of 200, with the frequency aid on 197 and 174 of 200 | `make acquisition` |
+| Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm | within 3,000 symbols | SOQPSK-MIL 1,033 and 679 symbols on two of the test's three seeds, no lock within 3,200 on the third (expected failure), SOQPSK-TG passes on its three seeds | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
+| The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols | true locks with the recommended settings: SOQPSK-MIL 187 of 200, SOQPSK-TG 162 of 200 | `make acquisition` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.05 dB (9.03 and 9.08 dB, about 1.0e6 bits a point) | `make ber` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.03 dB (9.36 and 9.39 dB) | `make ber` |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7 and ARTM CPM (detector models, no RTL yet) | within 0.25 dB | -0.003 dB and -0.001 dB (4.0e6 and 3.0e6 bits a point) | `make ber` (its detector-level PCM/FM and ARTM runs) |
