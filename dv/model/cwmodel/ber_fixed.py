@@ -92,14 +92,14 @@ class Tally:
 def channel_config(mode, samples_per_symbol, adc_peak=ADC_PEAK):
     """soqpsk_config with the sequencer taken straight to LOCKED and the FLL frozen.
 
-    With one-symbol dwells and zero thresholds the sequencer is in LOCKED from symbol 3 on, so the loops run
-    with their tracking gains. We skip acquisition because at 9 dB the lock metric settles near 0.68 of the
-    decided correlation, below the configured lock_on_threshold of 0.72, and the channel would reacquire every
-    1400 symbols. A zero lock_off_threshold also keeps the still empty lock filters from declaring a loss.
-    The FLL would pick up part of the modulation in the few samples it runs, so it is frozen.
+    With one-symbol dwells, no frequency aid and zero thresholds the sequencer is in LOCKED from symbol 3 on, so
+    the loops run with their tracking gains and every frame measures the detector rather than acquisition. A
+    zero lock_off_threshold also keeps the still empty lock filters from declaring a loss. The FLL would pick
+    up part of the modulation in the few samples it runs, so it is frozen.
     """
     config = fixed_settings.soqpsk_config(MODE_CODES[mode], samples_per_symbol, adc_peak=adc_peak)
-    return config.copy(freq_dwell=1, lock_on_threshold=0, lock_off_threshold=0, track_dwell=1, fll_shift=31)
+    return config.copy(freq_dwell=1, freq_aid_dwell=0, lock_on_threshold=0, lock_off_threshold=0, track_dwell=1,
+                       fll_shift=31)
 
 
 @lru_cache(maxsize=None)

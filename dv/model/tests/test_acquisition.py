@@ -10,10 +10,10 @@ def test_starts_cover_the_offset_extremes_at_both_rates():
     assert acquisition.draw_start(7, seed=1) == starts[7]
 
 
-def test_a_clean_start_locks_and_stops_there():
+def test_a_clean_start_locks_and_holds():
     start = acquisition.draw_start(5, seed=2)
-    outcome = acquisition.run_start((waveforms.SOQPSK_MIL, 5, 2, 30.0, False, 1500))
+    outcome = acquisition.run_start((waveforms.SOQPSK_MIL, 5, 2, 30.0, 1500))
     assert outcome.start == start
-    assert outcome.lock_symbol is not None and outcome.lock_symbol <= 1500
+    assert outcome.lock_symbol is not None and outcome.lock_symbol <= 1500 and outcome.true_lock
     figures = acquisition.summary([outcome], target=1500)
     assert figures["locked"] == 1 and figures["worst"] == outcome.lock_symbol
