@@ -176,8 +176,11 @@ the sweep with one entry in ``cwmodel.acquisition.MODES`` once the channel model
 (``JOBS``) a mode takes 4 to 5 minutes.
 
 The figures below are from ``make acquisition``, with times in symbols over the starts that lock in time. The
-recommended settings (:doc:`interface`) are those of the top-level tests. The rows of the earlier settings were
-measured before the true-lock check existed and count every declared lock, so they overstate those settings.
+recommended settings (:doc:`interface`) are those of the top-level tests. The first four rows were measured
+before the true-lock check existed and count every declared lock, so they overstate those settings. The rows
+marked "rerun" were measured by the same code as ``make acquisition`` (``cwmodel.acquisition``) with the earlier
+test settings put back into ``cwmodel.fixed_settings``. Their starts see a different noise draw, because the
+received signal is now 1,000 symbols longer.
 
 .. list-table::
    :header-rows: 1
@@ -208,6 +211,16 @@ measured before the true-lock check existed and count every declared lock, so th
      - 174 of 200 (90 and 84)
      - 881
      - 2,901
+   * - earlier test settings, rerun, true locks (declared)
+     - SOQPSK-MIL
+     - 126 of 200 (70 and 56), declared 131
+     - 1,238
+     - 2,904
+   * - earlier test settings, rerun, true locks (declared)
+     - SOQPSK-TG
+     - 128 of 200 (72 and 56), declared 131
+     - 1,358
+     - 2,920
    * - recommended, true locks (declared)
      - SOQPSK-MIL
      - 187 of 200 (93 and 94), declared 194
