@@ -203,8 +203,6 @@ acquisition:
 	@test -x $(PYTHON) || { echo "acquisition: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.acquisition $(ACQUISITION_FLAGS) --processes $(JOBS) \
 	  --mode soqpsk_mil soqpsk_tg
-	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.acquisition $(ACQUISITION_FLAGS) --processes $(JOBS) \
-	  --mode soqpsk_mil soqpsk_tg --frequency-aid
 
 # ARTM lock time and BER after lock over random starts of the bit-exact channel, outside CI (about 10 minutes
 # on 2 processes)

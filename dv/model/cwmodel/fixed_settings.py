@@ -38,18 +38,13 @@ PHASE_DAMPING_ACQ = 0.5
 DAMPING_TRK = 1 / math.sqrt(2)
 FLL_GAIN = 1 / 1024
 
-# The frequency aid is off in these settings, which the top-level tests use. AID_SETTINGS below turns it on:
-# the FLL leaves a residual of up to 2% of the symbol rate after its dwell, well outside the pull-in range of
-# the phase loop alone, and the aid removes it during the first FREQ_AID_DWELL symbols of PHASE_ACQ. The lock
-# detector waits for the aid to end because the aid leaves a frequency jitter that only the phase loop
-# integrator settles.
-FREQ_AID_GAIN = 0.0
-FREQ_AID_DWELL = 0
-
 # The timing integrator stays off during acquisition, because it winds up on the unreliable decisions of a
 # rotating phase and the tracking gains then take a thousand symbols to unwind it.
 TIMING_KI_ACQ = 0.0
 
+# Defaults that other modes start from. SOQPSK uses the settings below.
+FREQ_AID_GAIN = 0.0
+FREQ_AID_DWELL = 0
 FREQ_DWELL = 600
 PHASE_DWELL = 800
 TRACK_DWELL = 128
@@ -57,10 +52,14 @@ LOCK_SHIFT = 7
 LOCK_ON = 0.72
 LOCK_OFF = 0.4
 
-# Acquisition with the frequency aid, which the model study found to lock 96 % of random starts within
-# 3,000 symbols at 12 dB against 71 % without it
-AID_SETTINGS = dict(FREQ_AID_GAIN=0.015, FREQ_AID_DWELL=250, FREQ_DWELL=300, PHASE_DWELL=650, LOCK_ON=0.6,
-                    PHASE_KP_TRK=0.01)
+# SOQPSK acquisition
+SOQPSK_ACQUISITION = dict(FREQ_AID_GAIN=0.015, FREQ_AID_DWELL=250, FREQ_DWELL=300, PHASE_DWELL=650,
+                          PHASE_KP_TRK=0.02, LOCK_OFF=0.3)
+SOQPSK_BY_MODE = {
+    MODE_SOQPSK_MIL: dict(LOCK_ON=0.55),
+    MODE_SOQPSK_TG: dict(LOCK_ON=0.6),
+}
+SOQPSK_BY_RATE = {}
 TRACEBACK_DEPTH = 32
 
 
@@ -209,15 +208,20 @@ def counter_registers(samples_per_symbol):
     return step, reciprocal
 
 
-def soqpsk_config(mode=MODE_SOQPSK_MIL, samples_per_symbol=4, adc_peak=ADC_PEAK, frequency_aid=False,
-                  **overrides):
+def soqpsk_acquisition(mode, samples_per_symbol):
+    """Loop targets, dwells and thresholds of SOQPSK acquisition for one mode and rate."""
+    targets = dict(SOQPSK_ACQUISITION)
+    targets.update(SOQPSK_BY_MODE[mode])
+    targets.update(SOQPSK_BY_RATE.get((mode, samples_per_symbol), {}))
+    return targets
+
+
+def soqpsk_config(mode=MODE_SOQPSK_MIL, samples_per_symbol=4, adc_peak=ADC_PEAK, acquisition=None, **overrides):
     """Register values for an SOQPSK channel with both loops closed."""
     scales = detector_scales(mode)
-    acquisition = {name: globals()[name] for name in AID_SETTINGS}
-    if frequency_aid:
-        acquisition.update(AID_SETTINGS)
-    values = loop_registers(scales["correlation"], scales["timing_slope"], samples_per_symbol, adc_peak,
-                            acquisition)
+    targets = soqpsk_acquisition(mode, samples_per_symbol)
+    targets.update(acquisition or {})
+    values = loop_registers(scales["correlation"], scales["timing_slope"], samples_per_symbol, adc_peak, targets)
     values.update(
         mode=mode,
         tap_count=tap_counts(mode),
@@ -233,9 +237,11 @@ def loop_registers(correlation, slope, samples_per_symbol, adc_peak, acquisition
     `correlation` and whose e_t grows by `slope` per symbol of late sampling."""
     sps = samples_per_symbol
     step, reciprocal = counter_registers(sps)
-    targets = dict(PHASE_KP_ACQ=PHASE_KP_ACQ, TIMING_KP_ACQ=TIMING_KP_ACQ, TIMING_KP_TRK=TIMING_KP_TRK,
-                   PHASE_DAMPING_ACQ=PHASE_DAMPING_ACQ, TIMING_KI_ACQ=TIMING_KI_ACQ, TRACK_DWELL=TRACK_DWELL,
-                   LOCK_SHIFT=LOCK_SHIFT, LOCK_OFF=LOCK_OFF, FLL_GAIN=FLL_GAIN)
+    targets = dict(PHASE_KP_ACQ=PHASE_KP_ACQ, PHASE_KP_TRK=PHASE_KP_TRK, TIMING_KP_ACQ=TIMING_KP_ACQ,
+                   TIMING_KP_TRK=TIMING_KP_TRK, PHASE_DAMPING_ACQ=PHASE_DAMPING_ACQ, TIMING_KI_ACQ=TIMING_KI_ACQ,
+                   FREQ_AID_GAIN=FREQ_AID_GAIN, FREQ_AID_DWELL=FREQ_AID_DWELL, FREQ_DWELL=FREQ_DWELL,
+                   PHASE_DWELL=PHASE_DWELL, TRACK_DWELL=TRACK_DWELL, LOCK_SHIFT=LOCK_SHIFT, LOCK_ON=LOCK_ON,
+                   LOCK_OFF=LOCK_OFF, FLL_GAIN=FLL_GAIN)
     targets.update(acquisition)
     acquisition = targets
 
@@ -564,8 +570,7 @@ def pcmfm_config(index=waveforms.PCM_FM_NOMINAL_INDEX, samples_per_symbol=4, sho
     if short is None:
         short = samples_per_symbol <= 4
     scales = pcmfm_scales(index, short)
-    targets = {name: globals()[name] for name in AID_SETTINGS}
-    targets.update(PCMFM_ACQUISITION)
+    targets = dict(PCMFM_ACQUISITION)
     if acquisition:
         targets.update(acquisition)
     filters = pcmfm_filters(short)
