@@ -185,10 +185,14 @@ formal:
 # BER of the bit-exact models against the float detectors, outside CI (the SOQPSK channel runs take about
 # 17 minutes on 3 processes, the PCM/FM channel run about 45 minutes on 2)
 BER_FLAGS ?= --bits 1000000
+# The SOQPSK channel also runs from acquisition with the recommended settings, counting after 5,000 symbols
+BER_ACQUIRE_FLAGS ?= --frame-symbols 10000 --settle 5000
 
 ber:
 	@test -x $(PYTHON) || { echo "ber: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode soqpsk_mil soqpsk_tg
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) $(BER_ACQUIRE_FLAGS) \
+	  --mode soqpsk_mil soqpsk_tg --acquire
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode soqpsk_mil --sps 5.3 \
 	  --ebn0 9.0 --float-ebn0 8.5 8.75 9.25
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode pcm_fm --processes 2 \

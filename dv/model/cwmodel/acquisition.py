@@ -142,7 +142,7 @@ def measure(mode, starts, seed, ebn0_db, processes, target=LOCK_TARGET):
 
 
 # Eb/N0 of BER 1e-4 in the bit-exact model, where a lock must hold
-HOLD_EBN0 = {waveforms.SOQPSK_MIL: 9.1, waveforms.SOQPSK_TG: 9.4}
+HOLD_EBN0 = {waveforms.SOQPSK_MIL: 9.0, waveforms.SOQPSK_TG: 9.4}
 HOLD_START = Start(0, 4, 0.013, RATE_ERROR_PPM, 1.1, 0.37)
 
 
@@ -164,22 +164,25 @@ def run_hold(job):
         model.feed(words[first : first + chunk])
         states += model.trace.states
         metric += model.trace.lock_metric
+        frequency_error = model.trace.nco_frequency[-1] / 2**32 * samples_per_symbol - start.frequency_offset
+        rate_ppm = model.trace.events[-1].timing_integrator / config.counter_step * 1e6
         model.trace = fixed_channel.Trace()
     states = np.array(states)
     locked = np.flatnonzero(states == fixed_common.SEQ_LOCKED)
     if locked.size == 0:
-        return mode, samples_per_symbol, None, model.sequencer.lock_losses, None, None
+        return mode, samples_per_symbol, None, model.sequencer.lock_losses, None, None, None, None
     held = np.array(metric)[locked[0]:][states[locked[0]:] == fixed_common.SEQ_LOCKED] / scale
     return (mode, samples_per_symbol, int(locked[0]), model.sequencer.lock_losses, float(held.mean()),
-            float(held.min()))
+            float(held.min()), frequency_error, rate_ppm)
 
 
 def hold(modes, num_symbols, seed, processes):
     jobs = [(mode, sps, num_symbols, seed) for mode in modes for sps in SAMPLES_PER_SYMBOL]
     with multiprocessing.Pool(processes) as pool:
         results = pool.map(run_hold, jobs, chunksize=1)
-    for mode, sps, first, losses, mean, low in results:
-        metric = "" if first is None else f", lock metric mean {mean:.2f} and least {low:.2f} of |C|"
+    for mode, sps, first, losses, mean, low, frequency_error, rate_ppm in results:
+        metric = "" if first is None else (f", lock metric mean {mean:.2f} and least {low:.2f} of |C|, at the end "
+                                           f"frequency error {frequency_error:+.5f}, rate {rate_ppm:+.0f} ppm")
         print(f"{mode:12s} {sps} samples/symbol at {HOLD_EBN0[mode]} dB: first lock {first}, "
               f"{losses} lock losses in {num_symbols} symbols{metric}", flush=True)
 

@@ -97,8 +97,9 @@ class Tally:
 
 
 @lru_cache(maxsize=None)
-def channel_config(mode, samples_per_symbol, adc_peak=ADC_PEAK):
-    """soqpsk_config with the sequencer taken straight to LOCKED and the FLL frozen.
+def channel_config(mode, samples_per_symbol, adc_peak=ADC_PEAK, acquire=False):
+    """soqpsk_config with the sequencer taken straight to LOCKED and the FLL frozen, or with acquire the
+    recommended settings unchanged, so the channel starts in FREQ_ACQ and acquires on its own.
 
     With one-symbol dwells, no frequency aid and zero thresholds the sequencer is in LOCKED from symbol 3 on, so
     the loops run with their tracking gains and every frame measures the detector rather than acquisition. A
@@ -106,6 +107,8 @@ def channel_config(mode, samples_per_symbol, adc_peak=ADC_PEAK):
     up part of the modulation in the few samples it runs, so it is frozen.
     """
     config = fixed_settings.soqpsk_config(MODE_CODES[mode], samples_per_symbol, adc_peak=adc_peak)
+    if acquire:
+        return config
     return config.copy(freq_dwell=1, freq_aid_dwell=0, lock_on_threshold=0, lock_off_threshold=0, track_dwell=1,
                        fll_shift=31)
 
@@ -183,7 +186,7 @@ def run_frame(point, frame, layout=FrameLayout(), seed=1, adc_peak=ADC_PEAK):
             short = config.tap_count[0] < fixed_settings.PCMFM_FULL_WINDOWS[0]
             image = fixed_settings.pcmfm_coefficient_image(short)
         else:
-            config = channel_config(point.mode, point.samples_per_symbol, adc_peak)
+            config = channel_config(point.mode, point.samples_per_symbol, adc_peak, point.acquire)
             image = fixed_settings.coefficient_image()
         result = fixed_channel.run_channel(samples, config, image, trace=False)
         delay = BIT_DELAY.get(point.mode, 0)
@@ -315,7 +318,7 @@ def main(argv=None):
                         help="PCM/FM modulation index of the signal")
     parser.add_argument("--table-index", type=float, help="PCM/FM index of the tables (default --index)")
     parser.add_argument("--acquire", action="store_true",
-                        help="PCM/FM: acquire with the normal sequencer settings instead of starting in LOCKED")
+                        help="acquire with the recommended sequencer settings instead of starting in LOCKED")
     args = parser.parse_args(argv)
     table_index = args.index if args.table_index is None else args.table_index
     extra = dict(index=args.index, table_index=table_index, acquire=args.acquire)

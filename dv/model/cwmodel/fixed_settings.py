@@ -52,14 +52,22 @@ LOCK_SHIFT = 7
 LOCK_ON = 0.72
 LOCK_OFF = 0.4
 
-# SOQPSK acquisition
-SOQPSK_ACQUISITION = dict(FREQ_AID_GAIN=0.015, FREQ_AID_DWELL=250, FREQ_DWELL=300, PHASE_DWELL=650,
-                          PHASE_KP_TRK=0.02, LOCK_OFF=0.3)
+# SOQPSK acquisition. The FLL wanders by about 1% of the symbol rate on SOQPSK data, so the frequency aid of
+# PHASE_ACQ does most of the pull-in, and the tracking phase loop runs at 0.02 to hold the few tenths of a
+# percent that the aid leaves. LOCK_OFF sits well above the 0.3 a held lock would need, so that a lock whose
+# phase slips and whose symbol clock runs fast (M between 0.3 and 0.55) drops back to FREQ_ACQ, while a held
+# lock near BER 1e-4 stays above 0.6. At 8 samples per symbol the FLL gain per sample is halved to keep its
+# time constant at 256 symbols.
+SOQPSK_ACQUISITION = dict(FREQ_AID_GAIN=0.015, FREQ_AID_DWELL=300, FREQ_DWELL=300, PHASE_DWELL=700,
+                          PHASE_KP_TRK=0.02)
 SOQPSK_BY_MODE = {
-    MODE_SOQPSK_MIL: dict(LOCK_ON=0.55),
-    MODE_SOQPSK_TG: dict(LOCK_ON=0.6),
+    MODE_SOQPSK_MIL: dict(LOCK_ON=0.55, LOCK_OFF=0.45),
+    MODE_SOQPSK_TG: dict(LOCK_ON=0.6, LOCK_OFF=0.5),
 }
-SOQPSK_BY_RATE = {}
+SOQPSK_BY_RATE = {
+    (MODE_SOQPSK_MIL, 8): dict(FLL_GAIN=1 / 2048),
+    (MODE_SOQPSK_TG, 8): dict(FLL_GAIN=1 / 2048),
+}
 TRACEBACK_DEPTH = 32
 
 
