@@ -275,19 +275,20 @@ Recommended acquisition settings
 
 The table gives the acquisition and loop registers that we recommend for SOQPSK with the standard taps and
 the AGC reference of 2^19, as MANT, SHIFT for the gain registers. ``cwmodel.fixed_settings.soqpsk_config``
-produces exactly these values, and the top-level tests use them. The gains are the loop targets of
+produces exactly these values, and the top-level SOQPSK tests use them. The gains are the loop targets of
 :doc:`numerics` ("Synchronization loops"), so the integrator shifts grow by one at 8 samples per symbol,
-because the integrator is added once per sample. The thresholds are fractions of the decided correlation of
-each mode (0.55 and 0.3 of 11,586 for SOQPSK-MIL, 0.6 and 0.3 of 22,241 for SOQPSK-TG), and the reasons for
-the dwells and thresholds are in :doc:`numerics` ("Acquisition pull-in").
+because the integrator is added once per sample. FLL_SHIFT also grows by one at 8 samples per symbol, which
+keeps the FLL time constant at 256 symbols. The thresholds are fractions of the decided correlation of each
+mode (0.55 and 0.45 of 11,586 for SOQPSK-MIL, 0.6 and 0.5 of 22,241 for SOQPSK-TG). The reasons for the dwells
+and thresholds are in :doc:`numerics` ("Acquisition pull-in").
 
 ===================== ============= ============= ============= =============
 register              MIL, 4 sps    MIL, 8 sps    TG, 4 sps     TG, 8 sps
 ===================== ============= ============= ============= =============
-FLL_SHIFT             16            16            16            16
+FLL_SHIFT             16            17            16            17
 FREQ_DWELL            300           300           300           300
-FREQ_AID_DWELL        250           250           250           250
-PHASE_DWELL           650           650           650           650
+FREQ_AID_DWELL        300           300           300           300
+PHASE_DWELL           700           700           700           700
 TRACK_DWELL           128           128           128           128
 PHASE_KP_ACQ          148, 12       148, 12       154, 13       154, 13
 PHASE_KI_ACQ          189, 19       189, 20       197, 20       197, 21
@@ -300,7 +301,7 @@ TIMING_KP_TRK         147, 10       147, 10       228, 11       228, 11
 TIMING_KI_TRK         188, 21       188, 22       146, 21       146, 22
 LOCK_CTRL.LOCK_SHIFT  7             7             7             7
 LOCK_ON_THRESHOLD     6372          6372          13345         13345
-LOCK_OFF_THRESHOLD    3476          3476          6672          6672
+LOCK_OFF_THRESHOLD    5214          5214          11121         11121
 ===================== ============= ============= ============= =============
 
 Channel control and status

@@ -27,26 +27,15 @@ Failing tests
 Missed targets
 --------------
 
-* Lock within 3,000 symbols at Eb/N0 = 12 dB with 2 % carrier offset and 100 ppm. The top-level tests pass on
-  their seeds (``test_cw_demod[lock_from_random_start]`` for SOQPSK-MIL, worst 2,907 symbols, and
-  ``[tg_lock_from_random_start]`` for SOQPSK-TG), but in ``make acquisition`` the bit-exact model with the
-  settings of those tests locks in time on only 141 of 200 random starts of SOQPSK-MIL and 143 of 200 of
-  SOQPSK-TG (table in :doc:`verification`). Every failing start times out in PHASE_ACQ, because the
-  cross-product FLL leaves about 0.01 cycles per symbol of residual frequency (the SOQPSK data modulates its
-  discriminator), while the phase loop pulls in only about 0.005. The frequency aid of PHASE_ACQ
-  (:doc:`numerics`, "Synchronization loops") is built and bit-exact between RTL and model, and with the
-  acquisition settings ``AID_SETTINGS`` of ``cwmodel.fixed_settings`` the model locks 197 of 200 SOQPSK-MIL
-  starts and 174 of 200 SOQPSK-TG starts in time. The aid stays off in the settings the top-level tests use,
-  because with the aid settings one of the three seeds of ``test_cw_demod[lock_from_random_start]`` (seed 103)
-  does not lock within 3,200 symbols.
-  Probes of the model with scripts that are not part of the project found four causes: the FLL estimate on
-  SOQPSK data wanders by about 0.8 % of the symbol rate at 4 samples per symbol and 1.1 % at 8, the phase loop
-  pulls in only about 0.5 %, the frequency aid's wrong decisions leave about 0.3 % to 0.5 % of jitter, and the
-  lock metric of an unlocked channel peaks near 0.5 of the decided correlation because the trellis always picks
-  the path with the largest real part. Settings with the aid on, a tracking phase gain of 0.02 and lock-on
-  thresholds of 0.55 and 0.6 raised the starts that hold a true lock to about 187 of 200 (SOQPSK-MIL) and 162 of
-  200 (SOQPSK-TG) in the model, but seed 103 of ``test_cw_demod[lock_from_random_start]`` then no longer locks
-  within 3,200 symbols, so those settings are not in this release.
+* Lock within 3,000 symbols at Eb/N0 = 12 dB with 2 % carrier offset and 100 ppm, in every start. The
+  top-level tests pass on their seeds with the recommended settings (:doc:`interface`), but in
+  ``make acquisition`` the bit-exact model finds a true lock in time on 195 of 200 random starts of
+  SOQPSK-MIL and 168 of 200 of SOQPSK-TG (table in :doc:`verification`). The misses of SOQPSK-TG mostly
+  time out in PHASE_ACQ on three attempts, because its frequency aid depends on the trellis decisions and can
+  settle 1 % to 2 % away from the carrier, and a few end in the false lock with a fast symbol clock described
+  under "Weaknesses". Settings alone did not do better (:doc:`numerics`, "Acquisition pull-in"). A frequency
+  discriminator that does not use the decisions, such as the fourth-power stage outlined there, is an
+  architecture change that has not been built or measured.
 * ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm. The sequencer of the
   bit-exact model reaches LOCKED in every start, but mostly on a false lock. Over 50 random starts at 8 samples
   per symbol (``make lock-artm``, the settings of ``fixed_settings.artm_config``) all 50 reached LOCKED by symbol
@@ -119,12 +108,28 @@ Weaknesses
   reacquisitions on a clean signal with the loops open, the new trellis followed the data one symbol late for
   its whole length. The floating-point detector does the same. With the loops closed the lock detector
   recovers after a lock loss.
-* The default ``lock_on_threshold`` of the test settings (0.72 of the decided correlation) is not reached
-  below about 10 dB, where the lock metric in tracking is 0.65 to 0.70, so at 9 dB the channel reacquires
-  every 1,400 symbols. ``make ber`` therefore runs the loops in tracking from the start.
+* The lock metric ``M`` is biased by the trellis, which picks the path with the largest real part. With no
+  lock at all it averages 0.40 of the decided correlation for SOQPSK-MIL and 0.44 for SOQPSK-TG at 12 dB, with
+  peaks of 0.47 and 0.51, against about 0.69 for a held lock at the Eb/N0 of BER 1e-4. The SOQPSK-TG
+  ``lock_on_threshold`` of 0.6 and ``lock_off_threshold`` of 0.5 leave about 0.1 on either side.
+* False lock with a fast symbol clock. When TRACK begins with the carrier still off by more than the lock-in
+  range of the tracking phase loop, the phase slips, the phase error biases ``e_t`` and the timing integrator
+  runs the clock 300 to 2,600 ppm fast, always fast, while ``M`` stays between 0.3 and 0.5 (a little higher
+  for SOQPSK-TG). The lock-off thresholds of the recommended settings (0.45 and 0.5) send most of these back
+  to FREQ_ACQ, but some SOQPSK-TG starts in ``make acquisition`` still hold such a lock for the 1,000 symbols
+  of its check. The timing integrator also keeps its wound-up value through a reacquisition, because only
+  ``I_phase`` is cleared on entering FREQ_ACQ. Detecting the state directly (a timing integrator far beyond
+  the 100 ppm of the source, say) would need a new sequencer rule.
+* The SOQPSK-TG frequency aid can settle away from the carrier. In one traced start of ``make acquisition``
+  (start 52, 4 samples per symbol, +0.09 %) it took the carrier error from 0.25 % to 2.2 % during PHASE_ACQ and
+  held it there, and in another (start 25, 8 samples per symbol) to -2.1 %. The trellis explains part of the
+  offset with wrong decisions, so the decided correlation does not turn with the carrier. One SOQPSK-TG start
+  even declared a lock with the carrier 2.15 % off. A timing gain of 0.005 in acquisition removed the effect
+  in four traced starts but lost more starts than it saved over 100.
 * When the trellis and the loops start on noisy symbols, the trellis can settle on a path one symbol late,
   and the timing loop then pulls the symbol clock fast while the lock metric stays high. In the model this
-  spoiled about 1 frame in 204 at 9 dB with noise from the first symbol.
+  spoiled about 1 frame in 204 at 9 dB with noise from the first symbol. It is likely the fast-clock false
+  lock above, but the cause was not traced.
 * The ARTM lock metric does not see the wrong parity. With the parities swapped the trellis still finds a path
   whose decided correlation is as large, and ``M`` averages about 9,000 with either parity (0.56 of the
   decided correlation), while the bits are wrong at a rate of 0.19. A start on the wrong parity therefore goes

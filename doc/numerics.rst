@@ -423,17 +423,23 @@ This section explains how far each stage pulls the carrier in and how the dwells
 that the lock target allows, for SOQPSK at 4 and 8 samples per symbol. The register values are in
 :doc:`interface` ("Recommended acquisition settings"), and the measured lock times in :doc:`verification`.
 
-**FLL residual.** The FLL is a first-order loop with a gain of ``2^-10`` per sample (``fll_shift`` 16 at the
-AGC reference), so its time constant is 1,024 samples, or ``T = 256`` symbols at 4 samples per symbol and 128
-at 8. Its register settles on an exponentially weighted mean of the instantaneous frequency of the received
-signal, and for SOQPSK that frequency carries the data. The phase moves by a quarter turn per symbol for
+**FLL residual.** The FLL is a first-order loop. With a gain of ``2^-10`` per sample (``fll_shift`` 16 at the
+AGC reference) its time constant is 1,024 samples, or ``T = 256`` symbols at 4 samples per symbol. Its
+register settles on an exponentially weighted mean of the instantaneous frequency of the received signal,
+and for SOQPSK that frequency carries the data. The phase moves by a quarter turn per symbol for
 ``alpha = +-1`` and stays put for ``alpha = 0``, each half of the time, so the per-symbol phase step has a
 variance of 1/32 cycle squared and the unwrapped phase is a random walk. The mean over ``T`` symbols has a
-standard deviation of about ``sqrt(1/(64 T))`` cycles per symbol, which is 0.8 % of the symbol rate at 4
-samples per symbol and 1.1 % at 8. The FLL therefore leaves a residual of that size whatever the start, and
-it only helps at the edges of the +-2 % range (in the 300 symbols of FREQ_ACQ an offset shrinks by a factor
-of 0.31 at 4 samples per symbol and 0.1 at 8). A smaller gain does not fit in the dwell, because the residual
-falls only with the square root of the time constant.
+standard deviation of about ``sqrt(1/(64 T))`` cycles per symbol, which is 0.8 % of the symbol rate for
+``T = 256``. The FLL therefore leaves a residual of that size whatever the start, and it only helps at the
+edges of the +-2 % range (in the 300 symbols of FREQ_ACQ an offset shrinks by a factor of 0.31). At 8 samples
+per symbol we use ``fll_shift`` 17, which keeps ``T`` at 256 symbols. With ``fll_shift`` 16 it would be 128
+symbols and the wander 1.1 %. We have seen the FLL take a start with 0.07 % of offset out to 1.6 % within its
+dwell. A smaller gain does not fit in the dwell, because the residual falls only with the square root of the
+time constant.
+
+A wide FLL followed by a narrow one would help, but ``fll_shift`` belongs to the configuration epoch and does
+not change with the sequencer state, so the RTL cannot switch it between FREQ_ACQ and a later state on its
+own.
 
 **Phase-loop pull-in.** The trellis absorbs every quarter turn of the carrier, so the phase detector ``C_q``
 is periodic in 90 degrees and saturates near +-45 degrees. The proportional path then corrects at most
@@ -444,38 +450,58 @@ more than about 0.6 %. Pull-in through the integrator beyond that is slow agains
 note averages the detector almost to zero.
 
 **Frequency aid.** The aid compares consecutive decided correlations, so the data drops out, and the fold
-gives it a range of +-1/8 cycle per symbol, far beyond 2 %. With ``kf = 0.015`` it is a first-order loop with
-a time constant of 67 symbols, and ``freq_aid_dwell = 250`` covers 3.7 time constants. Its weakness is noise
-from wrong zero-delay decisions. With the loops open at 40 dB and 8 samples per symbol, the discriminator of
-SOQPSK-MIL keeps its nominal slope within 10 % out to 2 % and has a per-symbol spread of 0.039 cycle per
-symbol. SOQPSK-TG reaches only a quarter to a half of the nominal slope beyond 0.5 % and has a spread of 0.06
-cycle per symbol. The spread leaves a frequency jitter of about ``sigma * sqrt(kf / 2)`` at the end of the aid,
-0.34 % for SOQPSK-MIL and 0.5 % for SOQPSK-TG. That is close to the lock-in range of the phase loop, so some
-attempts still end with the phase loop slipping. A lower ``kf`` was no better in the model, because the aid
-then does not finish within its dwell.
+gives it a range of +-1/8 cycle per symbol, far beyond 2 %. With ``kf = 0.015`` it would be a first-order
+loop with a time constant of 67 symbols. With the loops open at 40 dB and 8 samples per symbol, the
+discriminator of SOQPSK-MIL keeps its nominal slope within 10 % out to 2 % and has a per-symbol spread of
+0.039 cycle per symbol. SOQPSK-TG reaches only a quarter to a half of the nominal slope beyond 0.5 % and has a
+spread of 0.06 cycle per symbol. The spread leaves a frequency jitter of about ``sigma * sqrt(kf / 2)`` at the
+end of the aid, 0.34 % for SOQPSK-MIL and 0.5 % for SOQPSK-TG.
+
+With the loops closed the aid is slower than that. The trellis explains part of a carrier offset with wrong
+decisions, so the decided correlation turns by less than the carrier does. In the start of seed 103 of
+``test_cw_demod[lock_from_random_start]`` (SOQPSK-MIL, -2 %) the aid took the error from 2.3 % to 0.9 % in
+200 symbols and then hardly moved. For SOQPSK-TG the aid can even settle away from zero. One traced start
+went from 0.25 % to 2.2 % during the aid and stayed there. We therefore keep ``kf`` at 0.015 and give the
+aid 300 symbols (``freq_aid_dwell``) rather than 250, and the phase loop integrator finishes the pull-in in
+the 400 symbols of PHASE_ACQ that follow. A ``kf`` of 0.02 or 0.03 reached more starts but left so much
+jitter that more of them ended in a false lock (see :doc:`verification`).
 
 **Tracking gain.** TRACK starts as soon as the aid has ended and ``M`` is above the threshold, while the
 carrier may still be off by up to about 0.3 %. The tracking phase loop must hold that, so its lock-in range
 ``Kp / 8`` must exceed it, which needs ``Kp = 0.02`` in tracking. With 0.01 (a lock-in range of 0.125 %) the
 phase slipped in the first hundred symbols of TRACK, the phase error biased ``e_t`` (see "Synchronization
 loops"), and the timing integrator ran the symbol clock 500 to 2,400 ppm fast. ``M`` stayed between 0.3 and
-0.5 in that state, so LOCKED was reached and often held. In ``make acquisition`` this false lock took 22 of
-200 SOQPSK-MIL starts and 19 of 200 SOQPSK-TG starts with a tracking gain of 0.01, and 7 and 4 with 0.02. The
-remaining cases are listed in :doc:`known_issues`.
+0.5 in that state, so LOCKED was reached and often held. A tracking gain of 0.02 made this false lock rarer
+but did not remove it.
 
-**Dwell budget.** One attempt takes ``freq_dwell + phase_dwell`` = 950 symbols. The earliest lock of an
-attempt comes ``freq_dwell + freq_aid_dwell + track_dwell + 1`` = 679 symbols after its start, because the
+**Lock-off threshold.** In the false lock above ``M`` stays between 0.3 and 0.5 for SOQPSK-MIL and somewhat
+higher for SOQPSK-TG, while a true lock at 12 dB sits near 0.75 and a held lock at the Eb/N0 of BER 1e-4
+stays above 0.6 (see the hold run in :doc:`verification`). So we set ``lock_off_threshold`` to 0.45 for
+SOQPSK-MIL and 0.5 for SOQPSK-TG. A false lock then falls back to FREQ_ACQ during TRACK or soon after, and
+the next attempt usually finds the true lock. Note that the timing integrator keeps its wound-up value through
+that reacquisition, because only ``I_phase`` is cleared on entering FREQ_ACQ and the acquisition gains have no
+timing integrator, so the next TRACK has to unwind it.
+
+**Dwell budget.** One attempt takes ``freq_dwell + phase_dwell`` = 1,000 symbols. The earliest lock of an
+attempt comes ``freq_dwell + freq_aid_dwell + track_dwell + 1`` = 729 symbols after its start, because the
 lock detector waits for the aid and TRACK lasts 128 symbols. The three attempts that fit in 3,000 symbols
-give earliest locks at 679, 1,629 and 2,579, so a start that needs a third attempt has less than 450 symbols
-of margin, and the lock target is met with margin only by starts that lock on their first or second attempt.
+give earliest locks at 729, 1,729 and 2,729, so a start that needs a third attempt has less than 300 symbols
+of margin.
 
 **Lock metric.** The trellis picks the path whose decided correlation has the largest real part, so ``M`` is
 positive even with no lock at all. With the loops open at 12 dB it averages 0.40 of the nominal decided
 correlation for SOQPSK-MIL and 0.44 for SOQPSK-TG, with peaks of 0.47 and 0.51 over 800 symbols, whatever the
-carrier offset. In a held lock at the Eb/N0 of BER 1e-4 (9.1 and 9.4 dB) it averages 0.69 in both modes, and
-its least value over 100,000 symbols was 0.60 and 0.64. ``lock_on_threshold`` (0.55 and 0.6) therefore sits
-above the unlocked peaks and below the held lock, with little room on either side for SOQPSK-TG, and
-``lock_off_threshold`` (0.3) sits well below the held lock.
+carrier offset. ``lock_on_threshold`` (0.55 and 0.6) therefore sits above the unlocked peaks and below the
+held lock, with little room on either side for SOQPSK-TG.
+
+**A discriminator for the remaining misses.** What still limits SOQPSK-TG is a frequency estimate that
+depends on the trellis decisions. A discriminator that does not would remove the false equilibria of the
+aid. For SOQPSK-MIL the carrier phase at the on-time interpolant of every symbol is a multiple of a quarter
+turn, so the fourth power of that interpolant carries no data, and the turn of ``x(n)^4 * conj(x(n-1))^4``
+is ``8 * pi * f`` for a residual ``f`` in cycles per symbol. That gives an unbiased estimate over +-1/8 cycle
+per symbol, in FREQ_ACQ and without decisions. SOQPSK-TG is partial response, so its phase at the symbol
+instants is only near the quarter-turn grid and the estimate carries self-noise. Such a stage is an
+architecture change, and it is neither in the RTL nor in the model.
 
 Survivor memory and traceback
 -----------------------------

@@ -48,7 +48,8 @@ Make targets
      - the mutant table against the test named in each row
      - rows of the units listed in ``dv/mutants/units_ci.txt``
    * - ``make ber``
-     - BER in the model, fixed point against floating point, for PCM/FM on the whole channel model
+     - BER in the model, fixed point against floating point, for PCM/FM on the whole channel model, and the
+       SOQPSK channel also from acquisition
      - no
    * - ``make acquisition``
      - lock times of the bit-exact model over 200 random starts per mode
@@ -306,8 +307,10 @@ The figures below are from ``make acquisition``, with times in symbols over the 
 recommended settings (:doc:`interface`) are those of the top-level tests. The first four rows were measured
 before the true-lock check existed and count every declared lock, so they overstate those settings. The rows
 marked "rerun" were measured by the same code as ``make acquisition`` (``cwmodel.acquisition``) with the earlier
-test settings put back into ``cwmodel.fixed_settings``. Their starts see a different noise draw, because the
-received signal is now 1,000 symbols longer.
+settings put back into ``cwmodel.fixed_settings``. Their starts see a different noise draw, because the
+received signal is now 1,000 symbols longer. The "first aid study" settings differ from the recommended ones
+in an aid dwell of 250 symbols, a phase dwell of 650, a lock-off threshold of 0.3 and ``fll_shift`` 16 at 8
+samples per symbol.
 
 .. list-table::
    :header-rows: 1
@@ -348,30 +351,60 @@ received signal is now 1,000 symbols longer.
      - 128 of 200 (72 and 56), declared 131
      - 1,358
      - 2,920
-   * - recommended, true locks (declared)
+   * - first aid study, rerun, true locks (declared)
      - SOQPSK-MIL
      - 187 of 200 (93 and 94), declared 194
      - 774
      - 2,884
-   * - recommended, true locks (declared)
+   * - first aid study, rerun, true locks (declared)
      - SOQPSK-TG
      - 162 of 200 (83 and 79), declared 166
      - 794
      - 2,820
+   * - recommended, true locks (declared)
+     - SOQPSK-MIL
+     - 195 of 200 (98 and 97), declared 197
+     - 738
+     - 2,772
+   * - recommended, true locks (declared)
+     - SOQPSK-TG
+     - 168 of 200 (84 and 84), declared 173
+     - 885
+     - 2,999
+
+Of the SOQPSK-MIL misses, three time out and two are false locks (one of them with the carrier 1.1 % off).
+Of the SOQPSK-TG misses, 27 time out and 5 are false locks.
+
+We chose the recommended settings by changing the first aid study one step at a time. These figures come from
+a probe script that calls ``cwmodel.acquisition.run_start`` with the changed settings on the first 100 starts
+(the 200 starts of the kf row), which is not a make target. The first 100 starts lock 95 (SOQPSK-MIL) and 81
+(SOQPSK-TG) times with the first aid study.
+
+============================================================ =============== ===============
+change to the first aid study                                SOQPSK-MIL      SOQPSK-TG
+============================================================ =============== ===============
+``kf`` 0.03, 200 starts                                      180 of 200      135 of 200
+timing ``Kp`` 0.005 in acquisition                           86              73
+lock-off 0.45                                                97              81
+``fll_shift`` 17 at 8 samples per symbol                     96              82
+lock-off 0.45, ``kf`` 0.03                                   90              not run
+lock-off 0.45, ``kf`` 0.02, ``fll_shift`` 17 at 8            91              78
+lock-off 0.45, ``fll_shift`` 17 at 8, aid dwell 300, phase   100             81
+dwell 700
+the same with lock-off 0.5 for SOQPSK-TG (recommended)       not run         84
+============================================================ =============== ===============
 
 ``make acquisition ACQUISITION_FLAGS="--hold 100000"`` runs one start per mode and rate (1.3 % offset,
-+100 ppm) for 100,000 symbols at the Eb/N0 of BER 1e-4 (9.1 dB for SOQPSK-MIL and 9.4 dB for SOQPSK-TG) and
-reports the first lock, the lock losses and the lock metric in LOCKED.
++100 ppm) for 100,000 symbols at the Eb/N0 of BER 1e-4 (9.0 dB for SOQPSK-MIL and 9.4 dB for SOQPSK-TG) and
+reports the first lock, the lock losses, the lock metric in LOCKED and the loop errors at the end.
 
-=========== ================= ========= ============== ================ ===================
-mode        samples/symbol    Eb/N0     first lock     lock losses      M in LOCKED, mean
-                                                                        and least
-=========== ================= ========= ============== ================ ===================
-SOQPSK-MIL  4                 9.1 dB    679            0 in 100,000     0.69, 0.60
-SOQPSK-MIL  8                 9.1 dB    679            0 in 100,000     0.70, 0.60
-SOQPSK-TG   4                 9.4 dB    940            0 in 100,000     0.69, 0.64
-SOQPSK-TG   8                 9.4 dB    5,489          0 in 100,000     0.69, 0.64
-=========== ================= ========= ============== ================ ===================
+@HOLD@
+
+``make ber`` also runs the SOQPSK channel from acquisition (``--acquire``), with the recommended settings, in
+frames of 10,000 symbols of which the first 5,000 are not counted, beside the usual run that starts in
+LOCKED.
+
+@BER@
 
 Cases still to be written
 -------------------------
