@@ -279,7 +279,7 @@ produces exactly these values, and the top-level SOQPSK tests use them. The gain
 :doc:`numerics` ("Synchronization loops"), so the integrator shifts grow by one at 8 samples per symbol,
 because the integrator is added once per sample. FLL_SHIFT also grows by one at 8 samples per symbol, which
 keeps the FLL time constant at 256 symbols. The thresholds are fractions of the decided correlation of each
-mode (0.55 and 0.45 of 11,586 for SOQPSK-MIL, 0.6 and 0.5 of 22,241 for SOQPSK-TG). The reasons for the dwells
+mode (0.55 and 0.4 of 11,586 for SOQPSK-MIL, 0.6 and 0.5 of 22,241 for SOQPSK-TG). The reasons for the dwells
 and thresholds are in :doc:`numerics` ("Acquisition pull-in").
 
 ===================== ============= ============= ============= =============
@@ -301,7 +301,7 @@ TIMING_KP_TRK         147, 10       147, 10       228, 11       228, 11
 TIMING_KI_TRK         188, 21       188, 22       146, 21       146, 22
 LOCK_CTRL.LOCK_SHIFT  7             7             7             7
 LOCK_ON_THRESHOLD     6372          6372          13345         13345
-LOCK_OFF_THRESHOLD    5214          5214          11121         11121
+LOCK_OFF_THRESHOLD    4634          4634          11121         11121
 ===================== ============= ============= ============= =============
 
 Channel control and status

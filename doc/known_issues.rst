@@ -29,7 +29,7 @@ Missed targets
 
 * Lock within 3,000 symbols at Eb/N0 = 12 dB with 2 % carrier offset and 100 ppm, in every start. The
   top-level tests pass on their seeds with the recommended settings (:doc:`interface`), but in
-  ``make acquisition`` the bit-exact model finds a true lock in time on 195 of 200 random starts of
+  ``make acquisition`` the bit-exact model finds a true lock in time on 194 of 200 random starts of
   SOQPSK-MIL and 168 of 200 of SOQPSK-TG (table in :doc:`verification`). The misses of SOQPSK-TG mostly
   time out in PHASE_ACQ on three attempts, because its frequency aid depends on the trellis decisions and can
   settle 1 % to 2 % away from the carrier, and a few end in the false lock with a fast symbol clock described
@@ -111,11 +111,12 @@ Weaknesses
 * The lock metric ``M`` is biased by the trellis, which picks the path with the largest real part. With no
   lock at all it averages 0.40 of the decided correlation for SOQPSK-MIL and 0.44 for SOQPSK-TG at 12 dB, with
   peaks of 0.47 and 0.51, against about 0.69 for a held lock at the Eb/N0 of BER 1e-4. The SOQPSK-TG
-  ``lock_on_threshold`` of 0.6 and ``lock_off_threshold`` of 0.5 leave about 0.1 on either side.
+  ``lock_on_threshold`` of 0.6 and ``lock_off_threshold`` of 0.5 leave about 0.1 on either side, and the
+  SOQPSK-MIL ``lock_off_threshold`` of 0.4 only 0.04 below the least metric of the hold run at 9.0 dB.
 * False lock with a fast symbol clock. When TRACK begins with the carrier still off by more than the lock-in
   range of the tracking phase loop, the phase slips, the phase error biases ``e_t`` and the timing integrator
   runs the clock 300 to 2,600 ppm fast, always fast, while ``M`` stays between 0.3 and 0.5 (a little higher
-  for SOQPSK-TG). The lock-off thresholds of the recommended settings (0.45 and 0.5) send most of these back
+  for SOQPSK-TG). The lock-off thresholds of the recommended settings (0.4 and 0.5) send most of these back
   to FREQ_ACQ, but some SOQPSK-TG starts in ``make acquisition`` still hold such a lock for the 1,000 symbols
   of its check. The timing integrator also keeps its wound-up value through a reacquisition, because only
   ``I_phase`` is cleared on entering FREQ_ACQ. Detecting the state directly (a timing integrator far beyond

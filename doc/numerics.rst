@@ -476,8 +476,9 @@ but did not remove it.
 
 **Lock-off threshold.** In the false lock above ``M`` stays between 0.3 and 0.5 for SOQPSK-MIL and somewhat
 higher for SOQPSK-TG, while a true lock at 12 dB sits near 0.75 and a held lock at the Eb/N0 of BER 1e-4
-stays above 0.6 (see the hold run in :doc:`verification`). So we set ``lock_off_threshold`` to 0.45 for
-SOQPSK-MIL and 0.5 for SOQPSK-TG. A false lock then falls back to FREQ_ACQ during TRACK or soon after, and
+did not go below 0.44 in the hold runs of :doc:`verification`. So we set ``lock_off_threshold`` to 0.4
+for SOQPSK-MIL and 0.5 for SOQPSK-TG. At 0.45 the SOQPSK-MIL hold run at 9.0 dB lost its lock once in
+100,000 symbols, while 0.45 and 0.4 did equally well in acquisition. A false lock then falls back to FREQ_ACQ during TRACK or soon after, and
 the next attempt usually finds the true lock. Note that the timing integrator keeps its wound-up value through
 that reacquisition, because only ``I_phase`` is cleared on entering FREQ_ACQ and the acquisition gains have no
 timing integrator, so the next TRACK has to unwind it.

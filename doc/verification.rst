@@ -363,8 +363,8 @@ samples per symbol.
      - 2,820
    * - recommended, true locks (declared)
      - SOQPSK-MIL
-     - 195 of 200 (98 and 97), declared 197
-     - 738
+     - 194 of 200 (98 and 96), declared 197
+     - 737
      - 2,772
    * - recommended, true locks (declared)
      - SOQPSK-TG
@@ -372,8 +372,8 @@ samples per symbol.
      - 885
      - 2,999
 
-Of the SOQPSK-MIL misses, three time out and two are false locks (one of them with the carrier 1.1 % off).
-Of the SOQPSK-TG misses, 27 time out and 5 are false locks.
+Of the SOQPSK-MIL misses, three time out and three are false locks, two of them with the carrier 1.0 % and
+1.4 % off. Of the SOQPSK-TG misses, 27 time out and 5 are false locks.
 
 We chose the recommended settings by changing the first aid study one step at a time. These figures come from
 a probe script that calls ``cwmodel.acquisition.run_start`` with the changed settings on the first 100 starts
@@ -394,11 +394,27 @@ dwell 700
 the same with lock-off 0.5 for SOQPSK-TG (recommended)       not run         84
 ============================================================ =============== ===============
 
+The last row is the recommended setting for SOQPSK-TG. For SOQPSK-MIL the recommended lock-off threshold is
+0.4, because 0.45 cost a lock loss in the hold run below. Over 200 starts ``make acquisition`` locked 195
+SOQPSK-MIL starts with 0.45 and 194 with 0.4.
+
 ``make acquisition ACQUISITION_FLAGS="--hold 100000"`` runs one start per mode and rate (1.3 % offset,
 +100 ppm) for 100,000 symbols at the Eb/N0 of BER 1e-4 (9.0 dB for SOQPSK-MIL and 9.4 dB for SOQPSK-TG) and
 reports the first lock, the lock losses, the lock metric in LOCKED and the loop errors at the end.
 
-@HOLD@
+=========== =============== ========= =========== =============== =================== ==================
+mode        samples/symbol  Eb/N0     first lock  lock losses     M in LOCKED, mean   frequency and rate
+                                                                  and least           error at the end
+=========== =============== ========= =========== =============== =================== ==================
+SOQPSK-MIL  4               9.0 dB    4,089       0 in 100,000    0.69, 0.50          +0.004 %, +78 ppm
+SOQPSK-MIL  8               9.0 dB    729         0 in 100,000    0.69, 0.44          +0.003 %, +80 ppm
+SOQPSK-TG   4               9.4 dB    1,101       0 in 100,000    0.69, 0.63          -0.002 %, -3 ppm
+SOQPSK-TG   8               9.4 dB    729         0 in 100,000    0.69, 0.63          -0.002 %, -5 ppm
+=========== =============== ========= =========== =============== =================== ==================
+
+The first lock of SOQPSK-MIL at 4 samples per symbol came only after several attempts, which we did not
+trace. The errors at the end are the NCO frequency against the carrier offset, in percent of the symbol rate,
+and the timing integrator against the +100 ppm of the source.
 
 ``make ber`` also runs the SOQPSK channel from acquisition (``--acquire``), with the recommended settings, in
 frames of 10,000 symbols of which the first 5,000 are not counted, beside the usual run that starts in
