@@ -463,8 +463,8 @@ decisions, so the decided correlation turns by less than the carrier does. In th
 200 symbols and then hardly moved. For SOQPSK-TG the aid can even settle away from zero. One traced start
 went from 0.25 % to 2.2 % during the aid and stayed there. We therefore keep ``kf`` at 0.015 and give the
 aid 300 symbols (``freq_aid_dwell``) rather than 250, and the phase loop integrator finishes the pull-in in
-the 400 symbols of PHASE_ACQ that follow. A ``kf`` of 0.02 or 0.03 reached more starts but left so much
-jitter that more of them ended in a false lock (see :doc:`verification`).
+the 400 symbols of PHASE_ACQ that follow. A ``kf`` of 0.02 or 0.03 pulled more starts through the stall,
+but the larger jitter at the end of the aid left fewer of them in a true lock (see :doc:`verification`).
 
 **Tracking gain.** TRACK starts as soon as the aid has ended and ``M`` is above the threshold, while the
 carrier may still be off by up to about 0.3 %. The tracking phase loop must hold that, so its lock-in range
@@ -475,13 +475,13 @@ loops"), and the timing integrator ran the symbol clock 500 to 2,400 ppm fast. `
 but did not remove it.
 
 **Lock-off threshold.** In the false lock above ``M`` stays between 0.3 and 0.5 for SOQPSK-MIL and somewhat
-higher for SOQPSK-TG, while a true lock at 12 dB sits near 0.75 and a held lock at the Eb/N0 of BER 1e-4
-did not go below 0.44 in the hold runs of :doc:`verification`. So we set ``lock_off_threshold`` to 0.4
-for SOQPSK-MIL and 0.5 for SOQPSK-TG. At 0.45 the SOQPSK-MIL hold run at 9.0 dB lost its lock once in
-100,000 symbols, while 0.45 and 0.4 did equally well in acquisition. A false lock then falls back to FREQ_ACQ during TRACK or soon after, and
-the next attempt usually finds the true lock. Note that the timing integrator keeps its wound-up value through
-that reacquisition, because only ``I_phase`` is cleared on entering FREQ_ACQ and the acquisition gains have no
-timing integrator, so the next TRACK has to unwind it.
+higher for SOQPSK-TG, while a true lock at 12 dB sits near 0.75 and a held lock at the Eb/N0 of BER 1e-4 did
+not go below 0.44 in the hold runs of :doc:`verification`. So we set ``lock_off_threshold`` to 0.4 for
+SOQPSK-MIL and 0.5 for SOQPSK-TG. A false lock then falls back to FREQ_ACQ during TRACK or soon after, and the
+next attempt usually finds the true lock. For SOQPSK-MIL 0.45 did as well in acquisition, but the hold run at
+9.0 dB then lost its lock once in 100,000 symbols. Note that the timing integrator keeps its wound-up value
+through a reacquisition, because only ``I_phase`` is cleared on entering FREQ_ACQ and the acquisition gains
+have no timing integrator, so the next TRACK has to unwind it.
 
 **Dwell budget.** One attempt takes ``freq_dwell + phase_dwell`` = 1,000 symbols. The earliest lock of an
 attempt comes ``freq_dwell + freq_aid_dwell + track_dwell + 1`` = 729 symbols after its start, because the

@@ -44,8 +44,8 @@ PREAMBLE_SYMBOLS = 256
 # A slip inside the counted symbols still costs the bits on one side of it.
 SLIPS = range(-2, 3)
 
-# From acquisition the timing loop can settle some symbols away from the start before the first lock, which a
-# frame sync would take out, so those frames are scored over a wider search.
+# From acquisition the SOQPSK timing loop can settle some symbols away from the start before the first lock,
+# which a frame sync would take out, so those frames are scored over a wider search.
 ACQUIRE_SLIPS = range(-TAIL_SYMBOLS, TAIL_SYMBOLS + 1)
 
 
@@ -198,7 +198,7 @@ def run_frame(point, frame, layout=FrameLayout(), seed=1, adc_peak=ADC_PEAK):
         if len(result.bits) <= last or result.bits[last].symbol != last:
             raise RuntimeError(f"{point}, frame {frame}: symbol {last} was not handed out as bit {last}")
         output = result.bit_values[counted.start + delay : counted.stop + delay]
-        slips = ACQUIRE_SLIPS if point.acquire else SLIPS
+        slips = ACQUIRE_SLIPS if point.acquire and not pcm else SLIPS
         errors = {slip: int(np.count_nonzero(output != bits[counted.start + slip : counted.stop + slip]))
                   for slip in slips}
         slip = min(slips, key=lambda slip: (errors[slip], abs(slip)))

@@ -76,6 +76,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Path-metric spread, ARTM with records at full scale | below 2^21 | 179,191 in the model (8.5 % of 2^21), the RTL's assertion quiet | `make test` (`[artm_metric_spread_strong_input]`) |
 | Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm | within 3,000 symbols | SOQPSK-MIL 1,729 symbols worst over the test's three seeds, SOQPSK-TG 1,729 symbols worst over three (recommended settings) | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
 | The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols in every start | true locks with the recommended settings: SOQPSK-MIL 194 of 200, SOQPSK-TG 168 of 200, missed | `make acquisition` |
+| SOQPSK lock held at the Eb/N0 of BER 1e-4 (9.0 dB SOQPSK-MIL, 9.4 dB SOQPSK-TG), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | locked at 4 and 8 samples per symbol in both modes, 0 lock losses in each 100,000-symbol run (SOQPSK-MIL least lock metric 0.44 of the decided correlation against a lock-off threshold of 0.4) | `make acquisition ACQUISITION_FLAGS="--hold 100000"` |
 | ARTM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, bit-exact model | within 3,000 symbols | LOCKED in 50 of 50 starts at 8 samples per symbol, but a BER below 1 % after lock in only 3 of them (1 of 20 at 4), missed | `make lock-artm` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.05 dB (9.03 and 9.08 dB, about 1.0e6 bits a point) | `make ber` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.03 dB (9.36 and 9.39 dB) | `make ber` |
