@@ -191,14 +191,14 @@ BER_ACQUIRE_FLAGS ?= --frame-symbols 10000 --settle 5000
 ber:
 	@test -x $(PYTHON) || { echo "ber: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode soqpsk_mil soqpsk_tg
-	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) $(BER_ACQUIRE_FLAGS) \
-	  --mode soqpsk_mil soqpsk_tg --acquire
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode soqpsk_mil --sps 5.3 \
 	  --ebn0 9.0 --float-ebn0 8.5 8.75 9.25
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode pcm_fm --processes 2 \
 	  --float-ebn0 8.5
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.fixed_pcmfm $(BER_FLAGS)
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.fixed_artm $(BER_FLAGS)
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) $(BER_ACQUIRE_FLAGS) \
+	  --mode soqpsk_mil soqpsk_tg --acquire
 
 # Lock times of the bit-exact model over random starts, outside CI (3 to 10 minutes a mode on 2 processes)
 ACQUISITION_FLAGS ?= --starts 200

@@ -36,6 +36,12 @@ Missed targets
   under "Weaknesses". Settings alone did not do better (:doc:`numerics`, "Acquisition pull-in"). A frequency
   discriminator that does not use the decisions, such as the fourth-power stage outlined there, is an
   architecture change that has not been built or measured.
+* BER with the loops closed from acquisition near BER 1e-4. In the ``--acquire`` run of ``make ber`` (reduced to
+  1.0e5 bits a point) some SOQPSK frames without carrier offset or rate error needed six to nine attempts at
+  9.5 dB and locked only after symbol 5,000, where counting starts, so the fixed BER is far above the float
+  curve (:doc:`verification`). No traced frame lost a lock it held. Acquisition near the operating point is
+  slow because the FLL wander and the aid leave the carrier outside the pull-in of the phase loop on most
+  attempts, the same cause as the missed lock target above.
 * ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm. The sequencer of the
   bit-exact model reaches LOCKED in every start, but mostly on a false lock. Over 50 random starts at 8 samples
   per symbol (``make lock-artm``, the settings of ``fixed_settings.artm_config``) all 50 reached LOCKED by symbol

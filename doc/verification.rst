@@ -418,9 +418,27 @@ and the timing integrator against the +100 ppm of the source.
 
 ``make ber`` also runs the SOQPSK channel from acquisition (``--acquire``), with the recommended settings, in
 frames of 10,000 symbols of which the first 5,000 are not counted, beside the usual run that starts in
-LOCKED.
+LOCKED. The frames have no carrier offset and no rate error. Because the timing loop can settle a few symbols
+away during acquisition, each frame is scored at the best offset within +-64 symbols. The table gives the
+reduced run ``make ber BER_FLAGS="--bits 100000 --processes 2"`` (21 frames a point), whose acquisition step
+took 160 s. The BER of the usual run is in the README.
 
-@BER@
+=========== ========= ============= ============= ============================================
+mode        Eb/N0     float BER     fixed BER     frames with errors in the counted symbols
+=========== ========= ============= ============= ============================================
+SOQPSK-MIL  8.5 dB    1.7e-4        2.2e-2        not traced
+SOQPSK-MIL  9.0 dB    7.7e-5        7.7e-5        none beyond the float detector
+SOQPSK-MIL  9.5 dB    5.8e-5        5.6e-3        1 of 21 (580 errors, first lock at 6,729)
+SOQPSK-TG   9.0 dB    2.3e-4        1.4e-2        not traced
+SOQPSK-TG   9.5 dB    9.6e-5        3.4e-2        3 of 21 (2,280, 1,098 and 173 errors)
+SOQPSK-TG   10.0 dB   1.9e-5        7.2e-3        not traced
+=========== ========= ============= ============= ============================================
+
+Every frame we traced that spoils the figure is one that locked late, not one that lost its lock. The
+SOQPSK-MIL frame at 9.5 dB went through six attempts and locked at symbol 6,729, and the worst SOQPSK-TG frame
+through nine and locked at 9,929, with no lock loss in either. Once locked, the frames run at the BER of the
+usual run. So with the loops closed from acquisition the BER near 1e-4 is set by the acquisition time at that
+Eb/N0, and the run fails its 0.25 dB check (SOQPSK-MIL +0.14 dB, SOQPSK-TG not bracketed).
 
 Cases still to be written
 -------------------------

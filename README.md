@@ -80,6 +80,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | ARTM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, bit-exact model | within 3,000 symbols | LOCKED in 50 of 50 starts at 8 samples per symbol, but a BER below 1 % after lock in only 3 of them (1 of 20 at 4), missed | `make lock-artm` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.05 dB (9.03 and 9.08 dB, about 1.0e6 bits a point) | `make ber` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.03 dB (9.36 and 9.39 dB) | `make ber` |
+| The same for SOQPSK-MIL and SOQPSK-TG with the loops closed from acquisition (recommended settings, counted from symbol 5,000 of 10,000, reduced run of 1.0e5 bits a point) | within 0.25 dB | SOQPSK-MIL +0.14 dB (8.84 and 8.98 dB), SOQPSK-TG not bracketed (2.2e-2 to 7.2e-3 fixed BER from 9 to 10 dB), missed because some frames lock after symbol 5,000 | `make ber BER_FLAGS="--bits 100000 --processes 2"` (its `--acquire` run) |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7 and ARTM CPM (detector models) | within 0.25 dB | -0.003 dB and -0.001 dB (4.0e6 and 3.0e6 bits a point) | `make ber` (its detector-level PCM/FM and ARTM runs) |
 | Branch-metric unit alone, records back to back, testbench as ACS | 48 cycles per ARTM symbol, 24 per PCM/FM symbol | ARTM 36 cycles per record (preparation 24 to 25), PCM/FM 21 (preparation 18 to 20) | `make test` (`test_branch_metric.py`, `preparation_cycles`) |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7, whole bit-exact channel (short 20 Msym/s windows, loops in tracking from the first symbol) | within 0.25 dB | -0.15 dB (7.62 and 7.47 dB, 1.0e6 bits a point) | `make ber` (its PCM/FM channel run) |
