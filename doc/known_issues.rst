@@ -39,9 +39,10 @@ Missed targets
 * BER with the loops closed from acquisition near BER 1e-4. In the ``--acquire`` run of ``make ber`` (reduced to
   1.0e5 bits a point) some SOQPSK frames without carrier offset or rate error needed six to nine attempts at
   9.5 dB and locked only after symbol 5,000, where counting starts, so the fixed BER is far above the float
-  curve (:doc:`verification`). No traced frame lost a lock it held. Acquisition near the operating point is
-  slow because the FLL wander and the aid leave the carrier outside the pull-in of the phase loop on most
-  attempts, the same cause as the missed lock target above.
+  curve (:doc:`verification`). No traced frame lost a lock it held. In the SOQPSK-MIL frame at 9.5 dB the
+  frequency aid itself took the carrier error from below 0.3 % to between 1 % and 2.3 % in four of the
+  attempts we looked at, so at the operating point the aid settles away from the carrier in SOQPSK-MIL as
+  well, which we saw only for SOQPSK-TG at 12 dB.
 * ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm. The sequencer of the
   bit-exact model reaches LOCKED in every start, but mostly on a false lock. Over 50 random starts at 8 samples
   per symbol (``make lock-artm``, the settings of ``fixed_settings.artm_config``) all 50 reached LOCKED by symbol

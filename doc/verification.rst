@@ -436,7 +436,8 @@ SOQPSK-TG   10.0 dB   1.9e-5        7.2e-3        not traced
 
 Every frame we traced that spoils the figure is one that locked late, not one that lost its lock. The
 SOQPSK-MIL frame at 9.5 dB went through six attempts and locked at symbol 6,729, and the worst SOQPSK-TG frame
-through nine and locked at 9,929, with no lock loss in either. Once locked, the frames run at the BER of the
+through nine and locked at 9,929, with no lock loss in either. In the SOQPSK-MIL frame the frequency aid drove the carrier
+error from below 0.3 % to 1 % to 2.3 % in four of its failed attempts. Once locked, the frames run at the BER of the
 usual run. So with the loops closed from acquisition the BER near 1e-4 is set by the acquisition time at that
 Eb/N0, and the run fails its 0.25 dB check (SOQPSK-MIL +0.14 dB, SOQPSK-TG not bracketed).
 
