@@ -380,19 +380,18 @@ a probe script that calls ``cwmodel.acquisition.run_start`` with the changed set
 (the 200 starts of the kf row), which is not a make target. The first 100 starts lock 95 (SOQPSK-MIL) and 81
 (SOQPSK-TG) times with the first aid study.
 
-============================================================ =============== ===============
-change to the first aid study                                SOQPSK-MIL      SOQPSK-TG
-============================================================ =============== ===============
-``kf`` 0.03, 200 starts                                      180 of 200      135 of 200
-timing ``Kp`` 0.005 in acquisition                           86              73
-lock-off 0.45                                                97              81
-``fll_shift`` 17 at 8 samples per symbol                     96              82
-lock-off 0.45, ``kf`` 0.03                                   90              not run
-lock-off 0.45, ``kf`` 0.02, ``fll_shift`` 17 at 8            91              78
-lock-off 0.45, ``fll_shift`` 17 at 8, aid dwell 300, phase   100             81
-dwell 700
-the same with lock-off 0.5 for SOQPSK-TG (recommended)       not run         84
-============================================================ =============== ===============
+==================================================================== =============== ===============
+change to the first aid study                                        SOQPSK-MIL      SOQPSK-TG
+==================================================================== =============== ===============
+``kf`` 0.03, 200 starts                                              180 of 200      135 of 200
+timing ``Kp`` 0.005 in acquisition                                   86              73
+lock-off 0.45                                                        97              81
+``fll_shift`` 17 at 8 samples per symbol                             96              82
+lock-off 0.45, ``kf`` 0.03                                           90              not run
+lock-off 0.45, ``kf`` 0.02, ``fll_shift`` 17 at 8                    91              78
+lock-off 0.45, ``fll_shift`` 17 at 8, aid dwell 300, phase dwell 700 100             81
+the same with lock-off 0.5 for SOQPSK-TG                             not run         84
+==================================================================== =============== ===============
 
 The last row is the recommended setting for SOQPSK-TG. For SOQPSK-MIL the recommended lock-off threshold is
 0.4, because 0.45 cost a lock loss in the hold run below. Over 200 starts ``make acquisition`` locked 195
