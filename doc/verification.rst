@@ -301,7 +301,7 @@ stays in LOCKED for the next 1,000 symbols, and at the end of them the NCO frequ
 symbol rate of the carrier offset and the timing integrator within 300 ppm of the rate error. A declared lock
 that fails this check is reported as a false lock. Its lock time is the first symbol in LOCKED. A mode joins
 the sweep with one entry in ``cwmodel.acquisition.MODES`` once the channel model runs it. With 2 processes
-(``JOBS``) a mode takes 4 to 5 minutes.
+(``JOBS``) a mode takes 3 to 5 minutes.
 
 The figures below are from ``make acquisition``, with times in symbols over the starts that lock in time. The
 recommended settings (:doc:`interface`) are those of the top-level tests. The first four rows were measured
