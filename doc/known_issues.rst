@@ -132,8 +132,9 @@ Weaknesses
   (start 52, 4 samples per symbol, +0.09 %) it took the carrier error from 0.25 % to 2.2 % during PHASE_ACQ and
   held it there, and in another (start 25, 8 samples per symbol) to -2.1 %. The trellis explains part of the
   offset with wrong decisions, so the decided correlation does not turn with the carrier. One SOQPSK-TG start
-  even declared a lock with the carrier 2.15 % off. A timing gain of 0.005 in acquisition removed the effect
-  in four traced starts but lost more starts than it saved over 100.
+  of the settings study even declared a lock with the carrier 2.15 % off, and with the recommended settings
+  two SOQPSK-MIL starts declared one with the carrier 1.0 % and 1.4 % off. A timing gain of 0.005 in
+  acquisition removed the effect in four of five traced starts but lost more starts than it saved over 100.
 * When the trellis and the loops start on noisy symbols, the trellis can settle on a path one symbol late,
   and the timing loop then pulls the symbol clock fast while the lock metric stays high. In the model this
   spoiled about 1 frame in 204 at 9 dB with noise from the first symbol. It is likely the fast-clock false
