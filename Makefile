@@ -203,6 +203,8 @@ formal:
 # BER of the bit-exact models against the float detectors, outside CI (the SOQPSK channel runs take about
 # 17 minutes on 3 processes, the PCM/FM channel run about 45 minutes on 2)
 BER_FLAGS ?= --bits 1000000
+# The SOQPSK channel also runs from acquisition with the recommended settings, counting after 5,000 symbols
+BER_ACQUIRE_FLAGS ?= --frame-symbols 10000 --settle 5000
 
 ber:
 	@test -x $(PYTHON) || { echo "ber: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
@@ -213,6 +215,8 @@ ber:
 	  --float-ebn0 8.5
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.fixed_pcmfm $(BER_FLAGS)
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.fixed_artm $(BER_FLAGS)
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) $(BER_ACQUIRE_FLAGS) \
+	  --mode soqpsk_mil soqpsk_tg --acquire
 
 # Lock times of the bit-exact model over random starts, outside CI (3 to 10 minutes a mode on 2 processes)
 ACQUISITION_FLAGS ?= --starts 200
@@ -221,8 +225,6 @@ acquisition:
 	@test -x $(PYTHON) || { echo "acquisition: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.acquisition $(ACQUISITION_FLAGS) --processes $(JOBS) \
 	  --mode soqpsk_mil soqpsk_tg
-	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.acquisition $(ACQUISITION_FLAGS) --processes $(JOBS) \
-	  --mode soqpsk_mil soqpsk_tg --frequency-aid
 
 # EBN0 readings of the bit-exact model in tracking from 6 to 15 dB, every mode, outside CI (8 minutes on 2 idle
 # cores)

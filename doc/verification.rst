@@ -48,7 +48,8 @@ Make targets
      - the mutant table against the test named in each row
      - rows of the units listed in ``dv/mutants/units_ci.txt``
    * - ``make ber``
-     - BER in the model, fixed point against floating point, for PCM/FM on the whole channel model
+     - BER in the model, fixed point against floating point, for PCM/FM on the whole channel model, and the
+       SOQPSK channel also from acquisition
      - no
    * - ``make acquisition``
      - lock times of the bit-exact model over 200 random starts per mode
@@ -327,42 +328,149 @@ The top-level lock tests run only a few starts, so the lock rate is measured in 
 ``make acquisition`` (``cwmodel.acquisition``). Each mode gets 200 starts at Eb/N0 = 12 dB, half at 4 and half
 at 8 samples per symbol, with random carrier phase and timing, a carrier offset drawn uniformly within +-2 % of
 the symbol rate and a rate error of +100 or -100 ppm. The first four starts take +2 % and -2 % at both rates. A
-start counts when the sequencer reaches LOCKED within 3,000 symbols, and its lock time is the first symbol in
-LOCKED. A mode joins the sweep with one entry in ``cwmodel.acquisition.MODES`` once the channel model runs it.
-With 2 processes (``JOBS``) a mode takes 3 to 10 minutes.
+start counts when the sequencer reaches LOCKED within 3,000 symbols and the lock is a true one: the channel
+stays in LOCKED for the next 1,000 symbols, and at the end of them the NCO frequency is within 0.1 % of the
+symbol rate of the carrier offset and the timing integrator within 300 ppm of the rate error. A declared lock
+that fails this check is reported as a false lock. Its lock time is the first symbol in LOCKED. A mode joins
+the sweep with one entry in ``cwmodel.acquisition.MODES`` once the channel model runs it. With 2 processes
+(``JOBS``) a mode takes 3 to 5 minutes.
 
-The figures below are from one run of ``make acquisition``, with times in symbols over the starts that lock in
-time. The first two rows use the settings of the top-level tests.
+The figures below are from ``make acquisition``, with times in symbols over the starts that lock in time. The
+recommended settings (:doc:`interface`) are those of the top-level tests. The first four rows were measured
+before the true-lock check existed and count every declared lock, so they overstate those settings. The rows
+marked "rerun" were measured by the same code as ``make acquisition`` (``cwmodel.acquisition``) with the earlier
+settings put back into ``cwmodel.fixed_settings``. Their starts see a different noise draw, because the
+received signal is now 1,000 symbols longer. The "first aid study" settings differ from the recommended ones
+in an aid dwell of 250 symbols, a phase dwell of 650, a lock-off threshold of 0.3 and ``fll_shift`` 16 at 8
+samples per symbol.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 16 30 14 14
+   :widths: 26 16 30 14 14
 
    * - settings
      - mode
      - locked within 3,000 symbols (4 and 8 samples per symbol)
      - median
      - worst
-   * - ``soqpsk_config``
+   * - earlier test settings (no aid), declared locks
      - SOQPSK-MIL
      - 141 of 200 (73 and 68)
      - 1,267
      - 2,916
-   * - ``soqpsk_config``
+   * - earlier test settings (no aid), declared locks
      - SOQPSK-TG
      - 143 of 200 (77 and 66)
      - 1,326
      - 2,918
-   * - ``AID_SETTINGS``
+   * - earlier aid settings, declared locks
      - SOQPSK-MIL
      - 197 of 200 (99 and 98)
      - 851
      - 2,947
-   * - ``AID_SETTINGS``
+   * - earlier aid settings, declared locks
      - SOQPSK-TG
      - 174 of 200 (90 and 84)
      - 881
      - 2,901
+   * - earlier test settings, rerun, true locks (declared)
+     - SOQPSK-MIL
+     - 126 of 200 (70 and 56), declared 131
+     - 1,238
+     - 2,904
+   * - earlier test settings, rerun, true locks (declared)
+     - SOQPSK-TG
+     - 128 of 200 (72 and 56), declared 131
+     - 1,358
+     - 2,920
+   * - first aid study, rerun, true locks (declared)
+     - SOQPSK-MIL
+     - 187 of 200 (93 and 94), declared 194
+     - 774
+     - 2,884
+   * - first aid study, rerun, true locks (declared)
+     - SOQPSK-TG
+     - 162 of 200 (83 and 79), declared 166
+     - 794
+     - 2,820
+   * - recommended, true locks (declared)
+     - SOQPSK-MIL
+     - 194 of 200 (98 and 96), declared 197
+     - 737
+     - 2,772
+   * - recommended, true locks (declared)
+     - SOQPSK-TG
+     - 168 of 200 (84 and 84), declared 173
+     - 885
+     - 2,999
+
+Of the SOQPSK-MIL misses, three time out and three are false locks, two of them with the carrier 1.0 % and
+1.4 % off. Of the SOQPSK-TG misses, 27 time out and 5 are false locks.
+
+We chose the recommended settings by changing the first aid study one step at a time. These figures come from
+a probe script that calls ``cwmodel.acquisition.run_start`` with the changed settings on the first 100 starts
+(the 200 starts of the kf row), which is not a make target. The first 100 starts lock 95 (SOQPSK-MIL) and 81
+(SOQPSK-TG) times with the first aid study.
+
+==================================================================== =============== ===============
+change to the first aid study                                        SOQPSK-MIL      SOQPSK-TG
+==================================================================== =============== ===============
+``kf`` 0.03, 200 starts                                              180 of 200      135 of 200
+timing ``Kp`` 0.005 in acquisition                                   86              73
+lock-off 0.45                                                        97              81
+``fll_shift`` 17 at 8 samples per symbol                             96              82
+lock-off 0.45, ``kf`` 0.03                                           90              not run
+lock-off 0.45, ``kf`` 0.02, ``fll_shift`` 17 at 8                    91              78
+lock-off 0.45, ``fll_shift`` 17 at 8, aid dwell 300, phase dwell 700 100             81
+the same with lock-off 0.5 for SOQPSK-TG                             not run         84
+==================================================================== =============== ===============
+
+The last row is the recommended setting for SOQPSK-TG. For SOQPSK-MIL the recommended lock-off threshold is
+0.4, because 0.45 cost a lock loss in the hold run below. Over 200 starts ``make acquisition`` locked 195
+SOQPSK-MIL starts with 0.45 and 194 with 0.4.
+
+``make acquisition ACQUISITION_FLAGS="--hold 100000"`` runs one start per mode and rate (1.3 % offset,
++100 ppm) for 100,000 symbols at the Eb/N0 of BER 1e-4 (9.0 dB for SOQPSK-MIL and 9.4 dB for SOQPSK-TG) and
+reports the first lock, the lock losses, the lock metric in LOCKED and the loop errors at the end.
+
+=========== =============== ========= =========== =============== =================== ==================
+mode        samples/symbol  Eb/N0     first lock  lock losses     M in LOCKED, mean   frequency and rate
+                                                                  and least           error at the end
+=========== =============== ========= =========== =============== =================== ==================
+SOQPSK-MIL  4               9.0 dB    4,089       0 in 100,000    0.69, 0.50          +0.004 %, +78 ppm
+SOQPSK-MIL  8               9.0 dB    729         0 in 100,000    0.69, 0.44          +0.003 %, +80 ppm
+SOQPSK-TG   4               9.4 dB    1,101       0 in 100,000    0.69, 0.63          -0.002 %, -3 ppm
+SOQPSK-TG   8               9.4 dB    729         0 in 100,000    0.69, 0.63          -0.002 %, -5 ppm
+=========== =============== ========= =========== =============== =================== ==================
+
+The first lock of SOQPSK-MIL at 4 samples per symbol came only after several attempts, which we did not
+trace. The errors at the end are the NCO frequency against the carrier offset, in percent of the symbol rate,
+and the timing integrator against the +100 ppm of the source.
+
+``make ber`` also runs the SOQPSK channel from acquisition (``--acquire``), with the recommended settings, in
+frames of 10,000 symbols of which the first 5,000 are not counted, beside the usual run that starts in
+LOCKED. The frames have no carrier offset and no rate error. Because the timing loop can settle a few symbols
+away during acquisition, each frame is scored at the best offset within +-64 symbols. The table gives the
+reduced run ``make ber BER_FLAGS="--bits 100000 --processes 2"`` (21 frames a point), whose acquisition step
+took 160 s. The BER of the usual run is in the README.
+
+=========== ========= ============= ============= ============================================
+mode        Eb/N0     float BER     fixed BER     frames with errors in the counted symbols
+=========== ========= ============= ============= ============================================
+SOQPSK-MIL  8.5 dB    1.7e-4        2.2e-2        not traced
+SOQPSK-MIL  9.0 dB    7.7e-5        7.7e-5        none beyond the float detector
+SOQPSK-MIL  9.5 dB    5.8e-5        5.6e-3        1 of 21 (580 errors, first lock at 6,729)
+SOQPSK-TG   9.0 dB    2.3e-4        1.4e-2        not traced
+SOQPSK-TG   9.5 dB    9.6e-5        3.4e-2        3 of 21 (2,280, 1,098 and 173 errors)
+SOQPSK-TG   10.0 dB   1.9e-5        7.2e-3        not traced
+=========== ========= ============= ============= ============================================
+
+Every frame we traced that spoils the figure is one that locked late, not one that lost its lock. The
+SOQPSK-MIL frame at 9.5 dB went through six attempts and locked at symbol 6,729, and the worst SOQPSK-TG frame
+through nine and locked at 9,929, with no lock loss in either. In the SOQPSK-MIL frame the frequency aid drove the carrier
+error from below 0.3 % to 1 % to 2.3 % in four of its failed attempts. Once locked, the frames run at the BER of the
+usual run. So with the loops closed from acquisition the BER near 1e-4 is set by the acquisition time at that
+Eb/N0, and the run fails its 0.25 dB check (SOQPSK-MIL +0.14 dB, SOQPSK-TG not bracketed).
 
 Cases still to be written
 -------------------------

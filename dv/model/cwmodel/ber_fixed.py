@@ -44,6 +44,10 @@ PREAMBLE_SYMBOLS = 256
 # A slip inside the counted symbols still costs the bits on one side of it.
 SLIPS = range(-2, 3)
 
+# From acquisition the SOQPSK timing loop can settle some symbols away from the start before the first lock,
+# which a frame sync would take out, so those frames are scored over a wider search.
+ACQUIRE_SLIPS = range(-TAIL_SYMBOLS, TAIL_SYMBOLS + 1)
+
 
 @dataclass(frozen=True)
 class FrameLayout:
@@ -97,17 +101,20 @@ class Tally:
 
 
 @lru_cache(maxsize=None)
-def channel_config(mode, samples_per_symbol, adc_peak=ADC_PEAK):
-    """soqpsk_config with the sequencer taken straight to LOCKED and the FLL frozen.
+def channel_config(mode, samples_per_symbol, adc_peak=ADC_PEAK, acquire=False):
+    """soqpsk_config with the sequencer taken straight to LOCKED and the FLL frozen, or with acquire the
+    recommended settings unchanged, so the channel starts in FREQ_ACQ and acquires on its own.
 
-    With one-symbol dwells and zero thresholds the sequencer is in LOCKED from symbol 3 on, so the loops run
-    with their tracking gains. We skip acquisition because at 9 dB the lock metric settles near 0.68 of the
-    decided correlation, below the configured lock_on_threshold of 0.72, and the channel would reacquire every
-    1400 symbols. A zero lock_off_threshold also keeps the still empty lock filters from declaring a loss.
-    The FLL would pick up part of the modulation in the few samples it runs, so it is frozen.
+    With one-symbol dwells, no frequency aid and zero thresholds the sequencer is in LOCKED from symbol 3 on, so
+    the loops run with their tracking gains and every frame measures the detector rather than acquisition. A
+    zero lock_off_threshold also keeps the still empty lock filters from declaring a loss. The FLL would pick
+    up part of the modulation in the few samples it runs, so it is frozen.
     """
     config = fixed_settings.soqpsk_config(MODE_CODES[mode], samples_per_symbol, adc_peak=adc_peak)
-    return config.copy(freq_dwell=1, lock_on_threshold=0, lock_off_threshold=0, track_dwell=1, fll_shift=31)
+    if acquire:
+        return config
+    return config.copy(freq_dwell=1, freq_aid_dwell=0, lock_on_threshold=0, lock_off_threshold=0, track_dwell=1,
+                       fll_shift=31)
 
 
 @lru_cache(maxsize=None)
@@ -183,7 +190,7 @@ def run_frame(point, frame, layout=FrameLayout(), seed=1, adc_peak=ADC_PEAK):
             short = config.tap_count[0] < fixed_settings.PCMFM_FULL_WINDOWS[0]
             image = fixed_settings.pcmfm_coefficient_image(short)
         else:
-            config = channel_config(point.mode, point.samples_per_symbol, adc_peak)
+            config = channel_config(point.mode, point.samples_per_symbol, adc_peak, point.acquire)
             image = fixed_settings.coefficient_image()
         result = fixed_channel.run_channel(samples, config, image, trace=False)
         delay = BIT_DELAY.get(point.mode, 0)
@@ -191,9 +198,10 @@ def run_frame(point, frame, layout=FrameLayout(), seed=1, adc_peak=ADC_PEAK):
         if len(result.bits) <= last or result.bits[last].symbol != last:
             raise RuntimeError(f"{point}, frame {frame}: symbol {last} was not handed out as bit {last}")
         output = result.bit_values[counted.start + delay : counted.stop + delay]
+        slips = ACQUIRE_SLIPS if point.acquire and not pcm else SLIPS
         errors = {slip: int(np.count_nonzero(output != bits[counted.start + slip : counted.stop + slip]))
-                  for slip in SLIPS}
-        slip = min(SLIPS, key=lambda slip: (errors[slip], abs(slip)))
+                  for slip in slips}
+        slip = min(slips, key=lambda slip: (errors[slip], abs(slip)))
         tally.fixed_errors = errors[slip]
         tally.slipped_frames = int(slip != 0)
         tally.lock_events = result.lock_losses + result.reacquisitions
@@ -315,7 +323,7 @@ def main(argv=None):
                         help="PCM/FM modulation index of the signal")
     parser.add_argument("--table-index", type=float, help="PCM/FM index of the tables (default --index)")
     parser.add_argument("--acquire", action="store_true",
-                        help="PCM/FM: acquire with the normal sequencer settings instead of starting in LOCKED")
+                        help="acquire with the recommended sequencer settings instead of starting in LOCKED")
     args = parser.parse_args(argv)
     table_index = args.index if args.table_index is None else args.table_index
     extra = dict(index=args.index, table_index=table_index, acquire=args.acquire)
