@@ -48,7 +48,8 @@ module               job
                      shared multipliers (``_multiply``), four lane rotators (``_lane``) and the loop inputs
                      (``_decision``)
 ``cw_acs``           radix-4 add-compare-select, path metrics and feedback phases, best state
-``cw_survivor``      survivor RAM (``cw_sram_1p``, 64 x 256), block and final traceback
+``cw_survivor``      survivor RAM (``cw_sram_1p``, 64 x 256), block and final traceback, a flushed trellis
+                     traced out while the new one runs
 ``cw_sync_loops``    phase and timing PI loops, one event per symbol
 ``cw_acq_seq``       lock detector, Eb/N0 estimator, state machine, flush requests, locked flag per symbol
 ``cw_bit_out``       reversal buffer, bit mapping, writes the output FIFO
@@ -126,7 +127,7 @@ pending set stays stable until every unit has switched.
      - zero-delay decision with its correlations, once per symbol, never stalled
    * - ``acs_surv_start_valid/tag, surv_acs_start_ready``
      - 1, tag / 1
-     - a pass starts only when the survivor memory grants it, so a final traceback can finish first
+     - a pass starts only when the survivor memory has room for its decisions
    * - ``acs_surv_decision_*, acs_surv_best_*``
      - 
      - decision and margin of every ending state, then the best state
@@ -182,6 +183,20 @@ survivor       64 x 256      one word per write        decisions and margins, se
 ============== ============= ========================= ==================================================
 
 Each macro clock is gated by the wrapper and toggles only on access cycles.
+
+The survivor RAM is a ring of words, and a trellis starts at the word after the last one of the trellis
+before it. At a flush we close the old trellis as soon as its last pass has written its decisions, copy its
+counters aside and trace it out from there (a due block, then the final traceback), while the passes of the
+new trellis already fill the words behind it. A partly filled last word is written to the RAM when the trellis
+closes, because the new trellis takes over the staging register. A pass of the new trellis waits only if its
+word would reach the oldest word the closed trellis still reads, or if its symbol count is 64 or more past the
+oldest symbol still to be handed out, whose locked flag would otherwise be overwritten. A second flush waits
+until the closed trellis is traced out.
+
+For example, an ARTM trellis at ``D = 48`` (one symbol per word) holds 48 to 64 words when it closes, and its
+due block and its final traceback take about 2 cycles per step, some 110 cycles each. The new trellis fills the
+free words meanwhile, so the ACS waits only when the old trellis closed nearly full and the new one runs its
+passes back to back to work off a backlog.
 
 Power
 -----

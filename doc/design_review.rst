@@ -107,7 +107,7 @@ First review
        the sink at line rate.
      - medium
      - 128-entry FIFO, a reversal buffer that holds a whole final traceback, and new-trellis decisions that
-       wait until the final traceback has read the old words.
+       never overwrite a word the final traceback still reads.
      - ``test_top.py::test_cw_demod[artm_flush_at_depth_48]`` (three flushes of a running ARTM channel with the
        sink at line rate, DROP_COUNT 0, every bit against the model), and
        ``test_acs.py::artm_final_traceback_at_line_rate`` (two 55-symbol final tracebacks at D = 48 with a bit
@@ -138,15 +138,16 @@ Second review
        full a real-time source has to discard samples.
      - high
      - The meter releases one sample every 5 cycles when credit allows, and every sample-rate unit takes a
-       sample every 5 cycles, so a backlog drains at one sample per 30 cycles of an 80 Msample/s source.
+       sample every 5 cycles, so a backlog drains at one sample per 30 cycles of an 80 Msample/s source. The
+       survivor memory traces out a flushed trellis while the new one runs, so the ACS does not wait for the
+       final traceback.
      - ``test_front.py`` (back-to-back input released exactly every 5 cycles),
        ``test_top.py::test_cw_demod[input_pause_and_burst]`` and ``[real_time_source_through_holds]`` (SOQPSK-MIL
        at 80 Msample/s from a source that discards a sample arriving while the previous one waits, through
        reacquisitions and flushing epochs at depth 48, nothing discarded). SOQPSK-TG at the same rate still
        discards samples (``[tg_real_time_source]``, listed in :doc:`known_issues`). ARTM at 10 Msym/s with 8
-       samples per symbol from the same source (``[artm_real_time_source_holds]``) keeps up through a cache load
-       of new taps and a gain epoch, but discards 7 to 14 samples at every flush of a running trellis (a parity
-       retry, changes of depth between 48 and 40), also listed there.
+       samples per symbol from the same source (``[artm_real_time_source_holds]``) discards nothing through a
+       parity retry, flushing changes of depth between 48 and 40, a cache load of new taps and a gain epoch.
    * - S2
      - Software enters HOLD while the MF bank loads its pulse cache. The core clock stops with the load
        holding the coefficient RAM, so every later APB access to the RAM waits forever.

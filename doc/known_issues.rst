@@ -23,24 +23,6 @@ Failing tests
   (``[real_time_source_through_holds]``). We suspect the hold described for ``[pcmfm_throughput]`` above,
   because the TG windows end 23 interpolants after the start of their symbol where the SOQPSK-MIL ones end
   after 8, but this was not traced.
-* ``test_cw_demod[artm_real_time_source_holds]``. ARTM at 10 Msym/s and 8 samples per symbol (1,450 symbols at
-  12 dB, parity offset 1 with only noise over the first 420 symbols) from the discarding source of
-  ``[tg_real_time_source]``. We expect no sample to be discarded. Every bit matches the model, but 34 of 11,632
-  samples were discarded in three bursts, one after each flush of a running trellis, and none after the cache
-  load of new taps (epoch at symbol 1,192) or the gain epoch (symbol 1,312).
-
-  ========================= ============ ================== ================= ====================
-  flush                     flush symbol first discard edge samples discarded longest gap (cycles)
-  ========================= ============ ================== ================= ====================
-  parity retry, depth 48    408          21,852             13                85
-  epoch from depth 48 to 40 864          43,824             14                91
-  epoch from depth 40 to 48 1,000        50,442             7                 53
-  ========================= ============ ================== ================= ====================
-
-  Each burst starts about 10 symbols after the flush symbol, counted by the samples taken before it. The
-  longest gap is the time between two samples taken, where the source delivers one every 6 cycles. The burst
-  is smaller where the flushed trellis had depth 40, so we suspect the final traceback, during which the ACS
-  waits for the survivor memory (:doc:`architecture`), but this was not traced.
 
 Missed targets
 --------------
@@ -79,8 +61,8 @@ Missed targets
   the FLL does not settle on ARTM data. That metric is not in this release.
 * PCM/FM and SOQPSK-TG at 80 Msample/s. See ``[pcmfm_throughput]`` and ``[tg_real_time_source]`` above and
   finding T1 of :doc:`design_review`. ARTM at 10 Msym/s with 8 samples per symbol keeps up in steady state (48
-  cycles per symbol, ``test_cw_demod[artm_throughput_line_rate]``), but not through the flush of a running
-  trellis (``[artm_real_time_source_holds]`` above).
+  cycles per symbol, ``test_cw_demod[artm_throughput_line_rate]``) and through flushes of a running trellis
+  (``[artm_real_time_source_holds]``).
 * Line and branch coverage of 90 %. No ``make coverage`` target exists yet.
 * ``make pnr`` to a routed layout was not run. One channel (``make synth TOP=cw_channel``) has no negative
   slack at the slow corner before placement (worst +138 ps on data pins), and ten units were placed with
@@ -184,3 +166,8 @@ Weaknesses
   (``python -m cwmodel.ber_fixed --mode pcm_fm --acquire --ebn0 7.5 9.0 --bits 40000``).
 * The mutant table was drawn once before any run but first committed after the first run, during which five
   rows were pointed at a narrower test and one row that did not build was replaced.
+* A flush still holds the ACS in two cases. A second flush waits until the trellis closed by the first one is
+  traced out (about 230 cycles for ARTM at ``D = 48``), and a pass of the new trellis waits when the closed
+  trellis left too few free words in the survivor RAM. No test drives either case to a discard. The check that
+  the new trellis never writes over a word the closed one still reads (``ClosedWordsKept`` in
+  ``cw_survivor_checker``) runs in simulation only, because ``cw_survivor`` has no formal proof.

@@ -234,7 +234,7 @@ reach there. Everything else is tested at the top level.
        at depth 48. Then come flushing epochs from depth 48 to 40 and back, new taps written to the RAM in RUN and
        loaded by an epoch that changes no field, and a tracking-gain epoch. No sample may be discarded, and every
        bit against the model. The model run must show each of these holds, and taps 1/16 smaller must change the
-       bits or reliabilities after their epoch. Fails today (:doc:`known_issues`).
+       bits or reliabilities after their epoch.
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[slow_pulses_stall_input]``
      - SOQPSK-MIL with 32-tap windows on every pulse from a source that never pauses. The channel takes one

@@ -21,6 +21,13 @@ module cw_survivor_checker
     input logic              [CW_SYMBOL_WIDTH-1:0] release_q,
     input logic                                    ram_read,
     input logic                                    write_pending_q,
+    input logic              [                5:0] write_address_q,
+    input logic                                    close,
+    input logic                                    closing_q,
+    input logic              [CW_SYMBOL_WIDTH-1:0] closed_done_q,
+    input logic              [CW_SYMBOL_WIDTH-1:0] closed_release_q,
+    input logic              [                2:0] closed_words_log2,
+    input logic              [                5:0] closed_oldest_word,
     input logic                                    seq_surv_valid,
     input logic              [CW_SYMBOL_WIDTH-1:0] flag_count_q,
     input logic                                    surv_bitout_valid,
@@ -50,10 +57,18 @@ module cw_survivor_checker
   logic [CW_SYMBOL_WIDTH-1:0] previous_first_q;
   logic                       transfer;
   logic [CW_SYMBOL_WIDTH-1:0] flag_lag;
+  logic                       closed_q;
+  logic                       open_write;
+  logic [                5:0] closed_span;
+  logic [                5:0] write_offset;
 
   assign transfer = surv_bitout_valid && surv_bitout_ready;
   assign block_first = in_block_q ? block_first_q : surv_bitout_symbol.count;
   assign flag_lag = granted_count_q - flag_count_q;
+  assign open_write = write_pending_q && closing_q && !closed_q;
+  assign closed_span = 6'(((closed_done_q - 1'b1) >> closed_words_log2)
+      - (closed_release_q >> closed_words_log2));
+  assign write_offset = write_address_q - closed_oldest_word;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,7 +79,9 @@ module cw_survivor_checker
       previous_count_q <= '0;
       block_first_q    <= '0;
       previous_first_q <= '0;
+      closed_q         <= 1'b0;
     end else begin
+      closed_q <= close;
       if (start) begin
         granted_q       <= 1'b1;
         granted_count_q <= start_count;
@@ -120,6 +137,11 @@ module cw_survivor_checker
   WriteBeforeRead :
   assert property (@(posedge clk) disable iff (!checks_on) write_pending_q |-> !ram_read);
 
+  // The open trellis never writes over a word the closed one still has to read. The write right
+  // after the close is the last word of the closed trellis itself.
+  ClosedWordsKept :
+  assert property (@(posedge clk) disable iff (!checks_on) open_write |-> write_offset > closed_span);
+
   // Mode and depth change only with a flush
   ShapeChangesOnFlush :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -146,6 +168,13 @@ bind cw_survivor cw_survivor_checker u_cw_survivor_checker (
     .release_q             (release_q),
     .ram_read              (ram_read),
     .write_pending_q       (write_pending_q),
+    .write_address_q       (write_address_q),
+    .close                 (close),
+    .closing_q             (closing_q),
+    .closed_done_q         (closed_done_q),
+    .closed_release_q      (closed_release_q),
+    .closed_words_log2     (closed_words_log2),
+    .closed_oldest_word    (closed_oldest_word[5:0]),
     .seq_surv_valid        (seq_surv_valid),
     .flag_count_q          (flag_count_q),
     .surv_bitout_valid     (surv_bitout_valid),

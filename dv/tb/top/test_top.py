@@ -63,9 +63,6 @@ EXPECTED_FAILURES = {
     "pcmfm_throughput": "the channel needs about 55 cycles per PCM/FM symbol at 20 Msym/s, not 24",
     "tg_real_time_source": "SOQPSK-TG at 20 Msym/s and 4 samples per symbol holds its input back, so a real-time "
                            "source at 80 Msample/s discards samples",
-    "artm_real_time_source_holds": "ARTM at 10 Msym/s and 8 samples per symbol holds its input back at every "
-                                   "flush of a running trellis, so a real-time source at 80 Msample/s discards "
-                                   "samples",
 }
 
 

@@ -72,7 +72,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | The same for ARTM CPM at 10 Msym/s, 8 and 4 samples per symbol | bit-identical over 4,000 symbols | 7,904 of 7,904 bits identical at each rate, with reliability and both flags | `make test` (`test_cw_demod[artm_bit_identical_8_sps]`, `[artm_bit_identical_4_sps]`) |
 | The same for PCM/FM h = 0.7 at 20 Msym/s (short windows) and at 8 samples per symbol | bit-identical over 4,000 symbols | 3,960 bits identical at each rate, with reliability and both flags | `make test` (`test_cw_demod[pcmfm_bit_identical_20_msym]`, `[pcmfm_bit_identical_low_rate]`) |
 | Four channels at once, one per mode, with APB traffic | every channel bit-identical | SOQPSK-MIL 296, SOQPSK-TG 3,304, ARTM 3,232 and PCM/FM 792 bits identical | `make test` (`test_cw_demod[four_channels_with_apb_traffic]`) |
-| Cycles per symbol at 80 Msample/s (a sample every 6 cycles) | 48 for ARTM at 8 samples per symbol, 24 for SOQPSK and PCM/FM at 4 | ARTM 48.0 with no INPUT_STALL (39.9 with back-to-back samples); PCM/FM about 55, missed; SOQPSK-TG at 20 Msym/s discards 164 of 4,038 samples of a real-time source, missed; ARTM from the same source discards 7 to 14 samples at each flush of a running trellis (34 of 11,632), missed | `make test` (`[artm_throughput_line_rate]`, `[pcmfm_throughput]`, `[tg_real_time_source]`, `[artm_real_time_source_holds]`) |
+| Cycles per symbol at 80 Msample/s (a sample every 6 cycles) | 48 for ARTM at 8 samples per symbol, 24 for SOQPSK and PCM/FM at 4 | ARTM 48.0 with no INPUT_STALL (39.9 with back-to-back samples); PCM/FM about 55, missed; SOQPSK-TG at 20 Msym/s discards 164 of 4,038 samples of a real-time source, missed; ARTM from the same source discards none of 11,632 samples through a parity retry, two flushing depth changes, a cache load and a gain epoch | `make test` (`[artm_throughput_line_rate]`, `[pcmfm_throughput]`, `[tg_real_time_source]`, `[artm_real_time_source_holds]`) |
 | Path-metric spread, ARTM with records at full scale | below 2^21 | 179,191 in the model (8.5 % of 2^21), the RTL's assertion quiet | `make test` (`[artm_metric_spread_strong_input]`) |
 | Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm | within 3,000 symbols | SOQPSK-MIL 2,907 symbols worst over the test's three seeds, SOQPSK-TG 2,564 symbols worst over three | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
 | The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols | SOQPSK-MIL 141 of 200 and SOQPSK-TG 143 of 200, with the frequency aid on 197 and 174 of 200, missed | `make acquisition` |
