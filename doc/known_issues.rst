@@ -167,7 +167,8 @@ Weaknesses
 * The mutant table was drawn once before any run but first committed after the first run, during which five
   rows were pointed at a narrower test and one row that did not build was replaced.
 * A flush still holds the ACS in two cases. A second flush waits until the trellis closed by the first one is
-  traced out (about 230 cycles for ARTM at ``D = 48``), and a pass of the new trellis waits when the closed
-  trellis left too few free words in the survivor RAM. No test drives either case to a discard. The check that
-  the new trellis never writes over a word the closed one still reads (``ClosedWordsKept`` in
-  ``cw_survivor_checker``) runs in simulation only, because ``cw_survivor`` has no formal proof.
+  traced out (a due block and the final traceback, about 230 cycles for ARTM at ``D = 48``), and a pass of the
+  new trellis waits when the closed trellis left too few free words in the survivor RAM. ``test_detector.py``
+  reaches the second case (with that wait removed, ``ClosedWordsKept`` in ``cw_survivor_checker`` fails there),
+  but no top-level test from a real-time source does. The check runs in simulation only, because
+  ``cw_survivor`` has no formal proof.
