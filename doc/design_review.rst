@@ -111,7 +111,7 @@ First review
      - ``test_top.py::test_cw_demod[artm_flush_at_depth_48]`` (three flushes of a running ARTM channel with the
        sink at line rate, DROP_COUNT 0, every bit against the model), and
        ``test_acs.py::artm_final_traceback_at_line_rate`` (two 55-symbol final tracebacks at D = 48 with a bit
-       taken every 24 cycles, no drop, FIFO peak 107 of 128).
+       taken every 24 cycles, no drop, FIFO peak 106 of 128).
    * - R11
      - One channel is past 40,000 cells, and four channels would take hours and about 60 GB to route.
      - medium
