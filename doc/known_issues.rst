@@ -8,24 +8,6 @@ reported as an expected failure, so it cannot fail CI, and it leaves this list w
 Failing tests
 -------------
 
-* ``test_cw_demod[artm_real_time_source_holds]``. ARTM at 10 Msym/s and 8 samples per symbol (1,450 symbols at
-  12 dB, parity offset 1 with only noise over the first 420 symbols) from the discarding source of
-  ``[tg_real_time_source]``. We expect no sample to be discarded. Every bit matches the model, but 34 of 11,632
-  samples were discarded in three bursts, one after each flush of a running trellis, and none after the cache
-  load of new taps (epoch at symbol 1,192) or the gain epoch (symbol 1,312).
-
-  ========================= ============ ================== ================= ====================
-  flush                     flush symbol first discard edge samples discarded longest gap (cycles)
-  ========================= ============ ================== ================= ====================
-  parity retry, depth 48    408          21,852             13                85
-  epoch from depth 48 to 40 864          43,824             14                91
-  epoch from depth 40 to 48 1,000        50,442             7                 53
-  ========================= ============ ================== ================= ====================
-
-  Each burst starts about 10 symbols after the flush symbol, counted by the samples taken before it. The
-  longest gap is the time between two samples taken, where the source delivers one every 6 cycles. The burst
-  is smaller where the flushed trellis had depth 40, so we suspect the final traceback, during which the ACS
-  waits for the survivor memory (:doc:`architecture`), but this was not traced.
 * ``test_cw_demod[artm_lock_from_random_start]``. With the ARTM lock metric on the ACS distance (:doc:`numerics`,
   "ARTM lock metric") only one of the four starts locks within its 3,200-symbol frame. The start with seed 206
   (-2 %, +100 ppm) locks at symbol 2,225 on the right parity (model BER after lock below 1 %), and the starts
@@ -68,9 +50,6 @@ Missed targets
   LOCKED by symbol 729, but only 3 of 50 and 1 of 20 with a BER below 1 %, the rest on a false lock. The
   remaining miss is frequency acquisition (see "Weaknesses"). The RTL takes the same lock metric, and
   ``test_cw_demod[artm_lock_from_random_start]`` fails on it (see "Failing tests").
-* ARTM at 80 Msample/s through the flush of a running trellis. ARTM at 10 Msym/s with 8 samples per
-  symbol keeps up in steady state (48 cycles per symbol, ``test_cw_demod[artm_throughput_line_rate]``), but a
-  real-time source loses samples at every flush (``[artm_real_time_source_holds]`` above).
 * Coverage in CI. The requirements add coverage to CI once every unit runs at the top level, but
   ``make coverage`` runs outside CI, because on 8 shared cores it takes about 50 minutes, longer than
   ``make test``. The 90 % target itself is met (:doc:`verification`, "Coverage").
@@ -235,3 +214,9 @@ Weaknesses
   registers refuse. They are reached in simulation only from the random start values.
 * The mutant table was drawn once before any run but first committed after the first run, during which five
   rows were pointed at a narrower test and one row that did not build was replaced.
+* A flush still holds the ACS in two cases. A second flush waits until the trellis closed by the first one is
+  traced out (a due block and the final traceback, about 230 cycles for ARTM at ``D = 48``), and a pass of the
+  new trellis waits when the closed trellis left too few free words in the survivor RAM. ``test_detector.py``
+  reaches the second case (with that wait removed, ``ClosedWordsKept`` in ``cw_survivor_checker`` fails there),
+  but no top-level test from a real-time source does. The check runs in simulation only, because
+  ``cw_survivor`` has no formal proof.

@@ -63,9 +63,6 @@ TESTS = [
 
 # Tests listed as failing in doc/known_issues.rst, with the reason given there
 EXPECTED_FAILURES = {
-    "artm_real_time_source_holds": "ARTM at 10 Msym/s and 8 samples per symbol holds its input back at every "
-                                   "flush of a running trellis, so a real-time source at 80 Msample/s discards "
-                                   "samples",
     "artm_lock_from_random_start": "with the ARTM lock metric on the ACS distance the model locks only one of the "
                                    "four starts (seed 206) within the 3,200-symbol frame, because the FLL does "
                                    "not settle on ARTM data",
