@@ -227,3 +227,172 @@ channel. Both have a fix in the design now.
        and locks on the right one with every bit identical to the model. ``[artm_lock_from_random_start]``
        checks that no start locks on a false trellis, but fails on its lock time (:doc:`known_issues`). ``make lock-artm``
        gives the lock metric levels and the lock rate over random starts.
+
+Review of the fourth-power frequency discriminator
+--------------------------------------------------
+
+This review covers the discriminator proposed at the end of :doc:`numerics` ("Acquisition pull-in"), the turn
+of ``x(n)^4 * conj(x(n-1))^4`` on the on-time interpolant, run in FREQ_ACQ. It was worked from the
+specification and the reference documents only, with no RTL. The figures come from a small NumPy probe of
+the waveforms of the reference documents at the symbol rate, not from the bit-exact model. The probe assumes
+noise white over the sample rate in front of the interpolator, unit amplitude, a first-order loop of 0.01 per
+symbol with a delay of 12 symbols, and 100 runs of 300 symbols per point. Where it quotes a residual, that is
+the standard deviation of the carrier error at the end of FREQ_ACQ in percent of the symbol rate, against the
+0.8 % that the cross-product FLL leaves today.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - F1
+     - SOQPSK-MIL at 12 dB, +2 %, timing exact. The interpolant has no filter in front of it, so its SNR is
+       Es/N0 less ``10 log10`` of the samples per symbol, 6.0 dB at 4 and 3.0 dB at 8 (3.0 and 0.0 dB at the
+       9.0 dB of BER 1e-4). The fourth power costs 16 to 23 dB on top, leaving -10 dB, -16 dB, -16 dB and
+       -23 dB. The FLL then ends FREQ_ACQ with a residual of 3.0 % to 3.8 % at 4 samples per symbol and 17 %
+       at 8, worse than today. Taking the angle in place of the power gives 0.8 % and 1.1 %, no better than
+       today, and the angle noise wraps past +-1/8 cycle per symbol so often that the slope drops to about a
+       third (+2 % ends at +1.0 %). With the noise limited to the symbol rate before the fourth power the
+       residual is 0.3 % for the power and 0.1 % for the angle at 12 dB, and 0.7 % and 0.4 % at 9.0 dB.
+     - high
+     - Filter the interpolants to a noise bandwidth near the symbol rate before the nonlinearity, and
+       measure in the model how far that filter moves the phase off the quarter-turn grid. The estimate the
+       stage must reach is set by F7.
+     - None yet. ``make acquisition`` must also report the carrier error at the end of every FREQ_ACQ once
+       the stage is in ``cwmodel.acquisition``.
+   * - F2
+     - SOQPSK-MIL with the timing a quarter and half a symbol off. In FREQ_ACQ the timing loop runs on
+       trellis decisions taken with up to 2 % of carrier offset and without its integrator, so the on-time
+       interpolant lies wherever the start put it. The mean of the discriminator falls to 0.41 of its on-time
+       value at a quarter symbol and to 0.02 at half a symbol. Without noise a +2 % start still has +0.6 % and
+       +1.9 % left after 300 symbols. At 12 dB and half a symbol the stage has no restoring force and its noise
+       walks the FLL to a residual of 5.7 %, worse than today. Note that ``I_timing`` keeps its wound-up value
+       through a reacquisition, so after the fast-clock false lock of :doc:`known_issues` (up to 2,600 ppm)
+       the timing slides 0.8 symbol during the next FREQ_ACQ and passes through the null on exactly the starts
+       that need a second attempt.
+     - high
+     - Sum the turn over all four interpolants of the symbol, each against the interpolant of the same phase
+       one symbol earlier. The mean is then 0.50 of the on-time value for SOQPSK-MIL and 0.21 for SOQPSK-TG
+       at any timing (checked at offsets of 0, 1/8 and 3/8 symbol). Clear ``I_timing`` when the sequencer
+       enters FREQ_ACQ, as ``I_phase`` is.
+     - None yet. The fixed starts of ``make acquisition`` need two with the timing half a symbol off at +2 %
+       and -2 %.
+   * - F3
+     - SOQPSK-TG on the on-time interpolant. The windows place the PAM pulse of symbol ``m`` from interpolant
+       ``4m`` (a 12-tap ``g0`` window from tap 12 is centred at 4.5 T of the 9 T pulse), so the on-time
+       interpolant lies a whole number of symbols from the centre of each TG frequency pulse. The symbol in
+       mid-transition there adds about a quarter of its quarter turn, which the fourth power makes a half
+       turn. The mean is -0.015 of the ideal without noise, and a +2 % start ends FREQ_ACQ at +2.0 %. The best
+       instant is half a symbol later (interpolant phase 2, mean 0.43), but its self-noise alone is 1.25 rad
+       per symbol, and even with the noise filtered as in F1 the residual is 0.5 % at 12 dB and 1.1 % at
+       9.4 dB. SOQPSK-TG is the mode with most misses, and the stage gains it little.
+     - high
+     - Use the four-phase sum of F2, or name the interpolant phase per mode (0 for SOQPSK-MIL, 2 for
+       SOQPSK-TG). Show the lock rate of SOQPSK-TG in the model before any RTL.
+     - ``make acquisition`` (SOQPSK-TG), once the stage is in the model.
+   * - F4
+     - PCM/FM and ARTM with the stage running. In PCM/FM a symbol turns the phase by +-0.7 pi, which the
+       fourth power makes +-0.8 pi, so the mean is -0.60 on time and -0.79 at a quarter symbol. The gain is
+       negative and the loop drives the NCO away from the carrier to the wrap at 1/8 cycle per symbol
+       (12.5 %). In ARTM the indexes 4/16 and 5/16 with quaternary data and the 3RC pulse leave a mean below
+       0.05 at every timing, so the stage feeds pure noise into ``F_fll``. Neither mode is served. A data-free
+       power for ARTM would need the 32nd power for its pi/16 grid, and the 3RC pulse keeps the phase off any
+       grid at the symbol instants.
+     - high
+     - Enable the stage in SOQPSK only, by the mode of the epoch of the symbol that computed it. PCM/FM keeps
+       the cross-product FLL. ARTM needs another estimator (decision-aided once the parity is right, say),
+       and its lock target stays missed under this proposal.
+     - ``python -m cwmodel.lock_fixed`` must show the PCM/FM lock rate unchanged, and ``make lock-artm`` keeps
+       the ARTM miss.
+   * - F5
+     - Amplitude and word width of the power form. The gain grows with ``|x|^8``, so an amplitude 1.4 dB away
+       from the AGC reference changes it by a factor of 12.6. With a delay ``D`` of about 12 symbols a
+       first-order loop is stable only below ``2 sin(pi / (2 (2D + 1)))``, about 0.126, so a nominal 0.01
+       oscillates 1.4 dB above the reference and pulls +2 % in only to +1.6 % in 300 symbols 1.4 dB below it.
+       The AGC starts from ``agc_gain_init`` and settles during this same FREQ_ACQ. The 12-bit interpolant gives
+       a 25-bit square, a 49-bit fourth power (about 2^38 at the AGC level of 724 LSB) and a 98-bit product,
+       and the proposal gives no rounding or saturation for any of them, so the model and the RTL are free to
+       differ.
+     - high
+     - Use the angle form. The angle of each interpolant comes from a vectoring CORDIC given bit-exactly in
+       :doc:`numerics` (iterations, rounding, a 16-bit turn), and the discriminator is
+       ``wrap_16(4 * (theta(n) - theta(n - 1)))`` read as signed. It does not depend on the amplitude, needs
+       no multiplier and wraps exactly at +-1/8 cycle per symbol. If the power form is kept, every square
+       and the product need their ``rsh`` and ``sat`` and the gain a normalization.
+     - None yet. A unit test of the stage against the model at full scale and at the AGC level, and a
+       top-level bit-identical case that stays in FREQ_ACQ, are needed.
+   * - F6
+     - Units of the update. ``F_fll`` is in 2^-32 turn per sample, while the discriminator gives 4 times the
+       turn per symbol. The conversion needs the samples per symbol, which can be any value from 4 to 8
+       (6.15 at 13 Msym/s and 80 Msample/s), and the proposal gives no gain or rule for it.
+     - medium
+     - Add a gain register of the loop form ``g(e, mant, shift)`` with ``sat_32``, into which software folds
+       the samples per symbol, and give its mapping to a loop gain per symbol as for the other loops. Pulling
+       +-2 % in to 0.1 % within 300 symbols needs a gain of at least 0.01 per symbol.
+     - None yet. The register must join the interface register tables and the top-level register test.
+   * - F7
+     - The stage beside the cross-product FLL and the frequency aid. Both discriminators would update
+       ``F_fll`` in FREQ_ACQ, and the cross-product keeps adding its data wander of 0.8 %. It has no off value
+       (an ``fll_shift`` of 31 still moves the register) and ``fll_shift`` belongs to the epoch, so the
+       sequencer cannot turn it off, and the order and saturation of two updates on one sample are not
+       defined. The frequency aid of PHASE_ACQ is what drags the carrier away today (start 52 from 0.25 % to
+       2.2 %, SOQPSK-MIL at 9.5 dB from below 0.3 % to 1 % to 2.3 %). The stage stops with FREQ_ACQ and the
+       aid then runs as before, so the proposal does not remove its false equilibria.
+     - high
+     - With the stage enabled, the cross-product update is 0, and ``freq_aid_dwell`` is 0 (or the aid takes
+       the stage's output in place of the turn of ``C``). FREQ_ACQ must then hand over within the lock-in range
+       of the phase loop (``Kp / 8``, 0.5 % in PHASE_ACQ and 0.25 % in TRACK), so the stage needs a residual
+       near 0.1 %. Only the filtered angle form at 12 dB reached that in the probe.
+     - ``make acquisition``, with the traced SOQPSK-TG starts 25 and 52 among the fixed starts.
+   * - F8
+     - Timing of the update. The proposal gives no application index. If the estimate rides the loop event
+       of symbol ``n + L``, the last estimates of FREQ_ACQ reach the NCO on the same sample as the freeze of
+       that state change, while the FLL runs only "when the sequencer state in effect at NCO sample ``j`` is
+       FREQ_ACQ", so one reading applies them and another drops them. A change of mode also skips or delays
+       corrections, and ``x(n - 1)`` has no rule across a flush, an epoch or a reacquisition.
+     - medium
+     - Carry the estimate in ``cw_loop_correction_t`` of symbol ``n + L`` (the delay of 11 to 15 symbols
+       costs little at 0.01 per symbol), gate it by ``st(n)`` of the symbol that computed it, add it after the
+       per-sample update of its sample with ``sat_32``, and let it follow the skip rules of a change of
+       ``L``. Keep ``x(n - 1)`` across flushes, epochs and reacquisitions and start it at 0, as ``C(n - 1)``
+       of the aid. Add an example of a FREQ_ACQ exit to :doc:`numerics`. The stage taps ``interp_mf`` and
+       needs a path to ``cw_sync_loops``, which :doc:`architecture` must show.
+     - ``test_cw_demod[mode_and_depth_changes_live]`` run with the stage enabled, and a new top-level case
+       across the end of FREQ_ACQ. None exists yet.
+   * - F9
+     - Cost at 480 MHz. The power form needs 6 real products per interpolant used (8 with the whole complex
+       product), so 24 to 32 per symbol with the four-phase sum of F2. At 20 Msym/s there are 24 cycles per
+       symbol, which takes two multipliers per channel at up to 25 by 25 bits. The four multipliers of the
+       MF bank carry 88 products per symbol at 20 Msym/s in PCM/FM and those of the branch-metric unit belong
+       to the trellis, so none is spare.
+     - low
+     - The angle form of F5 needs a pipelined CORDIC of about 14 shift-add stages per channel and no
+       multiplier. The stage is enabled only in FREQ_ACQ of a SOQPSK mode, so it adds nothing to the power
+       in tracking.
+     - ``make power``, with the stage idle in TRACK.
+   * - F10
+     - Dwell budget. The stage runs in 300 of the 1,000 symbols of an attempt. Today's rates correspond to
+       about 0.69 (SOQPSK-MIL) and 0.46 (SOQPSK-TG) per attempt if attempts are independent, and no miss in
+       200 starts needs at least 0.83. Removing the aid (F7) allows an earliest lock at
+       ``freq_dwell + track_dwell + 1``. A ``freq_dwell`` of 600 for a lower residual keeps that at 729, but with
+       ``phase_dwell`` at 700 only two attempts fit, since the third could lock no earlier than 3,329.
+     - medium
+     - Give the dwells that go with the stage in :doc:`interface` ("Recommended acquisition settings"), with
+       ``freq_dwell + phase_dwell`` at most 1,000 (600 and 400, say) so three attempts fit.
+     - ``make acquisition``.
+
+At 0 % offset we found no bias in the SOQPSK modes, because the mean of the turn is symmetric in the
+offset. The proposal cannot go to RTL as it stands. It can go to the bit-exact model once these changes are
+made, and to RTL only when ``make acquisition`` shows the gain:
+
+* an angle form with a bit-exact CORDIC in place of the fourth power (F5, F9),
+* a filter to about the symbol rate in front of it (F1),
+* the turn summed over the four interpolant phases, and ``I_timing`` cleared on entering FREQ_ACQ (F2, F3),
+* the stage enabled in SOQPSK only, with ARTM left as a known miss (F4),
+* a gain register and the update carried in the loop event, gated by the state of its own symbol (F6, F8),
+* the cross-product update and the frequency aid off while the stage is enabled, and dwells that keep three
+  attempts (F7, F10).
