@@ -256,7 +256,7 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
        -23 dB. The FLL then ends FREQ_ACQ with a residual of 3.0 % to 3.8 % at 4 samples per symbol and 17 %
        at 8, worse than today. Taking the angle in place of the power gives 0.8 % and 1.1 %, no better than
        today, and the angle noise wraps past +-1/8 cycle per symbol so often that the slope drops to about a
-       third (+2 % ends at +1.0 %). With the noise limited to the symbol rate before the fourth power the
+       quarter (+2 % ends at +1.0 %). With the noise limited to the symbol rate before the fourth power the
        residual is 0.3 % for the power and 0.1 % for the angle at 12 dB, and 0.7 % and 0.4 % at 9.0 dB.
      - high
      - Filter the interpolants to a noise bandwidth near the symbol rate before the nonlinearity, and
@@ -285,18 +285,18 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
      - SOQPSK-TG on the on-time interpolant. The windows place the PAM pulse of symbol ``m`` from interpolant
        ``4m`` (a 12-tap ``g0`` window from tap 12 is centred at 4.5 T of the 9 T pulse), so the on-time
        interpolant lies a whole number of symbols from the centre of each TG frequency pulse. The symbol in
-       mid-transition there adds about a quarter of its quarter turn, which the fourth power makes a half
+       mid-transition there adds about half of its quarter turn, which the fourth power makes a half
        turn. The mean is -0.015 of the ideal without noise, and a +2 % start ends FREQ_ACQ at +2.0 %. The best
        instant is half a symbol later (interpolant phase 2, mean 0.43), but its self-noise alone is 1.25 rad
-       per symbol, and even with the noise filtered as in F1 the residual is 0.5 % at 12 dB and 1.1 % at
+       per symbol, and even with the noise filtered as in F1 the residual is 0.5 % to 0.65 % at 12 dB and 1.1 % at
        9.4 dB. SOQPSK-TG is the mode with most misses, and the stage gains it little.
      - high
      - Use the four-phase sum of F2, or name the interpolant phase per mode (0 for SOQPSK-MIL, 2 for
        SOQPSK-TG). Show the lock rate of SOQPSK-TG in the model before any RTL.
      - ``make acquisition`` (SOQPSK-TG), once the stage is in the model.
    * - F4
-     - PCM/FM and ARTM with the stage running. In PCM/FM a symbol turns the phase by +-0.7 pi, which the
-       fourth power makes +-0.8 pi, so the mean is -0.60 on time and -0.79 at a quarter symbol. The gain is
+     - PCM/FM and ARTM with the stage running. In PCM/FM (probed with an unfiltered NRZ pulse) a symbol
+       turns the phase by +-0.7 pi, which the fourth power makes +-0.8 pi, so the mean is -0.60 on time and -0.79 at a quarter symbol. The gain is
        negative and the loop drives the NCO away from the carrier to the wrap at 1/8 cycle per symbol
        (12.5 %). In ARTM the indexes 4/16 and 5/16 with quaternary data and the 3RC pulse leave a mean below
        0.05 at every timing, so the stage feeds pure noise into ``F_fll``. Neither mode is served. A data-free
@@ -340,7 +340,7 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
        (an ``fll_shift`` of 31 still moves the register) and ``fll_shift`` belongs to the epoch, so the
        sequencer cannot turn it off, and the order and saturation of two updates on one sample are not
        defined. The frequency aid of PHASE_ACQ is what drags the carrier away today (start 52 from 0.25 % to
-       2.2 %, SOQPSK-MIL at 9.5 dB from below 0.3 % to 1 % to 2.3 %). The stage stops with FREQ_ACQ and the
+       2.2 %, SOQPSK-MIL at 9.5 dB from below 0.3 % to between 1 % and 2.3 %). The stage stops with FREQ_ACQ and the
        aid then runs as before, so the proposal does not remove its false equilibria.
      - high
      - With the stage enabled, the cross-product update is 0, and ``freq_aid_dwell`` is 0 (or the aid takes
@@ -355,7 +355,7 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
        FREQ_ACQ", so one reading applies them and another drops them. A change of mode also skips or delays
        corrections, and ``x(n - 1)`` has no rule across a flush, an epoch or a reacquisition.
      - medium
-     - Carry the estimate in ``cw_loop_correction_t`` of symbol ``n + L`` (the delay of 11 to 15 symbols
+     - Carry the estimate in ``cw_loop_correction_t`` of symbol ``n + L`` (a delay of ``L`` plus about 3 symbols
        costs little at 0.01 per symbol), gate it by ``st(n)`` of the symbol that computed it, add it after the
        per-sample update of its sample with ``sat_32``, and let it follow the skip rules of a change of
        ``L``. Keep ``x(n - 1)`` across flushes, epochs and reacquisitions and start it at 0, as ``C(n - 1)``
@@ -378,8 +378,8 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
      - Dwell budget. The stage runs in 300 of the 1,000 symbols of an attempt. Today's rates correspond to
        about 0.69 (SOQPSK-MIL) and 0.46 (SOQPSK-TG) per attempt if attempts are independent, and no miss in
        200 starts needs at least 0.83. Removing the aid (F7) allows an earliest lock at
-       ``freq_dwell + track_dwell + 1``. A ``freq_dwell`` of 600 for a lower residual keeps that at 729, but with
-       ``phase_dwell`` at 700 only two attempts fit, since the third could lock no earlier than 3,329.
+       ``freq_dwell + track_dwell + 1`` (429 with today's dwell). A ``freq_dwell`` of 600 for a lower
+       residual keeps that at 729, but with ``phase_dwell`` at 700 only two attempts fit, since the third could lock no earlier than 3,329.
      - medium
      - Give the dwells that go with the stage in :doc:`interface` ("Recommended acquisition settings"), with
        ``freq_dwell + phase_dwell`` at most 1,000 (600 and 400, say) so three attempts fit.
