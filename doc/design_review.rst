@@ -296,8 +296,8 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
      - ``make acquisition`` (SOQPSK-TG), once the stage is in the model.
    * - F4
      - PCM/FM and ARTM with the stage running. In PCM/FM (probed with an unfiltered NRZ pulse) a symbol
-       turns the phase by +-0.7 pi, which the fourth power makes +-0.8 pi, so the mean is -0.60 on time and -0.79 at a quarter symbol. The gain is
-       negative and the loop drives the NCO away from the carrier to the wrap at 1/8 cycle per symbol
+       turns the phase by +-0.7 pi, which the fourth power makes +-0.8 pi, so the mean is -0.60 on time
+       and -0.79 at a quarter symbol. The gain is negative and the loop drives the NCO away from the carrier to the wrap at 1/8 cycle per symbol
        (12.5 %). In ARTM the indexes 4/16 and 5/16 with quaternary data and the 3RC pulse leave a mean below
        0.05 at every timing, so the stage feeds pure noise into ``F_fll``. Neither mode is served. A data-free
        power for ARTM would need the 32nd power for its pi/16 grid, and the 3RC pulse keeps the phase off any
@@ -379,7 +379,8 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
        about 0.69 (SOQPSK-MIL) and 0.46 (SOQPSK-TG) per attempt if attempts are independent, and no miss in
        200 starts needs at least 0.83. Removing the aid (F7) allows an earliest lock at
        ``freq_dwell + track_dwell + 1`` (429 with today's dwell). A ``freq_dwell`` of 600 for a lower
-       residual keeps that at 729, but with ``phase_dwell`` at 700 only two attempts fit, since the third could lock no earlier than 3,329.
+       residual keeps that at 729, but with ``phase_dwell`` at 700 only two attempts fit,
+       since the third could lock no earlier than 3,329.
      - medium
      - Give the dwells that go with the stage in :doc:`interface` ("Recommended acquisition settings"), with
        ``freq_dwell + phase_dwell`` at most 1,000 (600 and 400, say) so three attempts fit.
