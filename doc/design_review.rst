@@ -295,13 +295,13 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
        SOQPSK-TG). Show the lock rate of SOQPSK-TG in the model before any RTL.
      - ``make acquisition`` (SOQPSK-TG), once the stage is in the model.
    * - F4
-     - PCM/FM and ARTM with the stage running. In PCM/FM (probed with an unfiltered NRZ pulse) a symbol
-       turns the phase by +-0.7 pi, which the fourth power makes +-0.8 pi, so the mean is -0.60 on time
-       and -0.79 at a quarter symbol. The gain is negative and the loop drives the NCO away from the carrier
-       to the wrap at 1/8 cycle per symbol (12.5 %). In ARTM the indexes 4/16 and 5/16 with quaternary data and the 3RC pulse leave a mean below
-       0.05 at every timing, so the stage feeds pure noise into ``F_fll``. Neither mode is served. A data-free
-       power for ARTM would need the 32nd power for its pi/16 grid, and the 3RC pulse keeps the phase off any
-       grid at the symbol instants.
+     - PCM/FM and ARTM with the stage running. In PCM/FM (probed with an unfiltered NRZ pulse) a symbol turns
+       the phase by +-0.7 pi, which the fourth power makes +-0.8 pi, so the mean is -0.60 on time and -0.79 at
+       a quarter symbol. The gain is negative and the loop drives the NCO away from the carrier to the wrap at
+       1/8 cycle per symbol (12.5 %). In ARTM the indexes 4/16 and 5/16 with quaternary data and the 3RC pulse
+       leave a mean below 0.05 at every timing, so the stage feeds pure noise into ``F_fll``. Neither mode is
+       served. A data-free power for ARTM would need the 32nd power for its pi/16 grid, and the 3RC pulse keeps
+       the phase off any grid at the symbol instants.
      - high
      - Enable the stage in SOQPSK only, by the mode of the epoch of the symbol that computed it. PCM/FM keeps
        the cross-product FLL. ARTM needs another estimator (decision-aided once the parity is right, say),
