@@ -27,7 +27,7 @@ Missed targets
 * Lock within 3,000 symbols at Eb/N0 = 12 dB with 2 % carrier offset and 100 ppm, in every start. The
   top-level tests pass on their seeds with the recommended settings (:doc:`interface`), but in
   ``make acquisition`` the bit-exact model finds a true lock in time on 194 of 200 random starts of
-  SOQPSK-MIL and 168 of 200 of SOQPSK-TG (table in :doc:`verification`). The misses of SOQPSK-TG mostly
+  SOQPSK-MIL and 160 of 200 of SOQPSK-TG (table in :doc:`verification`). The misses of SOQPSK-TG mostly
   time out in PHASE_ACQ on three attempts, because its frequency aid depends on the trellis decisions and can
   settle 1 % to 2 % away from the carrier, and a few end in the false lock with a fast symbol clock described
   under "Weaknesses". Settings alone did not do better (:doc:`numerics`, "Acquisition pull-in"). A frequency
@@ -58,10 +58,11 @@ Missed targets
   positive slack, but nothing was routed, no hold analysis was run, and the gate-level test of the synthesized
   netlist from X in Icarus does not exist yet. The reset nets are unbuffered before placement, so the timing
   script leaves out paths from ``rst_n`` and the reset synchronizers and the asynchronous set and reset pins.
-* ``make synth`` of the whole design was not run to the end on the RTL with the ARTM and PCM/FM detectors. It
-  keeps every unit of every channel as a module (about 95 modules), ABC maps them one after the other, and the
-  run takes well over an hour. The README figure for the whole design (573,751 cells, +180 ps) is from the RTL
-  before those detectors, synthesized flat.
+* The figure of ``make synth`` for the whole design (1,018,054 cells, worst slack +520 ps before placement) was
+  measured on the RTL before three changes of this release: the mode-dependent loop delay in ``cw_ingress``,
+  the closed trellis of ``cw_survivor`` and the ARTM lock distance in ``cw_acs`` and ``cw_acq_seq``. The run keeps
+  every unit of every channel as a module and took about 85 minutes, so it was not repeated. The changed
+  units were synthesized alone on the final RTL instead (see the README).
 * Every mutant row killed. Row m035 (``cw_branch_metric_decision.sv``, the owner check on the multiplier
   results) survives its test because it is equivalent. With the mutant, the correlation and timing registers
   of the loop inputs also take results of the preparation, but never between the two results of a decision
@@ -112,10 +113,10 @@ Limits of this release
 Weaknesses
 ----------
 
-* Three model figures were measured with a loop delay of 8 symbols and were not run again after PCM/FM moved
+* Two model figures were measured with a loop delay of 8 symbols and were not run again after PCM/FM moved
   to 12 and SOQPSK-TG to 9: the SOQPSK-TG and PCM/FM channel figures of ``make ber`` in the README (+0.03 dB
-  and -0.15 dB at BER 1e-4), and the SOQPSK-TG counts of ``make acquisition`` under "Missed targets" (143 and
-  174 of 200). The PCM/FM lock sweep of ``python -m cwmodel.lock_fixed`` was run again with the new delay.
+  and -0.15 dB at BER 1e-4). The PCM/FM lock sweep of ``python -m cwmodel.lock_fixed`` and the SOQPSK-TG
+  counts of ``make acquisition`` were run again with the new delays.
 * The loop delay of each mode was sized from the cycle margin between the loop event and the release of its
   sample, read with a monitor of the meter that is not part of the testbench. The tests that guard it check
   the throughput only (``[pcmfm_throughput]``, ``[tg_real_time_source]``), so a change that eats most of the

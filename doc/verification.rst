@@ -400,12 +400,13 @@ samples per symbol.
      - 2,772
    * - recommended, true locks (declared)
      - SOQPSK-TG
-     - 168 of 200 (84 and 84), declared 173
-     - 885
-     - 2,999
+     - 160 of 200 (77 and 83), declared 169
+     - 1,026
+     - 2,862
 
 Of the SOQPSK-MIL misses, three time out and three are false locks, two of them with the carrier 1.0 % and
-1.4 % off. Of the SOQPSK-TG misses, 27 time out and 5 are false locks.
+1.4 % off. The SOQPSK-TG row was measured with its loop delay of 9 symbols (:doc:`numerics`, "Feedback timing"). With the
+former delay of 8 symbols it was 168 of 200, of whose misses 27 timed out and 5 were false locks.
 
 We chose the recommended settings by changing the first aid study one step at a time. These figures come from
 a probe script that calls ``cwmodel.acquisition.run_start`` with the changed settings on the first 100 starts

@@ -78,7 +78,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Cycles per symbol at 80 Msample/s (a sample every 6 cycles) | 48 for ARTM at 8 samples per symbol, 24 for SOQPSK and PCM/FM at 4 | ARTM 48.0 with no INPUT_STALL (39.9 with back-to-back samples); PCM/FM 24.00 at the input and 23.87 at the output with no INPUT_STALL; SOQPSK-TG at 20 Msym/s takes every one of 4,038 samples of a real-time source; ARTM from the same source discards none of 11,632 samples through a parity retry, two flushing depth changes, a cache load and a gain epoch | `make test` (`[artm_throughput_line_rate]`, `[pcmfm_throughput]`, `[tg_real_time_source]`, `[artm_real_time_source_holds]`) |
 | Path-metric spread, ARTM with records at full scale | below 2^21 | 179,191 in the model (8.5 % of 2^21), the RTL's assertion quiet | `make test` (`[artm_metric_spread_strong_input]`) |
 | Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm | within 3,000 symbols | SOQPSK-MIL 1,729 symbols worst over the test's three seeds, SOQPSK-TG 1,729 symbols worst over three (recommended settings) | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
-| The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols in every start | true locks with the recommended settings: SOQPSK-MIL 194 of 200, SOQPSK-TG 168 of 200, missed (SOQPSK-TG measured with the former loop delay of 8 symbols) | `make acquisition` |
+| The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols in every start | true locks with the recommended settings: SOQPSK-MIL 194 of 200, SOQPSK-TG 160 of 200, missed | `make acquisition` |
 | SOQPSK lock held at the Eb/N0 of BER 1e-4 (9.0 dB SOQPSK-MIL, 9.4 dB SOQPSK-TG), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | locked at 4 and 8 samples per symbol in both modes, 0 lock losses in each 100,000-symbol run (SOQPSK-MIL least lock metric 0.44 of the decided correlation against a lock-off threshold of 0.4) | `make acquisition ACQUISITION_FLAGS="--hold 100000"` |
 | ARTM CPM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, BER after lock below 1 %, bit-exact model with the lock metric on the ACS distance | within 3,000 symbols | 8 of 50 starts at 8 samples per symbol (worst 2,216 symbols, 10 of 50 reach LOCKED) and 2 of 20 at 4 (worst 2,483), missed | `make lock-artm` |
 | EBN0 reading against the true Eb/N0 from 6 to 15 dB, loops in tracking, bit-exact model, 256-symbol windows | none set | a table per mode in `doc/numerics.rst`, or one offset of 4.3 dB (SOQPSK-MIL), 4.7 dB (SOQPSK-TG), 2.5 dB (PCM/FM) and 1.6 dB (ARTM). Worst single window through the table 1.2, 1.7, 1.5 and 5.0 dB, seed means within 0.6 dB (ARTM 1.5 dB). ARTM readings move by only 0.2 to 0.3 dB per dB above 11 dB | `make ebn0` |
@@ -91,7 +91,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | PCM/FM lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, bit-exact model | within 3,000 symbols | 52 of 52 random starts at 4 samples per symbol (worst 1,447 symbols, median 745) and 24 of 24 at 8 (worst 1,356) | `python -m cwmodel.lock_fixed --starts 52` (`--sps 8 --starts 24` for the second) |
 | Mutants | every row killed, at most two waived | 33 of 34 killed, m035 waived as equivalent (proved by `dv/formal/cw_branch_metric_decision.sby`) | `make mutants-ci` |
 | Formal proofs | complete | 5 of 5 proved by k-induction | `make formal` |
-| Full design, ASAP7 slow corner, 480 MHz | no negative slack | not measured on the RTL with the ARTM and PCM/FM detectors (before them 573,751 cells, 72,912 flops, 83,159 um2 with 8 RAM macros, worst slack +180 ps before placement) | `make synth` |
+| Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,018,054 cells, 112,315 flops, 138,024 um2 with 8 RAM macros, worst setup slack +520 ps on data pins before placement, no failing path. Measured on the RTL at the start of this release's changes (before the mode-dependent loop delay, the survivor's closed trellis and the ARTM lock metric), see `doc/known_issues.rst` | `make synth` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | 240,134 cells, 24,907 flops, 32,184 um2 with 2 RAM macros, worst setup slack +138 ps on data pins before placement, no failing path | `make synth TOP=cw_channel` |
 | Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 34.9 mW, SOQPSK-MIL at 20 Mb/s 11.4 mW (32.7 %), OFF 0.083 mW (0.24 %), HOLD 0.10 mW (0.29 %). The branch metrics take 24.1 mW of the ARTM channel, and the MF bank (4.5 mW) and interpolator (3.8 mW) most of the SOQPSK channel | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
 | Line and branch coverage of the RTL, unit and top-level tests | 90 % | lines 99.8 % (3,046 of 3,051), branches 99.7 % (1,002 of 1,005), with 89 lines and 15 branches of return-only function arms left out that Verilator cannot count (97.0 % and 98.2 % with them as misses) | `make coverage` |
