@@ -278,7 +278,8 @@ synth:
 	$(call sta_env,SS) $(STA) -no_init -exit scripts/synth_timing.tcl > $(SYNTH_DIR)/timing.txt
 	grep -E '^(wns|worst slack)|slack \(' $(SYNTH_DIR)/timing.txt | head -3
 	sed -n '/design hierarchy/,$$p' $(SYNTH_DIR)/reports/asap7/$(TOP)/base/synth_stat.txt \
-	  | grep -E ' cells$$|DFF|fakeram|Chip area for top'
+	  | grep -E ' cells$$|DFF|fakeram|Chip area for top' \
+	  || grep -E ' cells$$|DFF|fakeram|Chip area for module' $(SYNTH_DIR)/reports/asap7/$(TOP)/base/synth_stat.txt
 
 # Dynamic power at the typical corner, with the activity of a traced top-level run, outside CI. It takes
 # the netlist of make synth, of the whole design or, with TOP=cw_channel, of one channel that is given
