@@ -92,7 +92,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Mutants | every row killed, at most two waived | 33 of 34 killed, m035 waived as equivalent (proved by `dv/formal/cw_branch_metric_decision.sby`) | `make mutants-ci` |
 | Formal proofs | complete | 5 of 5 proved by k-induction | `make formal` |
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,018,054 cells, 112,315 flops, 138,024 um2 with 8 RAM macros, worst setup slack +520 ps on data pins before placement, no failing path. Measured on the RTL at the start of this release's changes (before the mode-dependent loop delay, the survivor's closed trellis and the ARTM lock metric), see `doc/known_issues.rst` | `make synth` |
-| One channel, ASAP7 slow corner, 480 MHz | no negative slack | 240,134 cells, 24,907 flops, 32,184 um2 with 2 RAM macros, worst setup slack +138 ps on data pins before placement, no failing path | `make synth TOP=cw_channel` |
+| One channel, ASAP7 slow corner, 480 MHz | no negative slack | 240,134 cells, 24,907 flops, 32,184 um2 with 2 RAM macros, worst setup slack +138 ps on data pins before placement, no failing path, on the RTL before the mode-dependent loop delay, the survivor's closed trellis and the ARTM lock metric | `make synth TOP=cw_channel` |
 | Units changed after the full-design run, each alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement: `cw_survivor` +122 ps, `cw_ingress` +393 ps, `cw_acs` +518 ps, `cw_acq_seq` +554 ps, no failing path | `make synth TOP=cw_survivor` (and the other three) |
 | Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 34.9 mW, SOQPSK-MIL at 20 Mb/s 11.4 mW (32.7 %), OFF 0.083 mW (0.24 %), HOLD 0.10 mW (0.29 %). The branch metrics take 24.1 mW of the ARTM channel, and the MF bank (4.5 mW) and interpolator (3.8 mW) most of the SOQPSK channel | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
 | Line and branch coverage of the RTL, unit and top-level tests | 90 % | lines 99.8 % (3,046 of 3,051), branches 99.7 % (1,002 of 1,005), with 89 lines and 15 branches of return-only function arms left out that Verilator cannot count (97.0 % and 98.2 % with them as misses) | `make coverage` |
