@@ -66,8 +66,8 @@ SLANG_LINT := $(SLANG) -q -Werror
 all: lint elab test
 
 help:
-	@echo "CI targets: lint elab test mutants-ci"
-	@echo "Other targets: coverage ber acquisition ebn0 lock-artm format mutants synth power pnr (UNIT=cw_xxx)"
+	@echo "CI targets: lint elab coverage formal mutants-ci"
+	@echo "Other targets: test ber acquisition ebn0 lock-artm format mutants synth power pnr (UNIT=cw_xxx)"
 	@echo "Builds: $(BUILDS)"
 
 tools:
@@ -141,39 +141,82 @@ elab: $(addprefix elab-,$(BUILD_TOPS))
 	@$(CHECK_BUILDS)
 	@echo "elab: $(words $(BUILDS)) builds clean"
 
-# Tests: pytest collects test_*.py under dv/ (or TESTS), and cocotb benches build in $(BUILD)/<test name>/
+# Tests: pytest collects test_*.py under dv/ (or TESTS), and cocotb benches build in $(BUILD)/<test name>/.
+# The tests are split over SHARDS pytest processes (at most SHARDS_MAX), which dv/conftest.py balances by
+# CW_TEST_SHARD=i/n. A narrowed TESTS runs in one process unless SHARDS is given.
 
 PYTEST_FLAGS ?= -ra
 TESTS ?= dv
+SHARDS_MAX := 6
+SHARDS ?= $(if $(filter dv,$(TESTS)),$(shell nproc),1)
 
 # Every Verilator build compiles the same runtime sources, which ccache keeps when it is there
 OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export OBJCACHE
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-test:
-	@test -x $(PYTHON) || { echo "test: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
-	@command -v $(VERILATOR) > /dev/null || { echo "test: $(VERILATOR) not found on PATH"; exit 1; }
-	CW_BUILD_ROOT=$(abspath $(BUILD)) CW_BUILD_JOBS=$(JOBS) PYTHONPATH=$(abspath dv/model) \
-	  $(PYTHON) -m pytest -p no:cacheprovider $(PYTEST_FLAGS) $(TESTS)
+TEST_TOOLS = test -x $(PYTHON) || { echo "$@: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }; \
+	command -v $(VERILATOR) > /dev/null || { echo "$@: $(VERILATOR) not found on PATH"; exit 1; }
 
-# Line and branch coverage, outside CI. Every bench of COVERAGE_TESTS is built with Verilator coverage in
-# its own build root and run on its fixed seeds, then scripts/coverage_report.py merges the data and writes
-# the report and annotated sources. Old data is removed first, so a run that writes nothing is caught.
+# Sharded pytest run into the build root $(1) with the extra environment $(2). Each shard logs to
+# $(1)/test_shard_<i>.log. The logs are printed when every shard is done, followed by the shard times and
+# the summed counts. A shard that fails or collects nothing (pytest exit 5) fails the run.
+define run_shards
+( count=$$(( $(SHARDS) < $(SHARDS_MAX) ? $(SHARDS) : $(SHARDS_MAX) )); \
+  test "$$count" -ge 1 || { echo "$@: SHARDS=$(SHARDS) is not a shard count"; exit 1; }; \
+  mkdir -p $(1); rm -f $(1)/test_shard_*.log; \
+  start=$$(date +%s); pids=(); \
+  for shard in $$(seq 1 $$count); do \
+    log=$(1)/test_shard_$$shard.log; \
+    ( begin=$$(date +%s); status=0; \
+      env $(2) CW_TEST_SHARD=$$shard/$$count CW_BUILD_ROOT=$(abspath $(1)) CW_BUILD_JOBS=$(JOBS) \
+        PYTHONPATH=$(abspath dv/model) $(PYTHON) -m pytest -p no:cacheprovider $(PYTEST_FLAGS) $(TESTS) \
+        > $$log 2>&1 || status=$$?; \
+      echo "shard $$shard/$$count: exit $$status after $$(( $$(date +%s) - begin )) s" >> $$log; \
+      exit $$status ) & \
+    pids+=($$!); \
+  done; \
+  echo "$@: $$count shards, logs in $(1)/test_shard_<i>.log"; \
+  failed=""; \
+  for shard in $$(seq 1 $$count); do wait $${pids[$$((shard - 1))]} || failed="$$failed $$shard"; done; \
+  for shard in $$(seq 1 $$count); do echo "==== shard $$shard/$$count"; cat $(1)/test_shard_$$shard.log; done; \
+  echo "==== $@ summary"; \
+  for shard in $$(seq 1 $$count); do \
+    log=$(1)/test_shard_$$shard.log; \
+    echo "$$(tail -n 1 $$log): $$(grep -E '^=+ .* in [0-9.]+s' $$log | tail -n 1 | tr -d '=' || true)"; \
+  done; \
+  awk '/^=+ .* in [0-9.]+s/ { for (i = 2; i < NF; i++) \
+    if ($$i ~ /^[0-9]+$$/ && $$(i + 1) !~ /^deselected/) { label = $$(i + 1); sub(/,$$/, "", label); \
+    sum[label] += $$i } } END { line = ""; for (label in sum) line = line sprintf("%s%d %s", \
+    line == "" ? "" : ", ", sum[label], label); print "all shards: " line }' $(1)/test_shard_*.log; \
+  echo "$@: wall time $$(( $$(date +%s) - start )) s"; \
+  test -z "$$failed" || { echo "$@: shard$$failed failed"; exit 1; } )
+endef
+
+test:
+	@$(TEST_TOOLS)
+	@$(call run_shards,$(BUILD),CW_COVERAGE=0)
+
+# Line and branch coverage over the same sharded run, with CW_COVERAGE=1 and its own build root. Every run
+# writes its own data file, and old data is removed first, so a run that writes nothing is caught.
+# scripts/coverage_report.py merges the data, writes the report and the annotated sources, and fails below
+# COVERAGE_MINIMUM percent of lines or of branches. The report is written even when a test failed.
 COVERAGE_DIR := $(BUILD)/coverage
-COVERAGE_TESTS ?= dv/tb
+COVERAGE_MINIMUM ?= 90
 VERILATOR_COVERAGE ?= verilator_coverage
 
 coverage:
-	@test -x $(PYTHON) || { echo "coverage: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
+	@$(TEST_TOOLS)
 	@command -v $(VERILATOR_COVERAGE) > /dev/null || { echo "coverage: $(VERILATOR_COVERAGE) not found on PATH"; exit 1; }
 	mkdir -p $(COVERAGE_DIR)
 	rm -rf $(COVERAGE_DIR)/coverage_runs.txt $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/report.txt \
 	  $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/normalized
 	find $(COVERAGE_DIR) -name 'coverage_*.dat' -delete
-	CW_COVERAGE=1 CW_BUILD_ROOT=$(abspath $(COVERAGE_DIR)) CW_BUILD_JOBS=$(JOBS) PYTHONPATH=$(abspath dv/model) \
-	  $(PYTHON) -m pytest -p no:cacheprovider $(PYTEST_FLAGS) $(COVERAGE_TESTS)
-	$(PYTHON) scripts/coverage_report.py $(COVERAGE_DIR) --verilator-coverage $(VERILATOR_COVERAGE)
+	@status=0; \
+	$(call run_shards,$(COVERAGE_DIR),CW_COVERAGE=1) || status=1; \
+	$(PYTHON) scripts/coverage_report.py $(COVERAGE_DIR) --verilator-coverage $(VERILATOR_COVERAGE) \
+	  --minimum $(COVERAGE_MINIMUM) || status=1; \
+	exit $$status
 
 # Formal proofs: every dv/formal/*.sby with its default tasks, one work folder per task in
 # $(BUILD)/formal. A task passes only when its status file reads PASS, so a failed, undecided,

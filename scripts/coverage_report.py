@@ -216,13 +216,25 @@ def report(files, data_count):
             *excluded,
             "", "Missed lines and branches (line numbers)", *misses,
             "", "Cover properties (hits, file:line, label)", *covers]
-    return "\n".join(text) + "\n"
+    return "\n".join(text) + "\n", (line_hit, line_total, branch_hit, branch_total)
+
+
+def below_minimum(figures, minimum):
+    """The figures that fall short of minimum percent, as text. No points at all counts as short."""
+    line_hit, line_total, branch_hit, branch_total = figures
+    short = []
+    for name, hit, total in (("lines", line_hit, line_total), ("branches", branch_hit, branch_total)):
+        if not total or 100.0 * hit / total < minimum:
+            short.append(f"{name} {hit} of {total} ({percent(hit, total).strip()})")
+    return short
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder", type=Path, help="coverage build root with coverage_runs.txt")
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
+    parser.add_argument("--minimum", type=float, default=None,
+                        help="fail when lines or branches fall below this percentage")
     args = parser.parse_args()
 
     try:
@@ -243,7 +255,7 @@ def main():
         subprocess.run([args.verilator_coverage, "--annotate", str(annotated), "--annotate-min", "1", "--annotate-all",
                         str(merged)], cwd=REPO_ROOT, check=True, stdout=subprocess.DEVNULL)
 
-        text = report(summarize(read_points(merged)), len(data_files))
+        text, figures = report(summarize(read_points(merged)), len(data_files))
     except (CoverageError, subprocess.CalledProcessError) as error:
         print(f"coverage: {error}", file=sys.stderr)
         return 1
@@ -251,6 +263,13 @@ def main():
     (args.folder / "report.txt").write_text(text)
     print(text, end="")
     print(f"Report in {args.folder / 'report.txt'}, annotated sources in {annotated}")
+
+    if args.minimum is not None:
+        short = below_minimum(figures, args.minimum)
+        if short:
+            print(f"coverage: below {args.minimum:g} %: {', '.join(short)}", file=sys.stderr)
+            return 1
+        print(f"coverage: lines and branches at or above {args.minimum:g} %")
     return 0
 
 

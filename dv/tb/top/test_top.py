@@ -1,5 +1,6 @@
 # Top-level tests of cw_demod against the bit-exact channel model
 
+import fcntl
 import sys
 from pathlib import Path
 
@@ -85,9 +86,14 @@ _built = []
 
 def build():
     if not _built:
-        _built.append(cw_runner.build("cw_demod", BUILD_DIR / "sim",
-                                      file_lists=["rtl/cw_demod.f", "rtl/cw_demod_sva.f"],
-                                      always=False))
+        # The shards of make test share this build. The first one builds and the others wait on the lock,
+        # then find the build up to date.
+        BUILD_DIR.mkdir(parents=True, exist_ok=True)
+        with open(BUILD_DIR / "build.lock", "w") as lock:
+            fcntl.flock(lock, fcntl.LOCK_EX)
+            _built.append(cw_runner.build("cw_demod", BUILD_DIR / "sim",
+                                          file_lists=["rtl/cw_demod.f", "rtl/cw_demod_sva.f"],
+                                          always=False))
     return _built[0]
 
 
