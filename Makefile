@@ -148,7 +148,7 @@ elab: $(addprefix elab-,$(BUILD_TOPS))
 PYTEST_FLAGS ?= -ra
 TESTS ?= dv
 SHARDS_MAX := 6
-SHARDS ?= $(if $(filter dv,$(TESTS)),$(shell nproc),1)
+SHARDS ?= $(if $(filter-out dv,$(TESTS)),1,$(shell nproc))
 
 # Every Verilator build compiles the same runtime sources, which ccache keeps when it is there
 OBJCACHE ?= $(if $(shell command -v ccache),ccache)
@@ -162,8 +162,8 @@ TEST_TOOLS = test -x $(PYTHON) || { echo "$@: no Python at $(PYTHON); .ci/run se
 # $(1)/test_shard_<i>.log. The logs are printed when every shard is done, followed by the shard times and
 # the summed counts. A shard that fails or collects nothing (pytest exit 5) fails the run.
 define run_shards
-( count=$$(( $(SHARDS) < $(SHARDS_MAX) ? $(SHARDS) : $(SHARDS_MAX) )); \
-  test "$$count" -ge 1 || { echo "$@: SHARDS=$(SHARDS) is not a shard count"; exit 1; }; \
+( case "$(SHARDS)" in ''|0|*[!0-9]*) echo "$@: SHARDS=$(SHARDS) is not a shard count"; exit 1;; esac; \
+  count=$$(( $(SHARDS) < $(SHARDS_MAX) ? $(SHARDS) : $(SHARDS_MAX) )); \
   mkdir -p $(1); rm -f $(1)/test_shard_*.log; \
   start=$$(date +%s); pids=(); \
   for shard in $$(seq 1 $$count); do \
@@ -190,7 +190,7 @@ define run_shards
     sum[label] += $$i } } END { line = ""; for (label in sum) line = line sprintf("%s%d %s", \
     line == "" ? "" : ", ", sum[label], label); print "all shards: " line }' $(1)/test_shard_*.log; \
   echo "$@: wall time $$(( $$(date +%s) - start )) s"; \
-  test -z "$$failed" || { echo "$@: shard$$failed failed"; exit 1; } )
+  test -z "$$failed" || { echo "$@: failed shards:$$failed"; exit 1; } )
 endef
 
 test:

@@ -79,6 +79,8 @@ def select_shard(config, items, setting):
     items[:] = kept
 
 
+# Runs after -k and -m have deselected, so the shards split what is left
+@pytest.hookimpl(trylast=True)
 def pytest_collection_modifyitems(config, items):
     failures = known_failures()
     for item in items:
