@@ -15,6 +15,18 @@ values, passes the seed to Verilator's random reset, and fails a test that repor
 Builds go to ``CW_BUILD_ROOT`` with ``CW_BUILD_JOBS`` compile jobs, which ``make test`` sets from ``BUILD``
 and ``JOBS``.
 
+CI runs ``make lint``, ``make elab``, ``make coverage``, ``make formal`` and ``make mutants-ci`` (``.ci/run``).
+``make coverage`` runs exactly the tests of ``make test``, with the same seeds and expected failures, on
+instrumented builds, so a test that fails there fails CI, and ``make test`` is not run a second time.
+
+``make test`` splits the collected tests over ``SHARDS`` pytest processes (one per core, at most 6). Each
+process is given ``CW_TEST_SHARD=i/n``, and ``dv/conftest.py`` keeps its own share of the tests after ``-k``
+and ``-m`` have been applied. Every test is placed on its own, heaviest first onto the lightest shard, with a
+rough weight per path (a top-level test counts twice a unit test). The tests of a file that builds one bench
+for all of them in a module fixture (the interpolator and the MF bank) stay together in one shard, because
+they share a build folder. The top-level tests also share one build, which ``dv/tb/top/test_top.py`` takes
+under a file lock (``build/top/build.lock``), so the first shard builds it and the others find it up to date.
+
 Each checker is armed by ``rtl/sva/cw_checker_arm.sv`` at the first rising clock edge after time zero at
 which its ``rst_n`` is low, so a reset of one clock edge is enough. Checks of the outputs during reset
 start at the next edge. A reset that is low from time zero has no falling edge in simulation, so a flop on a
@@ -39,8 +51,8 @@ Make targets
      - Yosys reads the design and fails on latches, loops, undriven and multiply driven nets
      - yes
    * - ``make test``
-     - every unit, top-level and model test, fixed seeds, assertions on
-     - yes
+     - every unit, top-level and model test, fixed seeds, assertions on, in ``SHARDS`` pytest processes
+     - as part of ``make coverage``
    * - ``make formal``
      - SymbiYosys proofs in ``dv/formal``
      - yes
@@ -64,8 +76,8 @@ Make targets
      - dynamic power of each channel on the synthesized netlist, with the activity of a traced top-level run
      - no
    * - ``make coverage``
-     - every bench of ``dv/tb`` on its fixed seeds with Verilator line and branch coverage, merged per RTL file
-     - no
+     - ``make test`` on builds with Verilator line and branch coverage, merged per RTL file, failing below 90 %
+     - yes
 
 Test plan
 ---------
@@ -394,8 +406,7 @@ flop that holds still.
 Coverage
 --------
 
-``make coverage`` runs every bench under ``dv/tb`` (the unit benches and the top-level tests, on the same fixed
-seeds as ``make test``) with ``CW_COVERAGE=1`` set. ``cw_runner`` then adds ``--coverage-line`` and
+``make coverage`` runs the sharded ``make test`` with ``CW_COVERAGE=1`` set. ``cw_runner`` then adds ``--coverage-line`` and
 ``--coverage-user`` to the Verilator build, builds under ``build/coverage`` so that the normal builds are left
 alone, and gives every run its own data file, which it lists in ``build/coverage/coverage_runs.txt``.
 ``scripts/coverage_report.py`` merges the data files with ``verilator_coverage`` and writes
@@ -426,8 +437,10 @@ The following are left out of the figures:
   misses. We cannot tell from the data whether such an arm ran, so a saturation that returns early is not shown
   to be reached.
 
-The target fails when a test fails, when a run listed in the manifest left no data file, and when a line of a
-data file cannot be read. The tests listed as expected failures in :doc:`known_issues` run to the end and write
+The target fails when a test fails, when a shard collects nothing, when a run listed in the manifest left no
+data file, when a line of a data file cannot be read, and when lines or branches fall below 90 %
+(``COVERAGE_MINIMUM``, given to ``scripts/coverage_report.py --minimum``). The report is still written when a
+test failed. The tests listed as expected failures in :doc:`known_issues` run to the end and write
 their data, so they count like the others. Toggle coverage is not measured.
 
 Note that a point also counts when it was reached from the random start values before the first reset. The
