@@ -75,9 +75,9 @@ Missed targets
 * ARTM at 80 Msample/s through the flush of a running trellis. ARTM at 10 Msym/s with 8 samples per
   symbol keeps up in steady state (48 cycles per symbol, ``test_cw_demod[artm_throughput_line_rate]``), but a
   real-time source loses samples at every flush (``[artm_real_time_source_holds]`` above).
-* Coverage in CI. The requirements add coverage to CI once every unit runs at the top level, but
-  ``make coverage`` runs outside CI, because on 8 shared cores it takes about 50 minutes, longer than
-  ``make test``. The 90 % target itself is met (:doc:`verification`, "Coverage").
+* CI within half an hour is not shown. CI now runs ``make coverage`` in place of ``make test``, and that
+  target alone took 30 minutes with 4 shards on 8 shared cores. The whole of ``.ci/run`` has not been timed
+  since, and a 2-core machine runs only 2 shards.
 * ``make pnr`` to a routed layout was not run. One channel (``make synth TOP=cw_channel``) has no negative
   slack at the slow corner before placement (worst +138 ps on data pins), and ten units were placed with
   positive slack, but nothing was routed, no hold analysis was run, and the gate-level test of the synthesized
@@ -213,7 +213,7 @@ Weaknesses
 * Line and branch coverage is coarse. A line counts as covered when any channel in any bench reached it, a
   continuous assignment without a conditional operator has no point, and a point reached only from the random
   start values before the first reset counts too. Verilator 5.052 cannot count an arm of a function whose only
-  statement is a ``return``, so ``make coverage`` leaves 89 lines and 15 branches of such arms out, among them
+  statement is a ``return``, so ``make coverage`` leaves 93 lines and 15 branches of such arms out, among them
   the saturation arms of ``cw_freq_acq.sv``, ``cw_sync_loops.sv`` and ``cw_branch_metric_pcmfm.sv``, and
   whether they run is not known.
 * The default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv`` (lines 276 to 278) and the

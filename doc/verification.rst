@@ -22,10 +22,11 @@ instrumented builds, so a test that fails there fails CI, and ``make test`` is n
 ``make test`` splits the collected tests over ``SHARDS`` pytest processes (one per core, at most 6). Each
 process is given ``CW_TEST_SHARD=i/n``, and ``dv/conftest.py`` keeps its own share of the tests after ``-k``
 and ``-m`` have been applied. Every test is placed on its own, heaviest first onto the lightest shard, with a
-rough weight per path (a top-level test counts twice a unit test). The tests of a file that builds one bench
-for all of them in a module fixture (the interpolator and the MF bank) stay together in one shard, because
-they share a build folder. The top-level tests also share one build, which ``dv/tb/top/test_top.py`` takes
-under a file lock (``build/top/build.lock``), so the first shard builds it and the others find it up to date.
+rough weight taken from the test times of a coverage run (``artm_lock_from_random_start`` alone takes about 8
+minutes). The tests of a file that builds one bench for all of them in a module fixture (the interpolator and
+the MF bank) stay together in one shard, because they share a build folder. The top-level tests also share one
+build, which ``dv/tb/top/test_top.py`` takes under a file lock (``build/top/build.lock``), so the first shard
+builds it and the others find it up to date.
 
 Each checker is armed by ``rtl/sva/cw_checker_arm.sv`` at the first rising clock edge after time zero at
 which its ``rst_n`` is low, so a reset of one clock edge is enough. Checks of the outputs during reset
@@ -414,8 +415,7 @@ alone, and gives every run its own data file, which it lists in ``build/coverage
 line whose point was never hit is marked with ``%`` and a line with some of its points hit with ``~``.
 
 Coverage builds are compiled at ``-O1``, because gcc at the default ``-Os`` spends more than 15 minutes on each
-of the larger channel files of the instrumented top level. The whole target takes about 50 minutes on 8 shared
-cores with ``JOBS=3``, of which the top-level tests take about 35.
+of the larger channel files of the instrumented top level.
 
 Verilator places a line point on each block of statements and a branch point on each arm of an ``if`` or
 ``case``, the implicit ``else`` included, and on each side of a conditional operator. The report counts a
@@ -447,10 +447,12 @@ Note that a point also counts when it was reached from the random start values b
 default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv`` (lines 276 to 278) needs a mode
 above 3, which the registers refuse, and it reads 1 in six top-level tests, once per run, from the start values.
 
-The run on this release covered 3,046 of 3,051 lines (99.8 %) and 1,002 of 1,005 branches (99.7 %) over 67
-runs. With the return-only arms counted as misses (89 lines, 15 branches) the figures are 97.0 % and 98.2 %. The
-top-level tests of that run were started in three pytest processes side by side, with the settings of the
-target. Every RTL file with coverage points reached 100 % except the three below. The four cover properties
+The run on this release covered 3,067 of 3,072 lines (99.8 %) and 1,016 of 1,019 branches (99.7 %) over 75
+runs. With the return-only arms counted as misses (93 lines, 15 branches) the figures are 96.9 % and 98.3 %. The
+run was ``make coverage SHARDS=4 JOBS=2`` on 8 cores shared with other work. It took 30 minutes, with shards of
+17, 18, 22 and 30 minutes, and the instrumented top-level build took about 9 of them while the other shards
+waited on its lock. The shard weights in ``dv/conftest.py`` were set from the test times of this run afterwards.
+Every RTL file with coverage points reached 100 % except the three below. The five cover properties
 of the checkers (ingress and AGC) were all hit.
 
 .. list-table::

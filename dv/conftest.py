@@ -16,11 +16,17 @@ TB_DIR = Path(__file__).resolve().parent / "tb"
 if str(TB_DIR) not in sys.path:
     sys.path.insert(0, str(TB_DIR))
 
-# Rough minutes per test by path prefix, only used to balance the shards of make test
+# Rough minutes per test in a coverage run, by node id pattern, first match wins. Used only to balance the
+# shards of make test. A unit bench costs about a minute of build, and the interpolator and MF bank tests
+# share one build per file.
 SHARD_WEIGHTS = (
-    ("dv/tb/top/test_top.py", 2.0),
-    ("dv/tb/", 1.0),
-    ("dv/model/", 0.02),
+    (r"dv/tb/top/test_top\.py::.*\[artm_lock_from_random_start\]", 8.0),
+    (r"dv/tb/top/test_top\.py::.*(bit_identical|lock_from_random_start)", 2.0),
+    (r"dv/tb/top/test_top\.py::", 0.8),
+    (r"dv/tb/(interp|mf_bank)/", 0.2),
+    (r"dv/tb/top/test_header\.py::", 0.05),
+    (r"dv/tb/", 1.0),
+    (r"dv/model/", 0.02),
 )
 
 
@@ -43,8 +49,8 @@ def shared_build(item):
 
 
 def shard_weight(nodeid):
-    for prefix, weight in SHARD_WEIGHTS:
-        if nodeid.startswith(prefix):
+    for pattern, weight in SHARD_WEIGHTS:
+        if re.match(pattern, nodeid):
             return weight
     return 1.0
 

@@ -44,15 +44,27 @@ bash .ci/run
 ```
 
 It installs what it needs (Debian packages and a Python venv in `build/venv`) and runs `make lint`,
-`make elab`, `make test`, `make formal` and `make mutants-ci`. On 8 cores this took 56 minutes, of which
-`make test` took 35. Verilator 5, slang, Verible, Yosys with `read_slang` and SymbiYosys must be on PATH.
+`make elab`, `make coverage`, `make formal` and `make mutants-ci`. `make coverage` is the whole of `make test`
+on builds instrumented for coverage, followed by the coverage report, which fails when lines or branches fall
+below 90 %. CI therefore does not run `make test` on its own. Verilator 5 with `verilator_coverage`, slang,
+Verible, Yosys with `read_slang` and SymbiYosys must be on PATH.
+
+`make test` and `make coverage` split the tests over `SHARDS` pytest processes, by default one per core and
+at most 6. Each shard writes its own log (`build/test_shard_<i>.log`, or `build/coverage/test_shard_<i>.log`),
+and the target prints the logs, the time of each shard and the summed counts once every shard is done. It
+fails when a shard fails or collects nothing. A narrowed run such as `make test TESTS=dv/tb/output` uses one
+process unless `SHARDS` is given. Every bench is compiled with `JOBS` jobs, so a run can take `SHARDS` times
+`JOBS` cores while it builds.
+
+`make coverage` took 30 minutes with `SHARDS=4 JOBS=2` on 8 cores shared with other work. The whole of
+`.ci/run` has not been timed since it took up coverage, and a 2-core machine will take longer.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation and ASAP7 views |
 | `make elab` | Yosys reads the design and fails on latches, loops, undriven or multiply driven nets |
-| `make test` | unit, top-level and model tests, fixed seeds, assertions on |
-| `make coverage` | line and branch coverage of the RTL over the unit and top-level tests, report in `build/coverage/report.txt` (outside CI) |
+| `make test` | unit, top-level and model tests, fixed seeds, assertions on, in `SHARDS` processes |
+| `make coverage` | `make test` on instrumented builds, then line and branch coverage of the RTL in `build/coverage/report.txt`, failing below 90 % |
 | `make formal` | SymbiYosys proofs in `dv/formal` |
 | `make ber` | BER of the bit-exact models against the float detectors (outside CI) |
 | `make acquisition` | lock times of the bit-exact model over 200 random starts per mode (outside CI) |
@@ -92,6 +104,6 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | not measured on the RTL with the ARTM and PCM/FM detectors (before them 573,751 cells, 72,912 flops, 83,159 um2 with 8 RAM macros, worst slack +180 ps before placement) | `make synth` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | 240,134 cells, 24,907 flops, 32,184 um2 with 2 RAM macros, worst setup slack +138 ps on data pins before placement, no failing path | `make synth TOP=cw_channel` |
 | Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 34.9 mW, SOQPSK-MIL at 20 Mb/s 11.4 mW (32.7 %), OFF 0.083 mW (0.24 %), HOLD 0.10 mW (0.29 %). The branch metrics take 24.1 mW of the ARTM channel, and the MF bank (4.5 mW) and interpolator (3.8 mW) most of the SOQPSK channel | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
-| Line and branch coverage of the RTL, unit and top-level tests | 90 % | lines 99.8 % (3,046 of 3,051), branches 99.7 % (1,002 of 1,005), with 89 lines and 15 branches of return-only function arms left out that Verilator cannot count (97.0 % and 98.2 % with them as misses) | `make coverage` |
+| Line and branch coverage of the RTL over the whole of `make test` | 90 % of lines and of branches | lines 99.8 % (3,067 of 3,072), branches 99.7 % (1,016 of 1,019), with 93 lines and 15 branches of return-only function arms left out that Verilator cannot count (96.9 % and 98.3 % with them as misses) | `make coverage` |
 
 Known issues, missed targets and features not yet built are listed in `doc/known_issues.rst`.
