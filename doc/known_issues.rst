@@ -50,9 +50,9 @@ Missed targets
   LOCKED by symbol 729, but only 3 of 50 and 1 of 20 with a BER below 1 %, the rest on a false lock. The
   remaining miss is frequency acquisition (see "Weaknesses"). The RTL takes the same lock metric, and
   ``test_cw_demod[artm_lock_from_random_start]`` fails on it (see "Failing tests").
-* Coverage in CI. The requirements add coverage to CI once every unit runs at the top level, but
-  ``make coverage`` runs outside CI, because on 8 shared cores it takes about 50 minutes, longer than
-  ``make test``. The 90 % target itself is met (:doc:`verification`, "Coverage").
+* CI within half an hour is not shown. CI now runs ``make coverage`` in place of ``make test``, and that
+  target alone took 30 minutes with 4 shards on 8 shared cores. The whole of ``.ci/run`` has not been timed
+  since, and a 2-core machine runs only 2 shards.
 * ``make pnr`` to a routed layout was not run. One channel (``make synth TOP=cw_channel``) has no negative
   slack at the slow corner before placement (worst +138 ps on data pins), and ten units were placed with
   positive slack, but nothing was routed, no hold analysis was run, and the gate-level test of the synthesized
@@ -207,7 +207,7 @@ Weaknesses
 * Line and branch coverage is coarse. A line counts as covered when any channel in any bench reached it, a
   continuous assignment without a conditional operator has no point, and a point reached only from the random
   start values before the first reset counts too. Verilator 5.052 cannot count an arm of a function whose only
-  statement is a ``return``, so ``make coverage`` leaves 89 lines and 15 branches of such arms out, among them
+  statement is a ``return``, so ``make coverage`` leaves 93 lines and 15 branches of such arms out, among them
   the saturation arms of ``cw_freq_acq.sv``, ``cw_sync_loops.sv`` and ``cw_branch_metric_pcmfm.sv``, and
   whether they run is not known.
 * The default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv`` (lines 276 to 278) and the
