@@ -69,8 +69,8 @@ Missed targets
   and the loop input formed from them. ``dv/formal/cw_branch_metric_decision.sby`` proves this by k-induction
   (``make formal``), with SymbiYosys rather than eqy or mcy, so the row is waived in
   ``dv/mutants/waivers.tsv``, the first of the two waivers allowed. Rows m013 and m015 left the table because
-  their lines of the former ``cw_branch_metric.sv`` are gone. The line of row m002 (the warm-up compare of the
-  ingress meter) is gone since the loop delay depends on the mode, and the row is still in the table.
+  their lines of the former ``cw_branch_metric.sv`` are gone. Row m002 (the warm-up compare of the ingress
+  meter) left it too, because the loop delay now depends on the mode and that line is gone.
 
 Features not built
 ------------------
