@@ -113,10 +113,12 @@ Limits of this release
 Weaknesses
 ----------
 
-* Two model figures were measured with a loop delay of 8 symbols and were not run again after PCM/FM moved
-  to 12 and SOQPSK-TG to 9: the SOQPSK-TG and PCM/FM channel figures of ``make ber`` in the README (+0.03 dB
-  and -0.15 dB at BER 1e-4). The PCM/FM lock sweep of ``python -m cwmodel.lock_fixed`` and the SOQPSK-TG
-  counts of ``make acquisition`` were run again with the new delays.
+* The SOQPSK losses against floating point at BER 1e-4 grew with this release's settings, from +0.05 dB to
+  +0.18 dB for SOQPSK-MIL and from +0.03 dB to +0.16 dB for SOQPSK-TG (``make ber``, 1.0e6 bits a point). Both
+  runs use the recommended tracking phase gain of 0.02, four times the former one, which acquisition needs
+  (:doc:`numerics`, "Acquisition pull-in"), and SOQPSK-TG also its loop delay of 9 symbols. Both stay within
+  the 0.25 dB target, with less margin than before. The PCM/FM channel figure of ``make ber`` (-0.15 dB) was
+  measured with the former loop delay of 8 symbols.
 * The loop delay of each mode was sized from the cycle margin between the loop event and the release of its
   sample, read with a monitor of the meter that is not part of the testbench. The tests that guard it check
   the throughput only (``[pcmfm_throughput]``, ``[tg_real_time_source]``), so a change that eats most of the
