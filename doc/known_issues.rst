@@ -50,9 +50,9 @@ Missed targets
   LOCKED by symbol 729, but only 3 of 50 and 1 of 20 with a BER below 1 %, the rest on a false lock. The
   remaining miss is frequency acquisition (see "Weaknesses"). The RTL takes the same lock metric, and
   ``test_cw_demod[artm_lock_from_random_start]`` fails on it (see "Failing tests").
-* CI within half an hour is not shown. CI now runs ``make coverage`` in place of ``make test``, and that
-  target alone took 30 minutes with 4 shards on 8 shared cores. The whole of ``.ci/run`` has not been timed
-  since, and a 2-core machine runs only 2 shards.
+* CI within half an hour on every machine is not shown. On a clean clone with 8 cores ``.ci/run`` took 32
+  minutes (``make coverage`` 15, ``make mutants-ci`` about 13), while other work used about 4 cores. A 2-core
+  machine runs 2 shards and has not been timed.
 * ``make pnr`` to a routed layout was not run. One channel (``make synth TOP=cw_channel``) has no negative
   slack at the slow corner before placement (worst +138 ps on data pins), and ten units were placed with
   positive slack, but nothing was routed, no hold analysis was run, and the gate-level test of the synthesized
@@ -117,8 +117,8 @@ Weaknesses
   +0.18 dB for SOQPSK-MIL and from +0.03 dB to +0.16 dB for SOQPSK-TG (``make ber``, 1.0e6 bits a point). Both
   runs use the recommended tracking phase gain of 0.02, four times the former one, which acquisition needs
   (:doc:`numerics`, "Acquisition pull-in"), and SOQPSK-TG also its loop delay of 9 symbols. Both stay within
-  the 0.25 dB target, with less margin than before. The PCM/FM channel figure of ``make ber`` (-0.15 dB) was
-  measured with the former loop delay of 8 symbols.
+  the 0.25 dB target, with less margin than before. The PCM/FM channel figure of ``make ber`` was measured again
+  with its loop delay of 12 symbols (-0.14 dB, against -0.15 dB with 8).
 * The loop delay of each mode was sized from the cycle margin between the loop event and the release of its
   sample, read with a monitor of the meter that is not part of the testbench. The tests that guard it check
   the throughput only (``[pcmfm_throughput]``, ``[tg_real_time_source]``), so a change that eats most of the

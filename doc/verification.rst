@@ -556,11 +556,11 @@ Note that a point also counts when it was reached from the random start values b
 default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv`` (lines 276 to 278) needs a mode
 above 3, which the registers refuse, and it reads 1 in six top-level tests, once per run, from the start values.
 
-The run on this release covered 3,067 of 3,072 lines (99.8 %) and 1,016 of 1,019 branches (99.7 %) over 75
-runs. With the return-only arms counted as misses (93 lines, 15 branches) the figures are 96.9 % and 98.3 %. The
-run was ``make coverage SHARDS=4 JOBS=2`` on 8 cores shared with other work. It took 30 minutes, with shards of
-17, 18, 22 and 30 minutes, and the instrumented top-level build took about 9 of them while the other shards
-waited on its lock. The shard weights in ``dv/conftest.py`` were set from the test times of this run afterwards.
+The CI run on this release (``.ci/run`` on a clean clone, 8 cores, 6 shards) covered 3,099 of 3,104 lines
+(99.8 %) and 1,030 of 1,033 branches (99.7 %) over 75 runs, and ``make coverage`` took 15 minutes there, with
+shards of 12 to 15 minutes. An earlier run with ``SHARDS=4 JOBS=2`` on 8 cores shared with other work took 30
+minutes, and with the return-only arms counted as misses (93 lines, 15 branches) it gave 96.9 % and 98.3 %.
+The shard weights in ``dv/conftest.py`` were set from the test times of that earlier run.
 Every RTL file with coverage points reached 100 % except the three below. The five cover properties
 of the checkers (ingress and AGC) were all hit.
 

@@ -56,8 +56,8 @@ fails when a shard fails or collects nothing. A narrowed run such as `make test 
 process unless `SHARDS` is given. Every bench is compiled with `JOBS` jobs, so a run can take `SHARDS` times
 `JOBS` cores while it builds.
 
-`make coverage` took 30 minutes with `SHARDS=4 JOBS=2` on 8 cores shared with other work. The whole of
-`.ci/run` has not been timed since it took up coverage, and a 2-core machine will take longer.
+On a clean clone with 8 cores the whole of `.ci/run` took 32 minutes, of which `make coverage` took 15 and
+`make mutants-ci` about 13. A 2-core machine runs 2 shards and has not been timed.
 
 | target | what it does |
 |---|---|
@@ -99,14 +99,14 @@ Every figure names the make target that measured it. Targets are the customer's,
 | The same for SOQPSK-MIL and SOQPSK-TG with the loops closed from acquisition (recommended settings, counted from symbol 5,000 of 10,000, reduced run of 1.0e5 bits a point) | within 0.25 dB | SOQPSK-MIL +0.14 dB (8.84 and 8.98 dB), SOQPSK-TG not bracketed (2.2e-2 to 7.2e-3 fixed BER from 9 to 10 dB), missed because some frames lock after symbol 5,000 | `make ber BER_FLAGS="--bits 100000 --processes 2"` (its `--acquire` run) |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7 and ARTM CPM (detector models) | within 0.25 dB | -0.003 dB and -0.001 dB (4.0e6 and 3.0e6 bits a point) | `make ber` (its detector-level PCM/FM and ARTM runs) |
 | Branch-metric unit alone, records back to back, testbench as ACS | 48 cycles per ARTM symbol, 24 per PCM/FM symbol | ARTM 36 cycles per record (preparation 24 to 25), PCM/FM 21 (preparation 18 to 20) | `make test` (`test_branch_metric.py`, `preparation_cycles`) |
-| Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7, whole bit-exact channel (short 20 Msym/s windows, loops in tracking from the first symbol) | within 0.25 dB | -0.15 dB (7.62 and 7.47 dB, 1.0e6 bits a point), with the former loop delay of 8 symbols | `make ber` (its PCM/FM channel run) |
+| Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7, whole bit-exact channel (short 20 Msym/s windows, loops in tracking from the first symbol) | within 0.25 dB | -0.14 dB (7.62 and 7.48 dB, 1.0e6 bits a point), with its loop delay of 12 symbols | `make ber` (its PCM/FM channel run) |
 | PCM/FM lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, bit-exact model | within 3,000 symbols | 52 of 52 random starts at 4 samples per symbol (worst 1,447 symbols, median 745) and 24 of 24 at 8 (worst 1,356) | `python -m cwmodel.lock_fixed --starts 52` (`--sps 8 --starts 24` for the second) |
-| Mutants | every row killed, at most two waived | 33 of 34 killed, m035 waived as equivalent (proved by `dv/formal/cw_branch_metric_decision.sby`) | `make mutants-ci` |
+| Mutants | every row killed, at most two waived | 32 of 33 killed, m035 waived as equivalent (proved by `dv/formal/cw_branch_metric_decision.sby`) | `make mutants-ci` |
 | Formal proofs | complete | 5 of 5 proved by k-induction | `make formal` |
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,018,054 cells, 112,315 flops, 138,024 um2 with 8 RAM macros, worst setup slack +520 ps on data pins before placement, no failing path. Measured on the RTL at the start of this release's changes (before the mode-dependent loop delay, the survivor's closed trellis and the ARTM lock metric), see `doc/known_issues.rst` | `make synth` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | 240,134 cells, 24,907 flops, 32,184 um2 with 2 RAM macros, worst setup slack +138 ps on data pins before placement, no failing path, on the RTL before the mode-dependent loop delay, the survivor's closed trellis and the ARTM lock metric | `make synth TOP=cw_channel` |
 | Units changed after the full-design run, each alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement: `cw_survivor` +122 ps, `cw_ingress` +393 ps, `cw_acs` +518 ps, `cw_acq_seq` +554 ps, no failing path | `make synth TOP=cw_survivor` (and the other three) |
 | Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 34.9 mW, SOQPSK-MIL at 20 Mb/s 11.4 mW (32.7 %), OFF 0.083 mW (0.24 %), HOLD 0.10 mW (0.29 %). The branch metrics take 24.1 mW of the ARTM channel, and the MF bank (4.5 mW) and interpolator (3.8 mW) most of the SOQPSK channel | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
-| Line and branch coverage of the RTL over the whole of `make test` | 90 % of lines and of branches | lines 99.8 % (3,067 of 3,072), branches 99.7 % (1,016 of 1,019), with 93 lines and 15 branches of return-only function arms left out that Verilator cannot count (96.9 % and 98.3 % with them as misses) | `make coverage` |
+| Line and branch coverage of the RTL over the whole of `make test` | 90 % of lines and of branches | lines 99.8 % (3,099 of 3,104), branches 99.7 % (1,030 of 1,033), with 93 lines and 15 branches of return-only function arms left out that Verilator cannot count (listed in the report with their reason) | `make coverage` (in CI) |
 
 Known issues, missed targets and features not yet built are listed in `doc/known_issues.rst`.
