@@ -37,6 +37,7 @@ TESTS = [
     ("top_multi_tests", "four_channels_with_apb_traffic", 301),
     ("top_ctrl_tests", "apply_busy_after_input_stops", 110),
     ("top_ctrl_tests", "table_registers", 111),
+    ("top_ctrl_tests", "irq_enable_and_summary", 112),
     ("top_artm_tests", "artm_bit_identical_8_sps", 201),
     ("top_artm_tests", "artm_bit_identical_4_sps", 202),
     ("top_artm_tests", "artm_lock_from_random_start", 203),

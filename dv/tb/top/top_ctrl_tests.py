@@ -167,3 +167,141 @@ async def apply_busy_after_input_stops(dut):
     outcome = scoreboard.compare(beats, result, label="after the soft reset: ")
     scoreboard.check_count(outcome.matched, 0, result, label="after the soft reset: ")
     log(dut, f"{outcome.matched} bits identical after the soft reset, epoch at symbol {last_epoch}")
+
+
+# Interrupts
+
+
+class IrqLog:
+    """The level of irq at every rising edge, as sampled just before it."""
+
+    def __init__(self):
+        self.levels = {}
+
+    def drive(self, bench):
+        pass
+
+    def sample(self, bench, snapshot):
+        self.levels[snapshot.edge] = snapshot.irq
+
+    def quiet_edges(self, bench):
+        return 0
+
+    def skip(self, edges):
+        pass
+
+    def check(self, first, last, level, what):
+        wrong = [edge for edge in range(first, last + 1) if self.levels.get(edge) != level]
+        assert not wrong, f"{what}: irq not {level} at edges {wrong[:5]} of {first} to {last}"
+
+
+async def irq_step(env, irq, register, value, channel, before, after, what):
+    """A register write that takes effect at E - 1 moves irq at E + 1, one cycle after IRQ_SUMMARY."""
+    transfer = await env.write(register, value, channel)
+    edge = transfer.completion_edge
+    await env.bench.cycles(3)
+    irq.check(edge - 1, edge, before, f"{what}, before the write")
+    irq.check(edge + 1, edge + 3, after, f"{what}, after the write")
+    return edge
+
+
+@cocotb.test()
+@recorded
+async def irq_enable_and_summary(dut):
+    channels = (0, 1)
+    env = TopEnv(dut, SEED, channel=0, channels=channels)
+    irq = env.bench.add(IrqLog())
+    lock = env.regs.CW_STATUS_LOCK_MASK
+    all_channels = (1 << env.num_channels) - 1
+    config = stimulus.quick_lock_config()
+    await env.start()
+    start = env.bench.edge
+
+    # Reset values
+    assert await env.read("IRQ_SUMMARY") == 0
+    assert await env.read("IRQ_SUMMARY_ENABLE") == all_channels
+    for channel in range(env.num_channels):
+        assert await env.read("IRQ_ENABLE", channel) == 0, f"IRQ_ENABLE of channel {channel} after reset"
+        assert await env.read("STATUS", channel) == 0, f"STATUS of channel {channel} after reset"
+    irq.check(start, env.bench.edge, 0, "after reset")
+
+    # Lock both channels, with only LOCK of channel 0 enabled
+    await env.write("IRQ_ENABLE", lock, 0)
+    for channel in channels:
+        await env.bring_up(config, stimulus.coefficient_image(), channel)
+    for channel in channels:
+        signal = stimulus.soqpsk_signal(1000, SEED + 10 * channel, ebn0_db=20, frequency_offset=0.001)
+        env.sources[channel].send(signal.words)
+
+    # Every STATUS read bounds the edge at which irq rises
+    locked = [False, False]
+    while not all(locked):
+        if env.bench.edge > start + 400_000:
+            raise AssertionError(f"LOCK did not set, channels locked {locked}")
+        await env.bench.cycles(300)
+        for channel in channels:
+            read = await env.apb.read(env.address("STATUS", channel))
+            assert not read.error
+            locked[channel] = bool(read.rdata & lock)
+            if channel == 0:
+                irq.check(read.completion_edge, read.completion_edge, int(locked[0]),
+                          f"STATUS of channel 0 reads {read.rdata:#04x}")
+        summary = await env.read("IRQ_SUMMARY")
+        assert not summary & 0b10, "IRQ_SUMMARY shows channel 1, whose IRQ_ENABLE is clear"
+        assert summary & 1 or not locked[0], "IRQ_SUMMARY misses channel 0 with LOCK set and enabled"
+    log(dut, f"both channels show LOCK at edge {env.bench.edge}, irq rose at edge "
+             f"{min(edge for edge, level in irq.levels.items() if level)}")
+
+    # The lock comes from the signal, so the model must lock too
+    for channel in channels:
+        outcome, result = await env.drain_and_compare(lambda words: stimulus.model(words, config),
+                                                      channel=channel, label=f"channel {channel}: ")
+        assert result.locked_flags.any(), f"the model of channel {channel} never locks"
+    log(dut, "both channels identical to the model")
+
+    # A STATUS bit with its IRQ_ENABLE bit clear raises nothing
+    assert await env.read("STATUS", 1) & lock
+    assert await env.read("IRQ_SUMMARY") == 0b01
+    irq.check(env.bench.edge - 100, env.bench.edge, 1, "channel 0 locked")
+
+    # IRQ_SUMMARY_ENABLE masks irq but not IRQ_SUMMARY
+    await irq_step(env, irq, "IRQ_SUMMARY_ENABLE", all_channels & ~0b01, None, 1, 0, "channel 0 masked")
+    assert await env.read("IRQ_SUMMARY") == 0b01
+    await irq_step(env, irq, "IRQ_ENABLE", lock, 1, 0, 1, "LOCK of channel 1 enabled")
+    assert await env.read("IRQ_SUMMARY") == 0b11
+    await irq_step(env, irq, "IRQ_SUMMARY_ENABLE", all_channels & ~0b11, None, 1, 0, "both masked")
+    assert await env.read("IRQ_SUMMARY") == 0b11
+    held = await irq_step(env, irq, "IRQ_SUMMARY_ENABLE", all_channels, None, 0, 1, "both unmasked")
+
+    # The soft reset keeps STATUS, IRQ_ENABLE and irq
+    await env.soft_reset(1)
+    await env.bench.cycles(200)
+    assert await env.read("STATUS", 1) & lock, "the soft reset cleared LOCK"
+    assert await env.read("IRQ_ENABLE", 1) == lock, "the soft reset changed IRQ_ENABLE"
+    assert await env.read("IRQ_SUMMARY") == 0b11
+    await irq_step(env, irq, "IRQ_ENABLE", 0, 0, 1, 1, "LOCK of channel 0 disabled")
+    assert await env.read("IRQ_SUMMARY") == 0b10
+    irq.check(held + 1, env.bench.edge, 1, "through the soft reset of channel 1")
+
+    # The W1C clear drops IRQ_SUMMARY and irq
+    await irq_step(env, irq, "STATUS", lock, 1, 1, 0, "LOCK of channel 1 cleared")
+    assert not await env.read("STATUS", 1) & lock
+    assert await env.read("IRQ_SUMMARY") == 0
+    await env.bench.cycles(200)
+    await irq_step(env, irq, "IRQ_ENABLE", lock, 0, 0, 1, "LOCK of channel 0 enabled again")
+    assert await env.read("IRQ_SUMMARY") == 0b01
+    await irq_step(env, irq, "IRQ_SUMMARY_ENABLE", 0b01, None, 1, 1, "channel 0 alone unmasked")
+
+    # rst_n drops irq at once and clears every interrupt register
+    env.bench.reset_level = 0
+    reset_edge = env.bench.edge + 1
+    await env.bench.cycles(4)
+    env.bench.reset_level = 1
+    await env.bench.cycles(4)
+    assert await env.read("IRQ_SUMMARY") == 0
+    assert await env.read("IRQ_SUMMARY_ENABLE") == all_channels
+    for channel in channels:
+        assert await env.read("IRQ_ENABLE", channel) == 0
+        assert await env.read("STATUS", channel) == 0
+    irq.check(reset_edge, env.bench.edge, 0, "from rst_n on")
+    log(dut, f"irq low from edge {reset_edge}, the edge of rst_n low, to {env.bench.edge}")
