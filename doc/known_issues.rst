@@ -80,9 +80,7 @@ None at present.
 Tests not yet written
 ---------------------
 
-* An interrupt test. No test writes IRQ_ENABLE or IRQ_SUMMARY_ENABLE or checks ``irq``, so the interrupt
-  path is only seen with every enable clear. ``make coverage`` finds no test that reaches these writes
-  (``cw_ctrl_regs.sv`` lines 546 and 547, ``cw_ctrl.sv`` lines 198 and 199) or a read of IRQ_ENABLE (line 260).
+None at present.
 
 Limits of this release
 ----------------------

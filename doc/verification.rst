@@ -185,6 +185,16 @@ reach there. Everything else is tested at the top level.
    * - ``dv/tb/top/test_top.py::test_cw_demod[table_registers]``
      - reset values of the ARTM gain and PCM/FM table registers in every channel, every field bit written and read back, no write reaching another channel, errors on the gaps around the tables
      - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[irq_enable_and_summary]``
+     - two SOQPSK-MIL channels locking with LOCK enabled in IRQ_ENABLE of channel 0 only. The edge at which
+       ``irq`` rises is bounded by the STATUS reads around it, because no port shows the cycle of the lock
+       event itself. Every write of IRQ_ENABLE, IRQ_SUMMARY_ENABLE and the W1C clear of LOCK moves ``irq`` at
+       the rising edge at which the APB write completes, one edge after it takes effect, and IRQ_SUMMARY reads
+       the enabled channels, so a masked channel keeps its IRQ_SUMMARY bit and a channel with LOCK set but not
+       enabled never shows. A soft reset keeps STATUS, IRQ_ENABLE and ``irq``, and ``rst_n`` drops ``irq``
+       before the next rising edge and restores every reset value. Bits of both channels against the model,
+       which must lock.
+     - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_bit_identical_8_sps]``, ``[artm_bit_identical_4_sps]``
      - ARTM CPM at 10 Msym/s, 8 and 4 samples per symbol, 4,000 symbols, loops closed with a frozen FLL,
        random input gaps and output stalls, every bit, reliability and flag, counters, status, EBN0 and

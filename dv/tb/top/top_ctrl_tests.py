@@ -196,7 +196,7 @@ class IrqLog:
 
 
 async def irq_step(env, irq, register, value, channel, before, after, what):
-    """A register write that takes effect at E - 1 moves irq at E + 1, one cycle after IRQ_SUMMARY."""
+    """The write takes effect at E - 1 and irq follows at E, so the new level is first sampled at E + 1."""
     transfer = await env.write(register, value, channel)
     edge = transfer.completion_edge
     await env.bench.cycles(3)
