@@ -205,7 +205,9 @@ The reset values of SOFT_RESET and IRQ_SUMMARY_ENABLE have one bit per channel (
 SOFT_RESET reads all ones after ``rst_n`` because every channel starts in OFF.
 
 ``irq`` is registered. It is high in the cycle after any bit of ``IRQ_SUMMARY & IRQ_SUMMARY_ENABLE`` is set,
-and low in the cycle after none is.
+and low in the cycle after none is. IRQ_SUMMARY has no register of its own. It follows STATUS and IRQ_ENABLE
+in the same cycle, so a write that sets or clears an enable or a STATUS bit at one clock edge moves ``irq``
+at the next.
 
 Channel configuration
 ~~~~~~~~~~~~~~~~~~~~~
