@@ -50,9 +50,9 @@ Missed targets
   LOCKED by symbol 729, but only 3 of 50 and 1 of 20 with a BER below 1 %, the rest on a false lock. The
   remaining miss is frequency acquisition (see "Weaknesses"). The RTL takes the same lock metric, and
   ``test_cw_demod[artm_lock_from_random_start]`` fails on it (see "Failing tests").
-* CI within half an hour on every machine is not shown. On a clean clone with 8 cores ``.ci/run`` took 32
-  minutes (``make coverage`` 15, ``make mutants-ci`` about 13), while other work used about 4 cores. A 2-core
-  machine runs 2 shards and has not been timed.
+* CI within half an hour on every machine is not shown. On a clean clone with 8 cores ``.ci/run`` took 33
+  minutes (``make coverage`` 16, ``make mutants-ci`` about 13). A 2-core machine runs 2 shards and has not
+  been timed.
 * ``make pnr`` to a routed layout was not run. One channel (``make synth TOP=cw_channel``) has no negative
   slack at the slow corner before placement (worst +138 ps on data pins), and ten units were placed with
   positive slack, but nothing was routed, no hold analysis was run, and the gate-level test of the synthesized

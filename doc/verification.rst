@@ -566,34 +566,13 @@ Note that a point also counts when it was reached from the random start values b
 default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv`` (lines 276 to 278) needs a mode
 above 3, which the registers refuse, and it reads 1 in six top-level tests, once per run, from the start values.
 
-The CI run on this release (``.ci/run`` on a clean clone, 8 cores, 6 shards) covered 3,099 of 3,104 lines
-(99.8 %) and 1,030 of 1,033 branches (99.7 %) over 75 runs, and ``make coverage`` took 15 minutes there, with
-shards of 12 to 15 minutes. An earlier run with ``SHARDS=4 JOBS=2`` on 8 cores shared with other work took 30
-minutes, and with the return-only arms counted as misses (93 lines, 15 branches) it gave 96.9 % and 98.3 %.
-The shard weights in ``dv/conftest.py`` were set from the test times of that earlier run.
-Every RTL file with coverage points reached 100 % except the three below. The five cover properties
-of the checkers (ingress and AGC) were all hit.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 12 12 56
-
-   * - file
-     - lines
-     - branches
-     - not reached
-   * - ``cw_coef_ram.sv``
-     - 20 of 20
-     - 7 of 8
-     - line 79, the burst counter holding at ``LOAD_WORDS_MAX`` while a load is granted
-   * - ``cw_ctrl.sv``
-     - 93 of 95
-     - 27 of 28
-     - lines 198 and 199, a write of IRQ_SUMMARY_ENABLE
-   * - ``cw_ctrl_regs.sv``
-     - 237 of 240
-     - 39 of 40
-     - line 260, a read of IRQ_ENABLE, and lines 546 and 547, a write of it
+The CI run on this release (``.ci/run`` on a clean clone, 8 cores, 6 shards) covered every one of the 3,104
+lines and 1,032 of the 1,033 branches (99.9 %) over 76 runs, and ``make coverage`` took 16 minutes there. An
+earlier run with ``SHARDS=4 JOBS=2`` on 8 cores shared with other work took 30 minutes, and the shard weights
+in ``dv/conftest.py`` were set from its test times. With the return-only arms counted as misses (93 lines, 15
+branches) the figures would be about 97 % and 98.5 %. The five cover properties of the checkers (ingress and
+AGC) were all hit. The one branch not taken is line 79 of ``cw_coef_ram.sv``, the burst counter holding at
+``LOAD_WORDS_MAX`` while a load is granted, which may not be reachable. It was not proved either way.
 
 Cover points
 ------------

@@ -56,7 +56,7 @@ fails when a shard fails or collects nothing. A narrowed run such as `make test 
 process unless `SHARDS` is given. Every bench is compiled with `JOBS` jobs, so a run can take `SHARDS` times
 `JOBS` cores while it builds.
 
-On a clean clone with 8 cores the whole of `.ci/run` took 32 minutes, of which `make coverage` took 15 and
+On a clean clone with 8 cores the whole of `.ci/run` took 33 minutes, of which `make coverage` took 16 and
 `make mutants-ci` about 13. A 2-core machine runs 2 shards and has not been timed.
 
 | target | what it does |
@@ -107,6 +107,6 @@ Every figure names the make target that measured it. Targets are the customer's,
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | 240,134 cells, 24,907 flops, 32,184 um2 with 2 RAM macros, worst setup slack +138 ps on data pins before placement, no failing path, on the RTL before the mode-dependent loop delay, the survivor's closed trellis and the ARTM lock metric | `make synth TOP=cw_channel` |
 | Units changed after the full-design run, each alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement: `cw_survivor` +122 ps, `cw_ingress` +393 ps, `cw_acs` +518 ps, `cw_acq_seq` +554 ps, no failing path | `make synth TOP=cw_survivor` (and the other three) |
 | Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 34.9 mW, SOQPSK-MIL at 20 Mb/s 11.4 mW (32.7 %), OFF 0.083 mW (0.24 %), HOLD 0.10 mW (0.29 %). The branch metrics take 24.1 mW of the ARTM channel, and the MF bank (4.5 mW) and interpolator (3.8 mW) most of the SOQPSK channel | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
-| Line and branch coverage of the RTL over the whole of `make test` | 90 % of lines and of branches | lines 99.8 % (3,099 of 3,104), branches 99.7 % (1,030 of 1,033), with 93 lines and 15 branches of return-only function arms left out that Verilator cannot count (listed in the report with their reason) | `make coverage` (in CI) |
+| Line and branch coverage of the RTL over the whole of `make test` | 90 % of lines and of branches | lines 100 % (3,104 of 3,104), branches 99.9 % (1,032 of 1,033), with 93 lines and 15 branches of return-only function arms left out that Verilator cannot count (listed in the report with their reason) | `make coverage` (in CI) |
 
 Known issues, missed targets and features not yet built are listed in `doc/known_issues.rst`.
