@@ -58,8 +58,9 @@ async def apply_epoch(env, config):
     return await env.read("EPOCH_SYMBOL")
 
 
-async def check_status(env, result, label=""):
-    """Counters and sample-rate status once every sample has been released."""
+async def check_status(env, result, config=None, label=""):
+    """Counters and sample-rate status once every sample has been released, and EBN0 when the run's config is
+    given."""
     expected = {
         "INPUT_SAT_COUNT": result.input_saturations,
         "AGC_SAT_COUNT": result.agc_saturations,
@@ -68,6 +69,8 @@ async def check_status(env, result, label=""):
         "AGC_GAIN": result.agc_gain_in_use,
         "FLL_FREQUENCY": result.fll_frequency & 0xFFFFFFFF,
     }
+    if config is not None:
+        expected["EBN0"] = scoreboard.settled_ebn0(result, config)
     seen = {name: await env.read(name) for name in expected}
     if "CW_STATE_PARITY_MASK" in env.regs.names:
         expected["STATE.PARITY"] = result.parity_offset
@@ -104,15 +107,9 @@ async def bit_identical(dut, samples_per_symbol):
     start = env.bench.edge
     for offset in (30_000, 70_000, 110_000):
         env.sink.stall(start + offset, start + offset + 1500)
-    env.source.send(signal.words)
-    await env.run_until_quiet()
-
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
+    outcome, _ = await env.drain_and_compare(result, signal.words)
     assert await env.read("DROP_COUNT") == 0
-    await check_status(env, result)
-    ebn0 = await env.read("EBN0")
-    assert ebn0 == scoreboard.settled_ebn0(result, config), f"EBN0 {ebn0:#x}, model {result.ebn0_log2}"
+    await check_status(env, result, config)
 
     # Steady state: the tilt runs on every symbol and no lock is lost
     tracked = result.trace.states[lock:]
@@ -200,10 +197,7 @@ async def artm_parity_retry(dut):
 
     await env.start()
     await bring_up(env, config)
-    env.source.send(signal.words)
-    await env.run_until_quiet()
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
+    outcome, _ = await env.drain_and_compare(result, signal.words)
     await check_status(env, result)
     restarts = [symbol_of_beat(index) for index, beat in enumerate(env.sink.beats) if beat.discontinuity]
     log(dut, f"{outcome.matched} bits identical, new trellises at symbols {restarts}")
@@ -230,10 +224,7 @@ async def artm_wrong_parity_start(dut):
 
     await env.start()
     await bring_up(env, config)
-    env.source.send(signal.words)
-    await env.run_until_quiet()
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
+    outcome, _ = await env.drain_and_compare(result, signal.words)
     await check_status(env, result)
     locked = first_locked_symbol(env.sink.beats)
     log(dut, f"{outcome.matched} bits identical, first locked bit in symbol {locked}")
@@ -294,10 +285,7 @@ async def artm_metric_spread_strong_input(dut):
 
     await env.start()
     await bring_up(env, config)
-    env.source.send(signal.words)
-    await env.run_until_quiet()
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
+    outcome, _ = await env.drain_and_compare(result, signal.words)
     await check_status(env, result)
 
 
@@ -388,11 +376,6 @@ async def artm_phase_step_in_tracking(dut):
 
     await env.start()
     await bring_up(env, config)
-    env.source.send(signal.words)
-    await env.run_until_quiet()
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
-    await check_status(env, result)
-    ebn0 = await env.read("EBN0")
-    assert ebn0 == scoreboard.settled_ebn0(result, config), f"EBN0 {ebn0:#x}, model {result.ebn0_log2}"
+    outcome, _ = await env.drain_and_compare(result, signal.words)
+    await check_status(env, result, config)
     assert all(beat.locked for beat in env.sink.beats[BITS_PER_SYMBOL * step_symbol : outcome.matched])

@@ -225,10 +225,7 @@ async def pcmfm_phase_step_in_tracking(dut):
     assert result.lock_losses == 0 and result.reacquisitions == 0
 
     await bring_up(env, config)
-    env.source.send(signal.words)
-    await env.run_until_quiet()
-    outcome = scoreboard.compare(env.sink.beats, result)
-    scoreboard.check_count(outcome.matched, 0, result)
+    outcome, _ = await env.drain_and_compare(result, signal.words)
     expected = {
         "LOCK_LOSS_COUNT": result.lock_losses,
         "REACQ_COUNT": result.reacquisitions,
