@@ -267,6 +267,21 @@
 #define CW_PCMFM_PHASE_STEP_VALUE_MASK     0x0000FFFFu
 #define CW_PCMFM_PHASE_STEP_RESET          0x00000000u
 
+/* Timing limit and frequency discriminator */
+#define CW_TIMING_LIMIT_OFFSET             0x088u
+#define CW_TIMING_LIMIT_VALUE_SHIFT        0u
+#define CW_TIMING_LIMIT_VALUE_MASK         0x7FFFFFFFu
+#define CW_TIMING_LIMIT_RESET              0x00000000u
+
+#define CW_FREQ_DISC_OFFSET                0x08Cu
+#define CW_FREQ_DISC_MANT_SHIFT            CW_GAIN_MANT_SHIFT
+#define CW_FREQ_DISC_MANT_MASK             CW_GAIN_MANT_MASK
+#define CW_FREQ_DISC_SHIFT_SHIFT           CW_GAIN_SHIFT_SHIFT
+#define CW_FREQ_DISC_SHIFT_MASK            CW_GAIN_SHIFT_MASK
+#define CW_FREQ_DISC_ENABLE_SHIFT          16u
+#define CW_FREQ_DISC_ENABLE_MASK           0x00010000u
+#define CW_FREQ_DISC_RESET                 0x00000000u
+
 #define CW_PCMFM_FEED_FORWARD_COUNT        7u
 #define CW_PCMFM_FEED_FORWARD_OFFSET(k)    (0x0A0u + 4u * (unsigned)(k))
 #define CW_PCMFM_FEED_FORWARD_VALUE_SHIFT  0u

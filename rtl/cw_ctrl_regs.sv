@@ -84,6 +84,8 @@ module cw_ctrl_regs
   localparam logic [OFFSET_WIDTH-1:0] RegFreqAidDwell = 10'h01F;
   localparam logic [OFFSET_WIDTH-1:0] RegArtmEnergyGain = 10'h020;
   localparam logic [OFFSET_WIDTH-1:0] RegPcmfmPhaseStep = 10'h021;
+  localparam logic [OFFSET_WIDTH-1:0] RegTimingLimit = 10'h022;
+  localparam logic [OFFSET_WIDTH-1:0] RegFreqDisc = 10'h023;
   localparam logic [OFFSET_WIDTH-1:0] RegPcmfmFeedForward = 10'h028;
   localparam logic [OFFSET_WIDTH-1:0] RegPcmfmExpected = 10'h030;
   localparam logic [OFFSET_WIDTH-1:0] RegPcmfmEnergy = 10'h038;
@@ -252,6 +254,11 @@ module cw_ctrl_regs
       RegFreqAidDwell: read_data[15:0] = shadow_q.freq_aid_dwell;
       RegArtmEnergyGain: read_data[15:0] = shadow_q.artm_energy_gain;
       RegPcmfmPhaseStep: read_data[15:0] = shadow_q.pcmfm_phase_step;
+      RegTimingLimit: read_data[30:0] = shadow_q.timing_limit;
+      RegFreqDisc: begin
+        read_data[12:0] = {shadow_q.freq_disc_shift, shadow_q.freq_disc_mant};
+        read_data[16]   = shadow_q.freq_disc_enable;
+      end
       RegApply:
       read_data[2:0] = {
         ctrl_chan_apply_flushing, apply_pending_q, apply_pending_q | apply_running_q
@@ -410,6 +417,11 @@ module cw_ctrl_regs
         RegFreqAidDwell: shadow_q.freq_aid_dwell <= wdata[15:0];
         RegArtmEnergyGain: shadow_q.artm_energy_gain <= wdata[15:0];
         RegPcmfmPhaseStep: shadow_q.pcmfm_phase_step <= wdata[15:0];
+        RegTimingLimit: shadow_q.timing_limit <= wdata[30:0];
+        RegFreqDisc: begin
+          {shadow_q.freq_disc_shift, shadow_q.freq_disc_mant} <= wdata[12:0];
+          shadow_q.freq_disc_enable <= wdata[16];
+        end
         default: begin
           if (feed_forward_hit) begin
             shadow_q.pcmfm_feed_forward[table_index] <= wdata[15:0];

@@ -300,6 +300,11 @@ package cw_pkg;
     logic [CW_LOCK_WIDTH-1:0]                  lock_on_threshold;
     logic [CW_LOCK_WIDTH-1:0]                  lock_off_threshold;
     logic [3:0]                                ebn0_window_log2;
+    // timing limit and frequency discriminator
+    logic [30:0]                               timing_limit;
+    logic                                      freq_disc_enable;
+    logic [CW_GAIN_MANT_WIDTH-1:0]             freq_disc_mant;
+    logic [CW_GAIN_SHIFT_WIDTH-1:0]            freq_disc_shift;
   } cw_chan_cfg_t;
 
 endpackage

@@ -192,6 +192,10 @@ class ChannelConfig:
     pcmfm_expected: list = field(default_factory=lambda: [[0, 0] for _ in range(8)])
     pcmfm_energy: list = field(default_factory=lambda: [0] * 8)
     pcmfm_phase_step: int = 0
+    timing_limit: int = 0
+    freq_disc_enable: int = 0
+    freq_disc_mant: int = 0
+    freq_disc_shift: int = 0
 
     @classmethod
     def from_dict(cls, values):

@@ -66,6 +66,7 @@ CHAN_CFG = Packed(
     *[(f"gain{index}", 13) for index in range(9)], ("freq_dwell", 16),
     ("phase_dwell", 16), ("freq_aid_dwell", 16), ("track_dwell", 16), ("lock_shift", 4),
     ("lock_on_threshold", 20), ("lock_off_threshold", 20), ("ebn0_window_log2", 4),
+    ("timing_limit", 31), ("freq_disc_enable", 1), ("freq_disc_mant", 8), ("freq_disc_shift", 5),
 )
 
 

@@ -155,5 +155,8 @@ class RegisterMap:
              | f("LOCK_CTRL", "EBN0_WINDOW_LOG2", config.ebn0_window_log2)),
             ("LOCK_ON_THRESHOLD", f("LOCK_ON_THRESHOLD", "VALUE", config.lock_on_threshold)),
             ("LOCK_OFF_THRESHOLD", f("LOCK_OFF_THRESHOLD", "VALUE", config.lock_off_threshold)),
+            ("TIMING_LIMIT", f("TIMING_LIMIT", "VALUE", config.timing_limit)),
+            ("FREQ_DISC", f("FREQ_DISC", "MANT", config.freq_disc_mant)
+             | f("FREQ_DISC", "SHIFT", config.freq_disc_shift) | f("FREQ_DISC", "ENABLE", config.freq_disc_enable)),
             *self.table_writes(config),
         ]
