@@ -1,8 +1,9 @@
 // Acquisition sequencer of one channel. The loops hand us each symbol after they have read its
 // state st(n), and we then run the lock filters, the state machine with its dwell counter and the
-// Eb/N0 estimator for that symbol. A reacquisition, a loss of lock or an ARTM parity flip clears the
-// lock filters and returns a flush to the loops for the event of the symbol, and the state after the
-// symbol decides the FLL and AGC flags of that event.
+// Eb/N0 estimator for that symbol. The transition waits for the timing limit check of the symbol from
+// the loops. A reacquisition, a loss of lock or an ARTM parity flip clears the lock filters and returns
+// a flush to the loops for the event of the symbol, and the state after the symbol decides the FLL and
+// AGC flags of that event.
 module cw_acq_seq
   import cw_pkg::*;
 #(
@@ -15,6 +16,8 @@ module cw_acq_seq
 
     input logic           loops_seq_valid,
     input cw_loop_input_t loops_seq_input,
+    input logic           loops_seq_limit_valid,
+    input logic           loops_seq_over_limit,
 
     output logic          seq_loops_state_valid,
     output cw_seq_state_e seq_loops_state,
@@ -22,6 +25,7 @@ module cw_acq_seq
     output logic          seq_loops_update_valid,
     output cw_seq_state_e seq_loops_next_state,
     output logic          seq_loops_phase_clear,
+    output logic          seq_loops_timing_clear,
     output logic          seq_loops_flush,
     output logic          seq_loops_parity_flip,
 
@@ -92,8 +96,8 @@ module cw_acq_seq
   logic                                   symbol_s1_q;
   logic                                   symbol_s2_q;
   logic                                   symbol_s3_q;
-  logic                                   symbol_s4_q;
-  logic                                   symbol_s5_q;
+  logic                                   decide;
+  logic                                   decided_q;
 
   logic signed   [     CW_CORR_WIDTH-1:0] correlation_i;
   logic signed   [     CW_CORR_WIDTH-1:0] correlation_q;
@@ -124,6 +128,7 @@ module cw_acq_seq
   logic                                   parity_flip_q;
   logic                                   flush_q;
   logic                                   phase_clear_q;
+  logic                                   timing_clear_q;
 
   logic          [      SQUARE_WIDTH-1:0] square_s2_q;
   logic          [WINDOW_COUNT_WIDTH-1:0] window_count_q;
@@ -200,14 +205,21 @@ module cw_acq_seq
       symbol_s1_q <= 1'b0;
       symbol_s2_q <= 1'b0;
       symbol_s3_q <= 1'b0;
-      symbol_s4_q <= 1'b0;
-      symbol_s5_q <= 1'b0;
     end else begin
       symbol_s1_q <= loops_seq_valid;
       symbol_s2_q <= symbol_s1_q;
       symbol_s3_q <= symbol_s2_q;
-      symbol_s4_q <= symbol_s3_q;
-      symbol_s5_q <= symbol_s4_q;
+    end
+  end
+
+  // The limit check arrives about five cycles after the lock metric, which holds until the next symbol
+  assign decide = loops_seq_limit_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decided_q <= 1'b0;
+    end else begin
+      decided_q <= decide;
     end
   end
 
@@ -249,8 +261,7 @@ module cw_acq_seq
     if (!rst_n) begin
       filter_i_q <= '0;
       filter_q_q <= '0;
-    end else if ((loops_seq_valid & restart) | (symbol_s4_q & (reacquire | lock_loss | parity_flip)))
-        begin
+    end else if ((loops_seq_valid & restart) | (decide & (reacquire | lock_loss | parity_flip))) begin
       filter_i_q <= '0;
       filter_q_q <= '0;
     end else if (symbol_s2_q) begin
@@ -298,7 +309,7 @@ module cw_acq_seq
         end
       end
       CW_SEQ_TRACK: begin
-        if (lock_off) begin
+        if (lock_off || loops_seq_over_limit) begin
           state_next = CW_SEQ_FREQ_ACQ;
           lock_loss  = 1'b1;
         end else if (dwell_done) begin
@@ -306,7 +317,7 @@ module cw_acq_seq
         end
       end
       CW_SEQ_LOCKED: begin
-        if (lock_off) begin
+        if (lock_off || loops_seq_over_limit) begin
           state_next = CW_SEQ_FREQ_ACQ;
           lock_loss  = 1'b1;
         end
@@ -328,7 +339,7 @@ module cw_acq_seq
       state_q <= CW_SEQ_FREQ_ACQ;
       dwell_q <= '0;
       retry_q <= 1'b0;
-    end else if (symbol_s4_q) begin
+    end else if (decide) begin
       state_q <= state_next;
       dwell_q <= state_change ? '0 : dwell_q + DWELL_WIDTH'(dwell_q != '1);
       retry_q <= parity_flip | (retry_q & (state_next == CW_SEQ_PHASE_ACQ));
@@ -337,17 +348,19 @@ module cw_acq_seq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reacquire_q   <= 1'b0;
-      lock_loss_q   <= 1'b0;
-      parity_flip_q <= 1'b0;
-      flush_q       <= 1'b0;
-      phase_clear_q <= 1'b0;
-    end else if (symbol_s4_q) begin
-      reacquire_q   <= reacquire;
-      lock_loss_q   <= lock_loss;
-      parity_flip_q <= parity_flip;
-      flush_q       <= reacquire | lock_loss | parity_flip;
-      phase_clear_q <= restarted_q | reacquire | lock_loss;
+      reacquire_q    <= 1'b0;
+      lock_loss_q    <= 1'b0;
+      parity_flip_q  <= 1'b0;
+      flush_q        <= 1'b0;
+      phase_clear_q  <= 1'b0;
+      timing_clear_q <= 1'b0;
+    end else if (decide) begin
+      reacquire_q    <= reacquire;
+      lock_loss_q    <= lock_loss;
+      parity_flip_q  <= parity_flip;
+      flush_q        <= reacquire | lock_loss | parity_flip;
+      phase_clear_q  <= restarted_q | reacquire | lock_loss;
+      timing_clear_q <= reacquire | lock_loss;
     end
   end
 
@@ -468,11 +481,12 @@ module cw_acq_seq
   assign seq_loops_state_valid  = symbol_s1_q;
   assign seq_loops_state        = state_q;
   assign seq_loops_aid          = (state_q == CW_SEQ_PHASE_ACQ) & !aid_done;
-  assign seq_loops_update_valid = symbol_s5_q;
+  assign seq_loops_update_valid = decided_q;
   assign seq_loops_next_state   = state_q;
   assign seq_loops_phase_clear  = phase_clear_q;
+  assign seq_loops_timing_clear = timing_clear_q;
   assign seq_loops_flush        = flush_q;
-  assign seq_loops_parity_flip  = symbol_s5_q & parity_flip_q;
+  assign seq_loops_parity_flip  = decided_q & parity_flip_q;
 
   assign seq_surv_valid         = symbol_s1_q;
   assign seq_surv_locked        = state_q == CW_SEQ_LOCKED;
@@ -480,8 +494,8 @@ module cw_acq_seq
   assign seq_ctrl_state         = state_q;
   assign seq_ctrl_locked        = locked_q;
   assign seq_ctrl_parity        = parity_q;
-  assign seq_ctrl_lock_loss     = symbol_s5_q & lock_loss_q;
-  assign seq_ctrl_reacquire     = symbol_s5_q & reacquire_q;
+  assign seq_ctrl_lock_loss     = decided_q & lock_loss_q;
+  assign seq_ctrl_reacquire     = decided_q & reacquire_q;
   assign seq_ctrl_ebn0_valid    = ebn0_t6_q;
   assign seq_ctrl_ebn0          = ebn0_q;
 

@@ -122,6 +122,9 @@ module cw_channel
   logic seq_loops_update_valid;
   cw_seq_state_e seq_loops_next_state;
   logic seq_loops_phase_clear;
+  logic seq_loops_timing_clear;
+  logic loops_seq_limit_valid;
+  logic loops_seq_over_limit;
   logic seq_loops_flush;
   logic seq_loops_parity_flip;
   // The estimate is read whenever software asks
@@ -402,12 +405,15 @@ module cw_channel
       .bm_loops_input        (bm_loops_input),
       .loops_seq_valid       (loops_seq_valid),
       .loops_seq_input       (loops_seq_input),
+      .loops_seq_limit_valid (loops_seq_limit_valid),
+      .loops_seq_over_limit  (loops_seq_over_limit),
       .seq_loops_state_valid (seq_loops_state_valid),
       .seq_loops_state       (seq_loops_state),
       .seq_loops_aid         (seq_loops_aid),
       .seq_loops_update_valid(seq_loops_update_valid),
       .seq_loops_next_state  (seq_loops_next_state),
       .seq_loops_phase_clear (seq_loops_phase_clear),
+      .seq_loops_timing_clear(seq_loops_timing_clear),
       .seq_loops_flush       (seq_loops_flush),
       .seq_loops_parity_flip (seq_loops_parity_flip),
       .loops_ingress_valid   (loops_ingress_valid),
@@ -420,12 +426,15 @@ module cw_channel
       .ctrl_chan_pending_cfg (ctrl_chan_pending_cfg),
       .loops_seq_valid       (loops_seq_valid),
       .loops_seq_input       (loops_seq_input),
+      .loops_seq_limit_valid (loops_seq_limit_valid),
+      .loops_seq_over_limit  (loops_seq_over_limit),
       .seq_loops_state_valid (seq_loops_state_valid),
       .seq_loops_state       (seq_loops_state),
       .seq_loops_aid         (seq_loops_aid),
       .seq_loops_update_valid(seq_loops_update_valid),
       .seq_loops_next_state  (seq_loops_next_state),
       .seq_loops_phase_clear (seq_loops_phase_clear),
+      .seq_loops_timing_clear(seq_loops_timing_clear),
       .seq_loops_flush       (seq_loops_flush),
       .seq_loops_parity_flip (seq_loops_parity_flip),
       .seq_surv_valid        (seq_surv_valid),

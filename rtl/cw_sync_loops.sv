@@ -2,8 +2,9 @@
 // sequencer for its state st(n), and then run through one shared gain multiplier in up to five slots
 // (timing kp and ki, phase kp, the frequency aid and phase ki). The aid error comes from the turn between
 // this decided correlation and the previous one, worked out in its own pipeline while the timing slots
-// run. When the sequencer has finished the symbol we clear the phase integrator if it entered FREQ_ACQ
-// and send one event to the ingress meter.
+// run. The updated timing integrator is compared with timing_limit for the sequencer, and when the
+// sequencer has finished the symbol we clear the integrators it asks for and send one event to the
+// ingress meter.
 module cw_sync_loops
   import cw_pkg::*;
 #(
@@ -19,12 +20,15 @@ module cw_sync_loops
 
     output logic           loops_seq_valid,
     output cw_loop_input_t loops_seq_input,
+    output logic           loops_seq_limit_valid,
+    output logic           loops_seq_over_limit,
     input  logic           seq_loops_state_valid,
     input  cw_seq_state_e  seq_loops_state,
     input  logic           seq_loops_aid,
     input  logic           seq_loops_update_valid,
     input  cw_seq_state_e  seq_loops_next_state,
     input  logic           seq_loops_phase_clear,
+    input  logic           seq_loops_timing_clear,
     input  logic           seq_loops_flush,
     input  logic           seq_loops_parity_flip,
 
@@ -106,6 +110,9 @@ module cw_sync_loops
   logic epoch_switch;
   gain_set_t pending_gains;
   gain_set_t gains_q;
+  logic timing_limit_on_q;
+  logic signed [GAIN_WIDTH-1:0] timing_limit_q;
+  logic signed [GAIN_WIDTH-1:0] timing_limit_negated_q;
 
   logic tracking_q;
   logic phase_on_q;
@@ -168,12 +175,16 @@ module cw_sync_loops
   logic signed [GAIN_WIDTH-1:0] timing_step_q;
   logic signed [GAIN_WIDTH-1:0] timing_integral_q;
   logic signed [GAIN_WIDTH:0] integral_sum;
+  logic timing_updated_q;
+  logic limit_valid_q;
+  logic over_limit_q;
 
   logic fll_enable_q;
   logic agc_subsample_q;
   logic flush_q;
   logic parity_flip_q;
   logic phase_clear_q;
+  logic timing_clear_q;
 
   // Input queue
   assign queue_push = bm_loops_valid;
@@ -277,6 +288,18 @@ module cw_sync_loops
       gains_q      <= pending_gains;
       configured_q <= 1'b1;
       epoch_q      <= symbol_q.tag.epoch;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timing_limit_on_q      <= 1'b0;
+      timing_limit_q         <= '0;
+      timing_limit_negated_q <= '0;
+    end else if (epoch_switch) begin
+      timing_limit_on_q      <= ctrl_chan_pending_cfg.timing_limit != '0;
+      timing_limit_q         <= $signed({1'b0, ctrl_chan_pending_cfg.timing_limit});
+      timing_limit_negated_q <= -$signed({1'b0, ctrl_chan_pending_cfg.timing_limit});
     end
   end
 
@@ -501,8 +524,29 @@ module cw_sync_loops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timing_integral_q <= '0;
+    end else if (emit && timing_clear_q) begin
+      timing_integral_q <= '0;
     end else if (valid_s3_q && slot_s3_q == SLOT_TIMING_KI) begin
       timing_integral_q <= saturate((SCALED_WIDTH + 1)'(integral_sum));
+    end
+  end
+
+  // Timing limit, checked on the integrator that this symbol has just updated. Comparing with the limit
+  // and its negation keeps the check to one stage, and -2^31 still counts as beyond every limit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timing_updated_q <= 1'b0;
+      limit_valid_q    <= 1'b0;
+    end else begin
+      timing_updated_q <= valid_s3_q && slot_s3_q == SLOT_TIMING_KI;
+      limit_valid_q    <= timing_updated_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (timing_updated_q) begin
+      over_limit_q <= timing_limit_on_q &&
+          (timing_integral_q > timing_limit_q || timing_integral_q < timing_limit_negated_q);
     end
   end
 
@@ -525,12 +569,15 @@ module cw_sync_loops
       flush_q <= seq_loops_flush;
       parity_flip_q <= seq_loops_parity_flip;
       phase_clear_q <= seq_loops_phase_clear;
+      timing_clear_q <= seq_loops_timing_clear;
     end
   end
 
   // Outputs
   assign loops_seq_valid = start_q;
   assign loops_seq_input = symbol_q;
+  assign loops_seq_limit_valid = limit_valid_q;
+  assign loops_seq_over_limit = over_limit_q;
 
   assign loops_ingress_valid = event_valid_q;
   assign loops_ingress_event = '{
@@ -545,7 +592,7 @@ module cw_sync_loops
           parity_flip: parity_flip_q
       };
 
-  // Only the gain fields of the configuration are read here
+  // Only the gain fields and the timing limit of the configuration are read here
   logic unused_config;
   assign unused_config = ^ctrl_chan_pending_cfg;
 

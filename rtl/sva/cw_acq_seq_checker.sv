@@ -10,8 +10,10 @@ module cw_acq_seq_checker
     input logic                             symbol_s1_q,
     input logic                             symbol_s2_q,
     input logic                             symbol_s3_q,
-    input logic                             symbol_s4_q,
-    input logic                             symbol_s5_q,
+    input logic                             decide,
+    input logic                             decided_q,
+    input logic                             over_limit,
+    input logic                             seq_loops_timing_clear,
     input logic                             window_end_s2_q,
     input logic          [             5:0] ebn0_stages,
     input cw_seq_state_e                    state_q,
@@ -44,11 +46,38 @@ module cw_acq_seq_checker
   localparam logic signed [FILTER_WIDTH-1:0] FILTER_MAX = FILTER_WIDTH'(1 << (CW_CORR_WIDTH - 1));
   localparam logic signed [FILTER_WIDTH-1:0] DISTANCE_MAX = FILTER_WIDTH'((1 << CW_LOCK_WIDTH) - 1);
 
+  // Symbol taken and not yet decided
+  logic awaiting_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awaiting_q <= 1'b0;
+    end else if (loops_seq_valid) begin
+      awaiting_q <= 1'b1;
+    end else if (decide) begin
+      awaiting_q <= 1'b0;
+    end
+  end
+
   logic busy;
-  assign busy = symbol_s1_q | symbol_s2_q | symbol_s3_q | symbol_s4_q | symbol_s5_q;
+  assign busy = symbol_s1_q | symbol_s2_q | symbol_s3_q | awaiting_q | decided_q;
 
   SymbolOnlyWhenIdle :
   assert property (@(posedge clk) disable iff (!checks_on) loops_seq_valid |-> !busy);
+
+  // The transition needs the lock metric of the symbol
+  DecideAfterMetric :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    decide |-> awaiting_q && !symbol_s1_q && !symbol_s2_q && !symbol_s3_q);
+
+  LimitLoss :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    decide && over_limit && state_q inside {CW_SEQ_TRACK, CW_SEQ_LOCKED} |->
+      state_next == CW_SEQ_FREQ_ACQ);
+
+  TimingClearOnEntry :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    decided_q |-> seq_loops_timing_clear == (seq_ctrl_lock_loss || seq_ctrl_reacquire));
 
   StateLegal :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -63,7 +92,7 @@ module cw_acq_seq_checker
   // TRACK waits for the frequency aid
   TrackAfterAid :
   assert property (@(posedge clk) disable iff (!checks_on)
-    symbol_s4_q && state_q == CW_SEQ_PHASE_ACQ && state_next == CW_SEQ_TRACK |->
+    decide && state_q == CW_SEQ_PHASE_ACQ && state_next == CW_SEQ_TRACK |->
       dwell_q >= freq_aid_dwell);
 
   // Flush causes
@@ -87,7 +116,7 @@ module cw_acq_seq_checker
 
   FlushHasCause :
   assert property (@(posedge clk) disable iff (!checks_on)
-    symbol_s5_q && seq_loops_flush |->
+    decided_q && seq_loops_flush |->
       seq_ctrl_lock_loss || seq_ctrl_reacquire || seq_loops_parity_flip);
 
   // Locked flags, one per symbol
@@ -125,28 +154,30 @@ endmodule
 bind cw_acq_seq cw_acq_seq_checker #(
     .FILTER_WIDTH(FILTER_WIDTH)
 ) u_cw_acq_seq_checker (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .loops_seq_valid      (loops_seq_valid),
-    .symbol_s1_q          (symbol_s1_q),
-    .symbol_s2_q          (symbol_s2_q),
-    .symbol_s3_q          (symbol_s3_q),
-    .symbol_s4_q          (symbol_s4_q),
-    .symbol_s5_q          (symbol_s5_q),
-    .window_end_s2_q      (window_end_s2_q),
-    .ebn0_stages          ({ebn0_t1_q, ebn0_t2_q, ebn0_t3_q, ebn0_t4_q, ebn0_t5_q, ebn0_t6_q}),
-    .state_q              (state_q),
-    .state_next           (state_next),
-    .dwell_q              (dwell_q),
-    .freq_aid_dwell       (config_q.freq_aid_dwell),
-    .filter_i_q           (filter_i_q),
-    .filter_q_q           (filter_q_q),
-    .seq_loops_flush      (seq_loops_flush),
-    .seq_ctrl_lock_loss   (seq_ctrl_lock_loss),
-    .seq_ctrl_reacquire   (seq_ctrl_reacquire),
-    .seq_loops_parity_flip(seq_loops_parity_flip),
-    .artm                 (config_q.mode == CW_MODE_ARTM),
-    .retry_q              (retry_q),
-    .seq_surv_valid       (seq_surv_valid),
-    .seq_surv_locked      (seq_surv_locked)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .loops_seq_valid       (loops_seq_valid),
+    .symbol_s1_q           (symbol_s1_q),
+    .symbol_s2_q           (symbol_s2_q),
+    .symbol_s3_q           (symbol_s3_q),
+    .decide                (decide),
+    .decided_q             (decided_q),
+    .over_limit            (loops_seq_over_limit),
+    .seq_loops_timing_clear(seq_loops_timing_clear),
+    .window_end_s2_q       (window_end_s2_q),
+    .ebn0_stages           ({ebn0_t1_q, ebn0_t2_q, ebn0_t3_q, ebn0_t4_q, ebn0_t5_q, ebn0_t6_q}),
+    .state_q               (state_q),
+    .state_next            (state_next),
+    .dwell_q               (dwell_q),
+    .freq_aid_dwell        (config_q.freq_aid_dwell),
+    .filter_i_q            (filter_i_q),
+    .filter_q_q            (filter_q_q),
+    .seq_loops_flush       (seq_loops_flush),
+    .seq_ctrl_lock_loss    (seq_ctrl_lock_loss),
+    .seq_ctrl_reacquire    (seq_ctrl_reacquire),
+    .seq_loops_parity_flip (seq_loops_parity_flip),
+    .artm                  (config_q.mode == CW_MODE_ARTM),
+    .retry_q               (retry_q),
+    .seq_surv_valid        (seq_surv_valid),
+    .seq_surv_locked       (seq_surv_locked)
 );

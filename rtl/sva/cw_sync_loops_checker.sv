@@ -14,6 +14,11 @@ module cw_sync_loops_checker
     input logic                                        loops_seq_valid,
     input logic                                        seq_loops_state_valid,
     input logic                                        seq_loops_update_valid,
+    input logic                                        loops_seq_limit_valid,
+    input logic                                        loops_seq_over_limit,
+    input logic signed         [                 31:0] timing_integral,
+    input logic                [                 30:0] timing_limit,
+    input logic                                        timing_clear,
     input logic                                        aid_q,
     input logic                                        aid_issue,
     input logic                                        aid_term,
@@ -40,6 +45,7 @@ module cw_sync_loops_checker
   logic event_seen_q;
   logic state_given_q;
   logic update_given_q;
+  logic limit_given_q;
 
   // Symbols taken and events not yet sent
   always_ff @(posedge clk or negedge rst_n) begin
@@ -66,14 +72,24 @@ module cw_sync_loops_checker
     if (!rst_n) begin
       state_given_q  <= 1'b0;
       update_given_q <= 1'b0;
+      limit_given_q  <= 1'b0;
     end else if (loops_seq_valid) begin
       state_given_q  <= 1'b0;
       update_given_q <= 1'b0;
+      limit_given_q  <= 1'b0;
     end else begin
       state_given_q  <= state_given_q | seq_loops_state_valid;
       update_given_q <= update_given_q | seq_loops_update_valid;
+      limit_given_q  <= limit_given_q | loops_seq_limit_valid;
     end
   end
+
+  // |I_timing| without saturation, 2^31 for -2^31
+  logic [32:0] timing_magnitude;
+  logic signed [32:0] timing_wide;
+
+  assign timing_wide = 33'(timing_integral);
+  assign timing_magnitude = timing_wide < 0 ? -timing_wide : timing_wide;
 
   // Aid error of the symbol in flight
   logic freq_error_ready_q;
@@ -111,6 +127,23 @@ module cw_sync_loops_checker
   UpdateAfterState :
   assert property (@(posedge clk) disable iff (!checks_on)
     seq_loops_update_valid |-> state_given_q && !update_given_q);
+
+  // Timing limit, once per symbol and before the update that depends on it
+  LimitOncePerSymbol :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    loops_seq_limit_valid |-> state_given_q && !limit_given_q && !loops_seq_valid);
+
+  UpdateAfterLimit :
+  assert property (@(posedge clk) disable iff (!checks_on) seq_loops_update_valid |-> limit_given_q);
+
+  LimitCompare :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    loops_seq_limit_valid |-> loops_seq_over_limit ==
+      (timing_limit != '0 && timing_magnitude > 33'(timing_limit)));
+
+  TimingClearInEvent :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    loops_ingress_valid && timing_clear |-> loops_ingress_event.counter_step == '0);
 
   // Frequency aid
   AidErrorReady :
@@ -159,6 +192,11 @@ bind cw_sync_loops cw_sync_loops_checker #(
     .loops_seq_valid       (loops_seq_valid),
     .seq_loops_state_valid (seq_loops_state_valid),
     .seq_loops_update_valid(seq_loops_update_valid),
+    .loops_seq_limit_valid (loops_seq_limit_valid),
+    .loops_seq_over_limit  (loops_seq_over_limit),
+    .timing_integral       (timing_integral_q),
+    .timing_limit          (timing_limit_q[30:0]),
+    .timing_clear          (timing_clear_q),
     .aid_q                 (aid_q),
     .aid_issue             (issue_q && slot_q == SLOT_PHASE_KF),
     .aid_term              (valid_s3_q && slot_s3_q == SLOT_PHASE_KF),

@@ -156,33 +156,38 @@ def run_hold(job):
     model = fixed_channel.FixedChannel(config, MODES[mode].image())
     scale = fixed_settings.detector_scales(config.mode)["correlation"]
 
-    # Keep the states and the metric, drop the rest of the trace as it goes
+    # Keep the states, the metric and I_timing, drop the rest of the trace as it goes
     states = []
     metric = []
+    timing = []
     chunk = 1000 * samples_per_symbol
     for first in range(0, len(words), chunk):
         model.feed(words[first : first + chunk])
         states += model.trace.states
         metric += model.trace.lock_metric
+        timing += [event.timing_integrator for event in model.trace.events]
         frequency_error = model.trace.nco_frequency[-1] / 2**32 * samples_per_symbol - start.frequency_offset
         rate_ppm = model.trace.events[-1].timing_integrator / config.counter_step * 1e6
         model.trace = fixed_channel.Trace()
     states = np.array(states)
     locked = np.flatnonzero(states == fixed_common.SEQ_LOCKED)
     if locked.size == 0:
-        return mode, samples_per_symbol, None, model.sequencer.lock_losses, None, None, None, None
-    held = np.array(metric)[locked[0]:][states[locked[0]:] == fixed_common.SEQ_LOCKED] / scale
+        return mode, samples_per_symbol, None, model.sequencer.lock_losses, None, None, None, None, None
+    in_lock = states[locked[0]:] == fixed_common.SEQ_LOCKED
+    held = np.array(metric)[locked[0]:][in_lock] / scale
+    timing_peak = np.max(np.abs(np.array(timing)[locked[0]:][in_lock])) / config.counter_step * 1e6
     return (mode, samples_per_symbol, int(locked[0]), model.sequencer.lock_losses, float(held.mean()),
-            float(held.min()), frequency_error, rate_ppm)
+            float(held.min()), frequency_error, rate_ppm, float(timing_peak))
 
 
 def hold(modes, num_symbols, seed, processes):
     jobs = [(mode, sps, num_symbols, seed) for mode in modes for sps in SAMPLES_PER_SYMBOL]
     with multiprocessing.Pool(processes) as pool:
         results = pool.map(run_hold, jobs, chunksize=1)
-    for mode, sps, first, losses, mean, low, frequency_error, rate_ppm in results:
+    for mode, sps, first, losses, mean, low, frequency_error, rate_ppm, timing_peak in results:
         metric = "" if first is None else (f", lock metric mean {mean:.2f} and least {low:.2f} of |C|, at the end "
-                                           f"frequency error {frequency_error:+.5f}, rate {rate_ppm:+.0f} ppm")
+                                           f"frequency error {frequency_error:+.5f}, rate {rate_ppm:+.0f} ppm, "
+                                           f"largest |I_timing| in LOCKED {timing_peak:.0f} ppm")
         print(f"{mode:12s} {sps} samples/symbol at {HOLD_EBN0[mode]} dB: first lock {first}, "
               f"{losses} lock losses in {num_symbols} symbols{metric}", flush=True)
 

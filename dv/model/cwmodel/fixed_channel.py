@@ -488,7 +488,7 @@ class FixedChannel:
         if n == start and n > 0:
             self.sequencer.restart_estimator()
             if is_restart_change(self.symbol_configs[self.symbol_epoch[n] - 1][1], config):
-                self._enter_freq_acq()
+                self._enter_freq_acq(keep_timing=True)
                 self.sequencer.restart()
 
         taps = self._pulses(n)
@@ -513,7 +513,8 @@ class FixedChannel:
         # loops, then the sequencer
         phase_step, timing_step = self.loops.update(state, self.sequencer.time_in_state, acs.correlation,
                                                     acs.timing_error, config)
-        outcome, lock_metric = self.sequencer.update(acs.correlation, config, getattr(acs, "best_distance", 0))
+        outcome, lock_metric = self.sequencer.update(acs.correlation, config, getattr(acs, "best_distance", 0),
+                                                     self.loops.timing_integrator)
         if self.sequencer.state == SEQ_FREQ_ACQ and state != SEQ_FREQ_ACQ:
             self._enter_freq_acq()
 
@@ -558,8 +559,10 @@ class FixedChannel:
             return self.pcmfm
         return SoqpskUnit()
 
-    def _enter_freq_acq(self):
+    def _enter_freq_acq(self, keep_timing=False):
         self.loops.phase_integrator = 0
+        if not keep_timing:
+            self.loops.timing_integrator = 0
 
     def _hand_out(self, traced, trigger):
         for symbol, state, decision, margin, locked, first in traced:

@@ -269,9 +269,10 @@ class Sequencer:
         self.ebn0_square_sum = 0
         self.ebn0_count = 0
 
-    def update(self, correlation, config, distance=0):
+    def update(self, correlation, config, distance=0, timing_integrator=0):
         """One symbol. Returns 'reacquire', 'loss', 'parity_flip' or None. distance is the ACS margin of the
-        best state, which replaces |C_i| in ARTM."""
+        best state, which replaces |C_i| in ARTM, and timing_integrator is I_timing after this symbol's
+        update."""
         ci, cq = abs(correlation[0]), abs(correlation[1])
         if config.mode == MODE_ARTM:
             ci = min(distance, LOCK_DISTANCE_MAX)
@@ -282,6 +283,7 @@ class Sequencer:
 
         state = self.state
         dwell = self.time_in_state + 1
+        timing_off = config.timing_limit != 0 and abs(timing_integrator) > config.timing_limit
         next_state = state
         outcome = None
         if state == SEQ_FREQ_ACQ:
@@ -296,13 +298,13 @@ class Sequencer:
                 next_state = SEQ_FREQ_ACQ
                 outcome = "reacquire"
         elif state == SEQ_TRACK:
-            if margin < config.lock_off_threshold:
+            if margin < config.lock_off_threshold or timing_off:
                 next_state = SEQ_FREQ_ACQ
                 outcome = "loss"
             elif dwell >= config.track_dwell:
                 next_state = SEQ_LOCKED
         elif state == SEQ_LOCKED:
-            if margin < config.lock_off_threshold:
+            if margin < config.lock_off_threshold or timing_off:
                 next_state = SEQ_FREQ_ACQ
                 outcome = "loss"
 

@@ -18,6 +18,7 @@ module cw_loops_tb
     input logic [      CW_LOCK_WIDTH-1:0]                          cfg_lock_on_threshold,
     input logic [      CW_LOCK_WIDTH-1:0]                          cfg_lock_off_threshold,
     input logic [                    3:0]                          cfg_ebn0_window_log2,
+    input logic [                   30:0]                          cfg_timing_limit,
     input logic [                   31:0]                          cfg_filler,
 
     input logic                              in_valid,
@@ -67,6 +68,9 @@ module cw_loops_tb
   logic                seq_loops_update_valid;
   cw_seq_state_e       seq_loops_next_state;
   logic                seq_loops_phase_clear;
+  logic                seq_loops_timing_clear;
+  logic                loops_seq_limit_valid;
+  logic                loops_seq_over_limit;
   logic                seq_loops_flush;
   logic                seq_loops_parity_flip;
   cw_seq_state_e       seq_ctrl_state;
@@ -112,6 +116,7 @@ module cw_loops_tb
     pending_cfg.lock_on_threshold = cfg_lock_on_threshold;
     pending_cfg.lock_off_threshold = cfg_lock_off_threshold;
     pending_cfg.ebn0_window_log2 = cfg_ebn0_window_log2;
+    pending_cfg.timing_limit = cfg_timing_limit;
   end
 
   assign bm_loops_input = '{
@@ -137,12 +142,15 @@ module cw_loops_tb
       .bm_loops_input        (bm_loops_input),
       .loops_seq_valid       (loops_seq_valid),
       .loops_seq_input       (loops_seq_input),
+      .loops_seq_limit_valid (loops_seq_limit_valid),
+      .loops_seq_over_limit  (loops_seq_over_limit),
       .seq_loops_state_valid (seq_loops_state_valid),
       .seq_loops_state       (seq_loops_state),
       .seq_loops_aid         (seq_loops_aid),
       .seq_loops_update_valid(seq_loops_update_valid),
       .seq_loops_next_state  (seq_loops_next_state),
       .seq_loops_phase_clear (seq_loops_phase_clear),
+      .seq_loops_timing_clear(seq_loops_timing_clear),
       .seq_loops_flush       (seq_loops_flush),
       .seq_loops_parity_flip (seq_loops_parity_flip),
       .loops_ingress_valid   (event_valid),
@@ -155,12 +163,15 @@ module cw_loops_tb
       .ctrl_chan_pending_cfg (pending_cfg),
       .loops_seq_valid       (loops_seq_valid),
       .loops_seq_input       (loops_seq_input),
+      .loops_seq_limit_valid (loops_seq_limit_valid),
+      .loops_seq_over_limit  (loops_seq_over_limit),
       .seq_loops_state_valid (seq_loops_state_valid),
       .seq_loops_state       (seq_loops_state),
       .seq_loops_aid         (seq_loops_aid),
       .seq_loops_update_valid(seq_loops_update_valid),
       .seq_loops_next_state  (seq_loops_next_state),
       .seq_loops_phase_clear (seq_loops_phase_clear),
+      .seq_loops_timing_clear(seq_loops_timing_clear),
       .seq_loops_flush       (seq_loops_flush),
       .seq_loops_parity_flip (seq_loops_parity_flip),
       .seq_surv_valid        (surv_valid),

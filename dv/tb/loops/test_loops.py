@@ -112,6 +112,8 @@ class LoopModel:
         self.retry_locks = 0
         self.aid_terms = 0
         self.aid_blocked_locks = 0
+        self.limit_losses = 0
+        self.timing_clears = 0
         self.reset()
 
     def reset(self):
@@ -200,11 +202,14 @@ class LoopModel:
                 else:
                     next_state = FREQ_ACQ
                     pulse = "reacquire"
-        elif metric < cfg["lock_off"]:
-            next_state = FREQ_ACQ
-            pulse = "lock_loss"
-        elif state == TRACK and dwell_done:
-            next_state = LOCKED
+        else:
+            over_limit = cfg["timing_limit"] != 0 and abs(self.timing_integral) > cfg["timing_limit"]
+            if metric < cfg["lock_off"] or over_limit:
+                next_state = FREQ_ACQ
+                pulse = "lock_loss"
+                self.limit_losses += int(metric >= cfg["lock_off"])
+            elif state == TRACK and dwell_done:
+                next_state = LOCKED
 
         if next_state != state or pulse is not None:
             self.dwell = 0
@@ -217,6 +222,9 @@ class LoopModel:
             self.lock_i = self.lock_q = 0
         if restart or pulse in ("reacquire", "lock_loss"):
             self.phase_integral = 0
+        if pulse in ("reacquire", "lock_loss"):
+            self.timing_clears += int(self.timing_integral != 0)
+            self.timing_integral = 0
         self.state = next_state
 
         event = (
@@ -271,6 +279,7 @@ def random_config(rng, previous=None, freq_aid=False):
         "lock_on": rng.choice([rng.randint(1 << 15, 1 << 17), rng.getrandbits(20)]),
         "lock_off": rng.choice([rng.randint(1 << 13, 1 << 16), 0]),
         "ebn0_window_log2": rng.choice([0, 1, 2, 3, 4, rng.randint(5, 8)]),
+        "timing_limit": rng.choice([0, (1 << 31) - 1, rng.getrandbits(rng.randint(10, 31))]),
     }
     for index in range(9):
         if index == 8 and freq_aid and rng.random() < 0.3:
@@ -308,6 +317,7 @@ def drive_config(dut, config):
     dut.cfg_lock_on_threshold.value = config["lock_on"]
     dut.cfg_lock_off_threshold.value = config["lock_off"]
     dut.cfg_ebn0_window_log2.value = config["ebn0_window_log2"]
+    dut.cfg_timing_limit.value = config["timing_limit"]
 
 
 class SymbolSource:
@@ -601,5 +611,8 @@ async def loops_random(dut):
     if artm_only:
         assert board.totals["parity_flips"] > 0 and model.retry_fallbacks > 0 and model.retry_locks > 0
     dut._log.info("%d aid terms, %d lock-ons held back by the aid", model.aid_terms, model.aid_blocked_locks)
+    dut._log.info("%d losses on the timing limit alone, %d timing integrators cleared", model.limit_losses,
+                  model.timing_clears)
+    assert model.limit_losses > 0 and model.timing_clears > 0
     if freq_aid:
         assert model.aid_terms > 0 and model.aid_blocked_locks > 0
