@@ -133,7 +133,8 @@ pending set stays stable until every unit has switched.
      - decision and margin of every ending state, then the best state
    * - ``loops_seq_* , seq_loops_*``
      - 
-     - symbol handed to the sequencer, state before and after it, phase-integrator clear and flush
+     - symbol handed to the sequencer, its timing-limit check, state before and after it, integrator clears
+       and flush
    * - ``loops_ingress_valid/event``
      - ``cw_loop_correction_t``
      - one event per symbol n, in order, attached by the meter at A(n + L) or dropped

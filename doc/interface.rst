@@ -284,8 +284,10 @@ produces exactly these values, and the top-level SOQPSK tests use them. The gain
 :doc:`numerics` ("Synchronization loops"), so the integrator shifts grow by one at 8 samples per symbol,
 because the integrator is added once per sample. FLL_SHIFT also grows by one at 8 samples per symbol, which
 keeps the FLL time constant at 256 symbols. The thresholds are fractions of the decided correlation of each
-mode (0.55 and 0.4 of 11,586 for SOQPSK-MIL, 0.6 and 0.5 of 22,241 for SOQPSK-TG). The reasons for the dwells
-and thresholds are in :doc:`numerics` ("Acquisition pull-in").
+mode (0.55 and 0.4 of 11,586 for SOQPSK-MIL, 0.6 and 0.5 of 22,241 for SOQPSK-TG). TIMING_LIMIT is 300 ppm
+of COUNTER_STEP in both modes. The reasons for the dwells, thresholds and the limit are in :doc:`numerics`
+("Acquisition pull-in"). We recommend no TIMING_LIMIT for PCM/FM and ARTM yet (leave it at 0), because their
+timing jitter in a held lock has not been measured.
 
 ===================== ============= ============= ============= =============
 register              MIL, 4 sps    MIL, 8 sps    TG, 4 sps     TG, 8 sps
@@ -307,6 +309,7 @@ TIMING_KI_TRK         188, 21       188, 22       146, 21       146, 22
 LOCK_CTRL.LOCK_SHIFT  7             7             7             7
 LOCK_ON_THRESHOLD     6372          6372          13345         13345
 LOCK_OFF_THRESHOLD    4634          4634          11121         11121
+TIMING_LIMIT          644245        322123        644245        322123
 ===================== ============= ============= ============= =============
 
 Channel control and status

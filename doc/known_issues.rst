@@ -29,8 +29,8 @@ Missed targets
   ``make acquisition`` the bit-exact model finds a true lock in time on 194 of 200 random starts of
   SOQPSK-MIL and 160 of 200 of SOQPSK-TG (table in :doc:`verification`). The misses of SOQPSK-TG mostly
   time out in PHASE_ACQ on three attempts, because its frequency aid depends on the trellis decisions and can
-  settle 1 % to 2 % away from the carrier, and a few end in the false lock with a fast symbol clock described
-  under "Weaknesses". Settings alone did not do better (:doc:`numerics`, "Acquisition pull-in"). A frequency
+  settle 1 % to 2 % away from the carrier, and a few declare a false lock that the channel loses again within
+  the check (see "Weaknesses"). Settings alone did not do better (:doc:`numerics`, "Acquisition pull-in"). A frequency
   discriminator that does not use the decisions, such as the fourth-power stage outlined there, is an
   architecture change that has not been built or measured.
 * BER with the loops closed from acquisition near BER 1e-4. In the ``--acquire`` run of ``make ber`` (reduced to
@@ -133,11 +133,10 @@ Weaknesses
 * False lock with a fast symbol clock. When TRACK begins with the carrier still off by more than the lock-in
   range of the tracking phase loop, the phase slips, the phase error biases ``e_t`` and the timing integrator
   runs the clock 300 to 2,600 ppm fast, always fast, while ``M`` stays between 0.3 and 0.5 (a little higher
-  for SOQPSK-TG). The lock-off thresholds of the recommended settings (0.4 and 0.5) send most of these back
-  to FREQ_ACQ, but some SOQPSK-TG starts in ``make acquisition`` still hold such a lock for the 1,000 symbols
-  of its check. The timing integrator also keeps its wound-up value through a reacquisition, because only
-  ``I_phase`` is cleared on entering FREQ_ACQ. Detecting the state directly (a timing integrator far beyond
-  the 100 ppm of the source, say) would need a new sequencer rule.
+  for SOQPSK-TG). The timing limit of the recommended settings (300 ppm) ends such a lock, and a loss of lock
+  clears ``I_timing``, so no start of ``make acquisition`` holds one any more. The lock is still declared
+  first, because the clock runs off only after LOCKED, so these starts count as misses in the sweep. A fast
+  clock that settles below 300 ppm is left to the lock-off threshold.
 * The SOQPSK-TG frequency aid can settle away from the carrier. In one traced start of ``make acquisition``
   (start 52, 4 samples per symbol, +0.09 %) it took the carrier error from 0.25 % to 2.2 % during PHASE_ACQ and
   held it there, and in another (start 25, 8 samples per symbol) to -2.1 %. The trellis explains part of the

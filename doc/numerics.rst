@@ -343,6 +343,7 @@ For symbol ``n`` with sequencer state ``st(n)`` (the state before symbol ``n`` i
   with the gain ``phase_kf_acq``, and the update with ``ki`` follows.
 * the timing loop runs in every state, with acquisition gains in FREQ_ACQ and PHASE_ACQ and tracking gains in
   TRACK and LOCKED. With ``e = e_t``, its step is ``g(e, kp)`` and ``I_timing = sat_32(I_timing + g(e, ki))``.
+  ``I_timing`` is set to 0 whenever the sequencer enters FREQ_ACQ by a reacquisition or a loss of lock.
 
 The frequency aid measures the turn of the decided correlation from symbol ``n - 1`` to symbol ``n``. With
 ``a = C(n) >>> CW_FREQ_OPERAND_SHIFT`` and ``b = C(n - 1) >>> CW_FREQ_OPERAND_SHIFT`` per component
@@ -405,9 +406,9 @@ The sequencer is updated once per symbol after the loops, in this order:
    PHASE_ACQ      ``M > lock_on_threshold`` and ``t + 1 > freq_aid_dwell``   TRACK
    PHASE_ACQ      otherwise, ``t + 1 >= phase_dwell``, ARTM and ``r = 0``    PHASE_ACQ (parity flip)
    PHASE_ACQ      otherwise, ``t + 1 >= phase_dwell``                        FREQ_ACQ (reacquire)
-   TRACK          ``M < lock_off_threshold``                                 FREQ_ACQ (loss)
+   TRACK          ``M < lock_off_threshold`` or timing limit exceeded        FREQ_ACQ (loss)
    TRACK          otherwise, ``t + 1 >= track_dwell``                        LOCKED
-   LOCKED         ``M < lock_off_threshold``                                 FREQ_ACQ (loss)
+   LOCKED         ``M < lock_off_threshold`` or timing limit exceeded        FREQ_ACQ (loss)
    ============== ========================================================== ====================
 
    ``t`` is 0 after a transition or a parity flip and counts up otherwise (saturating at 2^16 - 1). The
@@ -418,13 +419,26 @@ The sequencer is updated once per symbol after the loops, in this order:
    clears ``L_i`` and ``L_q``, and flushes the trellis as an event of symbol ``n + L``. A parity flip also
    clears ``L_i`` and ``L_q`` and flushes, and its event carries the flip as well.
 
-When symbol ``n`` enters FREQ_ACQ, its own event already carries ``I_phase = 0``, while the phase step
-computed from ``n`` is kept. The thresholds are unsigned 20-bit values compared with the signed 21-bit ``M``.
+When symbol ``n`` enters FREQ_ACQ by a reacquisition or a loss, its own event already carries ``I_phase = 0``
+and ``I_timing = 0``, while the phase and timing steps computed from ``n`` are kept. The thresholds are unsigned
+20-bit values compared with the signed 21-bit ``M``.
+
+The timing limit is exceeded at symbol ``n`` when ``timing_limit`` is not 0 and ``|I_timing| > timing_limit``.
+``I_timing`` is the signed 32-bit value after the update of symbol ``n`` (the saturated sum above, before any
+clear). Its magnitude is taken exactly, so -2^31 counts as 2^31 and exceeds every limit, and it is compared
+unsigned with the 31-bit ``timing_limit``. A limit of 0 (the reset value) turns the rule off, like a zero gain.
+Only TRACK and LOCKED check the limit. With the recommended ``timing_ki_acq`` of 0, ``I_timing`` does not move
+in FREQ_ACQ and PHASE_ACQ, and after the clear above it is 0 there, so a check in PHASE_ACQ could only fire on
+a value kept through a restart, and the first TRACK symbol catches that one anyway.
 
 A flushing epoch that changes ``mode``, ``counter_step`` or ``counter_reciprocal`` restarts the sequencer
 before the first symbol of the epoch: that symbol runs in FREQ_ACQ with ``t = 0``, the lock filters,
 ``I_phase`` and the retry flag ``r`` are cleared, and ``I_timing`` and the flip bit ``f`` are kept. A restart
-counts in no counter and adds no flush beyond the epoch's own.
+counts in no counter and adds no flush beyond the epoch's own. We keep ``I_timing`` because a restart follows
+a change that software made, not a failed lock, so the integrator still holds the rate error of the source
+(a change of mode at the same rate does not move it). If the kept value is beyond ``timing_limit``, for
+instance after a change of ``counter_step`` that scales the same ``I_timing`` to a larger fraction of the
+step, the first TRACK symbol is a loss of lock and clears it.
 
 ``st(n)`` is the state before symbol ``n`` is counted. The state change made at symbol ``n`` is an event of
 symbol ``n + L`` for the sample-rate units (FLL run or freeze, AGC subsampling), and takes effect in the loops
@@ -614,9 +628,27 @@ higher for SOQPSK-TG, while a true lock at 12 dB sits near 0.75 and a held lock 
 not go below 0.44 in the hold runs of :doc:`verification`. So we set ``lock_off_threshold`` to 0.4 for
 SOQPSK-MIL and 0.5 for SOQPSK-TG. A false lock then falls back to FREQ_ACQ during TRACK or soon after, and the
 next attempt usually finds the true lock. For SOQPSK-MIL 0.45 did as well in acquisition, but the hold run at
-9.0 dB then lost its lock once in 100,000 symbols. Note that the timing integrator keeps its wound-up value
-through a reacquisition, because only ``I_phase`` is cleared on entering FREQ_ACQ and the acquisition gains
-have no timing integrator, so the next TRACK has to unwind it.
+9.0 dB then lost its lock once in 100,000 symbols. The next attempt starts its timing loop from
+``I_timing = 0``, because a reacquisition and a loss of lock clear the integrator.
+
+**Timing limit.** The source is within +-100 ppm of its nominal rate, so a timing integrator far beyond that
+belongs to the fast-clock false lock and never to a true lock. TRACK and LOCKED therefore end in a loss of lock
+once ``|I_timing|`` passes ``timing_limit`` (see "Acquisition sequencer"). In the hold runs of
+:doc:`verification` (100,000 symbols at the Eb/N0 of BER 1e-4) the largest ``|I_timing|`` in LOCKED was
+261 ppm of ``counter_step`` for SOQPSK-MIL and 222 ppm for SOQPSK-TG. Note that SOQPSK-MIL at 9.0 dB tracks the
++100 ppm source at about +180 ppm, so its jitter rides on a bias of 80 ppm. At 12 dB, over the 200 starts of
+``make acquisition`` with the limit off, the attempts that ended in a true lock stayed below 252 ppm
+(SOQPSK-MIL) and 201 ppm (SOQPSK-TG) in TRACK and LOCKED, while the false locks reached up to 470 ppm and
+561 ppm. These peaks come from a probe script that repeats ``cwmodel.acquisition.run_start`` with the trace
+kept, which is not a make target. We set ``timing_limit`` to 300 ppm in both modes, rounded from
+``3e-4 * counter_step`` (644,245 at 4 samples per symbol and 322,123 at 8). That leaves 39 ppm above the
+SOQPSK-MIL hold peak, and a tighter limit would start to meet the jitter of a true lock at the operating point.
+
+With the clear and the limit no start of ``make acquisition`` ends in the fast-clock false lock, against two
+SOQPSK-MIL and five SOQPSK-TG starts before (the clock more than 300 ppm off the source at the end of the
+check). The count of true locks did not change (:doc:`verification`), because the fast clock builds up only
+after LOCKED has been declared and the sweep counts the first lock. Such a start now loses that lock within the
+1,000 symbols of the check and begins a new attempt with both integrators at 0.
 
 **Dwell budget.** One attempt takes ``freq_dwell + phase_dwell`` = 1,000 symbols. The earliest lock of an
 attempt comes ``freq_dwell + freq_aid_dwell + track_dwell + 1`` = 729 symbols after its start, because the

@@ -416,6 +416,16 @@ samples per symbol.
      - 162 of 200 (83 and 79), declared 166
      - 794
      - 2,820
+   * - recommended without the timing clear and limit, true locks (declared)
+     - SOQPSK-MIL
+     - 194 of 200 (98 and 96), declared 197
+     - 737
+     - 2,772
+   * - recommended without the timing clear and limit, true locks (declared)
+     - SOQPSK-TG
+     - 160 of 200 (77 and 83), declared 169
+     - 1,026
+     - 2,862
    * - recommended, true locks (declared)
      - SOQPSK-MIL
      - 194 of 200 (98 and 96), declared 197
@@ -423,13 +433,20 @@ samples per symbol.
      - 2,772
    * - recommended, true locks (declared)
      - SOQPSK-TG
-     - 160 of 200 (77 and 83), declared 169
+     - 160 of 200 (78 and 82), declared 168
      - 1,026
      - 2,862
 
-Of the SOQPSK-MIL misses, three time out and three are false locks, two of them with the carrier 1.0 % and
-1.4 % off. The SOQPSK-TG row was measured with its loop delay of 9 symbols (:doc:`numerics`, "Feedback timing"). With the
-former delay of 8 symbols it was 168 of 200, of whose misses 27 timed out and 5 were false locks.
+The last two rows have ``I_timing`` cleared on a reacquisition or a loss of lock and ``timing_limit`` at 300
+ppm (:doc:`numerics`, "Acquisition pull-in"). The two rows before them were measured on the same code without
+either. Without them, two SOQPSK-MIL and five SOQPSK-TG starts ended in the fast-clock false lock (the timing
+integrator 374 to 744 ppm off the source at the end of the check). With them, none did. The SOQPSK-MIL misses
+are three timeouts and three false locks. One of these has the carrier 0.7 % off, and the other two lost their
+lock during the check and were reacquiring at its end. The eight SOQPSK-TG false locks are five with the
+carrier 0.9 % to 2.6 % off, all of which lost their lock within the check, and three that lost their lock and
+found the carrier and rate again by its end. The SOQPSK-TG rows were measured with its loop delay of 9 symbols
+(:doc:`numerics`, "Feedback timing"). With the former delay of 8 symbols it was 168 of 200, of whose misses 27
+timed out and 5 were false locks.
 
 We chose the recommended settings by changing the first aid study one step at a time. These figures come from
 a probe script that calls ``cwmodel.acquisition.run_start`` with the changed settings on the first 100 starts

@@ -291,6 +291,7 @@ module cw_sync_loops
     end
   end
 
+  // Timing limit of the epoch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timing_limit_on_q      <= 1'b0;

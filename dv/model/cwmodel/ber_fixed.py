@@ -107,14 +107,15 @@ def channel_config(mode, samples_per_symbol, adc_peak=ADC_PEAK, acquire=False):
 
     With one-symbol dwells, no frequency aid and zero thresholds the sequencer is in LOCKED from symbol 3 on, so
     the loops run with their tracking gains and every frame measures the detector rather than acquisition. A
-    zero lock_off_threshold also keeps the still empty lock filters from declaring a loss. The FLL would pick
+    zero lock_off_threshold also keeps the still empty lock filters from declaring a loss, and a zero
+    timing_limit keeps the timing jitter at low Eb/N0 from declaring one. The FLL would pick
     up part of the modulation in the few samples it runs, so it is frozen.
     """
     config = fixed_settings.soqpsk_config(MODE_CODES[mode], samples_per_symbol, adc_peak=adc_peak)
     if acquire:
         return config
     return config.copy(freq_dwell=1, freq_aid_dwell=0, lock_on_threshold=0, lock_off_threshold=0, track_dwell=1,
-                       fll_shift=31)
+                       fll_shift=31, timing_limit=0)
 
 
 @lru_cache(maxsize=None)

@@ -51,15 +51,17 @@ TRACK_DWELL = 128
 LOCK_SHIFT = 7
 LOCK_ON = 0.72
 LOCK_OFF = 0.4
+TIMING_LIMIT_PPM = 0
 
 # SOQPSK acquisition. The FLL wanders by about 1% of the symbol rate on SOQPSK data, so the frequency aid of
 # PHASE_ACQ does most of the pull-in, and the tracking phase loop runs at 0.02 to hold the few tenths of a
 # percent that the aid leaves. LOCK_OFF sits well above the 0.3 a held lock would need, so that a lock whose
 # phase slips and whose symbol clock runs fast (M between 0.3 and 0.55) drops back to FREQ_ACQ, while a held
 # lock near BER 1e-4 stays above 0.6. At 8 samples per symbol the FLL gain per sample is halved to keep its
-# time constant at 256 symbols.
+# time constant at 256 symbols. A held lock at BER 1e-4 kept |I_timing| below 261 ppm of the symbol rate, so
+# the timing limit of 300 ppm ends only locks whose clock runs further off than the source can.
 SOQPSK_ACQUISITION = dict(FREQ_AID_GAIN=0.015, FREQ_AID_DWELL=300, FREQ_DWELL=300, PHASE_DWELL=700,
-                          PHASE_KP_TRK=0.02)
+                          PHASE_KP_TRK=0.02, TIMING_LIMIT_PPM=300)
 SOQPSK_BY_MODE = {
     MODE_SOQPSK_MIL: dict(LOCK_ON=0.55, LOCK_OFF=0.4),
     MODE_SOQPSK_TG: dict(LOCK_ON=0.6, LOCK_OFF=0.5),
@@ -249,7 +251,7 @@ def loop_registers(correlation, slope, samples_per_symbol, adc_peak, acquisition
                    TIMING_KP_TRK=TIMING_KP_TRK, PHASE_DAMPING_ACQ=PHASE_DAMPING_ACQ, TIMING_KI_ACQ=TIMING_KI_ACQ,
                    FREQ_AID_GAIN=FREQ_AID_GAIN, FREQ_AID_DWELL=FREQ_AID_DWELL, FREQ_DWELL=FREQ_DWELL,
                    PHASE_DWELL=PHASE_DWELL, TRACK_DWELL=TRACK_DWELL, LOCK_SHIFT=LOCK_SHIFT, LOCK_ON=LOCK_ON,
-                   LOCK_OFF=LOCK_OFF, FLL_GAIN=FLL_GAIN)
+                   LOCK_OFF=LOCK_OFF, FLL_GAIN=FLL_GAIN, TIMING_LIMIT_PPM=TIMING_LIMIT_PPM)
     targets.update(acquisition)
     acquisition = targets
 
@@ -325,6 +327,7 @@ def loop_registers(correlation, slope, samples_per_symbol, adc_peak, acquisition
         lock_on_threshold=int(round(acquisition["LOCK_ON"] * correlation)),
         lock_off_threshold=int(round(acquisition["LOCK_OFF"] * correlation)),
         ebn0_window_log2=8,
+        timing_limit=int(round(acquisition["TIMING_LIMIT_PPM"] * 1e-6 * step)),
     )
 
 
@@ -449,6 +452,7 @@ def artm_config(samples_per_symbol=8, adc_peak=ADC_PEAK, **overrides):
         lock_shift=ARTM_LOCK_SHIFT,
         lock_on_threshold=int(round(ARTM_LOCK_ON * correlation)),
         lock_off_threshold=int(round(ARTM_LOCK_OFF * correlation)),
+        timing_limit=0,
     )
     values.update(overrides)
     return ChannelConfig.from_dict(values)
