@@ -5,6 +5,7 @@ from dataclasses import dataclass
 from .fixed_common import (
     ARTM_SLOTS,
     BLOCK_LENGTH,
+    CLASS_FLOOR,
     DWELL_MAX,
     FREQ_ERROR_SHIFT,
     FREQ_ERROR_WIDTH,
@@ -117,51 +118,63 @@ class AcsResult:
 
 
 class SoqpskTrellis:
-    """Sign-state trellis with per-survivor phase."""
+    """Sign-state trellis with per-survivor phase, run once for each class. State 2k + S is sign state S of
+    class k."""
 
-    # (predecessor, alpha) of candidates 0 and 1 per ending state
+    # (predecessor, alpha) of candidates 0 and 1 per ending sign state
     CANDIDATES = (((0, 1), (1, 0)), ((1, -1), (0, 0)))
+    STATES = 4
 
     def __init__(self):
-        self.metric = [0, 0]
-        self.theta = [0, 0]
+        self.metric = [0] * self.STATES
+        self.theta = [0, QUARTER_TURN, QUARTER_TURN, 0]
+        self.best_metric = 0
 
     def step(self, y0, y1, y_el, margin_shift):
         table = hypotheses(y0, y1)
-        metric = self.metric
         theta = self.theta
-        new_metric = [0, 0]
-        new_theta = [0, 0]
-        decisions = [0, 0]
-        margins = [0, 0]
-        for end in (0, 1):
-            sums = []
-            for start, alpha in self.CANDIDATES[end]:
-                z = derotate_quarter(theta[start], table[alpha + 1])[0]
-                sums.append(wrap(metric[start] + z, PM_WIDTH))
-            winner = 1 if beats(sums[1], sums[0]) else 0
-            start, alpha = self.CANDIDATES[end][winner]
-            new_metric[end] = sums[winner]
-            new_theta[end] = wrap(theta[start] + alpha * QUARTER_TURN, PHASE_WIDTH)
-            decisions[end] = winner
-            margins[end] = min(MARGIN_MAX, wrap(sums[winner] - sums[1 - winner], PM_WIDTH) >> margin_shift)
 
-        best = 1 if beats(new_metric[1], new_metric[0]) else 0
+        # A class that falls behind is held at the floor, so it can take over after a quarter turn of the carrier
+        floor = wrap(self.best_metric - CLASS_FLOOR, PM_WIDTH)
+        metric = [m if wrap_signed(m - floor, PM_WIDTH) >= 0 else floor for m in self.metric]
+
+        new_metric = [0] * self.STATES
+        new_theta = [0] * self.STATES
+        decisions = [0] * self.STATES
+        margins = [0] * self.STATES
+        for state in range(self.STATES):
+            base = state & 2
+            sums = []
+            for start, alpha in self.CANDIDATES[state & 1]:
+                z = derotate_quarter(theta[base + start], table[alpha + 1])[0]
+                sums.append(wrap(metric[base + start] + z, PM_WIDTH))
+            winner = 1 if beats(sums[1], sums[0]) else 0
+            start, alpha = self.CANDIDATES[state & 1][winner]
+            new_metric[state] = sums[winner]
+            new_theta[state] = wrap(theta[base + start] + alpha * QUARTER_TURN, PHASE_WIDTH)
+            decisions[state] = winner
+            margins[state] = min(MARGIN_MAX, wrap(sums[winner] - sums[1 - winner], PM_WIDTH) >> margin_shift)
+
+        best = 0
+        for state in range(1, self.STATES):
+            if beats(new_metric[state], new_metric[best]):
+                best = state
 
         # zero-delay decision
-        start, alpha = self.CANDIDATES[best][decisions[best]]
-        phase = theta[start]
+        start, alpha = self.CANDIDATES[best & 1][decisions[best]]
+        phase = theta[(best & 2) + start]
         correlation = derotate_quarter(phase, table[alpha + 1])
         timing_error = derotate_quarter(phase, beta0_conj_times(alpha, y_el))[0]
 
         self.metric = new_metric
         self.theta = new_theta
+        self.best_metric = new_metric[best]
         return AcsResult(tuple(decisions), tuple(margins), best, decisions[best], alpha, phase, correlation,
                          timing_error)
 
     @classmethod
     def predecessor(cls, state, decision):
-        return cls.CANDIDATES[state][decision][0]
+        return (state & 2) | cls.CANDIDATES[state & 1][decision][0]
 
 
 # Loops and sequencer

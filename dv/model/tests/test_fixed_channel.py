@@ -64,12 +64,12 @@ def test_counter_gives_two_interpolants_in_one_sample():
 
 def test_modular_metrics_survive_wrap():
     trellis = fixed_detector.SoqpskTrellis()
-    trellis.metric = [(1 << 24) - 5, (1 << 24) - 10]
+    trellis.metric = [(1 << 24) - 5, (1 << 24) - 10] * 2
     result = trellis.step((100, 0), (0, 0), (0, 0), 0)
-    assert trellis.metric == [90, 95]
-    assert result.decisions == (1, 1)
+    assert trellis.metric == [(1 << 24) - 5, 95, 90, (1 << 24) - 5]
+    assert result.decisions == (0, 1, 1, 1)
     assert result.best_state == 1
-    assert result.margins == (15, 15)
+    assert result.margins == (5, 5, 15, 5)
 
 
 # Derotator and matched filters against floating point
