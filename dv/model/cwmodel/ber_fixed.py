@@ -36,8 +36,8 @@ FRAME_SYMBOLS = 6000
 SETTLE_SYMBOLS = 1024
 TAIL_SYMBOLS = 64
 
-# Every frame starts with symbols free of noise. A trellis that starts on noisy symbols now and then settles on
-# the path one symbol late, and the timing loop then chases it for the rest of the frame.
+# Every frame starts with symbols free of noise. It was needed while the SOQPSK trellis kept a single path
+# class, which on noisy symbols now and then settled one symbol late, and stays so the figures compare.
 PREAMBLE_SYMBOLS = 256
 
 # A timing slip during settling is forgiven by scoring every frame at the symbol offset with the fewest errors.

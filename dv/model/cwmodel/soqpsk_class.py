@@ -18,16 +18,8 @@ START_SYMBOLS = 400
 START_SETTLE = 40
 LAGS = range(-3, 4)
 
-
-def signal_class(bits, first_symbol, quarter_turns):
-    """Parity of phase (quarter turns), sign state and symbol count of the transmitted symbols, counted from
-    first_symbol with the carrier turned by quarter_turns."""
-    alpha = waveforms.soqpsk_precode(bits)
-    phase = int(np.sum(alpha[:first_symbol]))
-    sign = 0
-    for symbol in alpha[:first_symbol].tolist():
-        sign = (sign + symbol + 1) & 1
-    return (phase + quarter_turns + sign) & 1
+# (seed, carrier offset in symbol rates) of the open-loop lock metric runs
+UNLOCKED_STARTS = ((1, 0.005), (2, 0.01), (3, 0.02), (4, -0.01), (5, 0.003))
 
 
 def path_class(theta, sign_state, count):
@@ -86,12 +78,61 @@ def noisy_start(job):
     return mode, frame, tally.fixed_errors, tally.slipped_frames
 
 
+@dataclass
+class CarrierStep:
+    errors: dict
+    burst: int
+    timing_integrator: int
+
+
+def quarter_turn_step(mode, seed, ebn0_db=15.0, step_symbol=1000, symbols=3000):
+    """Channel taken straight to LOCKED as in ber_fixed, with the carrier turned by a quarter turn at
+    step_symbol. Returns the bit errors by lag from 500 symbols after the step, the errors in those 500
+    symbols and the largest timing integrator after the step."""
+    rng = np.random.default_rng(seed)
+    bits = rng.integers(0, 2, symbols).astype(np.int8)
+    sent = waveforms.transmit(mode, bits, TRANSMIT_SPS)
+    config = channel.ChannelConfig(output_sps=SAMPLES_PER_SYMBOL, adc_peak=None, ebn0_db=ebn0_db, carrier_phase=0.3)
+    received = channel.apply_channel(sent, config, rng).samples
+    received[step_symbol * SAMPLES_PER_SYMBOL :] *= 1j
+    codes, _ = channel.adc(received, ber_fixed.ADC_PEAK)
+    samples = list(zip(codes.real.astype(np.int64).tolist(), codes.imag.astype(np.int64).tolist()))
+    settings = ber_fixed.channel_config(mode, SAMPLES_PER_SYMBOL)
+    result = fixed_channel.run_channel(samples, settings, fixed_settings.coefficient_image())
+    output = result.bit_values
+    settled = step_symbol + 500
+    errors = lag_errors(output, bits, settled, min(len(output), symbols) - max(LAGS))
+    burst = int(np.count_nonzero(output[step_symbol - 10 : settled] != bits[step_symbol - 10 : settled]))
+    integrator = max(abs(event.timing_integrator) for event in result.trace.events[step_symbol:])
+    return CarrierStep(errors, burst, integrator)
+
+
+def unlocked_metric(mode, ebn0_db=12.0, symbols=1000, skip=200):
+    """Mean and peak of M over open-loop runs on a turning carrier, as fractions of the decided correlation."""
+    scale = fixed_settings.detector_scales(MODE_CODES[mode])["correlation"]
+    settings = fixed_settings.open_loop(fixed_settings.soqpsk_config(MODE_CODES[mode]))
+    means, peaks = [], []
+    for seed, offset in UNLOCKED_STARTS:
+        bits = np.random.default_rng(seed).integers(0, 2, symbols).astype(np.int8)
+        sent = waveforms.transmit(mode, bits, TRANSMIT_SPS)
+        config = channel.ChannelConfig(output_sps=SAMPLES_PER_SYMBOL, carrier_phase=1.0, frequency_offset=offset,
+                                       ebn0_db=ebn0_db, seed=seed)
+        samples = [(int(s.real), int(s.imag)) for s in channel.apply_channel(sent, config).samples]
+        result = fixed_channel.run_channel(samples, settings, fixed_settings.coefficient_image())
+        metric = np.array(result.trace.lock_metric[skip:]) / scale
+        means.append(metric.mean())
+        peaks.append(metric.max())
+    return float(np.mean(means)), float(np.max(peaks))
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python -m cwmodel.soqpsk_class", description=__doc__)
     parser.add_argument("--mode", nargs="+", default=list(MODE_CODES), choices=list(MODE_CODES))
     parser.add_argument("--frames", type=int, default=0, help="noisy-start BER frames per mode")
     parser.add_argument("--ebn0", type=float, default=9.0)
     parser.add_argument("--processes", type=int, default=2, choices=(1, 2))
+    parser.add_argument("--unlocked", action="store_true", help="lock metric of open-loop runs at 12 dB")
+    parser.add_argument("--step", action="store_true", help="quarter turn of the carrier in LOCKED at 15 dB")
     args = parser.parse_args(argv)
 
     for mode in args.mode:
@@ -101,6 +142,21 @@ def main(argv=None):
         for start in late:
             print(f"  seed {start.seed}, first symbol {start.first_symbol}, {start.quarter_turns} quarter turns, "
                   f"errors by lag {start.errors}")
+
+    if args.unlocked:
+        for mode in args.mode:
+            mean, peak = unlocked_metric(mode)
+            print(f"{mode}: open-loop lock metric at 12 dB, mean {mean:.3f}, peak {peak:.3f} of the decided "
+                  "correlation")
+
+    if args.step:
+        for mode in args.mode:
+            for seed in (1, 2, 3):
+                step = quarter_turn_step(mode, seed)
+                lag = min(step.errors, key=step.errors.get)
+                print(f"{mode}: quarter turn in LOCKED, seed {seed}, {step.burst} bit errors in 500 symbols, "
+                      f"then bits at lag {lag} with {step.errors[lag]} errors, largest timing integrator "
+                      f"{step.timing_integrator}")
 
     if args.frames:
         jobs = [(mode, args.ebn0, frame) for mode in args.mode for frame in range(args.frames)]

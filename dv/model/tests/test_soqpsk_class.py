@@ -81,3 +81,11 @@ def test_noisy_start_does_not_settle_one_symbol_late(mode, frame):
     _, _, errors, slipped = soqpsk_class.noisy_start((mode, 9.0, frame))
     assert slipped == 0
     assert errors < 10
+
+
+@pytest.mark.parametrize("mode", [waveforms.SOQPSK_MIL, waveforms.SOQPSK_TG])
+def test_quarter_turn_in_tracking_costs_a_burst_not_a_slip(mode):
+    step = soqpsk_class.quarter_turn_step(mode, seed=1)
+    assert step.errors[0] == 0, step.errors
+    assert step.burst < 50
+    assert step.timing_integrator < 1_000_000
