@@ -121,10 +121,11 @@ Weaknesses
   sample, read with a monitor of the meter that is not part of the testbench. The tests that guard it check
   the throughput only (``[pcmfm_throughput]``, ``[tg_real_time_source]``), so a change that eats most of the
   margin without a hold would go unnoticed.
-* A fresh trellis starts with the feedback phase 0 whatever the carrier phase. In 2 of 12 forced
-  reacquisitions on a clean signal with the loops open, the new trellis followed the data one symbol late for
-  its whole length. The floating-point detector does the same. With the loops closed the lock detector
-  recovers after a lock loss.
+* The RTL still runs the two-state SOQPSK trellis, whose fresh start can keep the wrong path class and then
+  follow the data one symbol late for its whole length. The model keeps both classes as four states
+  (:doc:`numerics`, "One symbol late"), so until ``cw_acs`` and ``cw_trellis_pkg`` follow, the SOQPSK
+  top-level tests that compare the RTL with the model fail. The floating-point detector keeps one class and
+  can still start one symbol late on a clean signal with the loops open.
 * The lock metric ``M`` is biased by the trellis, which picks the path with the largest real part. With no
   lock at all it averages 0.40 of the decided correlation for SOQPSK-MIL and 0.44 for SOQPSK-TG at 12 dB, with
   peaks of 0.47 and 0.51, against about 0.69 for a held lock at the Eb/N0 of BER 1e-4. The SOQPSK-TG
@@ -145,10 +146,12 @@ Weaknesses
   of the settings study even declared a lock with the carrier 2.15 % off, and with the recommended settings
   two SOQPSK-MIL starts declared one with the carrier 1.0 % and 1.4 % off. A timing gain of 0.005 in
   acquisition removed the effect in four of five traced starts but lost more starts than it saved over 100.
-* When the trellis and the loops start on noisy symbols, the trellis can settle on a path one symbol late,
-  and the timing loop then pulls the symbol clock fast while the lock metric stays high. In the model this
-  spoiled about 1 frame in 204 at 9 dB with noise from the first symbol. It is likely the fast-clock false
-  lock above, but the cause was not traced.
+* A path of the wrong class biases ``e_t`` towards a fast clock for as long as it leads. After a quarter turn
+  of the carrier in LOCKED the other class took the lead within 34 to 80 symbols, with 1 to 29 bit errors and
+  the timing integrator up to 7.4e5 (about 340 ppm), where the two-state trellis slipped a whole symbol
+  (:doc:`numerics`, "One symbol late"). The fast-clock false lock above still occurs in ``make acquisition``.
+  ``cwmodel.ber_fixed`` keeps its noise-free preamble of 256 symbols, although the start it was added for no
+  longer slips in the model, so that its figures stay comparable with those measured before.
 * No test reaches the clamp of the ARTM lock distance ``d*`` at ``2^20 - 1``. In the model ``d*`` reached at most
   490,453 over 3,000 symbols of random full-scale ARTM records, and the ACS bench drives the branch metrics of
   the model, so the clamp in ``cw_acs`` is checked by review only.

@@ -276,9 +276,11 @@ next epoch.
 Branch metrics and trellis, SOQPSK
 ----------------------------------
 
-The 2-state detector of the thesis (sections 3.3 and 3.4) runs on the sign state ``S`` of the differential
-precoder. Every state keeps a 24-bit path metric ``lambda`` and a 16-bit feedback phase ``theta`` in units of
-2^-16 turn. A fresh trellis starts with ``lambda = 0`` and ``theta = 0`` in both states.
+We run the 2-state detector of the thesis (sections 3.3 and 3.4) twice, once for each path class ``k``
+(see "One symbol late"). State ``E = 2k + s`` is the sign state ``s`` of the differential precoder in class
+``k``. Every state keeps a 24-bit path metric ``lambda`` and a 16-bit feedback phase ``theta`` in units of
+2^-16 turn. A fresh trellis starts with ``lambda = 0`` in all four states and
+``theta = ((k + s) mod 2) * 2^14``, which is 0, a quarter turn, a quarter turn and 0 for states 0 to 3.
 
 The hypothesis table of symbol ``m`` holds, for ``alpha`` in -1, 0, +1, ``H(alpha) = y0 * conj(beta0(alpha))
 + y1 * conj(beta1(alpha))`` with the pseudo-symbols of the thesis' Table 3.1. With
@@ -295,21 +297,29 @@ The hypothesis table of symbol ``m`` holds, for ``alpha`` in -1, 0, +1, ``H(alph
 Each component is 18 bits and never saturates. Rotating by ``-theta`` for ``theta`` in quarter turns is
 exact: ``Re[exp(-j*theta) * H]`` is ``H_i``, ``H_q``, ``-H_i``, ``-H_q`` for ``theta[15:14]`` = 0, 1, 2, 3.
 
-Ending state ``E`` has two candidates:
+Ending state ``E = 2k + s`` has two candidates, both in its own class:
 
-* candidate 0: predecessor ``S = E``, ``alpha = +1`` for ``E = 0`` and -1 for ``E = 1`` (data bit 1),
-* candidate 1: predecessor ``S = 1 - E``, ``alpha = 0`` (data bit 0).
+* candidate 0: predecessor ``S = 2k + s``, ``alpha = +1`` for ``s = 0`` and -1 for ``s = 1`` (data bit 1),
+* candidate 1: predecessor ``S = 2k + 1 - s``, ``alpha = 0`` (data bit 0).
+
+Before the candidates are added, every metric below the floor ``F = wrap_24(lambda_best - CW_CLASS_FLOOR)``
+is read as ``F``, where ``lambda_best`` is the metric of the best state of the symbol before (0 at the first
+symbol of a trellis) and ``CW_CLASS_FLOOR = 2^18``. A metric ``a`` is below ``F`` when ``wrap_24(a - F)`` read
+as signed is negative. The floor only ever lifts the class that does not fit the signal, which would otherwise
+fall behind by about a third of ``|C|`` per symbol and break the modular compare.
 
 For each candidate ``c``, ``z_c = Re[exp(-j*theta(S_c)) * H(alpha_c)]`` and
-``m_c = wrap_24(lambda(S_c) + z_c)``. Metrics are compared modulo 2^24: ``a`` beats ``b`` when
-``wrap_24(a - b)`` read as signed is positive, so a tie keeps the lower candidate. The winner ``c*`` gives
+``m_c = wrap_24(lambda(S_c) + z_c)``, with ``lambda(S_c)`` after the floor. Metrics are compared modulo 2^24:
+``a`` beats ``b`` when ``wrap_24(a - b)`` read as signed is positive, so a tie keeps the lower candidate. The
+winner ``c*`` gives
 
 * ``lambda'(E) = m_c*`` and ``theta'(E) = wrap_16(theta(S_c*) + alpha_c* * 2^14)`` (equation 3.12),
 * the decision ``c*`` and the margin ``min(15, d >> margin_shift)``, where ``d = wrap_24(m_c* - m_other)``
   is the non-negative difference to the other candidate. With four candidates (radix 4) ``m_other`` is the
   best of the losing candidates.
 
-The spread of the path metrics is below ``2^21`` in every mode, so the modular compare is exact. The best state
+The spread of the path metrics is below ``2^21`` in every mode (in SOQPSK at most ``CW_CLASS_FLOOR`` plus two
+branch metrics of 2^17), so the modular compare is exact. The best state
 is found by scanning the states in order from 0 and replacing the best whenever a later state beats it, so a
 tie keeps the lower state.
 
@@ -639,6 +649,69 @@ per symbol, in FREQ_ACQ and without decisions. SOQPSK-TG is partial response, so
 instants is only near the quarter-turn grid and the estimate carries self-noise. Such a stage is an
 architecture change, and it is neither in the RTL nor in the model.
 
+One symbol late
+~~~~~~~~~~~~~~~
+
+Every path of the SOQPSK trellis keeps the parity ``k = (q + s + r) mod 2`` of its feedback phase ``q`` in
+quarter turns (``theta[15:14]``), its sign state ``s`` and the symbol count ``r`` of the trellis. Candidate 0
+steps ``q`` by one and keeps ``s``, candidate 1 keeps ``q`` and flips ``s``, and ``r`` grows by one on both, so
+a path never changes this class. The transmitted symbols have the same parity, counted in the receiver's frame,
+and it flips whenever the carrier turns by a quarter turn against the NCO or the symbol count shifts by one.
+
+A path of the other class cannot follow the transmitted symbols, and the closest it gets is the data one symbol
+late. If ``alpha(n)`` is a valid SOQPSK sequence, so is ``alpha(n - 1)`` on the sign states one symbol later,
+and it lies in the other class. In SOQPSK-MIL its phase matches the signal's exactly while two symbols in a row
+are 0, is a quarter turn off while both are nonzero, and ramps in between. Over 4,000 random symbols in floating
+point its waveform correlates with the signal at 0.58 (SOQPSK-MIL) and 0.62 (SOQPSK-TG), with no quadrature
+part. So a quarter turn of the carrier and a one-symbol shift of the data are only approximately the same, and
+the receiver has no output ambiguity, because the data bit ``|alpha|`` does not depend on the carrier phase. A
+late output is a detector failure.
+
+On a path of the wrong class the trellis settles near the late data. On a clean SOQPSK-MIL signal with the loops
+open it gave ``C_i`` about 0.69 and ``|C_q|`` about 0.4 of the decided correlation, a quarter of the bits wrong
+against the data one symbol late, and ``e_t`` biased by about 0.14 of the decided correlation, which the slope
+of "Synchronization loops" reads as a third of a symbol of late sampling. The bias always says "late", because
+the hypothesis is late, so the timing loop pulls the symbol clock fast until it has slipped by one whole symbol.
+That puts the signal back in the class of the trellis, and the bits are right again, one place later. In TRACK
+or LOCKED the timing integrator has wound up by then (to about 3.2e6, or 1,500 ppm, in MIL frame 93 below), so
+the clock keeps running fast and can slip again. A quarter-turn slip of the phase loop flips the class of the
+signal under a running trellis, which is one way into the fast-clock false lock of "Tracking gain".
+
+A trellis that keeps one class cannot avoid this. The former trellis started with ``theta = 0`` in both of its
+two states, which put state 0 in class 0 and state 1 in class 1, and since the two candidates of an ending state
+came from different classes, the first one or two symbols kept one class for good. We therefore keep both
+classes, as four states, and the floor ``CW_CLASS_FLOOR`` holds the class that does not fit within 2^18 of the
+best metric, so the other class can take over after a quarter turn of the carrier. The cost is an ACS pass over
+four states instead of two, 11 cycles instead of 9, and four decisions per symbol in the survivor memory.
+
+=================================================== ======================= =======================
+case (bit-exact model)                              two-state trellis       four states
+=================================================== ======================= =======================
+clean open-loop starts off the data, SOQPSK-MIL     8 of 32                 0 of 32
+clean open-loop starts off the data, SOQPSK-TG      11 of 32                0 of 32
+9 dB frames slipped, noise from symbol 0, MIL       4 of 250                0 of 250
+9 dB frames slipped, noise from symbol 0, TG        14 of 250               0 of 250
+open-loop ``M`` at 12 dB, mean and peak, MIL        0.420, 0.514            0.427, 0.519
+open-loop ``M`` at 12 dB, mean and peak, TG         0.464, 0.547            0.469, 0.559
+``make acquisition``, true locks, MIL               194 of 200              194 of 200
+``make acquisition``, true locks, TG                160 of 200              174 of 200
+quarter turn in LOCKED at 15 dB, 3 seeds each mode  slipped, 250 errors     no slip, 1 to 29 errors
+=================================================== ======================= =======================
+
+The clean starts are four carrier quarter turns at four start symbols and two seeds, with the carrier and the
+symbol timing exact and the loops open (``python -m cwmodel.soqpsk_class``). The floating-point detector, which
+keeps one class as the former trellis did, went off the data on the same kind of start. The frames are those of
+``cwmodel.ber_fixed`` without the noise-free preamble, taken straight to LOCKED, and a frame counts as slipped
+when its bits score best at an offset (``--frames 250``). Three of the former slipped frames (MIL frame 93, TG
+frames 118 and 154) also lost more than 20 bits, frame 93 because it slipped three times. The open-loop lock
+metric (``--unlocked``) hardly moves, so the lock thresholds of :doc:`interface` stay. In ``make acquisition``
+the median lock came at symbol 729 for SOQPSK-MIL and 902 for SOQPSK-TG, against 737 and 1,026 with two states,
+and the worst at 2,914 and 2,984, against 2,772 and 2,862. For the quarter turn (``--step``) the channel runs as
+for the frames and the carrier turns by 90 degrees at symbol 1,000. The former trellis then decoded the late
+data until the clock had slipped, with about 250 bit errors in the next 500 symbols and the timing integrator
+wound up to 3.1e6 to 3.4e6. With four states the other class took the lead 34 to 80 symbols after the turn, the
+bits were right again from there, and the integrator stayed below 7.4e5.
+
 Survivor memory and traceback
 -----------------------------
 
@@ -646,7 +719,8 @@ Symbols are counted from the start of the trellis, ``r = m - m0`` with ``m0`` th
 flag. The traceback depth ``D = traceback_depth`` is one of 16, 24, 32, 40, 48. At every block end
 (``r mod 8 = 7`` and ``r >= D + 7``) the path is traced from the best state of symbol ``m`` back through the
 stored decisions, and symbols ``r - D - 7`` to ``r - D`` are handed out, oldest first. The predecessor of
-state ``E`` under decision ``c`` is the candidate's ``S_c`` from the trellis section.
+state ``E`` under decision ``c`` is the predecessor ``S_c`` of that candidate in the trellis section, which in
+SOQPSK keeps the class.
 
 A traced symbol carries the state on the path (the ending state at that symbol, whose decision is read),
 its decision and margin, and the locked flag of that symbol (1 when ``st`` of that symbol was LOCKED). The
@@ -661,7 +735,7 @@ before any symbol of the new trellis.
 Bit output
 ----------
 
-The 2-state trellis runs on the differential precoder of the thesis (section 2.2.1), whose input is the data
+The SOQPSK trellis runs on the differential precoder of the thesis (section 2.2.1), whose input is the data
 bit itself, so precoder inversion and differential decoding reduce to ``a = |alpha|``: candidate 0 gives bit 1
 and candidate 1 gives bit 0. Every bit carries the margin of its symbol as the reliability and the symbol's
 locked flag.

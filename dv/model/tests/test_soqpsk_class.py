@@ -15,7 +15,7 @@ FORMER_LATE_STARTS = [
 ]
 
 # BER frames at 9 dB with noise from symbol 0 (ber_fixed seed 1) that the former trellis started one symbol
-# late: MIL frame 93 then slipped three times (2,089 errors), the others slipped once
+# late. MIL frame 93 then slipped three times, the others once.
 FORMER_LATE_FRAMES = [(waveforms.SOQPSK_MIL, 93), (waveforms.SOQPSK_MIL, 51), (waveforms.SOQPSK_TG, 5)]
 
 
