@@ -706,11 +706,13 @@ when its bits score best at an offset (``--frames 250``). Three of the former sl
 frames 118 and 154) also lost more than 20 bits, frame 93 because it slipped three times. The open-loop lock
 metric (``--unlocked``) hardly moves, so the lock thresholds of :doc:`interface` stay. In ``make acquisition``
 the median lock came at symbol 729 for SOQPSK-MIL and 902 for SOQPSK-TG, against 737 and 1,026 with two states,
-and the worst at 2,914 and 2,984, against 2,772 and 2,862. For the quarter turn (``--step``) the channel runs as
-for the frames and the carrier turns by 90 degrees at symbol 1,000. The former trellis then decoded the late
-data until the clock had slipped, with about 250 bit errors in the next 500 symbols and the timing integrator
-wound up to 3.1e6 to 3.4e6. With four states the other class took the lead 34 to 80 symbols after the turn, the
-bits were right again from there, and the integrator stayed below 7.4e5.
+and the worst at 2,914 and 2,984, against 2,772 and 2,862. The tracking BER did not move, as ``python -m
+cwmodel.ber_fixed --bits 200000 --processes 2`` counted the same bit errors at every point of both modes with
+two and four states. For the quarter turn (``--step``) the channel runs as for the frames and the carrier turns
+by 90 degrees at symbol 1,000. The former trellis then decoded the late data until the clock had slipped, with
+about 250 bit errors in the next 500 symbols and the timing integrator wound up to 3.1e6 to 3.4e6. With four
+states the other class took the lead 34 to 80 symbols after the turn, the bits were right again from there, and
+the integrator stayed below 7.4e5.
 
 Survivor memory and traceback
 -----------------------------
