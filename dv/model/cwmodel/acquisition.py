@@ -28,7 +28,8 @@ RATE_TOLERANCE_PPM = 300
 class Mode:
     waveform: str
     settings: Callable  # samples_per_symbol -> ChannelConfig
-    image: Callable
+    image: Callable  # samples_per_symbol -> coefficient RAM image
+    scale: Callable  # samples_per_symbol -> decided correlation amplitude
 
 
 def _soqpsk(mode):
@@ -38,12 +39,37 @@ def _soqpsk(mode):
     return settings
 
 
+def _soqpsk_image(samples_per_symbol):
+    return fixed_settings.coefficient_image()
+
+
+def _soqpsk_scale(mode):
+    def scale(samples_per_symbol):
+        return fixed_settings.detector_scales(mode)["correlation"]
+
+    return scale
+
+
+def _pcmfm_settings(samples_per_symbol):
+    return fixed_settings.pcmfm_config(samples_per_symbol=samples_per_symbol)
+
+
+# The short windows go with 4 samples per symbol, as in pcmfm_config
+def _pcmfm_image(samples_per_symbol):
+    return fixed_settings.pcmfm_coefficient_image(samples_per_symbol <= 4)
+
+
+def _pcmfm_scale(samples_per_symbol):
+    return fixed_settings.pcmfm_scales(short=samples_per_symbol <= 4)["correlation"]
+
+
 # A mode joins once the channel model runs it
 MODES = {
-    waveforms.SOQPSK_MIL: Mode(waveforms.SOQPSK_MIL, _soqpsk(fixed_common.MODE_SOQPSK_MIL),
-                               fixed_settings.coefficient_image),
-    waveforms.SOQPSK_TG: Mode(waveforms.SOQPSK_TG, _soqpsk(fixed_common.MODE_SOQPSK_TG),
-                              fixed_settings.coefficient_image),
+    waveforms.SOQPSK_MIL: Mode(waveforms.SOQPSK_MIL, _soqpsk(fixed_common.MODE_SOQPSK_MIL), _soqpsk_image,
+                               _soqpsk_scale(fixed_common.MODE_SOQPSK_MIL)),
+    waveforms.SOQPSK_TG: Mode(waveforms.SOQPSK_TG, _soqpsk(fixed_common.MODE_SOQPSK_TG), _soqpsk_image,
+                              _soqpsk_scale(fixed_common.MODE_SOQPSK_TG)),
+    waveforms.PCM_FM: Mode(waveforms.PCM_FM, _pcmfm_settings, _pcmfm_image, _pcmfm_scale),
 }
 
 
@@ -107,7 +133,7 @@ def run_start(job):
     start = draw_start(index, seed)
     words = received_words(mode, start, target + HOLD_SYMBOLS + CHUNK_SYMBOLS, ebn0_db, seed)
     config = MODES[mode].settings(start.samples_per_symbol)
-    model = fixed_channel.FixedChannel(config, MODES[mode].image())
+    model = fixed_channel.FixedChannel(config, MODES[mode].image(start.samples_per_symbol))
 
     # Run on to the end of the hold window after the first locked symbol
     chunk = CHUNK_SYMBOLS * start.samples_per_symbol
@@ -142,19 +168,34 @@ def measure(mode, starts, seed, ebn0_db, processes, target=LOCK_TARGET):
 
 
 # Eb/N0 of BER 1e-4 in the bit-exact model, where a lock must hold
-HOLD_EBN0 = {waveforms.SOQPSK_MIL: 9.0, waveforms.SOQPSK_TG: 9.4}
+HOLD_EBN0 = {waveforms.SOQPSK_MIL: 9.0, waveforms.SOQPSK_TG: 9.4, waveforms.PCM_FM: 7.5}
 HOLD_START = Start(0, 4, 0.013, RATE_ERROR_PPM, 1.1, 0.37)
 
 
-def run_hold(job):
-    """Lock losses over a long run from one start, with the metric in units of the decided correlation."""
-    mode, samples_per_symbol, num_symbols, seed = job
+@dataclass
+class Hold:
+    mode: str
+    samples_per_symbol: int
+    symbols: int
+    first_lock: int | None
+    lock_losses: int
+    losses_after_lock: int
+    metric_mean: float | None = None
+    metric_least: float | None = None
+    frequency_error: float | None = None
+    rate_ppm: float | None = None
+
+
+def run_hold(mode, samples_per_symbol, num_symbols, seed=1, ebn0_db=None):
+    """Lock losses over a long run from one start, with the metric in units of the decided correlation.
+    losses_after_lock leaves out the losses of acquisition before the first LOCKED."""
     start = Start(HOLD_START.index, samples_per_symbol, HOLD_START.frequency_offset, HOLD_START.rate_error_ppm,
                   HOLD_START.carrier_phase, HOLD_START.timing_offset)
-    words = received_words(mode, start, num_symbols, HOLD_EBN0[mode], seed)
+    ebn0_db = HOLD_EBN0[mode] if ebn0_db is None else ebn0_db
+    words = received_words(mode, start, num_symbols, ebn0_db, seed)
     config = MODES[mode].settings(samples_per_symbol)
-    model = fixed_channel.FixedChannel(config, MODES[mode].image())
-    scale = fixed_settings.detector_scales(config.mode)["correlation"]
+    model = fixed_channel.FixedChannel(config, MODES[mode].image(samples_per_symbol))
+    scale = MODES[mode].scale(samples_per_symbol)
 
     # Keep the states and the metric, drop the rest of the trace as it goes
     states = []
@@ -168,23 +209,35 @@ def run_hold(job):
         rate_ppm = model.trace.events[-1].timing_integrator / config.counter_step * 1e6
         model.trace = fixed_channel.Trace()
     states = np.array(states)
+    losses = model.sequencer.lock_losses
     locked = np.flatnonzero(states == fixed_common.SEQ_LOCKED)
     if locked.size == 0:
-        return mode, samples_per_symbol, None, model.sequencer.lock_losses, None, None, None, None
-    held = np.array(metric)[locked[0]:][states[locked[0]:] == fixed_common.SEQ_LOCKED] / scale
-    return (mode, samples_per_symbol, int(locked[0]), model.sequencer.lock_losses, float(held.mean()),
-            float(held.min()), frequency_error, rate_ppm)
+        return Hold(mode, samples_per_symbol, len(states), None, losses, 0)
+
+    # A loss is a step from TRACK or LOCKED straight back to FREQ_ACQ
+    after = states[locked[0]:]
+    dropped = (after[1:] == fixed_common.SEQ_FREQ_ACQ) & np.isin(after[:-1], (fixed_common.SEQ_TRACK,
+                                                                               fixed_common.SEQ_LOCKED))
+    held = np.array(metric)[locked[0]:][after == fixed_common.SEQ_LOCKED] / scale
+    return Hold(mode, samples_per_symbol, len(states), int(locked[0]), losses, int(np.count_nonzero(dropped)),
+                float(held.mean()), float(held.min()), frequency_error, rate_ppm)
+
+
+def _run_hold_job(job):
+    return run_hold(*job)
 
 
 def hold(modes, num_symbols, seed, processes):
     jobs = [(mode, sps, num_symbols, seed) for mode in modes for sps in SAMPLES_PER_SYMBOL]
     with multiprocessing.Pool(processes) as pool:
-        results = pool.map(run_hold, jobs, chunksize=1)
-    for mode, sps, first, losses, mean, low, frequency_error, rate_ppm in results:
-        metric = "" if first is None else (f", lock metric mean {mean:.2f} and least {low:.2f} of |C|, at the end "
-                                           f"frequency error {frequency_error:+.5f}, rate {rate_ppm:+.0f} ppm")
-        print(f"{mode:12s} {sps} samples/symbol at {HOLD_EBN0[mode]} dB: first lock {first}, "
-              f"{losses} lock losses in {num_symbols} symbols{metric}", flush=True)
+        results = pool.map(_run_hold_job, jobs, chunksize=1)
+    for r in results:
+        metric = "" if r.first_lock is None else (
+            f" ({r.losses_after_lock} after the first lock), lock metric mean {r.metric_mean:.2f} and least "
+            f"{r.metric_least:.2f} of |C|, at the end frequency error {r.frequency_error:+.5f}, rate "
+            f"{r.rate_ppm:+.0f} ppm")
+        print(f"{r.mode:12s} {r.samples_per_symbol} samples/symbol at {HOLD_EBN0[r.mode]} dB: first lock "
+              f"{r.first_lock}, {r.lock_losses} lock losses in {num_symbols} symbols{metric}", flush=True)
 
 
 def summary(outcomes, target=LOCK_TARGET):

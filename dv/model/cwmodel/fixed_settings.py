@@ -471,8 +471,8 @@ PCMFM_SHORT_WINDOWS = (24, 20)
 PCMFM_SLOTS = (6, 7)
 
 # Loop targets and dwells of PCM/FM, chosen with the lock sweep of cwmodel.pcmfm_lock
-PCMFM_ACQUISITION = dict(FREQ_AID_GAIN=0.015, FREQ_AID_DWELL=250, FREQ_DWELL=300, PHASE_DWELL=650, LOCK_ON=0.6,
-                         PHASE_KP_TRK=0.01)
+PCMFM_ACQUISITION = dict(FREQ_AID_GAIN=0.015, FREQ_AID_DWELL=250, FREQ_DWELL=300, PHASE_DWELL=650, LOCK_ON=0.5,
+                         LOCK_SHIFT=8, PHASE_KP_TRK=0.02)
 
 
 @dataclass(frozen=True)
