@@ -105,6 +105,48 @@ def lock_metric_levels(samples_per_symbol=8, num_symbols=1200, seed=5, ebn0_db=1
     return levels
 
 
+# Eb/N0 of BER 1e-4 of the ARTM detector model (python -m cwmodel.fixed_artm)
+HOLD_EBN0 = 10.0
+HOLD_RATE_ERROR_PPM = 100.0
+
+
+def run_hold(arguments):
+    """Lock losses over a long run on the right parity and timing with no carrier offset. The FLL is frozen and
+    FREQ_ACQ lasts one symbol, so the channel goes through PHASE_ACQ and TRACK to LOCKED as soon as the lock
+    filter has filled, and every later loss comes from the hold itself."""
+    seed, samples_per_symbol, num_symbols, ebn0_db = arguments
+    signal = artm_signal(num_symbols, seed, samples_per_symbol, ebn0_db, rate_error_ppm=HOLD_RATE_ERROR_PPM,
+                         carrier_phase=0.5, timing_offset=0.0)
+    config = fixed_settings.artm_config(samples_per_symbol, fll_shift=31, freq_dwell=1)
+    model = fixed_channel.FixedChannel(config, fixed_settings.artm_coefficient_image())
+    scale = fixed_settings.artm_scales()["correlation"]
+    states = []
+    metric = []
+    chunk = 1000 * samples_per_symbol
+    for first in range(0, len(signal.words), chunk):
+        model.feed(signal.words[first : first + chunk])
+        states += model.trace.states
+        metric += model.trace.lock_metric
+        model.trace = fixed_channel.Trace()
+    states = np.array(states)
+    locked = np.flatnonzero(states == fixed_common.SEQ_LOCKED)
+    if locked.size == 0:
+        return samples_per_symbol, None, model.sequencer.lock_losses, model.sequencer.parity_flips, None, None
+    held = np.array(metric)[locked[0]:][states[locked[0]:] == fixed_common.SEQ_LOCKED] / scale
+    return (samples_per_symbol, int(locked[0]), model.sequencer.lock_losses, model.sequencer.parity_flips,
+            float(held.mean()), float(held.min()))
+
+
+def hold(num_symbols, seed, ebn0_db, processes):
+    jobs = [(seed, sps, num_symbols, ebn0_db) for sps in (8, 4)]
+    with ProcessPoolExecutor(max_workers=processes) as pool:
+        results = list(pool.map(run_hold, jobs))
+    for sps, first, losses, flips, mean, least in results:
+        metric = "" if first is None else f", lock metric mean {mean:.2f} and least {least:.2f} of |C|"
+        print(f"ARTM {sps} samples/symbol at {ebn0_db} dB: first lock {first}, {losses} lock losses and {flips} "
+              f"parity flips in {num_symbols} symbols{metric}", flush=True)
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python -m cwmodel.lock_sweep",
                                      description="ARTM CPM lock time over random phase and timing, +-2 % carrier "
@@ -118,7 +160,13 @@ def main(argv=None):
     parser.add_argument("--target", type=int, default=3000)
     parser.add_argument("--ber-limit", type=float, default=0.01)
     parser.add_argument("--levels", action="store_true", help="print the lock metric on right and false trellises")
+    parser.add_argument("--hold", type=int, metavar="SYMBOLS",
+                        help="instead, count lock losses over this many symbols at the Eb/N0 of HOLD_EBN0")
     args = parser.parse_args(argv)
+
+    if args.hold:
+        hold(args.hold, args.first_seed, HOLD_EBN0, args.processes)
+        return 0
 
     if args.levels:
         for name, level, former, rate in lock_metric_levels(args.sps, ebn0_db=args.ebn0):

@@ -1,7 +1,7 @@
 import numpy as np
 import pytest
 
-from cwmodel import channel, ber_fixed, fixed_channel, fixed_common, fixed_pcmfm, fixed_settings, waveforms
+from cwmodel import acquisition, channel, ber_fixed, fixed_channel, fixed_common, fixed_pcmfm, fixed_settings, waveforms
 from cwmodel.fixed_common import MODE_PCMFM, SEQ_LOCKED
 
 INDEX = waveforms.PCM_FM_NOMINAL_INDEX
@@ -201,3 +201,11 @@ def test_ber_frame_of_the_channel_model():
     # With the loops closed this frame's error count at 5 dB moves by about 10 either way with the seed and the
     # loop delay (51 to 67 of 580 bits), so the bound sits above that spread.
     assert 0 < noisy.fixed_errors < 0.15 * noisy.bits
+
+
+def test_holds_lock_from_acquisition_at_the_operating_point():
+    # From FREQ_ACQ with a 1.3 % carrier offset and +100 ppm, at the Eb/N0 of BER 1e-4 (7.5 dB)
+    run = acquisition.run_hold(waveforms.PCM_FM, 4, 16000)
+    assert run.first_lock is not None and run.first_lock <= 3000
+    assert run.lock_losses == 0, f"{run.lock_losses} lock losses, first lock at {run.first_lock}"
+    assert run.metric_least > 0.45
