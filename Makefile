@@ -246,8 +246,10 @@ formal:
 # BER of the bit-exact models against the float detectors, outside CI (the SOQPSK channel runs take about
 # 17 minutes on 3 processes, the PCM/FM channel run about 45 minutes on 2)
 BER_FLAGS ?= --bits 1000000
-# The SOQPSK channel also runs from acquisition with the recommended settings, counting after 5,000 symbols
+# The SOQPSK and PCM/FM channels also run from acquisition with the recommended settings, counting after 5,000
+# symbols. The PCM/FM run from acquisition counts fewer bits to stay near 10 minutes on 2 processes.
 BER_ACQUIRE_FLAGS ?= --frame-symbols 10000 --settle 5000
+BER_PCMFM_ACQUIRE_BITS ?= 100000
 
 ber:
 	@test -x $(PYTHON) || { echo "ber: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
@@ -256,6 +258,8 @@ ber:
 	  --ebn0 9.0 --float-ebn0 8.5 8.75 9.25
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode pcm_fm --processes 2 \
 	  --float-ebn0 8.5
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) $(BER_ACQUIRE_FLAGS) --mode pcm_fm \
+	  --acquire --bits $(BER_PCMFM_ACQUIRE_BITS) --processes 2 --float-ebn0 8.5
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.fixed_pcmfm $(BER_FLAGS)
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.fixed_artm $(BER_FLAGS)
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) $(BER_ACQUIRE_FLAGS) \

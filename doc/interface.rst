@@ -276,35 +276,37 @@ Recommended acquisition settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The table gives the acquisition and loop registers that we recommend for SOQPSK with the standard taps and
-the AGC reference of 2^19, as MANT, SHIFT for the gain registers. ``cwmodel.fixed_settings.soqpsk_config``
-produces exactly these values, and the top-level SOQPSK tests use them. The gains are the loop targets of
-:doc:`numerics` ("Synchronization loops"), so the integrator shifts grow by one at 8 samples per symbol,
-because the integrator is added once per sample. FLL_SHIFT also grows by one at 8 samples per symbol, which
-keeps the FLL time constant at 256 symbols. The thresholds are fractions of the decided correlation of each
-mode (0.55 and 0.4 of 11,586 for SOQPSK-MIL, 0.6 and 0.5 of 22,241 for SOQPSK-TG). The reasons for the dwells
-and thresholds are in :doc:`numerics` ("Acquisition pull-in").
+for PCM/FM at h = 0.7, all with the AGC reference of 2^19, as MANT, SHIFT for the gain registers.
+``cwmodel.fixed_settings.soqpsk_config`` and ``pcmfm_config`` produce exactly these values, and the top-level
+SOQPSK and PCM/FM tests use them. The PCM/FM columns assume the short windows at 4 samples per symbol and the
+full 32-tap windows at 8. The gains are the loop targets of :doc:`numerics` ("Synchronization loops"), so the
+integrator shifts grow by one at 8 samples per symbol, because the integrator is added once per sample.
+For SOQPSK, FLL_SHIFT also grows by one at 8 samples per symbol, which keeps the FLL time constant at 256
+symbols. The thresholds are fractions of the decided correlation of each mode (0.55 and 0.4 of 11,586 for
+SOQPSK-MIL, 0.6 and 0.5 of 22,241 for SOQPSK-TG, 0.5 and 0.4 of 7,527 and 7,428 for PCM/FM with the short and
+the full windows). The reasons for the dwells and thresholds are in :doc:`numerics` ("Acquisition pull-in").
 
-===================== ============= ============= ============= =============
-register              MIL, 4 sps    MIL, 8 sps    TG, 4 sps     TG, 8 sps
-===================== ============= ============= ============= =============
-FLL_SHIFT             16            17            16            17
-FREQ_DWELL            300           300           300           300
-FREQ_AID_DWELL        300           300           300           300
-PHASE_DWELL           700           700           700           700
-TRACK_DWELL           128           128           128           128
-PHASE_KP_ACQ          148, 12       148, 12       154, 13       154, 13
-PHASE_KI_ACQ          189, 19       189, 20       197, 20       197, 21
-PHASE_KF_ACQ          156, 15       156, 16       170, 17       170, 18
-PHASE_KP_TRK          148, 13       148, 13       154, 14       154, 14
-PHASE_KI_TRK          189, 22       189, 23       197, 23       197, 24
-TIMING_KP_ACQ         147, 8        147, 8        228, 9        228, 9
-TIMING_KI_ACQ         0, 0          0, 0          0, 0          0, 0
-TIMING_KP_TRK         147, 10       147, 10       228, 11       228, 11
-TIMING_KI_TRK         188, 21       188, 22       146, 21       146, 22
-LOCK_CTRL.LOCK_SHIFT  7             7             7             7
-LOCK_ON_THRESHOLD     6372          6372          13345         13345
-LOCK_OFF_THRESHOLD    4634          4634          11121         11121
-===================== ============= ============= ============= =============
+===================== ============= ============= ============= ============= ============= =============
+register              MIL, 4 sps    MIL, 8 sps    TG, 4 sps     TG, 8 sps     PCM/FM, 4 sps PCM/FM, 8 sps
+===================== ============= ============= ============= ============= ============= =============
+FLL_SHIFT             16            17            16            17            16            16
+FREQ_DWELL            300           300           300           300           300           300
+FREQ_AID_DWELL        300           300           300           300           250           250
+PHASE_DWELL           700           700           700           700           650           650
+TRACK_DWELL           128           128           128           128           128           128
+PHASE_KP_ACQ          148, 12       148, 12       154, 13       154, 13       227, 12       230, 12
+PHASE_KI_ACQ          189, 19       189, 20       197, 20       197, 21       145, 18       147, 19
+PHASE_KF_ACQ          156, 15       156, 16       170, 17       170, 18       185, 14       190, 15
+PHASE_KP_TRK          148, 13       148, 13       154, 14       154, 14       227, 13       230, 13
+PHASE_KI_TRK          189, 22       189, 23       197, 23       197, 24       145, 21       147, 22
+TIMING_KP_ACQ         147, 8        147, 8        228, 9        228, 9        231, 10       221, 10
+TIMING_KI_ACQ         0, 0          0, 0          0, 0          0, 0          0, 0          0, 0
+TIMING_KP_TRK         147, 10       147, 10       228, 11       228, 11       231, 12       221, 12
+TIMING_KI_TRK         188, 21       188, 22       146, 21       146, 22       148, 22       141, 23
+LOCK_CTRL.LOCK_SHIFT  7             7             7             7             8             8
+LOCK_ON_THRESHOLD     6372          6372          13345         13345         3764          3714
+LOCK_OFF_THRESHOLD    4634          4634          11121         11121         3011          2971
+===================== ============= ============= ============= ============= ============= =============
 
 Channel control and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -465,11 +465,34 @@ SOQPSK-MIL  4               9.0 dB    4,089       0 in 100,000    0.69, 0.50    
 SOQPSK-MIL  8               9.0 dB    729         0 in 100,000    0.69, 0.44          +0.003 %, +80 ppm
 SOQPSK-TG   4               9.4 dB    1,101       0 in 100,000    0.69, 0.63          -0.002 %, -3 ppm
 SOQPSK-TG   8               9.4 dB    729         0 in 100,000    0.69, 0.63          -0.002 %, -5 ppm
+PCM/FM      4               7.5 dB    1,037       0 in 100,000    0.63, 0.54          +0.001 %, +54 ppm
+PCM/FM      8               7.5 dB    926         0 in 100,000    0.63, 0.53          +0.000 %, +42 ppm
 =========== =============== ========= =========== =============== =================== ==================
 
 The first lock of SOQPSK-MIL at 4 samples per symbol came only after several attempts, which we did not
 trace. The errors at the end are the NCO frequency against the carrier offset, in percent of the symbol rate,
-and the timing integrator against the +100 ppm of the source.
+and the timing integrator against the +100 ppm of the source. The PCM/FM rows come from ``python -m
+cwmodel.acquisition --mode pcm_fm --hold 100000``, because ``make acquisition`` runs the SOQPSK modes only, and
+7.5 dB is the Eb/N0 of BER 1e-4 of the PCM/FM channel in ``make ber``. The model test
+``test_holds_lock_from_acquisition_at_the_operating_point`` runs the first 16,000 symbols of the same start at
+4 samples per symbol and fails on a lock loss or a first lock after symbol 3,000.
+
+ARTM acquisition misses its target (see below), so the ARTM hold starts from a channel that finds its lock
+at once. ``python -m cwmodel.lock_sweep --hold 100000`` runs the recommended ARTM settings with the FLL frozen
+and a FREQ_ACQ of one symbol, on the right parity and timing with no carrier offset and +100 ppm, for 100,000
+symbols at 10.0 dB. That is the Eb/N0 of BER 1e-4 of the ARTM detector model (9.96 dB in ``python -m
+cwmodel.fixed_artm --bits 200000 --ebn0 9.5 10 10.5``).
+
+=========== =============== =========== ================= ============= ===================
+mode        samples/symbol  first lock  lock losses       parity flips  M in LOCKED, mean
+                                                                        and least
+=========== =============== =========== ================= ============= ===================
+ARTM        8               417         0 in 100,000      0             0.58, 0.39
+ARTM        4               337         3 in 100,000      17            0.58, 0.38
+=========== =============== =========== ================= ============= ===================
+
+The ARTM hold therefore fails at 4 samples per symbol, and at 8 its least ``M`` is only 0.01 above the
+lock-off threshold of 0.38. ARTM_FIX_TEXT
 
 ``make ber`` also runs the SOQPSK channel from acquisition (``--acquire``), with the recommended settings, in
 frames of 10,000 symbols of which the first 5,000 are not counted, beside the usual run that starts in
