@@ -470,7 +470,9 @@ PCMFM_FULL_WINDOWS = (32, 32)
 PCMFM_SHORT_WINDOWS = (24, 20)
 PCMFM_SLOTS = (6, 7)
 
-# Loop targets and dwells of PCM/FM, chosen with the lock sweep of cwmodel.pcmfm_lock
+# PCM/FM acquisition. A held lock at 7.5 dB, the Eb/N0 of BER 1e-4, keeps M near 0.63 of the decided
+# correlation, so LOCK_ON sits at 0.5 with a 256-symbol lock filter. TRACK can then begin before the phase
+# integrator has pulled in, and a tracking phase gain of 0.01 let the phase slip there, so it runs at 0.02.
 PCMFM_ACQUISITION = dict(FREQ_AID_GAIN=0.015, FREQ_AID_DWELL=250, FREQ_DWELL=300, PHASE_DWELL=650, LOCK_ON=0.5,
                          LOCK_SHIFT=8, PHASE_KP_TRK=0.02)
 
