@@ -200,10 +200,14 @@ Weaknesses
   start values until the first clock edge in reset, where silicon holds them by the level. With the seed 205
   channel 0 showed ``m_axis_tvalid`` high before that edge, so ``test_cw_demod[artm_flush_at_depth_48]`` uses
   the seed 215.
-* With the PCM/FM acquisition settings the channel does not hold lock near BER 1e-4. Started in FREQ_ACQ,
-  the bit-exact channel counted 7 lock losses and reacquisitions in 9 frames of 6,000 symbols at 7.5 dB
-  (BER 5.2e-3) and 1 at 9 dB (BER 8.8e-4), so the PCM/FM run of ``make ber`` also starts in LOCKED
-  (``python -m cwmodel.ber_fixed --mode pcm_fm --acquire --ebn0 7.5 9.0 --bits 40000``).
+* The PCM/FM hold at the Eb/N0 of BER 1e-4 (7.5 dB) rests on one start per rate. With the recommended
+  settings that start acquired and then held its lock for 100,000 symbols at 4 and at 8 samples per symbol
+  (:doc:`verification`), but acquisition at 7.5 dB still takes several attempts now and then. In the run from
+  acquisition of ``make ber`` the 21 frames at 7.5 dB counted 18 lock losses and reacquisitions, most of them
+  failed attempts before the first lock, which were not traced one by one. The recommended tracking phase gain
+  of 0.02, twice the former one, also changes the PCM/FM readings of ``make ebn0``, which was not run again.
+PCMFM_LOCKED_TEXT
+ARTM_HOLD_TEXT
 * Line and branch coverage is coarse. A line counts as covered when any channel in any bench reached it, a
   continuous assignment without a conditional operator has no point, and a point reached only from the random
   start values before the first reset counts too. Verilator 5.052 cannot count an arm of a function whose only

@@ -519,6 +519,26 @@ error from below 0.3 % to 1 % to 2.3 % in four of its failed attempts. Once lock
 usual run. So with the loops closed from acquisition the BER near 1e-4 is set by the acquisition time at that
 Eb/N0, and the run fails its 0.25 dB check (SOQPSK-MIL +0.14 dB, SOQPSK-TG not bracketed).
 
+The PCM/FM channel runs from acquisition in the same frames, on 100,000 bits a point
+(``BER_PCMFM_ACQUIRE_BITS``), and each frame is scored at the best offset within +-2 symbols as in the run
+from LOCKED. With ``make ber`` the step took 590 s on 2 processes. The lock column counts the lock losses and
+reacquisitions of all 21 frames, most of them failed attempts before the first lock.
+
+============ ============= ============= =========================
+Eb/N0        float BER     fixed BER     lock losses and reacq.
+============ ============= ============= =========================
+7.0 dB       4.1e-4        1.1e-3        35
+7.5 dB       7.7e-5        9.6e-5        18
+8.0 dB       9.6e-5        0             15
+8.5 dB       0             (float only)  
+============ ============= ============= =========================
+
+The fixed model reaches BER 1e-4 at 7.49 dB and the float detector at 7.42 dB, a loss of +0.07 dB, within
+the 0.25 dB target. With 10 errors or fewer a point the float curve is not even monotonic (8 errors at 7.5 dB,
+10 at 8.0 dB), so this figure is good to a few tenths of a dB only. We did not trace the frames at 7.0 dB,
+where the fixed BER is three times the float one.
+LOCKED_TEXT
+
 Cases still to be written
 -------------------------
 

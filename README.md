@@ -92,6 +92,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm | within 3,000 symbols | SOQPSK-MIL 1,729 symbols worst over the test's three seeds, SOQPSK-TG 1,729 symbols worst over three (recommended settings) | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
 | The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols in every start | true locks with the recommended settings: SOQPSK-MIL 194 of 200, SOQPSK-TG 160 of 200, missed | `make acquisition` |
 | SOQPSK lock held at the Eb/N0 of BER 1e-4 (9.0 dB SOQPSK-MIL, 9.4 dB SOQPSK-TG), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | locked at 4 and 8 samples per symbol in both modes, 0 lock losses in each 100,000-symbol run (SOQPSK-MIL least lock metric 0.44 of the decided correlation against a lock-off threshold of 0.4) | `make acquisition ACQUISITION_FLAGS="--hold 100000"` |
+| PCM/FM and ARTM lock held at the Eb/N0 of BER 1e-4 (7.5 dB PCM/FM, 10.0 dB ARTM), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | PCM/FM acquired from a 1.3 % carrier offset and +100 ppm and held at 4 and 8 samples per symbol, 0 lock losses in each run (least lock metric 0.53 against a lock-off threshold of 0.4). ARTM, started on the right parity and timing, held at 8 samples per symbol (least 0.39 against 0.38) and lost its lock 3 times at 4, missed | `python -m cwmodel.acquisition --mode pcm_fm --hold 100000`, `python -m cwmodel.lock_sweep --hold 100000` |
 | ARTM CPM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, BER after lock below 1 %, bit-exact model with the lock metric on the ACS distance | within 3,000 symbols | 8 of 50 starts at 8 samples per symbol (worst 2,216 symbols, 10 of 50 reach LOCKED) and 2 of 20 at 4 (worst 2,483), missed | `make lock-artm` |
 | EBN0 reading against the true Eb/N0 from 6 to 15 dB, loops in tracking, bit-exact model, 256-symbol windows | none set | a table per mode in `doc/numerics.rst`, or one offset of 4.3 dB (SOQPSK-MIL), 4.7 dB (SOQPSK-TG), 2.5 dB (PCM/FM) and 1.6 dB (ARTM). Worst single window through the table 1.2, 1.7, 1.5 and 5.0 dB, seed means within 0.6 dB (ARTM 1.5 dB). ARTM readings move by only 0.2 to 0.3 dB per dB above 11 dB | `make ebn0` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.18 dB (9.03 and 9.21 dB, 1.0e6 bits a point), with the recommended tracking phase gain of 0.02 | `make ber` |
@@ -100,7 +101,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7 and ARTM CPM (detector models) | within 0.25 dB | -0.003 dB and -0.001 dB (4.0e6 and 3.0e6 bits a point) | `make ber` (its detector-level PCM/FM and ARTM runs) |
 | Branch-metric unit alone, records back to back, testbench as ACS | 48 cycles per ARTM symbol, 24 per PCM/FM symbol | ARTM 36 cycles per record (preparation 24 to 25), PCM/FM 21 (preparation 18 to 20) | `make test` (`test_branch_metric.py`, `preparation_cycles`) |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7, whole bit-exact channel (short 20 Msym/s windows, loops in tracking from the first symbol) | within 0.25 dB | -0.14 dB (7.62 and 7.48 dB, 1.0e6 bits a point), with its loop delay of 12 symbols | `make ber` (its PCM/FM channel run) |
-| PCM/FM lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, bit-exact model | within 3,000 symbols | 52 of 52 random starts at 4 samples per symbol (worst 1,447 symbols, median 745) and 24 of 24 at 8 (worst 1,356) | `python -m cwmodel.lock_fixed --starts 52` (`--sps 8 --starts 24` for the second) |
+| PCM/FM lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, bit-exact model | within 3,000 symbols | 52 of 52 random starts at 4 samples per symbol (worst 950 symbols, median 773) and 24 of 24 at 8 (worst 1,009) | `python -m cwmodel.lock_fixed --starts 52` (`--sps 8 --starts 24` for the second) |
 | Mutants | every row killed, at most two waived | 32 of 33 killed, m035 waived as equivalent (proved by `dv/formal/cw_branch_metric_decision.sby`) | `make mutants-ci` |
 | Formal proofs | complete | 5 of 5 proved by k-induction | `make formal` |
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,018,054 cells, 112,315 flops, 138,024 um2 with 8 RAM macros, worst setup slack +520 ps on data pins before placement, no failing path. Measured on the RTL at the start of this release's changes (before the mode-dependent loop delay, the survivor's closed trellis and the ARTM lock metric), see `doc/known_issues.rst` | `make synth` |
