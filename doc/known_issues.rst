@@ -205,8 +205,9 @@ Weaknesses
   (:doc:`verification`), but acquisition at 7.5 dB still takes several attempts now and then. In the run from
   acquisition of ``make ber`` the 21 frames at 7.5 dB counted 18 lock losses and reacquisitions, most of them
   failed attempts before the first lock, which were not traced one by one. The recommended tracking phase gain
-  of 0.02, twice the former one, also changes the PCM/FM readings of ``make ebn0``, which was not run again.
-PCMFM_LOCKED_TEXT
+  of 0.02, twice the former one, also changes the PCM/FM readings of ``make ebn0``, which was not run again,
+  and the PCM/FM channel run of ``make ber`` from LOCKED was repeated with it on 2.0e5 bits a point only
+  (-0.06 dB against -0.14 dB with the former gain on 1.0e6).
 ARTM_HOLD_TEXT
 * Line and branch coverage is coarse. A line counts as covered when any channel in any bench reached it, a
   continuous assignment without a conditional operator has no point, and a point reached only from the random

@@ -537,7 +537,10 @@ The fixed model reaches BER 1e-4 at 7.49 dB and the float detector at 7.42 dB, a
 the 0.25 dB target. With 10 errors or fewer a point the float curve is not even monotonic (8 errors at 7.5 dB,
 10 at 8.0 dB), so this figure is good to a few tenths of a dB only. We did not trace the frames at 7.0 dB,
 where the fixed BER is three times the float one.
-LOCKED_TEXT
+The run from LOCKED was measured again with the recommended tracking phase gain of 0.02 on a reduced count,
+``make ber BER_FLAGS="--bits 200000"`` (its PCM/FM channel step, 1,315 s on 2 processes). The fixed model
+reaches BER 1e-4 at 7.54 dB and the float detector at 7.61 dB (-0.06 dB), where the run of 1.0e6 bits a point
+with the former gain of 0.01 gave 7.48 and 7.62 dB (-0.14 dB).
 
 Cases still to be written
 -------------------------
