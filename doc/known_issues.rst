@@ -203,11 +203,11 @@ Weaknesses
 * The PCM/FM hold at the Eb/N0 of BER 1e-4 (7.5 dB) rests on one start per rate. With the recommended
   settings that start acquired and then held its lock for 100,000 symbols at 4 and at 8 samples per symbol
   (:doc:`verification`), but acquisition at 7.5 dB still takes several attempts now and then. In the run from
-  acquisition of ``make ber`` the 21 frames at 7.5 dB counted 18 lock losses and reacquisitions, most of them
-  failed attempts before the first lock, which were not traced one by one. The recommended tracking phase gain
-  of 0.02, twice the former one, also changes the PCM/FM readings of ``make ebn0``, which was not run again,
-  and the PCM/FM channel run of ``make ber`` from LOCKED was repeated with it on 2.0e5 bits a point only
-  (-0.06 dB against -0.14 dB with the former gain on 1.0e6).
+  acquisition of ``make ber`` the 21 frames at 7.5 dB needed 18 reacquisitions before their first locks, the
+  latest at symbol 4,817, so frames counted from an earlier symbol than 5,000 would take in the errors of
+  acquisition. The recommended tracking phase gain of 0.02, twice the former one, also changes the PCM/FM
+  readings of ``make ebn0``, which was not run again, and the PCM/FM channel run of ``make ber`` from LOCKED
+  was repeated with it on 2.0e5 bits a point only (-0.06 dB, against -0.14 dB with the former gain on 1.0e6).
 ARTM_HOLD_TEXT
 * Line and branch coverage is coarse. A line counts as covered when any channel in any bench reached it, a
   continuous assignment without a conditional operator has no point, and a point reached only from the random

@@ -555,7 +555,8 @@ Acquisition pull-in
 -------------------
 
 This section explains how far each stage pulls the carrier in and how the dwells spend the 3,000 symbols
-that the lock target allows, for SOQPSK at 4 and 8 samples per symbol. The register values are in
+that the lock target allows, for SOQPSK at 4 and 8 samples per symbol. The last paragraph covers the PCM/FM
+thresholds. The register values are in
 :doc:`interface` ("Recommended acquisition settings"), and the measured lock times in :doc:`verification`.
 
 **FLL residual.** The FLL is a first-order loop. With a gain of ``2^-10`` per sample (``fll_shift`` 16 at the

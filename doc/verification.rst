@@ -318,7 +318,7 @@ reach there. Everything else is tested at the top level.
      - the PCM/FM channel model: register fields for h = 0.55, 0.7 and 0.9 at both window lengths, every trellis
        step of the channel against ``cwmodel.fixed_pcmfm``, delay lines kept across a flush, table changes
        without a flush, a mode switch from SOQPSK, the loop delay across two mode changes, lock and bits at
-       three indexes
+       three indexes, a hold of 16,000 symbols from acquisition at 7.5 dB with no lock loss
      - 
    * - ``make ebn0`` (outside CI)
      - EBN0 readings of the bit-exact channel in tracking from 6 to 15 dB in every mode (:doc:`numerics`,
@@ -477,7 +477,7 @@ cwmodel.acquisition --mode pcm_fm --hold 100000``, because ``make acquisition`` 
 ``test_holds_lock_from_acquisition_at_the_operating_point`` runs the first 16,000 symbols of the same start at
 4 samples per symbol and fails on a lock loss or a first lock after symbol 3,000.
 
-ARTM acquisition misses its target (see below), so the ARTM hold starts from a channel that finds its lock
+ARTM acquisition misses its target (:doc:`known_issues`), so the ARTM hold starts from a channel that finds its lock
 at once. ``python -m cwmodel.lock_sweep --hold 100000`` runs the recommended ARTM settings with the FLL frozen
 and a FREQ_ACQ of one symbol, on the right parity and timing with no carrier offset and +100 ppm, for 100,000
 symbols at 10.0 dB. That is the Eb/N0 of BER 1e-4 of the ARTM detector model (9.96 dB in ``python -m
@@ -522,7 +522,8 @@ Eb/N0, and the run fails its 0.25 dB check (SOQPSK-MIL +0.14 dB, SOQPSK-TG not b
 The PCM/FM channel runs from acquisition in the same frames, on 100,000 bits a point
 (``BER_PCMFM_ACQUIRE_BITS``), and each frame is scored at the best offset within +-2 symbols as in the run
 from LOCKED. With ``make ber`` the step took 590 s on 2 processes. The lock column counts the lock losses and
-reacquisitions of all 21 frames, most of them failed attempts before the first lock.
+reacquisitions of all 21 frames. A probe script traced the frames at 7.5 dB. All 18 events there are
+reacquisitions before the first lock, no frame lost its lock, and the latest first lock came at symbol 4,817.
 
 ============ ============= ============= =========================
 Eb/N0        float BER     fixed BER     lock losses and reacq.
@@ -530,13 +531,14 @@ Eb/N0        float BER     fixed BER     lock losses and reacq.
 7.0 dB       4.1e-4        1.1e-3        35
 7.5 dB       7.7e-5        9.6e-5        18
 8.0 dB       9.6e-5        0             15
-8.5 dB       0             (float only)  
+8.5 dB       0             (float only)
 ============ ============= ============= =========================
 
 The fixed model reaches BER 1e-4 at 7.49 dB and the float detector at 7.42 dB, a loss of +0.07 dB, within
 the 0.25 dB target. With 10 errors or fewer a point the float curve is not even monotonic (8 errors at 7.5 dB,
 10 at 8.0 dB), so this figure is good to a few tenths of a dB only. We did not trace the frames at 7.0 dB,
 where the fixed BER is three times the float one.
+
 The run from LOCKED was measured again with the recommended tracking phase gain of 0.02 on a reduced count,
 ``make ber BER_FLAGS="--bits 200000"`` (its PCM/FM channel step, 1,315 s on 2 processes). The fixed model
 reaches BER 1e-4 at 7.54 dB and the float detector at 7.61 dB (-0.06 dB), where the run of 1.0e6 bits a point
