@@ -208,7 +208,14 @@ Weaknesses
   acquisition. The recommended tracking phase gain of 0.02, twice the former one, also changes the PCM/FM
   readings of ``make ebn0``, which was not run again, and the PCM/FM channel run of ``make ber`` from LOCKED
   was repeated with it on 2.0e5 bits a point only (-0.06 dB, against -0.14 dB with the former gain on 1.0e6).
-ARTM_HOLD_TEXT
+* The ARTM lock does not hold at 4 samples per symbol at the Eb/N0 of BER 1e-4 (10.0 dB). Started on the
+  right parity and timing with the FLL frozen, the channel lost its lock 3 times in 100,000 symbols and
+  flipped its parity 17 times, while at 8 samples per symbol it held with no loss and a least lock metric of
+  0.39 against the lock-off threshold of 0.38 (``python -m cwmodel.lock_sweep --hold 100000``). The three
+  losses ended poor locks with bit errors (2.3 % in the first), and the fourth lock held for the last 87,000
+  symbols, so acquisition declares bad ARTM locks at that Eb/N0, and the lock-off threshold sends them back.
+  The ARTM thresholds were left as they are, because the hold at 8 samples per symbol leaves no room above
+  0.38 and the wrong parity sits at 0.35 below it. Neither run started from FREQ_ACQ with a carrier offset.
 * Line and branch coverage is coarse. A line counts as covered when any channel in any bench reached it, a
   continuous assignment without a conditional operator has no point, and a point reached only from the random
   start values before the first reset counts too. Verilator 5.052 cannot count an arm of a function whose only

@@ -492,7 +492,14 @@ ARTM        4               337         3 in 100,000      17            0.58, 0.
 =========== =============== =========== ================= ============= ===================
 
 The ARTM hold therefore fails at 4 samples per symbol, and at 8 its least ``M`` is only 0.01 above the
-lock-off threshold of 0.38. ARTM_FIX_TEXT
+lock-off threshold of 0.38. A probe script traced the run at 4 samples per symbol in windows of 500 symbols.
+The first lock was a poor one, with 23 bit errors in its first full window (2.3 %), and the lock-off threshold
+dropped it at symbol 1,412. Two more short locks were dropped at symbols 4,707 and 8,142, and the channel spent
+most of the time between them in PHASE_ACQ and its parity retries. The fourth lock began near symbol 12,500
+and held to the end with 10 bit errors in about 87,000 symbols. So the losses are those of locks that should
+not have been declared, and the lock-off threshold did its job. We left the ARTM thresholds alone. A lower
+lock-off threshold would have kept the poor locks and would come close to the 0.35 of the wrong parity
+(:doc:`numerics`, "ARTM lock metric"), and the least ``M`` at 8 samples per symbol leaves no room to raise it.
 
 ``make ber`` also runs the SOQPSK channel from acquisition (``--acquire``), with the recommended settings, in
 frames of 10,000 symbols of which the first 5,000 are not counted, beside the usual run that starts in
