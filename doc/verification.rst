@@ -62,7 +62,7 @@ Make targets
      - rows of the units listed in ``dv/mutants/units_ci.txt``
    * - ``make ber``
      - BER in the model, fixed point against floating point, for PCM/FM on the whole channel model, and the
-       SOQPSK channel also from acquisition
+       SOQPSK and PCM/FM channels also from acquisition
      - no
    * - ``make acquisition``
      - lock times of the bit-exact model over 200 random starts per mode
@@ -474,8 +474,9 @@ trace. The errors at the end are the NCO frequency against the carrier offset, i
 and the timing integrator against the +100 ppm of the source. The PCM/FM rows come from ``python -m
 cwmodel.acquisition --mode pcm_fm --hold 100000``, because ``make acquisition`` runs the SOQPSK modes only, and
 7.5 dB is the Eb/N0 of BER 1e-4 of the PCM/FM channel in ``make ber``. The model test
-``test_holds_lock_from_acquisition_at_the_operating_point`` runs the first 16,000 symbols of the same start at
-4 samples per symbol and fails on a lock loss or a first lock after symbol 3,000.
+``test_holds_lock_from_acquisition_at_the_operating_point`` runs 16,000 symbols from the same start at 4 samples
+per symbol (a shorter signal, so other data and noise) and fails on a lock loss or a first lock after symbol
+3,000. With the former PCM/FM settings it fails, because its first lock comes at symbol 7,494.
 
 ARTM acquisition misses its target (:doc:`known_issues`), so the ARTM hold starts from a channel that finds its lock
 at once. ``python -m cwmodel.lock_sweep --hold 100000`` runs the recommended ARTM settings with the FLL frozen

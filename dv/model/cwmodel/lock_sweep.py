@@ -112,8 +112,7 @@ HOLD_RATE_ERROR_PPM = 100.0
 
 def run_hold(arguments):
     """Lock losses over a long run on the right parity and timing with no carrier offset. The FLL is frozen and
-    FREQ_ACQ lasts one symbol, so the channel goes through PHASE_ACQ and TRACK to LOCKED as soon as the lock
-    filter has filled, and every later loss comes from the hold itself."""
+    FREQ_ACQ lasts one symbol, so the channel can reach LOCKED as soon as the lock filter has filled."""
     seed, samples_per_symbol, num_symbols, ebn0_db = arguments
     signal = artm_signal(num_symbols, seed, samples_per_symbol, ebn0_db, rate_error_ppm=HOLD_RATE_ERROR_PPM,
                          carrier_phase=0.5, timing_offset=0.0)
