@@ -473,7 +473,9 @@ The first lock of SOQPSK-MIL at 4 samples per symbol came only after several att
 trace. The errors at the end are the NCO frequency against the carrier offset, in percent of the symbol rate,
 and the timing integrator against the +100 ppm of the source. The PCM/FM rows come from ``python -m
 cwmodel.acquisition --mode pcm_fm --hold 100000``, because ``make acquisition`` runs the SOQPSK modes only, and
-7.5 dB is the Eb/N0 of BER 1e-4 of the PCM/FM channel in ``make ber``. The model test
+7.5 dB is the Eb/N0 of BER 1e-4 of the PCM/FM channel in ``make ber``. Another draw of data and noise
+(``--seed 2``) gave the same result, with first locks at symbols 792 and 1,864, no lock loss and a least ``M``
+of 0.53 and 0.54 at 4 and 8 samples per symbol. The model test
 ``test_holds_lock_from_acquisition_at_the_operating_point`` runs 16,000 symbols from the same start at 4 samples
 per symbol (a shorter signal, so other data and noise) and fails on a lock loss or a first lock after symbol
 3,000. With the former PCM/FM settings it fails, because its first lock comes at symbol 7,494.
