@@ -641,8 +641,9 @@ instants is only near the quarter-turn grid and the estimate carries self-noise.
 architecture change, and it is neither in the RTL nor in the model.
 
 **PCM/FM.** A held PCM/FM lock at 7.5 dB, the Eb/N0 of BER 1e-4, keeps ``M`` near 0.63 of the decided
-correlation. With the loops open and no lock, ``M`` averages about 0.27 with peaks of 0.39 (``lock_shift`` 7,
-3,000 symbols at carrier offsets from 0 to 2 % and at 7.5, 12 and 30 dB, traced by a probe script). The former
+correlation. With the loops open and no lock, ``M`` averages about 0.27 with peaks of 0.35 with ``lock_shift`` 8
+and 0.39 with 7 (3,000 symbols at carrier offsets from 0 to 2 % and at 7.5, 12 and 30 dB, traced by a probe
+script). The former
 ``lock_on_threshold`` of 0.6 sat just under the held level, so at 7.5 dB most attempts ran out of
 ``phase_dwell`` and some frames found no lock in 6,000 symbols. We put the lock-on threshold at 0.5, about
 halfway, and keep the lock-off threshold at 0.4, above the unlocked peaks, so a false lock still falls back to
