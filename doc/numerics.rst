@@ -643,17 +643,15 @@ architecture change, and it is neither in the RTL nor in the model.
 **PCM/FM.** A held PCM/FM lock at 7.5 dB, the Eb/N0 of BER 1e-4, keeps ``M`` near 0.63 of the decided
 correlation. With the loops open and no lock, ``M`` averages about 0.27 with peaks of 0.35 with ``lock_shift`` 8
 and 0.39 with 7 (3,000 symbols at carrier offsets from 0 to 2 % and at 7.5, 12 and 30 dB, traced by a probe
-script). The former
-``lock_on_threshold`` of 0.6 sat just under the held level, so at 7.5 dB most attempts ran out of
-``phase_dwell`` and some frames found no lock in 6,000 symbols. We put the lock-on threshold at 0.5, about
+script). The former ``lock_on_threshold`` of 0.6 sat just under the held level, so at 7.5 dB most attempts ran
+out of ``phase_dwell`` and some frames found no lock in 6,000 symbols. We put the lock-on threshold at 0.5, about
 halfway, and keep the lock-off threshold at 0.4, above the unlocked peaks, so a false lock still falls back to
 FREQ_ACQ. With the lower threshold TRACK can begin while the phase integrator is still pulling in, and at the
-former tracking gain of 0.01 the phase then slipped and ``M`` fell through 0.4. The tracking phase loop
-therefore runs at 0.02 as in SOQPSK. The lock filter is lengthened to 256 symbols (``lock_shift`` 8), which
-halves the variance of ``M``. In the hold runs of :doc:`verification` the least ``M`` in LOCKED was 0.53,
-where the former settings had reached 0.44 within 30,000 symbols at 8 samples per symbol. Over the first 12
-frames of ``python -m cwmodel.ber_fixed --mode pcm_fm --acquire --ebn0 7.5``, traced by a probe script, the
-channel counted:
+former tracking gain of 0.01 the phase then slipped and ``M`` fell through 0.4. The tracking phase loop therefore
+runs at 0.02 as in SOQPSK. The lock filter is lengthened to 256 symbols (``lock_shift`` 8), which halves the
+variance of ``M``. In the hold runs of :doc:`verification` the least ``M`` in LOCKED was 0.53, where the former
+settings had reached 0.44 within 30,000 symbols at 8 samples per symbol. Over the first 12 frames of ``python -m
+cwmodel.ber_fixed --mode pcm_fm --acquire --ebn0 7.5``, traced by a probe script, the channel counted:
 
 ============================================================ =============== ============= =============
 settings                                                     frames locked   latest lock   lock losses
