@@ -200,14 +200,14 @@ Weaknesses
   start values until the first clock edge in reset, where silicon holds them by the level. With the seed 205
   channel 0 showed ``m_axis_tvalid`` high before that edge, so ``test_cw_demod[artm_flush_at_depth_48]`` uses
   the seed 215.
-* The PCM/FM hold at the Eb/N0 of BER 1e-4 (7.5 dB) rests on one start per rate with two draws of data and
-  noise. With the recommended settings both acquired and then held their lock for 100,000 symbols at 4 and at
-  8 samples per symbol (:doc:`verification`), but acquisition at 7.5 dB still takes several attempts now and then. In the run from
-  acquisition of ``make ber`` the 21 frames at 7.5 dB needed 18 reacquisitions before their first locks, the
-  latest at symbol 4,817, so frames counted from an earlier symbol than 5,000 would take in the errors of
+* The PCM/FM hold at the Eb/N0 of BER 1e-4 (7.5 dB) rests on one start per rate with two draws of data and noise.
+  With the recommended settings both acquired and then held their lock for 100,000 symbols at 4 and at 8 samples
+  per symbol (:doc:`verification`), but acquisition at 7.5 dB still takes several attempts now and then. In the
+  run from acquisition of ``make ber`` the 21 frames at 7.5 dB needed 18 reacquisitions before their first locks,
+  the latest at symbol 4,817, so frames counted from an earlier symbol than 5,000 would take in the errors of
   acquisition. The recommended tracking phase gain of 0.02, twice the former one, also changes the PCM/FM
-  readings of ``make ebn0``, which was not run again, and the PCM/FM channel run of ``make ber`` from LOCKED
-  was repeated with it on 2.0e5 bits a point only (-0.06 dB, against -0.14 dB with the former gain on 1.0e6).
+  readings of ``make ebn0``, which was not run again, and the PCM/FM channel run of ``make ber`` from LOCKED was
+  repeated with it on 2.0e5 bits a point only (-0.06 dB, against -0.14 dB with the former gain on 1.0e6).
 * The ARTM lock does not hold at 4 samples per symbol at the Eb/N0 of BER 1e-4 (10.0 dB). Started on the
   right parity and timing with the FLL frozen, the channel lost its lock 3 times in 100,000 symbols and
   flipped its parity 17 times, while at 8 samples per symbol it held with no loss and a least lock metric of
