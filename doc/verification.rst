@@ -62,7 +62,7 @@ Make targets
      - rows of the units listed in ``dv/mutants/units_ci.txt``
    * - ``make ber``
      - BER in the model, fixed point against floating point, for PCM/FM on the whole channel model, and the
-       SOQPSK channel also from acquisition
+       SOQPSK and PCM/FM channels also from acquisition
      - no
    * - ``make acquisition``
      - lock times of the bit-exact model over 200 random starts per mode
@@ -318,7 +318,7 @@ reach there. Everything else is tested at the top level.
      - the PCM/FM channel model: register fields for h = 0.55, 0.7 and 0.9 at both window lengths, every trellis
        step of the channel against ``cwmodel.fixed_pcmfm``, delay lines kept across a flush, table changes
        without a flush, a mode switch from SOQPSK, the loop delay across two mode changes, lock and bits at
-       three indexes
+       three indexes, a hold of 16,000 symbols from acquisition at 7.5 dB with no lock loss
      - 
    * - ``make ebn0`` (outside CI)
      - EBN0 readings of the bit-exact channel in tracking from 6 to 15 dB in every mode (:doc:`numerics`,
@@ -490,11 +490,14 @@ The first lock of SOQPSK-MIL at 4 samples per symbol came only after several att
 trace. The errors at the end are the NCO frequency against the carrier offset, in percent of the symbol rate,
 and the timing integrator against the +100 ppm of the source. The PCM/FM rows come from ``python -m
 cwmodel.acquisition --mode pcm_fm --hold 100000``, because ``make acquisition`` runs the SOQPSK modes only, and
-7.5 dB is the Eb/N0 of BER 1e-4 of the PCM/FM channel in ``make ber``. The model test
-``test_holds_lock_from_acquisition_at_the_operating_point`` runs the first 16,000 symbols of the same start at
-4 samples per symbol and fails on a lock loss or a first lock after symbol 3,000.
+7.5 dB is the Eb/N0 of BER 1e-4 of the PCM/FM channel in ``make ber``. Another draw of data and noise
+(``--seed 2``) gave the same result, with first locks at symbols 792 and 1,864, no lock loss and a least ``M``
+of 0.53 and 0.54 at 4 and 8 samples per symbol. The model test
+``test_holds_lock_from_acquisition_at_the_operating_point`` runs 16,000 symbols from the same start at 4 samples
+per symbol (a shorter signal, so other data and noise) and fails on a lock loss or a first lock after symbol
+3,000. With the former PCM/FM settings it fails, because its first lock comes at symbol 7,494.
 
-ARTM acquisition misses its target (see below), so the ARTM hold starts from a channel that finds its lock
+ARTM acquisition misses its target (:doc:`known_issues`), so the ARTM hold starts from a channel that finds its lock
 at once. ``python -m cwmodel.lock_sweep --hold 100000`` runs the recommended ARTM settings with the FLL frozen
 and a FREQ_ACQ of one symbol, on the right parity and timing with no carrier offset and +100 ppm, for 100,000
 symbols at 10.0 dB. That is the Eb/N0 of BER 1e-4 of the ARTM detector model (9.96 dB in ``python -m
@@ -509,7 +512,14 @@ ARTM        4               337         3 in 100,000      17            0.58, 0.
 =========== =============== =========== ================= ============= ===================
 
 The ARTM hold therefore fails at 4 samples per symbol, and at 8 its least ``M`` is only 0.01 above the
-lock-off threshold of 0.38. ARTM_FIX_TEXT
+lock-off threshold of 0.38. A probe script traced the run at 4 samples per symbol in windows of 500 symbols.
+The first lock was a poor one, with 23 bit errors in its first full window (2.3 %), and the lock-off threshold
+dropped it at symbol 1,412. Two more short locks were dropped at symbols 4,707 and 8,142, and the channel spent
+most of the time between them in PHASE_ACQ and its parity retries. The fourth lock began near symbol 12,500
+and held to the end with 10 bit errors in about 87,000 symbols. So the losses are those of locks that should
+not have been declared, and the lock-off threshold did its job. We left the ARTM thresholds alone. A lower
+lock-off threshold would have kept the poor locks and would come close to the 0.35 of the wrong parity
+(:doc:`numerics`, "ARTM lock metric"), and the least ``M`` at 8 samples per symbol leaves no room to raise it.
 
 ``make ber`` also runs the SOQPSK channel from acquisition (``--acquire``), with the recommended settings, in
 frames of 10,000 symbols of which the first 5,000 are not counted, beside the usual run that starts in
@@ -539,7 +549,8 @@ Eb/N0, and the run fails its 0.25 dB check (SOQPSK-MIL +0.14 dB, SOQPSK-TG not b
 The PCM/FM channel runs from acquisition in the same frames, on 100,000 bits a point
 (``BER_PCMFM_ACQUIRE_BITS``), and each frame is scored at the best offset within +-2 symbols as in the run
 from LOCKED. With ``make ber`` the step took 590 s on 2 processes. The lock column counts the lock losses and
-reacquisitions of all 21 frames, most of them failed attempts before the first lock.
+reacquisitions of all 21 frames. A probe script traced the frames at 7.5 dB. All 18 events there are
+reacquisitions before the first lock, no frame lost its lock, and the latest first lock came at symbol 4,817.
 
 ============ ============= ============= =========================
 Eb/N0        float BER     fixed BER     lock losses and reacq.
@@ -547,14 +558,18 @@ Eb/N0        float BER     fixed BER     lock losses and reacq.
 7.0 dB       4.1e-4        1.1e-3        35
 7.5 dB       7.7e-5        9.6e-5        18
 8.0 dB       9.6e-5        0             15
-8.5 dB       0             (float only)  
+8.5 dB       0             (float only)
 ============ ============= ============= =========================
 
 The fixed model reaches BER 1e-4 at 7.49 dB and the float detector at 7.42 dB, a loss of +0.07 dB, within
 the 0.25 dB target. With 10 errors or fewer a point the float curve is not even monotonic (8 errors at 7.5 dB,
 10 at 8.0 dB), so this figure is good to a few tenths of a dB only. We did not trace the frames at 7.0 dB,
 where the fixed BER is three times the float one.
-LOCKED_TEXT
+
+The run from LOCKED was measured again with the recommended tracking phase gain of 0.02 on a reduced count,
+``make ber BER_FLAGS="--bits 200000"`` (its PCM/FM channel step, 1,315 s on 2 processes). The fixed model
+reaches BER 1e-4 at 7.54 dB and the float detector at 7.61 dB (-0.06 dB), where the run of 1.0e6 bits a point
+with the former gain of 0.01 gave 7.48 and 7.62 dB (-0.14 dB).
 
 Cases still to be written
 -------------------------
