@@ -1,10 +1,12 @@
 // Radix-4 add-compare-select with a feedback phase kept beside every path metric. One ending state
 // enters per cycle, its predecessors are read from one bank of state records and the survivor is
 // written to the other. The branch metric returns CW_BRANCH_LATENCY cycles after the lookup, so the
-// next pass may start seven cycles after the last state entered, which makes a pass 9, 11 and 39
-// cycles long for 2, 4 and 32 states. After the last state we hand the best state, its winner, its
-// predecessor, that predecessor's previous decision and the ARTM lock distance to the branch-metric
-// unit and the survivor.
+// next pass may start seven cycles after the last state entered, which makes a pass 11 cycles long
+// for the 4 states of SOQPSK and PCM/FM and 39 for ARTM. In SOQPSK we lift every predecessor metric
+// to the class floor below the best metric of the symbol before, so the class that does not fit the
+// signal stays close enough to take over. After the last state we hand the best state, its winner,
+// its predecessor, that predecessor's previous decision and the ARTM lock distance to the
+// branch-metric unit and the survivor.
 module cw_acs
   import cw_pkg::*;
   import cw_trellis_pkg::*;
@@ -126,14 +128,13 @@ module cw_acs
       lane_valid_s7,
       lane_valid_s8;
   state_t [CW_RADIX-1:0] predecessor_s1, predecessor_s2, predecessor_s3, predecessor_s4;
-  state_t [CW_RADIX-1:0] predecessor_s5;
   logic [CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] hypothesis_s1, hypothesis_s2;
   phase_t [CW_RADIX-1:0] step_s1, step_s2;
   phase_t [CW_RADIX-1:0] phase_record;
   phase_t [CW_RADIX-1:0] phase_s2;
   phase_t [CW_RADIX-1:0]
       new_phase_s3, new_phase_s4, new_phase_s5, new_phase_s6, new_phase_s7, new_phase_s8;
-  metric_t [CW_RADIX-1:0] metric_s6;
+  metric_t [CW_RADIX-1:0] metric_s5, metric_s6;
   metric_t [CW_RADIX-1:0] candidate_s7, candidate_s8;
   logic [PAIRS-1:0] above_s8, below_s8;
   metric_t metric_s9, runner_metric_s9;
@@ -156,6 +157,11 @@ module cw_acs
   logic best_replace;
   metric_t best_metric_q;
   state_t scan_predecessor;
+
+  // Class floor
+  metric_t floor_q;
+  logic floor_enable_s5;
+  metric_t [CW_RADIX-1:0] floor_difference_s5;
 
   // Configuration taken with the first symbol of every epoch
   assign adopt = !configured_q || (bm_acs_tag.epoch != epoch_q);
@@ -279,8 +285,9 @@ module cw_acs
   // with the phase record itself.
   always_comb begin
     for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
-      phase_record[lane] = context_q[pass_s1].fresh ? '0
-          : phase_bank_q[pass_s1][predecessor_s1[lane]];
+      phase_record[lane] = context_q[pass_s1].fresh ?
+          start_phase(context_q[pass_s1].mode, predecessor_s1[lane]) :
+          phase_bank_q[pass_s1][predecessor_s1[lane]];
     end
   end
 
@@ -355,6 +362,8 @@ module cw_acs
     end
   end
 
+  // Predecessor metric read. The metric is read after the lookup to save carrying it, which is safe
+  // because the bank is written again only by the pass after next.
   always_ff @(posedge clk) begin
     if (valid_s4) begin
       pass_s5       <= pass_s4;
@@ -364,14 +373,30 @@ module cw_acs
     end
     for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
       if (valid_s4 && lane_valid_s4[lane]) begin
-        predecessor_s5[lane] <= predecessor_s4[lane];
-        new_phase_s5[lane]   <= new_phase_s4[lane];
+        new_phase_s5[lane] <= new_phase_s4[lane];
+        metric_s5[lane] <= context_q[pass_s4].fresh ? '0
+            : metric_bank_q[pass_s4][predecessor_s4[lane]];
       end
     end
   end
 
-  // Predecessor metric read. The metric is read this late to save carrying it, which is safe
-  // because the bank is written again only by the pass after next.
+  // Class floor F = lambda_best - CW_CLASS_FLOOR, taken from the best state scan once the pass has
+  // ended. A fresh trellis has every metric at 0, which is never below its floor, so it skips the
+  // compare and a stale F from the trellis before cannot touch it.
+  always_ff @(posedge clk) begin
+    if (acs_bm_decision_valid && is_soqpsk(context_q[pass_s9].mode)) begin
+      floor_q <= best_metric_q - CW_PM_WIDTH'(CW_CLASS_FLOOR);
+    end
+  end
+
+  assign floor_enable_s5 = is_soqpsk(context_q[pass_s5].mode) && !context_q[pass_s5].fresh;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
+      floor_difference_s5[lane] = metric_s5[lane] - floor_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_s5) begin
       pass_s6       <= pass_s5;
@@ -382,8 +407,8 @@ module cw_acs
     for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
       if (valid_s5 && lane_valid_s5[lane]) begin
         new_phase_s6[lane] <= new_phase_s5[lane];
-        metric_s6[lane] <= context_q[pass_s5].fresh ? '0
-            : metric_bank_q[pass_s5][predecessor_s5[lane]];
+        metric_s6[lane] <= (floor_enable_s5 && floor_difference_s5[lane][CW_PM_WIDTH-1]) ? floor_q
+            : metric_s5[lane];
       end
     end
   end
@@ -540,7 +565,9 @@ module cw_acs
       acs_bm_decision <= decision_s9;
       acs_bm_decision_hypothesis <= hypothesis(context_q[pass_s9].mode, state_s9, decision_s9);
       acs_bm_decision_predecessor <= scan_predecessor;
-      acs_bm_decision_phase <= context_q[pass_s9].fresh ? '0 : phase_bank_q[pass_s9][scan_predecessor];
+      acs_bm_decision_phase <= context_q[pass_s9].fresh ? start_phase(
+          context_q[pass_s9].mode, scan_predecessor
+      ) : phase_bank_q[pass_s9][scan_predecessor];
     end
   end
 

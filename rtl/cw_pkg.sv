@@ -85,6 +85,7 @@ package cw_pkg;
   localparam int unsigned CW_HYP_WIDTH         = 18;
   localparam int unsigned CW_BM_WIDTH          = 20;
   localparam int unsigned CW_PM_WIDTH          = 24;
+  localparam int unsigned CW_CLASS_FLOOR       = 1 << 18;
   localparam int unsigned CW_MARGIN_WIDTH      = 4;
   localparam int unsigned CW_PHASE_WIDTH       = 16;
   localparam int unsigned CW_CORR_WIDTH        = 20;

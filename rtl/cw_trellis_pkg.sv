@@ -27,9 +27,9 @@ package cw_trellis_pkg;
   // Reserved mode codes run the 2-state shape with zero branch metrics
   function automatic logic [CW_STATE_COUNT_LOG2_WIDTH-1:0] state_count_log2(cw_mode_e mode);
     case (mode)
-      CW_MODE_PCMFM: return CW_STATE_COUNT_LOG2_WIDTH'(2);
-      CW_MODE_ARTM:  return CW_STATE_COUNT_LOG2_WIDTH'(CW_STATE_WIDTH);
-      default:       return CW_STATE_COUNT_LOG2_WIDTH'(1);
+      CW_MODE_SOQPSK_MIL, CW_MODE_SOQPSK_TG, CW_MODE_PCMFM: return CW_STATE_COUNT_LOG2_WIDTH'(2);
+      CW_MODE_ARTM: return CW_STATE_COUNT_LOG2_WIDTH'(CW_STATE_WIDTH);
+      default: return CW_STATE_COUNT_LOG2_WIDTH'(1);
     endcase
   endfunction
 
@@ -52,8 +52,8 @@ package cw_trellis_pkg;
   // Full tilted phase Th of an ARTM candidate in eighths of a turn, from its predecessor's phase, the
   // feedback bit t of that predecessor and the candidate's step k' c
   function automatic logic [3:0] artm_full_phase(logic parity, logic [2:0] predecessor_phase,
-                                                  logic feedback_bit,
-                                                  logic [CW_LANE_WIDTH-1:0] lane);
+                                                 logic feedback_bit,
+                                                 logic [CW_LANE_WIDTH-1:0] lane);
     logic [3:0] step;
     step = 4'(artm_previous_index(parity) * lane);
     return {feedback_bit, predecessor_phase} + step;
@@ -61,7 +61,9 @@ package cw_trellis_pkg;
 
   // PCM/FM keeps the last two data bits (E = 2 a[n] + a[n-1]) and lane c is a[n-2]. ARTM keeps the
   // tilted phase in state bits 4:2 and the last symbol u in bits 1:0, and lane c is the symbol before.
-  // No rule reads every state bit, which is why the lint waivers below are there.
+  // SOQPSK keeps the path class k in bit 1 and the sign state s in bit 0, and both candidates come
+  // from the ending state's own class. No rule reads every state bit, which is why the lint waivers
+  // below are there.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [CW_STATE_WIDTH-1:0] predecessor(cw_mode_e mode, logic parity,
                                                             logic [CW_STATE_WIDTH-1:0] state,
@@ -71,8 +73,18 @@ package cw_trellis_pkg;
     case (mode)
       CW_MODE_PCMFM: return {3'b000, state[0], lane[0]};
       CW_MODE_ARTM:  return {phase, lane};
-      default:       return {4'b0000, state[0] ^ lane[0]};
+      default:       return {3'b000, state[1], state[0] ^ lane[0]};
     endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A fresh SOQPSK trellis starts state 2k + s at (k + s) mod 2 quarter turns, so each class holds
+  // both phase parities. Every other mode starts at phase 0.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [CW_PHASE_WIDTH-1:0] start_phase(cw_mode_e mode,
+                                                            logic [CW_STATE_WIDTH-1:0] state);
+    if (!is_soqpsk(mode)) return '0;
+    return {1'b0, state[1] ^ state[0], {(CW_PHASE_WIDTH - 2) {1'b0}}};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
