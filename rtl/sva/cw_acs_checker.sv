@@ -1,25 +1,41 @@
 // Checker for cw_acs
 module cw_acs_checker
   import cw_pkg::*;
+  import cw_trellis_pkg::*;
 #(
     parameter int unsigned PASS_LIMIT = 40,
     parameter int unsigned LATENCY_LIMIT = 42,
     parameter int unsigned GAP_WIDTH = 6
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                parity_offset,
-    input logic                                acs_surv_start_valid,
-    input logic                                surv_acs_start_ready,
-    input cw_symbol_tag_t                      acs_surv_start_tag,
-    input logic                                pass_start,
-    input logic           [     GAP_WIDTH-1:0] gap_q,
-    input logic                                valid_s9,
-    input logic                                last_s9,
-    input logic           [CW_STATE_WIDTH-1:0] state_s9,
-    input logic           [   CW_PM_WIDTH-1:0] metric_s9,
-    input logic                                acs_surv_best_valid,
-    input logic                                acs_bm_decision_valid
+    input logic                                                    clk,
+    input logic                                                    rst_n,
+    input logic                                                    parity_offset,
+    input logic                                                    acs_surv_start_valid,
+    input logic                                                    surv_acs_start_ready,
+    input cw_symbol_tag_t                                          acs_surv_start_tag,
+    input logic                                                    pass_start,
+    input logic           [     GAP_WIDTH-1:0]                     gap_q,
+    input logic                                                    valid_s1,
+    input cw_mode_e                                                mode_s1,
+    input logic           [      CW_RADIX-1:0]                     lane_valid_s1,
+    // The sign state bit is not compared
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic           [CW_STATE_WIDTH-1:0]                     state_s1,
+    input logic           [      CW_RADIX-1:0][CW_STATE_WIDTH-1:0] predecessor_s1,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                                    valid_s6,
+    input cw_mode_e                                                mode_s6,
+    input logic                                                    fresh_s6,
+    input logic           [      CW_RADIX-1:0]                     lane_valid_s6,
+    input logic           [      CW_RADIX-1:0][   CW_PM_WIDTH-1:0] metric_s6,
+    input logic           [   CW_PM_WIDTH-1:0]                     floor_q,
+    input cw_mode_e                                                mode_s9,
+    input logic                                                    valid_s9,
+    input logic                                                    last_s9,
+    input logic           [CW_STATE_WIDTH-1:0]                     state_s9,
+    input logic           [   CW_PM_WIDTH-1:0]                     metric_s9,
+    input logic                                                    acs_surv_best_valid,
+    input logic                                                    acs_bm_decision_valid
 );
 
   logic armed;
@@ -34,6 +50,7 @@ module cw_acs_checker
   assign checks_on = rst_n & armed;
 
   localparam int unsigned SPREAD_LIMIT = 1 << 21;
+  localparam int unsigned SOQPSK_SPREAD_LIMIT = CW_CLASS_FLOOR + (1 << 18);
   localparam int unsigned TIME_WIDTH = 16;
 
   // Parity offset of the epoch, and the ARTM flip bit, which can change only on a symbol with the flush
@@ -58,10 +75,15 @@ module cw_acs_checker
   // Largest spread seen since reset, for the tests to report
   logic        [  CW_PM_WIDTH:0] spread_max_q;
 
+  // SOQPSK class and floor
+  logic                          class_kept;
+  logic                          floor_held;
+  logic        [CW_PM_WIDTH-1:0] floor_difference;
+
   // Start to best-state time of the two passes that can be in flight, and the pass length
   logic        [  GAP_WIDTH-1:0] busy_q;
   logic        [ TIME_WIDTH-1:0] now_q;
-  logic        [ TIME_WIDTH-1:0] start_time_q   [2];
+  logic        [ TIME_WIDTH-1:0] start_time_q     [2];
   logic                          start_write_q;
   logic                          start_read_q;
 
@@ -138,6 +160,28 @@ module cw_acs_checker
     end
   end
 
+  // SOQPSK candidates of an ending state come from its own class
+  always_comb begin
+    class_kept = 1'b1;
+    for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
+      if (lane_valid_s1[lane]) begin
+        class_kept &= predecessor_s1[lane][CW_STATE_WIDTH-1:1] == state_s1[CW_STATE_WIDTH-1:1];
+      end
+    end
+  end
+
+  // No predecessor metric enters the add below the class floor
+  always_comb begin
+    floor_held = 1'b1;
+    floor_difference = '0;
+    for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
+      if (lane_valid_s6[lane]) begin
+        floor_difference = metric_s6[lane] - floor_q;
+        floor_held &= !floor_difference[CW_PM_WIDTH-1];
+      end
+    end
+  end
+
   // Handshake
   StartHeld :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -155,6 +199,22 @@ module cw_acs_checker
   MetricSpread :
   assert property (@(posedge clk) disable iff (!checks_on)
     valid_s9 && last_s9 |-> spread < (CW_PM_WIDTH + 1)'(SPREAD_LIMIT));
+
+  SoqpskClassKept :
+  assert property (@(posedge clk) disable iff (!checks_on) valid_s1 && is_soqpsk(
+      mode_s1
+  ) |-> class_kept);
+
+  SoqpskFloorHeld :
+  assert property (@(posedge clk) disable iff (!checks_on) valid_s6 && is_soqpsk(
+      mode_s6
+  ) && !fresh_s6 |-> floor_held);
+
+  // Both classes stay within the floor plus two branch metrics of the best path
+  SoqpskMetricSpread :
+  assert property (@(posedge clk) disable iff (!checks_on) valid_s9 && last_s9 && is_soqpsk(
+      mode_s9
+  ) |-> spread < (CW_PM_WIDTH + 1)'(SOQPSK_SPREAD_LIMIT));
 
   // Pass length and latency
   PassWithinLimit :
@@ -181,6 +241,18 @@ bind cw_acs cw_acs_checker #(
     .acs_surv_start_tag   (acs_surv_start_tag),
     .pass_start           (pass_start),
     .gap_q                (gap_q),
+    .valid_s1             (valid_s1),
+    .mode_s1              (context_q[pass_s1].mode),
+    .lane_valid_s1        (lane_valid_s1),
+    .state_s1             (state_s1),
+    .predecessor_s1       (predecessor_s1),
+    .valid_s6             (valid_s6),
+    .mode_s6              (context_q[pass_s6].mode),
+    .fresh_s6             (context_q[pass_s6].fresh),
+    .lane_valid_s6        (lane_valid_s6),
+    .metric_s6            (metric_s6),
+    .floor_q              (floor_q),
+    .mode_s9              (context_q[pass_s9].mode),
     .valid_s9             (valid_s9),
     .last_s9              (last_s9),
     .state_s9             (state_s9),
