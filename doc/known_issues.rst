@@ -121,11 +121,13 @@ Weaknesses
   sample, read with a monitor of the meter that is not part of the testbench. The tests that guard it check
   the throughput only (``[pcmfm_throughput]``, ``[tg_real_time_source]``), so a change that eats most of the
   margin without a hold would go unnoticed.
-* The RTL still runs the two-state SOQPSK trellis, whose fresh start can keep the wrong path class and then
-  follow the data one symbol late for its whole length. The model keeps both classes as four states
-  (:doc:`numerics`, "One symbol late"), so until ``cw_acs`` and ``cw_trellis_pkg`` follow, the SOQPSK
-  top-level tests that compare the RTL with the model fail. The floating-point detector keeps one class and
-  can still start one symbol late on a clean signal with the loops open.
+* The floating-point detector keeps one path class (:doc:`numerics`, "One symbol late") and can still start
+  one symbol late on a clean signal with the loops open.
+* The first bit of a fresh SOQPSK trellis can be wrong on a clean signal. When the transmitter starts in sign
+  state 0 at phase 0, alpha 0 from state 0 and alpha -1 from state 1 (a quarter turn) score exactly alike on
+  the first symbol, and the tie keeps candidate 0, so a first bit 0 comes out as 1. The model does the same.
+  The detector bench (``soqpsk_mil_noise_free``) accepts this one error on the first bit of each trellis and
+  no other.
 * The lock metric ``M`` is biased by the trellis, which picks the path with the largest real part. With no
   lock at all it averages 0.40 of the decided correlation for SOQPSK-MIL and 0.44 for SOQPSK-TG at 12 dB, with
   peaks of 0.47 and 0.51, against about 0.69 for a held lock at the Eb/N0 of BER 1e-4. The SOQPSK-TG

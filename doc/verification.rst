@@ -112,7 +112,7 @@ reach there. Everything else is tested at the top level.
      - branch-metric unit alone with the testbench as ACS: every branch metric and loop input against ``fixed_artm`` and ``fixed_pcmfm`` over noisy and random records, both ARTM parities, a flush inside a trellis, an energy gain change without a flush, PCM/FM h = 0.7 and random tables, delay lines kept across an SOQPSK epoch, SOQPSK on random quarter turns
      - cycles per ARTM and PCM/FM record
    * - ``dv/tb/detector/test_detector.py``
-     - branch metrics, ACS and traceback against an independent Viterbi, noise-free SOQPSK-MIL, depth epochs and flushes, reliabilities, loop inputs, back-pressure, 16-bit count wrap, survivor layouts for 2, 4 and 32 states
+     - branch metrics, ACS and traceback against an independent Viterbi (four SOQPSK states with the class floor), noise-free SOQPSK-MIL with the first-bit tie of a fresh trellis, depth epochs and flushes, reliabilities, loop inputs, back-pressure, 16-bit count wrap, survivor layouts for 2, 4 and 32 states
      - cycles per symbol
    * - ``dv/tb/detector/test_acs.py``
      - ACS, survivor memory, bit output and output FIFO in PCM/FM and ARTM against the bit-exact models, with the testbench as branch-metric unit: every lookup, decision, margin, best state, predecessor and previous decision, traced symbol and output bit, flushes, depth and index epochs, an ARTM parity flip, back-pressure
