@@ -14,6 +14,11 @@ Failing tests
   with seeds 203 to 205 reacquire twice and never lock. The RTL follows the model on every bit of all four, so
   the cause is the frequency acquisition described under "Missed targets" below. The seeds were kept. The
   check that no start locks on a false trellis passes.
+* ``test_cw_demod[tg_lock_from_random_start]``. With the four-state SOQPSK trellis the third start (seed 204,
+  +2 %, -100 ppm) reacquires three times and does not lock within its 3,200-symbol frame. The RTL follows the
+  model on every bit, and the model does the same. The other two starts lock at symbols 729 and 751, and the
+  two-state trellis locked all three. The start is one of the SOQPSK-TG misses of ``make acquisition`` under
+  "Missed targets". The seeds were kept.
 * ``dv/model/tests/test_fixed_channel_artm.py::test_parity_retry_flips_once_then_locks``. The retry runs once
   as it should and the channel locks on the new parity at symbol 773, but with a BER of 0.04 after lock (2 to
   8 bit errors in every 100 symbols), where the former lock metric locked at symbol 641 with 2 errors in 500

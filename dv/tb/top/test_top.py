@@ -68,6 +68,8 @@ EXPECTED_FAILURES = {
     "artm_lock_from_random_start": "with the ARTM lock metric on the ACS distance the model locks only one of the "
                                    "four starts (seed 206) within the 3,200-symbol frame, because the FLL does "
                                    "not settle on ARTM data",
+    "tg_lock_from_random_start": "with the four-state SOQPSK trellis the model does not lock the start with seed "
+                                 "204 (+2 %, -100 ppm) within its frame, and the RTL follows the model",
 }
 
 
