@@ -380,9 +380,9 @@ module cw_acs
     end
   end
 
-  // Class floor F = lambda_best - CW_CLASS_FLOOR, taken from the best state scan once the pass has
-  // ended. A fresh trellis has every metric at 0, which is never below its floor, so it skips the
-  // compare and a stale F from the trellis before cannot touch it.
+  // F = lambda_best - CW_CLASS_FLOOR is loaded the cycle after the scan, two cycles before the next
+  // pass can reach s5. A fresh trellis reads every metric as 0, which is never below its own floor,
+  // so it skips the compare rather than use the stale F of the trellis before.
   always_ff @(posedge clk) begin
     if (acs_bm_decision_valid && is_soqpsk(context_q[pass_s9].mode)) begin
       floor_q <= best_metric_q - CW_PM_WIDTH'(CW_CLASS_FLOOR);
