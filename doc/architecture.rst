@@ -47,7 +47,8 @@ module               job
 ``cw_branch_metric`` hypothesis slots and lookup, with its preparation per mode (``_artm``, ``_pcmfm``), four
                      shared multipliers (``_multiply``), four lane rotators (``_lane``) and the loop inputs
                      (``_decision``)
-``cw_acs``           radix-4 add-compare-select, path metrics and feedback phases, best state
+``cw_acs``           radix-4 add-compare-select, path metrics and feedback phases, best state, the
+                     SOQPSK class floor
 ``cw_survivor``      survivor RAM (``cw_sram_1p``, 64 x 256), block and final traceback, a flushed trellis
                      traced out while the new one runs
 ``cw_sync_loops``    phase and timing PI loops, one event per symbol
