@@ -118,7 +118,7 @@ reach there. Everything else is tested at the top level.
      - ACS, survivor memory, bit output and output FIFO in PCM/FM and ARTM against the bit-exact models, with the testbench as branch-metric unit: every lookup, decision, margin, best state, predecessor and previous decision, traced symbol and output bit, flushes, depth and index epochs, an ARTM parity flip, back-pressure
      - cycles per pass (11 for PCM/FM, 39 for ARTM against 40), metric spread against the window, FIFO peak of an ARTM final traceback at line rate
    * - ``dv/tb/loops/test_loops.py``
-     - every loop event, sequencer transition, counter pulse, locked flag, active parity offset and Eb/N0 report against an independent implementation, ARTM parity retries (one seed with ARTM only), resets in traffic
+     - every loop event, sequencer transition, counter pulse, locked flag, active parity offset and Eb/N0 report against an independent implementation, ARTM parity retries (one seed with ARTM only), resets in traffic, losses on the timing limit alone in TRACK and in LOCKED (counted, at least one in LOCKED per seed) and the timing integrator cleared with them
      - 
    * - ``dv/tb/output/test_output.py``
      - bit order, drops, discontinuity, counter clear during drops, saturation, channel reset with a stalled sink, no clock edges while idle
@@ -342,7 +342,9 @@ The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults over every 
 unit, 15 in control logic and 15 in the datapath, drawn once by ``scripts/draw_mutants.sh``. Every row is
 killed by the test it names. The table was drawn before any run and first committed after the first run, and
 in that run five rows were pointed at a narrower existing test case, one row (m024, which did not build) left
-the table and m031 was drawn in its place, and m025 followed its line when the file grew.
+the table and m031 was drawn in its place, and m025 followed its line when the file grew. Rows m038 to m040 were
+written by hand for the timing rules of the sequencer (the clear of ``I_timing`` on a loss of lock, the timing
+limit in LOCKED and the compare with the negated limit), and ``test_loops[31]`` kills each of them.
 
 Acquisition in the model
 ------------------------
@@ -472,21 +474,25 @@ SOQPSK-MIL starts with 0.45 and 194 with 0.4.
 
 ``make acquisition ACQUISITION_FLAGS="--hold 100000"`` runs one start per mode and rate (1.3 % offset,
 +100 ppm) for 100,000 symbols at the Eb/N0 of BER 1e-4 (9.0 dB for SOQPSK-MIL and 9.4 dB for SOQPSK-TG) and
-reports the first lock, the lock losses, the lock metric in LOCKED and the loop errors at the end.
+reports the first lock, the lock losses, the lock metric in LOCKED, the loop errors at the end and the largest
+``|I_timing|`` in LOCKED.
 
-=========== =============== ========= =========== =============== =================== ==================
-mode        samples/symbol  Eb/N0     first lock  lock losses     M in LOCKED, mean   frequency and rate
-                                                                  and least           error at the end
-=========== =============== ========= =========== =============== =================== ==================
-SOQPSK-MIL  4               9.0 dB    4,089       0 in 100,000    0.69, 0.50          +0.004 %, +78 ppm
-SOQPSK-MIL  8               9.0 dB    729         0 in 100,000    0.69, 0.44          +0.003 %, +80 ppm
-SOQPSK-TG   4               9.4 dB    1,101       0 in 100,000    0.69, 0.63          -0.002 %, -3 ppm
-SOQPSK-TG   8               9.4 dB    729         0 in 100,000    0.69, 0.63          -0.002 %, -5 ppm
-=========== =============== ========= =========== =============== =================== ==================
+=========== =============== ========= =========== =============== =================== ================== ==============
+mode        samples/symbol  Eb/N0     first lock  lock losses     M in LOCKED, mean   frequency and rate largest
+                                                                  and least           error at the end   ``|I_timing|``
+=========== =============== ========= =========== =============== =================== ================== ==============
+SOQPSK-MIL  4               9.0 dB    4,089       0 in 100,000    0.69, 0.50          +0.004 %, +78 ppm  261 ppm
+SOQPSK-MIL  8               9.0 dB    729         0 in 100,000    0.69, 0.44          +0.003 %, +80 ppm  251 ppm
+SOQPSK-TG   4               9.4 dB    6,864       0 in 100,000    0.69, 0.64          -0.002 %, -3 ppm   222 ppm
+SOQPSK-TG   8               9.4 dB    729         0 in 100,000    0.69, 0.63          -0.002 %, -5 ppm   221 ppm
+=========== =============== ========= =========== =============== =================== ================== ==============
 
-The first lock of SOQPSK-MIL at 4 samples per symbol came only after several attempts, which we did not
-trace. The errors at the end are the NCO frequency against the carrier offset, in percent of the symbol rate,
-and the timing integrator against the +100 ppm of the source.
+The figures are the same with ``timing_limit`` at 0 and at its recommended 300 ppm. The first lock of
+SOQPSK-MIL at 4 samples per symbol came only after several attempts, which we did not trace. Neither did we
+trace the first lock of SOQPSK-TG at 4 samples per symbol, which came at symbol 1,101 before ``I_timing`` was
+cleared on a reacquisition and a loss of lock. The errors at the end are the NCO frequency against the carrier
+offset, in percent of the symbol rate, and the timing integrator against the +100 ppm of the source. The
+largest ``|I_timing|`` is in ppm of ``counter_step``.
 
 ``make ber`` also runs the SOQPSK channel from acquisition (``--acquire``), with the recommended settings, in
 frames of 10,000 symbols of which the first 5,000 are not counted, beside the usual run that starts in

@@ -113,6 +113,7 @@ class LoopModel:
         self.aid_terms = 0
         self.aid_blocked_locks = 0
         self.limit_losses = 0
+        self.limit_losses_locked = 0
         self.timing_clears = 0
         self.reset()
 
@@ -208,6 +209,7 @@ class LoopModel:
                 next_state = FREQ_ACQ
                 pulse = "lock_loss"
                 self.limit_losses += int(metric >= cfg["lock_off"])
+                self.limit_losses_locked += int(metric >= cfg["lock_off"] and state == LOCKED)
             elif state == TRACK and dwell_done:
                 next_state = LOCKED
 
@@ -327,12 +329,14 @@ class SymbolSource:
         self.rng = rng
         self.locked = False
         self.left = 0
+        self.timing_bias = 0
 
     def errors(self, config):
         rng = self.rng
         if self.left == 0:
             self.locked = rng.random() < 0.6
             self.left = rng.randint(10, 90)
+            self.timing_bias = rng.choice([0, rng.randint(-(1 << 15), 1 << 15)])
         self.left -= 1
         if rng.random() < 0.03:
             return [rng.choice([CORR_MIN, CORR_MAX, 0, -1]) for _ in range(3)] + [
@@ -355,7 +359,10 @@ class SymbolSource:
             corr_i = rng.randint(-(1 << 17), 1 << 17)
             corr_q = rng.randint(-(1 << 17), 1 << 17)
             distance = rng.randint(0, 1 << 17)
-        timing_error = rng.randint(-(1 << 16), 1 << 16) if rng.random() < 0.9 else rng.randint(CORR_MIN, CORR_MAX)
+        # A biased timing error winds the integrator up while the lock holds, so the timing limit also ends
+        # locks in LOCKED
+        timing_error = (self.timing_bias + rng.randint(-(1 << 16), 1 << 16) if rng.random() < 0.9
+                        else rng.randint(CORR_MIN, CORR_MAX))
         if rng.random() < 0.01:
             distance = rng.randint(1 << 19, DISTANCE_MAX)
         return [corr_i, corr_q, timing_error, distance]
@@ -561,13 +568,19 @@ async def loops_random(dut):
             drive_symbol(dut, rng, False)
             await cycle()
 
-        # Epoch change on this symbol
+        # Epoch change on this symbol. Now and then a held lock gets an epoch that keeps the mode and rate and
+        # puts the timing limit below its integrator, so the limit also ends locks in LOCKED.
         until_epoch -= 1
-        if until_epoch == 0:
+        limit_in_lock = model.state == LOCKED and abs(model.timing_integral) > 1 and rng.random() < 0.03
+        if until_epoch == 0 or limit_in_lock:
             until_epoch = rng.randint(30, 200)
+            previous = config
             config = random_config(rng, config, freq_aid)
             if artm_only:
                 config["mode"] = MODE_ARTM
+            if limit_in_lock:
+                config.update({name: previous[name] for name in RESTART_FIELDS})
+                config["timing_limit"] = abs(model.timing_integral) // 2
             drive_config(dut, config)
             epoch ^= 1
             dut.cfg_filler.value = rng.getrandbits(32)
@@ -611,8 +624,8 @@ async def loops_random(dut):
     if artm_only:
         assert board.totals["parity_flips"] > 0 and model.retry_fallbacks > 0 and model.retry_locks > 0
     dut._log.info("%d aid terms, %d lock-ons held back by the aid", model.aid_terms, model.aid_blocked_locks)
-    dut._log.info("%d losses on the timing limit alone, %d timing integrators cleared", model.limit_losses,
-                  model.timing_clears)
-    assert model.limit_losses > 0 and model.timing_clears > 0
+    dut._log.info("%d losses on the timing limit alone (%d in LOCKED), %d timing integrators cleared",
+                  model.limit_losses, model.limit_losses_locked, model.timing_clears)
+    assert model.limit_losses_locked > 0 and model.timing_clears > 0
     if freq_aid:
         assert model.aid_terms > 0 and model.aid_blocked_locks > 0
