@@ -428,8 +428,9 @@ The timing limit is exceeded at symbol ``n`` when ``timing_limit`` is not 0 and 
 clear). Its magnitude is taken exactly, so -2^31 counts as 2^31 and exceeds every limit, and it is compared
 unsigned with the 31-bit ``timing_limit``. A limit of 0 (the reset value) turns the rule off, like a zero gain.
 Only TRACK and LOCKED check the limit. With the recommended ``timing_ki_acq`` of 0, ``I_timing`` does not move
-in FREQ_ACQ and PHASE_ACQ, and after the clear above it is 0 there, so a check in PHASE_ACQ could only fire on
-a value kept through a restart, and the first TRACK symbol catches that one anyway.
+in FREQ_ACQ and PHASE_ACQ, and after the clear above it is 0 there. In the 400 starts of the probe in
+"Acquisition pull-in" no PHASE_ACQ symbol had a nonzero ``I_timing``. A check in PHASE_ACQ could therefore only
+fire on a value kept through a restart, and TRACK catches that one at its first symbol anyway.
 
 A flushing epoch that changes ``mode``, ``counter_step`` or ``counter_reciprocal`` restarts the sequencer
 before the first symbol of the epoch: that symbol runs in FREQ_ACQ with ``t = 0``, the lock filters,
@@ -438,7 +439,7 @@ counts in no counter and adds no flush beyond the epoch's own. We keep ``I_timin
 a change that software made, not a failed lock, so the integrator still holds the rate error of the source
 (a change of mode at the same rate does not move it). If the kept value is beyond ``timing_limit``, for
 instance after a change of ``counter_step`` that scales the same ``I_timing`` to a larger fraction of the
-step, the first TRACK symbol is a loss of lock and clears it.
+step, TRACK ends in a loss of lock at its first symbol and the loss clears it.
 
 ``st(n)`` is the state before symbol ``n`` is counted. The state change made at symbol ``n`` is an event of
 symbol ``n + L`` for the sample-rate units (FLL run or freeze, AGC subsampling), and takes effect in the loops

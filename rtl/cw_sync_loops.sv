@@ -215,7 +215,7 @@ module cw_sync_loops
     end
   end
 
-  // Symbol in flight. One symbol is handled at a time, 9 cycles from pop to pop, which keeps up
+  // Symbol in flight. One symbol is handled at a time, 12 cycles from pop to pop, which keeps up
   // with the 18-cycle shortest symbol. The queue only absorbs symbols that arrive in a burst.
   always_ff @(posedge clk) begin
     if (queue_pop) begin
