@@ -82,6 +82,11 @@ module cw_channel
   logic [CW_COEF_DATA_WIDTH-1:0] coef_mf_read_data;
   logic mf_ctrl_load_busy;
 
+  // Frequency discriminator
+  logic loops_disc_request;
+  logic [CW_SYMBOL_WIDTH-1:0] loops_disc_count;
+  logic signed [CW_NCO_WIDTH-1:0] disc_loops_step;
+
   // Detector
   logic bm_acs_valid;
   logic bm_acs_slot;
@@ -291,6 +296,17 @@ module cw_channel
       .mf_ctrl_load_busy    (mf_ctrl_load_busy)
   );
 
+  cw_freq_disc u_freq_disc (
+      .clk                  (core_clk),
+      .rst_n                (core_rst_n),
+      .ctrl_chan_pending_cfg(ctrl_chan_pending_cfg),
+      .interp_mf_valid      (interp_mf_valid),
+      .interp_mf_interpolant(interp_mf_interpolant),
+      .loops_disc_request   (loops_disc_request),
+      .loops_disc_count     (loops_disc_count),
+      .disc_loops_step      (disc_loops_step)
+  );
+
   // Always on, outside the core reset
   cw_coef_ram u_coef_ram (
       .clk                 (clk),
@@ -410,6 +426,9 @@ module cw_channel
       .seq_loops_phase_clear (seq_loops_phase_clear),
       .seq_loops_flush       (seq_loops_flush),
       .seq_loops_parity_flip (seq_loops_parity_flip),
+      .loops_disc_request    (loops_disc_request),
+      .loops_disc_count      (loops_disc_count),
+      .disc_loops_step       (disc_loops_step),
       .loops_ingress_valid   (loops_ingress_valid),
       .loops_ingress_event   (loops_ingress_event)
   );

@@ -12,6 +12,8 @@ rtl/cw_freq_acq.sv
 rtl/cw_interp.sv
 rtl/cw_coef_ram.sv
 rtl/cw_mf_bank.sv
+rtl/cw_cordic_vectoring.sv
+rtl/cw_freq_disc.sv
 rtl/cw_branch_metric_sine.sv
 rtl/cw_branch_metric_multiply.sv
 rtl/cw_branch_metric_lane.sv

@@ -7,6 +7,7 @@ rtl/sva/cw_freq_acq_checker.sv
 rtl/sva/cw_interp_checker.sv
 rtl/sva/cw_coef_ram_checker.sv
 rtl/sva/cw_mf_bank_checker.sv
+rtl/sva/cw_freq_disc_checker.sv
 rtl/sva/cw_branch_metric_checker.sv
 rtl/sva/cw_acs_checker.sv
 rtl/sva/cw_survivor_checker.sv

@@ -2,8 +2,9 @@
 //
 // Each sample is derotated by the NCO phase, and the phase then advances by the FLL register plus the
 // phase-loop integrator, and by the phase step of an event riding on the sample. The FLL works on the
-// derotated samples and queues each new register value tagged with the index four samples on, where the
-// NCO picks it up. That keeps the loop delay exact in samples whatever the gaps between them.
+// derotated samples and queues each update tagged with the index four samples on, where the register takes
+// it. That keeps the loop delay exact in samples whatever the gaps between them. A discriminator step riding
+// on an event is added to the register after the update of its own sample.
 module cw_freq_acq
   import cw_pkg::*;
 #(
@@ -12,7 +13,7 @@ module cw_freq_acq
     input logic clk,
     input logic rst_n,
 
-    // Only nco_frequency_init and fll_shift are used here
+    // Only nco_frequency_init, fll_shift and the discriminator enable are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input cw_chan_cfg_t ctrl_chan_pending_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -53,8 +54,8 @@ module cw_freq_acq
   } sample_meta_t;
 
   typedef struct packed {
-    logic signed [CW_NCO_WIDTH-1:0] frequency;
-    logic [CW_INDEX_WIDTH-1:0]      effective_index;
+    logic signed [FLL_STEP_WIDTH-1:0] step;
+    logic [CW_INDEX_WIDTH-1:0]        effective_index;
   } fll_entry_t;
 
   function automatic logic [FLL_POINTER_WIDTH-1:0] next_fll_pointer(
@@ -72,6 +73,16 @@ module cw_freq_acq
     return CW_NCO_WIDTH'(value);
   endfunction
 
+  function automatic logic signed [CW_NCO_WIDTH-1:0] saturate_sum(
+      logic signed [FREQUENCY_SUM_WIDTH-1:0] value);
+    if (value > FREQUENCY_SUM_WIDTH'(FREQUENCY_MAX)) begin
+      return FREQUENCY_MAX;
+    end else if (value < FREQUENCY_SUM_WIDTH'(FREQUENCY_MIN)) begin
+      return FREQUENCY_MIN;
+    end
+    return CW_NCO_WIDTH'(value);
+  endfunction
+
   // Input stage
   sample_meta_t                               meta_q;
   logic                                       seen_q;
@@ -79,10 +90,15 @@ module cw_freq_acq
   logic             [CW_GAIN_SHIFT_WIDTH-1:0] fll_shift;
   logic                                       fll_enable_q;
   logic                                       fll_run;
+  logic                                       disc_on_q;
+  logic                                       disc_on;
   cw_sample_event_t                           feedback;
 
   // NCO
   logic signed      [       CW_NCO_WIDTH-1:0] fll_frequency_q;
+  logic signed      [       CW_NCO_WIDTH-1:0] fll_candidate_q;
+  logic signed      [       CW_NCO_WIDTH-1:0] fll_stepped_after_pop;
+  logic signed      [       CW_NCO_WIDTH-1:0] fll_stepped;
   logic signed      [       CW_NCO_WIDTH-1:0] phase_integral_q;
   logic signed      [       CW_NCO_WIDTH-1:0] phase_kick_q;
   logic             [       CW_NCO_WIDTH-1:0] phase_q;
@@ -111,6 +127,7 @@ module cw_freq_acq
 
   // FLL
   logic                                       fll_run_s1;
+  logic                                       disc_on_s1;
   logic             [CW_GAIN_SHIFT_WIDTH-1:0] fll_shift_s1;
   logic                                       fll_valid_f1;
   logic                                       fll_valid_f2;
@@ -123,8 +140,6 @@ module cw_freq_acq
   logic signed      [        CROSS_WIDTH-1:0] cross_second_f1;
   logic signed      [        ERROR_WIDTH-1:0] error_f2;
   logic signed      [     FLL_STEP_WIDTH-1:0] step_f3;
-  logic signed      [       CW_NCO_WIDTH-1:0] fll_latest_q;
-  logic signed      [       CW_NCO_WIDTH-1:0] fll_updated;
 
   // FLL queue
   fll_entry_t                                 fll_entry_q            [FLL_QUEUE_DEPTH];
@@ -140,10 +155,30 @@ module cw_freq_acq
   assign feedback = agc_freq_record.feedback;
   assign fll_shift = (!seen_q || feedback.epoch_switch) ? ctrl_chan_pending_cfg.fll_shift : fll_shift_active_q;
   assign fll_run = feedback.correction_valid ? feedback.correction.fll_enable : fll_enable_q;
+  assign disc_on = (!seen_q || feedback.epoch_switch) ?
+      (((ctrl_chan_pending_cfg.mode == CW_MODE_SOQPSK_MIL) ||
+        (ctrl_chan_pending_cfg.mode == CW_MODE_SOQPSK_TG)) && ctrl_chan_pending_cfg.freq_disc_enable) :
+      disc_on_q;
 
   assign fll_head = fll_entry_q[fll_read_pointer_q];
   assign fll_due = (fll_count_q != '0) && (fll_head.effective_index == agc_freq_record.index);
   assign fll_pop = agc_freq_valid & fll_due;
+
+  // FLL register. The sum with the queue head is ready before the sample that takes it, because an update
+  // is queued at least two samples ahead of its index, so the sample itself adds only the event's step.
+  assign fll_stepped_after_pop = saturate_sum(
+      FREQUENCY_SUM_WIDTH'(fll_candidate_q) + FREQUENCY_SUM_WIDTH'(feedback.correction.fll_step)
+  );
+  assign fll_stepped = saturate_sum(
+      FREQUENCY_SUM_WIDTH'(fll_frequency_q) + FREQUENCY_SUM_WIDTH'(feedback.correction.fll_step)
+  );
+
+  always_ff @(posedge clk) begin
+    if (fll_count_q != '0) begin
+      fll_candidate_q <=
+          saturate_frequency(FLL_SUM_WIDTH'(fll_frequency_q) + FLL_SUM_WIDTH'(fll_head.step));
+    end
+  end
 
   // The FLL register loads the initial frequency until the first sample, which counts as an epoch start
   always_ff @(posedge clk or negedge rst_n) begin
@@ -151,6 +186,7 @@ module cw_freq_acq
       seen_q             <= 1'b0;
       fll_shift_active_q <= '0;
       fll_enable_q       <= 1'b1;
+      disc_on_q          <= 1'b0;
       fll_frequency_q    <= '0;
       phase_integral_q   <= '0;
       phase_kick_q       <= '0;
@@ -159,6 +195,7 @@ module cw_freq_acq
         seen_q             <= 1'b1;
         fll_shift_active_q <= fll_shift;
         fll_enable_q       <= fll_run;
+        disc_on_q          <= disc_on;
         if (feedback.correction_valid) begin
           phase_integral_q <= feedback.correction.nco_frequency;
           phase_kick_q     <= feedback.correction.nco_phase_step;
@@ -168,8 +205,10 @@ module cw_freq_acq
       end
       if (!seen_q) begin
         fll_frequency_q <= ctrl_chan_pending_cfg.nco_frequency_init;
+      end else if (agc_freq_valid && feedback.correction_valid) begin
+        fll_frequency_q <= fll_due ? fll_stepped_after_pop : fll_stepped;
       end else if (fll_pop) begin
-        fll_frequency_q <= fll_head.frequency;
+        fll_frequency_q <= fll_candidate_q;
       end
     end
   end
@@ -226,6 +265,7 @@ module cw_freq_acq
       input_s1[1]      <= agc_freq_record.sample.q;
       phase_address_s1 <= phase_q[CW_NCO_WIDTH-1-:PHASE_ADDRESS_WIDTH];
       fll_run_s1       <= fll_run;
+      disc_on_s1       <= disc_on;
       fll_shift_s1     <= fll_shift;
     end
   end
@@ -302,7 +342,8 @@ module cw_freq_acq
 
   // Cross-product discriminator. The side registers of stage 1 still hold this sample, because the
   // derotator latency equals the minimum sample spacing. The previous sample is kept while the FLL is frozen.
-  assign fll_start = valid_s[5] & fll_run_s1;
+  // An epoch that runs the frequency discriminator has no cross-product update.
+  assign fll_start = valid_s[5] & fll_run_s1 & !disc_on_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,20 +378,8 @@ module cw_freq_acq
     end
   end
 
-  assign fll_updated = saturate_frequency(FLL_SUM_WIDTH'(fll_latest_q) + FLL_SUM_WIDTH'(step_f3));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fll_latest_q <= '0;
-    end else if (!seen_q) begin
-      fll_latest_q <= ctrl_chan_pending_cfg.nco_frequency_init;
-    end else if (fll_valid_f3) begin
-      fll_latest_q <= fll_updated;
-    end
-  end
-
   // FLL queue
-  assign fll_push_entry.frequency = fll_updated;
+  assign fll_push_entry.step = step_f3;
   assign fll_push_entry.effective_index = fll_effective_index_f1;
 
   always_ff @(posedge clk or negedge rst_n) begin

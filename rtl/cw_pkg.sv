@@ -170,6 +170,7 @@ package cw_pkg;
     logic signed [CW_NCO_WIDTH-1:0]  nco_phase_step;
     logic signed [CW_COUNTER_WIDTH-1:0] counter_step;
     logic signed [CW_COUNTER_WIDTH-1:0] counter_kick;
+    logic signed [CW_NCO_WIDTH-1:0]  fll_step;
     logic                            fll_enable;
     logic                            agc_subsample;
     logic                            flush;

@@ -28,6 +28,10 @@ module cw_sync_loops
     input  logic           seq_loops_flush,
     input  logic           seq_loops_parity_flip,
 
+    output logic                              loops_disc_request,
+    output logic        [CW_SYMBOL_WIDTH-1:0] loops_disc_count,
+    input  logic signed [   CW_NCO_WIDTH-1:0] disc_loops_step,
+
     output logic                loops_ingress_valid,
     output cw_loop_correction_t loops_ingress_event
 );
@@ -106,6 +110,9 @@ module cw_sync_loops
   logic epoch_switch;
   gain_set_t pending_gains;
   gain_set_t gains_q;
+  logic pending_disc_run;
+  logic disc_run_q;
+  logic disc_wait_q;
 
   logic tracking_q;
   logic phase_on_q;
@@ -169,6 +176,7 @@ module cw_sync_loops
   logic signed [GAIN_WIDTH-1:0] timing_integral_q;
   logic signed [GAIN_WIDTH:0] integral_sum;
 
+  logic signed [CW_NCO_WIDTH-1:0] fll_step_q;
   logic fll_enable_q;
   logic agc_subsample_q;
   logic flush_q;
@@ -267,16 +275,41 @@ module cw_sync_loops
       };
 
   assign epoch_switch = start_q & (!configured_q | (symbol_q.tag.epoch != epoch_q));
+  assign pending_disc_run = ((ctrl_chan_pending_cfg.mode == CW_MODE_SOQPSK_MIL) ||
+      (ctrl_chan_pending_cfg.mode == CW_MODE_SOQPSK_TG)) && ctrl_chan_pending_cfg.freq_disc_enable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gains_q      <= '0;
+      disc_run_q   <= 1'b0;
       configured_q <= 1'b0;
       epoch_q      <= 1'b0;
     end else if (epoch_switch) begin
       gains_q      <= pending_gains;
+      disc_run_q   <= pending_disc_run;
       configured_q <= 1'b1;
       epoch_q      <= symbol_q.tag.epoch;
+    end
+  end
+
+  // Discriminator step of the symbol, taken only in FREQ_ACQ of an epoch that runs the stage
+  assign loops_disc_request = seq_loops_state_valid && (seq_loops_state == CW_SEQ_FREQ_ACQ) &&
+      disc_run_q;
+  assign loops_disc_count = symbol_q.tag.count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disc_wait_q <= 1'b0;
+    end else begin
+      disc_wait_q <= loops_disc_request;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (disc_wait_q) begin
+      fll_step_q <= disc_loops_step;
+    end else if (seq_loops_state_valid && !loops_disc_request) begin
+      fll_step_q <= '0;
     end
   end
 
@@ -539,6 +572,7 @@ module cw_sync_loops
           nco_phase_step: phase_step_q,
           counter_step: timing_integral_q,
           counter_kick: timing_step_q,
+          fll_step: fll_step_q,
           fll_enable: fll_enable_q,
           agc_subsample: agc_subsample_q,
           flush: flush_q,

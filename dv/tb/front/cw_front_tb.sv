@@ -35,6 +35,7 @@ module cw_front_tb
     input logic [    CW_NCO_WIDTH-1:0] event_nco_phase_step,
     input logic [CW_COUNTER_WIDTH-1:0] event_counter_step,
     input logic [CW_COUNTER_WIDTH-1:0] event_counter_kick,
+    input logic [    CW_NCO_WIDTH-1:0] event_fll_step,
     input logic                        event_fll_enable,
     input logic                        event_agc_subsample,
     input logic                        event_flush,
@@ -113,6 +114,7 @@ module cw_front_tb
   assign loop_event.nco_phase_step = event_nco_phase_step;
   assign loop_event.counter_step = event_counter_step;
   assign loop_event.counter_kick = event_counter_kick;
+  assign loop_event.fll_step = event_fll_step;
   assign loop_event.fll_enable = event_fll_enable;
   assign loop_event.agc_subsample = event_agc_subsample;
   assign loop_event.flush = event_flush;

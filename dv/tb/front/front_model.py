@@ -70,6 +70,7 @@ class LoopEvent:
     nco_phase_step: int = 0
     counter_step: int = 0
     counter_kick: int = 0
+    fll_step: int = 0
     fll_enable: bool = True
     agc_subsample: bool = False
     flush: bool = False

@@ -209,6 +209,7 @@ def pack_feedback(event):
         (correction.nco_phase_step, 32),
         (correction.counter_step, 32),
         (correction.counter_kick, 32),
+        (correction.fll_step, 32),
         (int(correction.fll_enable), 1),
         (int(correction.agc_subsample), 1),
         (int(correction.flush), 1),
@@ -388,6 +389,7 @@ class FrontBench:
                 self.drive("event_nco_phase_step", wrap(loop_event.nco_phase_step, 32))
                 self.drive("event_counter_step", loop_event.counter_step)
                 self.drive("event_counter_kick", loop_event.counter_kick)
+                self.drive("event_fll_step", wrap(loop_event.fll_step, 32))
                 self.drive("event_fll_enable", int(loop_event.fll_enable))
                 self.drive("event_agc_subsample", int(loop_event.agc_subsample))
                 self.drive("event_flush", int(loop_event.flush))

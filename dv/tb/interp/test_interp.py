@@ -48,6 +48,7 @@ def signed(value, width):
 SAMPLE_RECORD = Packed(
     ("q", 12), ("i", 12), ("index", 16), ("correction_valid", 1), ("count", 16),
     ("nco_frequency", 32), ("nco_phase_step", 32), ("counter_step", 32), ("counter_kick", 32),
+    ("fll_step", 32),
     ("fll_enable", 1), ("agc_subsample", 1), ("flush", 1), ("parity_flip", 1), ("epoch_switch", 1),
 )
 INTERPOLANT = Packed(
@@ -289,6 +290,7 @@ class Bench:
                     correction_valid=event["correction_valid"], count=self.rng.getrandbits(16),
                     nco_frequency=self.rng.getrandbits(32), nco_phase_step=self.rng.getrandbits(32),
                     counter_step=event["timing"], counter_kick=event["kick"],
+                    fll_step=(index * 0x9E3779B1) & 0xFFFFFFFF,
                     fll_enable=self.rng.getrandbits(1), agc_subsample=self.rng.getrandbits(1),
                     flush=event["flush"], parity_flip=event.get("parity_flip", 0),
                     epoch_switch=int(switch),

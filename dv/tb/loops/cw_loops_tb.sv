@@ -18,6 +18,7 @@ module cw_loops_tb
     input logic [      CW_LOCK_WIDTH-1:0]                          cfg_lock_on_threshold,
     input logic [      CW_LOCK_WIDTH-1:0]                          cfg_lock_off_threshold,
     input logic [                    3:0]                          cfg_ebn0_window_log2,
+    input logic                                                    cfg_freq_disc_enable,
     input logic [                   31:0]                          cfg_filler,
 
     input logic                              in_valid,
@@ -39,6 +40,7 @@ module cw_loops_tb
     output logic signed [    CW_NCO_WIDTH-1:0] event_nco_phase_step,
     output logic signed [CW_COUNTER_WIDTH-1:0] event_counter_step,
     output logic signed [CW_COUNTER_WIDTH-1:0] event_counter_kick,
+    output logic signed [    CW_NCO_WIDTH-1:0] event_fll_step,
     output logic                               event_fll_enable,
     output logic                               event_agc_subsample,
     output logic                               event_flush,
@@ -56,20 +58,23 @@ module cw_loops_tb
     output logic       parity_flip
 );
 
-  cw_chan_cfg_t        pending_cfg;
-  cw_loop_input_t      bm_loops_input;
-  cw_loop_input_t      loops_seq_input;
-  cw_loop_correction_t loops_ingress_event;
-  logic                loops_seq_valid;
-  logic                seq_loops_state_valid;
-  cw_seq_state_e       seq_loops_state;
-  logic                seq_loops_aid;
-  logic                seq_loops_update_valid;
-  cw_seq_state_e       seq_loops_next_state;
-  logic                seq_loops_phase_clear;
-  logic                seq_loops_flush;
-  logic                seq_loops_parity_flip;
-  cw_seq_state_e       seq_ctrl_state;
+  cw_chan_cfg_t                              pending_cfg;
+  cw_loop_input_t                            bm_loops_input;
+  cw_loop_input_t                            loops_seq_input;
+  cw_loop_correction_t                       loops_ingress_event;
+  logic                                      loops_seq_valid;
+  logic                                      seq_loops_state_valid;
+  cw_seq_state_e                             seq_loops_state;
+  logic                                      seq_loops_aid;
+  logic                                      seq_loops_update_valid;
+  cw_seq_state_e                             seq_loops_next_state;
+  logic                                      seq_loops_phase_clear;
+  logic                                      seq_loops_flush;
+  logic                                      seq_loops_parity_flip;
+  cw_seq_state_e                             seq_ctrl_state;
+  logic                                      loops_disc_request;
+  logic                [CW_SYMBOL_WIDTH-1:0] loops_disc_count;
+  logic signed         [   CW_NCO_WIDTH-1:0] disc_loops_step;
 
   // Fields the units must not read carry a changing pattern
   always_comb begin
@@ -112,6 +117,7 @@ module cw_loops_tb
     pending_cfg.lock_on_threshold = cfg_lock_on_threshold;
     pending_cfg.lock_off_threshold = cfg_lock_off_threshold;
     pending_cfg.ebn0_window_log2 = cfg_ebn0_window_log2;
+    pending_cfg.freq_disc_enable = cfg_freq_disc_enable;
   end
 
   assign bm_loops_input = '{
@@ -145,6 +151,9 @@ module cw_loops_tb
       .seq_loops_phase_clear (seq_loops_phase_clear),
       .seq_loops_flush       (seq_loops_flush),
       .seq_loops_parity_flip (seq_loops_parity_flip),
+      .loops_disc_request    (loops_disc_request),
+      .loops_disc_count      (loops_disc_count),
+      .disc_loops_step       (disc_loops_step),
       .loops_ingress_valid   (event_valid),
       .loops_ingress_event   (loops_ingress_event)
   );
@@ -174,12 +183,20 @@ module cw_loops_tb
       .seq_ctrl_ebn0         (ctrl_ebn0)
   );
 
+  // Stand-in for the discriminator's step table, answering a request on the next cycle
+  always_ff @(posedge clk) begin
+    if (loops_disc_request) begin
+      disc_loops_step <= {~loops_disc_count, loops_disc_count};
+    end
+  end
+
   assign ctrl_state           = seq_ctrl_state;
   assign event_count          = loops_ingress_event.count;
   assign event_nco_frequency  = loops_ingress_event.nco_frequency;
   assign event_nco_phase_step = loops_ingress_event.nco_phase_step;
   assign event_counter_step   = loops_ingress_event.counter_step;
   assign event_counter_kick   = loops_ingress_event.counter_kick;
+  assign event_fll_step       = loops_ingress_event.fll_step;
   assign event_fll_enable     = loops_ingress_event.fll_enable;
   assign event_agc_subsample  = loops_ingress_event.agc_subsample;
   assign event_flush          = loops_ingress_event.flush;

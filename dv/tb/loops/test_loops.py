@@ -96,6 +96,12 @@ def frequency_error(current, previous):
     return sat(rounding_shift(f, 6), 20)
 
 
+def disc_stand_in(count):
+    """Step that the harness hands out for a symbol in place of the frequency discriminator."""
+    value = ((~count & 0xFFFF) << 16) | count
+    return value - (1 << 32) if value >> 31 else value
+
+
 def lg(value):
     if value == 0:
         return 0
@@ -174,6 +180,11 @@ class LoopModel:
         timing_step = gain(symbol["timing_error"], *kp)
         self.timing_integral = sat(self.timing_integral + gain(symbol["timing_error"], *ki), 32)
 
+        # Discriminator step, in FREQ_ACQ of a SOQPSK epoch that runs the stage
+        fll_step = 0
+        if state == FREQ_ACQ and cfg["mode"] in (0, 1) and cfg["freq_disc_enable"]:
+            fll_step = disc_stand_in(symbol["count"])
+
         # Lock filters, ARTM on the lock distance of the best state
         shift = cfg["lock_shift"]
         lock_input = symbol["distance"] if cfg["mode"] == MODE_ARTM else abs(symbol["corr_i"])
@@ -225,6 +236,7 @@ class LoopModel:
             phase_step,
             self.timing_integral,
             timing_step,
+            fll_step,
             int(next_state == FREQ_ACQ),
             int(next_state in (TRACK, LOCKED)),
             int(pulse is not None),
@@ -308,6 +320,7 @@ def drive_config(dut, config):
     dut.cfg_lock_on_threshold.value = config["lock_on"]
     dut.cfg_lock_off_threshold.value = config["lock_off"]
     dut.cfg_ebn0_window_log2.value = config["ebn0_window_log2"]
+    dut.cfg_freq_disc_enable.value = config["freq_disc_enable"]
 
 
 class SymbolSource:
@@ -441,7 +454,10 @@ def signed(handle):
 @cocotb.test()
 async def loops_random(dut):
     artm_only = bool(int(os.environ["CW_ARTM_ONLY"]))
-    rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")))
+    seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+    rng = random.Random(seed)
+    # The discriminator enables have a generator of their own, so the other draws stay as they were
+    disc_rng = random.Random(seed + 1)
     model = LoopModel()
     board = Scoreboard()
     source = SymbolSource(rng)
@@ -450,6 +466,7 @@ async def loops_random(dut):
 
     freq_aid = bool(int(os.environ["CW_FREQ_AID"]))
     config = random_config(rng, freq_aid=freq_aid)
+    config["freq_disc_enable"] = disc_rng.getrandbits(1)
     if artm_only:
         config["mode"] = MODE_ARTM
     drive_config(dut, config)
@@ -487,6 +504,7 @@ async def loops_random(dut):
                 signed(dut.event_nco_phase_step),
                 signed(dut.event_counter_step),
                 signed(dut.event_counter_kick),
+                signed(dut.event_fll_step),
                 int(dut.event_fll_enable.value),
                 int(dut.event_agc_subsample.value),
                 int(dut.event_flush.value),
@@ -531,6 +549,7 @@ async def loops_random(dut):
             for _ in range(rng.randint(1, 4)):
                 await cycle()
             config = random_config(rng, freq_aid=freq_aid)
+            config["freq_disc_enable"] = disc_rng.getrandbits(1)
             if artm_only:
                 config["mode"] = MODE_ARTM
             drive_config(dut, config)
@@ -556,6 +575,7 @@ async def loops_random(dut):
         if until_epoch == 0:
             until_epoch = rng.randint(30, 200)
             config = random_config(rng, config, freq_aid)
+            config["freq_disc_enable"] = disc_rng.getrandbits(1)
             if artm_only:
                 config["mode"] = MODE_ARTM
             drive_config(dut, config)

@@ -1,0 +1,90 @@
+// Test harness: frequency discriminator with flat ports, each step read back as it is written
+module cw_freq_disc_tb
+  import cw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [      CW_MODE_WIDTH-1:0] cfg_mode,
+    input logic                           cfg_enable,
+    input logic [ CW_GAIN_MANT_WIDTH-1:0] cfg_mant,
+    input logic [CW_GAIN_SHIFT_WIDTH-1:0] cfg_shift,
+    input logic [                   31:0] cfg_filler,
+
+    input logic                              in_valid,
+    input logic signed [CW_SAMPLE_WIDTH-1:0] in_i,
+    input logic signed [CW_SAMPLE_WIDTH-1:0] in_q,
+    input logic        [                1:0] in_phase,
+    input logic        [CW_SYMBOL_WIDTH-1:0] in_count,
+    input logic                              in_epoch,
+    input logic        [ CW_INDEX_WIDTH-1:0] in_sample_index,
+    input logic                              in_parity,
+    input logic                              in_flush,
+
+    input logic                       read_request,
+    input logic [CW_SYMBOL_WIDTH-1:0] read_count,
+
+    output logic                              step_valid,
+    output logic        [CW_SYMBOL_WIDTH-1:0] step_count,
+    output logic signed [   CW_NCO_WIDTH-1:0] step
+);
+
+  cw_chan_cfg_t pending_cfg;
+  cw_interpolant_t interpolant;
+  logic [CW_SYMBOL_WIDTH-1:0] loops_disc_count;
+  logic signed [CW_NCO_WIDTH-1:0] disc_loops_step;
+  logic [1:0] written_q;
+  logic [1:0][CW_SYMBOL_WIDTH-1:0] written_count_q;
+
+  // Fields the unit must not read carry a changing pattern
+  always_comb begin
+    pending_cfg = cw_chan_cfg_t'({($bits(cw_chan_cfg_t) + 31) / 32{cfg_filler}});
+    pending_cfg.mode = cw_mode_e'(cfg_mode);
+    pending_cfg.freq_disc_enable = cfg_enable;
+    pending_cfg.freq_disc_mant = cfg_mant;
+    pending_cfg.freq_disc_shift = cfg_shift;
+  end
+
+  assign interpolant = '{
+          sample : '{q: in_q, i: in_i},
+          phase: in_phase,
+          tag: '{
+              sample_index: in_sample_index,
+              count: in_count,
+              parity: in_parity,
+              epoch: in_epoch,
+              flush: in_flush
+          }
+      };
+
+  cw_freq_disc u_freq_disc (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ctrl_chan_pending_cfg(pending_cfg),
+      .interp_mf_valid      (in_valid),
+      .interp_mf_interpolant(interpolant),
+      .loops_disc_request   (written_q[0] | read_request),
+      .loops_disc_count     (loops_disc_count),
+      .disc_loops_step      (disc_loops_step)
+  );
+
+  // The table entry of a new step is asked for on the cycle after its write and seen one cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else begin
+      written_q <= {written_q[0], u_freq_disc.valid_g1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    written_count_q[0] <= u_freq_disc.count_g1;
+    written_count_q[1] <= written_count_q[0];
+  end
+
+  assign loops_disc_count = written_q[0] ? written_count_q[0] : read_count;
+  assign step_valid = written_q[1];
+  assign step_count = written_count_q[1];
+  assign step = disc_loops_step;
+
+endmodule
