@@ -32,6 +32,13 @@ deliver one event per symbol, and the meter attaches each event to the sample at
 (see :doc:`numerics`, "Feedback timing"). Every sample-rate unit acts on the event that rides on the sample,
 so nothing downstream compares indices or depends on cycle timing.
 
+The frequency discriminator taps the interpolants on their way into the MF bank and works out one step per
+symbol. It keeps the step in a 16-entry table indexed by the low bits of the symbol count, and the loops read
+the entry of symbol ``n`` when ``st(n)`` is FREQ_ACQ in an epoch that runs the stage. The step then rides as
+``fll_step`` in the event of symbol ``n + L`` and reaches ``F_fll`` through the meter like every other
+correction. Sixteen entries are enough because the meter holds the interpolator to at most ``L + 1`` symbols
+ahead of the symbol the loops work on (sample ``s(n + L + 2) + 2`` waits for the event computed from ``n``).
+
 Units
 -----
 
@@ -44,6 +51,9 @@ module               job
 ``cw_interp``        modulo-1 decrementing counter, cubic Farrow interpolator, symbol tags, epoch start
 ``cw_coef_ram``      coefficient RAM (``cw_sram_1p``, 256 x 32) and its APB and cache-load arbiter, always on
 ``cw_mf_bank``       interpolant ring, pulse cache, four multipliers, one record per symbol
+``cw_freq_disc``     frequency discriminator on the interpolant stream: prefilter, vectoring CORDIC
+                     (``cw_cordic_vectoring``), turn per interpolant phase, FREQ_DISC gain and a step table
+                     that the loops read
 ``cw_branch_metric`` hypothesis slots and lookup, with its preparation per mode (``_artm``, ``_pcmfm``), four
                      shared multipliers (``_multiply``), four lane rotators (``_lane``) and the loop inputs
                      (``_decision``)
@@ -134,6 +144,9 @@ pending set stays stable until every unit has switched.
    * - ``loops_seq_* , seq_loops_*``
      - 
      - symbol handed to the sequencer, state before and after it, phase-integrator clear and flush
+   * - ``loops_disc_request/count, disc_loops_step``
+     - 1, 16 / 32
+     - the loops ask for the discriminator step of their symbol, answered on the next cycle
    * - ``loops_ingress_valid/event``
      - ``cw_loop_correction_t``
      - one event per symbol n, in order, attached by the meter at A(n + L) or dropped
