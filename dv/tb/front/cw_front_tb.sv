@@ -19,6 +19,7 @@ module cw_front_tb
     input logic signed [ CW_NCO_WIDTH-1:0] cfg_nco_frequency_init,
     input logic        [              4:0] cfg_fll_shift,
     input logic        [              2:0] cfg_mode,
+    input logic                            cfg_freq_disc_enable,
 
     input  logic        s_axis_tvalid,
     input  logic [31:0] s_axis_tdata,
@@ -103,6 +104,7 @@ module cw_front_tb
     pending_cfg.nco_frequency_init = cfg_nco_frequency_init;
     pending_cfg.fll_shift = cfg_fll_shift;
     pending_cfg.mode = cw_mode_e'(cfg_mode);
+    pending_cfg.freq_disc_enable = cfg_freq_disc_enable;
   end
 
   assign symbol.count = symbol_count;

@@ -61,6 +61,7 @@ class FrontConfig:
     nco_frequency_init: int = 0
     fll_shift: int = 16
     mode: int = 0
+    freq_disc_enable: bool = False
 
 
 @dataclass(frozen=True)
@@ -200,22 +201,23 @@ def cos_sin(phase):
 class FrequencyAcquisition:
     def __init__(self, config):
         self.phase = 0
-        self.fll_in_effect = config.nco_frequency_init
-        self.fll_latest = config.nco_frequency_init
+        self.fll = config.nco_frequency_init
         self.phase_integral = 0
         self.fll_enable = True
         self.previous = (0, 0)
         self.pending = {}
 
     def process(self, index, sample, config, event):
+        # Cross-product update of sample index - 4, then the discriminator step of the event
         if index in self.pending:
-            self.fll_in_effect = self.pending.pop(index)
+            self.fll = saturate(self.fll + self.pending.pop(index), NCO_BITS)
         step = 0
         if event.correction is not None:
             self.phase_integral = event.correction.nco_frequency
             step = event.correction.nco_phase_step
             self.fll_enable = event.correction.fll_enable
-        fll_frequency = self.fll_in_effect
+            self.fll = saturate(self.fll + event.correction.fll_step, NCO_BITS)
+        fll_frequency = self.fll
 
         # Derotation by the phase of this sample
         cosine, sine = cos_sin(self.phase)
@@ -226,12 +228,11 @@ class FrequencyAcquisition:
         frequency = saturate(fll_frequency + self.phase_integral, NCO_BITS)
         self.phase = wrap(self.phase + frequency + step, NCO_BITS)
 
-        # Cross-product FLL, visible to the NCO four samples later
-        if self.fll_enable:
+        # Cross-product FLL, visible to the NCO four samples later, and off where the discriminator runs
+        discriminator = config.mode in (0, 1) and config.freq_disc_enable
+        if self.fll_enable and not discriminator:
             error = y_q * self.previous[0] - y_i * self.previous[1]
-            update = (error << FLL_FRACTION) >> config.fll_shift
-            self.fll_latest = saturate(self.fll_latest + update, NCO_BITS)
-            self.pending[index + FLL_DELAY] = self.fll_latest
+            self.pending[index + FLL_DELAY] = (error << FLL_FRACTION) >> config.fll_shift
         self.previous = (y_i, y_q)
         return (y_i, y_q), fll_frequency
 

@@ -50,6 +50,7 @@ CONFIG_PORTS = {
     "nco_frequency_init": "cfg_nco_frequency_init",
     "fll_shift": "cfg_fll_shift",
     "mode": "cfg_mode",
+    "freq_disc_enable": "cfg_freq_disc_enable",
 }
 
 
@@ -121,12 +122,13 @@ def make_basepoints(rng, count, spacing=(2, 9)):
 
 
 def make_loop_events(rng, symbols, frequency_range=1 << 22, step_range=1 << 28, fll=None,
-                     subsample=None, extreme_probability=0.0):
+                     subsample=None, extreme_probability=0.0, disc_step=None):
     events = []
     for n in range(symbols):
         frequency = rng.randint(-frequency_range, frequency_range)
         if rng.random() < extreme_probability:
             frequency = rng.choice([-(1 << 31), (1 << 31) - 1])
+        fll_step = disc_step(n) if disc_step else 0
         events.append(
             LoopEvent(
                 count=wrap(n, 16),
@@ -134,6 +136,7 @@ def make_loop_events(rng, symbols, frequency_range=1 << 22, step_range=1 << 28, 
                 nco_phase_step=rng.randint(-step_range, step_range),
                 counter_step=rng.getrandbits(32),
                 counter_kick=rng.getrandbits(32),
+                fll_step=fll_step,
                 fll_enable=fll(n) if fll else rng.random() < 0.5,
                 agc_subsample=subsample(n) if subsample else rng.random() < 0.5,
                 flush=rng.random() < 0.1,
@@ -705,6 +708,38 @@ async def front_phase_steps(dut):
 
 
 @cocotb.test()
+async def front_disc_steps(dut):
+    """Discriminator steps from events beside the cross-product FLL, which is off in the epochs that run the
+    discriminator, with steps that drive F_fll into saturation."""
+    bench = await start_bench(dut, 454)
+    rng = bench.rng
+    count = 3000
+    samples = make_samples(rng, count, amplitude=800.0, frequency=0.003, noise=30.0)
+    basepoints = make_basepoints(rng, count, spacing=(2, 8))
+
+    def disc_step(n):
+        if rng.random() < 0.03:
+            return rng.choice([-(1 << 31), (1 << 31) - 1])
+        return rng.choice([0, rng.randint(-(1 << 24), 1 << 24)])
+
+    loop_events = make_loop_events(rng, len(basepoints), frequency_range=1 << 20, disc_step=disc_step)
+
+    def epoch_config(m):
+        return random_config(rng, mode=rng.randint(0, 3), freq_disc_enable=rng.random() < 0.6,
+                             fll_shift=rng.choice([4, 10, 14, 16]))
+
+    epochs = make_epochs(rng, basepoints, count, 20, epoch_config)
+    initial = random_config(rng, mode=0, freq_disc_enable=True, fll_shift=10,
+                            nco_frequency_init=(1 << 31) - 1000)
+    plan = Plan(samples, basepoints, loop_events, epochs, initial)
+    stats = await bench.run_session(plan)
+    report(dut, "discriminator steps", stats)
+    extremes = sum(1 for value in stats.fll_frequencies if value in (-(1 << 31), (1 << 31) - 1))
+    dut._log.info(f"{extremes} samples with F_fll at a limit")
+    assert extremes > 0, "F_fll never saturated"
+
+
+@cocotb.test()
 async def front_meter_holds(dut):
     """Late loop events, slow taken pulses, no room and bursty input make the meter hold."""
     bench = await start_bench(dut, 505)
@@ -848,4 +883,4 @@ def file_list_sources():
 def test_front():
     build_dir = BUILD_ROOT / "front" / "sim"
     cw_runner.build_and_run(TOP, build_dir, Path(__file__).stem, None, 4242,
-                            sources=file_list_sources(), expected_count=9)
+                            sources=file_list_sources(), expected_count=10)
