@@ -188,6 +188,110 @@ switch sample itself. The FLL runs for derotated sample ``j`` when the sequencer
 ``j`` is FREQ_ACQ, and is frozen otherwise, keeping its value as part of ``F_j``. It runs from the start,
 because the sequencer starts in FREQ_ACQ.
 
+The update ``(e_j << 16) >>> fll_shift`` is 0 when the configuration in effect at NCO sample ``j`` has a
+SOQPSK mode and ``freq_disc_enable = 1``, because the frequency discriminator below takes its place. An event
+applied at ``A = j`` whose loop correction carries a frequency step adds it after the update of derotated sample
+``j``, as ``F_fll = sat_32(F_fll + fll_step)``, whether the FLL runs or is frozen at that sample. The step
+therefore reaches the NCO from sample ``j + CW_FLL_DELAY`` on.
+
+Frequency discriminator
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In SOQPSK the carrier phase at the symbol instant sits on a quarter-turn grid, so four times that phase carries
+no data, and its turn from one symbol to the next is four times the residual carrier frequency. The stage
+measures that turn at each of the four interpolant phases, because the timing is still unknown in FREQ_ACQ, and
+uses the phase whose turn has been the quietest. It works on angles from a vectoring CORDIC and has no
+multiplier.
+
+The stage runs for interpolant ``k`` (phase ``p = k mod 4``, symbol ``m = k div 4``, see "Interpolator") when the
+epoch of symbol ``m`` has mode SOQPSK-MIL or SOQPSK-TG and ``freq_disc_enable = 1``. Every flop of the stage loads
+only for such an interpolant and holds otherwise. The input ``x(k)`` is the interpolant as it enters the
+matched-filter bank, 12 bits per component.
+
+**Prefilter.** A boxcar over one symbol, ``s(k) = x(k) + x(k') + x(k'') + x(k''')`` per component, where ``k'``,
+``k''`` and ``k'''`` are the last three interpolants the stage took before ``k``, or 0 where there are fewer.
+``s`` is exact in 14 bits. The boxcar takes the noise down to about the symbol rate (``CW_FREQ_DISC_TAPS = 4``).
+
+**Angle.** ``theta(k)``, the angle of ``s(k)`` in 2^-16 turn, comes from a CORDIC in vectoring mode:
+
+1. Pre-rotation: if ``s_i < 0``, ``x = -s_i``, ``y = -s_q`` and ``z = 2^15``, otherwise ``x = s_i``, ``y = s_q``
+   and ``z = 0``. Then ``x = x << 2`` and ``y = y << 2`` (``CW_FREQ_DISC_GUARD = 2``).
+2. For ``i = 0`` to 13 (``CW_FREQ_DISC_ITERATIONS = 14``), with the old ``x`` and ``y`` on the right:
+   if ``y >= 0``, ``x = x + (y >>> i)``, ``y = y - (x >>> i)`` and ``z = z + a[i]``, otherwise
+   ``x = x - (y >>> i)``, ``y = y + (x >>> i)`` and ``z = z - a[i]``.
+3. ``theta(k) = wrap_16(z)``.
+
+``a[i] = round(2^16 * atan(2^-i) / (2 * pi))``, none of which is a tie:
+
+====== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+``i``  0     1     2     3     4     5     6     7     8     9     10    11    12    13
+``a``  8192  4836  2555  1297  651   326   163   81    41    20    10    5     3     1
+====== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+
+``x`` and ``y`` are 18-bit signed (``CW_FREQ_DISC_CORDIC_WIDTH = 18``) and never overflow, because the magnitude
+after the guard shift is at most ``2^15 * sqrt(2)`` and the CORDIC gain is 1.647. The gain is left in ``x``,
+because only the angle is used. The angle is within 10 units of the true one for ``|s|`` above 1,000 and within 40
+units above 250. A small ``s`` gives a poor angle, which the noise would spoil anyway, and ``s = 0`` gives
+18181.
+
+**Turn per phase.** For interpolant ``k = 4n + p``,
+``t_p(n) = wrap_16(4 * (theta(k) - h[p]))`` read as signed, and then ``h[p] = theta(k)``. ``t`` is four times
+the turn of ``s`` since the interpolant of the same phase one symbol earlier, so only ``theta[13:0]`` matter,
+and the pre-rotation by a half turn drops out. A residual carrier of ``f`` cycles per symbol gives
+``t = 2^18 * f`` on a noise-free SOQPSK-MIL symbol instant.
+
+**Phase choice.** At the phase-3 interpolant of symbol ``n`` the stage picks ``p*``, the phase with the smallest
+quality value ``q[p]`` as it stands before this symbol (the lowest ``p`` on a tie). Then every phase updates its
+own filter, ``q[p] = q[p] + ((|t_p(n)| - q[p]) >>> 4)`` (``CW_FREQ_DISC_QUALITY_SHIFT = 4``). ``q`` is unsigned
+16 bits (``|t|`` reaches 2^15). The phase at the symbol instant has the smallest turns, because the data
+leaves the others off the grid by up to a half turn.
+
+**Symbol value.** ``D(n) = fold(t_p*(n))``, which maps a turn near the wrap back towards 0:
+
+=============================== ===================
+condition                       ``fold(t)``
+=============================== ===================
+``t > 2^14``                    ``2^15 - t``
+``t < -2^14``                   ``-2^15 - t``
+otherwise                       ``t``
+=============================== ===================
+
+``D`` lies within +-2^14. Without the fold a noise spike that wraps the turn costs a whole turn of the
+fourth power, and the loop integrates it.
+
+**Step.** The frequency step of symbol ``n`` is
+
+``fll_step(n) = g(D(n), freq_disc_mant, freq_disc_shift)``
+
+with ``g`` of "Synchronization loops", when ``st(n)`` is FREQ_ACQ and the epoch of symbol ``n`` runs the stage,
+and 0 otherwise. It is field ``fll_step`` (signed, ``CW_NCO_WIDTH`` bits) of the loop correction of symbol
+``n``, so it is an event of symbol ``n + L``, is applied to ``F_fll`` as given in "FLL", and is skipped with its
+correction where ``L`` shrinks (see "Delay at a change of mode").
+
+**State across events.** ``h``, ``q`` and the three interpolants of the prefilter start at 0 at the start of the
+channel. A flush, an epoch, a parity flip, a reacquisition and a change of mode leave them alone, like
+``C(n - 1)`` of the frequency aid. An epoch that stops the stage freezes them, and the next epoch that runs it
+starts from them. The first symbol after the start therefore turns against ``h = 0``, and its ``D`` is
+arbitrary, which moves ``F_fll`` by less than the gain times 2^14.
+
+**Loop gain.** With ``S`` samples per symbol, a register value moves the carrier frequency by
+``K = kappa * freq_disc_mant * S * 2^(2 - freq_disc_shift)`` of the residual per symbol, where ``kappa`` is the
+slope of ``D`` against ``2^18 * f``. ``kappa`` is 1 on a noise-free SOQPSK-MIL signal, about 0.5 for
+SOQPSK-TG, and at Eb/N0 = 12 dB about 0.5 and 0.28 (both with a spread of about 0.15 over the timing). Software
+writes ``freq_disc_mant * 2^-freq_disc_shift = K / (4 S)`` for the loop gain ``K`` it wants at ``kappa = 1``,
+for example 246 and 18 for ``K = 0.015`` at 4 samples per symbol, and 246 and 19 at 8
+(``cwmodel.freq_disc.register_value``). The update has the delay ``L`` plus the matched-filter latency, like the
+other loops, which costs little at these gains.
+
+**Leaving FREQ_ACQ.** As an example, take SOQPSK-MIL (``L = 8``) with ``freq_dwell = 600`` from the start of the
+channel. Symbols 0 to 599 have ``st = FREQ_ACQ``, and symbol 599 moves the sequencer to PHASE_ACQ. The loop
+correction of symbol 599 carries ``g(D(599))`` and the freeze of the FLL. It is the event of symbol 607, so at
+``A(607)`` the cross-product update is 0, ``F_fll`` takes the step, and the FLL is frozen from that sample on. The
+NCO uses the new ``F_fll`` from sample ``A(607) + 4``. The correction of symbol 600 carries a step of 0, and the
+stage keeps running on the interpolants, but nothing it computes reaches ``F_fll`` until the sequencer is back
+in FREQ_ACQ. The same holds after a reacquisition, where the first symbol in FREQ_ACQ is the one after the
+symbol that made the transition.
+
 Interpolator
 ------------
 
