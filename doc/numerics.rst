@@ -266,7 +266,10 @@ fourth power, and the loop integrates it.
 with ``g`` of "Synchronization loops", when ``st(n)`` is FREQ_ACQ and the epoch of symbol ``n`` runs the stage,
 and 0 otherwise. It is field ``fll_step`` (signed, ``CW_NCO_WIDTH`` bits) of the loop correction of symbol
 ``n``, so it is an event of symbol ``n + L``, is applied to ``F_fll`` as given in "FLL", and is skipped with its
-correction where ``L`` shrinks (see "Delay at a change of mode").
+correction where ``L`` shrinks (see "Delay at a change of mode"). While the stage runs, the record of symbol
+``n`` counts as complete with interpolant ``4n + max(E, 4) - 1``, so ``D(n)`` always exists when the loops take
+the record. The SOQPSK windows that software loads all have ``E`` of 8 or more, so this changes nothing in
+practice.
 
 **State across events.** ``h``, ``q`` and the three interpolants of the prefilter start at 0 at the start of the
 channel. A flush, an epoch, a parity flip, a reacquisition and a change of mode leave them alone, like

@@ -64,6 +64,7 @@ class Outcome:
     held: bool = False
     frequency_error: float | None = None
     rate_ppm: float | None = None
+    freq_acq_errors: tuple = ()
 
     @property
     def true_lock(self):
@@ -95,6 +96,23 @@ def received_words(mode, start, num_symbols, ebn0_db, seed):
     return [(int(s.real), int(s.imag)) for s in codes]
 
 
+def freq_acq_errors(channel_model, start, loop_delay):
+    """Carrier error in cycles per symbol at the end of every FREQ_ACQ, taken where the NCO first uses the
+    last correction of that state."""
+    trace = channel_model.trace
+    states = trace.states
+    errors = []
+    for symbol in range(len(states) - 1):
+        if states[symbol] != fixed_common.SEQ_FREQ_ACQ or states[symbol + 1] == fixed_common.SEQ_FREQ_ACQ:
+            continue
+        application = trace.application_index.get(symbol + loop_delay)
+        if application is None or application + fixed_common.FLL_DELAY >= len(trace.nco_frequency):
+            break
+        frequency = trace.nco_frequency[application + fixed_common.FLL_DELAY]
+        errors.append(frequency / 2**32 * start.samples_per_symbol - start.frequency_offset)
+    return tuple(errors)
+
+
 def first_lock(channel_model):
     for symbol, state in enumerate(channel_model.trace.states):
         if state == fixed_common.SEQ_LOCKED:
@@ -103,10 +121,13 @@ def first_lock(channel_model):
 
 
 def run_start(job):
-    mode, index, seed, ebn0_db, target = job
-    start = draw_start(index, seed)
+    mode, index, seed, ebn0_db, target, settings = job[:6]
+    start = job[6] if len(job) > 6 else draw_start(index, seed)
     words = received_words(mode, start, target + HOLD_SYMBOLS + CHUNK_SYMBOLS, ebn0_db, seed)
     config = MODES[mode].settings(start.samples_per_symbol)
+    if settings:
+        config = config.copy(**settings(config.mode, start.samples_per_symbol))
+    delay = fixed_common.loop_delay(config.mode)
     model = fixed_channel.FixedChannel(config, MODES[mode].image())
 
     # Run on to the end of the hold window after the first locked symbol
@@ -121,7 +142,7 @@ def run_start(job):
         if lock is not None and len(model.trace.states) >= lock + HOLD_SYMBOLS:
             break
     if lock is None or lock > target:
-        return Outcome(start, lock)
+        return Outcome(start, lock, freq_acq_errors=freq_acq_errors(model, start, delay))
 
     # Compare the loops with the channel
     trace = model.trace
@@ -130,11 +151,31 @@ def run_start(job):
     held = (all(state == fixed_common.SEQ_LOCKED for state in trace.states[lock : lock + HOLD_SYMBOLS])
             and abs(frequency_error) < FREQUENCY_TOLERANCE
             and abs(rate_ppm - start.rate_error_ppm) < RATE_TOLERANCE_PPM)
-    return Outcome(start, lock, held, frequency_error, rate_ppm)
+    return Outcome(start, lock, held, frequency_error, rate_ppm, freq_acq_errors(model, start, delay))
 
 
-def measure(mode, starts, seed, ebn0_db, processes, target=LOCK_TARGET):
-    jobs = [(mode, index, seed, ebn0_db, target) for index in range(starts)]
+# Starts that every run repeats: the timing half a symbol off at both offset extremes and both rates
+FIXED_STARTS = tuple(Start(1000 + number, samples_per_symbol, offset, RATE_ERROR_PPM, 0.7, 0.5)
+                     for number, (samples_per_symbol, offset) in enumerate(
+                         (sps, offset) for sps in SAMPLES_PER_SYMBOL for offset in (FREQUENCY_OFFSET_MAX,
+                                                                                  -FREQUENCY_OFFSET_MAX)))
+
+# Random starts of seed 1 that traces have followed
+TRACED_STARTS = {waveforms.SOQPSK_TG: (25, 52)}
+
+
+def discriminator_settings(mode, samples_per_symbol):
+    """Register fields of the frequency discriminator settings of SOQPSK acquisition."""
+    config = fixed_settings.soqpsk_config(mode, samples_per_symbol, acquisition=fixed_settings.DISCRIMINATOR_ACQUISITION)
+    return {name: getattr(config, name) for name in ("freq_disc_enable", "freq_disc_mant", "freq_disc_shift",
+                                                     "fll_shift", "freq_dwell", "phase_dwell", "freq_aid_dwell",
+                                                     "phase_kf_acq_mant", "phase_kf_acq_shift")}
+
+
+def measure(mode, starts, seed, ebn0_db, processes, target=LOCK_TARGET, settings=None, fixed=False):
+    jobs = [(mode, index, seed, ebn0_db, target, settings) for index in range(starts)]
+    if fixed:
+        jobs += [(mode, start.index, seed, ebn0_db, target, settings, start) for start in FIXED_STARTS]
     if processes > 1:
         with multiprocessing.Pool(processes) as pool:
             return pool.map(run_start, jobs, chunksize=1)
@@ -199,7 +240,38 @@ def summary(outcomes, target=LOCK_TARGET):
     }
 
 
+def describe(outcome, target=LOCK_TARGET):
+    s = outcome.start
+    if outcome.lock_symbol is None or outcome.lock_symbol > target:
+        what = "no lock"
+    elif outcome.held:
+        what = f"lock at {outcome.lock_symbol}"
+    else:
+        what = (f"false lock at {outcome.lock_symbol}, frequency error {outcome.frequency_error:+.4f}, "
+                f"rate {outcome.rate_ppm:+.0f} ppm")
+    errors = " ".join(f"{100 * e:+.2f}" for e in outcome.freq_acq_errors)
+    return (f"{what}: start {s.index}, {s.samples_per_symbol} sps, offset {s.frequency_offset:+.4f}, "
+            f"timing {s.timing_offset:.2f}, {s.rate_error_ppm:+.0f} ppm, carrier error (%) at the end of each "
+            f"FREQ_ACQ: {errors}")
+
+
+def freq_acq_summary(name, outcomes):
+    """Spread of the carrier error at the end of the first FREQ_ACQ and of every FREQ_ACQ."""
+    lines = []
+    for label, pick in (("first", lambda o: o.freq_acq_errors[:1]), ("every", lambda o: o.freq_acq_errors)):
+        errors = np.abs([100 * e for o in outcomes for e in pick(o)])
+        if errors.size == 0:
+            continue
+        lines.append(f"{name:12s} carrier error at the end of {label} FREQ_ACQ: rms {np.sqrt(np.mean(errors**2)):.3f} %, "
+                     f"median {np.median(errors):.3f} %, 90th percentile {np.percentile(errors, 90):.3f} %, "
+                     f"worst {errors.max():.3f} %, within 0.25 % in {np.mean(errors < 0.25) * 100:.0f} % "
+                     f"of {errors.size}")
+    return lines
+
+
 def report(name, outcomes, target=LOCK_TARGET):
+    fixed = [o for o in outcomes if o.start.index >= 1000]
+    outcomes = [o for o in outcomes if o.start.index < 1000]
     lines = []
     groups = [("all", outcomes)] + [(f"{sps} samples/symbol", [o for o in outcomes
                                                               if o.start.samples_per_symbol == sps])
@@ -209,16 +281,15 @@ def report(name, outcomes, target=LOCK_TARGET):
         lines.append(f"{name:12s} {label:18s} locked {figures['locked']:3d} of {figures['starts']:3d} "
                      f"(declared {figures['declared']:3d}), median {figures['median']}, "
                      f"worst {figures['worst']} symbols")
+    lines += freq_acq_summary(name, outcomes)
     missed = [o for o in outcomes if not (o.true_lock and o.lock_symbol <= target)]
     for outcome in missed:
-        s = outcome.start
-        if outcome.lock_symbol is None or outcome.lock_symbol > target:
-            what = "no lock"
-        else:
-            what = (f"false lock at {outcome.lock_symbol}, frequency error {outcome.frequency_error:+.4f}, "
-                    f"rate {outcome.rate_ppm:+.0f} ppm")
-        lines.append(f"{name:12s}   {what}: start {s.index}, {s.samples_per_symbol} sps, offset "
-                     f"{s.frequency_offset:+.4f}, {s.rate_error_ppm:+.0f} ppm")
+        lines.append(f"{name:12s}   {describe(outcome, target)}")
+    for outcome in fixed:
+        lines.append(f"{name:12s}   fixed start, {describe(outcome, target)}")
+    for index in TRACED_STARTS.get(name, ()):
+        if index < len(outcomes):
+            lines.append(f"{name:12s}   traced start, {describe(outcomes[index], target)}")
     return "\n".join(lines)
 
 
@@ -230,6 +301,9 @@ def main(argv=None):
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--processes", type=int, default=2)
     parser.add_argument("--no-missed", action="store_true", help="leave out the list of starts that miss")
+    parser.add_argument("--settings", choices=("recommended", "discriminator"), default="recommended",
+                        help="discriminator: the frequency discriminator settings in place of the recommended ones")
+    parser.add_argument("--no-fixed", action="store_true", help="leave out the fixed starts")
     parser.add_argument("--hold", type=int, metavar="SYMBOLS",
                         help="instead, count lock losses over this many symbols at the Eb/N0 of HOLD_EBN0")
     args = parser.parse_args(argv)
@@ -240,7 +314,9 @@ def main(argv=None):
 
     for mode in args.mode:
         began = time.perf_counter()
-        outcomes = measure(mode, args.starts, args.seed, args.ebn0, args.processes)
+        settings = discriminator_settings if args.settings == "discriminator" else None
+        outcomes = measure(mode, args.starts, args.seed, args.ebn0, args.processes, settings=settings,
+                           fixed=not args.no_fixed)
         text = report(mode, outcomes)
         if args.no_missed:
             text = "\n".join(line for line in text.splitlines() if "lock:" not in line and "lock at" not in line)

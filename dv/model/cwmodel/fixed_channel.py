@@ -38,6 +38,7 @@ from .fixed_detector import (
 from .fixed_artm import PREDECESSORS as ARTM_PREDECESSORS, ArtmTrellis
 from .fixed_front import Agc, DcRemover, FrequencyAcquisition, InterpolatorCounter, farrow
 from .fixed_pcmfm import PcmfmRegisters, PcmfmTrellis, pcmfm_predecessor
+from .freq_disc import FrequencyDiscriminator, frequency_step, stage_runs
 
 
 # Trellis units, one per mode. step() takes the MF record of a symbol and returns the decisions, margins, best
@@ -188,6 +189,7 @@ class Trace:
     metric_spread: list = field(default_factory=list)
     states: list = field(default_factory=list)
     lock_metric: list = field(default_factory=list)
+    discriminator: dict = field(default_factory=dict)
     events: list = field(default_factory=list)
     ebn0_reports: list = field(default_factory=list)
     application_index: dict = field(default_factory=dict)
@@ -306,6 +308,8 @@ class FixedChannel:
         self.pulse_cache = {}
         self.loops = SyncLoops()
         self.sequencer = Sequencer()
+        self.discriminator = FrequencyDiscriminator()
+        self.discriminator_values = {}
         self.bits = []
         self.epoch_starts = []
 
@@ -321,6 +325,7 @@ class FixedChannel:
 
         event = self.events.pop(j, None)
         kick = 0
+        fll_step = 0
         if event is not None:
             self._check_ready(event, j)
             self.interp_events[j] = event
@@ -332,6 +337,7 @@ class FixedChannel:
                 self.freq.fll_enable = correction.fll_enable
                 self.agc_subsample = correction.agc_subsample
                 kick = correction.phase_step
+                fll_step = correction.fll_step
         config = self.sample_config
 
         if -2048 in x or 2047 in x:
@@ -339,7 +345,7 @@ class FixedChannel:
         dc = self.dc.process(x, config.dc_shift)
         switch = event is not None and event.epoch_config is not None
         gained = self.agc.process(j, dc, config, self.agc_subsample, switch)
-        derotated, phase, frequency = self.freq.process(gained, config, kick)
+        derotated, phase, frequency = self.freq.process(gained, config, kick, fll_step)
         if trace is not None:
             trace.dc.append(dc)
             trace.agc.append(gained)
@@ -390,6 +396,12 @@ class FixedChannel:
 
         if k % 4 == 0:
             self._symbol_strobe(k // 4, b)
+        if stage_runs(self.symbol_configs[self.symbol_epoch[k // 4]][1]):
+            out = self.discriminator.interpolant(k, value)
+            if out is not None:
+                self.discriminator_values[out.symbol] = out
+                if self.keep_trace:
+                    self.trace.discriminator[out.symbol] = out
         self._records_ready(k)
         if k % 4 == 0:
             self._schedule(k // 4, b)
@@ -472,7 +484,10 @@ class FixedChannel:
         return taps
 
     def _record_length(self, m):
-        return window_end(self._pulses(m))
+        length = window_end(self._pulses(m))
+        if stage_runs(self.symbol_configs[self.symbol_epoch[m]][1]):
+            return max(length, 4)
+        return length
 
     def _records_ready(self, k):
         while self.next_record < len(self.tags):
@@ -510,6 +525,11 @@ class FixedChannel:
         self.survivor.store(acs.decisions, acs.margins, locked, acs.best_state, tag.parity)
         self._hand_out(self.survivor.block_end(), n)
 
+        fll_step = 0
+        disc = self.discriminator_values.pop(n, None)
+        if state == SEQ_FREQ_ACQ and stage_runs(config):
+            fll_step = frequency_step(disc.value, config)
+
         # loops, then the sequencer
         phase_step, timing_step = self.loops.update(state, self.sequencer.time_in_state, acs.correlation,
                                                     acs.timing_error, config)
@@ -529,6 +549,7 @@ class FixedChannel:
             agc_subsample=next_state in (SEQ_TRACK, SEQ_LOCKED),
             flush=outcome is not None,
             parity_flip=outcome == "parity_flip",
+            fll_step=fll_step,
         )
         late = self.late_events.pop(n, None)
         if late is not None:

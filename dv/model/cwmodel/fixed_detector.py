@@ -185,6 +185,7 @@ class LoopCorrection:
     agc_subsample: bool
     flush: bool
     parity_flip: bool = False
+    fll_step: int = 0
 
 
 def frequency_error(correlation, previous):

@@ -8,6 +8,8 @@ from .fixed_common import (
     COUNTER_STEP_MAX,
     COUNTER_STEP_MIN,
     FLL_DELAY,
+    MODE_SOQPSK_MIL,
+    MODE_SOQPSK_TG,
     MU_MAX,
     clamp,
     nco_cos_sin,
@@ -100,7 +102,7 @@ class FrequencyAcquisition:
         self.phase_integrator = 0
         self.fll_enable = True
 
-    def process(self, x, config, kick):
+    def process(self, x, config, kick, fll_step=0):
         fll_in_use = self.fll_history[0] if len(self.fll_history) == FLL_DELAY else self.fll_start
         frequency = sat(fll_in_use + self.phase_integrator, 32)
 
@@ -111,10 +113,12 @@ class FrequencyAcquisition:
         yq = sat(rsh(x[1] * cos - x[0] * sin, 14), 12)
         self.phase = wrap(phase + frequency + kick, 32)
 
-        # cross-product FLL
+        # cross-product FLL, replaced by the frequency discriminator where that runs
         error = yq * self.previous[0] - yi * self.previous[1]
-        if self.fll_enable:
+        discriminator = config.mode in (MODE_SOQPSK_MIL, MODE_SOQPSK_TG) and config.freq_disc_enable
+        if self.fll_enable and not discriminator:
             self.fll = sat(self.fll + ((error << 16) >> config.fll_shift), 32)
+        self.fll = sat(self.fll + fll_step, 32)
         self.fll_history.append(self.fll)
         self.previous = (yi, yq)
         return (yi, yq), phase, frequency

@@ -51,6 +51,7 @@ TRACK_DWELL = 128
 LOCK_SHIFT = 7
 LOCK_ON = 0.72
 LOCK_OFF = 0.4
+FREQ_DISC_GAIN = 0.0
 
 # SOQPSK acquisition. The FLL wanders by about 1% of the symbol rate on SOQPSK data, so the frequency aid of
 # PHASE_ACQ does most of the pull-in, and the tracking phase loop runs at 0.02 to hold the few tenths of a
@@ -69,6 +70,10 @@ SOQPSK_BY_RATE = {
     (MODE_SOQPSK_TG, 8): dict(FLL_GAIN=1 / 2048),
 }
 TRACEBACK_DEPTH = 32
+
+# SOQPSK acquisition with the frequency discriminator in place of the cross-product FLL and the aid
+DISCRIMINATOR_ACQUISITION = dict(SOQPSK_ACQUISITION, FREQ_DISC_GAIN=0.015, FREQ_AID_GAIN=0.0, FREQ_AID_DWELL=0,
+                                 FREQ_DWELL=500, PHASE_DWELL=500)
 
 
 # SOQPSK-TG windows: 12 taps of each pulse around its peak
@@ -249,7 +254,7 @@ def loop_registers(correlation, slope, samples_per_symbol, adc_peak, acquisition
                    TIMING_KP_TRK=TIMING_KP_TRK, PHASE_DAMPING_ACQ=PHASE_DAMPING_ACQ, TIMING_KI_ACQ=TIMING_KI_ACQ,
                    FREQ_AID_GAIN=FREQ_AID_GAIN, FREQ_AID_DWELL=FREQ_AID_DWELL, FREQ_DWELL=FREQ_DWELL,
                    PHASE_DWELL=PHASE_DWELL, TRACK_DWELL=TRACK_DWELL, LOCK_SHIFT=LOCK_SHIFT, LOCK_ON=LOCK_ON,
-                   LOCK_OFF=LOCK_OFF, FLL_GAIN=FLL_GAIN)
+                   LOCK_OFF=LOCK_OFF, FLL_GAIN=FLL_GAIN, FREQ_DISC_GAIN=FREQ_DISC_GAIN)
     targets.update(acquisition)
     acquisition = targets
 
@@ -271,6 +276,9 @@ def loop_registers(correlation, slope, samples_per_symbol, adc_peak, acquisition
     timing_ki_acq = gain_code(acquisition["TIMING_KI_ACQ"], timing_unit * sps)
     timing_kp_trk = gain_code(acquisition["TIMING_KP_TRK"], timing_unit)
     timing_ki_trk = gain_code(integral_gain(acquisition["TIMING_KP_TRK"]), timing_unit * sps)
+
+    # Frequency discriminator: D is 2^18 f at unit slope, and a step moves F_fll once per sample
+    freq_disc = gain_code(acquisition["FREQ_DISC_GAIN"], 4.0 * sps)
 
     # FLL: e_j is about A^2 * 2 pi * f for a residual f in cycles per sample
     fll_unit = AGC_REFERENCE * 2 * math.pi * 2.0**16 / 2.0**32
@@ -325,6 +333,9 @@ def loop_registers(correlation, slope, samples_per_symbol, adc_peak, acquisition
         lock_on_threshold=int(round(acquisition["LOCK_ON"] * correlation)),
         lock_off_threshold=int(round(acquisition["LOCK_OFF"] * correlation)),
         ebn0_window_log2=8,
+        freq_disc_enable=int(acquisition["FREQ_DISC_GAIN"] > 0),
+        freq_disc_mant=freq_disc[0],
+        freq_disc_shift=freq_disc[1],
     )
 
 
