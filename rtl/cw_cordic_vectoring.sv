@@ -1,11 +1,12 @@
 // Pipelined vectoring CORDIC, one micro-rotation per stage
 //
-// We fold the vector into the right half-plane first and then drive y to zero, one shift-add rotation per
-// stage, adding each rotation's arctangent to the angle. Every stage loads only with its own valid bit, so an
-// idle CORDIC does not toggle, and a new vector can enter on every cycle.
+// We fold the vector into the right half-plane, scale it up by a few guard bits, and then drive y to zero
+// with one shift-add rotation per stage, adding each rotation's arctangent to the angle. Every stage loads
+// only with its own valid bit, so an idle CORDIC does not toggle, and a new vector can enter on every cycle.
 module cw_cordic_vectoring #(
     parameter int unsigned INPUT_WIDTH = 14,
-    parameter int unsigned WORK_WIDTH = 17,
+    parameter int unsigned GUARD = 2,
+    parameter int unsigned WORK_WIDTH = 18,
     parameter int unsigned ANGLE_WIDTH = 16,
     parameter int unsigned ITERATIONS = 14,
     parameter int unsigned TAG_WIDTH = 1,
@@ -26,22 +27,22 @@ module cw_cordic_vectoring #(
 
   localparam logic [ANGLE_WIDTH-1:0] HALF_TURN = {1'b1, {(ANGLE_WIDTH - 1) {1'b0}}};
 
-  if (WORK_WIDTH < INPUT_WIDTH + 2) begin : g_bad_width
-    $error("the CORDIC needs two bits of growth over its input");
+  if (WORK_WIDTH < INPUT_WIDTH + GUARD + 2) begin : g_bad_width
+    $error("the CORDIC needs two bits of growth over its scaled input");
   end
 
   logic        [  ITERATIONS:0]                  valid_q;
-  logic signed [  ITERATIONS:0][ WORK_WIDTH-1:0] x_q;
-  logic signed [  ITERATIONS:0][ WORK_WIDTH-1:0] y_q;
+  logic signed [WORK_WIDTH-1:0]                  x_q     [ITERATIONS+1];
+  logic signed [WORK_WIDTH-1:0]                  y_q     [ITERATIONS+1];
   logic        [  ITERATIONS:0][ANGLE_WIDTH-1:0] angle_q;
   logic        [  ITERATIONS:0][  TAG_WIDTH-1:0] tag_q;
 
   logic signed [WORK_WIDTH-1:0]                  x_wide;
   logic signed [WORK_WIDTH-1:0]                  y_wide;
 
-  // Fold into the right half-plane
-  assign x_wide = WORK_WIDTH'(in_x);
-  assign y_wide = WORK_WIDTH'(in_y);
+  // Fold into the right half-plane, then the guard bits
+  assign x_wide = WORK_WIDTH'(in_x) <<< GUARD;
+  assign y_wide = WORK_WIDTH'(in_y) <<< GUARD;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin

@@ -4,7 +4,7 @@
 // phase-loop integrator, and by the phase step of an event riding on the sample. The FLL works on the
 // derotated samples and queues each update tagged with the index four samples on, where the register takes
 // it. That keeps the loop delay exact in samples whatever the gaps between them. A discriminator step riding
-// on an event is added to the register after the update of its own sample.
+// on an event joins the queue entry of its sample and is added after that sample's update.
 module cw_freq_acq
   import cw_pkg::*;
 #(
@@ -54,7 +54,8 @@ module cw_freq_acq
   } sample_meta_t;
 
   typedef struct packed {
-    logic signed [FLL_STEP_WIDTH-1:0] step;
+    logic signed [FLL_STEP_WIDTH-1:0] update;
+    logic signed [CW_NCO_WIDTH-1:0]   disc_step;
     logic [CW_INDEX_WIDTH-1:0]        effective_index;
   } fll_entry_t;
 
@@ -96,9 +97,8 @@ module cw_freq_acq
 
   // NCO
   logic signed      [       CW_NCO_WIDTH-1:0] fll_frequency_q;
-  logic signed      [       CW_NCO_WIDTH-1:0] fll_candidate_q;
-  logic signed      [       CW_NCO_WIDTH-1:0] fll_stepped_after_pop;
-  logic signed      [       CW_NCO_WIDTH-1:0] fll_stepped;
+  logic signed      [       CW_NCO_WIDTH-1:0] fll_updated_q;
+  logic signed      [       CW_NCO_WIDTH-1:0] fll_stepped_q;
   logic signed      [       CW_NCO_WIDTH-1:0] phase_integral_q;
   logic signed      [       CW_NCO_WIDTH-1:0] phase_kick_q;
   logic             [       CW_NCO_WIDTH-1:0] phase_q;
@@ -133,6 +133,10 @@ module cw_freq_acq
   logic                                       fll_valid_f2;
   logic                                       fll_valid_f3;
   logic                                       fll_start;
+  logic                                       cross_start;
+  logic                                       disc_step_present;
+  logic                                       cross_valid_f1;
+  logic signed      [       CW_NCO_WIDTH-1:0] disc_step_f1;
   logic             [CW_GAIN_SHIFT_WIDTH-1:0] fll_shift_f1;
   logic             [     CW_INDEX_WIDTH-1:0] fll_effective_index_f1;
   logic signed      [    CW_SAMPLE_WIDTH-1:0] previous_q             [     COMPONENTS];
@@ -164,19 +168,17 @@ module cw_freq_acq
   assign fll_due = (fll_count_q != '0) && (fll_head.effective_index == agc_freq_record.index);
   assign fll_pop = agc_freq_valid & fll_due;
 
-  // FLL register. The sum with the queue head is ready before the sample that takes it, because an update
-  // is queued at least two samples ahead of its index, so the sample itself adds only the event's step.
-  assign fll_stepped_after_pop = saturate_sum(
-      FREQUENCY_SUM_WIDTH'(fll_candidate_q) + FREQUENCY_SUM_WIDTH'(feedback.correction.fll_step)
-  );
-  assign fll_stepped = saturate_sum(
-      FREQUENCY_SUM_WIDTH'(fll_frequency_q) + FREQUENCY_SUM_WIDTH'(feedback.correction.fll_step)
-  );
-
+  // Next FLL register value, worked out from the queue head one add per cycle. An entry is queued at least
+  // two samples ahead of its index, and the register and the head change only with a pop, so both sums are
+  // settled three cycles after a pop, before the next sample.
   always_ff @(posedge clk) begin
     if (fll_count_q != '0) begin
-      fll_candidate_q <=
-          saturate_frequency(FLL_SUM_WIDTH'(fll_frequency_q) + FLL_SUM_WIDTH'(fll_head.step));
+      fll_updated_q <= saturate_frequency(
+          FLL_SUM_WIDTH'(fll_frequency_q) + FLL_SUM_WIDTH'(fll_head.update)
+      );
+      fll_stepped_q <= saturate_sum(
+          FREQUENCY_SUM_WIDTH'(fll_updated_q) + FREQUENCY_SUM_WIDTH'(fll_head.disc_step)
+      );
     end
   end
 
@@ -205,10 +207,8 @@ module cw_freq_acq
       end
       if (!seen_q) begin
         fll_frequency_q <= ctrl_chan_pending_cfg.nco_frequency_init;
-      end else if (agc_freq_valid && feedback.correction_valid) begin
-        fll_frequency_q <= fll_due ? fll_stepped_after_pop : fll_stepped;
       end else if (fll_pop) begin
-        fll_frequency_q <= fll_candidate_q;
+        fll_frequency_q <= fll_stepped_q;
       end
     end
   end
@@ -342,8 +342,12 @@ module cw_freq_acq
 
   // Cross-product discriminator. The side registers of stage 1 still hold this sample, because the
   // derotator latency equals the minimum sample spacing. The previous sample is kept while the FLL is frozen.
-  // An epoch that runs the frequency discriminator has no cross-product update.
-  assign fll_start = valid_s[5] & fll_run_s1 & !disc_on_s1;
+  // An epoch that runs the frequency discriminator has no cross-product update, and a discriminator step
+  // joins the queue whether the FLL runs or not.
+  assign cross_start = valid_s[5] & fll_run_s1 & !disc_on_s1;
+  assign disc_step_present = meta_q.feedback.correction_valid &&
+      (meta_q.feedback.correction.fll_step != '0);
+  assign fll_start = cross_start | (valid_s[5] & disc_step_present);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,22 +368,28 @@ module cw_freq_acq
   end
 
   always_ff @(posedge clk) begin
+    if (cross_start) begin
+      cross_first_f1  <= output_s5[1] * previous_q[0];
+      cross_second_f1 <= output_s5[0] * previous_q[1];
+      fll_shift_f1    <= fll_shift_s1;
+    end
     if (fll_start) begin
-      cross_first_f1         <= output_s5[1] * previous_q[0];
-      cross_second_f1        <= output_s5[0] * previous_q[1];
-      fll_shift_f1           <= fll_shift_s1;
+      cross_valid_f1         <= cross_start;
+      disc_step_f1           <= disc_step_present ? meta_q.feedback.correction.fll_step : '0;
       fll_effective_index_f1 <= meta_q.index + CW_INDEX_WIDTH'(CW_FLL_DELAY);
     end
-    if (fll_valid_f1) begin
+    if (fll_valid_f1 && cross_valid_f1) begin
       error_f2 <= ERROR_WIDTH'(cross_first_f1) - ERROR_WIDTH'(cross_second_f1);
     end
-    if (fll_valid_f2) begin
+    if (fll_valid_f2 && cross_valid_f1) begin
       step_f3 <= $signed({error_f2, {FLL_FRACTION{1'b0}}}) >>> fll_shift_f1;
     end
   end
 
   // FLL queue
-  assign fll_push_entry.step = step_f3;
+  // The stage 1 registers hold until the next sample, which is at least five cycles away
+  assign fll_push_entry.update = cross_valid_f1 ? step_f3 : '0;
+  assign fll_push_entry.disc_step = disc_step_f1;
   assign fll_push_entry.effective_index = fll_effective_index_f1;
 
   always_ff @(posedge clk or negedge rst_n) begin

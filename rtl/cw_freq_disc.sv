@@ -1,12 +1,11 @@
-// Frequency discriminator of SOQPSK acquisition. We sum the last interpolants into a prefilter, take the angle
-// of that sum with a vectoring CORDIC, and turn it against the angle of the same interpolant phase one symbol
-// earlier. Four times that turn, wrapped to 16 bits, is summed over the four interpolants of a symbol and
-// scaled by the FREQ_DISC gain, and the step waits in a small table indexed by symbol count until the loops
-// ask for it. Nothing here loads outside a SOQPSK epoch with freq_disc_enable set.
+// Frequency discriminator of SOQPSK acquisition. Each interpolant is summed with the three before it, a
+// vectoring CORDIC takes the angle of that sum, and four times its turn since the same interpolant phase one
+// symbol earlier is kept per phase. At the end of a symbol we take the turn of the phase whose filtered turn
+// has been quietest, fold it, scale it by the FREQ_DISC gain and park the step in a table indexed by symbol
+// count, where the loops ask for it. Nothing here loads outside a SOQPSK epoch with freq_disc_enable set.
 module cw_freq_disc
   import cw_pkg::*;
 #(
-    parameter int unsigned PREFILTER_LENGTH   = 4,
     parameter int unsigned SYMBOL_QUEUE_DEPTH = 4,
     parameter int unsigned STEP_TABLE_DEPTH   = 16
 ) (
@@ -18,8 +17,11 @@ module cw_freq_disc
     input cw_chan_cfg_t ctrl_chan_pending_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input logic            interp_mf_valid,
+    input logic interp_mf_valid,
+    // The symbol tag other than count and epoch is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
     input cw_interpolant_t interp_mf_interpolant,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic                              loops_disc_request,
     input  logic        [CW_SYMBOL_WIDTH-1:0] loops_disc_count,
@@ -27,23 +29,23 @@ module cw_freq_disc
 );
 
   localparam int unsigned PHASES = 4;
-  localparam int unsigned PREFILTER_GROWTH = $clog2(PREFILTER_LENGTH);
-  localparam int unsigned PREFILTER_WIDTH = CW_SAMPLE_WIDTH + PREFILTER_GROWTH;
-  localparam int unsigned CORDIC_WORK_WIDTH = PREFILTER_WIDTH + 3;
-  localparam int unsigned CORDIC_ITERATIONS = 14;
+  localparam int unsigned PREFILTER_WIDTH = CW_SAMPLE_WIDTH + $clog2(CW_FREQ_DISC_TAPS);
   localparam int unsigned ANGLE_WIDTH = 16;
   localparam int unsigned TURN_WIDTH = 16;
-  localparam int unsigned ERROR_WIDTH = TURN_WIDTH + $clog2(PHASES);
-  localparam int unsigned PRODUCT_WIDTH = ERROR_WIDTH + CW_GAIN_MANT_WIDTH + 1;
+  localparam int unsigned QUALITY_WIDTH = 16;
+  localparam int unsigned QUALITY_SUM_WIDTH = QUALITY_WIDTH + 2;
+  localparam int unsigned PRODUCT_WIDTH = TURN_WIDTH + CW_GAIN_MANT_WIDTH + 1;
   localparam int unsigned SCALED_WIDTH = PRODUCT_WIDTH + 16;
   localparam int unsigned QUEUE_POINTER_WIDTH = $clog2(SYMBOL_QUEUE_DEPTH);
   localparam int unsigned TABLE_INDEX_WIDTH = $clog2(STEP_TABLE_DEPTH);
 
+  localparam logic signed [TURN_WIDTH:0] FOLD_LIMIT = (TURN_WIDTH + 1)'(1 << (TURN_WIDTH - 2));
+  localparam logic signed [TURN_WIDTH:0] HALF_TURN = (TURN_WIDTH + 1)'(1 << (TURN_WIDTH - 1));
   localparam logic signed [CW_NCO_WIDTH-1:0] STEP_MAX = {1'b0, {(CW_NCO_WIDTH - 1) {1'b1}}};
   localparam logic signed [CW_NCO_WIDTH-1:0] STEP_MIN = {1'b1, {(CW_NCO_WIDTH - 1) {1'b0}}};
 
-  // Arctangents of 2^-i in 2^-16 turn, rounded
-  localparam logic [CORDIC_ITERATIONS-1:0][ANGLE_WIDTH-1:0] ARCTANGENT = {
+  // round(2^16 * atan(2^-i) / (2 * pi)), i = 0 in the low word
+  localparam logic [CW_FREQ_DISC_ITERATIONS-1:0][ANGLE_WIDTH-1:0] ARCTANGENT = {
     16'd1,
     16'd3,
     16'd5,
@@ -53,7 +55,7 @@ module cw_freq_disc
     16'd81,
     16'd163,
     16'd326,
-    16'd652,
+    16'd651,
     16'd1297,
     16'd2555,
     16'd4836,
@@ -88,56 +90,68 @@ module cw_freq_disc
   endfunction
 
   // Epoch and gate
-  logic                                                     configured_q;
-  logic                                                     epoch_q;
-  disc_cfg_t                                                active_cfg_q;
-  disc_cfg_t                                                pending_disc_cfg;
-  logic                                                     symbol_start;
-  logic                                                     epoch_switch;
-  logic                                                     run;
-  logic                                                     take;
+  logic                                                       configured_q;
+  logic                                                       epoch_q;
+  disc_cfg_t                                                  active_cfg_q;
+  disc_cfg_t                                                  pending_disc_cfg;
+  disc_cfg_t                                                  symbol_cfg;
+  logic                                                       symbol_start;
+  logic                                                       epoch_switch;
+  logic                                                       take;
 
   // Prefilter
-  cw_sample_t    [   PREFILTER_LENGTH-2:0]                  history_q;
-  logic signed   [    PREFILTER_WIDTH-1:0]                  prefilter_i;
-  logic signed   [    PREFILTER_WIDTH-1:0]                  prefilter_q;
-  logic signed   [    PREFILTER_WIDTH-1:0]                  prefilter_i_p1;
-  logic signed   [    PREFILTER_WIDTH-1:0]                  prefilter_q_p1;
-  logic          [                    1:0]                  phase_p1;
-  logic                                                     valid_p1;
+  cw_sample_t    [  CW_FREQ_DISC_TAPS-2:0]                    history_q;
+  logic signed   [    PREFILTER_WIDTH-1:0]                    prefilter_i;
+  logic signed   [    PREFILTER_WIDTH-1:0]                    prefilter_q;
+  logic signed   [    PREFILTER_WIDTH-1:0]                    prefilter_i_p1;
+  logic signed   [    PREFILTER_WIDTH-1:0]                    prefilter_q_p1;
+  logic          [                    1:0]                    phase_p1;
+  logic                                                       valid_p1;
 
   // CORDIC
-  logic                                                     cordic_valid;
-  logic          [        ANGLE_WIDTH-1:0]                  cordic_angle;
-  logic          [                    1:0]                  cordic_phase;
+  logic                                                       cordic_valid;
+  logic          [        ANGLE_WIDTH-1:0]                    cordic_angle;
+  logic          [                    1:0]                    cordic_phase;
 
-  // Turn and symbol sum
-  logic          [             PHASES-1:0][ANGLE_WIDTH-1:0] angle_history_q;
-  logic signed   [         TURN_WIDTH-1:0]                  angle_difference;
-  logic signed   [         TURN_WIDTH-1:0]                  turn_t1;
-  logic          [                    1:0]                  phase_t1;
-  logic                                                     valid_t1;
-  logic signed   [        ERROR_WIDTH-1:0]                  error_sum;
-  logic signed   [        ERROR_WIDTH-1:0]                  error_q;
-  logic                                                     symbol_done;
+  // Turn per phase
+  logic          [             PHASES-1:0][  ANGLE_WIDTH-1:0] angle_history_q;
+  logic signed   [         TURN_WIDTH-1:0]                    turn;
+  logic signed   [         TURN_WIDTH-1:0]                    turn_t1;
+  logic          [      QUALITY_WIDTH-1:0]                    magnitude_t1;
+  logic          [                    1:0]                    phase_t1;
+  logic                                                       valid_t1;
+  logic                                                       symbol_done;
+  logic signed   [             PHASES-1:0][   TURN_WIDTH-1:0] turns_q;
+  logic          [             PHASES-1:0][QUALITY_WIDTH-1:0] magnitudes_q;
+  logic                                                       valid_t2;
+
+  // Phase choice and fold
+  logic          [             PHASES-1:0][QUALITY_WIDTH-1:0] quality_q;
+  logic          [                    1:0]                    first_pair_best;
+  logic          [                    1:0]                    second_pair_best;
+  logic          [                    1:0]                    best_phase;
+  logic signed   [         TURN_WIDTH-1:0]                    chosen_c1;
+  logic                                                       valid_c1;
+  logic signed   [           TURN_WIDTH:0]                    chosen_wide;
+  logic signed   [         TURN_WIDTH-1:0]                    folded;
+  logic signed   [         TURN_WIDTH-1:0]                    value_d1;
+  logic                                                       valid_d1;
 
   // Symbol queue
-  symbol_entry_t                                            queue_q          [SYMBOL_QUEUE_DEPTH];
-  logic          [QUEUE_POINTER_WIDTH-1:0]                  queue_write_q;
-  logic          [QUEUE_POINTER_WIDTH-1:0]                  queue_read_q;
-  symbol_entry_t                                            queue_head;
+  symbol_entry_t                                              queue_q          [SYMBOL_QUEUE_DEPTH];
+  logic          [QUEUE_POINTER_WIDTH-1:0]                    queue_write_q;
+  logic          [QUEUE_POINTER_WIDTH-1:0]                    queue_read_q;
+  symbol_entry_t                                              symbol_t2;
+  symbol_entry_t                                              symbol_c1;
+  symbol_entry_t                                              symbol_d1;
 
-  // Gain
-  logic          [ CW_GAIN_MANT_WIDTH-1:0]                  mant_e1;
-  logic          [CW_GAIN_SHIFT_WIDTH-1:0]                  shift_e1;
-  logic          [    CW_SYMBOL_WIDTH-1:0]                  count_e1;
-  logic                                                     valid_e1;
-  logic signed   [      PRODUCT_WIDTH-1:0]                  product_g1;
-  logic          [CW_GAIN_SHIFT_WIDTH-1:0]                  shift_g1;
-  logic          [    CW_SYMBOL_WIDTH-1:0]                  count_g1;
-  logic                                                     valid_g1;
-  logic signed   [       SCALED_WIDTH-1:0]                  scaled;
-  logic signed   [       CW_NCO_WIDTH-1:0]                  step_table_q     [  STEP_TABLE_DEPTH];
+  // Gain and step table
+  logic signed   [      PRODUCT_WIDTH-1:0]                    product_g1;
+  logic          [CW_GAIN_SHIFT_WIDTH-1:0]                    shift_g1;
+  logic          [    CW_SYMBOL_WIDTH-1:0]                    count_g1;
+  logic                                                       valid_g1;
+  logic signed   [       SCALED_WIDTH-1:0]                    scaled;
+  logic signed   [       CW_NCO_WIDTH-1:0]                    step_table_q     [  STEP_TABLE_DEPTH];
 
   // Configuration of the epoch, taken with the first interpolant of its first symbol
   assign pending_disc_cfg = '{
@@ -157,8 +171,8 @@ module cw_freq_disc
   assign symbol_start = interp_mf_valid && (interp_mf_interpolant.phase == 2'd0);
   assign epoch_switch = symbol_start &&
       (!configured_q || (interp_mf_interpolant.tag.epoch != epoch_q));
-  assign run = epoch_switch ? pending_disc_cfg.run : active_cfg_q.run;
-  assign take = interp_mf_valid && run;
+  assign symbol_cfg = epoch_switch ? pending_disc_cfg : active_cfg_q;
+  assign take = interp_mf_valid && symbol_cfg.run;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,11 +186,11 @@ module cw_freq_disc
     end
   end
 
-  // Prefilter over the interpolant and the ones before it
+  // Boxcar over the interpolant and the last three taken
   always_comb begin
     prefilter_i = PREFILTER_WIDTH'(interp_mf_interpolant.sample.i);
     prefilter_q = PREFILTER_WIDTH'(interp_mf_interpolant.sample.q);
-    for (int tap = 0; tap < PREFILTER_LENGTH - 1; tap++) begin
+    for (int tap = 0; tap < CW_FREQ_DISC_TAPS - 1; tap++) begin
       prefilter_i = prefilter_i + PREFILTER_WIDTH'(history_q[tap].i);
       prefilter_q = prefilter_q + PREFILTER_WIDTH'(history_q[tap].q);
     end
@@ -186,7 +200,7 @@ module cw_freq_disc
     if (!rst_n) begin
       history_q <= '0;
     end else if (take) begin
-      history_q <= {history_q[PREFILTER_LENGTH-3:0], interp_mf_interpolant.sample};
+      history_q <= {history_q[CW_FREQ_DISC_TAPS-3:0], interp_mf_interpolant.sample};
     end
   end
 
@@ -209,9 +223,10 @@ module cw_freq_disc
   // Angle
   cw_cordic_vectoring #(
       .INPUT_WIDTH(PREFILTER_WIDTH),
-      .WORK_WIDTH (CORDIC_WORK_WIDTH),
+      .GUARD      (CW_FREQ_DISC_GUARD),
+      .WORK_WIDTH (CW_FREQ_DISC_CORDIC_WIDTH),
       .ANGLE_WIDTH(ANGLE_WIDTH),
-      .ITERATIONS (CORDIC_ITERATIONS),
+      .ITERATIONS (CW_FREQ_DISC_ITERATIONS),
       .TAG_WIDTH  (2),
       .ARCTANGENT (ARCTANGENT)
   ) u_cordic (
@@ -226,8 +241,8 @@ module cw_freq_disc
       .out_tag  (cordic_phase)
   );
 
-  // Turn against the same phase one symbol earlier, times four and wrapped
-  assign angle_difference = TURN_WIDTH'(cordic_angle - angle_history_q[cordic_phase]) <<< 2;
+  // Four times the turn against the same phase one symbol earlier, wrapped
+  assign turn = TURN_WIDTH'(cordic_angle - angle_history_q[cordic_phase]) <<< 2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,36 +254,97 @@ module cw_freq_disc
 
   always_ff @(posedge clk) begin
     if (cordic_valid) begin
-      turn_t1  <= angle_difference;
-      phase_t1 <= cordic_phase;
+      turn_t1      <= turn;
+      magnitude_t1 <= turn[TURN_WIDTH-1] ? QUALITY_WIDTH'(-turn) : QUALITY_WIDTH'(turn);
+      phase_t1     <= cordic_phase;
+    end
+  end
+
+  assign symbol_done = valid_t1 && (phase_t1 == 2'(PHASES - 1));
+
+  always_ff @(posedge clk) begin
+    if (valid_t1) begin
+      turns_q[phase_t1]      <= turn_t1;
+      magnitudes_q[phase_t1] <= magnitude_t1;
+    end
+  end
+
+  // Quietest phase by its filter before this symbol, the lowest phase on a tie
+  assign first_pair_best = (quality_q[1] < quality_q[0]) ? 2'd1 : 2'd0;
+  assign second_pair_best = (quality_q[3] < quality_q[2]) ? 2'd3 : 2'd2;
+  assign best_phase = (quality_q[second_pair_best] < quality_q[first_pair_best]) ?
+      second_pair_best : first_pair_best;
+
+  always_ff @(posedge clk) begin
+    if (valid_t2) begin
+      chosen_c1 <= turns_q[best_phase];
+    end
+  end
+
+  for (genvar p = 0; p < PHASES; p++) begin : g_quality
+    logic signed [QUALITY_SUM_WIDTH-1:0] quality_wide;
+    logic signed [QUALITY_SUM_WIDTH-1:0] magnitude_wide;
+    logic signed [QUALITY_SUM_WIDTH-1:0] difference;
+    logic signed [QUALITY_SUM_WIDTH-1:0] correction;
+    logic        [    QUALITY_WIDTH-1:0] updated;
+
+    assign quality_wide = QUALITY_SUM_WIDTH'(quality_q[p]);
+    assign magnitude_wide = QUALITY_SUM_WIDTH'(magnitudes_q[p]);
+    assign difference = magnitude_wide - quality_wide;
+    assign correction = difference >>> CW_FREQ_DISC_QUALITY_SHIFT;
+    assign updated = QUALITY_WIDTH'(quality_wide + correction);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        quality_q[p] <= '0;
+      end else if (valid_t2) begin
+        quality_q[p] <= updated;
+      end
+    end
+  end
+
+  // Fold a turn near the wrap back towards 0
+  assign chosen_wide = (TURN_WIDTH + 1)'(chosen_c1);
+
+  always_comb begin
+    if (chosen_wide > FOLD_LIMIT) begin
+      folded = TURN_WIDTH'(HALF_TURN - chosen_wide);
+    end else if (chosen_wide < -FOLD_LIMIT) begin
+      folded = TURN_WIDTH'(-HALF_TURN - chosen_wide);
+    end else begin
+      folded = chosen_c1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_c1) begin
+      value_d1 <= folded;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_t1 <= 1'b0;
+      valid_t2 <= 1'b0;
+      valid_c1 <= 1'b0;
+      valid_d1 <= 1'b0;
+      valid_g1 <= 1'b0;
     end else begin
       valid_t1 <= cordic_valid;
+      valid_t2 <= symbol_done;
+      valid_c1 <= valid_t2;
+      valid_d1 <= valid_c1;
+      valid_g1 <= valid_d1;
     end
   end
 
-  // Sum over the symbol
-  assign error_sum   = ((phase_t1 == 2'd0) ? '0 : error_q) + ERROR_WIDTH'(turn_t1);
-  assign symbol_done = valid_t1 && (phase_t1 == 2'(PHASES - 1));
-
-  always_ff @(posedge clk) begin
-    if (valid_t1) begin
-      error_q <= error_sum;
-    end
-  end
-
-  // Symbol queue, count and gain of every symbol in flight
+  // Count and gain of every symbol in flight
   always_ff @(posedge clk) begin
     if (take && symbol_start) begin
       queue_q[queue_write_q] <= '{
           count: interp_mf_interpolant.tag.count,
-          mant: epoch_switch ? pending_disc_cfg.mant : active_cfg_q.mant,
-          shift: epoch_switch ? pending_disc_cfg.shift : active_cfg_q.shift
+          mant: symbol_cfg.mant,
+          shift: symbol_cfg.shift
       };
     end
   end
@@ -287,35 +363,30 @@ module cw_freq_disc
     end
   end
 
-  assign queue_head = queue_q[queue_read_q];
-
-  // Gain, g(e, mant, shift)
   always_ff @(posedge clk) begin
     if (symbol_done) begin
-      mant_e1  <= queue_head.mant;
-      shift_e1 <= queue_head.shift;
-      count_e1 <= queue_head.count;
+      symbol_t2 <= queue_q[queue_read_q];
     end
-    if (valid_e1) begin
-      product_g1 <= error_q * $signed({1'b0, mant_e1});
-      shift_g1   <= shift_e1;
-      count_g1   <= count_e1;
+    if (valid_t2) begin
+      symbol_c1 <= symbol_t2;
+    end
+    if (valid_c1) begin
+      symbol_d1 <= symbol_c1;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_e1 <= 1'b0;
-      valid_g1 <= 1'b0;
-    end else begin
-      valid_e1 <= symbol_done;
-      valid_g1 <= valid_e1;
+  // Gain, g(D, mant, shift)
+  always_ff @(posedge clk) begin
+    if (valid_d1) begin
+      product_g1 <= value_d1 * $signed({1'b0, symbol_d1.mant});
+      shift_g1   <= symbol_d1.shift;
+      count_g1   <= symbol_d1.count;
     end
   end
 
   assign scaled = (SCALED_WIDTH'(product_g1) <<< 16) >>> shift_g1;
 
-  // Steps wait here for the loops, which read the entry of their own symbol
+  // The loops read a step several symbols after it is written
   always_ff @(posedge clk) begin
     if (valid_g1) begin
       step_table_q[count_g1[TABLE_INDEX_WIDTH-1:0]] <= saturate_step(scaled);
@@ -330,7 +401,9 @@ module cw_freq_disc
 
   // Only the low bits of the count index the table
   logic unused_count;
-  assign unused_count = ^{count_g1[CW_SYMBOL_WIDTH-1:TABLE_INDEX_WIDTH],
-                          loops_disc_count[CW_SYMBOL_WIDTH-1:TABLE_INDEX_WIDTH]};
+  assign unused_count = ^{
+          count_g1[CW_SYMBOL_WIDTH-1:TABLE_INDEX_WIDTH],
+          loops_disc_count[CW_SYMBOL_WIDTH-1:TABLE_INDEX_WIDTH]
+      };
 
 endmodule

@@ -114,6 +114,13 @@ package cw_pkg;
   localparam int unsigned CW_FREQ_ERROR_SHIFT  = 6;
   localparam int unsigned CW_FREQ_ERROR_WIDTH  = 20;
 
+  // Frequency discriminator
+  localparam int unsigned CW_FREQ_DISC_TAPS          = 4;
+  localparam int unsigned CW_FREQ_DISC_GUARD         = 2;
+  localparam int unsigned CW_FREQ_DISC_ITERATIONS    = 14;
+  localparam int unsigned CW_FREQ_DISC_CORDIC_WIDTH  = 18;
+  localparam int unsigned CW_FREQ_DISC_QUALITY_SHIFT = 4;
+
   // Complex sample after ingress, AGC, derotator and interpolator
   typedef struct packed {
     logic signed [CW_SAMPLE_WIDTH-1:0] q;

@@ -138,7 +138,7 @@ bind cw_freq_disc cw_freq_disc_checker #(
     .rst_n             (rst_n),
     .interp_mf_valid   (interp_mf_valid),
     .interp_mf_phase   (interp_mf_interpolant.phase),
-    .run               (run),
+    .run               (symbol_cfg.run),
     .take              (take),
     .symbol_start      (symbol_start),
     .valid_p1          (valid_p1),

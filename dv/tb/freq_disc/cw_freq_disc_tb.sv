@@ -26,7 +26,9 @@ module cw_freq_disc_tb
 
     output logic                              step_valid,
     output logic        [CW_SYMBOL_WIDTH-1:0] step_count,
-    output logic signed [   CW_NCO_WIDTH-1:0] step
+    output logic signed [   CW_NCO_WIDTH-1:0] step,
+    output logic                              read_valid,
+    output logic        [CW_SYMBOL_WIDTH-1:0] read_step_count
 );
 
   cw_chan_cfg_t pending_cfg;
@@ -35,6 +37,8 @@ module cw_freq_disc_tb
   logic signed [CW_NCO_WIDTH-1:0] disc_loops_step;
   logic [1:0] written_q;
   logic [1:0][CW_SYMBOL_WIDTH-1:0] written_count_q;
+  logic read_valid_q;
+  logic [CW_SYMBOL_WIDTH-1:0] read_count_q;
 
   // Fields the unit must not read carry a changing pattern
   always_comb begin
@@ -82,7 +86,22 @@ module cw_freq_disc_tb
     written_count_q[1] <= written_count_q[0];
   end
 
+  // Other reads come from the bench, when no new step is being read back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= read_request & !written_q[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_count_q <= read_count;
+  end
+
   assign loops_disc_count = written_q[0] ? written_count_q[0] : read_count;
+  assign read_valid = read_valid_q;
+  assign read_step_count = read_count_q;
   assign step_valid = written_q[1];
   assign step_count = written_count_q[1];
   assign step = disc_loops_step;

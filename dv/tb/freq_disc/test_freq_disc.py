@@ -3,7 +3,9 @@
 import cmath
 import math
 import random
+import sys
 from pathlib import Path
+from types import SimpleNamespace
 
 import cocotb
 import pytest
@@ -11,7 +13,14 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import cw_runner
-from cw_runner import BUILD_ROOT
+from cw_runner import BUILD_ROOT, REPO_ROOT
+
+# The model package, also for the simulator process, which gets sys.path as PYTHONPATH
+MODEL_DIR = REPO_ROOT / "dv" / "model"
+if str(MODEL_DIR) not in sys.path:
+    sys.path.insert(0, str(MODEL_DIR))
+
+from cwmodel import freq_disc  # noqa: E402
 
 HARNESS = Path(__file__).resolve().parent / "cw_freq_disc_tb.sv"
 CLOCK_PERIOD_NS = 10
@@ -30,7 +39,15 @@ def signed(value, width):
 # Stimulus
 
 def full_scale_samples(rng, symbols):
-    return [(rng.randint(-2048, 2047), rng.randint(-2048, 2047)) for _ in range(4 * symbols)]
+    """Random full-scale interpolants, with runs of zeros and of the corner values now and then."""
+    samples = []
+    while len(samples) < 4 * symbols:
+        if rng.random() < 0.05:
+            corner = rng.choice([(0, 0), (-2048, -2048), (-2048, 2047), (2047, -2048), (-2048, 0), (0, -2048)])
+            samples += [corner] * rng.randint(1, 12)
+        else:
+            samples.append((rng.randint(-2048, 2047), rng.randint(-2048, 2047)))
+    return samples[:4 * symbols]
 
 
 def soqpsk_like_samples(rng, symbols, amplitude, offset, noise):
@@ -84,8 +101,20 @@ def interpolant_times(rng, count, hold_chance):
 # Model
 
 def expected_steps(samples, configs):
-    """Per-symbol steps of the model for the symbols of enabled SOQPSK epochs, as (count, step)."""
-    raise NotImplementedError("model function not yet merged")
+    """Per-symbol steps of the model for the symbols whose epoch runs the stage, as (count, step)."""
+    stage = freq_disc.FrequencyDiscriminator()
+    steps = []
+    for index, sample in enumerate(samples):
+        symbol = index // 4
+        config = SimpleNamespace(mode=configs[symbol]["mode"], freq_disc_enable=configs[symbol]["enable"],
+                                 freq_disc_mant=configs[symbol]["mant"],
+                                 freq_disc_shift=configs[symbol]["shift"])
+        if not freq_disc.stage_runs(config):
+            continue
+        value = stage.interpolant(index, sample)
+        if value is not None:
+            steps.append((symbol & 0xFFFF, freq_disc.frequency_step(value.value, config)))
+    return steps
 
 
 # Driver and monitor
@@ -95,6 +124,7 @@ class Bench:
         self.dut = dut
         self.rng = rng
         self.steps = []
+        self.reads = []
         self.cycle = 0
 
     async def reset(self):
@@ -126,6 +156,23 @@ class Bench:
             await ReadOnly()
             if int(dut.step_valid.value):
                 self.steps.append((int(dut.step_count.value), signed(int(dut.step.value), 32)))
+            if int(dut.read_valid.value):
+                self.reads.append((int(dut.read_step_count.value), signed(int(dut.step.value), 32)))
+
+    async def reader(self):
+        """Reads back now and then a step of the last twelve symbols, as the loops do some symbols later.
+        An older entry may already hold the step of a symbol sixteen later."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            recent = []
+            if self.steps:
+                latest = self.steps[-1][0]
+                recent = [count for count, _ in self.steps[-12:] if (latest - count) & 0xFFFF < 12]
+            request = bool(recent) and self.rng.random() < 0.05
+            dut.read_request.value = int(request)
+            if request:
+                dut.read_count.value = self.rng.choice(recent)
 
     async def drive(self, samples, configs, times):
         """Drives the interpolants at their cycles. A new epoch's set is written up to twelve cycles ahead
@@ -173,6 +220,7 @@ async def run_case(dut, seed, samples, configs, hold_chance=0.02):
     bench = Bench(dut, rng)
     await bench.reset()
     cocotb.start_soon(bench.monitor())
+    cocotb.start_soon(bench.reader())
     times = interpolant_times(rng, len(samples), hold_chance)
     await bench.drive(samples, configs, times)
 
@@ -180,9 +228,13 @@ async def run_case(dut, seed, samples, configs, hold_chance=0.02):
     assert len(bench.steps) == len(expected), f"{len(bench.steps)} steps, model {len(expected)}"
     for seen, wanted in zip(bench.steps, expected):
         assert seen == wanted, f"step of symbol {wanted[0]}: {seen[1]}, model {wanted[1]}"
+    by_count = dict(expected)
+    for count, step in bench.reads:
+        assert step == by_count[count], f"step of symbol {count} read back as {step}, model {by_count[count]}"
+    assert bench.reads, "no step was read back"
     nonzero = sum(1 for _, step in expected if step)
-    dut._log.info("%d symbols, %d steps compared, %d nonzero, %d epochs", len(configs), len(expected),
-                  nonzero, len({id(config) for config in configs}))
+    dut._log.info("%d symbols, %d steps compared, %d nonzero, %d read back, %d epochs", len(configs),
+                  len(expected), nonzero, len(bench.reads), len({id(config) for config in configs}))
     return expected
 
 
