@@ -208,15 +208,18 @@ class FrequencyAcquisition:
         self.pending = {}
 
     def process(self, index, sample, config, event):
-        # Cross-product update of sample index - 4, then the discriminator step of the event
+        # Cross-product update of sample index - 4, then the discriminator step that rode on that sample
         if index in self.pending:
-            self.fll = saturate(self.fll + self.pending.pop(index), NCO_BITS)
+            update, disc_step = self.pending.pop(index)
+            self.fll = saturate(self.fll + update, NCO_BITS)
+            self.fll = saturate(self.fll + disc_step, NCO_BITS)
         step = 0
+        disc_step = 0
         if event.correction is not None:
             self.phase_integral = event.correction.nco_frequency
             step = event.correction.nco_phase_step
             self.fll_enable = event.correction.fll_enable
-            self.fll = saturate(self.fll + event.correction.fll_step, NCO_BITS)
+            disc_step = event.correction.fll_step
         fll_frequency = self.fll
 
         # Derotation by the phase of this sample
@@ -228,11 +231,15 @@ class FrequencyAcquisition:
         frequency = saturate(fll_frequency + self.phase_integral, NCO_BITS)
         self.phase = wrap(self.phase + frequency + step, NCO_BITS)
 
-        # Cross-product FLL, visible to the NCO four samples later, and off where the discriminator runs
+        # Cross-product FLL and discriminator step, visible to the NCO four samples later. The update is 0
+        # where the discriminator runs, and the step counts whether the FLL runs or not.
         discriminator = config.mode in (0, 1) and config.freq_disc_enable
+        update = 0
         if self.fll_enable and not discriminator:
             error = y_q * self.previous[0] - y_i * self.previous[1]
-            self.pending[index + FLL_DELAY] = (error << FLL_FRACTION) >> config.fll_shift
+            update = (error << FLL_FRACTION) >> config.fll_shift
+        if update or disc_step:
+            self.pending[index + FLL_DELAY] = (update, disc_step)
         self.previous = (y_i, y_q)
         return (y_i, y_q), fll_frequency
 
