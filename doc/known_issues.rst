@@ -111,6 +111,11 @@ Limits of this release
 Weaknesses
 ----------
 
+* The frequency discriminator runs on every interpolant of an epoch with ``freq_disc_enable`` set, also in
+  PHASE_ACQ, TRACK and LOCKED, because its history follows the interpolants whatever the sequencer state and
+  only the loops drop its steps outside FREQ_ACQ. Its CORDIC and filters therefore toggle in tracking until
+  software clears the enable with a non-flushing APPLY. ``make power`` has not been run with the stage enabled.
+
 * The SOQPSK losses against floating point at BER 1e-4 grew with this release's settings, from +0.05 dB to
   +0.18 dB for SOQPSK-MIL and from +0.03 dB to +0.16 dB for SOQPSK-TG (``make ber``, 1.0e6 bits a point). Both
   runs use the recommended tracking phase gain of 0.02, four times the former one, which acquisition needs

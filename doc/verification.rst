@@ -87,7 +87,8 @@ Test plan
 Unit testbenches exist only for the hardest units: the interpolator, the MF bank, and the detector (branch
 metrics, ACS and survivor memory together). The sample-rate front end, the output path and the loops have
 small testbenches of their own because the meter, the drop accounting and the loop arithmetic are easiest to
-reach there. Everything else is tested at the top level.
+reach there. So does the frequency discriminator, whose history runs across epochs that stop it. Everything
+else is tested at the top level.
 
 .. list-table::
    :header-rows: 1
@@ -100,7 +101,7 @@ reach there. Everything else is tested at the top level.
      - RAM wrapper against a Python dictionary for both macro sizes, reset synchronizer release
      - 
    * - ``dv/tb/front/test_front.py``
-     - ingress, AGC and NCO chained against an independent implementation: DC removal, gain updates and clamps, subsampling, FLL pull-in, phase steps, meter spacing, in-flight bound, holds for late events and for room, the loop delay of each mode and its changes at epochs, index wrap
+     - ingress, AGC and NCO chained against an independent implementation: DC removal, gain updates and clamps, subsampling, FLL pull-in, discriminator steps beside the FLL and in saturation, phase steps, meter spacing, in-flight bound, holds for late events and for room, the loop delay of each mode and its changes at epochs, index wrap
      - 
    * - ``dv/tb/interp/test_interp.py``
      - every interpolant, phase and tag at 4 samples per symbol +100 ppm (two underflows in one sample), 8 samples per symbol -100 ppm (a symbol longer than 8 samples), 5.3 samples per symbol, counter events, epochs, ARTM parity flips against plain flushes and an epoch that changes the parity offset, reset
@@ -119,6 +120,14 @@ reach there. Everything else is tested at the top level.
      - cycles per pass (11 for PCM/FM, 39 for ARTM against 40), metric spread against the window, FIFO peak of an ARTM final traceback at line rate
    * - ``dv/tb/loops/test_loops.py``
      - every loop event, sequencer transition, counter pulse, locked flag, active parity offset and Eb/N0 report against an independent implementation, ARTM parity retries (one seed with ARTM only), resets in traffic
+     - 
+   * - ``dv/tb/freq_disc/test_freq_disc.py``
+     - every step of the frequency discriminator against ``cwmodel.freq_disc``, on random full-scale
+       interpolants with runs of zeros and corner values, on quarter-turn symbols at the AGC level with offsets
+       up to 1/8 cycle per symbol, and across short epochs in every mode with the enable on and off. The
+       interpolants come at the spacings of the interpolator (two in one sample two cycles apart), the pending
+       set changes while the last interpolants of the old epoch pass, and steps are read back from the table
+       some symbols later
      - 
    * - ``dv/tb/output/test_output.py``
      - bit order, drops, discontinuity, counter clear during drops, saturation, channel reset with a stalled sink, no clock edges while idle
@@ -171,6 +180,14 @@ reach there. Everything else is tested at the top level.
    * - ``dv/tb/top/test_top.py::test_cw_demod[tg_phase_step_in_tracking]``
      - a 30 degree carrier phase step in SOQPSK-TG tracking, no lock loss, settling identical to the model
      - settling time
+   * - ``dv/tb/top/test_top.py::test_cw_demod[disc_bit_identical_across_freq_acq]``
+     - SOQPSK-MIL at Eb/N0 12 dB, +1.5 %, +100 ppm, timing half a symbol off, with the discriminator
+       settings of ``fixed_settings.DISCRIMINATOR_ACQUISITION``, 1,200 symbols across the end of FREQ_ACQ,
+       bits and status against the model
+     - bit identity
+   * - ``dv/tb/top/test_top.py::test_cw_demod[disc_tg_bit_identical_across_freq_acq]``
+     - the same for SOQPSK-TG at -1.5 % and -100 ppm
+     - bit identity
    * - ``dv/tb/top/test_top.py::test_cw_demod[four_channels_with_apb_traffic]``
      - four channels at once, each in its own mode (SOQPSK-MIL at 2 Msym/s, SOQPSK-TG at 20 Msym/s, ARTM at
        10 Msym/s with 8 samples per symbol, PCM/FM at 5 Msym/s with 4), each with its own input gaps and output

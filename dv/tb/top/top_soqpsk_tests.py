@@ -6,8 +6,8 @@ import numpy as np
 
 import scoreboard
 import stimulus
-from cwmodel import waveforms
-from cwmodel.fixed_common import COUNTER_ONE, MODE_SOQPSK_TG
+from cwmodel import fixed_settings, waveforms
+from cwmodel.fixed_common import COUNTER_ONE, MODE_SOQPSK_MIL, MODE_SOQPSK_TG
 from env import TopEnv, recorded
 
 SEED = int(os.environ.get("CW_TEST_SEED", "1"))
@@ -101,6 +101,44 @@ async def tg_bit_identical_4000_symbols(dut):
     log(dut, f"{outcome.matched} bits identical to the model, {locked} locked, model locks at symbol {lock}, "
              f"{env.bench.edge} cycles")
     assert locked > 0
+
+
+# Frequency discriminator in FREQ_ACQ, and across its end into PHASE_ACQ
+
+
+async def discriminator_case(dut, mode, signal):
+    env = TopEnv(dut, SEED)
+    config = stimulus.channel_config(mode, acquisition=fixed_settings.DISCRIMINATOR_ACQUISITION)
+    assert config.freq_disc_enable == 1 and config.freq_disc_mant > 0
+    result = stimulus.model(signal.words, config)
+    await env.start(config, stimulus.coefficient_image())
+
+    start = env.bench.edge
+    env.sink.stall(start + 30_000, start + 31_500)
+    outcome, _ = await env.drain_and_compare(result, signal.words)
+    await check_status(env, result, config, dut)
+    # With the cross-product update off, only discriminator steps move F_fll
+    assert result.fll_frequency != config.nco_frequency_init, "no discriminator step reached F_fll"
+    offset = signal.impairments["frequency_offset"]
+    residual = result.fll_frequency / 2.0**32 * signal.samples_per_symbol
+    log(dut, f"{outcome.matched} bits identical to the model, F_fll at the end {residual:+.4f} cycles per symbol "
+             f"against an offset of {offset:+.4f}, {env.bench.edge} cycles")
+
+
+@cocotb.test()
+async def disc_bit_identical_across_freq_acq(dut):
+    """SOQPSK-MIL at 12 dB with the timing half a symbol off and the stage enabled, through the 500 symbols
+    of FREQ_ACQ and on into PHASE_ACQ."""
+    signal = stimulus.soqpsk_signal(1200, SEED, ebn0_db=12, frequency_offset=0.015, rate_error_ppm=100,
+                                    timing_offset=0.5)
+    await discriminator_case(dut, MODE_SOQPSK_MIL, signal)
+
+
+@cocotb.test()
+async def disc_tg_bit_identical_across_freq_acq(dut):
+    """SOQPSK-TG at 12 dB with the stage enabled, across the end of FREQ_ACQ."""
+    signal = tg_signal(1200, SEED, ebn0_db=12, frequency_offset=-0.015, rate_error_ppm=-100)
+    await discriminator_case(dut, MODE_SOQPSK_TG, signal)
 
 
 # SOQPSK-TG acquisition
