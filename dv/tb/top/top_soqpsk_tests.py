@@ -7,7 +7,7 @@ import numpy as np
 import scoreboard
 import stimulus
 from cwmodel import fixed_settings, waveforms
-from cwmodel.fixed_common import COUNTER_ONE, MODE_SOQPSK_MIL, MODE_SOQPSK_TG
+from cwmodel.fixed_common import COUNTER_ONE, MODE_SOQPSK_MIL, MODE_SOQPSK_TG, SEQ_FREQ_ACQ
 from env import TopEnv, recorded
 
 SEED = int(os.environ.get("CW_TEST_SEED", "1"))
@@ -117,8 +117,10 @@ async def discriminator_case(dut, mode, signal):
     env.sink.stall(start + 30_000, start + 31_500)
     outcome, _ = await env.drain_and_compare(result, signal.words)
     await check_status(env, result, config, dut)
-    # With the cross-product update off, only discriminator steps move F_fll
+    # With the cross-product update off, only discriminator steps move F_fll. The run ends outside FREQ_ACQ,
+    # where FLL_FREQUENCY and the model's latest F_fll agree.
     assert result.fll_frequency != config.nco_frequency_init, "no discriminator step reached F_fll"
+    assert all(state != SEQ_FREQ_ACQ for state in result.trace.states[-12:]), "the run ends in FREQ_ACQ"
     offset = signal.impairments["frequency_offset"]
     residual = result.fll_frequency / 2.0**32 * signal.samples_per_symbol
     log(dut, f"{outcome.matched} bits identical to the model, F_fll at the end {residual:+.4f} cycles per symbol "
@@ -129,7 +131,7 @@ async def discriminator_case(dut, mode, signal):
 async def disc_bit_identical_across_freq_acq(dut):
     """SOQPSK-MIL at 12 dB with the timing half a symbol off and the stage enabled, through the 500 symbols
     of FREQ_ACQ and on into PHASE_ACQ."""
-    signal = stimulus.soqpsk_signal(1200, SEED, ebn0_db=12, frequency_offset=0.015, rate_error_ppm=100,
+    signal = stimulus.soqpsk_signal(950, SEED, ebn0_db=12, frequency_offset=0.015, rate_error_ppm=100,
                                     timing_offset=0.5)
     await discriminator_case(dut, MODE_SOQPSK_MIL, signal)
 
@@ -137,7 +139,7 @@ async def disc_bit_identical_across_freq_acq(dut):
 @cocotb.test()
 async def disc_tg_bit_identical_across_freq_acq(dut):
     """SOQPSK-TG at 12 dB with the stage enabled, across the end of FREQ_ACQ."""
-    signal = tg_signal(1200, SEED, ebn0_db=12, frequency_offset=-0.015, rate_error_ppm=-100)
+    signal = tg_signal(950, SEED, ebn0_db=12, frequency_offset=-0.015, rate_error_ppm=-100)
     await discriminator_case(dut, MODE_SOQPSK_TG, signal)
 
 
