@@ -11,6 +11,8 @@ module cw_freq_acq_checker
     input logic [ CW_INDEX_WIDTH-1:0] input_index,
     input logic [ CW_INDEX_WIDTH-1:0] last_index,
     input logic [FLL_COUNT_WIDTH-1:0] fll_count_q,
+    input logic [FLL_COUNT_WIDTH-1:0] fll_read_pointer,
+    input logic [   CW_NCO_WIDTH-1:0] fll_frequency,
     input logic                       fll_push,
     input logic                       fll_pop,
     input logic [ CW_INDEX_WIDTH-1:0] fll_push_index,
@@ -59,6 +61,28 @@ module cw_freq_acq_checker
   FllInTime :
   assert property (@(posedge clk) fll_push |-> push_lead > 0);
 
+  // The two sums that a pop loads were worked out from this head entry and register value
+  logic [FLL_COUNT_WIDTH-1:0] read_pointer_d1;
+  logic [FLL_COUNT_WIDTH-1:0] read_pointer_d2;
+  logic [   CW_NCO_WIDTH-1:0] frequency_d1;
+  logic [   CW_NCO_WIDTH-1:0] frequency_d2;
+  logic [                2:1] queued_d;
+  logic                       sums_settled;
+
+  always_ff @(posedge clk) begin
+    read_pointer_d1 <= fll_read_pointer;
+    read_pointer_d2 <= read_pointer_d1;
+    frequency_d1    <= fll_frequency;
+    frequency_d2    <= frequency_d1;
+    queued_d        <= {queued_d[1], fll_count_q != '0};
+  end
+
+  assign sums_settled = (&queued_d) && (read_pointer_d2 == fll_read_pointer) &&
+      (frequency_d2 == fll_frequency) && (frequency_d1 == fll_frequency);
+
+  FllSumsSettled :
+  assert property (@(posedge clk) fll_pop |-> sums_settled);
+
   OutputKnown :
   assert property (@(posedge clk) !$isunknown(freq_interp_valid));
 
@@ -73,6 +97,8 @@ bind cw_freq_acq cw_freq_acq_checker #(
     .input_index      (agc_freq_record.index),
     .last_index       (meta_q.index),
     .fll_count_q      (fll_count_q),
+    .fll_read_pointer (FLL_COUNT_WIDTH'(fll_read_pointer_q)),
+    .fll_frequency    (fll_frequency_q),
     .fll_push         (fll_valid_f3),
     .fll_pop          (fll_pop),
     .fll_push_index   (fll_push_entry.effective_index),

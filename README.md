@@ -27,6 +27,7 @@ power states are reached over APB4.
 | PCM/FM, 4-state detector behind the SRC filter and a 7-tap feed-forward filter, tables for any index in registers | built, bit-exact against the model at the top level, keeps up with 20 Msym/s at 4 samples per symbol (loop delay of 12 symbols) |
 | ARTM CPM, 32-state detector with p' = 8, common tilt, parity retry | built, bit-exact against the model at the top level; lock from a random start mostly false (see the results) |
 | Carrier, frequency and timing recovery | FLL, NCO, cubic Farrow interpolator, decision-directed phase and early-late timing loops, frequency aid in phase acquisition |
+| SOQPSK frequency discriminator | CORDIC stage on the interpolants in place of the cross-product FLL in FREQ_ACQ (FREQ_DISC), built, bit-exact against the model in its unit testbench and in two top-level cases; lock rate not yet measured |
 | Acquisition sequencer | lock detector with hysteresis, Eb/N0 estimate, reacquisition, ARTM parity retry |
 | Output | 128-entry FIFO per channel with drop count and a discontinuity flag on the first bit after a gap |
 | Control | shadow registers applied in configuration epochs, W1C status with interrupt, OFF/HOLD/RUN per channel, live mode changes |
