@@ -121,7 +121,8 @@ def first_lock(channel_model):
 
 
 def run_start(job):
-    mode, index, seed, ebn0_db, target, settings = job[:6]
+    mode, index, seed, ebn0_db, target = job[:5]
+    settings = job[5] if len(job) > 5 else None
     start = job[6] if len(job) > 6 else draw_start(index, seed)
     words = received_words(mode, start, target + HOLD_SYMBOLS + CHUNK_SYMBOLS, ebn0_db, seed)
     config = MODES[mode].settings(start.samples_per_symbol)
