@@ -260,11 +260,13 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
        quarter (+2 % ends at +1.0 %). With the noise limited to the symbol rate before the fourth power the
        residual is 0.3 % for the power and 0.1 % for the angle at 12 dB, and 0.7 % and 0.4 % at 9.0 dB.
      - high
-     - Filter the interpolants to a noise bandwidth near the symbol rate before the nonlinearity, and
-       measure in the model how far that filter moves the phase off the quarter-turn grid. The estimate the
-       stage must reach is set by F7.
-     - None yet. ``make acquisition`` must also report the carrier error at the end of every FREQ_ACQ once
-       the stage is in ``cwmodel.acquisition``.
+     - Done. A boxcar over the last four interpolants (``CW_FREQ_DISC_TAPS``) takes the noise to about the symbol
+       rate, and the CORDIC works on its sum (:doc:`numerics`, "Frequency discriminator"). On noise-free data the
+       boxcar leaves 0.8 to 1.1 rad rms of self-noise in the turn of the chosen phase in both modes, about as
+       much as the noise at 12 dB, and a boxcar of 2 or 8 did worse in the floating-point probe.
+     - ``make acquisition`` reports the carrier error at the end of every FREQ_ACQ. With the recommended settings
+       it is 0.26 % rms for SOQPSK-MIL and 0.58 % for SOQPSK-TG (0.95 % and 0.99 % with the cross-product FLL),
+       so the 0.1 % of F7 is not reached (:doc:`known_issues`).
    * - F2
      - SOQPSK-MIL with the timing a quarter and half a symbol off. In FREQ_ACQ the timing loop runs on
        trellis decisions taken with up to 2 % of carrier offset and without its integrator, so the on-time
@@ -276,12 +278,13 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
        the timing slides 0.8 symbol during the next FREQ_ACQ and passes through the null on exactly the starts
        that need a second attempt.
      - high
-     - Sum the turn over all four interpolants of the symbol, each against the interpolant of the same phase
-       one symbol earlier. The mean is then 0.50 of the on-time value for SOQPSK-MIL and 0.21 for SOQPSK-TG
-       at any timing (checked at offsets of 0, 1/8 and 3/8 symbol). Clear ``I_timing`` when the sequencer
-       enters FREQ_ACQ, as ``I_phase`` is.
-     - None yet. The fixed starts of ``make acquisition`` need two with the timing half a symbol off at +2 %
-       and -2 %.
+     - Done in another form. The stage takes the turn of each phase against the same phase one symbol earlier,
+       but uses the phase whose turns have been quietest, not the sum. In the probe the sum of the four phases
+       wrapped at random on the phase in mid-transition and ended FREQ_ACQ 0.5 % to 0.7 % off for SOQPSK-MIL and
+       2 % to 3 % off for SOQPSK-TG. ``I_timing`` is now cleared on a reacquisition and a loss of lock.
+     - ``dv/model/tests/test_freq_disc.py::test_quietest_phase_follows_the_timing`` and the four fixed starts of
+       ``make acquisition`` with the timing half a symbol off at +2 % and -2 %. All four lock in both modes, and
+       at 4 samples per symbol SOQPSK-MIL ends FREQ_ACQ within 0.1 % on both.
    * - F3
      - SOQPSK-TG on the on-time interpolant. The windows place the PAM pulse of symbol ``m`` from interpolant
        ``4m`` (a 12-tap ``g0`` window from tap 12 is centred at 4.5 T of the 9 T pulse), so the on-time
@@ -292,9 +295,9 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
        per symbol, and even with the noise filtered as in F1 the residual is 0.5 % to 0.65 % at 12 dB and 1.1 % at
        9.4 dB. SOQPSK-TG is the mode with most misses, and the stage gains it little.
      - high
-     - Use the four-phase sum of F2, or name the interpolant phase per mode (0 for SOQPSK-MIL, 2 for
-       SOQPSK-TG). Show the lock rate of SOQPSK-TG in the model before any RTL.
-     - ``make acquisition`` (SOQPSK-TG), once the stage is in the model.
+     - Done by the phase choice of F2, which finds the best instant of SOQPSK-TG on its own. The slope there is
+       about half that of SOQPSK-MIL.
+     - ``make acquisition`` (SOQPSK-TG) locks 183 of 200 starts with the stage, against 160 without it.
    * - F4
      - PCM/FM and ARTM with the stage running. In PCM/FM (probed with an unfiltered NRZ pulse) a symbol turns
        the phase by +-0.7 pi, which the fourth power makes +-0.8 pi, so the mean is -0.60 on time and -0.79 at
@@ -304,11 +307,12 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
        served. A data-free power for ARTM would need the 32nd power for its pi/16 grid, and the 3RC pulse keeps
        the phase off any grid at the symbol instants.
      - high
-     - Enable the stage in SOQPSK only, by the mode of the epoch of the symbol that computed it. PCM/FM keeps
-       the cross-product FLL. ARTM needs another estimator (decision-aided once the parity is right, say),
-       and its lock target stays missed under this proposal.
-     - ``python -m cwmodel.lock_fixed`` must show the PCM/FM lock rate unchanged, and ``make lock-artm`` keeps
-       the ARTM miss.
+     - Done. The stage runs only in an epoch of mode SOQPSK-MIL or SOQPSK-TG with ``freq_disc_enable`` set, and
+       the step is gated by the epoch of the symbol that computed it. PCM/FM and ARTM keep the cross-product FLL,
+       and ARTM stays a known miss.
+     - ``dv/model/tests/test_freq_disc.py::test_disabled_stage_leaves_the_cross_product_fll``. The PCM/FM and
+       ARTM settings leave the stage disabled, so their model runs do not change. ``python -m
+       cwmodel.lock_fixed`` and ``make lock-artm`` were not rerun.
    * - F5
      - Amplitude and word width of the power form. The gain grows with ``|x|^8``, so an amplitude 1.4 dB away
        from the AGC reference changes it by a factor of 12.6. With a delay ``D`` of about 12 symbols a
@@ -319,22 +323,22 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
        and the proposal gives no rounding or saturation for any of them, so the model and the RTL are free to
        differ.
      - high
-     - Use the angle form. The angle of each interpolant comes from a vectoring CORDIC given bit-exactly in
-       :doc:`numerics` (iterations, rounding, a 16-bit turn), and the discriminator is
-       ``wrap_16(4 * (theta(n) - theta(n - 1)))`` read as signed. It does not depend on the amplitude, needs
-       no multiplier and wraps exactly at +-1/8 cycle per symbol. If the power form is kept, every square
-       and the product need their ``rsh`` and ``sat`` and the gain a normalization.
-     - None yet. A unit test of the stage against the model at full scale and at the AGC level, and a
-       top-level bit-identical case that stays in FREQ_ACQ, are needed.
+     - Done. The angle form with a vectoring CORDIC of 14 iterations, 2 guard bits, 18-bit operands and the
+       arctangent table in 2^-16 turn, given bit-exactly in :doc:`numerics`. The turn is ``wrap_16(4 * (theta -
+       h))`` and does not depend on the amplitude.
+     - ``dv/model/tests/test_freq_disc.py`` checks the table, the angle against ``atan2`` at several amplitudes
+       and the corners of the input range. The unit test of the RTL stage against the model and a top-level
+       bit-identical case that stays in FREQ_ACQ are not written yet.
    * - F6
      - Units of the update. ``F_fll`` is in 2^-32 turn per sample, while the discriminator gives 4 times the
        turn per symbol. The conversion needs the samples per symbol, which can be any value from 4 to 8
        (6.15 at 13 Msym/s and 80 Msample/s), and the proposal gives no gain or rule for it.
      - medium
-     - Add a gain register of the loop form ``g(e, mant, shift)`` with ``sat_32``, into which software folds
-       the samples per symbol, and give its mapping to a loop gain per symbol as for the other loops. Pulling
-       +-2 % in to 0.1 % within 300 symbols needs a gain of at least 0.01 per symbol.
-     - None yet. The register must join the interface register tables and the top-level register test.
+     - Done. Register FREQ_DISC (0x08C) with MANT, SHIFT and ENABLE, a gain ``g(D, mant, shift)`` with
+       ``sat_32``, and its mapping to a loop gain per symbol with the samples per symbol folded in
+       (``cwmodel.freq_disc.register_value``).
+     - ``test_register_value`` in ``dv/model/tests/test_freq_disc.py``. The register joined the interface tables
+       and the top-level register test with the register commit.
    * - F7
      - The stage beside the cross-product FLL and the frequency aid. Both discriminators would update
        ``F_fll`` in FREQ_ACQ, and the cross-product keeps adding its data wander of 0.8 %. It has no off value
@@ -344,11 +348,10 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
        2.2 %, SOQPSK-MIL at 9.5 dB from below 0.3 % to between 1 % and 2.3 %). The stage stops with FREQ_ACQ and the
        aid then runs as before, so the proposal does not remove its false equilibria.
      - high
-     - With the stage enabled, the cross-product update is 0, and ``freq_aid_dwell`` is 0 (or the aid takes
-       the stage's output in place of the turn of ``C``). FREQ_ACQ must then hand over within the lock-in range
-       of the phase loop (``Kp / 8``, 0.5 % in PHASE_ACQ and 0.25 % in TRACK), so the stage needs a residual
-       near 0.1 %. Only the filtered angle form at 12 dB reached that in the probe.
-     - ``make acquisition``, with the traced SOQPSK-TG starts 25 and 52 among the fixed starts.
+     - Done. The cross-product update is 0 in a SOQPSK epoch with ``freq_disc_enable`` set, and the recommended
+       settings have ``freq_aid_dwell`` 0. The residual is 0.26 % and 0.58 % rms, not 0.1 %.
+     - ``make acquisition`` with the traced SOQPSK-TG starts 25 and 52, which lock at symbols 812 and 2,035, and
+       ``test_steps_only_in_freq_acq_and_only_through_events`` for the update rule.
    * - F8
      - Timing of the update. The proposal gives no application index. If the estimate rides the loop event
        of symbol ``n + L``, the last estimates of FREQ_ACQ reach the NCO on the same sample as the freeze of
@@ -356,14 +359,13 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
        FREQ_ACQ", so one reading applies them and another drops them. A change of mode also skips or delays
        corrections, and ``x(n - 1)`` has no rule across a flush, an epoch or a reacquisition.
      - medium
-     - Carry the estimate in ``cw_loop_correction_t`` of symbol ``n + L`` (a delay of ``L`` plus about 3 symbols
-       costs little at 0.01 per symbol), gate it by ``st(n)`` of the symbol that computed it, add it after the
-       per-sample update of its sample with ``sat_32``, and let it follow the skip rules of a change of
-       ``L``. Keep ``x(n - 1)`` across flushes, epochs and reacquisitions and start it at 0, as ``C(n - 1)``
-       of the aid. Add an example of a FREQ_ACQ exit to :doc:`numerics`. The stage taps ``interp_mf`` and
-       needs a path to ``cw_sync_loops``, which :doc:`architecture` must show.
-     - ``test_cw_demod[mode_and_depth_changes_live]`` run with the stage enabled, and a new top-level case
-       across the end of FREQ_ACQ. None exists yet.
+     - Done. Field ``fll_step`` of the loop correction of symbol ``n``, an event of symbol ``n + L`` gated by
+       ``st(n)``, added after the per-sample update of its sample with ``sat_32`` whatever the FLL state, and
+       skipped with its correction where ``L`` shrinks. The stage state starts at 0 and is kept across flushes,
+       epochs and reacquisitions. :doc:`numerics` gives an example of a FREQ_ACQ exit.
+     - ``test_steps_only_in_freq_acq_and_only_through_events`` checks the gate and that ``F_fll`` moves only by
+       the steps at their application samples in the model. The top-level cases with the stage enabled are not
+       written yet, and :doc:`architecture` does not show the path yet.
    * - F9
      - Cost at 480 MHz. The power form needs 6 real products per interpolant used (8 with the whole complex
        product), so 24 to 32 per symbol with the four-phase sum of F2. At 20 Msym/s there are 24 cycles per
@@ -371,10 +373,10 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
        MF bank carry 88 products per symbol at 20 Msym/s in PCM/FM and those of the branch-metric unit belong
        to the trellis, so none is spare.
      - low
-     - The angle form of F5 needs a pipelined CORDIC of about 14 shift-add stages per channel and no
-       multiplier. The stage is enabled only in FREQ_ACQ of a SOQPSK mode, so it adds nothing to the power
-       in tracking.
-     - ``make power``, with the stage idle in TRACK.
+     - Done. The stage has no multiplier, a CORDIC of 14 shift-add iterations and a few accumulators. Note that
+       it runs in every state of an enabled SOQPSK epoch, because the state of a symbol is not known when its
+       interpolants arrive, so it is not idle in TRACK.
+     - ``make power`` was not run.
    * - F10
      - Dwell budget. The stage runs in 300 of the 1,000 symbols of an attempt. Today's rates correspond to
        about 0.69 (SOQPSK-MIL) and 0.46 (SOQPSK-TG) per attempt if attempts are independent, and no miss in
@@ -383,18 +385,11 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
        residual keeps that at 729, but with ``phase_dwell`` at 700 only two attempts fit,
        since the third could lock no earlier than 3,329.
      - medium
-     - Give the dwells that go with the stage in :doc:`interface` ("Recommended acquisition settings"), with
-       ``freq_dwell + phase_dwell`` at most 1,000 (600 and 400, say) so three attempts fit.
-     - ``make acquisition``.
+     - Done. ``freq_dwell`` 500 and ``phase_dwell`` 500, so three attempts fit with earliest locks at 629, 1,629
+       and 2,629 symbols.
+     - ``make acquisition``: 196 of 200 SOQPSK-MIL and 183 of 200 SOQPSK-TG starts lock (:doc:`verification`).
 
 At 0 % offset we found no bias in the SOQPSK modes, because the mean of the turn is symmetric in the
-offset. The proposal cannot go to RTL as it stands. It can go to the bit-exact model once these changes are
-made, and to RTL only when ``make acquisition`` shows the gain:
-
-* an angle form with a bit-exact CORDIC in place of the fourth power (F5, F9),
-* a filter to about the symbol rate in front of it (F1),
-* the turn summed over the four interpolant phases, and ``I_timing`` cleared on entering FREQ_ACQ (F2, F3),
-* the stage enabled in SOQPSK only, with ARTM left as a known miss (F4),
-* a gain register and the update carried in the loop event, gated by the state of its own symbol (F6, F8),
-* the cross-product update and the frequency aid off while the stage is enabled, and dwells that keep three
-  attempts (F7, F10).
+offset. The stage is now in :doc:`numerics` and in the bit-exact model with all of the changes above, except
+that it picks one phase in place of the four-phase sum (F2), and ``make acquisition`` shows the gain, so it can
+go to RTL. It misses the residual of 0.1 % that F7 asks for.

@@ -278,26 +278,28 @@ at most 36 for every pulse (16 taps per pulse in ARTM) and SUBSAMPLE_LOG2 at mos
 Recommended acquisition settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The table gives the acquisition and loop registers that we recommend for SOQPSK with the standard taps and
-the AGC reference of 2^19, as MANT, SHIFT for the gain registers. ``cwmodel.fixed_settings.soqpsk_config``
-produces exactly these values, and the top-level SOQPSK tests use them. The gains are the loop targets of
-:doc:`numerics` ("Synchronization loops"), so the integrator shifts grow by one at 8 samples per symbol,
-because the integrator is added once per sample. FLL_SHIFT also grows by one at 8 samples per symbol, which
-keeps the FLL time constant at 256 symbols. The thresholds are fractions of the decided correlation of each
-mode (0.55 and 0.4 of 11,586 for SOQPSK-MIL, 0.6 and 0.5 of 22,241 for SOQPSK-TG). The reasons for the dwells
-and thresholds are in :doc:`numerics` ("Acquisition pull-in").
+The table gives the acquisition and loop registers that we recommend for SOQPSK with the standard taps and the
+AGC reference of 2^19, as MANT, SHIFT for the gain registers. ``cwmodel.fixed_settings.soqpsk_config`` produces
+exactly these values, and the top-level SOQPSK tests use them. The gains are the loop targets of :doc:`numerics`
+("Synchronization loops"), so the integrator shifts grow by one at 8 samples per symbol, because the integrator
+is added once per sample. FREQ_DISC is given as MANT, SHIFT, ENABLE and sets a frequency discriminator gain of
+0.015 per symbol, so its shift also grows by one at 8 samples per symbol. The discriminator replaces the
+cross-product FLL and the frequency aid in FREQ_ACQ, so FLL_SHIFT (one more at 8 samples per symbol, which keeps
+the FLL time constant at 256 symbols) only matters with FREQ_DISC.ENABLE clear. The thresholds are fractions of
+the decided correlation of each mode (0.55 and 0.4 of 11,586 for SOQPSK-MIL, 0.6 and 0.5 of 22,241 for
+SOQPSK-TG). The reasons for the dwells and thresholds are in :doc:`numerics` ("Acquisition pull-in").
 
 ===================== ============= ============= ============= =============
 register              MIL, 4 sps    MIL, 8 sps    TG, 4 sps     TG, 8 sps
 ===================== ============= ============= ============= =============
 FLL_SHIFT             16            17            16            17
-FREQ_DWELL            300           300           300           300
-FREQ_AID_DWELL        300           300           300           300
-PHASE_DWELL           700           700           700           700
+FREQ_DWELL            500           500           500           500
+FREQ_AID_DWELL        0             0             0             0
+PHASE_DWELL           500           500           500           500
 TRACK_DWELL           128           128           128           128
 PHASE_KP_ACQ          148, 12       148, 12       154, 13       154, 13
 PHASE_KI_ACQ          189, 19       189, 20       197, 20       197, 21
-PHASE_KF_ACQ          156, 15       156, 16       170, 17       170, 18
+PHASE_KF_ACQ          0, 0          0, 0          0, 0          0, 0
 PHASE_KP_TRK          148, 13       148, 13       154, 14       154, 14
 PHASE_KI_TRK          189, 22       189, 23       197, 23       197, 24
 TIMING_KP_ACQ         147, 8        147, 8        228, 9        228, 9
@@ -307,6 +309,7 @@ TIMING_KI_TRK         188, 21       188, 22       146, 21       146, 22
 LOCK_CTRL.LOCK_SHIFT  7             7             7             7
 LOCK_ON_THRESHOLD     6372          6372          13345         13345
 LOCK_OFF_THRESHOLD    4634          4634          11121         11121
+FREQ_DISC             246, 18, 1    246, 19, 1    246, 18, 1    246, 19, 1
 ===================== ============= ============= ============= =============
 
 Channel control and status

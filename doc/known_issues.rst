@@ -24,15 +24,16 @@ Failing tests
 Missed targets
 --------------
 
-* Lock within 3,000 symbols at Eb/N0 = 12 dB with 2 % carrier offset and 100 ppm, in every start. The
-  top-level tests pass on their seeds with the recommended settings (:doc:`interface`), but in
-  ``make acquisition`` the bit-exact model finds a true lock in time on 194 of 200 random starts of
-  SOQPSK-MIL and 160 of 200 of SOQPSK-TG (table in :doc:`verification`). The misses of SOQPSK-TG mostly
-  time out in PHASE_ACQ on three attempts, because its frequency aid depends on the trellis decisions and can
-  settle 1 % to 2 % away from the carrier, and a few end in the false lock with a fast symbol clock described
-  under "Weaknesses". Settings alone did not do better (:doc:`numerics`, "Acquisition pull-in"). A frequency
-  discriminator that does not use the decisions, such as the fourth-power stage outlined there, is an
-  architecture change that has not been built or measured.
+* Lock within 3,000 symbols at Eb/N0 = 12 dB with 2 % carrier offset and 100 ppm, in every start. With the
+  frequency discriminator of the recommended settings (:doc:`interface`) the bit-exact model finds a true lock
+  in time on 196 of 200 random starts of SOQPSK-MIL and 183 of 200 of SOQPSK-TG in ``make acquisition``,
+  against 194 and 160 with the former settings (table in :doc:`verification`). The SOQPSK-TG misses time out,
+  with the carrier still 0.4 % to 1.6 % off at the end of most FREQ_ACQ. The SOQPSK-MIL misses reach LOCKED
+  and lose it within the 1,000 symbols of the check. The RTL of the stage is built separately, so the
+  top-level tests do not cover it yet.
+* Carrier error at the end of FREQ_ACQ near 0.1 % (:doc:`design_review`, F7). ``make acquisition`` measures
+  0.26 % rms for SOQPSK-MIL and 0.58 % rms for SOQPSK-TG with the frequency discriminator, limited by the
+  noise of the fourth power and the self-noise of the boxcar (:doc:`numerics`, "Acquisition pull-in").
 * BER with the loops closed from acquisition near BER 1e-4. In the ``--acquire`` run of ``make ber`` (reduced to
   1.0e5 bits a point) some SOQPSK frames without carrier offset or rate error needed six to nine attempts at
   9.5 dB and locked only after symbol 5,000, where counting starts, so the fixed BER is far above the float
@@ -130,6 +131,10 @@ Weaknesses
   peaks of 0.47 and 0.51, against about 0.69 for a held lock at the Eb/N0 of BER 1e-4. The SOQPSK-TG
   ``lock_on_threshold`` of 0.6 and ``lock_off_threshold`` of 0.5 leave about 0.1 on either side, and the
   SOQPSK-MIL ``lock_off_threshold`` of 0.4 only 0.04 below the least metric of the hold run at 9.0 dB.
+* The frequency discriminator runs in every sequencer state of a SOQPSK epoch with ``freq_disc_enable``
+  set, because the state of a symbol is known only after its interpolants have passed the stage. Its flops
+  toggle in TRACK and LOCKED although its steps are dropped there. An APPLY that clears the enable once
+  locked stops it without a flush, but a later reacquisition then runs on the cross-product FLL.
 * False lock with a fast symbol clock. When TRACK begins with the carrier still off by more than the lock-in
   range of the tracking phase loop, the phase slips, the phase error biases ``e_t`` and the timing integrator
   runs the clock 300 to 2,600 ppm fast, always fast, while ``M`` stays between 0.3 and 0.5 (a little higher

@@ -665,23 +665,37 @@ This section explains how far each stage pulls the carrier in and how the dwells
 that the lock target allows, for SOQPSK at 4 and 8 samples per symbol. The register values are in
 :doc:`interface` ("Recommended acquisition settings"), and the measured lock times in :doc:`verification`.
 
-**FLL residual.** The FLL is a first-order loop. With a gain of ``2^-10`` per sample (``fll_shift`` 16 at the
-AGC reference) its time constant is 1,024 samples, or ``T = 256`` symbols at 4 samples per symbol. Its
-register settles on an exponentially weighted mean of the instantaneous frequency of the received signal,
-and for SOQPSK that frequency carries the data. The phase moves by a quarter turn per symbol for
-``alpha = +-1`` and stays put for ``alpha = 0``, each half of the time, so the per-symbol phase step has a
-variance of 1/32 cycle squared and the unwrapped phase is a random walk. The mean over ``T`` symbols has a
-standard deviation of about ``sqrt(1/(64 T))`` cycles per symbol, which is 0.8 % of the symbol rate for
-``T = 256``. The FLL therefore leaves a residual of that size whatever the start, and it only helps at the
-edges of the +-2 % range (in the 300 symbols of FREQ_ACQ an offset shrinks by a factor of 0.31). At 8 samples
-per symbol we use ``fll_shift`` 17, which keeps ``T`` at 256 symbols. With ``fll_shift`` 16 it would be 128
-symbols and the wander 1.1 %. We have seen the FLL take a start with 0.07 % of offset out to 1.6 % within its
-dwell. A smaller gain does not fit in the dwell, because the residual falls only with the square root of the
-time constant.
+**Frequency discriminator.** In SOQPSK the frequency discriminator (see "FLL") pulls the carrier in during
+FREQ_ACQ, and the cross-product update and the frequency aid are off. We run it at a loop gain of 0.015 per
+symbol at ``kappa = 1``, which is about 0.0075 for SOQPSK-MIL and 0.004 for SOQPSK-TG at 12 dB, where the
+slope is lower. With a ``freq_dwell`` of 500 symbols a 2 % offset shrinks to well below 0.1 % in SOQPSK-MIL and
+to about 0.3 % in SOQPSK-TG before noise. In ``make acquisition`` the carrier error at the end of FREQ_ACQ is
+0.26 % rms for SOQPSK-MIL (median 0.20 %, 90 % of the ends within 0.42 %) and 0.58 % rms for SOQPSK-TG (median
+0.40 %, 90 % within 0.96 %), against 0.95 % and 0.99 % rms with the cross-product FLL on the same starts. The
+four starts with the timing half a symbol off end FREQ_ACQ within 0.1 % in SOQPSK-MIL at 4 samples per symbol.
 
-A wide FLL followed by a narrow one would help, but ``fll_shift`` belongs to the configuration epoch and does
-not change with the sequencer state, so the RTL cannot switch it between FREQ_ACQ and a later state on its
-own.
+What is left is noise and self-noise. At 12 dB the interpolant after the boxcar has an SNR of about 12 dB, so
+four times its angle has a noise of about 0.7 rad, and now and then a turn wraps past a half turn, which the
+fold limits but does not remove. The boxcar averages the phase over a symbol of data, which leaves 0.8 to
+1.1 rad rms of self-noise in the turn of the chosen phase even without noise, in both modes. In SOQPSK-TG the
+slope is also about half that of SOQPSK-MIL. The review target of 0.1 % (:doc:`design_review`, F7) is therefore not reached in
+either mode, but the error now lies within the 0.5 % lock-in range of the acquisition phase loop in most
+starts.
+
+We probed the stage in floating point, with the waveforms of ``cwmodel``, before we wrote it down. The sum of the turns of all four phases, which the
+review proposed so that the timing does not matter, ended 300 to 600 symbols of FREQ_ACQ with an rms error of
+0.5 % to 0.7 % for SOQPSK-MIL and 2 % to 3 % for SOQPSK-TG, worse than the cross-product FLL. A phase that
+lies in mid-transition turns by a half turn on some data patterns, so it wraps at random and its mean slope
+turns negative. Taking only the quietest phase, with the fold, brought this to 0.3 % and 0.6 %. A prefilter
+of 2 or 8 interpolants in place of 4 did worse (8 spreads the data over two symbols).
+
+**FLL residual.** The cross-product FLL still pulls in PCM/FM and ARTM, and SOQPSK when the stage is disabled.
+It is a first-order loop, and with a gain of ``2^-10`` per sample (``fll_shift`` 16 at the AGC reference) its
+time constant is 1,024 samples, or ``T = 256`` symbols at 4 samples per symbol. It settles on the mean
+instantaneous frequency of the received signal, which in SOQPSK carries the data. The phase moves by a
+quarter turn per symbol for ``alpha = +-1`` and stays put for ``alpha = 0``, so the unwrapped phase is a random
+walk, and the mean over ``T`` symbols has a standard deviation of about ``sqrt(1/(64 T))`` cycles per symbol,
+0.8 % for ``T = 256``. At 8 samples per symbol ``fll_shift`` 17 keeps ``T`` at 256 symbols.
 
 **Phase-loop pull-in.** The trellis absorbs every quarter turn of the carrier, so the phase detector ``C_q``
 is periodic in 90 degrees and saturates near +-45 degrees. The proportional path then corrects at most
@@ -691,25 +705,15 @@ trellis latency) caps ``Kp`` near 0.05 (see "Synchronization loops"), so the pha
 more than about 0.6 %. Pull-in through the integrator beyond that is slow against the dwell, because the beat
 note averages the detector almost to zero.
 
-**Frequency aid.** The aid compares consecutive decided correlations, so the data drops out, and the fold
-gives it a range of +-1/8 cycle per symbol, far beyond 2 %. With ``kf = 0.015`` it would be a first-order
-loop with a time constant of 67 symbols. With the loops open at 40 dB and 8 samples per symbol, the
-discriminator of SOQPSK-MIL keeps its nominal slope within 10 % out to 2 % and has a per-symbol spread of
-0.039 cycle per symbol. SOQPSK-TG reaches only a quarter to a half of the nominal slope beyond 0.5 % and has a
-spread of 0.06 cycle per symbol. The spread leaves a frequency jitter of about ``sigma * sqrt(kf / 2)`` at the
-end of the aid, 0.34 % for SOQPSK-MIL and 0.5 % for SOQPSK-TG.
+**Frequency aid.** The aid of PHASE_ACQ compares consecutive decided correlations and is off in the SOQPSK
+settings (``freq_aid_dwell`` 0). With the loops closed the trellis explains part of a carrier offset with wrong
+decisions, so the aid can settle away from the carrier. One traced SOQPSK-TG start (random start 52 of
+``make acquisition``) went from 0.25 % to 2.2 % during the aid and stayed there, and at 9.5 dB the aid took
+SOQPSK-MIL from below 0.3 % to between 1 % and 2.3 %. With the discriminator start 52 locks at symbol 2,035,
+on its second attempt.
 
-With the loops closed the aid is slower than that. The trellis explains part of a carrier offset with wrong
-decisions, so the decided correlation turns by less than the carrier does. In the start of seed 103 of
-``test_cw_demod[lock_from_random_start]`` (SOQPSK-MIL, -2 %) the aid took the error from 2.3 % to 0.9 % in
-200 symbols and then hardly moved. For SOQPSK-TG the aid can even settle away from zero. One traced start
-went from 0.25 % to 2.2 % during the aid and stayed there. We therefore keep ``kf`` at 0.015 and give the
-aid 300 symbols (``freq_aid_dwell``) rather than 250, and the phase loop integrator finishes the pull-in in
-the 400 symbols of PHASE_ACQ that follow. A ``kf`` of 0.02 or 0.03 pulled more starts through the stall,
-but the larger jitter at the end of the aid left fewer of them in a true lock (see :doc:`verification`).
-
-**Tracking gain.** TRACK starts as soon as the aid has ended and ``M`` is above the threshold, while the
-carrier may still be off by up to about 0.3 %. The tracking phase loop must hold that, so its lock-in range
+**Tracking gain.** TRACK starts as soon as ``M`` is above the threshold, while the carrier may still be off
+by up to about 0.3 %. The tracking phase loop must hold that, so its lock-in range
 ``Kp / 8`` must exceed it, which needs ``Kp = 0.02`` in tracking. With 0.01 (a lock-in range of 0.125 %) the
 phase slipped in the first hundred symbols of TRACK, the phase error biased ``e_t`` (see "Synchronization
 loops"), and the timing integrator ran the symbol clock 500 to 2,400 ppm fast. ``M`` stayed between 0.3 and
@@ -721,15 +725,12 @@ higher for SOQPSK-TG, while a true lock at 12 dB sits near 0.75 and a held lock 
 not go below 0.44 in the hold runs of :doc:`verification`. So we set ``lock_off_threshold`` to 0.4 for
 SOQPSK-MIL and 0.5 for SOQPSK-TG. A false lock then falls back to FREQ_ACQ during TRACK or soon after, and the
 next attempt usually finds the true lock. For SOQPSK-MIL 0.45 did as well in acquisition, but the hold run at
-9.0 dB then lost its lock once in 100,000 symbols. Note that the timing integrator keeps its wound-up value
-through a reacquisition, because only ``I_phase`` is cleared on entering FREQ_ACQ and the acquisition gains
-have no timing integrator, so the next TRACK has to unwind it.
+9.0 dB then lost its lock once in 100,000 symbols.
 
-**Dwell budget.** One attempt takes ``freq_dwell + phase_dwell`` = 1,000 symbols. The earliest lock of an
-attempt comes ``freq_dwell + freq_aid_dwell + track_dwell + 1`` = 729 symbols after its start, because the
-lock detector waits for the aid and TRACK lasts 128 symbols. The three attempts that fit in 3,000 symbols
-give earliest locks at 729, 1,729 and 2,729, so a start that needs a third attempt has less than 300 symbols
-of margin.
+**Dwell budget.** One attempt takes ``freq_dwell + phase_dwell`` = 1,000 symbols (500 and 500). Without the aid
+the lock detector can go to TRACK from the first symbol of PHASE_ACQ, so the earliest lock of an attempt comes
+``freq_dwell + track_dwell + 1`` = 629 symbols after its start. The three attempts that fit in 3,000 symbols
+give earliest locks at 629, 1,629 and 2,629.
 
 **Lock metric.** The trellis picks the path whose decided correlation has the largest real part, so ``M`` is
 positive even with no lock at all. With the loops open at 12 dB it averages 0.40 of the nominal decided
@@ -737,14 +738,11 @@ correlation for SOQPSK-MIL and 0.44 for SOQPSK-TG, with peaks of 0.47 and 0.51 o
 carrier offset. ``lock_on_threshold`` (0.55 and 0.6) therefore sits above the unlocked peaks and below the
 held lock, with little room on either side for SOQPSK-TG.
 
-**A discriminator for the remaining misses.** What still limits SOQPSK-TG is a frequency estimate that
-depends on the trellis decisions. A discriminator that does not would remove the false equilibria of the
-aid. For SOQPSK-MIL the carrier phase at the on-time interpolant of every symbol is a multiple of a quarter
-turn, so the fourth power of that interpolant carries no data, and the turn of ``x(n)^4 * conj(x(n-1))^4``
-is ``8 * pi * f`` for a residual ``f`` in cycles per symbol. That gives an unbiased estimate over +-1/8 cycle
-per symbol, in FREQ_ACQ and without decisions. SOQPSK-TG is partial response, so its phase at the symbol
-instants is only near the quarter-turn grid and the estimate carries self-noise. Such a stage is an
-architecture change, and it is neither in the RTL nor in the model.
+**What still limits.** With the discriminator ``make acquisition`` finds a true lock in 196 of 200 SOQPSK-MIL
+starts and 183 of 200 SOQPSK-TG starts, against 194 and 160 with the cross-product FLL and the aid. The
+SOQPSK-TG misses time out with the carrier error between 0.4 % and 1.6 % at the end of most FREQ_ACQ, which is
+the noise above. The SOQPSK-MIL misses reach LOCKED early with the loops on the carrier and lose it within the
+1,000 symbols of the check. ARTM is not served by the stage (:doc:`design_review`, F4).
 
 Survivor memory and traceback
 -----------------------------

@@ -358,6 +358,13 @@ that fails this check is reported as a false lock. Its lock time is the first sy
 the sweep with one entry in ``cwmodel.acquisition.MODES`` once the channel model runs it. With 2 processes
 (``JOBS``) a mode takes 3 to 5 minutes.
 
+Every run also reports the carrier error at the end of each FREQ_ACQ, read from the NCO frequency at the
+sample where the last correction of that state reaches it, and four fixed starts per mode with the timing
+half a symbol off at +2 % and -2 % at both rates (starts 1000 to 1003). For SOQPSK-TG it repeats the line of
+random starts 25 and 52, which traces of the frequency aid followed. ``--settings aid`` runs the former
+SOQPSK settings with the cross-product FLL and the frequency aid (``cwmodel.fixed_settings.AID_ACQUISITION``)
+in place of the recommended ones.
+
 The figures below are from ``make acquisition``, with times in symbols over the starts that lock in time. The
 recommended settings (:doc:`interface`) are those of the top-level tests. The first four rows were measured
 before the true-lock check existed and count every declared lock, so they overstate those settings. The rows
@@ -416,19 +423,38 @@ samples per symbol.
      - 162 of 200 (83 and 79), declared 166
      - 794
      - 2,820
-   * - recommended, true locks (declared)
+   * - aid settings (former recommended), true locks (declared)
      - SOQPSK-MIL
      - 194 of 200 (98 and 96), declared 197
      - 737
      - 2,772
-   * - recommended, true locks (declared)
+   * - aid settings (former recommended), true locks (declared)
      - SOQPSK-TG
      - 160 of 200 (77 and 83), declared 169
      - 1,026
      - 2,862
+   * - recommended (frequency discriminator), true locks (declared)
+     - SOQPSK-MIL
+     - 196 of 200 (99 and 97), declared 200
+     - 814
+     - 2,870
+   * - recommended (frequency discriminator), true locks (declared)
+     - SOQPSK-TG
+     - 183 of 200 (94 and 89), declared 184
+     - 977
+     - 2,998
 
-Of the SOQPSK-MIL misses, three time out and three are false locks, two of them with the carrier 1.0 % and
-1.4 % off. The SOQPSK-TG row was measured with its loop delay of 9 symbols (:doc:`numerics`, "Feedback timing"). With the
+The aid rows were measured again with ``make acquisition ACQUISITION_FLAGS="--starts 200 --settings aid"``
+after the timing integrator was cleared on reacquisition, with the same figures. With the aid settings the
+carrier error at the end of FREQ_ACQ is 0.95 % rms for SOQPSK-MIL and 0.99 % for SOQPSK-TG, and with the
+frequency discriminator 0.26 % and 0.58 % (median 0.20 % and 0.40 %, 90 % of the ends within 0.42 % and
+0.96 %). All four fixed starts with the timing half a symbol off lock in both modes, at symbols 721 to 1,779
+for SOQPSK-MIL and 721 to 1,701 for SOQPSK-TG. The traced SOQPSK-TG starts 25 and 52 lock at 812 and 2,035.
+With the discriminator the SOQPSK-MIL misses are four locks lost within the 1,000 symbols of the check, and
+of the SOQPSK-TG misses 16 time out and one is a false lock.
+
+Of the SOQPSK-MIL misses with the aid settings, three time out and three are false locks, two of them with the
+carrier 1.0 % and 1.4 % off. The SOQPSK-TG row was measured with its loop delay of 9 symbols (:doc:`numerics`, "Feedback timing"). With the
 former delay of 8 symbols it was 168 of 200, of whose misses 27 timed out and 5 were false locks.
 
 We chose the recommended settings by changing the first aid study one step at a time. These figures come from

@@ -165,11 +165,11 @@ FIXED_STARTS = tuple(Start(1000 + number, samples_per_symbol, offset, RATE_ERROR
 TRACED_STARTS = {waveforms.SOQPSK_TG: (25, 52)}
 
 
-def discriminator_settings(mode, samples_per_symbol):
-    """Register fields of the frequency discriminator settings of SOQPSK acquisition."""
-    config = fixed_settings.soqpsk_config(mode, samples_per_symbol, acquisition=fixed_settings.DISCRIMINATOR_ACQUISITION)
+def aid_settings(mode, samples_per_symbol):
+    """Register fields that differ between the recommended SOQPSK settings and the former ones with the aid."""
+    config = fixed_settings.soqpsk_config(mode, samples_per_symbol, acquisition=fixed_settings.AID_ACQUISITION)
     return {name: getattr(config, name) for name in ("freq_disc_enable", "freq_disc_mant", "freq_disc_shift",
-                                                     "fll_shift", "freq_dwell", "phase_dwell", "freq_aid_dwell",
+                                                     "freq_dwell", "phase_dwell", "freq_aid_dwell",
                                                      "phase_kf_acq_mant", "phase_kf_acq_shift")}
 
 
@@ -307,8 +307,8 @@ def main(argv=None):
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--processes", type=int, default=2)
     parser.add_argument("--no-missed", action="store_true", help="leave out the list of starts that miss")
-    parser.add_argument("--settings", choices=("recommended", "discriminator"), default="recommended",
-                        help="discriminator: the frequency discriminator settings in place of the recommended ones")
+    parser.add_argument("--settings", choices=("recommended", "aid"), default="recommended",
+                        help="aid: the former SOQPSK settings with the cross-product FLL and the frequency aid")
     parser.add_argument("--no-fixed", action="store_true", help="leave out the fixed starts")
     parser.add_argument("--hold", type=int, metavar="SYMBOLS",
                         help="instead, count lock losses over this many symbols at the Eb/N0 of HOLD_EBN0")
@@ -320,7 +320,7 @@ def main(argv=None):
 
     for mode in args.mode:
         began = time.perf_counter()
-        settings = discriminator_settings if args.settings == "discriminator" else None
+        settings = aid_settings if args.settings == "aid" else None
         outcomes = measure(mode, args.starts, args.seed, args.ebn0, args.processes, settings=settings,
                            fixed=not args.no_fixed)
         text = report(mode, outcomes)

@@ -53,14 +53,19 @@ LOCK_ON = 0.72
 LOCK_OFF = 0.4
 FREQ_DISC_GAIN = 0.0
 
-# SOQPSK acquisition. The FLL wanders by about 1% of the symbol rate on SOQPSK data, so the frequency aid of
-# PHASE_ACQ does most of the pull-in, and the tracking phase loop runs at 0.02 to hold the few tenths of a
-# percent that the aid leaves. LOCK_OFF sits well above the 0.3 a held lock would need, so that a lock whose
-# phase slips and whose symbol clock runs fast (M between 0.3 and 0.55) drops back to FREQ_ACQ, while a held
-# lock near BER 1e-4 stays above 0.6. At 8 samples per symbol the FLL gain per sample is halved to keep its
-# time constant at 256 symbols.
-SOQPSK_ACQUISITION = dict(FREQ_AID_GAIN=0.015, FREQ_AID_DWELL=300, FREQ_DWELL=300, PHASE_DWELL=700,
-                          PHASE_KP_TRK=0.02)
+# SOQPSK acquisition. The frequency discriminator pulls the carrier in during FREQ_ACQ in place of the
+# cross-product FLL, which wanders by about 1% of the symbol rate on SOQPSK data, and the frequency aid stays
+# off because it can settle away from the carrier. The tracking phase loop runs at 0.02 to hold the few tenths
+# of a percent that FREQ_ACQ leaves. LOCK_OFF sits well above the 0.3 a held lock would need, so that a lock
+# whose phase slips and whose symbol clock runs fast (M between 0.3 and 0.55) drops back to FREQ_ACQ, while a
+# held lock near BER 1e-4 stays above 0.6. At 8 samples per symbol the FLL gain per sample is halved to keep
+# its time constant at 256 symbols where the FLL runs.
+SOQPSK_ACQUISITION = dict(FREQ_DISC_GAIN=0.015, FREQ_AID_GAIN=0.0, FREQ_AID_DWELL=0, FREQ_DWELL=500,
+                          PHASE_DWELL=500, PHASE_KP_TRK=0.02)
+
+# The former SOQPSK settings with the cross-product FLL and the frequency aid, for comparison runs
+AID_ACQUISITION = dict(FREQ_AID_GAIN=0.015, FREQ_AID_DWELL=300, FREQ_DWELL=300, PHASE_DWELL=700,
+                       PHASE_KP_TRK=0.02)
 SOQPSK_BY_MODE = {
     MODE_SOQPSK_MIL: dict(LOCK_ON=0.55, LOCK_OFF=0.4),
     MODE_SOQPSK_TG: dict(LOCK_ON=0.6, LOCK_OFF=0.5),
@@ -70,10 +75,6 @@ SOQPSK_BY_RATE = {
     (MODE_SOQPSK_TG, 8): dict(FLL_GAIN=1 / 2048),
 }
 TRACEBACK_DEPTH = 32
-
-# SOQPSK acquisition with the frequency discriminator in place of the cross-product FLL and the aid
-DISCRIMINATOR_ACQUISITION = dict(SOQPSK_ACQUISITION, FREQ_DISC_GAIN=0.015, FREQ_AID_GAIN=0.0, FREQ_AID_DWELL=0,
-                                 FREQ_DWELL=500, PHASE_DWELL=500)
 
 
 # SOQPSK-TG windows: 12 taps of each pulse around its peak

@@ -82,8 +82,7 @@ def test_phase_choice_uses_the_quality_before_the_symbol():
 def test_register_value():
     assert freq_disc.register_value(0.015, 4) == (246, 18)
     assert freq_disc.register_value(0.015, 8) == (246, 19)
-    config = fixed_settings.soqpsk_config(fixed_common.MODE_SOQPSK_MIL, 4,
-                                          acquisition=fixed_settings.DISCRIMINATOR_ACQUISITION)
+    config = fixed_settings.soqpsk_config(fixed_common.MODE_SOQPSK_MIL, 4)
     assert (config.freq_disc_enable, config.freq_disc_mant, config.freq_disc_shift) == (1, 246, 18)
 
 
@@ -91,8 +90,7 @@ def test_register_value():
 
 
 def _channel_run(mode, frequency_offset, num_symbols, **changes):
-    config = fixed_settings.soqpsk_config(mode, 4, acquisition=fixed_settings.DISCRIMINATOR_ACQUISITION)
-    config = config.copy(**changes)
+    config = fixed_settings.soqpsk_config(mode, 4).copy(**changes)
     bits = np.random.default_rng(9).integers(0, 2, num_symbols).astype(np.int8)
     sent = waveforms.transmit(waveforms.SOQPSK_MIL if mode == fixed_common.MODE_SOQPSK_MIL else waveforms.SOQPSK_TG,
                               bits, 16)
