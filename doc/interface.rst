@@ -325,7 +325,7 @@ offset register              type reset       fields
 0x10C  STATE                 RO   0x00000001  2:0 SEQ sequencer state, 4 LOCKED, 5 PARITY, 8
                                               CORE_CLOCK
 0x110  AGC_GAIN              RO   0x00000000  15:0 VALUE, the gain in use (Q4.12)
-0x114  FLL_FREQUENCY         RO   0x00000000  31:0 VALUE, the FLL register ``F_fll`` (signed)
+0x114  FLL_FREQUENCY         RO   0x00000000  31:0 VALUE, ``F_fll`` as used for the latest NCO sample (signed)
 0x118  EBN0                  RO   0x00000000  31:0 VALUE, ``ebn0_log2`` of the last window (signed, eighths of
                                               an octave, sign-extended)
 0x11C  EPOCH_SYMBOL          RO   0x00000000  15:0 VALUE, symbol count ``m_e`` at which the last epoch started

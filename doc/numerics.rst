@@ -186,7 +186,8 @@ and the register value used for NCO sample ``j`` contains the updates of every d
 of the channel only, and later epochs leave it alone. A new ``fll_shift`` applies from the update of the
 switch sample itself. The FLL runs for derotated sample ``j`` when the sequencer state in effect at NCO sample
 ``j`` is FREQ_ACQ, and is frozen otherwise, keeping its value as part of ``F_j``. It runs from the start,
-because the sequencer starts in FREQ_ACQ.
+because the sequencer starts in FREQ_ACQ. FLL_FREQUENCY reads the value used for the latest NCO sample, so
+updates and steps of the last ``CW_FLL_DELAY`` samples are not in it yet.
 
 The update ``(e_j << 16) >>> fll_shift`` is 0 when the configuration in effect at NCO sample ``j`` has a
 SOQPSK mode and ``freq_disc_enable = 1``, because the frequency discriminator below takes its place. An event

@@ -605,7 +605,7 @@ class FixedChannel:
             agc_saturations=self.agc.saturations,
             agc_gain=self.agc.gain,
             agc_gain_in_use=self.agc.gain_in_use,
-            fll_frequency=self.freq.fll,
+            fll_frequency=self.freq.fll_in_use,
             ebn0_log2=self.sequencer.ebn0_log2,
             state=self.sequencer.state,
             epoch_starts=list(self.epoch_starts),

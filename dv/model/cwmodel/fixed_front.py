@@ -97,6 +97,7 @@ class FrequencyAcquisition:
         self.phase = 0
         self.fll_start = to_signed(config.nco_frequency_init, 32)
         self.fll = self.fll_start
+        self.fll_in_use = self.fll_start
         self.fll_history = deque(maxlen=FLL_DELAY)
         self.previous = (0, 0)
         self.phase_integrator = 0
@@ -104,6 +105,7 @@ class FrequencyAcquisition:
 
     def process(self, x, config, kick, fll_step=0):
         fll_in_use = self.fll_history[0] if len(self.fll_history) == FLL_DELAY else self.fll_start
+        self.fll_in_use = fll_in_use
         frequency = sat(fll_in_use + self.phase_integrator, 32)
 
         # derotator

@@ -62,6 +62,7 @@ FREQ_DISC_GAIN = 0.0
 # its time constant at 256 symbols where the FLL runs.
 SOQPSK_ACQUISITION = dict(FREQ_DISC_GAIN=0.015, FREQ_AID_GAIN=0.0, FREQ_AID_DWELL=0, FREQ_DWELL=500,
                           PHASE_DWELL=500, PHASE_KP_TRK=0.02)
+DISCRIMINATOR_ACQUISITION = SOQPSK_ACQUISITION
 
 # The former SOQPSK settings with the cross-product FLL and the frequency aid, for comparison runs
 AID_ACQUISITION = dict(FREQ_AID_GAIN=0.015, FREQ_AID_DWELL=300, FREQ_DWELL=300, PHASE_DWELL=700,
