@@ -121,7 +121,8 @@ def first_lock(channel_model):
 
 
 def run_start(job):
-    mode, index, seed, ebn0_db, target, settings = job[:6]
+    mode, index, seed, ebn0_db, target = job[:5]
+    settings = job[5] if len(job) > 5 else None
     start = job[6] if len(job) > 6 else draw_start(index, seed)
     words = received_words(mode, start, target + HOLD_SYMBOLS + CHUNK_SYMBOLS, ebn0_db, seed)
     config = MODES[mode].settings(start.samples_per_symbol)
@@ -164,11 +165,11 @@ FIXED_STARTS = tuple(Start(1000 + number, samples_per_symbol, offset, RATE_ERROR
 TRACED_STARTS = {waveforms.SOQPSK_TG: (25, 52)}
 
 
-def discriminator_settings(mode, samples_per_symbol):
-    """Register fields of the frequency discriminator settings of SOQPSK acquisition."""
-    config = fixed_settings.soqpsk_config(mode, samples_per_symbol, acquisition=fixed_settings.DISCRIMINATOR_ACQUISITION)
+def aid_settings(mode, samples_per_symbol):
+    """Register fields that differ between the recommended SOQPSK settings and the former ones with the aid."""
+    config = fixed_settings.soqpsk_config(mode, samples_per_symbol, acquisition=fixed_settings.AID_ACQUISITION)
     return {name: getattr(config, name) for name in ("freq_disc_enable", "freq_disc_mant", "freq_disc_shift",
-                                                     "fll_shift", "freq_dwell", "phase_dwell", "freq_aid_dwell",
+                                                     "freq_dwell", "phase_dwell", "freq_aid_dwell",
                                                      "phase_kf_acq_mant", "phase_kf_acq_shift")}
 
 
@@ -197,33 +198,38 @@ def run_hold(job):
     model = fixed_channel.FixedChannel(config, MODES[mode].image())
     scale = fixed_settings.detector_scales(config.mode)["correlation"]
 
-    # Keep the states and the metric, drop the rest of the trace as it goes
+    # Keep the states, the metric and I_timing, drop the rest of the trace as it goes
     states = []
     metric = []
+    timing = []
     chunk = 1000 * samples_per_symbol
     for first in range(0, len(words), chunk):
         model.feed(words[first : first + chunk])
         states += model.trace.states
         metric += model.trace.lock_metric
+        timing += [event.timing_integrator for event in model.trace.events]
         frequency_error = model.trace.nco_frequency[-1] / 2**32 * samples_per_symbol - start.frequency_offset
         rate_ppm = model.trace.events[-1].timing_integrator / config.counter_step * 1e6
         model.trace = fixed_channel.Trace()
     states = np.array(states)
     locked = np.flatnonzero(states == fixed_common.SEQ_LOCKED)
     if locked.size == 0:
-        return mode, samples_per_symbol, None, model.sequencer.lock_losses, None, None, None, None
-    held = np.array(metric)[locked[0]:][states[locked[0]:] == fixed_common.SEQ_LOCKED] / scale
+        return mode, samples_per_symbol, None, model.sequencer.lock_losses, None, None, None, None, None
+    in_lock = states[locked[0]:] == fixed_common.SEQ_LOCKED
+    held = np.array(metric)[locked[0]:][in_lock] / scale
+    timing_peak = np.max(np.abs(np.array(timing)[locked[0]:][in_lock])) / config.counter_step * 1e6
     return (mode, samples_per_symbol, int(locked[0]), model.sequencer.lock_losses, float(held.mean()),
-            float(held.min()), frequency_error, rate_ppm)
+            float(held.min()), frequency_error, rate_ppm, float(timing_peak))
 
 
 def hold(modes, num_symbols, seed, processes):
     jobs = [(mode, sps, num_symbols, seed) for mode in modes for sps in SAMPLES_PER_SYMBOL]
     with multiprocessing.Pool(processes) as pool:
         results = pool.map(run_hold, jobs, chunksize=1)
-    for mode, sps, first, losses, mean, low, frequency_error, rate_ppm in results:
+    for mode, sps, first, losses, mean, low, frequency_error, rate_ppm, timing_peak in results:
         metric = "" if first is None else (f", lock metric mean {mean:.2f} and least {low:.2f} of |C|, at the end "
-                                           f"frequency error {frequency_error:+.5f}, rate {rate_ppm:+.0f} ppm")
+                                           f"frequency error {frequency_error:+.5f}, rate {rate_ppm:+.0f} ppm, "
+                                           f"largest |I_timing| in LOCKED {timing_peak:.0f} ppm")
         print(f"{mode:12s} {sps} samples/symbol at {HOLD_EBN0[mode]} dB: first lock {first}, "
               f"{losses} lock losses in {num_symbols} symbols{metric}", flush=True)
 
@@ -301,8 +307,8 @@ def main(argv=None):
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--processes", type=int, default=2)
     parser.add_argument("--no-missed", action="store_true", help="leave out the list of starts that miss")
-    parser.add_argument("--settings", choices=("recommended", "discriminator"), default="recommended",
-                        help="discriminator: the frequency discriminator settings in place of the recommended ones")
+    parser.add_argument("--settings", choices=("recommended", "aid"), default="recommended",
+                        help="aid: the former SOQPSK settings with the cross-product FLL and the frequency aid")
     parser.add_argument("--no-fixed", action="store_true", help="leave out the fixed starts")
     parser.add_argument("--hold", type=int, metavar="SYMBOLS",
                         help="instead, count lock losses over this many symbols at the Eb/N0 of HOLD_EBN0")
@@ -314,7 +320,7 @@ def main(argv=None):
 
     for mode in args.mode:
         began = time.perf_counter()
-        settings = discriminator_settings if args.settings == "discriminator" else None
+        settings = aid_settings if args.settings == "aid" else None
         outcomes = measure(mode, args.starts, args.seed, args.ebn0, args.processes, settings=settings,
                            fixed=not args.no_fixed)
         text = report(mode, outcomes)

@@ -19,6 +19,7 @@ module cw_loops_tb
     input logic [      CW_LOCK_WIDTH-1:0]                          cfg_lock_off_threshold,
     input logic [                    3:0]                          cfg_ebn0_window_log2,
     input logic                                                    cfg_freq_disc_enable,
+    input logic [                   30:0]                          cfg_timing_limit,
     input logic [                   31:0]                          cfg_filler,
 
     input logic                              in_valid,
@@ -69,6 +70,9 @@ module cw_loops_tb
   logic                                      seq_loops_update_valid;
   cw_seq_state_e                             seq_loops_next_state;
   logic                                      seq_loops_phase_clear;
+  logic                                      seq_loops_timing_clear;
+  logic                                      loops_seq_limit_valid;
+  logic                                      loops_seq_over_limit;
   logic                                      seq_loops_flush;
   logic                                      seq_loops_parity_flip;
   cw_seq_state_e                             seq_ctrl_state;
@@ -118,6 +122,7 @@ module cw_loops_tb
     pending_cfg.lock_off_threshold = cfg_lock_off_threshold;
     pending_cfg.ebn0_window_log2 = cfg_ebn0_window_log2;
     pending_cfg.freq_disc_enable = cfg_freq_disc_enable;
+    pending_cfg.timing_limit = cfg_timing_limit;
   end
 
   assign bm_loops_input = '{
@@ -143,12 +148,15 @@ module cw_loops_tb
       .bm_loops_input        (bm_loops_input),
       .loops_seq_valid       (loops_seq_valid),
       .loops_seq_input       (loops_seq_input),
+      .loops_seq_limit_valid (loops_seq_limit_valid),
+      .loops_seq_over_limit  (loops_seq_over_limit),
       .seq_loops_state_valid (seq_loops_state_valid),
       .seq_loops_state       (seq_loops_state),
       .seq_loops_aid         (seq_loops_aid),
       .seq_loops_update_valid(seq_loops_update_valid),
       .seq_loops_next_state  (seq_loops_next_state),
       .seq_loops_phase_clear (seq_loops_phase_clear),
+      .seq_loops_timing_clear(seq_loops_timing_clear),
       .seq_loops_flush       (seq_loops_flush),
       .seq_loops_parity_flip (seq_loops_parity_flip),
       .loops_disc_request    (loops_disc_request),
@@ -164,12 +172,15 @@ module cw_loops_tb
       .ctrl_chan_pending_cfg (pending_cfg),
       .loops_seq_valid       (loops_seq_valid),
       .loops_seq_input       (loops_seq_input),
+      .loops_seq_limit_valid (loops_seq_limit_valid),
+      .loops_seq_over_limit  (loops_seq_over_limit),
       .seq_loops_state_valid (seq_loops_state_valid),
       .seq_loops_state       (seq_loops_state),
       .seq_loops_aid         (seq_loops_aid),
       .seq_loops_update_valid(seq_loops_update_valid),
       .seq_loops_next_state  (seq_loops_next_state),
       .seq_loops_phase_clear (seq_loops_phase_clear),
+      .seq_loops_timing_clear(seq_loops_timing_clear),
       .seq_loops_flush       (seq_loops_flush),
       .seq_loops_parity_flip (seq_loops_parity_flip),
       .seq_surv_valid        (surv_valid),
