@@ -29,8 +29,9 @@ Missed targets
   in time on 196 of 200 random starts of SOQPSK-MIL and 183 of 200 of SOQPSK-TG in ``make acquisition``,
   against 194 and 160 with the former settings (table in :doc:`verification`). The SOQPSK-TG misses time out,
   with the carrier still 0.4 % to 1.6 % off at the end of most FREQ_ACQ. The SOQPSK-MIL misses reach LOCKED
-  and lose it within the 1,000 symbols of the check. The RTL of the stage is built separately, so the
-  top-level tests do not cover it yet.
+  and lose it within the 1,000 symbols of the check. The RTL of the stage follows the model bit for bit in
+  ``test_cw_demod[disc_bit_identical_across_freq_acq]`` and ``[disc_tg_bit_identical_across_freq_acq]``,
+  but the lock rate has not been measured at the top level.
 * Carrier error at the end of FREQ_ACQ near 0.1 % (:doc:`design_review`, F7). ``make acquisition`` measures
   0.26 % rms for SOQPSK-MIL and 0.58 % rms for SOQPSK-TG with the frequency discriminator, limited by the
   noise of the fourth power and the self-noise of the boxcar (:doc:`numerics`, "Acquisition pull-in").
@@ -112,11 +113,6 @@ Limits of this release
 Weaknesses
 ----------
 
-* The frequency discriminator runs on every interpolant of an epoch with ``freq_disc_enable`` set, also in
-  PHASE_ACQ, TRACK and LOCKED, because its history follows the interpolants whatever the sequencer state and
-  only the loops drop its steps outside FREQ_ACQ. Its CORDIC and filters therefore toggle in tracking until
-  software clears the enable with a non-flushing APPLY. ``make power`` has not been run with the stage enabled.
-
 * The SOQPSK losses against floating point at BER 1e-4 grew with this release's settings, from +0.05 dB to
   +0.18 dB for SOQPSK-MIL and from +0.03 dB to +0.16 dB for SOQPSK-TG (``make ber``, 1.0e6 bits a point). Both
   runs use the recommended tracking phase gain of 0.02, four times the former one, which acquisition needs
@@ -139,7 +135,8 @@ Weaknesses
 * The frequency discriminator runs in every sequencer state of a SOQPSK epoch with ``freq_disc_enable``
   set, because the state of a symbol is known only after its interpolants have passed the stage. Its flops
   toggle in TRACK and LOCKED although its steps are dropped there. An APPLY that clears the enable once
-  locked stops it without a flush, but a later reacquisition then runs on the cross-product FLL.
+  locked stops it without a flush, but a later reacquisition then runs on the cross-product FLL. ``make power``
+  has not been run with the stage enabled.
 * False lock with a fast symbol clock. When TRACK begins with the carrier still off by more than the lock-in
   range of the tracking phase loop, the phase slips, the phase error biases ``e_t`` and the timing integrator
   runs the clock 300 to 2,600 ppm fast, always fast, while ``M`` stays between 0.3 and 0.5 (a little higher
