@@ -188,6 +188,10 @@ else is tested at the top level.
    * - ``dv/tb/top/test_top.py::test_cw_demod[disc_tg_bit_identical_across_freq_acq]``
      - the same for SOQPSK-TG at -1.5 % and -100 ppm
      - bit identity
+   * - ``dv/tb/top/test_top.py::test_cw_demod[disc_enable_by_apply]``
+     - SOQPSK-MIL in FREQ_ACQ on the cross-product FLL, then three non-flushing APPLYs that switch the
+       discriminator on, off and on again, bits and status against the model with the same epochs
+     - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[four_channels_with_apb_traffic]``
      - four channels at once, each in its own mode (SOQPSK-MIL at 2 Msym/s, SOQPSK-TG at 20 Msym/s, ARTM at
        10 Msym/s with 8 samples per symbol, PCM/FM at 5 Msym/s with 4), each with its own input gaps and output

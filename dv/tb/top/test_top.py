@@ -36,6 +36,7 @@ TESTS = [
     ("top_soqpsk_tests", "tg_phase_step_in_tracking", 205),
     ("top_soqpsk_tests", "disc_bit_identical_across_freq_acq", 211),
     ("top_soqpsk_tests", "disc_tg_bit_identical_across_freq_acq", 212),
+    ("top_soqpsk_tests", "disc_enable_by_apply", 213),
     ("top_multi_tests", "four_channels_with_apb_traffic", 301),
     ("top_ctrl_tests", "apply_busy_after_input_stops", 110),
     ("top_ctrl_tests", "table_registers", 111),

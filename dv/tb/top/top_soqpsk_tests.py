@@ -6,7 +6,7 @@ import numpy as np
 
 import scoreboard
 import stimulus
-from cwmodel import fixed_settings, waveforms
+from cwmodel import fixed_channel, fixed_settings, waveforms
 from cwmodel.fixed_common import COUNTER_ONE, MODE_SOQPSK_MIL, MODE_SOQPSK_TG, SEQ_FREQ_ACQ
 from env import TopEnv, recorded
 
@@ -141,6 +141,33 @@ async def disc_tg_bit_identical_across_freq_acq(dut):
     """SOQPSK-TG at 12 dB with the stage enabled, across the end of FREQ_ACQ."""
     signal = tg_signal(950, SEED, ebn0_db=12, frequency_offset=-0.015, rate_error_ppm=-100)
     await discriminator_case(dut, MODE_SOQPSK_TG, signal)
+
+
+@cocotb.test()
+async def disc_enable_by_apply(dut):
+    """SOQPSK-MIL in FREQ_ACQ on the cross-product FLL, then the stage switched on and off again by APPLY,
+    which changes no flushing field. The stage must freeze its history while off, and the cross-product
+    update must stop and restart at the application sample of each epoch."""
+    env = TopEnv(dut, SEED)
+    config = stimulus.channel_config(MODE_SOQPSK_MIL, acquisition=fixed_settings.DISCRIMINATOR_ACQUISITION,
+                                     freq_disc_enable=0)
+    signal = stimulus.soqpsk_signal(950, SEED, ebn0_db=12, frequency_offset=0.01, rate_error_ppm=100)
+    await env.start(config, stimulus.coefficient_image())
+    env.source.send(signal.words)
+
+    epochs = []
+    current = config
+    for bits, enable in ((100, 1), (250, 0), (350, 1)):
+        await env.bench.wait_for(lambda: len(env.sink.beats) > bits, 400_000, f"{bits} bits")
+        current = current.copy(freq_disc_enable=enable)
+        await env.program(current)
+        epochs.append(fixed_channel.Epoch(await env.wait_epoch_done(), current))
+
+    outcome, result = await env.drain_and_compare(lambda words: stimulus.model(words, config, epochs))
+    assert not any(beat.discontinuity for beat in env.sink.beats[1:]), "an epoch flushed the trellis"
+    await check_status(env, result, config, dut)
+    assert all(state != SEQ_FREQ_ACQ for state in result.trace.states[-12:]), "the run ends in FREQ_ACQ"
+    log(dut, f"epochs at symbols {[epoch.symbol for epoch in epochs]}, {outcome.matched} bits identical")
 
 
 # SOQPSK-TG acquisition
