@@ -93,6 +93,7 @@ module cw_freq_disc
   logic                                                       configured_q;
   logic                                                       epoch_q;
   disc_cfg_t                                                  active_cfg_q;
+  logic                                                       pending_run;
   disc_cfg_t                                                  pending_disc_cfg;
   disc_cfg_t                                                  symbol_cfg;
   logic                                                       symbol_start;
@@ -154,16 +155,10 @@ module cw_freq_disc
   logic signed   [       CW_NCO_WIDTH-1:0]                    step_table_q     [  STEP_TABLE_DEPTH];
 
   // Configuration of the epoch, taken with the first interpolant of its first symbol
+  assign pending_run = ((ctrl_chan_pending_cfg.mode == CW_MODE_SOQPSK_MIL) ||
+      (ctrl_chan_pending_cfg.mode == CW_MODE_SOQPSK_TG)) && ctrl_chan_pending_cfg.freq_disc_enable;
   assign pending_disc_cfg = '{
-          run:
-          (
-          (
-          ctrl_chan_pending_cfg.mode == CW_MODE_SOQPSK_MIL
-          ) || (
-          ctrl_chan_pending_cfg.mode == CW_MODE_SOQPSK_TG
-          )
-          ) &&
-          ctrl_chan_pending_cfg.freq_disc_enable,
+          run: pending_run,
           mant: ctrl_chan_pending_cfg.freq_disc_mant,
           shift: ctrl_chan_pending_cfg.freq_disc_shift
       };
