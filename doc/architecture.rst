@@ -38,6 +38,8 @@ the entry of symbol ``n`` when ``st(n)`` is FREQ_ACQ in an epoch that runs the s
 ``fll_step`` in the event of symbol ``n + L`` and reaches ``F_fll`` through the meter like every other
 correction. Sixteen entries are enough because the meter holds the interpolator to at most ``L + 1`` symbols
 ahead of the symbol the loops work on (sample ``s(n + L + 2) + 2`` waits for the event computed from ``n``).
+The CORDIC is pipelined with one iteration per stage and takes a new vector on every cycle, so the two
+interpolants that one sample can give, two cycles apart, pass without a queue.
 
 Units
 -----

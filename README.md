@@ -27,7 +27,7 @@ power states are reached over APB4.
 | PCM/FM, 4-state detector behind the SRC filter and a 7-tap feed-forward filter, tables for any index in registers | built, bit-exact against the model at the top level, keeps up with 20 Msym/s at 4 samples per symbol (loop delay of 12 symbols) |
 | ARTM CPM, 32-state detector with p' = 8, common tilt, parity retry | built, bit-exact against the model at the top level; lock from a random start mostly false (see the results) |
 | Carrier, frequency and timing recovery | FLL, NCO, cubic Farrow interpolator, decision-directed phase and early-late timing loops, frequency aid in phase acquisition |
-| SOQPSK frequency discriminator | CORDIC stage on the interpolants in place of the cross-product FLL in FREQ_ACQ (FREQ_DISC), built, bit-exact against the model in its unit testbench and in two top-level cases; lock rate not yet measured |
+| SOQPSK frequency discriminator | CORDIC stage on the interpolants in place of the cross-product FLL in FREQ_ACQ (FREQ_DISC), built, bit-exact against the model in its unit testbench and in three top-level cases; lock rate not yet measured at the top level |
 | Acquisition sequencer | lock detector with hysteresis, Eb/N0 estimate, reacquisition, ARTM parity retry |
 | Output | 128-entry FIFO per channel with drop count and a discontinuity flag on the first bit after a gap |
 | Control | shadow registers applied in configuration epochs, W1C status with interrupt, OFF/HOLD/RUN per channel, live mode changes |
@@ -106,7 +106,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Formal proofs | complete | 5 of 5 proved by k-induction | `make formal` |
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,018,054 cells, 112,315 flops, 138,024 um2 with 8 RAM macros, worst setup slack +520 ps on data pins before placement, no failing path. Measured on the RTL at the start of this release's changes (before the mode-dependent loop delay, the survivor's closed trellis and the ARTM lock metric), see `doc/known_issues.rst` | `make synth` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | 240,134 cells, 24,907 flops, 32,184 um2 with 2 RAM macros, worst setup slack +138 ps on data pins before placement, no failing path, on the RTL before the mode-dependent loop delay, the survivor's closed trellis and the ARTM lock metric | `make synth TOP=cw_channel` |
-| Units changed after the full-design run, each alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement: `cw_survivor` +122 ps, `cw_ingress` +393 ps, `cw_acs` +518 ps, `cw_acq_seq` +554 ps, no failing path | `make synth TOP=cw_survivor` (and the other three) |
+| Units changed after the full-design run, each alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement: `cw_survivor` +122 ps, `cw_ingress` +393 ps, `cw_acs` +518 ps, `cw_acq_seq` +554 ps, `cw_freq_acq` +674 ps (with the discriminator steps in its FLL queue), `cw_freq_disc` +564 ps (12,995 cells and 1,757 flops per channel), no failing path | `make synth TOP=cw_survivor` (and the other five) |
 | Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 34.9 mW, SOQPSK-MIL at 20 Mb/s 11.4 mW (32.7 %), OFF 0.083 mW (0.24 %), HOLD 0.10 mW (0.29 %). The branch metrics take 24.1 mW of the ARTM channel, and the MF bank (4.5 mW) and interpolator (3.8 mW) most of the SOQPSK channel | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
 | Line and branch coverage of the RTL over the whole of `make test` | 90 % of lines and of branches | lines 100 % (3,104 of 3,104), branches 99.9 % (1,032 of 1,033), with 93 lines and 15 branches of return-only function arms left out that Verilator cannot count (listed in the report with their reason) | `make coverage` (in CI) |
 
