@@ -182,11 +182,12 @@ else is tested at the top level.
      - settling time
    * - ``dv/tb/top/test_top.py::test_cw_demod[disc_bit_identical_across_freq_acq]``
      - SOQPSK-MIL at Eb/N0 12 dB, +1.5 %, +100 ppm, timing half a symbol off, with the discriminator
-       settings of ``fixed_settings.DISCRIMINATOR_ACQUISITION``, 1,200 symbols across the end of FREQ_ACQ,
+       settings of ``fixed_settings.DISCRIMINATOR_ACQUISITION``, 950 symbols across the end of FREQ_ACQ,
        bits and status against the model
      - bit identity
    * - ``dv/tb/top/test_top.py::test_cw_demod[disc_tg_bit_identical_across_freq_acq]``
-     - the same for SOQPSK-TG at -1.5 % and -100 ppm
+     - the same for SOQPSK-TG at -1.5 % and -100 ppm over 1,200 symbols, which reacquire at symbol 999 and end
+       in FREQ_ACQ with steps on their way to ``F_fll``
      - bit identity
    * - ``dv/tb/top/test_top.py::test_cw_demod[disc_enable_by_apply]``
      - SOQPSK-MIL in FREQ_ACQ on the cross-product FLL, then three non-flushing APPLYs that switch the

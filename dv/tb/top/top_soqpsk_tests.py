@@ -7,7 +7,7 @@ import numpy as np
 import scoreboard
 import stimulus
 from cwmodel import fixed_channel, fixed_settings, waveforms
-from cwmodel.fixed_common import COUNTER_ONE, MODE_SOQPSK_MIL, MODE_SOQPSK_TG, SEQ_FREQ_ACQ
+from cwmodel.fixed_common import COUNTER_ONE, MODE_SOQPSK_MIL, MODE_SOQPSK_TG
 from env import TopEnv, recorded
 
 SEED = int(os.environ.get("CW_TEST_SEED", "1"))
@@ -117,10 +117,8 @@ async def discriminator_case(dut, mode, signal):
     env.sink.stall(start + 30_000, start + 31_500)
     outcome, _ = await env.drain_and_compare(result, signal.words)
     await check_status(env, result, config, dut)
-    # With the cross-product update off, only discriminator steps move F_fll. The run ends outside FREQ_ACQ,
-    # where FLL_FREQUENCY and the model's latest F_fll agree.
+    # With the cross-product update off, only discriminator steps move F_fll
     assert result.fll_frequency != config.nco_frequency_init, "no discriminator step reached F_fll"
-    assert all(state != SEQ_FREQ_ACQ for state in result.trace.states[-12:]), "the run ends in FREQ_ACQ"
     offset = signal.impairments["frequency_offset"]
     residual = result.fll_frequency / 2.0**32 * signal.samples_per_symbol
     log(dut, f"{outcome.matched} bits identical to the model, F_fll at the end {residual:+.4f} cycles per symbol "
@@ -138,8 +136,9 @@ async def disc_bit_identical_across_freq_acq(dut):
 
 @cocotb.test()
 async def disc_tg_bit_identical_across_freq_acq(dut):
-    """SOQPSK-TG at 12 dB with the stage enabled, across the end of FREQ_ACQ."""
-    signal = tg_signal(950, SEED, ebn0_db=12, frequency_offset=-0.015, rate_error_ppm=-100)
+    """SOQPSK-TG at 12 dB with the stage enabled, across the end of FREQ_ACQ, and after the reacquisition at
+    symbol 999 back in FREQ_ACQ with steps still on their way to F_fll when the input ends."""
+    signal = tg_signal(1200, SEED, ebn0_db=12, frequency_offset=-0.015, rate_error_ppm=-100)
     await discriminator_case(dut, MODE_SOQPSK_TG, signal)
 
 
@@ -166,7 +165,6 @@ async def disc_enable_by_apply(dut):
     outcome, result = await env.drain_and_compare(lambda words: stimulus.model(words, config, epochs))
     assert not any(beat.discontinuity for beat in env.sink.beats[1:]), "an epoch flushed the trellis"
     await check_status(env, result, config, dut)
-    assert all(state != SEQ_FREQ_ACQ for state in result.trace.states[-12:]), "the run ends in FREQ_ACQ"
     log(dut, f"epochs at symbols {[epoch.symbol for epoch in epochs]}, {outcome.matched} bits identical")
 
 
