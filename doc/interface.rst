@@ -284,24 +284,27 @@ for PCM/FM at h = 0.7, all with the AGC reference of 2^19, as MANT, SHIFT for th
 SOQPSK and PCM/FM tests use them. The PCM/FM columns assume the short windows at 4 samples per symbol and the
 full 32-tap windows at 8. The gains are the loop targets of :doc:`numerics` ("Synchronization loops"), so the
 integrator shifts grow by one at 8 samples per symbol, because the integrator is added once per sample.
-For SOQPSK, FLL_SHIFT also grows by one at 8 samples per symbol, which keeps the FLL time constant at 256
-symbols. The thresholds are fractions of the decided correlation of each mode (0.55 and 0.4 of 11,586 for
-SOQPSK-MIL, 0.6 and 0.5 of 22,241 for SOQPSK-TG, 0.5 and 0.4 of 7,527 and 7,428 for PCM/FM with the short and
-the full windows). TIMING_LIMIT is 300 ppm of COUNTER_STEP in both SOQPSK modes. The reasons for the
-dwells, thresholds and the limit are in :doc:`numerics` ("Acquisition pull-in"). We recommend no TIMING_LIMIT
-for PCM/FM and ARTM yet (leave it at 0), because their timing jitter in a held lock has not been measured.
+FREQ_DISC is given as MANT, SHIFT, ENABLE and sets a frequency discriminator gain of 0.015 per symbol, so its
+shift also grows by one at 8 samples per symbol. In SOQPSK the discriminator replaces the cross-product FLL and
+the frequency aid in FREQ_ACQ, so there FLL_SHIFT (one more at 8 samples per symbol, which keeps the FLL time
+constant at 256 symbols) only matters with FREQ_DISC.ENABLE clear. The thresholds are fractions of the decided
+correlation of each mode (0.55 and 0.4 of 11,586 for SOQPSK-MIL, 0.6 and 0.5 of 22,241 for SOQPSK-TG, 0.5 and
+0.4 of 7,527 and 7,428 for PCM/FM with the short and the full windows). TIMING_LIMIT is 300 ppm of
+COUNTER_STEP in both SOQPSK modes. The reasons for the dwells, thresholds and the limit are in :doc:`numerics`
+("Acquisition pull-in"). We recommend no TIMING_LIMIT for PCM/FM and ARTM yet (leave it at 0), because their
+timing jitter in a held lock has not been measured.
 
 ===================== ============= ============= ============= ============= ============= =============
 register              MIL, 4 sps    MIL, 8 sps    TG, 4 sps     TG, 8 sps     PCM/FM, 4 sps PCM/FM, 8 sps
 ===================== ============= ============= ============= ============= ============= =============
 FLL_SHIFT             16            17            16            17            16            16
-FREQ_DWELL            300           300           300           300           300           300
-FREQ_AID_DWELL        300           300           300           300           250           250
-PHASE_DWELL           700           700           700           700           650           650
+FREQ_DWELL            500           500           500           500           300           300
+FREQ_AID_DWELL        0             0             0             0             250           250
+PHASE_DWELL           500           500           500           500           650           650
 TRACK_DWELL           128           128           128           128           128           128
 PHASE_KP_ACQ          148, 12       148, 12       154, 13       154, 13       227, 12       230, 12
 PHASE_KI_ACQ          189, 19       189, 20       197, 20       197, 21       145, 18       147, 19
-PHASE_KF_ACQ          156, 15       156, 16       170, 17       170, 18       185, 14       190, 15
+PHASE_KF_ACQ          0, 0          0, 0          0, 0          0, 0          185, 14       190, 15
 PHASE_KP_TRK          148, 13       148, 13       154, 14       154, 14       227, 13       230, 13
 PHASE_KI_TRK          189, 22       189, 23       197, 23       197, 24       145, 21       147, 22
 TIMING_KP_ACQ         147, 8        147, 8        228, 9        228, 9        231, 10       221, 10
@@ -311,6 +314,7 @@ TIMING_KI_TRK         188, 21       188, 22       146, 21       146, 22       14
 LOCK_CTRL.LOCK_SHIFT  7             7             7             7             8             8
 LOCK_ON_THRESHOLD     6372          6372          13345         13345         3764          3714
 LOCK_OFF_THRESHOLD    4634          4634          11121         11121         3011          2971
+FREQ_DISC             246, 18, 1    246, 19, 1    246, 18, 1    246, 19, 1    0, 0, 0       0, 0, 0
 TIMING_LIMIT          644245        322123        644245        322123        0             0
 ===================== ============= ============= ============= ============= ============= =============
 
@@ -327,7 +331,7 @@ offset register              type reset       fields
 0x10C  STATE                 RO   0x00000001  2:0 SEQ sequencer state, 4 LOCKED, 5 PARITY, 8
                                               CORE_CLOCK
 0x110  AGC_GAIN              RO   0x00000000  15:0 VALUE, the gain in use (Q4.12)
-0x114  FLL_FREQUENCY         RO   0x00000000  31:0 VALUE, the FLL register ``F_fll`` (signed)
+0x114  FLL_FREQUENCY         RO   0x00000000  31:0 VALUE, ``F_fll`` as used for the latest NCO sample (signed)
 0x118  EBN0                  RO   0x00000000  31:0 VALUE, ``ebn0_log2`` of the last window (signed, eighths of
                                               an octave, sign-extended)
 0x11C  EPOCH_SYMBOL          RO   0x00000000  15:0 VALUE, symbol count ``m_e`` at which the last epoch started

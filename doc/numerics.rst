@@ -186,7 +186,115 @@ and the register value used for NCO sample ``j`` contains the updates of every d
 of the channel only, and later epochs leave it alone. A new ``fll_shift`` applies from the update of the
 switch sample itself. The FLL runs for derotated sample ``j`` when the sequencer state in effect at NCO sample
 ``j`` is FREQ_ACQ, and is frozen otherwise, keeping its value as part of ``F_j``. It runs from the start,
-because the sequencer starts in FREQ_ACQ.
+because the sequencer starts in FREQ_ACQ. FLL_FREQUENCY reads the value used for the latest NCO sample, so
+updates and steps of the last ``CW_FLL_DELAY`` samples are not in it yet.
+
+The update ``(e_j << 16) >>> fll_shift`` is 0 when the configuration in effect at NCO sample ``j`` has a
+SOQPSK mode and ``freq_disc_enable = 1``, because the frequency discriminator below takes its place. An event
+applied at ``A = j`` whose loop correction carries a frequency step adds it after the update of derotated sample
+``j``, as ``F_fll = sat_32(F_fll + fll_step)``, whether the FLL runs or is frozen at that sample. The step
+therefore reaches the NCO from sample ``j + CW_FLL_DELAY`` on.
+
+Frequency discriminator
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In SOQPSK the carrier phase at the symbol instant sits on a quarter-turn grid, so four times that phase carries
+no data, and its turn from one symbol to the next is four times the residual carrier frequency. The stage
+measures that turn at each of the four interpolant phases, because the timing is still unknown in FREQ_ACQ, and
+uses the phase whose turn has been the quietest. It works on angles from a vectoring CORDIC and has no
+multiplier.
+
+The stage runs for interpolant ``k`` (phase ``p = k mod 4``, symbol ``m = k div 4``, see "Interpolator") when the
+epoch of symbol ``m`` has mode SOQPSK-MIL or SOQPSK-TG and ``freq_disc_enable = 1``. Every flop of the stage loads
+only for such an interpolant and holds otherwise. The input ``x(k)`` is the interpolant as it enters the
+matched-filter bank, 12 bits per component.
+
+**Prefilter.** A boxcar over one symbol, ``s(k) = x(k) + x(k') + x(k'') + x(k''')`` per component, where ``k'``,
+``k''`` and ``k'''`` are the last three interpolants the stage took before ``k``, or 0 where there are fewer.
+``s`` is exact in 14 bits. The boxcar takes the noise down to about the symbol rate (``CW_FREQ_DISC_TAPS = 4``).
+
+**Angle.** ``theta(k)``, the angle of ``s(k)`` in 2^-16 turn, comes from a CORDIC in vectoring mode:
+
+1. Pre-rotation: if ``s_i < 0``, ``x = -s_i``, ``y = -s_q`` and ``z = 2^15``, otherwise ``x = s_i``, ``y = s_q``
+   and ``z = 0``. Then ``x = x << 2`` and ``y = y << 2`` (``CW_FREQ_DISC_GUARD = 2``).
+2. For ``i = 0`` to 13 (``CW_FREQ_DISC_ITERATIONS = 14``), with the old ``x`` and ``y`` on the right:
+   if ``y >= 0``, ``x = x + (y >>> i)``, ``y = y - (x >>> i)`` and ``z = z + a[i]``, otherwise
+   ``x = x - (y >>> i)``, ``y = y + (x >>> i)`` and ``z = z - a[i]``.
+3. ``theta(k) = wrap_16(z)``.
+
+``a[i] = round(2^16 * atan(2^-i) / (2 * pi))``, none of which is a tie:
+
+====== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+``i``  0     1     2     3     4     5     6     7     8     9     10    11    12    13
+``a``  8192  4836  2555  1297  651   326   163   81    41    20    10    5     3     1
+====== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+
+``x`` and ``y`` are 18-bit signed (``CW_FREQ_DISC_CORDIC_WIDTH = 18``) and never overflow, because the magnitude
+after the guard shift is at most ``2^15 * sqrt(2)`` and the CORDIC gain is 1.647. The gain is left in ``x``,
+because only the angle is used. The angle is within 10 units of the true one for ``|s|`` above 1,000 and within 40
+units above 250. A small ``s`` gives a poor angle, which the noise would spoil anyway, and ``s = 0`` gives
+18181.
+
+**Turn per phase.** For interpolant ``k = 4n + p``,
+``t_p(n) = wrap_16(4 * (theta(k) - h[p]))`` read as signed, and then ``h[p] = theta(k)``. ``t`` is four times
+the turn of ``s`` since the interpolant of the same phase one symbol earlier, so only ``theta[13:0]`` matter,
+and the pre-rotation by a half turn drops out. A residual carrier of ``f`` cycles per symbol gives
+``t = 2^18 * f`` on a noise-free SOQPSK-MIL symbol instant.
+
+**Phase choice.** At the phase-3 interpolant of symbol ``n`` the stage picks ``p*``, the phase with the smallest
+quality value ``q[p]`` as it stands before this symbol (the lowest ``p`` on a tie). Then every phase updates its
+own filter, ``q[p] = q[p] + ((|t_p(n)| - q[p]) >>> 4)`` (``CW_FREQ_DISC_QUALITY_SHIFT = 4``). ``q`` is unsigned
+16 bits (``|t|`` reaches 2^15). The phase at the symbol instant has the smallest turns, because the data
+leaves the others off the grid by up to a half turn.
+
+**Symbol value.** ``D(n) = fold(t_p*(n))``, which maps a turn near the wrap back towards 0:
+
+=============================== ===================
+condition                       ``fold(t)``
+=============================== ===================
+``t > 2^14``                    ``2^15 - t``
+``t < -2^14``                   ``-2^15 - t``
+otherwise                       ``t``
+=============================== ===================
+
+``D`` lies within +-2^14. Without the fold a noise spike that wraps the turn costs a whole turn of the
+fourth power, and the loop integrates it.
+
+**Step.** The frequency step of symbol ``n`` is
+
+``fll_step(n) = g(D(n), freq_disc_mant, freq_disc_shift)``
+
+with ``g`` of "Synchronization loops", when ``st(n)`` is FREQ_ACQ and the epoch of symbol ``n`` runs the stage,
+and 0 otherwise. It is field ``fll_step`` (signed, ``CW_NCO_WIDTH`` bits) of the loop correction of symbol
+``n``, so it is an event of symbol ``n + L``, is applied to ``F_fll`` as given in "FLL", and is skipped with its
+correction where ``L`` shrinks (see "Delay at a change of mode"). While the stage runs, the record of symbol
+``n`` counts as complete with interpolant ``4n + max(E, 4) - 1``, so ``D(n)`` always exists when the loops take
+the record. The SOQPSK windows that software loads all have ``E`` of 8 or more, so this changes nothing in
+practice.
+
+**State across events.** ``h``, ``q`` and the three interpolants of the prefilter start at 0 at the start of the
+channel. A flush, an epoch, a parity flip, a reacquisition and a change of mode leave them alone, like
+``C(n - 1)`` of the frequency aid. An epoch that stops the stage freezes them, and the next epoch that runs it
+starts from them. The first symbol after the start therefore turns against ``h = 0``, and its ``D`` is
+arbitrary, which moves ``F_fll`` by less than the gain times 2^14.
+
+**Loop gain.** With ``S`` samples per symbol, a register value moves the carrier frequency by
+``K = kappa * freq_disc_mant * S * 2^(2 - freq_disc_shift)`` of the residual per symbol, where ``kappa`` is the
+slope of ``D`` against ``2^18 * f``. ``kappa`` is 1 on a noise-free SOQPSK-MIL signal, about 0.5 for
+SOQPSK-TG, and at Eb/N0 = 12 dB about 0.5 and 0.28 (both with a spread of about 0.15 over the timing). Software
+writes ``freq_disc_mant * 2^-freq_disc_shift = K / (4 S)`` for the loop gain ``K`` it wants at ``kappa = 1``,
+for example 246 and 18 for ``K = 0.015`` at 4 samples per symbol, and 246 and 19 at 8
+(``cwmodel.freq_disc.register_value``). The update has the delay ``L`` plus the matched-filter latency, like the
+other loops, which costs little at these gains.
+
+**Leaving FREQ_ACQ.** As an example, take SOQPSK-MIL (``L = 8``) with ``freq_dwell = 600`` from the start of the
+channel. Symbols 0 to 599 have ``st = FREQ_ACQ``, and symbol 599 moves the sequencer to PHASE_ACQ. The loop
+correction of symbol 599 carries ``g(D(599))`` and the freeze of the FLL. It is the event of symbol 607, so at
+``A(607)`` the cross-product update is 0, ``F_fll`` takes the step, and the FLL is frozen from that sample on. The
+NCO uses the new ``F_fll`` from sample ``A(607) + 4``. The correction of symbol 600 carries a step of 0, and the
+stage keeps running on the interpolants, but nothing it computes reaches ``F_fll`` until the sequencer is back
+in FREQ_ACQ. The same holds after a reacquisition, where the first symbol in FREQ_ACQ is the one after the
+symbol that made the transition.
 
 Interpolator
 ------------
@@ -584,23 +692,37 @@ that the lock target allows, for SOQPSK at 4 and 8 samples per symbol. The last 
 thresholds. The register values are in
 :doc:`interface` ("Recommended acquisition settings"), and the measured lock times in :doc:`verification`.
 
-**FLL residual.** The FLL is a first-order loop. With a gain of ``2^-10`` per sample (``fll_shift`` 16 at the
-AGC reference) its time constant is 1,024 samples, or ``T = 256`` symbols at 4 samples per symbol. Its
-register settles on an exponentially weighted mean of the instantaneous frequency of the received signal,
-and for SOQPSK that frequency carries the data. The phase moves by a quarter turn per symbol for
-``alpha = +-1`` and stays put for ``alpha = 0``, each half of the time, so the per-symbol phase step has a
-variance of 1/32 cycle squared and the unwrapped phase is a random walk. The mean over ``T`` symbols has a
-standard deviation of about ``sqrt(1/(64 T))`` cycles per symbol, which is 0.8 % of the symbol rate for
-``T = 256``. The FLL therefore leaves a residual of that size whatever the start, and it only helps at the
-edges of the +-2 % range (in the 300 symbols of FREQ_ACQ an offset shrinks by a factor of 0.31). At 8 samples
-per symbol we use ``fll_shift`` 17, which keeps ``T`` at 256 symbols. With ``fll_shift`` 16 it would be 128
-symbols and the wander 1.1 %. We have seen the FLL take a start with 0.07 % of offset out to 1.6 % within its
-dwell. A smaller gain does not fit in the dwell, because the residual falls only with the square root of the
-time constant.
+**Frequency discriminator.** In SOQPSK the frequency discriminator (see "FLL") pulls the carrier in during
+FREQ_ACQ, and the cross-product update and the frequency aid are off. We run it at a loop gain of 0.015 per
+symbol at ``kappa = 1``, which is about 0.0075 for SOQPSK-MIL and 0.004 for SOQPSK-TG at 12 dB, where the
+slope is lower. With a ``freq_dwell`` of 500 symbols a 2 % offset shrinks to well below 0.1 % in SOQPSK-MIL and
+to about 0.3 % in SOQPSK-TG before noise. In ``make acquisition`` the carrier error at the end of FREQ_ACQ is
+0.26 % rms for SOQPSK-MIL (median 0.20 %, 90 % of the ends within 0.42 %) and 0.58 % rms for SOQPSK-TG (median
+0.40 %, 90 % within 0.96 %), against 0.95 % and 0.99 % rms with the cross-product FLL on the same starts. The
+four starts with the timing half a symbol off end FREQ_ACQ within 0.1 % in SOQPSK-MIL at 4 samples per symbol.
 
-A wide FLL followed by a narrow one would help, but ``fll_shift`` belongs to the configuration epoch and does
-not change with the sequencer state, so the RTL cannot switch it between FREQ_ACQ and a later state on its
-own.
+What is left is noise and self-noise. At 12 dB the interpolant after the boxcar has an SNR of about 12 dB, so
+four times its angle has a noise of about 0.7 rad, and now and then a turn wraps past a half turn, which the
+fold limits but does not remove. The boxcar averages the phase over a symbol of data, which leaves 0.8 to
+1.1 rad rms of self-noise in the turn of the chosen phase even without noise, in both modes. In SOQPSK-TG the
+slope is also about half that of SOQPSK-MIL. The review target of 0.1 % (:doc:`design_review`, F7) is therefore not reached in
+either mode, but the error now lies within the 0.5 % lock-in range of the acquisition phase loop in most
+starts.
+
+We probed the stage in floating point, with the waveforms of ``cwmodel``, before we wrote it down. The sum of the turns of all four phases, which the
+review proposed so that the timing does not matter, ended 300 to 600 symbols of FREQ_ACQ with an rms error of
+0.5 % to 0.7 % for SOQPSK-MIL and 2 % to 3 % for SOQPSK-TG, worse than the cross-product FLL. A phase that
+lies in mid-transition turns by a half turn on some data patterns, so it wraps at random and its mean slope
+turns negative. Taking only the quietest phase, with the fold, brought this to 0.3 % and 0.6 %. A prefilter
+of 2 or 8 interpolants in place of 4 did worse (8 spreads the data over two symbols).
+
+**FLL residual.** The cross-product FLL still pulls in PCM/FM and ARTM, and SOQPSK when the stage is disabled.
+It is a first-order loop, and with a gain of ``2^-10`` per sample (``fll_shift`` 16 at the AGC reference) its
+time constant is 1,024 samples, or ``T = 256`` symbols at 4 samples per symbol. It settles on the mean
+instantaneous frequency of the received signal, which in SOQPSK carries the data. The phase moves by a
+quarter turn per symbol for ``alpha = +-1`` and stays put for ``alpha = 0``, so the unwrapped phase is a random
+walk, and the mean over ``T`` symbols has a standard deviation of about ``sqrt(1/(64 T))`` cycles per symbol,
+0.8 % for ``T = 256``. At 8 samples per symbol ``fll_shift`` 17 keeps ``T`` at 256 symbols.
 
 **Phase-loop pull-in.** The trellis absorbs every quarter turn of the carrier, so the phase detector ``C_q``
 is periodic in 90 degrees and saturates near +-45 degrees. The proportional path then corrects at most
@@ -610,25 +732,15 @@ trellis latency) caps ``Kp`` near 0.05 (see "Synchronization loops"), so the pha
 more than about 0.6 %. Pull-in through the integrator beyond that is slow against the dwell, because the beat
 note averages the detector almost to zero.
 
-**Frequency aid.** The aid compares consecutive decided correlations, so the data drops out, and the fold
-gives it a range of +-1/8 cycle per symbol, far beyond 2 %. With ``kf = 0.015`` it would be a first-order
-loop with a time constant of 67 symbols. With the loops open at 40 dB and 8 samples per symbol, the
-discriminator of SOQPSK-MIL keeps its nominal slope within 10 % out to 2 % and has a per-symbol spread of
-0.039 cycle per symbol. SOQPSK-TG reaches only a quarter to a half of the nominal slope beyond 0.5 % and has a
-spread of 0.06 cycle per symbol. The spread leaves a frequency jitter of about ``sigma * sqrt(kf / 2)`` at the
-end of the aid, 0.34 % for SOQPSK-MIL and 0.5 % for SOQPSK-TG.
+**Frequency aid.** The aid of PHASE_ACQ compares consecutive decided correlations and is off in the SOQPSK
+settings (``freq_aid_dwell`` 0). With the loops closed the trellis explains part of a carrier offset with wrong
+decisions, so the aid can settle away from the carrier. One traced SOQPSK-TG start (random start 52 of
+``make acquisition``) went from 0.25 % to 2.2 % during the aid and stayed there, and at 9.5 dB the aid took
+SOQPSK-MIL from below 0.3 % to between 1 % and 2.3 %. With the discriminator start 52 locks at symbol 2,035,
+on its second attempt.
 
-With the loops closed the aid is slower than that. The trellis explains part of a carrier offset with wrong
-decisions, so the decided correlation turns by less than the carrier does. In the start of seed 103 of
-``test_cw_demod[lock_from_random_start]`` (SOQPSK-MIL, -2 %) the aid took the error from 2.3 % to 0.9 % in
-200 symbols and then hardly moved. For SOQPSK-TG the aid can even settle away from zero. One traced start
-went from 0.25 % to 2.2 % during the aid and stayed there. We therefore keep ``kf`` at 0.015 and give the
-aid 300 symbols (``freq_aid_dwell``) rather than 250, and the phase loop integrator finishes the pull-in in
-the 400 symbols of PHASE_ACQ that follow. A ``kf`` of 0.02 or 0.03 pulled more starts through the stall,
-but the larger jitter at the end of the aid left fewer of them in a true lock (see :doc:`verification`).
-
-**Tracking gain.** TRACK starts as soon as the aid has ended and ``M`` is above the threshold, while the
-carrier may still be off by up to about 0.3 %. The tracking phase loop must hold that, so its lock-in range
+**Tracking gain.** TRACK starts as soon as ``M`` is above the threshold, while the carrier may still be off
+by up to about 0.3 %. The tracking phase loop must hold that, so its lock-in range
 ``Kp / 8`` must exceed it, which needs ``Kp = 0.02`` in tracking. With 0.01 (a lock-in range of 0.125 %) the
 phase slipped in the first hundred symbols of TRACK, the phase error biased ``e_t`` (see "Synchronization
 loops"), and the timing integrator ran the symbol clock 500 to 2,400 ppm fast. ``M`` stayed between 0.3 and
@@ -662,11 +774,10 @@ check). The count of true locks did not change (:doc:`verification`), because th
 after LOCKED has been declared and the sweep counts the first lock. Such a start now loses that lock within the
 1,000 symbols of the check and begins a new attempt with both integrators at 0.
 
-**Dwell budget.** One attempt takes ``freq_dwell + phase_dwell`` = 1,000 symbols. The earliest lock of an
-attempt comes ``freq_dwell + freq_aid_dwell + track_dwell + 1`` = 729 symbols after its start, because the
-lock detector waits for the aid and TRACK lasts 128 symbols. The three attempts that fit in 3,000 symbols
-give earliest locks at 729, 1,729 and 2,729, so a start that needs a third attempt has less than 300 symbols
-of margin.
+**Dwell budget.** One attempt takes ``freq_dwell + phase_dwell`` = 1,000 symbols (500 and 500). Without the aid
+the lock detector can go to TRACK from the first symbol of PHASE_ACQ, so the earliest lock of an attempt comes
+``freq_dwell + track_dwell + 1`` = 629 symbols after its start. The three attempts that fit in 3,000 symbols
+give earliest locks at 629, 1,629 and 2,629.
 
 **Lock metric.** The trellis picks the path whose decided correlation has the largest real part, so ``M`` is
 positive even with no lock at all. With the loops open at 12 dB it averages 0.40 of the nominal decided
@@ -674,14 +785,11 @@ correlation for SOQPSK-MIL and 0.44 for SOQPSK-TG, with peaks of 0.47 and 0.51 o
 carrier offset. ``lock_on_threshold`` (0.55 and 0.6) therefore sits above the unlocked peaks and below the
 held lock, with little room on either side for SOQPSK-TG.
 
-**A discriminator for the remaining misses.** What still limits SOQPSK-TG is a frequency estimate that
-depends on the trellis decisions. A discriminator that does not would remove the false equilibria of the
-aid. For SOQPSK-MIL the carrier phase at the on-time interpolant of every symbol is a multiple of a quarter
-turn, so the fourth power of that interpolant carries no data, and the turn of ``x(n)^4 * conj(x(n-1))^4``
-is ``8 * pi * f`` for a residual ``f`` in cycles per symbol. That gives an unbiased estimate over +-1/8 cycle
-per symbol, in FREQ_ACQ and without decisions. SOQPSK-TG is partial response, so its phase at the symbol
-instants is only near the quarter-turn grid and the estimate carries self-noise. Such a stage is an
-architecture change, and it is neither in the RTL nor in the model.
+**What still limits.** With the discriminator ``make acquisition`` finds a true lock in 196 of 200 SOQPSK-MIL
+starts and 183 of 200 SOQPSK-TG starts, against 194 and 160 with the cross-product FLL and the aid. The
+SOQPSK-TG misses time out with the carrier error between 0.4 % and 1.6 % at the end of most FREQ_ACQ, which is
+the noise above. The SOQPSK-MIL misses reach LOCKED early with the loops on the carrier and lose it within the
+1,000 symbols of the check. ARTM is not served by the stage (:doc:`design_review`, F4).
 
 **PCM/FM.** A held PCM/FM lock at 7.5 dB, the Eb/N0 of BER 1e-4, keeps ``M`` near 0.63 of the decided
 correlation. With the loops open and no lock, ``M`` averages about 0.27 with peaks of 0.35 with ``lock_shift`` 8

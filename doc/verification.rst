@@ -87,7 +87,8 @@ Test plan
 Unit testbenches exist only for the hardest units: the interpolator, the MF bank, and the detector (branch
 metrics, ACS and survivor memory together). The sample-rate front end, the output path and the loops have
 small testbenches of their own because the meter, the drop accounting and the loop arithmetic are easiest to
-reach there. Everything else is tested at the top level.
+reach there. So does the frequency discriminator, whose history runs across epochs that stop it. Everything
+else is tested at the top level.
 
 .. list-table::
    :header-rows: 1
@@ -100,7 +101,7 @@ reach there. Everything else is tested at the top level.
      - RAM wrapper against a Python dictionary for both macro sizes, reset synchronizer release
      - 
    * - ``dv/tb/front/test_front.py``
-     - ingress, AGC and NCO chained against an independent implementation: DC removal, gain updates and clamps, subsampling, FLL pull-in, phase steps, meter spacing, in-flight bound, holds for late events and for room, the loop delay of each mode and its changes at epochs, index wrap
+     - ingress, AGC and NCO chained against an independent implementation: DC removal, gain updates and clamps, subsampling, FLL pull-in, discriminator steps beside the FLL and in saturation, phase steps, meter spacing, in-flight bound, holds for late events and for room, the loop delay of each mode and its changes at epochs, index wrap
      - 
    * - ``dv/tb/interp/test_interp.py``
      - every interpolant, phase and tag at 4 samples per symbol +100 ppm (two underflows in one sample), 8 samples per symbol -100 ppm (a symbol longer than 8 samples), 5.3 samples per symbol, counter events, epochs, ARTM parity flips against plain flushes and an epoch that changes the parity offset, reset
@@ -119,6 +120,14 @@ reach there. Everything else is tested at the top level.
      - cycles per pass (11 for PCM/FM, 39 for ARTM against 40), metric spread against the window, FIFO peak of an ARTM final traceback at line rate
    * - ``dv/tb/loops/test_loops.py``
      - every loop event, sequencer transition, counter pulse, locked flag, active parity offset and Eb/N0 report against an independent implementation, ARTM parity retries (one seed with ARTM only), resets in traffic, losses on the timing limit alone in TRACK and in LOCKED (counted, at least one in LOCKED per seed) and the timing integrator cleared with them
+     - 
+   * - ``dv/tb/freq_disc/test_freq_disc.py``
+     - every step of the frequency discriminator against ``cwmodel.freq_disc``, on random full-scale
+       interpolants with runs of zeros and corner values, on quarter-turn symbols at the AGC level with offsets
+       up to 1/8 cycle per symbol, and across short epochs in every mode with the enable on and off. The
+       interpolants come at the spacings of the interpolator (two in one sample two cycles apart), the pending
+       set changes while the last interpolants of the old epoch pass, and steps are read back from the table
+       some symbols later
      - 
    * - ``dv/tb/output/test_output.py``
      - bit order, drops, discontinuity, counter clear during drops, saturation, channel reset with a stalled sink, no clock edges while idle
@@ -171,6 +180,19 @@ reach there. Everything else is tested at the top level.
    * - ``dv/tb/top/test_top.py::test_cw_demod[tg_phase_step_in_tracking]``
      - a 30 degree carrier phase step in SOQPSK-TG tracking, no lock loss, settling identical to the model
      - settling time
+   * - ``dv/tb/top/test_top.py::test_cw_demod[disc_bit_identical_across_freq_acq]``
+     - SOQPSK-MIL at Eb/N0 12 dB, +1.5 %, +100 ppm, timing half a symbol off, with the discriminator
+       settings of ``fixed_settings.DISCRIMINATOR_ACQUISITION``, 950 symbols across the end of FREQ_ACQ,
+       bits and status against the model
+     - bit identity
+   * - ``dv/tb/top/test_top.py::test_cw_demod[disc_tg_bit_identical_across_freq_acq]``
+     - the same for SOQPSK-TG at -1.5 % and -100 ppm over 1,200 symbols, which reacquire at symbol 999 and end
+       in FREQ_ACQ with steps on their way to ``F_fll``
+     - bit identity
+   * - ``dv/tb/top/test_top.py::test_cw_demod[disc_enable_by_apply]``
+     - SOQPSK-MIL in FREQ_ACQ on the cross-product FLL, then three non-flushing APPLYs that switch the
+       discriminator on, off and on again, bits and status against the model with the same epochs
+     - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[four_channels_with_apb_traffic]``
      - four channels at once, each in its own mode (SOQPSK-MIL at 2 Msym/s, SOQPSK-TG at 20 Msym/s, ARTM at
        10 Msym/s with 8 samples per symbol, PCM/FM at 5 Msym/s with 4), each with its own input gaps and output
@@ -360,6 +382,13 @@ that fails this check is reported as a false lock. Its lock time is the first sy
 the sweep with one entry in ``cwmodel.acquisition.MODES`` once the channel model runs it. With 2 processes
 (``JOBS``) a mode takes 3 to 5 minutes.
 
+Every run also reports the carrier error at the end of each FREQ_ACQ, read from the NCO frequency at the
+sample where the last correction of that state reaches it, and four fixed starts per mode with the timing
+half a symbol off at +2 % and -2 % at both rates (starts 1000 to 1003). For SOQPSK-TG it repeats the line of
+random starts 25 and 52, which traces of the frequency aid followed. ``--settings aid`` runs the former
+SOQPSK settings with the cross-product FLL and the frequency aid (``cwmodel.fixed_settings.AID_ACQUISITION``)
+in place of the recommended ones.
+
 The figures below are from ``make acquisition``, with times in symbols over the starts that lock in time. The
 recommended settings (:doc:`interface`) are those of the top-level tests. The first four rows were measured
 before the true-lock check existed and count every declared lock, so they overstate those settings. The rows
@@ -429,15 +458,26 @@ samples per symbol.
      - 1,026
      - 2,862
    * - recommended, true locks (declared)
+   * - aid settings (former recommended), true locks (declared)
      - SOQPSK-MIL
      - 194 of 200 (98 and 96), declared 197
      - 737
      - 2,772
-   * - recommended, true locks (declared)
+   * - aid settings (former recommended), true locks (declared)
      - SOQPSK-TG
      - 160 of 200 (78 and 82), declared 168
      - 1,026
      - 2,862
+   * - recommended (frequency discriminator), true locks (declared)
+     - SOQPSK-MIL
+     - 196 of 200 (99 and 97), declared 200
+     - 814
+     - 2,870
+   * - recommended (frequency discriminator), true locks (declared)
+     - SOQPSK-TG
+     - 183 of 200 (94 and 89), declared 184
+     - 977
+     - 2,998
 
 The last two rows have ``I_timing`` cleared on a reacquisition or a loss of lock and ``timing_limit`` at 300
 ppm (:doc:`numerics`, "Acquisition pull-in"). The two rows before them were measured on the same code without
@@ -449,6 +489,18 @@ carrier 0.9 % to 2.6 % off, all of which lost their lock within the check, and t
 found the carrier and rate again by its end. The SOQPSK-TG rows were measured with its loop delay of 9 symbols
 (:doc:`numerics`, "Feedback timing"). With the former delay of 8 symbols it was 168 of 200, of whose misses 27
 timed out and 5 were false locks.
+The aid rows were measured again with ``make acquisition ACQUISITION_FLAGS="--starts 200 --settings aid"``
+after the timing integrator was cleared on reacquisition, with the same figures. With the aid settings the
+carrier error at the end of FREQ_ACQ is 0.95 % rms for SOQPSK-MIL and 0.99 % for SOQPSK-TG, and with the
+frequency discriminator 0.26 % and 0.58 % (median 0.20 % and 0.40 %, 90 % of the ends within 0.42 % and
+0.96 %). All four fixed starts with the timing half a symbol off lock in both modes, at symbols 721 to 1,779
+for SOQPSK-MIL and 721 to 1,701 for SOQPSK-TG. The traced SOQPSK-TG starts 25 and 52 lock at 812 and 2,035.
+With the discriminator the SOQPSK-MIL misses are four locks lost within the 1,000 symbols of the check, and
+of the SOQPSK-TG misses 16 time out and one is a false lock.
+
+Of the SOQPSK-MIL misses with the aid settings, three time out and three are false locks, two of them with the
+carrier 1.0 % and 1.4 % off. The SOQPSK-TG row was measured with its loop delay of 9 symbols (:doc:`numerics`, "Feedback timing"). With the
+former delay of 8 symbols it was 168 of 200, of whose misses 27 timed out and 5 were false locks.
 
 We chose the recommended settings by changing the first aid study one step at a time. These figures come from
 a probe script that calls ``cwmodel.acquisition.run_start`` with the changed settings on the first 100 starts

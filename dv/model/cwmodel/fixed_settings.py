@@ -52,16 +52,24 @@ LOCK_SHIFT = 7
 LOCK_ON = 0.72
 LOCK_OFF = 0.4
 TIMING_LIMIT_PPM = 0
+FREQ_DISC_GAIN = 0.0
 
-# SOQPSK acquisition. The FLL wanders by about 1% of the symbol rate on SOQPSK data, so the frequency aid of
-# PHASE_ACQ does most of the pull-in, and the tracking phase loop runs at 0.02 to hold the few tenths of a
-# percent that the aid leaves. LOCK_OFF sits well above the 0.3 a held lock would need, so that a lock whose
-# phase slips and whose symbol clock runs fast (M between 0.3 and 0.55) drops back to FREQ_ACQ, while a held
-# lock near BER 1e-4 stays above 0.6. At 8 samples per symbol the FLL gain per sample is halved to keep its
-# time constant at 256 symbols. A held lock at BER 1e-4 kept |I_timing| below 261 ppm of the symbol rate, so
-# the timing limit of 300 ppm ends only locks whose clock runs further off than the source can.
-SOQPSK_ACQUISITION = dict(FREQ_AID_GAIN=0.015, FREQ_AID_DWELL=300, FREQ_DWELL=300, PHASE_DWELL=700,
-                          PHASE_KP_TRK=0.02, TIMING_LIMIT_PPM=300)
+# SOQPSK acquisition. The frequency discriminator pulls the carrier in during FREQ_ACQ in place of the
+# cross-product FLL, which wanders by about 1% of the symbol rate on SOQPSK data, and the frequency aid stays
+# off because it can settle away from the carrier. The tracking phase loop runs at 0.02 to hold the few tenths
+# of a percent that FREQ_ACQ leaves. LOCK_OFF sits well above the 0.3 a held lock would need, so that a lock
+# whose phase slips and whose symbol clock runs fast (M between 0.3 and 0.55) drops back to FREQ_ACQ, while a
+# held lock near BER 1e-4 stays above 0.6. At 8 samples per symbol the FLL gain per sample is halved to keep
+# its time constant at 256 symbols where the FLL runs. A held lock at BER 1e-4 kept |I_timing| below 261 ppm
+# of the symbol rate, so the timing limit of 300 ppm ends only locks whose clock runs further off than the
+# source can.
+SOQPSK_ACQUISITION = dict(FREQ_DISC_GAIN=0.015, FREQ_AID_GAIN=0.0, FREQ_AID_DWELL=0, FREQ_DWELL=500,
+                          PHASE_DWELL=500, PHASE_KP_TRK=0.02, TIMING_LIMIT_PPM=300)
+DISCRIMINATOR_ACQUISITION = SOQPSK_ACQUISITION
+
+# The former SOQPSK settings with the cross-product FLL and the frequency aid, for comparison runs
+AID_ACQUISITION = dict(FREQ_AID_GAIN=0.015, FREQ_AID_DWELL=300, FREQ_DWELL=300, PHASE_DWELL=700,
+                       PHASE_KP_TRK=0.02, TIMING_LIMIT_PPM=300)
 SOQPSK_BY_MODE = {
     MODE_SOQPSK_MIL: dict(LOCK_ON=0.55, LOCK_OFF=0.4),
     MODE_SOQPSK_TG: dict(LOCK_ON=0.6, LOCK_OFF=0.5),
@@ -251,7 +259,8 @@ def loop_registers(correlation, slope, samples_per_symbol, adc_peak, acquisition
                    TIMING_KP_TRK=TIMING_KP_TRK, PHASE_DAMPING_ACQ=PHASE_DAMPING_ACQ, TIMING_KI_ACQ=TIMING_KI_ACQ,
                    FREQ_AID_GAIN=FREQ_AID_GAIN, FREQ_AID_DWELL=FREQ_AID_DWELL, FREQ_DWELL=FREQ_DWELL,
                    PHASE_DWELL=PHASE_DWELL, TRACK_DWELL=TRACK_DWELL, LOCK_SHIFT=LOCK_SHIFT, LOCK_ON=LOCK_ON,
-                   LOCK_OFF=LOCK_OFF, FLL_GAIN=FLL_GAIN, TIMING_LIMIT_PPM=TIMING_LIMIT_PPM)
+                   LOCK_OFF=LOCK_OFF, FLL_GAIN=FLL_GAIN, TIMING_LIMIT_PPM=TIMING_LIMIT_PPM,
+                   FREQ_DISC_GAIN=FREQ_DISC_GAIN)
     targets.update(acquisition)
     acquisition = targets
 
@@ -273,6 +282,9 @@ def loop_registers(correlation, slope, samples_per_symbol, adc_peak, acquisition
     timing_ki_acq = gain_code(acquisition["TIMING_KI_ACQ"], timing_unit * sps)
     timing_kp_trk = gain_code(acquisition["TIMING_KP_TRK"], timing_unit)
     timing_ki_trk = gain_code(integral_gain(acquisition["TIMING_KP_TRK"]), timing_unit * sps)
+
+    # Frequency discriminator: D is 2^18 f at unit slope, and a step moves F_fll once per sample
+    freq_disc = gain_code(acquisition["FREQ_DISC_GAIN"], 4.0 * sps)
 
     # FLL: e_j is about A^2 * 2 pi * f for a residual f in cycles per sample
     fll_unit = AGC_REFERENCE * 2 * math.pi * 2.0**16 / 2.0**32
@@ -328,6 +340,9 @@ def loop_registers(correlation, slope, samples_per_symbol, adc_peak, acquisition
         lock_off_threshold=int(round(acquisition["LOCK_OFF"] * correlation)),
         ebn0_window_log2=8,
         timing_limit=int(round(acquisition["TIMING_LIMIT_PPM"] * 1e-6 * step)),
+        freq_disc_enable=int(acquisition["FREQ_DISC_GAIN"] > 0),
+        freq_disc_mant=freq_disc[0],
+        freq_disc_shift=freq_disc[1],
     )
 
 

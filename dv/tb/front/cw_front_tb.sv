@@ -19,6 +19,7 @@ module cw_front_tb
     input logic signed [ CW_NCO_WIDTH-1:0] cfg_nco_frequency_init,
     input logic        [              4:0] cfg_fll_shift,
     input logic        [              2:0] cfg_mode,
+    input logic                            cfg_freq_disc_enable,
 
     input  logic        s_axis_tvalid,
     input  logic [31:0] s_axis_tdata,
@@ -35,6 +36,7 @@ module cw_front_tb
     input logic [    CW_NCO_WIDTH-1:0] event_nco_phase_step,
     input logic [CW_COUNTER_WIDTH-1:0] event_counter_step,
     input logic [CW_COUNTER_WIDTH-1:0] event_counter_kick,
+    input logic [    CW_NCO_WIDTH-1:0] event_fll_step,
     input logic                        event_fll_enable,
     input logic                        event_agc_subsample,
     input logic                        event_flush,
@@ -102,6 +104,7 @@ module cw_front_tb
     pending_cfg.nco_frequency_init = cfg_nco_frequency_init;
     pending_cfg.fll_shift = cfg_fll_shift;
     pending_cfg.mode = cw_mode_e'(cfg_mode);
+    pending_cfg.freq_disc_enable = cfg_freq_disc_enable;
   end
 
   assign symbol.count = symbol_count;
@@ -113,6 +116,7 @@ module cw_front_tb
   assign loop_event.nco_phase_step = event_nco_phase_step;
   assign loop_event.counter_step = event_counter_step;
   assign loop_event.counter_kick = event_counter_kick;
+  assign loop_event.fll_step = event_fll_step;
   assign loop_event.fll_enable = event_fll_enable;
   assign loop_event.agc_subsample = event_agc_subsample;
   assign loop_event.flush = event_flush;

@@ -1,0 +1,404 @@
+// Frequency discriminator of SOQPSK acquisition. Each interpolant is summed with the three before it, a
+// vectoring CORDIC takes the angle of that sum, and four times its turn since the same interpolant phase one
+// symbol earlier is kept per phase. At the end of a symbol we take the turn of the phase whose filtered turn
+// has been quietest, fold it, scale it by the FREQ_DISC gain and park the step in a table indexed by symbol
+// count, where the loops ask for it. Nothing here loads outside a SOQPSK epoch with freq_disc_enable set.
+module cw_freq_disc
+  import cw_pkg::*;
+#(
+    parameter int unsigned SYMBOL_QUEUE_DEPTH = 4,
+    parameter int unsigned STEP_TABLE_DEPTH   = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Only the mode and the discriminator fields are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cw_chan_cfg_t ctrl_chan_pending_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic interp_mf_valid,
+    // The symbol tag other than count and epoch is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cw_interpolant_t interp_mf_interpolant,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic                              loops_disc_request,
+    input  logic        [CW_SYMBOL_WIDTH-1:0] loops_disc_count,
+    output logic signed [   CW_NCO_WIDTH-1:0] disc_loops_step
+);
+
+  localparam int unsigned PHASES = 4;
+  localparam int unsigned PREFILTER_WIDTH = CW_SAMPLE_WIDTH + $clog2(CW_FREQ_DISC_TAPS);
+  localparam int unsigned ANGLE_WIDTH = 16;
+  localparam int unsigned TURN_WIDTH = 16;
+  localparam int unsigned QUALITY_WIDTH = 16;
+  localparam int unsigned QUALITY_SUM_WIDTH = QUALITY_WIDTH + 2;
+  localparam int unsigned PRODUCT_WIDTH = TURN_WIDTH + CW_GAIN_MANT_WIDTH + 1;
+  localparam int unsigned SCALED_WIDTH = PRODUCT_WIDTH + 16;
+  localparam int unsigned QUEUE_POINTER_WIDTH = $clog2(SYMBOL_QUEUE_DEPTH);
+  localparam int unsigned TABLE_INDEX_WIDTH = $clog2(STEP_TABLE_DEPTH);
+
+  localparam logic signed [TURN_WIDTH:0] FOLD_LIMIT = (TURN_WIDTH + 1)'(1 << (TURN_WIDTH - 2));
+  localparam logic signed [TURN_WIDTH:0] HALF_TURN = (TURN_WIDTH + 1)'(1 << (TURN_WIDTH - 1));
+  localparam logic signed [CW_NCO_WIDTH-1:0] STEP_MAX = {1'b0, {(CW_NCO_WIDTH - 1) {1'b1}}};
+  localparam logic signed [CW_NCO_WIDTH-1:0] STEP_MIN = {1'b1, {(CW_NCO_WIDTH - 1) {1'b0}}};
+
+  // round(2^16 * atan(2^-i) / (2 * pi)), i = 0 in the low word
+  localparam logic [CW_FREQ_DISC_ITERATIONS-1:0][ANGLE_WIDTH-1:0] ARCTANGENT = {
+    16'd1,
+    16'd3,
+    16'd5,
+    16'd10,
+    16'd20,
+    16'd41,
+    16'd81,
+    16'd163,
+    16'd326,
+    16'd651,
+    16'd1297,
+    16'd2555,
+    16'd4836,
+    16'd8192
+  };
+
+  typedef struct packed {
+    logic                           run;
+    logic [CW_GAIN_MANT_WIDTH-1:0]  mant;
+    logic [CW_GAIN_SHIFT_WIDTH-1:0] shift;
+  } disc_cfg_t;
+
+  typedef struct packed {
+    logic [CW_SYMBOL_WIDTH-1:0]     count;
+    logic [CW_GAIN_MANT_WIDTH-1:0]  mant;
+    logic [CW_GAIN_SHIFT_WIDTH-1:0] shift;
+  } symbol_entry_t;
+
+  if (SYMBOL_QUEUE_DEPTH != (1 << QUEUE_POINTER_WIDTH) || STEP_TABLE_DEPTH != (1 << TABLE_INDEX_WIDTH))
+  begin : g_bad_depth
+    $error("the symbol queue and the step table need a power-of-two depth");
+  end
+
+  function automatic logic signed [CW_NCO_WIDTH-1:0] saturate_step(
+      logic signed [SCALED_WIDTH-1:0] value);
+    if (value > SCALED_WIDTH'(STEP_MAX)) begin
+      return STEP_MAX;
+    end else if (value < SCALED_WIDTH'(STEP_MIN)) begin
+      return STEP_MIN;
+    end
+    return CW_NCO_WIDTH'(value);
+  endfunction
+
+  // Epoch and gate
+  logic                                                       configured_q;
+  logic                                                       epoch_q;
+  disc_cfg_t                                                  active_cfg_q;
+  logic                                                       pending_run;
+  disc_cfg_t                                                  pending_disc_cfg;
+  disc_cfg_t                                                  symbol_cfg;
+  logic                                                       symbol_start;
+  logic                                                       epoch_switch;
+  logic                                                       take;
+
+  // Prefilter
+  cw_sample_t    [  CW_FREQ_DISC_TAPS-2:0]                    history_q;
+  logic signed   [    PREFILTER_WIDTH-1:0]                    prefilter_i;
+  logic signed   [    PREFILTER_WIDTH-1:0]                    prefilter_q;
+  logic signed   [    PREFILTER_WIDTH-1:0]                    prefilter_i_p1;
+  logic signed   [    PREFILTER_WIDTH-1:0]                    prefilter_q_p1;
+  logic          [                    1:0]                    phase_p1;
+  logic                                                       valid_p1;
+
+  // CORDIC
+  logic                                                       cordic_valid;
+  logic          [        ANGLE_WIDTH-1:0]                    cordic_angle;
+  logic          [                    1:0]                    cordic_phase;
+
+  // Turn per phase
+  logic          [             PHASES-1:0][  ANGLE_WIDTH-1:0] angle_history_q;
+  logic signed   [         TURN_WIDTH-1:0]                    turn;
+  logic signed   [         TURN_WIDTH-1:0]                    turn_t1;
+  logic          [      QUALITY_WIDTH-1:0]                    magnitude_t1;
+  logic          [                    1:0]                    phase_t1;
+  logic                                                       valid_t1;
+  logic                                                       symbol_done;
+  logic signed   [             PHASES-1:0][   TURN_WIDTH-1:0] turns_q;
+  logic          [             PHASES-1:0][QUALITY_WIDTH-1:0] magnitudes_q;
+  logic                                                       valid_t2;
+
+  // Phase choice and fold
+  logic          [             PHASES-1:0][QUALITY_WIDTH-1:0] quality_q;
+  logic          [                    1:0]                    first_pair_best;
+  logic          [                    1:0]                    second_pair_best;
+  logic          [                    1:0]                    best_phase;
+  logic signed   [         TURN_WIDTH-1:0]                    chosen_c1;
+  logic                                                       valid_c1;
+  logic signed   [           TURN_WIDTH:0]                    chosen_wide;
+  logic signed   [         TURN_WIDTH-1:0]                    folded;
+  logic signed   [         TURN_WIDTH-1:0]                    value_d1;
+  logic                                                       valid_d1;
+
+  // Symbol queue
+  symbol_entry_t                                              queue_q          [SYMBOL_QUEUE_DEPTH];
+  logic          [QUEUE_POINTER_WIDTH-1:0]                    queue_write_q;
+  logic          [QUEUE_POINTER_WIDTH-1:0]                    queue_read_q;
+  symbol_entry_t                                              symbol_t2;
+  symbol_entry_t                                              symbol_c1;
+  symbol_entry_t                                              symbol_d1;
+
+  // Gain and step table
+  logic signed   [      PRODUCT_WIDTH-1:0]                    product_g1;
+  logic          [CW_GAIN_SHIFT_WIDTH-1:0]                    shift_g1;
+  logic          [    CW_SYMBOL_WIDTH-1:0]                    count_g1;
+  logic                                                       valid_g1;
+  logic signed   [       SCALED_WIDTH-1:0]                    scaled;
+  logic signed   [       CW_NCO_WIDTH-1:0]                    step_table_q     [  STEP_TABLE_DEPTH];
+
+  // Configuration of the epoch, taken with the first interpolant of its first symbol
+  assign pending_run = ((ctrl_chan_pending_cfg.mode == CW_MODE_SOQPSK_MIL) ||
+      (ctrl_chan_pending_cfg.mode == CW_MODE_SOQPSK_TG)) && ctrl_chan_pending_cfg.freq_disc_enable;
+  assign pending_disc_cfg = '{
+          run: pending_run,
+          mant: ctrl_chan_pending_cfg.freq_disc_mant,
+          shift: ctrl_chan_pending_cfg.freq_disc_shift
+      };
+
+  assign symbol_start = interp_mf_valid && (interp_mf_interpolant.phase == 2'd0);
+  assign epoch_switch = symbol_start &&
+      (!configured_q || (interp_mf_interpolant.tag.epoch != epoch_q));
+  assign symbol_cfg = epoch_switch ? pending_disc_cfg : active_cfg_q;
+  assign take = interp_mf_valid && symbol_cfg.run;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      configured_q <= 1'b0;
+      epoch_q      <= 1'b0;
+      active_cfg_q <= '0;
+    end else if (epoch_switch) begin
+      configured_q <= 1'b1;
+      epoch_q      <= interp_mf_interpolant.tag.epoch;
+      active_cfg_q <= pending_disc_cfg;
+    end
+  end
+
+  // Boxcar over the interpolant and the last three taken
+  always_comb begin
+    prefilter_i = PREFILTER_WIDTH'(interp_mf_interpolant.sample.i);
+    prefilter_q = PREFILTER_WIDTH'(interp_mf_interpolant.sample.q);
+    for (int tap = 0; tap < CW_FREQ_DISC_TAPS - 1; tap++) begin
+      prefilter_i = prefilter_i + PREFILTER_WIDTH'(history_q[tap].i);
+      prefilter_q = prefilter_q + PREFILTER_WIDTH'(history_q[tap].q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_q <= '0;
+    end else if (take) begin
+      history_q <= {history_q[CW_FREQ_DISC_TAPS-3:0], interp_mf_interpolant.sample};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      prefilter_i_p1 <= prefilter_i;
+      prefilter_q_p1 <= prefilter_q;
+      phase_p1       <= interp_mf_interpolant.phase;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_p1 <= 1'b0;
+    end else begin
+      valid_p1 <= take;
+    end
+  end
+
+  // Angle
+  cw_cordic_vectoring #(
+      .INPUT_WIDTH(PREFILTER_WIDTH),
+      .GUARD      (CW_FREQ_DISC_GUARD),
+      .WORK_WIDTH (CW_FREQ_DISC_CORDIC_WIDTH),
+      .ANGLE_WIDTH(ANGLE_WIDTH),
+      .ITERATIONS (CW_FREQ_DISC_ITERATIONS),
+      .TAG_WIDTH  (2),
+      .ARCTANGENT (ARCTANGENT)
+  ) u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (valid_p1),
+      .in_x     (prefilter_i_p1),
+      .in_y     (prefilter_q_p1),
+      .in_tag   (phase_p1),
+      .out_valid(cordic_valid),
+      .out_angle(cordic_angle),
+      .out_tag  (cordic_phase)
+  );
+
+  // Four times the turn against the same phase one symbol earlier, wrapped
+  assign turn = TURN_WIDTH'(cordic_angle - angle_history_q[cordic_phase]) <<< 2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      angle_history_q <= '0;
+    end else if (cordic_valid) begin
+      angle_history_q[cordic_phase] <= cordic_angle;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cordic_valid) begin
+      turn_t1      <= turn;
+      magnitude_t1 <= turn[TURN_WIDTH-1] ? QUALITY_WIDTH'(-turn) : QUALITY_WIDTH'(turn);
+      phase_t1     <= cordic_phase;
+    end
+  end
+
+  assign symbol_done = valid_t1 && (phase_t1 == 2'(PHASES - 1));
+
+  always_ff @(posedge clk) begin
+    if (valid_t1) begin
+      turns_q[phase_t1]      <= turn_t1;
+      magnitudes_q[phase_t1] <= magnitude_t1;
+    end
+  end
+
+  // Quietest phase by its filter before this symbol, the lowest phase on a tie
+  assign first_pair_best = (quality_q[1] < quality_q[0]) ? 2'd1 : 2'd0;
+  assign second_pair_best = (quality_q[3] < quality_q[2]) ? 2'd3 : 2'd2;
+  assign best_phase = (quality_q[second_pair_best] < quality_q[first_pair_best]) ?
+      second_pair_best : first_pair_best;
+
+  always_ff @(posedge clk) begin
+    if (valid_t2) begin
+      chosen_c1 <= turns_q[best_phase];
+    end
+  end
+
+  for (genvar p = 0; p < PHASES; p++) begin : g_quality
+    logic signed [QUALITY_SUM_WIDTH-1:0] quality_wide;
+    logic signed [QUALITY_SUM_WIDTH-1:0] magnitude_wide;
+    logic signed [QUALITY_SUM_WIDTH-1:0] difference;
+    logic signed [QUALITY_SUM_WIDTH-1:0] correction;
+    logic        [    QUALITY_WIDTH-1:0] updated;
+
+    assign quality_wide = QUALITY_SUM_WIDTH'(quality_q[p]);
+    assign magnitude_wide = QUALITY_SUM_WIDTH'(magnitudes_q[p]);
+    assign difference = magnitude_wide - quality_wide;
+    assign correction = difference >>> CW_FREQ_DISC_QUALITY_SHIFT;
+    assign updated = QUALITY_WIDTH'(quality_wide + correction);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        quality_q[p] <= '0;
+      end else if (valid_t2) begin
+        quality_q[p] <= updated;
+      end
+    end
+  end
+
+  // Fold a turn near the wrap back towards 0
+  assign chosen_wide = (TURN_WIDTH + 1)'(chosen_c1);
+
+  always_comb begin
+    if (chosen_wide > FOLD_LIMIT) begin
+      folded = TURN_WIDTH'(HALF_TURN - chosen_wide);
+    end else if (chosen_wide < -FOLD_LIMIT) begin
+      folded = TURN_WIDTH'(-HALF_TURN - chosen_wide);
+    end else begin
+      folded = chosen_c1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_c1) begin
+      value_d1 <= folded;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_t1 <= 1'b0;
+      valid_t2 <= 1'b0;
+      valid_c1 <= 1'b0;
+      valid_d1 <= 1'b0;
+      valid_g1 <= 1'b0;
+    end else begin
+      valid_t1 <= cordic_valid;
+      valid_t2 <= symbol_done;
+      valid_c1 <= valid_t2;
+      valid_d1 <= valid_c1;
+      valid_g1 <= valid_d1;
+    end
+  end
+
+  // Count and gain of every symbol in flight
+  always_ff @(posedge clk) begin
+    if (take && symbol_start) begin
+      queue_q[queue_write_q] <= '{
+          count: interp_mf_interpolant.tag.count,
+          mant: symbol_cfg.mant,
+          shift: symbol_cfg.shift
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_write_q <= '0;
+      queue_read_q  <= '0;
+    end else begin
+      if (take && symbol_start) begin
+        queue_write_q <= queue_write_q + 1'b1;
+      end
+      if (symbol_done) begin
+        queue_read_q <= queue_read_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (symbol_done) begin
+      symbol_t2 <= queue_q[queue_read_q];
+    end
+    if (valid_t2) begin
+      symbol_c1 <= symbol_t2;
+    end
+    if (valid_c1) begin
+      symbol_d1 <= symbol_c1;
+    end
+  end
+
+  // Gain, g(D, mant, shift)
+  always_ff @(posedge clk) begin
+    if (valid_d1) begin
+      product_g1 <= value_d1 * $signed({1'b0, symbol_d1.mant});
+      shift_g1   <= symbol_d1.shift;
+      count_g1   <= symbol_d1.count;
+    end
+  end
+
+  assign scaled = (SCALED_WIDTH'(product_g1) <<< 16) >>> shift_g1;
+
+  // The loops read a step several symbols after it is written
+  always_ff @(posedge clk) begin
+    if (valid_g1) begin
+      step_table_q[count_g1[TABLE_INDEX_WIDTH-1:0]] <= saturate_step(scaled);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (loops_disc_request) begin
+      disc_loops_step <= step_table_q[loops_disc_count[TABLE_INDEX_WIDTH-1:0]];
+    end
+  end
+
+  // Only the low bits of the count index the table
+  logic unused_count;
+  assign unused_count = ^{
+          count_g1[CW_SYMBOL_WIDTH-1:TABLE_INDEX_WIDTH],
+          loops_disc_count[CW_SYMBOL_WIDTH-1:TABLE_INDEX_WIDTH]
+      };
+
+endmodule
