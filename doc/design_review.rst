@@ -327,8 +327,8 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
        arctangent table in 2^-16 turn, given bit-exactly in :doc:`numerics`. The turn is ``wrap_16(4 * (theta -
        h))`` and does not depend on the amplitude.
      - ``dv/model/tests/test_freq_disc.py`` checks the table, the angle against ``atan2`` at several amplitudes
-       and the corners of the input range. The unit test of the RTL stage against the model and a top-level
-       bit-identical case that stays in FREQ_ACQ are not written yet.
+       and the corners of the input range. ``dv/tb/freq_disc/test_freq_disc.py`` runs the RTL stage against
+       ``cwmodel.freq_disc`` at full scale and at the AGC level.
    * - F6
      - Units of the update. ``F_fll`` is in 2^-32 turn per sample, while the discriminator gives 4 times the
        turn per symbol. The conversion needs the samples per symbol, which can be any value from 4 to 8
@@ -364,8 +364,9 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
        skipped with its correction where ``L`` shrinks. The stage state starts at 0 and is kept across flushes,
        epochs and reacquisitions. :doc:`numerics` gives an example of a FREQ_ACQ exit.
      - ``test_steps_only_in_freq_acq_and_only_through_events`` checks the gate and that ``F_fll`` moves only by
-       the steps at their application samples in the model. The top-level cases with the stage enabled are not
-       written yet, and :doc:`architecture` does not show the path yet.
+       the steps at their application samples in the model. ``test_cw_demod[disc_bit_identical_across_freq_acq]``
+       and ``[disc_tg_bit_identical_across_freq_acq]`` run the RTL across the end of FREQ_ACQ against the
+       model. ``[mode_and_depth_changes_live]`` has not been run with the stage enabled.
    * - F9
      - Cost at 480 MHz. The power form needs 6 real products per interpolant used (8 with the whole complex
        product), so 24 to 32 per symbol with the four-phase sum of F2. At 20 Msym/s there are 24 cycles per

@@ -444,8 +444,9 @@ samples per symbol.
      - 977
      - 2,998
 
-The aid rows were measured again with ``make acquisition ACQUISITION_FLAGS="--starts 200 --settings aid"``
-after the timing integrator was cleared on reacquisition, with the same figures. With the aid settings the
+The aid rows were measured again by ``make acquisition`` with those settings still recommended, after the
+timing integrator was cleared on reacquisition, and gave the same figures. ``--settings aid`` selects the same
+registers. With the aid settings the
 carrier error at the end of FREQ_ACQ is 0.95 % rms for SOQPSK-MIL and 0.99 % for SOQPSK-TG, and with the
 frequency discriminator 0.26 % and 0.58 % (median 0.20 % and 0.40 %, 90 % of the ends within 0.42 % and
 0.96 %). All four fixed starts with the timing half a symbol off lock in both modes, at symbols 721 to 1,779
