@@ -455,7 +455,25 @@ With the discriminator the SOQPSK-MIL misses are four locks lost within the 1,00
 of the SOQPSK-TG misses 16 time out and one is a false lock.
 
 Of the SOQPSK-MIL misses with the aid settings, three time out and three are false locks, two of them with the
-carrier 1.0 % and 1.4 % off. The SOQPSK-TG row was measured with its loop delay of 9 symbols (:doc:`numerics`, "Feedback timing"). With the
+carrier 1.0 % and 1.4 % off.
+
+We chose the discriminator settings from these variants of the recommended ones, run over the same 200
+starts per mode by a probe script that replaces the settings of ``make acquisition --settings aid``, which is
+not a make target. The rms column is the carrier error at the end of every FREQ_ACQ.
+
+=============================================== ========================= =========================
+variant                                         SOQPSK-MIL, locked (rms)  SOQPSK-TG, locked (rms)
+=============================================== ========================= =========================
+recommended (gain 0.015, dwells 500 and 500)    196 (0.26 %)              183 (0.58 %)
+SOQPSK-TG gain 0.03                             as recommended            154 (0.84 %)
+SOQPSK-TG gain 0.0075                           not run                   187 (0.56 %)
+dwells 600 and 400                              192 (0.28 %)              177 (0.55 %)
+dwells 600 and 400, SOQPSK-TG gain 0.0075       not run                   182 (0.51 %)
+=============================================== ========================= =========================
+
+A SOQPSK-TG gain of 0.0075 locked four more random starts, but the fixed start at -2 % and 8 samples per
+symbol then timed out and the other three ended their first FREQ_ACQ 0.55 % to 1.14 % off, because the lower
+gain leaves part of a 2 % offset. We kept 0.015, which locks all four. The SOQPSK-TG row was measured with its loop delay of 9 symbols (:doc:`numerics`, "Feedback timing"). With the
 former delay of 8 symbols it was 168 of 200, of whose misses 27 timed out and 5 were false locks.
 
 We chose the recommended settings by changing the first aid study one step at a time. These figures come from
