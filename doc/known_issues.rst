@@ -29,8 +29,7 @@ Missed targets
   in time on 196 of 200 random starts of SOQPSK-MIL and 183 of 200 of SOQPSK-TG in ``make acquisition``,
   against 194 and 160 with the former settings (table in :doc:`verification`). The SOQPSK-TG misses time out,
   with the carrier still 0.4 % to 1.6 % off at the end of most FREQ_ACQ. The SOQPSK-MIL misses reach LOCKED
-  and lose it within the 1,000 symbols of the check. The RTL of the stage is built separately, so the
-  top-level tests do not cover it yet.
+  and lose it within the 1,000 symbols of the check.
 * Carrier error at the end of FREQ_ACQ near 0.1 % (:doc:`design_review`, F7). ``make acquisition`` measures
   0.26 % rms for SOQPSK-MIL and 0.58 % rms for SOQPSK-TG with the frequency discriminator, limited by the
   noise of the fourth power and the self-noise of the boxcar (:doc:`numerics`, "Acquisition pull-in").
@@ -40,7 +39,8 @@ Missed targets
   curve (:doc:`verification`). No traced frame lost a lock it held. In the SOQPSK-MIL frame at 9.5 dB the
   frequency aid itself took the carrier error from below 0.3 % to between 1 % and 2.3 % in four of the
   attempts we looked at, so at the operating point the aid settles away from the carrier in SOQPSK-MIL as
-  well, which we saw only for SOQPSK-TG at 12 dB.
+  well, which we saw only for SOQPSK-TG at 12 dB. That run used the former settings with the aid and has
+  not been repeated with the frequency discriminator.
 * ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm. With the lock
   metric of :doc:`numerics` ("ARTM lock metric") and the settings of ``fixed_settings.artm_config`` (FLL gain
   1/4096 per sample, ``freq_dwell`` 600, ``phase_dwell`` 300, thresholds 0.5 and 0.38), ``make lock-artm`` locks
