@@ -482,8 +482,8 @@ about ``90 degrees - Kp * D * 57.3 degrees`` for a small integrator gain. With `
 matched-filter and trellis latency (about 3 symbols at the highest rate), the proportional gain must stay below
 about 0.05 per symbol for 45 degrees of margin. The longer delay of PCM/FM (``L = 12``) lowers that limit to
 about 0.04 per symbol. The gain registers reset to 0 (loops open), and software
-writes gains that keep ``Kp`` near 0.04 per symbol in acquisition and 0.02 in tracking, and ``phase_kf_acq``
-near 0.015 per symbol of frequency correction.
+writes gains that keep ``Kp`` near 0.04 per symbol in acquisition and 0.02 in tracking. Where the frequency aid
+is used, ``phase_kf_acq`` gives about 0.015 per symbol of frequency correction.
 
 The register values map to loop gains as follows, with ``g = mant * 2^(16 - shift)``:
 
