@@ -96,7 +96,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | EBN0 reading against the true Eb/N0 from 6 to 15 dB, loops in tracking, bit-exact model, 256-symbol windows | none set | a table per mode in `doc/numerics.rst`, or one offset of 4.3 dB (SOQPSK-MIL), 4.7 dB (SOQPSK-TG), 2.5 dB (PCM/FM) and 1.6 dB (ARTM). Worst single window through the table 1.2, 1.7, 1.5 and 5.0 dB, seed means within 0.6 dB (ARTM 1.5 dB). ARTM readings move by only 0.2 to 0.3 dB per dB above 11 dB | `make ebn0` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.18 dB (9.03 and 9.21 dB, 1.0e6 bits a point), with the recommended tracking phase gain of 0.02 | `make ber` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.16 dB (9.36 and 9.52 dB, 1.0e6 bits a point), with its loop delay of 9 symbols and the recommended tracking phase gain | `make ber` |
-| The same for SOQPSK-MIL and SOQPSK-TG with the loops closed from acquisition (recommended settings, counted from symbol 5,000 of 10,000, reduced run of 1.0e5 bits a point) | within 0.25 dB | SOQPSK-MIL +0.14 dB (8.84 and 8.98 dB), SOQPSK-TG not bracketed (2.2e-2 to 7.2e-3 fixed BER from 9 to 10 dB), missed because some frames lock after symbol 5,000 | `make ber BER_FLAGS="--bits 100000 --processes 2"` (its `--acquire` run) |
+| The same for SOQPSK-MIL and SOQPSK-TG with the loops closed from acquisition (settings with the frequency aid, before the discriminator, counted from symbol 5,000 of 10,000, reduced run of 1.0e5 bits a point) | within 0.25 dB | SOQPSK-MIL +0.14 dB (8.84 and 8.98 dB), SOQPSK-TG not bracketed (2.2e-2 to 7.2e-3 fixed BER from 9 to 10 dB), missed because some frames lock after symbol 5,000 | `make ber BER_FLAGS="--bits 100000 --processes 2"` (its `--acquire` run) |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7 and ARTM CPM (detector models) | within 0.25 dB | -0.003 dB and -0.001 dB (4.0e6 and 3.0e6 bits a point) | `make ber` (its detector-level PCM/FM and ARTM runs) |
 | Branch-metric unit alone, records back to back, testbench as ACS | 48 cycles per ARTM symbol, 24 per PCM/FM symbol | ARTM 36 cycles per record (preparation 24 to 25), PCM/FM 21 (preparation 18 to 20) | `make test` (`test_branch_metric.py`, `preparation_cycles`) |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7, whole bit-exact channel (short 20 Msym/s windows, loops in tracking from the first symbol) | within 0.25 dB | -0.14 dB (7.62 and 7.48 dB, 1.0e6 bits a point), with its loop delay of 12 symbols | `make ber` (its PCM/FM channel run) |
