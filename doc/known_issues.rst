@@ -46,7 +46,8 @@ Missed targets
   curve (:doc:`verification`). No traced frame lost a lock it held. In the SOQPSK-MIL frame at 9.5 dB the
   frequency aid itself took the carrier error from below 0.3 % to between 1 % and 2.3 % in four of the
   attempts we looked at, so at the operating point the aid settles away from the carrier in SOQPSK-MIL as
-  well, which we saw only for SOQPSK-TG at 12 dB.
+  well, which we saw only for SOQPSK-TG at 12 dB. That run used the former settings with the aid and has
+  not been repeated with the frequency discriminator.
 * ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm. With the lock
   metric of :doc:`numerics` ("ARTM lock metric") and the settings of ``fixed_settings.artm_config`` (FLL gain
   1/4096 per sample, ``freq_dwell`` 600, ``phase_dwell`` 300, thresholds 0.5 and 0.38), ``make lock-artm`` locks
