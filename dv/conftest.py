@@ -21,7 +21,7 @@ if str(TB_DIR) not in sys.path:
 # share one build per file.
 SHARD_WEIGHTS = (
     (r"dv/tb/top/test_top\.py::.*\[artm_lock_from_random_start\]", 8.0),
-    (r"dv/tb/top/test_top\.py::.*(bit_identical|lock_from_random_start)", 2.0),
+    (r"dv/tb/top/test_top\.py::.*(bit_identical|lock_from_random_start|fast_clock_false_lock)", 2.0),
     (r"dv/tb/top/test_top\.py::", 0.8),
     (r"dv/tb/(interp|mf_bank)/", 0.2),
     (r"dv/tb/top/test_header\.py::", 0.05),

@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from cwmodel import channel, waveforms
+from cwmodel import acquisition, channel, waveforms
 from cwmodel import fixed_channel, fixed_common, fixed_settings, lock_sweep
 
 SAMPLES_PER_SYMBOL = 4
@@ -44,6 +44,20 @@ def soqpsk_signal(num_symbols, seed, mode=waveforms.SOQPSK_MIL, ebn0_db=None, fr
     codes, _ = channel.adc(received, fixed_settings.ADC_PEAK)
     words = [fixed_common.pack_axis_word(int(s.real), int(s.imag)) for s in codes]
     return Signal(bits, words, samples_per_symbol, impairments)
+
+
+def acquisition_signal(mode, index, seed, num_symbols, ebn0_db=12.0):
+    """Start `index` of make acquisition with sweep seed `seed`, cut to its first num_symbols symbols."""
+    start = acquisition.draw_start(index, seed)
+
+    # The sweep draws the frame at its full length, so we do too and cut afterwards to keep its noise
+    total = acquisition.LOCK_TARGET + acquisition.HOLD_SYMBOLS + acquisition.CHUNK_SYMBOLS
+    pairs = acquisition.received_words(mode, start, total, ebn0_db, seed)
+    bits = np.random.default_rng([seed, index, 1]).integers(0, 2, total).astype(np.int8)
+    words = [fixed_common.pack_axis_word(i, q) for i, q in pairs[: num_symbols * start.samples_per_symbol]]
+    impairments = dict(carrier_phase=start.carrier_phase, frequency_offset=start.frequency_offset,
+                       timing_offset=start.timing_offset, rate_error_ppm=start.rate_error_ppm, ebn0_db=ebn0_db)
+    return Signal(bits, words, start.samples_per_symbol, impairments)
 
 
 def pcmfm_signal(num_symbols, seed, index=waveforms.PCM_FM_NOMINAL_INDEX, samples_per_symbol=SAMPLES_PER_SYMBOL,
