@@ -173,24 +173,23 @@ reach there. Everything else is tested at the top level.
      - settling time
    * - ``dv/tb/top/test_top.py::test_cw_demod[tg_fast_clock_false_lock]``
      - start 172 of the SOQPSK-TG sweep of ``make acquisition`` (sweep seed 1, 4 samples per symbol, +1.04 %,
-       -100 ppm), cut to 3,500 symbols, with the recommended settings. On main the model reaches LOCKED at
-       symbol 1,729 with the symbol clock 404 ppm fast and a third of the bits wrong, and never locks again. Every bit
-       against the model, LOCK_LOSS_COUNT, REACQ_COUNT and STATE against the model, and the channel must end in
-       a true lock: the last lock begins by symbol 3,000, and from 100 symbols into it at least 300 bits
-       agree with the sent data with a BER below 1 %.
+       -100 ppm), cut to 3,500 symbols, with the recommended settings. The model reaches LOCKED at symbol 1,729
+       with the symbol clock 404 ppm fast and a third of the bits wrong, loses the lock at 1,759 and locks
+       truly at 2,664. Every bit, LOCK_LOSS_COUNT, REACQ_COUNT and STATE against the model. The channel must
+       end in a true lock, which begins by symbol 3,000 and gives a BER below 1 % against the sent data over
+       at least 300 bits from 100 symbols into it.
      - true lock within 3,000 symbols
    * - ``dv/tb/top/test_top.py::test_cw_demod[mil_fast_clock_false_lock]``
-     - the same for start 157 of the SOQPSK-MIL sweep (8 samples per symbol, +0.54 %, +100 ppm). On main the
-       model holds LOCKED from symbol 1,729 to 1,846 with the clock up to 374 ppm fast and a quarter of the bits
-       wrong, and locks again only at
-       symbol 3,575.
+     - the same for start 157 of the SOQPSK-MIL sweep (8 samples per symbol, +0.54 %, +100 ppm). The model
+       holds LOCKED from symbol 1,729 to 1,846 with the clock up to 374 ppm fast and a quarter of the bits
+       wrong, and locks truly at 2,575.
      - true lock within 3,000 symbols
    * - ``dv/tb/top/test_top.py::test_cw_demod[mil_timing_limit_beyond_range]``
-     - SOQPSK-MIL at 20 dB with a symbol rate error of 1,000 ppm (``rate_error_ppm``), ten times the range of the
-       requirements, and TIMING_LIMIT at 400 ppm of COUNTER_STEP. The model
-       must lock and lose the lock at least twice, every loss with the lock metric above the lock-off
-       threshold, and the same model run with TIMING_LIMIT at 0 must lock without a loss. Every bit,
-       LOCK_LOSS_COUNT, REACQ_COUNT and STATE against the model.
+     - SOQPSK-MIL at 20 dB with a symbol rate error of 1,000 ppm, ten times the range of the requirements, and
+       TIMING_LIMIT at 400 ppm of COUNTER_STEP. The model locks at symbol 729 and loses the lock at 884, 1,756
+       and 2,784, each time with the lock metric above the lock-off threshold, and the same run with
+       TIMING_LIMIT at 0 must lock without a loss. Every bit, LOCK_LOSS_COUNT, REACQ_COUNT and STATE against
+       the model.
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[four_channels_with_apb_traffic]``
      - four channels at once, each in its own mode (SOQPSK-MIL at 2 Msym/s, SOQPSK-TG at 20 Msym/s, ARTM at
@@ -204,7 +203,7 @@ reach there. Everything else is tested at the top level.
      - APPLY taken and APPLY waiting while the input is stopped for 20,000 cycles, completion when the input resumes, a soft reset that clears BUSY and starts the channel from the copied set (with a new PARITY_OFFSET seen in STATE.PARITY), a PCM/FM table change that is not flushing, bits identical to the model
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[table_registers]``
-     - reset values of the ARTM gain and PCM/FM table registers in every channel, every field bit written and read back, no write reaching another channel, errors on the gaps around the tables
+     - reset values of the ARTM gain, PCM/FM table, TIMING_LIMIT and FREQ_DISC registers in every channel, every field bit written and read back, no write reaching another channel, errors on the gaps around the tables
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[irq_enable_and_summary]``
      - two SOQPSK-MIL channels locking with LOCK enabled in IRQ_ENABLE of channel 0 only. The edge at which
