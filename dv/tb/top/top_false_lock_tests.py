@@ -101,11 +101,11 @@ def final_lock(beats, result, sent):
     return lock_symbol, error_rate(values, symbols, sent)
 
 
-async def check_sequencer(env, result, label=""):
-    state = await env.read("STATE")
+async def check_sequencer(env, result, label="", channel=None):
+    state = await env.read("STATE", channel)
     seen = {
-        "LOCK_LOSS_COUNT": await env.read("LOCK_LOSS_COUNT"),
-        "REACQ_COUNT": await env.read("REACQ_COUNT"),
+        "LOCK_LOSS_COUNT": await env.read("LOCK_LOSS_COUNT", channel),
+        "REACQ_COUNT": await env.read("REACQ_COUNT", channel),
         "STATE.SEQ": env.regs.read_field("STATE", "SEQ", state),
         "STATE.LOCKED": env.regs.read_field("STATE", "LOCKED", state),
     }
@@ -168,42 +168,60 @@ async def mil_fast_clock_false_lock(dut):
 # Timing limit
 
 
-# A symbol rate 1,000 ppm off is far outside the 100 ppm of the requirements. The channel locks, and the timing
-# integrator then winds up past a limit of 400 ppm, which must end the lock every time.
+# A symbol rate 1,000 ppm off is far outside the 100 ppm of the requirements. The channel locks at symbol 729,
+# and its timing integrator passes 50 ppm during TRACK and 400 ppm after LOCKED, so channel 1 with the larger
+# limit loses the lock in LOCKED and channel 2 with the smaller one in TRACK.
 RATE_BEYOND_RANGE_PPM = 1000
-LIMIT_PPM = 400
+LIMIT_PPM = {1: 400, 2: 50}
+LIMIT_SYMBOLS = {1: 2800, 2: 2000}
+
+
+def limit_losses(result, config):
+    """Symbols at which the model left TRACK or LOCKED, and the state it left. Each must come from the limit,
+    so the lock metric must still be at or above the lock-off threshold."""
+    states = result.trace.states
+    losses = [(symbol, states[symbol]) for symbol in range(len(states) - 1)
+              if states[symbol] in (SEQ_TRACK, SEQ_LOCKED) and states[symbol + 1] == SEQ_FREQ_ACQ]
+    assert len(losses) == result.lock_losses
+    low = [symbol for symbol, _ in losses if result.trace.lock_metric[symbol] < config.lock_off_threshold]
+    assert not low, f"the model loses the lock at symbols {low} on the lock metric"
+    return losses
 
 
 @cocotb.test()
 @recorded
 async def mil_timing_limit_beyond_range(dut):
-    env = TopEnv(dut, SEED, gap_max=0, stall_probability=0.1)
+    env = TopEnv(dut, SEED, channel=1, channels=sorted(LIMIT_PPM), gap_max=0, stall_probability=0.1)
     base = stimulus.channel_config()
-    limit = round(base.counter_step * LIMIT_PPM * 1e-6)
-    config = base.copy(timing_limit=limit)
-    signal = stimulus.soqpsk_signal(2800, SEED, ebn0_db=20, frequency_offset=0.001,
+    signal = stimulus.soqpsk_signal(max(LIMIT_SYMBOLS.values()), SEED, ebn0_db=20, frequency_offset=0.001,
                                     rate_error_ppm=RATE_BEYOND_RANGE_PPM)
-    result = stimulus.model(signal.words, config)
+    words = {channel: signal.words[: symbols * signal.samples_per_symbol]
+             for channel, symbols in LIMIT_SYMBOLS.items()}
+
+    # Without the limit the model locks and keeps the lock
     unlimited = stimulus.model(signal.words, base.copy(timing_limit=0))
+    log(dut, f"model without the limit: lock at {unlimited.first_locked_symbol()}, {unlimited.lock_losses} losses")
+    assert unlimited.first_locked_symbol() is not None and unlimited.lock_losses == 0
 
-    # Every loss in the model comes from the limit. It happens with the lock metric above the lock-off threshold,
-    # and the same run without the limit locks and keeps the lock.
-    states = result.trace.states
-    losses = [symbol for symbol in range(len(states) - 1)
-              if states[symbol] in (SEQ_TRACK, SEQ_LOCKED) and states[symbol + 1] == SEQ_FREQ_ACQ]
-    metric = [result.trace.lock_metric[symbol] for symbol in losses]
-    log(dut, f"model: timing_limit {limit}, lock at {result.first_locked_symbol()}, losses at symbols {losses} with "
-             f"lock metric {metric}, {result.reacquisitions} reacquisitions, ends in {SEQ_NAMES[result.state]}, "
-             f"without the limit lock at {unlimited.first_locked_symbol()} and {unlimited.lock_losses} losses")
-    assert result.first_locked_symbol() is not None and result.lock_losses >= 2, \
-        "the model does not lock and lose the lock twice"
-    assert len(losses) == result.lock_losses
-    assert all(value >= config.lock_off_threshold for value in metric), \
-        "a lock loss of the model comes from the lock metric"
-    assert unlimited.first_locked_symbol() is not None and unlimited.lock_losses == 0, \
-        "without the limit the model does not lock and hold the lock"
+    configs = {}
+    results = {}
+    for channel, ppm in LIMIT_PPM.items():
+        configs[channel] = base.copy(timing_limit=round(base.counter_step * ppm * 1e-6))
+        results[channel] = stimulus.model(words[channel], configs[channel])
+        losses = limit_losses(results[channel], configs[channel])
+        log(dut, f"channel {channel}: timing_limit {configs[channel].timing_limit} ({ppm} ppm), losses at "
+                 f"{[(symbol, SEQ_NAMES[state]) for symbol, state in losses]}, ends in "
+                 f"{SEQ_NAMES[results[channel].state]}")
+    assert [state for _, state in limit_losses(results[1], configs[1])].count(SEQ_LOCKED) >= 2, \
+        "channel 1 does not lose the lock in LOCKED twice"
+    assert [state for _, state in limit_losses(results[2], configs[2])].count(SEQ_TRACK) >= 2, \
+        "channel 2 does not lose the lock in TRACK twice"
 
-    await env.start(config, stimulus.coefficient_image())
-    outcome, _ = await env.drain_and_compare(result, signal.words)
-    seen = await check_sequencer(env, result)
-    log(dut, f"{outcome.matched} bits identical to the model, {seen}")
+    await env.start()
+    for channel, config in configs.items():
+        await env.bring_up(config, stimulus.coefficient_image(), channel)
+        env.sources[channel].send(words[channel])
+    for channel, result in results.items():
+        outcome, _ = await env.drain_and_compare(result, channel=channel, label=f"channel {channel}: ")
+        seen = await check_sequencer(env, result, label=f"channel {channel}: ", channel=channel)
+        log(dut, f"channel {channel}: {outcome.matched} bits identical to the model, {seen}")
