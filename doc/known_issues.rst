@@ -138,6 +138,13 @@ Weaknesses
   of its check. The timing integrator also keeps its wound-up value through a reacquisition, because only
   ``I_phase`` is cleared on entering FREQ_ACQ. Detecting the state directly (a timing integrator far beyond
   the 100 ppm of the source, say) would need a new sequencer rule.
+* Clearing the timing integrator on entering FREQ_ACQ does not prevent the fast-clock false lock, because
+  the clear acts only on the next attempt. In start 172 of the SOQPSK-TG sweep and start 157 of the SOQPSK-MIL
+  sweep of ``make acquisition`` (``test_cw_demod[tg_fast_clock_false_lock]`` and ``[mil_fast_clock_false_lock]``)
+  the channel is LOCKED from symbol 1,729 for 30 and 117 symbols with the symbol clock 404 and 374 ppm fast and
+  a third and a quarter of the bits wrong, and both find the true lock on the next attempt. TIMING_LIMIT is 0
+  in the recommended settings. With 250 ppm of COUNTER_STEP the model leaves both false locks sooner, but the
+  next attempt fails, and the TG start does not lock by symbol 3,500 while the MIL start locks at 3,469.
 * The SOQPSK-TG frequency aid can settle away from the carrier. In one traced start of ``make acquisition``
   (start 52, 4 samples per symbol, +0.09 %) it took the carrier error from 0.25 % to 2.2 % during PHASE_ACQ and
   held it there, and in another (start 25, 8 samples per symbol) to -2.1 %. The trellis explains part of the
