@@ -53,6 +53,8 @@ def acquisition_signal(mode, index, seed, num_symbols, ebn0_db=12.0):
     # The sweep draws the frame at its full length, so we do too and cut afterwards to keep its noise
     total = acquisition.LOCK_TARGET + acquisition.HOLD_SYMBOLS + acquisition.CHUNK_SYMBOLS
     pairs = acquisition.received_words(mode, start, total, ebn0_db, seed)
+
+    # received_words does not return the bits, so we repeat its first draw from the same generator
     bits = np.random.default_rng([seed, index, 1]).integers(0, 2, total).astype(np.int8)
     words = [fixed_common.pack_axis_word(i, q) for i, q in pairs[: num_symbols * start.samples_per_symbol]]
     impairments = dict(carrier_phase=start.carrier_phase, frequency_offset=start.frequency_offset,
