@@ -174,15 +174,17 @@ reach there. Everything else is tested at the top level.
    * - ``dv/tb/top/test_top.py::test_cw_demod[tg_fast_clock_false_lock]``
      - start 172 of the SOQPSK-TG sweep of ``make acquisition`` (sweep seed 1, 4 samples per symbol, +1.04 %,
        -100 ppm), cut to 3,500 symbols, with the recommended settings. The model reaches LOCKED at symbol 1,729
-       with the symbol clock 404 ppm fast and a third of the bits wrong, loses the lock at 1,759 and locks
-       truly at 2,664. Every bit, LOCK_LOSS_COUNT, REACQ_COUNT and STATE against the model. The channel must
-       end in a true lock, which begins by symbol 3,000 and gives a BER below 1 % against the sent data over
-       at least 300 bits from 100 symbols into it.
+       with the symbol clock up to 389 ppm fast and a third of the bits wrong, loses the lock on TIMING_LIMIT at
+       1,757 and locks truly at 2,633. Without the timing clear and limit it never locked again. Every bit,
+       LOCK_LOSS_COUNT, REACQ_COUNT and STATE against the model. The channel must end in a true lock, which
+       begins by symbol 3,000 and gives a BER below 1 % against the sent data over at least 300 bits from 100
+       symbols into it.
      - true lock within 3,000 symbols
    * - ``dv/tb/top/test_top.py::test_cw_demod[mil_fast_clock_false_lock]``
-     - the same for start 157 of the SOQPSK-MIL sweep (8 samples per symbol, +0.54 %, +100 ppm). The model
-       holds LOCKED from symbol 1,729 to 1,846 with the clock up to 374 ppm fast and a quarter of the bits
-       wrong, and locks truly at 2,575.
+     - the same for start 157 of the SOQPSK-MIL sweep (8 samples per symbol, +0.54 %, +100 ppm). The model holds
+       LOCKED from symbol 1,729 to 1,815 with the clock up to 200 ppm fast and a sixth of the bits wrong, and
+       locks truly at 2,544. Without the timing clear and limit it held LOCKED to symbol 1,846 and locked again
+       only at 3,575.
      - true lock within 3,000 symbols
    * - ``dv/tb/top/test_top.py::test_cw_demod[mil_timing_limit_beyond_range]``
      - SOQPSK-MIL at 20 dB with a symbol rate error of 1,000 ppm, ten times the range of the requirements, on two

@@ -40,8 +40,8 @@ class SweepStart:
 
 
 # Starts of make acquisition (sweep seed 1, 12 dB, recommended settings) that reach LOCKED at symbol 1,729 with
-# the symbol clock about 400 ppm fast and a quarter to a third of the bits wrong. While the timing integrator was
-# kept through a reacquisition, the TG start never locked again and the MIL start only at symbol 3,575.
+# the symbol clock running fast and a sixth to a third of the bits wrong. While the timing integrator was kept
+# through a reacquisition and had no limit, the TG start never locked again and the MIL start only at 3,575.
 TG_FALSE_LOCK = SweepStart(waveforms.SOQPSK_TG, MODE_SOQPSK_TG, 1, 172, 4, 0.010412, -100, LOCK_TARGET + 500)
 MIL_FALSE_LOCK = SweepStart(waveforms.SOQPSK_MIL, MODE_SOQPSK_MIL, 1, 157, 8, 0.005357, 100, LOCK_TARGET + 500)
 
