@@ -169,9 +169,10 @@ async def mil_fast_clock_false_lock(dut):
 
 
 # A symbol rate 1,000 ppm off is far outside the 100 ppm of the requirements. The channel locks at symbol 729,
-# and its timing integrator passes 50 ppm during TRACK and 400 ppm after LOCKED, so channel 1 with the larger
-# limit loses the lock in LOCKED and channel 2 with the smaller one in TRACK.
-RATE_BEYOND_RANGE_PPM = 1000
+# and its timing integrator passes 50 ppm during TRACK and 400 ppm after LOCKED. Channel 1 takes the fast
+# source with the larger limit and loses the lock in LOCKED, channel 2 the slow one with the smaller limit and
+# loses it in TRACK, so both signs of the compare are used.
+RATE_BEYOND_RANGE_PPM = {1: 1000, 2: -1000}
 LIMIT_PPM = {1: 400, 2: 50}
 LIMIT_SYMBOLS = {1: 2800, 2: 2000}
 
@@ -193,29 +194,30 @@ def limit_losses(result, config):
 async def mil_timing_limit_beyond_range(dut):
     env = TopEnv(dut, SEED, channel=1, channels=sorted(LIMIT_PPM), gap_max=0, stall_probability=0.1)
     base = stimulus.channel_config()
-    signal = stimulus.soqpsk_signal(max(LIMIT_SYMBOLS.values()), SEED, ebn0_db=20, frequency_offset=0.001,
-                                    rate_error_ppm=RATE_BEYOND_RANGE_PPM)
-    words = {channel: signal.words[: symbols * signal.samples_per_symbol]
-             for channel, symbols in LIMIT_SYMBOLS.items()}
-
-    # Without the limit the model locks and keeps the lock
-    unlimited = stimulus.model(signal.words, base.copy(timing_limit=0))
-    log(dut, f"model without the limit: lock at {unlimited.first_locked_symbol()}, {unlimited.lock_losses} losses")
-    assert unlimited.first_locked_symbol() is not None and unlimited.lock_losses == 0
-
     configs = {}
+    words = {}
     results = {}
+    losses = {}
     for channel, ppm in LIMIT_PPM.items():
+        signal = stimulus.soqpsk_signal(LIMIT_SYMBOLS[channel], SEED + channel, ebn0_db=20, frequency_offset=0.001,
+                                        rate_error_ppm=RATE_BEYOND_RANGE_PPM[channel])
+        words[channel] = signal.words
+
+        # Without the limit the model locks and keeps the lock
+        unlimited = stimulus.model(words[channel], base.copy(timing_limit=0))
+        assert unlimited.first_locked_symbol() is not None and unlimited.lock_losses == 0, \
+            f"channel {channel}: without the limit the model locks at {unlimited.first_locked_symbol()} and " \
+            f"loses the lock {unlimited.lock_losses} times"
+
         configs[channel] = base.copy(timing_limit=round(base.counter_step * ppm * 1e-6))
         results[channel] = stimulus.model(words[channel], configs[channel])
-        losses = limit_losses(results[channel], configs[channel])
-        log(dut, f"channel {channel}: timing_limit {configs[channel].timing_limit} ({ppm} ppm), losses at "
-                 f"{[(symbol, SEQ_NAMES[state]) for symbol, state in losses]}, ends in "
-                 f"{SEQ_NAMES[results[channel].state]}")
-    assert [state for _, state in limit_losses(results[1], configs[1])].count(SEQ_LOCKED) >= 2, \
-        "channel 1 does not lose the lock in LOCKED twice"
-    assert [state for _, state in limit_losses(results[2], configs[2])].count(SEQ_TRACK) >= 2, \
-        "channel 2 does not lose the lock in TRACK twice"
+        losses[channel] = [state for _, state in limit_losses(results[channel], configs[channel])]
+        log(dut, f"channel {channel}: {RATE_BEYOND_RANGE_PPM[channel]:+d} ppm, timing_limit "
+                 f"{configs[channel].timing_limit} ({ppm} ppm), losses in {[SEQ_NAMES[s] for s in losses[channel]]}, "
+                 f"ends in {SEQ_NAMES[results[channel].state]}, without the limit lock at "
+                 f"{unlimited.first_locked_symbol()}")
+    assert losses[1].count(SEQ_LOCKED) >= 2, "channel 1 does not lose the lock in LOCKED twice"
+    assert losses[2].count(SEQ_TRACK) >= 2, "channel 2 does not lose the lock in TRACK twice"
 
     await env.start()
     for channel, config in configs.items():
