@@ -187,11 +187,12 @@ reach there. Everything else is tested at the top level.
        only at 3,575.
      - true lock within 3,000 symbols
    * - ``dv/tb/top/test_top.py::test_cw_demod[mil_timing_limit_beyond_range]``
-     - SOQPSK-MIL at 20 dB with a symbol rate error of 1,000 ppm, ten times the range of the requirements, on two
-       channels with TIMING_LIMIT at 400 and 50 ppm of COUNTER_STEP. Without the limit the model locks at symbol
-       729 and keeps the lock. With it, channel 1 loses the lock three times in LOCKED and channel 2 three
-       times in TRACK, each time with the lock metric at or above the lock-off threshold. Every bit,
-       LOCK_LOSS_COUNT, REACQ_COUNT and STATE of both channels against the model.
+     - SOQPSK-MIL at 20 dB with a symbol rate error ten times the range of the requirements, on two channels at
+       once. Channel 1 takes +1,000 ppm with TIMING_LIMIT at 400 ppm of COUNTER_STEP, channel 2 takes -1,000 ppm
+       with 50 ppm. Without the limit the model locks on both signals and keeps the lock. With it, channel 1
+       loses the lock twice in LOCKED and channel 2 twice in TRACK (a negative ``I_timing``), each time with the
+       lock metric at or above the lock-off threshold. Every bit, LOCK_LOSS_COUNT, REACQ_COUNT and STATE of
+       both channels against the model.
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[four_channels_with_apb_traffic]``
      - four channels at once, each in its own mode (SOQPSK-MIL at 2 Msym/s, SOQPSK-TG at 20 Msym/s, ARTM at
