@@ -192,6 +192,28 @@ else is tested at the top level.
    * - ``dv/tb/top/test_top.py::test_cw_demod[disc_enable_by_apply]``
      - SOQPSK-MIL in FREQ_ACQ on the cross-product FLL, then three non-flushing APPLYs that switch the
        discriminator on, off and on again, bits and status against the model with the same epochs
+   * - ``dv/tb/top/test_top.py::test_cw_demod[tg_fast_clock_false_lock]``
+     - start 172 of the SOQPSK-TG sweep of ``make acquisition`` (sweep seed 1, 4 samples per symbol, +1.04 %,
+       -100 ppm), cut to 3,500 symbols, with the recommended settings. The model reaches LOCKED at symbol 1,729
+       with the symbol clock up to 389 ppm fast and a third of the bits wrong, loses the lock on TIMING_LIMIT at
+       1,757 and locks truly at 2,633. Without the timing clear and limit it never locked again. Every bit,
+       LOCK_LOSS_COUNT, REACQ_COUNT and STATE against the model. The channel must end in a true lock, which
+       begins by symbol 3,000 and gives a BER below 1 % against the sent data over at least 300 bits from 100
+       symbols into it.
+     - true lock within 3,000 symbols
+   * - ``dv/tb/top/test_top.py::test_cw_demod[mil_fast_clock_false_lock]``
+     - the same for start 157 of the SOQPSK-MIL sweep (8 samples per symbol, +0.54 %, +100 ppm). The model holds
+       LOCKED from symbol 1,729 to 1,815 with the clock up to 200 ppm fast and a sixth of the bits wrong, and
+       locks truly at 2,544. Without the timing clear and limit it held LOCKED to symbol 1,846 and locked again
+       only at 3,575.
+     - true lock within 3,000 symbols
+   * - ``dv/tb/top/test_top.py::test_cw_demod[mil_timing_limit_beyond_range]``
+     - SOQPSK-MIL at 20 dB with a symbol rate error ten times the range of the requirements, on two channels at
+       once. Channel 1 takes +1,000 ppm with TIMING_LIMIT at 400 ppm of COUNTER_STEP, channel 2 takes -1,000 ppm
+       with 50 ppm. Without the limit the model locks on both signals and keeps the lock. With it, channel 1
+       loses the lock twice in LOCKED and channel 2 twice in TRACK (a negative ``I_timing``), each time with the
+       lock metric at or above the lock-off threshold. Every bit, LOCK_LOSS_COUNT, REACQ_COUNT and STATE of
+       both channels against the model.
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[four_channels_with_apb_traffic]``
      - four channels at once, each in its own mode (SOQPSK-MIL at 2 Msym/s, SOQPSK-TG at 20 Msym/s, ARTM at
@@ -205,7 +227,7 @@ else is tested at the top level.
      - APPLY taken and APPLY waiting while the input is stopped for 20,000 cycles, completion when the input resumes, a soft reset that clears BUSY and starts the channel from the copied set (with a new PARITY_OFFSET seen in STATE.PARITY), a PCM/FM table change that is not flushing, bits identical to the model
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[table_registers]``
-     - reset values of the ARTM gain and PCM/FM table registers in every channel, every field bit written and read back, no write reaching another channel, errors on the gaps around the tables
+     - reset values of the ARTM gain, PCM/FM table, TIMING_LIMIT and FREQ_DISC registers in every channel, every field bit written and read back, no write reaching another channel, errors on the gaps around the tables
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[irq_enable_and_summary]``
      - two SOQPSK-MIL channels locking with LOCK enabled in IRQ_ENABLE of channel 0 only. The edge at which
