@@ -398,3 +398,84 @@ made, and to RTL only when ``make acquisition`` shows the gain:
 * a gain register and the update carried in the loop event, gated by the state of its own symbol (F6, F8),
 * the cross-product update and the frequency aid off while the stage is enabled, and dwells that keep three
   attempts (F7, F10).
+
+Review of the four-state SOQPSK trellis
+---------------------------------------
+
+This review covers the SOQPSK trellis that keeps both path classes (:doc:`numerics`, "Branch metrics and
+trellis, SOQPSK" and "One symbol late"). It was worked from the specification and the requirements only, with
+no RTL and no model code. The figures it quotes are those of the specification, recomputed by hand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - C1
+     - SOQPSK-MIL at 4 samples per symbol in LOCKED with the recommended TIMING_LIMIT of 644,245 (300 ppm of a
+       ``counter_step`` of 2^31), and the carrier turned by a quarter turn. The old class keeps the lead until
+       the new one has climbed the floor. It gains about a third of the decided correlation (11,586) per
+       symbol, so ``2^18`` takes about 68 symbols, which matches the 34 to 80 measured. All that time the late
+       path biases ``e_t`` towards a fast clock, and the timing integrator reached 7.4e5, which is 345 ppm. With
+       the limit on, this is a loss of lock with a flush and a new attempt, so the channel is out for at least
+       629 symbols instead of 80. The quarter-turn run used the settings of the BER frames, which leave the
+       limit at 0, and :doc:`known_issues` quotes the 340 ppm without comparing it with the limit.
+     - medium
+     - Repeat the quarter-turn run (``--step``) with the recommended limit. If it trips, lower
+       ``CW_CLASS_FLOOR``. The takeover time and the wind-up both scale with the floor once the wrong class
+       sits on it, so ``2^17`` gives about 34 symbols and half the wind-up. The 9 dB frames and the clean
+       open-loop starts must then be run again, because a lower floor lets noise hand the lead to the wrong
+       class more easily.
+     - None yet.
+   * - C2
+     - Quarter turn at a traceback depth of 48. The first block traced from a state of the new class hands out
+       symbols ``r - D - 7`` to ``r - D``. When the takeover comes less than ``D + 7`` symbols after the turn,
+       some of these lie before the turn, on the path of the new class, which then followed the data one
+       symbol late. With a takeover 34 symbols after the turn, about 21 symbols before it are handed out from
+       that path and about half of their bits are wrong, although the old class had them right. At ``D = 16``
+       no such symbol is handed out. The figure of 1 to 29 bit errors does not say at which depth it was
+       measured.
+     - low
+     - Give the depth of the quarter-turn run and run it at ``D = 16`` and ``D = 48``, so that the error count
+       after a turn is known for both ends of the range.
+     - None yet.
+   * - C3
+     - Cycle margin of the loop delay. ``L`` was sized for each mode on a margin of 12 cycles between the
+       correction of symbol ``n`` and the earliest release of sample ``A(n + L)``, read with the two-state ACS.
+       The four-state pass takes 11 cycles instead of 9, so SOQPSK-MIL (``L = 8``) and SOQPSK-TG (``L = 9``,
+       at 80 Msample/s and 4 samples per symbol with the short windows) lose two cycles of that margin. No
+       test checks the margin itself, only the throughput.
+     - low
+     - Read the meter margin again once ``cw_acs`` runs four states, and raise ``L`` for a mode that falls
+       below the rule of "Feedback timing".
+     - ``test_top.py::test_cw_demod[tg_real_time_source]`` shows a shortfall only when it is large enough to
+       discard samples. None yet for the margin.
+   * - C4
+     - Open-loop lock metric. "Acquisition pull-in" gives unlocked peaks of 0.47 (SOQPSK-MIL) and 0.51
+       (SOQPSK-TG) over 800 symbols, while the table of "One symbol late" gives 0.514 and 0.547 with two states
+       and 0.519 and 0.559 with four. With 0.559 the SOQPSK-TG ``lock_on_threshold`` of 0.6 is 0.04 above the
+       unlocked peak, not the 0.1 that :doc:`known_issues` states.
+     - low
+     - Quote one set of unlocked figures, from the four-state trellis and a named run, and correct the SOQPSK-TG
+       margin in :doc:`known_issues`.
+     - The ``--unlocked`` run, which is not a make target. None yet.
+
+We worked the following cases through the definitions and found them as specified. A fresh trellis starts
+states 0 to 3 with phases 0, 1/4, 1/4 and 0 turn, which puts them in classes 0, 0, 1 and 1, and both
+candidates of an ending state keep the class, so the class of the signal is present at every carrier quarter
+turn. A half turn within a class is absorbed by a short error event, as in the two-state trellis. At the wrap,
+with ``lambda_best = 0x000100`` the floor is ``0xFC0100``, a metric of ``0xFD0000`` is kept and one of
+``0xFB0000`` is lifted, as the modular rule intends. Every predecessor then lies within ``2^18`` below
+``lambda_best``, and a branch metric is below ``2^17`` in magnitude, so the new metrics span at most ``2^19``, as
+claimed. A tie between classes keeps the lower state, so class 0 gives the zero-delay decision, which costs
+nothing. The floor cannot touch the leading class, whose two states stay within ``2^18 - 1`` of each other. A
+flush ends the old trellis from the best of four states and starts the new one with ``lambda_best = 0``. The
+class counts trellis symbols and never reads the tag parity, so an epoch that changes only ``parity_offset``
+leaves the SOQPSK trellis alone, and every change of mode flushes.
+
+The four-state trellis can go to RTL as specified. C1 should be settled first, because it decides whether a
+quarter-turn slip in LOCKED costs 80 symbols or a whole attempt.
