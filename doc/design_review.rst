@@ -479,3 +479,110 @@ leaves the SOQPSK trellis alone, and every change of mode flushes.
 
 The four-state trellis can go to RTL as specified. C1 should be settled first, because it decides whether a
 quarter-turn slip in LOCKED costs 80 symbols or a whole attempt.
+
+Review of the angle-form frequency discriminator
+------------------------------------------------
+
+This review covers the stage that replaced the fourth-power proposal above, as :doc:`numerics` now specifies
+it ("Frequency discriminator" under "FLL", and "Acquisition pull-in"), and checks each of F1 to F10 against
+that text. It was worked from the specification only. The figures come from a small floating-point NumPy probe
+of SOQPSK-MIL with the stage as specified (boxcar of four interpolants, angle, turn per phase, quietest phase,
+fold), noise white over the sample rate, interpolants on the sample grid, a first-order loop of 0.015 per
+symbol at ``kappa = 1`` with a delay of 12 symbols, 500 symbols of FREQ_ACQ, and 100 starts per point with
+offsets uniform within +-2 % and a random timing. At 4 samples per symbol and 12 dB it ends FREQ_ACQ with
+0.27 % to 0.29 % rms over two seeds, close to the 0.26 % of ``make acquisition``. The CORDIC was checked
+bit for bit against ``atan2`` on 160,000 random inputs and at the corners of the input range.
+
+============ ===================== ====================================================================
+row          answered              remark
+============ ===================== ====================================================================
+F1           in part               The boxcar limits the noise to about the symbol rate only at 4
+                                   samples per symbol (D1).
+F2           in another form       The quietest phase replaces the sum, and the starts half a symbol off
+                                   lock. The ``I_timing`` clear it names is specified on the other line
+                                   of the documents (D3).
+F3           yes                   The phase choice finds the SOQPSK-TG instant on its own.
+F4           yes                   Gated by the mode of the epoch that computed the step. The PCM/FM and
+                                   ARTM settings leave the stage off, so their runs stand.
+F5           yes                   Exact CORDIC. The largest ``|x|`` or ``|y|`` is 76,312, against
+                                   131,071 for 18 bits, at ``s = (-8192, -8192)``. The angle error is at
+                                   most 10 units above ``|s| = 1,000``, 37 above 250, 6 at the AGC level
+                                   (``|s|`` near 2,900) and 4 at full scale.
+F6           yes                   ``K = kappa * mant * S * 2^(2 - shift)`` recomputed. 246 and 18 give
+                                   0.0150 at 4 samples per symbol, 246 and 19 at 8, and 160 and 18 give
+                                   0.0150 at 6.15.
+F7           in part               The cross-product update and the aid are off, but the residual is
+                                   0.26 % and 0.58 % rms, not 0.1 % (listed in :doc:`known_issues`).
+F8           yes                   The example of the exit holds (symbol 599, event of 607, NCO from
+                                   ``A(607) + 4``). The live mode change has not run with the stage (D4).
+F9           in part               No multiplier, but the stage runs in TRACK and LOCKED (D2).
+F10          yes                   500 and 500 symbols, earliest locks at 629, 1,629 and 2,629.
+============ ===================== ====================================================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D1
+     - SOQPSK-MIL at 8 samples per symbol and 12 dB. The interpolants come every second sample, so each
+       carries the noise of one sample at an SNR of ``Es/N0 - 9 dB``, and the boxcar of four adds 6 dB, which
+       leaves 9 dB instead of the 12 dB quoted for 4 samples per symbol (and about 10 dB at 6.15). The probe
+       ends FREQ_ACQ with 0.52 % to 0.56 % rms at 8 samples per symbol and 0.37 % to 0.42 % at 6.15, against
+       0.27 % to 0.29 % at 4. Without noise all three end near 0.045 %, so the difference is the noise. The
+       cubic interpolator lowers the noise of an interpolant by up to 2 dB between samples, which narrows the
+       gap but does not close it. The specification quotes one residual per mode over both rates.
+     - medium
+     - Report the residual of ``make acquisition`` per rate. If 8 samples per symbol is worse, take the
+       boxcar over the derotated samples of one symbol at the sample rate (4 to 8 samples, a register
+       value) and read it at the basepoint of each interpolant, so the stage uses every sample.
+     - None yet.
+   * - D2
+     - Power in tracking. The stage runs in every sequencer state of an enabled SOQPSK epoch, because
+       ``st(n)`` is known only after the interpolants of symbol ``n`` have passed it, so its CORDIC and
+       filters toggle in TRACK and LOCKED, where every step it makes is dropped. The SOQPSK share of the 40 %
+       power target is measured in tracking (R7), and that target is not yet measured.
+     - medium
+     - Run the stage only while the state in effect at the sample-rate units is FREQ_ACQ (the FLL run flag,
+       which changes at ``A(n + L)``), clear ``h``, ``q`` and the boxcar when it starts, and give ``D = 0``
+       for a symbol whose boxcar or ``h[p*]`` has not been filled since then. Each FREQ_ACQ then loses about
+       ``L + 2`` of its 500 symbols. Otherwise keep the stage as it is and measure its share in ``make
+       power``.
+     - ``make power``, not yet run. None yet.
+   * - D3
+     - The figures of the stage (196 and 183 of 200 true locks, the residuals, the fixed starts and the
+       traced starts 25 and 52) were measured on the two-state trellis with no timing limit, because the
+       stage was built before both. The four-state trellis alone moved SOQPSK-TG from 160 to 174 of 200, and
+       the limit ends locks of the kind that the stage's SOQPSK-MIL misses are (locks lost within the check).
+       The two lines of work also edit the same text. "Acquisition pull-in" gives an earliest lock of 729
+       on one and 629 on the other, the aid, discriminator and timing-limit paragraphs overlap, and the
+       recommended settings table has PCM/FM columns on one line only. The ``I_timing`` clear that F2 asked
+       for is in "Synchronization loops" on one line only. A text merge can therefore state lock figures for
+       a configuration that has never run. The worst SOQPSK-TG lock of 2,998 symbols leaves no room for
+       that.
+     - medium
+     - Merge the documents by hand, run ``make acquisition`` with the four-state trellis, the timing limit and
+       the stage together, and replace the rows and residuals with those figures.
+     - ``make acquisition`` after the merge. None yet.
+   * - D4
+     - A flushing epoch from SOQPSK-MIL to SOQPSK-TG, or a change of ``counter_step``, restarts the sequencer
+       in FREQ_ACQ, but ``h``, ``q`` and the boxcar are kept. The quietest phase depends on the pulse and on
+       the windows of the mode (F3 found the SOQPSK-TG instant half a symbol from the on-time interpolant),
+       so for some tens of symbols (``q`` has a time constant of 16) the stage can use a phase that lies in
+       mid-transition in the new mode, whose mean slope the stage's own probe found to be negative. The
+       first symbol also turns against an ``h`` of the old mode, which moves the carrier by up to 0.094 % of
+       the symbol rate at a gain of 0.015.
+     - low
+     - Clear ``h``, ``q`` and the boxcar at a restart, as at the channel start, and give ``D = 0`` to the first
+       symbol after a clear, so neither the start nor a restart steps on a stale angle.
+     - ``test_top.py::test_cw_demod[mode_and_depth_changes_live]`` with FREQ_DISC.ENABLE set, and a model test
+       of a restart. None yet.
+
+At 0 % offset the probe found no bias, and the gain mapping and the word widths hold at every rate. The stage
+answers F2 to F6, F8 and F10, and F1, F7 and F9 in part. It can stay in the model and in RTL, but the lock
+figures must be measured again on the merged design before they stand in :doc:`verification`, and the
+residual at 8 samples per symbol must be known before the target of F7 is judged.
