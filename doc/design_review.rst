@@ -422,8 +422,9 @@ no RTL and no model code. The figures it quotes are those of the specification, 
        symbol, so ``2^18`` takes about 68 symbols, which matches the 34 to 80 measured. All that time the late
        path biases ``e_t`` towards a fast clock, and the timing integrator reached 7.4e5, which is 345 ppm. With
        the limit on, this is a loss of lock with a flush and a new attempt, so the channel is out for at least
-       629 symbols instead of 80. The quarter-turn run used the settings of the BER frames, which leave the
-       limit at 0, and :doc:`known_issues` quotes the 340 ppm without comparing it with the limit.
+       729 symbols (629 with the discriminator settings) instead of 80. The specification does not say whether
+       the quarter-turn run had the limit on. Either it was off, or the run lost its lock, which the table
+       does not show, and :doc:`known_issues` quotes the 340 ppm without comparing it with the limit.
      - medium
      - Repeat the quarter-turn run (``--step``) with the recommended limit. If it trips, lower
        ``CW_CLASS_FLOOR``. The takeover time and the wind-up both scale with the floor once the wrong class
@@ -491,7 +492,7 @@ fold), noise white over the sample rate, interpolants on the sample grid, a firs
 symbol at ``kappa = 1`` with a delay of 12 symbols, 500 symbols of FREQ_ACQ, and 100 starts per point with
 offsets uniform within +-2 % and a random timing. At 4 samples per symbol and 12 dB it ends FREQ_ACQ with
 0.27 % to 0.29 % rms over two seeds, close to the 0.26 % of ``make acquisition``. The CORDIC was checked
-bit for bit against ``atan2`` on 160,000 random inputs and at the corners of the input range.
+against ``atan2`` on 160,000 random inputs and at the corners of the input range.
 
 ============ ===================== ====================================================================
 row          answered              remark
@@ -499,12 +500,12 @@ row          answered              remark
 F1           in part               The boxcar limits the noise to about the symbol rate only at 4
                                    samples per symbol (D1).
 F2           in another form       The quietest phase replaces the sum, and the starts half a symbol off
-                                   lock. The ``I_timing`` clear it names is specified on the other line
-                                   of the documents (D3).
+                                   lock. The ``I_timing`` clear it names is specified only in the
+                                   version without the stage (D3).
 F3           yes                   The phase choice finds the SOQPSK-TG instant on its own.
 F4           yes                   Gated by the mode of the epoch that computed the step. The PCM/FM and
                                    ARTM settings leave the stage off, so their runs stand.
-F5           yes                   Exact CORDIC. The largest ``|x|`` or ``|y|`` is 76,312, against
+F5           yes                   The CORDIC is bit-exact. The largest ``|x|`` or ``|y|`` is 76,312, against
                                    131,071 for 18 bits, at ``s = (-8192, -8192)``. The angle error is at
                                    most 10 units above ``|s| = 1,000``, 37 above 250, 6 at the AGC level
                                    (``|s|`` near 2,900) and 4 at full scale.
@@ -544,8 +545,9 @@ F10          yes                   500 and 500 symbols, earliest locks at 629, 1
    * - D2
      - Power in tracking. The stage runs in every sequencer state of an enabled SOQPSK epoch, because
        ``st(n)`` is known only after the interpolants of symbol ``n`` have passed it, so its CORDIC and
-       filters toggle in TRACK and LOCKED, where every step it makes is dropped. The SOQPSK share of the 40 %
-       power target is measured in tracking (R7), and that target is not yet measured.
+       filters toggle in TRACK and LOCKED, where every step it makes is dropped. R7 keeps SOQPSK under 40 % of
+       an ARTM channel by stopping the FLL and the full-rate AGC detector in TRACK, and that target is not yet
+       measured.
      - medium
      - Run the stage only while the state in effect at the sample-rate units is FREQ_ACQ (the FLL run flag,
        which changes at ``A(n + L)``), clear ``h``, ``q`` and the boxcar when it starts, and give ``D = 0``
@@ -557,13 +559,14 @@ F10          yes                   500 and 500 symbols, earliest locks at 629, 1
      - The figures of the stage (196 and 183 of 200 true locks, the residuals, the fixed starts and the
        traced starts 25 and 52) were measured on the two-state trellis with no timing limit, because the
        stage was built before both. The four-state trellis alone moved SOQPSK-TG from 160 to 174 of 200, and
-       the limit ends locks of the kind that the stage's SOQPSK-MIL misses are (locks lost within the check).
-       The two lines of work also edit the same text. "Acquisition pull-in" gives an earliest lock of 729
+       the limit adds a loss of lock that the stage never ran with. Its four SOQPSK-MIL misses are locks lost
+       within the check, which may be the case the limit acts on. The two versions of the documents also edit
+       the same text. "Acquisition pull-in" gives an earliest lock of 729
        on one and 629 on the other, the aid, discriminator and timing-limit paragraphs overlap, and the
-       recommended settings table has PCM/FM columns on one line only. The ``I_timing`` clear that F2 asked
-       for is in "Synchronization loops" on one line only. A text merge can therefore state lock figures for
-       a configuration that has never run. The worst SOQPSK-TG lock of 2,998 symbols leaves no room for
-       that.
+       recommended settings table has PCM/FM columns in one version only. The ``I_timing`` clear that F2
+       asked for is in "Synchronization loops" in one version only. A text merge can therefore state lock
+       figures for a configuration that has never run. With the worst SOQPSK-TG lock at 2,998 symbols, two
+       inside the target, a small change can move starts across it.
      - medium
      - Merge the documents by hand, run ``make acquisition`` with the four-state trellis, the timing limit and
        the stage together, and replace the rows and residuals with those figures.
