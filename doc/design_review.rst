@@ -556,17 +556,17 @@ F10          yes                   500 and 500 symbols, earliest locks at 629, 1
        power``.
      - ``make power``, not yet run. None yet.
    * - D3
-     - The figures of the stage (196 and 183 of 200 true locks, the residuals, the fixed starts and the
-       traced starts 25 and 52) were measured on the two-state trellis with no timing limit, because the
-       stage was built before both. The four-state trellis alone moved SOQPSK-TG from 160 to 174 of 200, and
-       the limit adds a loss of lock that the stage never ran with. Its four SOQPSK-MIL misses are locks lost
-       within the check, which may be the case the limit acts on. The two versions of the documents also edit
-       the same text. "Acquisition pull-in" gives an earliest lock of 729
-       on one and 629 on the other, the aid, discriminator and timing-limit paragraphs overlap, and the
-       recommended settings table has PCM/FM columns in one version only. The ``I_timing`` clear that F2
-       asked for is in "Synchronization loops" in one version only. A text merge can therefore state lock
-       figures for a configuration that has never run. With the worst SOQPSK-TG lock at 2,998 symbols, two
-       inside the target, a small change can move starts across it.
+     - The figures of the stage (196 and 183 of 200 true locks, the residuals, the fixed starts and the traced
+       starts 25 and 52) were measured on the two-state trellis with no timing limit, because the stage was
+       built before both. The four-state trellis alone moved SOQPSK-TG from 160 to 174 of 200, and the limit
+       adds a loss of lock that the stage never ran with. Its four SOQPSK-MIL misses are locks lost within the
+       check, which may be the case the limit acts on. The two versions of the documents also edit the same
+       text. "Acquisition pull-in" gives an earliest lock of 729 on one and 629 on the other, the aid,
+       discriminator and timing-limit paragraphs overlap, and the recommended settings table has PCM/FM
+       columns in one version only. The ``I_timing`` clear that F2 asked for is in "Synchronization loops" in
+       one version only. A text merge can therefore state lock figures for a configuration that has never run.
+       With the worst SOQPSK-TG lock at 2,998 symbols, two inside the target, a small change can move starts
+       across it.
      - medium
      - Merge the documents by hand, run ``make acquisition`` with the four-state trellis, the timing limit and
        the stage together, and replace the rows and residuals with those figures.
@@ -585,7 +585,7 @@ F10          yes                   500 and 500 symbols, earliest locks at 629, 1
      - ``test_top.py::test_cw_demod[mode_and_depth_changes_live]`` with FREQ_DISC.ENABLE set, and a model test
        of a restart. None yet.
 
-At 0 % offset the probe found no bias, and the gain mapping and the word widths hold at every rate. The stage
-answers F2 to F6, F8 and F10, and F1, F7 and F9 in part. It can stay in the model and in RTL, but the lock
-figures must be measured again on the merged design before they stand in :doc:`verification`, and the
-residual at 8 samples per symbol must be known before the target of F7 is judged.
+The gain mapping and the word widths hold at every rate. The stage answers F2 to F6, F8 and F10, and F1, F7 and
+F9 in part. It can stay in the model and in RTL, but the lock figures must be measured again on the merged
+design before they stand in :doc:`verification`, and the residual at 8 samples per symbol must be known before
+the target of F7 is judged.
