@@ -396,3 +396,194 @@ At 0 % offset we found no bias in the SOQPSK modes, because the mean of the turn
 offset. The stage is now in :doc:`numerics` and in the bit-exact model with all of the changes above, except
 that it picks one phase in place of the four-phase sum (F2), and ``make acquisition`` shows the gain, so it can
 go to RTL. It misses the residual of 0.1 % that F7 asks for.
+
+Review of the four-state SOQPSK trellis
+---------------------------------------
+
+This review covers the SOQPSK trellis that keeps both path classes (:doc:`numerics`, "Branch metrics and
+trellis, SOQPSK" and "One symbol late"). It was worked from the specification and the requirements only, with
+no RTL and no model code. The figures it quotes are those of the specification, recomputed by hand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - C1
+     - SOQPSK-MIL at 4 samples per symbol in LOCKED with the recommended TIMING_LIMIT of 644,245 (300 ppm of a
+       ``counter_step`` of 2^31), and the carrier turned by a quarter turn. The old class keeps the lead until
+       the new one has climbed the floor. It gains about a third of the decided correlation (11,586) per
+       symbol, so ``2^18`` takes about 68 symbols, which matches the 34 to 80 measured. All that time the late
+       path biases ``e_t`` towards a fast clock, and the timing integrator reached 7.4e5, which is 345 ppm. With
+       the limit on, this is a loss of lock with a flush and a new attempt, so the channel is out for at least
+       729 symbols (629 with the discriminator settings) instead of 80. The specification does not say whether
+       the quarter-turn run had the limit on. Either it was off, or the run lost its lock, which the table
+       does not show, and :doc:`known_issues` quotes the 340 ppm without comparing it with the limit.
+     - medium
+     - Repeat the quarter-turn run (``--step``) with the recommended limit. If it trips, lower
+       ``CW_CLASS_FLOOR``. The takeover time and the wind-up both scale with the floor once the wrong class
+       sits on it, so ``2^17`` gives about 34 symbols and half the wind-up. The 9 dB frames and the clean
+       open-loop starts must then be run again, because a lower floor lets noise hand the lead to the wrong
+       class more easily.
+     - None yet.
+   * - C2
+     - Quarter turn at a traceback depth of 48. The first block traced from a state of the new class hands out
+       symbols ``r - D - 7`` to ``r - D``. When the takeover comes less than ``D + 7`` symbols after the turn,
+       some of these lie before the turn, on the path of the new class, which then followed the data one
+       symbol late. With a takeover 34 symbols after the turn, about 21 symbols before it are handed out from
+       that path and about half of their bits are wrong, although the old class had them right. At ``D = 16``
+       no such symbol is handed out. The figure of 1 to 29 bit errors does not say at which depth it was
+       measured.
+     - low
+     - Give the depth of the quarter-turn run and run it at ``D = 16`` and ``D = 48``, so that the error count
+       after a turn is known for both ends of the range.
+     - None yet.
+   * - C3
+     - Cycle margin of the loop delay. ``L`` was sized for each mode on a margin of 12 cycles between the
+       correction of symbol ``n`` and the earliest release of sample ``A(n + L)``, read with the two-state ACS.
+       The four-state pass takes 11 cycles instead of 9, so SOQPSK-MIL (``L = 8``) and SOQPSK-TG (``L = 9``,
+       at 80 Msample/s and 4 samples per symbol with the short windows) lose two cycles of that margin. No
+       test checks the margin itself, only the throughput.
+     - low
+     - Read the meter margin again once ``cw_acs`` runs four states, and raise ``L`` for a mode that falls
+       below the rule of "Feedback timing".
+     - ``test_top.py::test_cw_demod[tg_real_time_source]`` shows a shortfall only when it is large enough to
+       discard samples. None yet for the margin.
+   * - C4
+     - Open-loop lock metric. "Acquisition pull-in" gives unlocked peaks of 0.47 (SOQPSK-MIL) and 0.51
+       (SOQPSK-TG) over 800 symbols, while the table of "One symbol late" gives 0.514 and 0.547 with two states
+       and 0.519 and 0.559 with four. With 0.559 the SOQPSK-TG ``lock_on_threshold`` of 0.6 is 0.04 above the
+       unlocked peak, not the 0.1 that :doc:`known_issues` states.
+     - low
+     - Quote one set of unlocked figures, from the four-state trellis and a named run, and correct the SOQPSK-TG
+       margin in :doc:`known_issues`.
+     - The ``--unlocked`` run, which is not a make target. None yet.
+
+We worked the following cases through the definitions and found them as specified. A fresh trellis starts
+states 0 to 3 with phases 0, 1/4, 1/4 and 0 turn, which puts them in classes 0, 0, 1 and 1, and both
+candidates of an ending state keep the class, so the class of the signal is present at every carrier quarter
+turn. A half turn within a class is absorbed by a short error event, as in the two-state trellis. At the wrap,
+with ``lambda_best = 0x000100`` the floor is ``0xFC0100``, a metric of ``0xFD0000`` is kept and one of
+``0xFB0000`` is lifted, as the modular rule intends. Every predecessor then lies within ``2^18`` below
+``lambda_best``, and a branch metric is below ``2^17`` in magnitude, so the new metrics span at most ``2^19``, as
+claimed. A tie between classes keeps the lower state, so class 0 gives the zero-delay decision, which costs
+nothing. The floor cannot touch the leading class, whose two states stay within ``2^18 - 1`` of each other. A
+flush ends the old trellis from the best of four states and starts the new one with ``lambda_best = 0``. The
+class counts trellis symbols and never reads the tag parity, so an epoch that changes only ``parity_offset``
+leaves the SOQPSK trellis alone, and every change of mode flushes.
+
+The four-state trellis can go to RTL as specified. C1 should be settled first, because it decides whether a
+quarter-turn slip in LOCKED costs 80 symbols or a whole attempt.
+
+Review of the angle-form frequency discriminator
+------------------------------------------------
+
+This review covers the stage that replaced the fourth-power proposal above, as :doc:`numerics` now specifies
+it ("Frequency discriminator" under "FLL", and "Acquisition pull-in"), and checks each of F1 to F10 against
+that text. It was worked from the specification only. The figures come from a small floating-point NumPy probe
+of SOQPSK-MIL with the stage as specified (boxcar of four interpolants, angle, turn per phase, quietest phase,
+fold), noise white over the sample rate, interpolants on the sample grid, a first-order loop of 0.015 per
+symbol at ``kappa = 1`` with a delay of 12 symbols, 500 symbols of FREQ_ACQ, and 100 starts per point with
+offsets uniform within +-2 % and a random timing. At 4 samples per symbol and 12 dB it ends FREQ_ACQ with
+0.27 % to 0.29 % rms over two seeds, close to the 0.26 % of ``make acquisition``. The CORDIC was checked
+against ``atan2`` on 160,000 random inputs and at the corners of the input range.
+
+============ ===================== ====================================================================
+row          answered              remark
+============ ===================== ====================================================================
+F1           in part               The boxcar limits the noise to about the symbol rate only at 4
+                                   samples per symbol (D1).
+F2           in another form       The quietest phase replaces the sum, and the starts half a symbol off
+                                   lock. The ``I_timing`` clear it names is specified only in the
+                                   version without the stage (D3).
+F3           yes                   The phase choice finds the SOQPSK-TG instant on its own.
+F4           yes                   Gated by the mode of the epoch that computed the step. The PCM/FM and
+                                   ARTM settings leave the stage off, so their runs stand.
+F5           yes                   The CORDIC is bit-exact. The largest ``|x|`` or ``|y|`` is 76,312, against
+                                   131,071 for 18 bits, at ``s = (-8192, -8192)``. The angle error is at
+                                   most 10 units above ``|s| = 1,000``, 37 above 250, 6 at the AGC level
+                                   (``|s|`` near 2,900) and 4 at full scale.
+F6           yes                   ``K = kappa * mant * S * 2^(2 - shift)`` recomputed. 246 and 18 give
+                                   0.0150 at 4 samples per symbol, 246 and 19 at 8, and 160 and 18 give
+                                   0.0150 at 6.15.
+F7           in part               The cross-product update and the aid are off, but the residual is
+                                   0.26 % and 0.58 % rms, not 0.1 % (listed in :doc:`known_issues`).
+F8           yes                   The example of the exit holds (symbol 599, event of 607, NCO from
+                                   ``A(607) + 4``). The live mode change has not run with the stage (D4).
+F9           in part               No multiplier, but the stage runs in TRACK and LOCKED (D2).
+F10          yes                   500 and 500 symbols, earliest locks at 629, 1,629 and 2,629.
+============ ===================== ====================================================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D1
+     - SOQPSK-MIL at 8 samples per symbol and 12 dB. The interpolants come every second sample, so each
+       carries the noise of one sample at an SNR of ``Es/N0 - 9 dB``, and the boxcar of four adds 6 dB, which
+       leaves 9 dB instead of the 12 dB quoted for 4 samples per symbol (and about 10 dB at 6.15). The probe
+       ends FREQ_ACQ with 0.52 % to 0.56 % rms at 8 samples per symbol and 0.37 % to 0.42 % at 6.15, against
+       0.27 % to 0.29 % at 4. Without noise all three end near 0.045 %, so the difference is the noise. The
+       cubic interpolator lowers the noise of an interpolant by up to 2 dB between samples, which narrows the
+       gap but does not close it. The specification quotes one residual per mode over both rates.
+     - medium
+     - Report the residual of ``make acquisition`` per rate. If 8 samples per symbol is worse, take the
+       boxcar over the derotated samples of one symbol at the sample rate (4 to 8 samples, a register
+       value) and read it at the basepoint of each interpolant, so the stage uses every sample.
+     - None yet.
+   * - D2
+     - Power in tracking. The stage runs in every sequencer state of an enabled SOQPSK epoch, because
+       ``st(n)`` is known only after the interpolants of symbol ``n`` have passed it, so its CORDIC and
+       filters toggle in TRACK and LOCKED, where every step it makes is dropped. R7 keeps SOQPSK under 40 % of
+       an ARTM channel by stopping the FLL and the full-rate AGC detector in TRACK, and that target is not yet
+       measured.
+     - medium
+     - Run the stage only while the state in effect at the sample-rate units is FREQ_ACQ (the FLL run flag,
+       which changes at ``A(n + L)``), clear ``h``, ``q`` and the boxcar when it starts, and give ``D = 0``
+       for a symbol whose boxcar or ``h[p*]`` has not been filled since then. Each FREQ_ACQ then loses about
+       ``L + 2`` of its 500 symbols. Otherwise keep the stage as it is and measure its share in ``make
+       power``.
+     - ``make power``, not yet run. None yet.
+   * - D3
+     - The figures of the stage (196 and 183 of 200 true locks, the residuals, the fixed starts and the traced
+       starts 25 and 52) were measured on the two-state trellis with no timing limit, because the stage was
+       built before both. The four-state trellis alone moved SOQPSK-TG from 160 to 174 of 200, and the limit
+       adds a loss of lock that the stage never ran with. Its four SOQPSK-MIL misses are locks lost within the
+       check, which may be the case the limit acts on. The two versions of the documents also edit the same
+       text. "Acquisition pull-in" gives an earliest lock of 729 on one and 629 on the other, the aid,
+       discriminator and timing-limit paragraphs overlap, and the recommended settings table has PCM/FM
+       columns in one version only. The ``I_timing`` clear that F2 asked for is in "Synchronization loops" in
+       one version only. A text merge can therefore state lock figures for a configuration that has never run.
+       With the worst SOQPSK-TG lock at 2,998 symbols, two inside the target, a small change can move starts
+       across it.
+     - medium
+     - Merge the documents by hand, run ``make acquisition`` with the four-state trellis, the timing limit and
+       the stage together, and replace the rows and residuals with those figures.
+     - ``make acquisition`` after the merge. None yet.
+   * - D4
+     - A flushing epoch from SOQPSK-MIL to SOQPSK-TG, or a change of ``counter_step``, restarts the sequencer
+       in FREQ_ACQ, but ``h``, ``q`` and the boxcar are kept. The quietest phase depends on the pulse and on
+       the windows of the mode (F3 found the SOQPSK-TG instant half a symbol from the on-time interpolant),
+       so for some tens of symbols (``q`` has a time constant of 16) the stage can use a phase that lies in
+       mid-transition in the new mode, whose mean slope the stage's own probe found to be negative. The
+       first symbol also turns against an ``h`` of the old mode, which moves the carrier by up to 0.094 % of
+       the symbol rate at a gain of 0.015.
+     - low
+     - Clear ``h``, ``q`` and the boxcar at a restart, as at the channel start, and give ``D = 0`` to the first
+       symbol after a clear, so neither the start nor a restart steps on a stale angle.
+     - ``test_top.py::test_cw_demod[mode_and_depth_changes_live]`` with FREQ_DISC.ENABLE set, and a model test
+       of a restart. None yet.
+
+The gain mapping and the word widths hold at every rate. The stage answers F2 to F6, F8 and F10, and F1, F7 and
+F9 in part. It can stay in the model and in RTL, but the lock figures must be measured again on the merged
+design before they stand in :doc:`verification`, and the residual at 8 samples per symbol must be known before
+the target of F7 is judged.
