@@ -282,7 +282,7 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
        but uses the phase whose turns have been quietest, not the sum. In the probe the sum of the four phases
        wrapped at random on the phase in mid-transition and ended FREQ_ACQ 0.5 % to 0.7 % off for SOQPSK-MIL and
        2 % to 3 % off for SOQPSK-TG. ``I_timing`` is now cleared on a reacquisition and a loss of lock.
-     - ``dv/model/tests/test_freq_disc.py::test_quietest_phase_follows_the_timing`` and the four fixed starts of
+     - ``dv/model/tests/test_frequency_discriminator.py::test_quietest_phase_follows_the_timing`` and the four fixed starts of
        ``make acquisition`` with the timing half a symbol off at +2 % and -2 %. All four lock in both modes, and
        at 4 samples per symbol SOQPSK-MIL ends FREQ_ACQ within 0.1 % on both.
    * - F3
@@ -310,7 +310,7 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
      - Done. The stage runs only in an epoch of mode SOQPSK-MIL or SOQPSK-TG with ``freq_disc_enable`` set, and
        the step is gated by the epoch of the symbol that computed it. PCM/FM and ARTM keep the cross-product FLL,
        and ARTM stays a known miss.
-     - ``dv/model/tests/test_freq_disc.py::test_disabled_stage_leaves_the_cross_product_fll``. The PCM/FM and
+     - ``dv/model/tests/test_frequency_discriminator.py::test_disabled_stage_leaves_the_cross_product_fll``. The PCM/FM and
        ARTM settings leave the stage disabled, so their model runs do not change. ``python -m
        cwmodel.lock_fixed`` and ``make lock-artm`` were not rerun.
    * - F5
@@ -326,7 +326,7 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
      - Done. The angle form with a vectoring CORDIC of 14 iterations, 2 guard bits, 18-bit operands and the
        arctangent table in 2^-16 turn, given bit-exactly in :doc:`numerics`. The turn is ``wrap_16(4 * (theta -
        h))`` and does not depend on the amplitude.
-     - ``dv/model/tests/test_freq_disc.py`` checks the table, the angle against ``atan2`` at several amplitudes
+     - ``dv/model/tests/test_frequency_discriminator.py`` checks the table, the angle against ``atan2`` at several amplitudes
        and the corners of the input range. ``dv/tb/freq_disc/test_freq_disc.py`` checks every step of the RTL
        stage against the model at full scale and at the AGC level, and
        ``test_cw_demod[disc_bit_identical_across_freq_acq]`` runs the channel bit-identical through FREQ_ACQ.
@@ -338,7 +338,7 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
      - Done. Register FREQ_DISC (0x08C) with MANT, SHIFT and ENABLE, a gain ``g(D, mant, shift)`` with
        ``sat_32``, and its mapping to a loop gain per symbol with the samples per symbol folded in
        (``cwmodel.freq_disc.register_value``).
-     - ``test_register_value`` in ``dv/model/tests/test_freq_disc.py``. The register joined the interface tables
+     - ``test_register_value`` in ``dv/model/tests/test_frequency_discriminator.py``. The register joined the interface tables
        and the top-level register test with the register commit.
    * - F7
      - The stage beside the cross-product FLL and the frequency aid. Both discriminators would update
