@@ -30,13 +30,15 @@ Missed targets
 --------------
 
 * Lock within 3,000 symbols at Eb/N0 = 12 dB with 2 % carrier offset and 100 ppm, in every start. With the
-  frequency discriminator of the recommended settings (:doc:`interface`) the bit-exact model finds a true lock
-  in time on 196 of 200 random starts of SOQPSK-MIL and 183 of 200 of SOQPSK-TG in ``make acquisition``,
-  against 194 and 160 with the former settings (table in :doc:`verification`). The SOQPSK-TG misses time out,
-  with the carrier still 0.4 % to 1.6 % off at the end of most FREQ_ACQ. The SOQPSK-MIL misses reach LOCKED
-  and lose it within the 1,000 symbols of the check. The RTL of the stage follows the model bit for bit in
-  ``test_cw_demod[disc_bit_identical_across_freq_acq]`` and ``[disc_tg_bit_identical_across_freq_acq]``,
-  but the lock rate has not been measured at the top level.
+  recommended settings (:doc:`interface`), that is the frequency discriminator in FREQ_ACQ, the four-state
+  SOQPSK trellis and the timing limit, the bit-exact model finds a true lock in time on 192 of 200 random
+  starts of SOQPSK-MIL and 192 of 200 of SOQPSK-TG in ``make acquisition``, against 194 and 160 at the start
+  of this release (table in :doc:`verification`). The SOQPSK-TG misses time out with the carrier still off
+  by up to 1.9 % at the end of FREQ_ACQ. The SOQPSK-MIL misses reach LOCKED early with the carrier and rate
+  right, but leave LOCKED once within the 1,000 symbols of the check, so they count as false locks. This is
+  the third attempt at the target and the miss stays. The RTL of the stage follows the model bit for bit in
+  ``test_cw_demod[disc_bit_identical_across_freq_acq]`` and ``[disc_tg_bit_identical_across_freq_acq]``, but
+  the lock rate is measured in the model only.
 * Carrier error at the end of FREQ_ACQ near 0.1 % (:doc:`design_review`, F7). ``make acquisition`` measures
   0.26 % rms for SOQPSK-MIL and 0.58 % rms for SOQPSK-TG with the frequency discriminator, limited by the
   noise of the fourth power and the self-noise of the boxcar (:doc:`numerics`, "Acquisition pull-in").

@@ -479,7 +479,6 @@ samples per symbol.
      - 160 of 200 (77 and 83), declared 169
      - 1,026
      - 2,862
-   * - recommended, true locks (declared)
    * - aid settings (former recommended), true locks (declared)
      - SOQPSK-MIL
      - 194 of 200 (98 and 96), declared 197
@@ -490,16 +489,33 @@ samples per symbol.
      - 160 of 200 (78 and 82), declared 168
      - 1,026
      - 2,862
-   * - recommended (frequency discriminator), true locks (declared)
+   * - frequency discriminator, two-state trellis, true locks (declared)
      - SOQPSK-MIL
      - 196 of 200 (99 and 97), declared 200
      - 814
      - 2,870
-   * - recommended (frequency discriminator), true locks (declared)
+   * - frequency discriminator, two-state trellis, true locks (declared)
      - SOQPSK-TG
      - 183 of 200 (94 and 89), declared 184
      - 977
      - 2,998
+   * - recommended (frequency discriminator, four-state trellis), true locks (declared)
+     - SOQPSK-MIL
+     - 192 of 200 (97 and 95), declared 200
+     - 781
+     - 2,845
+   * - recommended (frequency discriminator, four-state trellis), true locks (declared)
+     - SOQPSK-TG
+     - 192 of 200 (95 and 97), declared 192
+     - 923
+     - 2,897
+
+The last two rows are the design as it stands, measured by ``make acquisition`` on the final model. The
+SOQPSK-TG misses all time out, with the carrier still 0.3 % to 1.9 % off at the end of most of their FREQ_ACQ
+states. The eight SOQPSK-MIL misses reach LOCKED between symbols 629 and 1,629 with the carrier and the rate
+right at the end of the check, but leave LOCKED once within its 1,000 symbols. The carrier error at the end
+of the first FREQ_ACQ is 0.27 % rms for SOQPSK-MIL (median 0.18 %, 90 % within 0.44 %) and 0.59 % rms for
+SOQPSK-TG (median 0.39 %, 90 % within 0.96 %).
 
 The last two rows have ``I_timing`` cleared on a reacquisition or a loss of lock and ``timing_limit`` at 300
 ppm (:doc:`numerics`, "Acquisition pull-in"). The two rows before them were measured on the same code without
