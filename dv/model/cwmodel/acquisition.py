@@ -314,14 +314,15 @@ def describe(outcome, target=LOCK_TARGET):
             f"FREQ_ACQ: {errors}")
 
 
-def freq_acq_summary(name, outcomes):
+def freq_acq_summary(name, outcomes, group="all"):
     """Spread of the carrier error at the end of the first FREQ_ACQ and of every FREQ_ACQ."""
     lines = []
     for label, pick in (("first", lambda o: o.freq_acq_errors[:1]), ("every", lambda o: o.freq_acq_errors)):
         errors = np.abs([100 * e for o in outcomes for e in pick(o)])
         if errors.size == 0:
             continue
-        lines.append(f"{name:12s} carrier error at the end of {label} FREQ_ACQ: rms {np.sqrt(np.mean(errors**2)):.3f} %, "
+        lines.append(f"{name:12s} {group:18s} carrier error at the end of {label} FREQ_ACQ: "
+                     f"rms {np.sqrt(np.mean(errors**2)):.3f} %, "
                      f"median {np.median(errors):.3f} %, 90th percentile {np.percentile(errors, 90):.3f} %, "
                      f"worst {errors.max():.3f} %, within 0.25 % in {np.mean(errors < 0.25) * 100:.0f} % "
                      f"of {errors.size}")
@@ -340,7 +341,8 @@ def report(name, outcomes, target=LOCK_TARGET):
         lines.append(f"{name:12s} {label:18s} locked {figures['locked']:3d} of {figures['starts']:3d} "
                      f"(declared {figures['declared']:3d}), median {figures['median']}, "
                      f"worst {figures['worst']} symbols")
-    lines += freq_acq_summary(name, outcomes)
+    for label, group in groups:
+        lines += freq_acq_summary(name, group, label)
     missed = [o for o in outcomes if not (o.true_lock and o.lock_symbol <= target)]
     for outcome in missed:
         lines.append(f"{name:12s}   {describe(outcome, target)}")

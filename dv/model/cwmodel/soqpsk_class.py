@@ -83,12 +83,49 @@ class CarrierStep:
     errors: dict
     burst: int
     timing_integrator: int
+    timing_ppm: float
+    takeover: int | None
+    lock_losses: list
 
 
-def quarter_turn_step(mode, seed, ebn0_db=15.0, step_symbol=1000, symbols=3000):
+def takeover_symbol(result, step_symbol, end=None, hold=16):
+    """First symbol after step_symbol from which the best state stays in the other class for hold symbols.
+    A lock loss flushes the trellis, so the search stops at end."""
+    classes = [acs.best_state >> 1 for acs in result.trace.decisions][:end]
+    before = classes[step_symbol - 1]
+    for symbol in range(step_symbol, len(classes) - hold):
+        if all(c != before for c in classes[symbol : symbol + hold]):
+            return symbol
+    return None
+
+
+def lost_symbols(result, first):
+    """Symbols from first on at which the sequencer left TRACK or LOCKED for FREQ_ACQ."""
+    states = result.trace.states
+    return [n for n in range(max(first, 1), len(states))
+            if states[n] == fixed_common.SEQ_FREQ_ACQ
+            and states[n - 1] in (fixed_common.SEQ_TRACK, fixed_common.SEQ_LOCKED)]
+
+
+def step_settings(mode, timing_limit=False, depth=None):
+    """The settings of ber_fixed.channel_config, optionally with the recommended timing limit put back and
+    another traceback depth. The lock-off threshold stays at 0, because the lock filter is still empty when
+    these settings reach LOCKED."""
+    settings = ber_fixed.channel_config(mode, SAMPLES_PER_SYMBOL)
+    recommended = fixed_settings.soqpsk_config(MODE_CODES[mode], SAMPLES_PER_SYMBOL)
+    changes = {}
+    if timing_limit:
+        changes["timing_limit"] = recommended.timing_limit
+    if depth is not None:
+        changes["traceback_depth"] = depth
+    return settings.copy(**changes)
+
+
+def quarter_turn_step(mode, seed, ebn0_db=15.0, step_symbol=1000, symbols=3000, settings=None):
     """Channel taken straight to LOCKED as in ber_fixed, with the carrier turned by a quarter turn at
     step_symbol. Returns the bit errors by lag from 500 symbols after the step, the errors in those 500
-    symbols and the largest timing integrator after the step."""
+    symbols, the largest timing integrator after the step, the symbol at which the other class took the lead
+    and the symbols at which the lock was lost."""
     rng = np.random.default_rng(seed)
     bits = rng.integers(0, 2, symbols).astype(np.int8)
     sent = waveforms.transmit(mode, bits, TRANSMIT_SPS)
@@ -97,14 +134,17 @@ def quarter_turn_step(mode, seed, ebn0_db=15.0, step_symbol=1000, symbols=3000):
     received[step_symbol * SAMPLES_PER_SYMBOL :] *= 1j
     codes, _ = channel.adc(received, ber_fixed.ADC_PEAK)
     samples = list(zip(codes.real.astype(np.int64).tolist(), codes.imag.astype(np.int64).tolist()))
-    settings = ber_fixed.channel_config(mode, SAMPLES_PER_SYMBOL)
+    if settings is None:
+        settings = step_settings(mode)
     result = fixed_channel.run_channel(samples, settings, fixed_settings.coefficient_image())
     output = result.bit_values
     settled = step_symbol + 500
     errors = lag_errors(output, bits, settled, min(len(output), symbols) - max(LAGS))
     burst = int(np.count_nonzero(output[step_symbol - 10 : settled] != bits[step_symbol - 10 : settled]))
     integrator = max(abs(event.timing_integrator) for event in result.trace.events[step_symbol:])
-    return CarrierStep(errors, burst, integrator)
+    losses = lost_symbols(result, step_symbol)
+    takeover = takeover_symbol(result, step_symbol, losses[0] if losses else None)
+    return CarrierStep(errors, burst, integrator, integrator / settings.counter_step * 1e6, takeover, losses)
 
 
 def unlocked_metric(mode, ebn0_db=12.0, symbols=1000, skip=200):
@@ -133,9 +173,13 @@ def main(argv=None):
     parser.add_argument("--processes", type=int, default=2, choices=(1, 2))
     parser.add_argument("--unlocked", action="store_true", help="lock metric of open-loop runs at 12 dB")
     parser.add_argument("--step", action="store_true", help="quarter turn of the carrier in LOCKED at 15 dB")
+    parser.add_argument("--timing-limit", action="store_true",
+                        help="quarter turn with the recommended timing_limit in place of 0")
+    parser.add_argument("--depth", type=int, choices=(16, 24, 32, 40, 48), help="traceback depth of the quarter turn")
+    parser.add_argument("--no-starts", action="store_true", help="leave out the clean open-loop starts")
     args = parser.parse_args(argv)
 
-    for mode in args.mode:
+    for mode in [] if args.no_starts else args.mode:
         starts = fresh_starts(mode)
         late = [s for s in starts if s.late]
         print(f"{mode}: {len(late)} of {len(starts)} clean open-loop starts not on the data")
@@ -151,12 +195,17 @@ def main(argv=None):
 
     if args.step:
         for mode in args.mode:
+            settings = step_settings(mode, args.timing_limit, args.depth)
+            print(f"{mode}: quarter turn at symbol 1000, D = {settings.traceback_depth}, timing_limit "
+                  f"{settings.timing_limit}")
             for seed in (1, 2, 3):
-                step = quarter_turn_step(mode, seed)
+                step = quarter_turn_step(mode, seed, settings=settings)
                 lag = min(step.errors, key=step.errors.get)
                 print(f"{mode}: quarter turn in LOCKED, seed {seed}, {step.burst} bit errors in 500 symbols, "
                       f"then bits at lag {lag} with {step.errors[lag]} errors, largest timing integrator "
-                      f"{step.timing_integrator}")
+                      f"{step.timing_integrator} ({step.timing_ppm:.0f} ppm), other class leads from "
+                      f"{step.takeover or 'no symbol before a loss'}, lock lost at {step.lock_losses or 'no symbol'}",
+                      flush=True)
 
     if args.frames:
         jobs = [(mode, args.ebn0, frame) for mode in args.mode for frame in range(args.frames)]

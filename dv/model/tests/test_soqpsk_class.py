@@ -89,3 +89,12 @@ def test_quarter_turn_in_tracking_costs_a_burst_not_a_slip(mode):
     assert step.errors[0] == 0, step.errors
     assert step.burst < 50
     assert step.timing_integrator < 1_000_000
+
+
+@pytest.mark.xfail(strict=False, reason="the wrong class winds I_timing past the 300 ppm limit before the other "
+                   "class takes the lead, so the lock is lost (known_issues.rst, Failing tests)")
+def test_quarter_turn_with_the_timing_limit_keeps_the_lock():
+    settings = soqpsk_class.step_settings(waveforms.SOQPSK_MIL, timing_limit=True)
+    step = soqpsk_class.quarter_turn_step(waveforms.SOQPSK_MIL, seed=1, settings=settings)
+    assert step.lock_losses == [], step
+    assert step.takeover is not None
