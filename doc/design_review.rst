@@ -424,12 +424,17 @@ no RTL and no model code. The figures it quotes are those of the specification, 
        the quarter-turn run had the limit on. Either it was off, or the run lost its lock, which the table
        does not show, and :doc:`known_issues` quotes the 340 ppm without comparing it with the limit.
      - medium
-     - Repeat the quarter-turn run (``--step``) with the recommended limit. If it trips, lower
-       ``CW_CLASS_FLOOR``. The takeover time and the wind-up both scale with the floor once the wrong class
-       sits on it, so ``2^17`` gives about 34 symbols and half the wind-up. The 9 dB frames and the clean
-       open-loop starts must then be run again, because a lower floor lets noise hand the lead to the wrong
-       class more easily.
-     - None yet.
+     - Open. The repeat run trips the limit. The proposed fix is to lower ``CW_CLASS_FLOOR``, because the
+       takeover time and the wind-up both scale with the floor once the wrong class sits on it, so ``2^17``
+       would give about 34 symbols and half the wind-up. The 9 dB frames and the clean open-loop starts would
+       then have to be run again, because a lower floor lets noise hand the lead to the wrong class more
+       easily. This is an RTL change and is not in this release (:doc:`known_issues`).
+     - ``python -m cwmodel.soqpsk_class --no-starts --step --timing-limit``. The former run had the limit off,
+       because the probe takes the settings of ``cwmodel.ber_fixed``, which clear ``timing_limit``. With the
+       limit the lock is lost in all three SOQPSK-MIL runs, 60 to 78 symbols after the turn and before the
+       other class leads, and in one of three SOQPSK-TG runs (table below).
+       ``test_soqpsk_class.py::test_quarter_turn_with_the_timing_limit_keeps_the_lock`` is an expected
+       failure.
    * - C2
      - Quarter turn at a traceback depth of 48. The first block traced from a state of the new class hands out
        symbols ``r - D - 7`` to ``r - D``. When the takeover comes less than ``D + 7`` symbols after the turn,
@@ -441,7 +446,11 @@ no RTL and no model code. The figures it quotes are those of the specification, 
      - low
      - Give the depth of the quarter-turn run and run it at ``D = 16`` and ``D = 48``, so that the error count
        after a turn is known for both ends of the range.
-     - None yet.
+     - The run of C1 was at ``D = 32``. ``python -m cwmodel.soqpsk_class --no-starts --step --depth 16`` and
+       ``--depth 48``, with and without ``--timing-limit``, give the counts in the table below. ``D = 16``
+       gives the most errors in every run and ``D = 48`` the fewest in SOQPSK-MIL. The symbols before the turn
+       that the finding counts appear to be outweighed by the wrong decisions of the old class after the turn,
+       which a deeper traceback hands out less often.
    * - C3
      - Cycle margin of the loop delay. ``L`` was sized for each mode on a margin of 12 cycles between the
        correction of symbol ``n`` and the earliest release of sample ``A(n + L)``, read with the two-state ACS.
@@ -452,7 +461,9 @@ no RTL and no model code. The figures it quotes are those of the specification, 
      - Read the meter margin again once ``cw_acs`` runs four states, and raise ``L`` for a mode that falls
        below the rule of "Feedback timing".
      - ``test_top.py::test_cw_demod[tg_real_time_source]`` shows a shortfall only when it is large enough to
-       discard samples. None yet for the margin.
+       discard samples. The margin itself is not read again in this release, because that needs the monitor of
+       the meter, which the testbench does not have, and a larger ``L`` is an RTL change
+       (:doc:`known_issues`).
    * - C4
      - Open-loop lock metric. "Acquisition pull-in" gives unlocked peaks of 0.47 (SOQPSK-MIL) and 0.51
        (SOQPSK-TG) over 800 symbols, while the table of "One symbol late" gives 0.514 and 0.547 with two states
@@ -461,7 +472,41 @@ no RTL and no model code. The figures it quotes are those of the specification, 
      - low
      - Quote one set of unlocked figures, from the four-state trellis and a named run, and correct the SOQPSK-TG
        margin in :doc:`known_issues`.
-     - The ``--unlocked`` run, which is not a make target. None yet.
+     - ``python -m cwmodel.soqpsk_class --no-starts --unlocked`` on the four-state trellis gives a mean and
+       peak of 0.427 and 0.519 for SOQPSK-MIL and 0.470 and 0.559 for SOQPSK-TG. These are now the figures
+       of :doc:`numerics`, and :doc:`known_issues` gives the SOQPSK-TG margin as 0.04.
+
+The quarter-turn runs of C1 and C2 turn the carrier by 90 degrees at symbol 1,000 of a channel that runs at
+15 dB and 4 samples per symbol in LOCKED, with seeds 1 to 3. Symbols are counted from the turn. The first
+table shows when the other class took the lead with the limit off (the first symbol from which the best state
+stays in that class for 16 symbols), and what the limit then did. The takeover and ``I_timing`` do not
+depend on ``D``, because the loops run on the zero-delay decisions.
+
+========== ==== ================= ================================ =============================
+mode       seed other class leads largest ``|I_timing|``, no limit with ``timing_limit`` 644,245
+========== ==== ================= ================================ =============================
+SOQPSK-MIL 1    at 75             679,270 (316 ppm)                lock lost at 74
+SOQPSK-MIL 2    at 80             703,759 (328 ppm)                lock lost at 78
+SOQPSK-MIL 3    at 72             737,824 (344 ppm)                lock lost at 60
+SOQPSK-TG  1    at 34             384,417 (179 ppm)                no loss
+SOQPSK-TG  2    at 58             684,760 (319 ppm)                lock lost at 58
+SOQPSK-TG  3    at 34             471,242 (219 ppm)                no loss
+========== ==== ================= ================================ =============================
+
+The second table counts the bit errors from 10 symbols before the turn to 500 after it, for seeds 1, 2 and 3.
+The probe relocks at once after a loss, because its dwells are one symbol long, so the counts with the limit
+leave out the attempt of at least 629 symbols that the recommended dwells would add.
+
+=================== ====== ============= =============
+``timing_limit``    ``D``  SOQPSK-MIL    SOQPSK-TG
+=================== ====== ============= =============
+0                   16     29, 38, 29    14, 29, 9
+0                   32     21, 29, 19    1, 19, 2
+0                   48     15, 17, 10    3, 9, 6
+644,245             16     31, 40, 35    14, 29, 9
+644,245             32     23, 31, 35    1, 19, 2
+644,245             48     17, 19, 35    3, 9, 6
+=================== ====== ============= =============
 
 We worked the following cases through the definitions and found them as specified. A fresh trellis starts
 states 0 to 3 with phases 0, 1/4, 1/4 and 0 turn, which puts them in classes 0, 0, 1 and 1, and both
@@ -539,7 +584,12 @@ F10          yes                   500 and 500 symbols, earliest locks at 629, 1
      - Report the residual of ``make acquisition`` per rate. If 8 samples per symbol is worse, take the
        boxcar over the derotated samples of one symbol at the sample rate (4 to 8 samples, a register
        value) and read it at the basepoint of each interpolant, so the stage uses every sample.
-     - None yet.
+     - ``make acquisition``, which now splits the carrier error at the end of FREQ_ACQ by rate. Over every
+       FREQ_ACQ of the 200 starts it is 0.28 % rms at 4 samples per symbol and 0.25 % at 8 for SOQPSK-MIL,
+       and 0.63 % and 0.62 % for SOQPSK-TG, so 8 samples per symbol is not worse and the boxcar stays. The
+       down-converter model of the testbench limits the noise to 1.25 times the symbol rate before it
+       resamples, while the probe had noise white over the sample rate. A down-converter that passes noise
+       over the whole sample rate has not been run.
    * - D2
      - Power in tracking. The stage runs in every sequencer state of an enabled SOQPSK epoch, because
        ``st(n)`` is known only after the interpolants of symbol ``n`` have passed it, so its CORDIC and
@@ -552,7 +602,8 @@ F10          yes                   500 and 500 symbols, earliest locks at 629, 1
        for a symbol whose boxcar or ``h[p*]`` has not been filled since then. Each FREQ_ACQ then loses about
        ``L + 2`` of its 500 symbols. Otherwise keep the stage as it is and measure its share in ``make
        power``.
-     - ``make power``, not yet run. None yet.
+     - Not done in this release. Gating the stage with the FLL run flag is an RTL change, and ``make power``
+       has not been run with the stage enabled (:doc:`known_issues`).
    * - D3
      - The figures of the stage (196 and 183 of 200 true locks, the residuals, the fixed starts and the traced
        starts 25 and 52) were measured on the two-state trellis with no timing limit, because the stage was
@@ -568,7 +619,8 @@ F10          yes                   500 and 500 symbols, earliest locks at 629, 1
      - medium
      - Merge the documents by hand, run ``make acquisition`` with the four-state trellis, the timing limit and
        the stage together, and replace the rows and residuals with those figures.
-     - ``make acquisition`` after the merge. None yet.
+     - ``make acquisition`` on the merged design, with the four-state trellis, the timing limit and the stage
+       together. Its figures replace the former rows in :doc:`verification`.
    * - D4
      - A flushing epoch from SOQPSK-MIL to SOQPSK-TG, or a change of ``counter_step``, restarts the sequencer
        in FREQ_ACQ, but ``h``, ``q`` and the boxcar are kept. The quietest phase depends on the pulse and on
@@ -580,8 +632,9 @@ F10          yes                   500 and 500 symbols, earliest locks at 629, 1
      - low
      - Clear ``h``, ``q`` and the boxcar at a restart, as at the channel start, and give ``D = 0`` to the first
        symbol after a clear, so neither the start nor a restart steps on a stale angle.
-     - ``test_top.py::test_cw_demod[mode_and_depth_changes_live]`` with FREQ_DISC.ENABLE set, and a model test
-       of a restart. None yet.
+     - Not done in this release. The clear is a change to the RTL and the model, and
+       ``test_top.py::test_cw_demod[mode_and_depth_changes_live]`` has not run with FREQ_DISC.ENABLE set
+       (:doc:`known_issues`).
 
 The gain mapping and the word widths hold at every rate. The stage answers F2 to F6, F8 and F10, and F1, F7 and
 F9 in part. It can stay in the model and in RTL, but the lock figures must be measured again on the merged

@@ -25,6 +25,10 @@ Failing tests
   symbols. The case has a carrier offset of 0.001 cycles per symbol and the FLL frozen, and ``M`` stays near
   0.5 of the decided correlation on the right parity, so the lock is declared on a phase loop that has not
   settled on the offset (see "Weaknesses").
+* ``dv/model/tests/test_soqpsk_class.py::test_quarter_turn_with_the_timing_limit_keeps_the_lock``. SOQPSK-MIL
+  seed 1 of the quarter-turn run with the recommended ``timing_limit`` loses its lock 74 symbols after the
+  turn, one symbol before the other class would have taken the lead (see the quarter-turn entry under
+  "Weaknesses").
 
 Missed targets
 --------------
@@ -128,7 +132,10 @@ Weaknesses
 * The loop delay of each mode was sized from the cycle margin between the loop event and the release of its
   sample, read with a monitor of the meter that is not part of the testbench. The tests that guard it check
   the throughput only (``[pcmfm_throughput]``, ``[tg_real_time_source]``), so a change that eats most of the
-  margin without a hold would go unnoticed.
+  margin without a hold would go unnoticed. The four-state SOQPSK pass takes 11 cycles instead of 9, so
+  SOQPSK-MIL and SOQPSK-TG have lost two cycles of the margin they were sized on, and it has not been read
+  again (:doc:`design_review`, C3). A mode that falls below the rule needs a larger ``L``, which is an RTL
+  change.
 * The floating-point detector keeps one path class (:doc:`numerics`, "One symbol late") and can still start
   one symbol late on a clean signal with the loops open.
 * The first bit of a fresh SOQPSK trellis can be wrong on a clean signal. When the transmitter starts in sign
@@ -137,15 +144,25 @@ Weaknesses
   The detector bench (``soqpsk_mil_noise_free``) accepts this one error on the first bit of each trellis and
   no other.
 * The lock metric ``M`` is biased by the trellis, which picks the path with the largest real part. With no
-  lock at all it averages 0.40 of the decided correlation for SOQPSK-MIL and 0.44 for SOQPSK-TG at 12 dB, with
-  peaks of 0.47 and 0.51, against about 0.69 for a held lock at the Eb/N0 of BER 1e-4. The SOQPSK-TG
-  ``lock_on_threshold`` of 0.6 and ``lock_off_threshold`` of 0.5 leave about 0.1 on either side, and the
-  SOQPSK-MIL ``lock_off_threshold`` of 0.4 only 0.04 below the least metric of the hold run at 9.0 dB.
+  lock at all it averages 0.427 of the decided correlation for SOQPSK-MIL and 0.470 for SOQPSK-TG at 12 dB,
+  with peaks of 0.519 and 0.559 (:doc:`numerics`, "Acquisition pull-in"), against about 0.69 for a held lock
+  at the Eb/N0 of BER 1e-4. The SOQPSK-TG ``lock_on_threshold`` of 0.6 is only 0.04 above the unlocked peak
+  and 0.09 below the held lock, and its ``lock_off_threshold`` of 0.5 lies below the unlocked peak. The
+  SOQPSK-MIL ``lock_on_threshold`` of 0.55 is 0.03 above its unlocked peak, and its ``lock_off_threshold`` of
+  0.4 only 0.04 below the least metric of the hold run at 9.0 dB.
 * The frequency discriminator runs in every sequencer state of a SOQPSK epoch with ``freq_disc_enable``
   set, because the state of a symbol is known only after its interpolants have passed the stage. Its flops
   toggle in TRACK and LOCKED although its steps are dropped there. An APPLY that clears the enable once
   locked stops it without a flush, but a later reacquisition then runs on the cross-product FLL. ``make power``
-  has not been run with the stage enabled.
+  has not been run with the stage enabled. Running the stage only while the FLL run flag is set, with ``h``,
+  ``q`` and the boxcar cleared when it starts, would stop this at a cost of about ``L + 2`` symbols of each
+  FREQ_ACQ, but it is an RTL change (:doc:`design_review`, D2).
+* A restart in FREQ_ACQ keeps the discriminator state. A flushing epoch from SOQPSK-MIL to SOQPSK-TG, or a
+  change of ``counter_step``, restarts the sequencer but keeps ``h``, ``q`` and the boxcar, so for some tens
+  of symbols the stage can use a phase chosen for the old mode, and its first step turns against an ``h`` of
+  the old mode (up to 0.094 % of the symbol rate at a gain of 0.015). Clearing them at a restart changes the
+  RTL and the model, and ``test_cw_demod[mode_and_depth_changes_live]`` has not run with FREQ_DISC.ENABLE set
+  (:doc:`design_review`, D4).
 * False lock with a fast symbol clock. When TRACK begins with the carrier still off by more than the lock-in
   range of the tracking phase loop, the phase slips, the phase error biases ``e_t`` and the timing integrator
   runs the clock 300 to 2,600 ppm fast, always fast, while ``M`` stays between 0.3 and 0.5 (a little higher
@@ -161,9 +178,16 @@ Weaknesses
   two SOQPSK-MIL starts declared one with the carrier 1.0 % and 1.4 % off. A timing gain of 0.005 in
   acquisition removed the effect in four of five traced starts but lost more starts than it saved over 100.
 * A path of the wrong class biases ``e_t`` towards a fast clock for as long as it leads. After a quarter turn
-  of the carrier in LOCKED the other class took the lead within 34 to 80 symbols, with 1 to 29 bit errors and
-  the timing integrator up to 7.4e5 (about 340 ppm), where the two-state trellis slipped a whole symbol
-  (:doc:`numerics`, "One symbol late"). The fast-clock false lock above still occurs in ``make acquisition``.
+  of the carrier in LOCKED with ``timing_limit`` at 0 the other class took the lead within 34 to 80 symbols,
+  with 1 to 29 bit errors and the timing integrator up to 737,824 (344 ppm), where the two-state trellis
+  slipped a whole symbol (:doc:`numerics`, "One symbol late"). With the recommended limit of 644,245 (300 ppm)
+  the wind-up ends the lock in all three SOQPSK-MIL runs, 60 to 78 symbols after the turn and before the other
+  class leads, and in one of three SOQPSK-TG runs, 58 symbols after it (``python -m cwmodel.soqpsk_class
+  --no-starts --step --timing-limit``, :doc:`design_review`, C1). A quarter-turn slip in LOCKED therefore
+  costs a new attempt of at least 629 symbols, where it would otherwise cost under 100. Lowering
+  ``CW_CLASS_FLOOR`` to ``2^17`` should halve the takeover time and the wind-up, but it is an RTL change, and
+  the 9 dB frames and the clean open-loop starts would have to be run again, so the floor stays at ``2^18``
+  in this release. The fast-clock false lock above still occurs in ``make acquisition``.
   ``cwmodel.ber_fixed`` keeps its noise-free preamble of 256 symbols, although the start it was added for no
   longer slips in the model, so that its figures stay comparable with those measured before.
 * No test reaches the clamp of the ARTM lock distance ``d*`` at ``2^20 - 1``. In the model ``d*`` reached at most

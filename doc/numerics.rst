@@ -780,10 +780,12 @@ the lock detector can go to TRACK from the first symbol of PHASE_ACQ, so the ear
 give earliest locks at 629, 1,629 and 2,629.
 
 **Lock metric.** The trellis picks the path whose decided correlation has the largest real part, so ``M`` is
-positive even with no lock at all. With the loops open at 12 dB it averages 0.40 of the nominal decided
-correlation for SOQPSK-MIL and 0.44 for SOQPSK-TG, with peaks of 0.47 and 0.51 over 800 symbols, whatever the
-carrier offset. ``lock_on_threshold`` (0.55 and 0.6) therefore sits above the unlocked peaks and below the
-held lock, with little room on either side for SOQPSK-TG.
+positive even with no lock at all. We measure it with the loops open on the four-state trellis at 12 dB, over
+five runs of 800 symbols at carrier offsets from -1 % to +2 % of the symbol rate (``python -m
+cwmodel.soqpsk_class --no-starts --unlocked``). It averages 0.427 of the nominal decided correlation for
+SOQPSK-MIL and 0.470 for SOQPSK-TG, with peaks of 0.519 and 0.559, whatever the carrier offset.
+``lock_on_threshold`` (0.55 and 0.6) therefore sits only 0.03 and 0.04 above the unlocked peaks, and 0.14 and
+0.09 below the held lock of 0.69.
 
 **What still limits.** With the discriminator ``make acquisition`` finds a true lock in 196 of 200 SOQPSK-MIL
 starts and 183 of 200 SOQPSK-TG starts, against 194 and 160 with the cross-product FLL and the aid. The
@@ -859,7 +861,7 @@ clean open-loop starts off the data, SOQPSK-TG      11 of 32                0 of
 9 dB frames slipped, noise from symbol 0, MIL       4 of 250                0 of 250
 9 dB frames slipped, noise from symbol 0, TG        14 of 250               0 of 250
 open-loop ``M`` at 12 dB, mean and peak, MIL        0.420, 0.514            0.427, 0.519
-open-loop ``M`` at 12 dB, mean and peak, TG         0.464, 0.547            0.469, 0.559
+open-loop ``M`` at 12 dB, mean and peak, TG         0.464, 0.547            0.470, 0.559
 ``make acquisition``, true locks, MIL               194 of 200              194 of 200
 ``make acquisition``, true locks, TG                160 of 200              174 of 200
 quarter turn in LOCKED at 15 dB, 3 seeds each mode  slipped, 250 errors     no slip, 1 to 29 errors
@@ -875,11 +877,12 @@ metric (``--unlocked``) hardly moves, so the lock thresholds of :doc:`interface`
 the median lock came at symbol 729 for SOQPSK-MIL and 902 for SOQPSK-TG, against 737 and 1,026 with two states,
 and the worst at 2,914 and 2,984, against 2,772 and 2,862. The tracking BER did not move, as ``python -m
 cwmodel.ber_fixed --bits 200000 --processes 2`` counted the same bit errors at every point of both modes with
-two and four states. For the quarter turn (``--step``) the channel runs as for the frames and the carrier turns
-by 90 degrees at symbol 1,000. The former trellis then decoded the late data until the clock had slipped, with
-about 250 bit errors in the next 500 symbols and the timing integrator wound up to 3.1e6 to 3.4e6. With four
-states the other class took the lead 34 to 80 symbols after the turn, the bits were right again from there, and
-the integrator stayed below 7.4e5.
+two and four states. For the quarter turn (``--step``) the channel runs as for the frames, with
+``timing_limit`` at 0 and ``D = 32``, and the carrier turns by 90 degrees at symbol 1,000. The former trellis
+then decoded the late data until the clock had slipped, with about 250 bit errors in the next 500 symbols and
+the timing integrator wound up to 3.1e6 to 3.4e6. With four states the other class took the lead 34 to 80
+symbols after the turn, the bits were right again from there, and the integrator stayed below 7.4e5. That is
+above the recommended ``timing_limit``, which then ends the lock in most of these runs (:doc:`known_issues`).
 
 Survivor memory and traceback
 -----------------------------

@@ -404,9 +404,9 @@ that fails this check is reported as a false lock. Its lock time is the first sy
 the sweep with one entry in ``cwmodel.acquisition.MODES`` once the channel model runs it. With 2 processes
 (``JOBS``) a mode takes 3 to 5 minutes.
 
-Every run also reports the carrier error at the end of each FREQ_ACQ, read from the NCO frequency at the
-sample where the last correction of that state reaches it, and four fixed starts per mode with the timing
-half a symbol off at +2 % and -2 % at both rates (starts 1000 to 1003). For SOQPSK-TG it repeats the line of
+Every run also reports the carrier error at the end of each FREQ_ACQ, over all starts and at each rate,
+read from the NCO frequency at the sample where the last correction of that state reaches it, and four fixed
+starts per mode with the timing half a symbol off at +2 % and -2 % at both rates (starts 1000 to 1003). For SOQPSK-TG it repeats the line of
 random starts 25 and 52, which traces of the frequency aid followed. ``--settings aid`` runs the former
 SOQPSK settings with the cross-product FLL and the frequency aid (``cwmodel.fixed_settings.AID_ACQUISITION``)
 in place of the recommended ones.

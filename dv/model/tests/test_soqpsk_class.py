@@ -92,7 +92,7 @@ def test_quarter_turn_in_tracking_costs_a_burst_not_a_slip(mode):
 
 
 @pytest.mark.xfail(strict=False, reason="the wrong class winds I_timing past the 300 ppm limit before the other "
-                   "class takes the lead, so the lock is lost (known_issues.rst, Failing tests)")
+                                        "class takes the lead, so the lock is lost")
 def test_quarter_turn_with_the_timing_limit_keeps_the_lock():
     settings = soqpsk_class.step_settings(waveforms.SOQPSK_MIL, timing_limit=True)
     step = soqpsk_class.quarter_turn_step(waveforms.SOQPSK_MIL, seed=1, settings=settings)

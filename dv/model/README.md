@@ -19,7 +19,7 @@ channel model will build on the same waveforms, channel and pulses.
 | `lock_sweep` | ARTM lock time and BER after lock over random starts (`python -m cwmodel.lock_sweep`) |
 | `ber_fixed` | BER of the bit-exact channel against the float detector (`python -m cwmodel.ber_fixed`, `make ber`) |
 | `acquisition` | lock times of the bit-exact channel over random starts (`python -m cwmodel.acquisition`, `make acquisition`) |
-| `soqpsk_class` | path classes of the SOQPSK trellis: clean open-loop starts, noisy starts, a quarter turn in tracking (`python -m cwmodel.soqpsk_class`) |
+| `soqpsk_class` | path classes of the SOQPSK trellis: clean open-loop starts, noisy starts, the open-loop lock metric, a quarter turn in tracking with or without the timing limit and at any traceback depth (`python -m cwmodel.soqpsk_class`) |
 | `ebn0_table` | EBN0 readings of the bit-exact channel in tracking against the true Eb/N0 (`python -m cwmodel.ebn0_table`, `make ebn0`) |
 
 The model needs NumPy only, and the tests need pytest. From this folder:
