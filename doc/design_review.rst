@@ -522,7 +522,8 @@ class counts trellis symbols and never reads the tag parity, so an epoch that ch
 leaves the SOQPSK trellis alone, and every change of mode flushes.
 
 The four-state trellis can go to RTL as specified. C1 should be settled first, because it decides whether a
-quarter-turn slip in LOCKED costs 80 symbols or a whole attempt.
+quarter-turn slip in LOCKED costs 80 symbols or a whole attempt. The repeat run with the limit lost the lock in
+four of six runs, so C1 stays open.
 
 Review of the angle-form frequency discriminator
 ------------------------------------------------
@@ -639,4 +640,4 @@ F10          yes                   500 and 500 symbols, earliest locks at 629, 1
 The gain mapping and the word widths hold at every rate. The stage answers F2 to F6, F8 and F10, and F1, F7 and
 F9 in part. It can stay in the model and in RTL, but the lock figures must be measured again on the merged
 design before they stand in :doc:`verification`, and the residual at 8 samples per symbol must be known before
-the target of F7 is judged.
+the target of F7 is judged. ``make acquisition`` now reports it (D1).
