@@ -130,7 +130,8 @@ Weaknesses
   lock at all it averages 0.40 of the decided correlation for SOQPSK-MIL and 0.44 for SOQPSK-TG at 12 dB, with
   peaks of 0.47 and 0.51, against about 0.69 for a held lock at the Eb/N0 of BER 1e-4. The SOQPSK-TG
   ``lock_on_threshold`` of 0.6 and ``lock_off_threshold`` of 0.5 leave about 0.1 on either side, and the
-  SOQPSK-MIL ``lock_off_threshold`` of 0.4 only 0.04 below the least metric of the hold run at 9.0 dB.
+  SOQPSK-MIL ``lock_off_threshold`` of 0.4 was only 0.04 below the least metric of the hold run at 9.0 dB with
+  the former settings (0.20 below it with the frequency discriminator).
 * The frequency discriminator runs in every sequencer state of a SOQPSK epoch with ``freq_disc_enable``
   set, because the state of a symbol is known only after its interpolants have passed the stage. Its flops
   toggle in TRACK and LOCKED although its steps are dropped there. An APPLY that clears the enable once

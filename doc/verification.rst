@@ -506,14 +506,16 @@ reports the first lock, the lock losses, the lock metric in LOCKED and the loop 
 mode        samples/symbol  Eb/N0     first lock  lock losses     M in LOCKED, mean   frequency and rate
                                                                   and least           error at the end
 =========== =============== ========= =========== =============== =================== ==================
-SOQPSK-MIL  4               9.0 dB    4,089       0 in 100,000    0.69, 0.50          +0.004 %, +78 ppm
-SOQPSK-MIL  8               9.0 dB    729         0 in 100,000    0.69, 0.44          +0.003 %, +80 ppm
-SOQPSK-TG   4               9.4 dB    1,101       0 in 100,000    0.69, 0.63          -0.002 %, -3 ppm
-SOQPSK-TG   8               9.4 dB    729         0 in 100,000    0.69, 0.63          -0.002 %, -5 ppm
+SOQPSK-MIL  4               9.0 dB    704         0 in 100,000    0.69, 0.62          +0.004 %, +178 ppm
+SOQPSK-MIL  8               9.0 dB    740         0 in 100,000    0.69, 0.60          +0.003 %, +180 ppm
+SOQPSK-TG   4               9.4 dB    7,772       0 in 100,000    0.69, 0.62          -0.002 %, +97 ppm
+SOQPSK-TG   8               9.4 dB    3,031       0 in 100,000    0.69, 0.65          -0.002 %, +95 ppm
 =========== =============== ========= =========== =============== =================== ==================
 
-The first lock of SOQPSK-MIL at 4 samples per symbol came only after several attempts, which we did not
-trace. The errors at the end are the NCO frequency against the carrier offset, in percent of the symbol rate,
+The table is from the recommended settings with the frequency discriminator. The first lock of SOQPSK-TG came
+only after several attempts at this Eb/N0, which we did not trace. With the former settings and the aid the
+first locks were 4,089 and 729 symbols for SOQPSK-MIL and 1,101 and 729 for SOQPSK-TG, also without a lock
+loss, and the least lock metric of SOQPSK-MIL was 0.44. The errors at the end are the NCO frequency against the carrier offset, in percent of the symbol rate,
 and the timing integrator against the +100 ppm of the source.
 
 ``make ber`` also runs the SOQPSK channel from acquisition (``--acquire``), with the recommended settings, in

@@ -91,7 +91,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Path-metric spread, ARTM with records at full scale | below 2^21 | 179,191 in the model (8.5 % of 2^21), the RTL's assertion quiet | `make test` (`[artm_metric_spread_strong_input]`) |
 | Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm | within 3,000 symbols | SOQPSK-MIL 1,729 symbols worst over the test's three seeds, SOQPSK-TG 1,729 symbols worst over three (settings with the frequency aid, before the discriminator) | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
 | The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols in every start | true locks with the recommended settings (frequency discriminator): SOQPSK-MIL 196 of 200, SOQPSK-TG 183 of 200, missed | `make acquisition` |
-| SOQPSK lock held at the Eb/N0 of BER 1e-4 (9.0 dB SOQPSK-MIL, 9.4 dB SOQPSK-TG), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | locked at 4 and 8 samples per symbol in both modes, 0 lock losses in each 100,000-symbol run (SOQPSK-MIL least lock metric 0.44 of the decided correlation against a lock-off threshold of 0.4) | `make acquisition ACQUISITION_FLAGS="--hold 100000"` |
+| SOQPSK lock held at the Eb/N0 of BER 1e-4 (9.0 dB SOQPSK-MIL, 9.4 dB SOQPSK-TG), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | locked at 4 and 8 samples per symbol in both modes, 0 lock losses in each 100,000-symbol run (least lock metric 0.60 of the decided correlation, SOQPSK-TG first lock as late as symbol 7,772) | `make acquisition ACQUISITION_FLAGS="--hold 100000"` |
 | ARTM CPM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, BER after lock below 1 %, bit-exact model with the lock metric on the ACS distance | within 3,000 symbols | 8 of 50 starts at 8 samples per symbol (worst 2,216 symbols, 10 of 50 reach LOCKED) and 2 of 20 at 4 (worst 2,483), missed | `make lock-artm` |
 | EBN0 reading against the true Eb/N0 from 6 to 15 dB, loops in tracking, bit-exact model, 256-symbol windows | none set | a table per mode in `doc/numerics.rst`, or one offset of 4.3 dB (SOQPSK-MIL), 4.7 dB (SOQPSK-TG), 2.5 dB (PCM/FM) and 1.6 dB (ARTM). Worst single window through the table 1.2, 1.7, 1.5 and 5.0 dB, seed means within 0.6 dB (ARTM 1.5 dB). ARTM readings move by only 0.2 to 0.3 dB per dB above 11 dB | `make ebn0` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.18 dB (9.03 and 9.21 dB, 1.0e6 bits a point), with the recommended tracking phase gain of 0.02 | `make ber` |
