@@ -20,6 +20,10 @@ Failing tests
   symbols. The case has a carrier offset of 0.001 cycles per symbol and the FLL frozen, and ``M`` stays near
   0.5 of the decided correlation on the right parity, so the lock is declared on a phase loop that has not
   settled on the offset (see "Weaknesses").
+* ``test_cw_demod[tg_lock_from_random_start]``. With the frequency discriminator of the recommended settings
+  the start with seed 203 (-2 %, -100 ppm) does not lock within 3,000 symbols, and the model agrees. The
+  starts with seeds 202 and 204 lock at symbols 791 and 743 in both. With the former settings and the aid all
+  three locked. ``test_cw_demod[lock_from_random_start]`` (SOQPSK-MIL) passes with the discriminator.
 
 Missed targets
 --------------

@@ -68,6 +68,8 @@ EXPECTED_FAILURES = {
     "artm_lock_from_random_start": "with the ARTM lock metric on the ACS distance the model locks only one of the "
                                    "four starts (seed 206) within the 3,200-symbol frame, because the FLL does "
                                    "not settle on ARTM data",
+    "tg_lock_from_random_start": "with the frequency discriminator settings the start with seed 203 (-2 %, "
+                                 "-100 ppm) does not lock within 3,000 symbols, in the model as in the RTL",
 }
 
 

@@ -89,7 +89,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Four channels at once, one per mode, with APB traffic | every channel bit-identical | SOQPSK-MIL 296, SOQPSK-TG 3,304, ARTM 3,232 and PCM/FM 792 bits identical | `make test` (`test_cw_demod[four_channels_with_apb_traffic]`) |
 | Cycles per symbol at 80 Msample/s (a sample every 6 cycles) | 48 for ARTM at 8 samples per symbol, 24 for SOQPSK and PCM/FM at 4 | ARTM 48.0 with no INPUT_STALL (39.9 with back-to-back samples); PCM/FM 24.00 at the input and 23.87 at the output with no INPUT_STALL; SOQPSK-TG at 20 Msym/s takes every one of 4,038 samples of a real-time source; ARTM from the same source discards none of 11,632 samples through a parity retry, two flushing depth changes, a cache load and a gain epoch | `make test` (`[artm_throughput_line_rate]`, `[pcmfm_throughput]`, `[tg_real_time_source]`, `[artm_real_time_source_holds]`) |
 | Path-metric spread, ARTM with records at full scale | below 2^21 | 179,191 in the model (8.5 % of 2^21), the RTL's assertion quiet | `make test` (`[artm_metric_spread_strong_input]`) |
-| Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm | within 3,000 symbols | SOQPSK-MIL 1,729 symbols worst over the test's three seeds, SOQPSK-TG 1,729 symbols worst over three (settings with the frequency aid, before the discriminator) | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
+| Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm | within 3,000 symbols | SOQPSK-MIL 1,729 symbols worst over the test's three seeds, SOQPSK-TG 1,729 symbols worst over three (settings with the frequency aid, before the discriminator). With the discriminator settings SOQPSK-MIL passes and SOQPSK-TG seed 203 does not lock (doc/known_issues.rst) | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
 | The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols in every start | true locks with the recommended settings (frequency discriminator): SOQPSK-MIL 196 of 200, SOQPSK-TG 183 of 200, missed | `make acquisition` |
 | SOQPSK lock held at the Eb/N0 of BER 1e-4 (9.0 dB SOQPSK-MIL, 9.4 dB SOQPSK-TG), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | locked at 4 and 8 samples per symbol in both modes, 0 lock losses in each 100,000-symbol run (least lock metric 0.60 of the decided correlation, SOQPSK-TG first lock as late as symbol 7,772) | `make acquisition ACQUISITION_FLAGS="--hold 100000"` |
 | ARTM CPM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, BER after lock below 1 %, bit-exact model with the lock metric on the ACS distance | within 3,000 symbols | 8 of 50 starts at 8 samples per symbol (worst 2,216 symbols, 10 of 50 reach LOCKED) and 2 of 20 at 4 (worst 2,483), missed | `make lock-artm` |
