@@ -29,6 +29,10 @@ Failing tests
   seed 1 of the quarter-turn run with the recommended ``timing_limit`` loses its lock 74 symbols after the
   turn, one symbol before the other class would have taken the lead (see the quarter-turn entry under
   "Weaknesses").
+* ``test_cw_demod[tg_lock_from_random_start]``. With the frequency discriminator of the recommended settings
+  the start with seed 203 (-2 %, -100 ppm) does not lock within 3,000 symbols, and the model agrees. The
+  starts with seeds 202 and 204 lock at symbols 791 and 743 in both. With the former settings and the aid all
+  three locked. ``test_cw_demod[lock_from_random_start]`` (SOQPSK-MIL) passes with the discriminator.
 
 Missed targets
 --------------
