@@ -288,11 +288,11 @@ FREQ_DISC is given as MANT, SHIFT, ENABLE and sets a frequency discriminator gai
 shift also grows by one at 8 samples per symbol. In SOQPSK the discriminator replaces the cross-product FLL and
 the frequency aid in FREQ_ACQ, so there FLL_SHIFT (one more at 8 samples per symbol, which keeps the FLL time
 constant at 256 symbols) only matters with FREQ_DISC.ENABLE clear. The thresholds are fractions of the decided
-correlation of each mode (0.55 and 0.4 of 11,586 for SOQPSK-MIL, 0.6 and 0.5 of 22,241 for SOQPSK-TG, 0.5 and
-0.4 of 7,527 and 7,428 for PCM/FM with the short and the full windows). TIMING_LIMIT is 300 ppm of
-COUNTER_STEP in both SOQPSK modes. The reasons for the dwells, thresholds and the limit are in :doc:`numerics`
-("Acquisition pull-in"). We recommend no TIMING_LIMIT for PCM/FM and ARTM yet (leave it at 0), because their
-timing jitter in a held lock has not been measured.
+correlation of each mode (0.55 and 0.5 of 11,586 for SOQPSK-MIL, 0.6 and 0.5 of 22,241 for SOQPSK-TG, 0.5 and
+0.4 of 7,527 and 7,428 for PCM/FM with the short and the full windows). TIMING_LIMIT is 700 ppm of
+COUNTER_STEP for SOQPSK-MIL and 300 ppm for SOQPSK-TG. The reasons for the dwells, thresholds and the limit
+are in :doc:`numerics` ("Acquisition pull-in"). We recommend no TIMING_LIMIT for PCM/FM and ARTM yet (leave it
+at 0), because their timing jitter in a held lock has not been measured.
 
 ===================== ============= ============= ============= ============= ============= =============
 register              MIL, 4 sps    MIL, 8 sps    TG, 4 sps     TG, 8 sps     PCM/FM, 4 sps PCM/FM, 8 sps
@@ -313,9 +313,9 @@ TIMING_KP_TRK         147, 10       147, 10       228, 11       228, 11       23
 TIMING_KI_TRK         188, 21       188, 22       146, 21       146, 22       148, 22       141, 23
 LOCK_CTRL.LOCK_SHIFT  7             7             7             7             8             8
 LOCK_ON_THRESHOLD     6372          6372          13345         13345         3764          3714
-LOCK_OFF_THRESHOLD    4634          4634          11121         11121         3011          2971
+LOCK_OFF_THRESHOLD    5793          5793          11121         11121         3011          2971
 FREQ_DISC             246, 18, 1    246, 19, 1    246, 18, 1    246, 19, 1    0, 0, 0       0, 0, 0
-TIMING_LIMIT          644245        322123        644245        322123        0             0
+TIMING_LIMIT          1503239       751619        644245        322123        0             0
 ===================== ============= ============= ============= ============= ============= =============
 
 Channel control and status

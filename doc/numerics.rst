@@ -749,11 +749,14 @@ but did not remove it.
 
 **Lock-off threshold.** In the false lock above ``M`` stays between 0.3 and 0.5 for SOQPSK-MIL and somewhat
 higher for SOQPSK-TG, while a true lock at 12 dB sits near 0.75 and a held lock at the Eb/N0 of BER 1e-4 did
-not go below 0.44 in the hold runs of :doc:`verification`. So we set ``lock_off_threshold`` to 0.4 for
-SOQPSK-MIL and 0.5 for SOQPSK-TG. A false lock then falls back to FREQ_ACQ during TRACK or soon after, and the
-next attempt usually finds the true lock. For SOQPSK-MIL 0.45 did as well in acquisition, but the hold run at
-9.0 dB then lost its lock once in 100,000 symbols. The next attempt starts its timing loop from
-``I_timing = 0``, because a reacquisition and a loss of lock clear the integrator.
+did not go below 0.57 in the hold runs of :doc:`verification` with the frequency discriminator. So we set
+``lock_off_threshold`` to 0.5 in both modes. A false lock then falls back to FREQ_ACQ during TRACK or soon
+after, and the next attempt usually finds the true lock. With the discriminator, SOQPSK-MIL can reach
+LOCKED while the carrier is still 0.1 % to 0.4 % off, and ``M`` then sits between 0.43 and 0.55. With a
+threshold of 0.4 five of the 200 starts of ``make acquisition`` held such a lock for a while and then lost it
+within the check, and 0.5 drops them at once. With the aid settings a threshold of 0.45 had cost the
+SOQPSK-MIL hold run at 9.0 dB a lock loss, where the held lock went down to 0.44. The next attempt starts its
+timing loop from ``I_timing = 0``, because a reacquisition and a loss of lock clear the integrator.
 
 **Timing limit.** The source is within +-100 ppm of its nominal rate, so a timing integrator far beyond that
 belongs to the fast-clock false lock and never to a true lock. TRACK and LOCKED therefore end in a loss of lock
@@ -764,9 +767,13 @@ once ``|I_timing|`` passes ``timing_limit`` (see "Acquisition sequencer"). In th
 ``make acquisition`` with the limit off, the attempts that ended in a true lock stayed below 252 ppm
 (SOQPSK-MIL) and 201 ppm (SOQPSK-TG) in TRACK and LOCKED, while the false locks reached up to 470 ppm and
 561 ppm. These peaks come from a probe script that repeats ``cwmodel.acquisition.run_start`` with the trace
-kept, which is not a make target. We set ``timing_limit`` to 300 ppm in both modes, rounded from
-``3e-4 * counter_step`` (644,245 at 4 samples per symbol and 322,123 at 8). That leaves 39 ppm above the
-SOQPSK-MIL hold peak, and a tighter limit would start to meet the jitter of a true lock at the operating point.
+kept, which is not a make target. We set ``timing_limit`` to 300 ppm for SOQPSK-TG, rounded from
+``3e-4 * counter_step`` (644,245 at 4 samples per symbol and 322,123 at 8), and to 700 ppm for SOQPSK-MIL
+(1,503,239 and 751,619). With the discriminator a SOQPSK-MIL start can enter TRACK with the timing still about
+0.2 symbol off, because PHASE_ACQ began near the null of the timing detector, and while that error decays
+``I_timing`` overshoots to 300 to 470 ppm. At 300 ppm three of the 200 starts lost such a true lock. At 700 ppm
+the limit catches only the clock that runs far off, and the lock-off threshold of 0.5 drops the SOQPSK-MIL
+false locks that 300 ppm used to end (see "Lock-off threshold").
 
 With the clear and the limit no start of ``make acquisition`` ends in the fast-clock false lock, against two
 SOQPSK-MIL and five SOQPSK-TG starts before (the clock more than 300 ppm off the source at the end of the

@@ -136,7 +136,8 @@ else is tested at the top level.
      - SOQPSK-MIL on one channel, 4,000 symbols, loops closed, random input gaps and output stalls, every bit, reliability and flag against the model, counters, status and EBN0 against the model, other channels idle
      - bit identity
    * - ``dv/tb/top/test_top.py::test_cw_demod[lock_from_random_start]``
-     - Eb/N0 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, three seeds
+     - Eb/N0 12 dB, random phase and timing, four starts after soft resets (+2 % with +100 ppm, -2 % with
+       -100 ppm, +2 % with +100 ppm, -2 % with +100 ppm), bits against the model
      - lock within 3,000 symbols
    * - ``dv/tb/top/test_top.py::test_cw_demod[output_overflow]``
      - output stall past the FIFO depth, exact drop count, discontinuity on the first bit after each gap, counter clear during drops
@@ -164,8 +165,8 @@ else is tested at the top level.
      - SOQPSK-TG with the 12-tap windows in slots 3 to 5, otherwise as ``bit_identical_4000_symbols``
      - bit identity
    * - ``dv/tb/top/test_top.py::test_cw_demod[tg_lock_from_random_start]``
-     - SOQPSK-TG at Eb/N0 12 dB, random phase and timing, +2 % with +100 ppm, then -2 % with -100 ppm after a
-       soft reset, bits against the model
+     - SOQPSK-TG at Eb/N0 12 dB, random phase and timing, four starts after soft resets (+2 % with +100 ppm,
+       -2 % with -100 ppm, +2 % with -100 ppm, -2 % with +100 ppm), bits against the model
      - lock within 3,000 symbols
    * - ``dv/tb/top/test_top.py::test_cw_demod[two_underflows_at_20_msym]``
      - SOQPSK-TG at 20 Msym/s and 4 samples per symbol (one beat every 6 cycles) from a source 100 ppm slow,

@@ -75,10 +75,10 @@ async def lock_from_random_start(dut):
     await env.start(config, stimulus.coefficient_image())
 
     lock_times = {}
-    for trial, seed in enumerate((SEED, SEED + 1, SEED + 2)):
-        sign = 1 if trial % 2 == 0 else -1
-        signal = stimulus.soqpsk_signal(LOCK_TARGET + 200, seed, ebn0_db=12, frequency_offset=0.02 * sign,
-                                        rate_error_ppm=100 * sign)
+    for trial, (frequency_sign, rate_sign) in enumerate(((1, 1), (-1, -1), (1, 1), (-1, 1))):
+        seed = SEED + trial
+        signal = stimulus.soqpsk_signal(LOCK_TARGET + 200, seed, ebn0_db=12, frequency_offset=0.02 * frequency_sign,
+                                        rate_error_ppm=100 * rate_sign)
         reset_edge, first_beat = await env.lock_trial(signal.words, trial, 2_000_000)
         env.source.words.clear()
         _, result = await env.drain_and_compare(lambda words: stimulus.model(words, config), after_edge=reset_edge,
