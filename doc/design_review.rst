@@ -424,17 +424,18 @@ no RTL and no model code. The figures it quotes are those of the specification, 
        the quarter-turn run had the limit on. Either it was off, or the run lost its lock, which the table
        does not show, and :doc:`known_issues` quotes the 340 ppm without comparing it with the limit.
      - medium
-     - Open. The repeat run trips the limit. The proposed fix is to lower ``CW_CLASS_FLOOR``, because the
-       takeover time and the wind-up both scale with the floor once the wrong class sits on it, so ``2^17``
-       would give about 34 symbols and half the wind-up. The 9 dB frames and the clean open-loop starts would
-       then have to be run again, because a lower floor lets noise hand the lead to the wrong class more
-       easily. This is an RTL change and is not in this release (:doc:`known_issues`).
+     - Partly fixed. SOQPSK-MIL now takes a limit of 700 ppm, chosen for the timing overshoot of a true lock
+       in acquisition (:doc:`numerics`, "Acquisition pull-in"), and keeps its lock through the quarter turn.
+       SOQPSK-TG keeps 300 ppm and loses it in one of three runs. Lowering ``CW_CLASS_FLOOR`` to ``2^17``
+       would halve the takeover time and the wind-up, but the 9 dB frames and the clean open-loop starts
+       would then have to be run again, because a lower floor lets noise hand the lead to the wrong class
+       more easily. This is an RTL change and is not in this release (:doc:`known_issues`).
      - ``python -m cwmodel.soqpsk_class --no-starts --step --timing-limit``. The former run had the limit off,
-       because the probe takes the settings of ``cwmodel.ber_fixed``, which clear ``timing_limit``. With the
-       limit the lock is lost in all three SOQPSK-MIL runs, 60 to 78 symbols after the turn and before the
-       other class leads, and in one of three SOQPSK-TG runs (table below).
-       ``test_soqpsk_class.py::test_quarter_turn_with_the_timing_limit_keeps_the_lock`` is an expected
-       failure.
+       because the probe takes the settings of ``cwmodel.ber_fixed``, which clear ``timing_limit``. With 300
+       ppm the lock was lost in all three SOQPSK-MIL runs, 60 to 78 symbols after the turn. With the
+       recommended limits no SOQPSK-MIL run loses it (peaks of 316 to 344 ppm) and SOQPSK-TG seed 2 does, at
+       symbol 1,058. ``test_soqpsk_class.py::test_quarter_turn_with_the_timing_limit_keeps_the_lock`` passes
+       for SOQPSK-MIL and is an expected failure for SOQPSK-TG.
    * - C2
      - Quarter turn at a traceback depth of 48. The first block traced from a state of the new class hands out
        symbols ``r - D - 7`` to ``r - D``. When the takeover comes less than ``D + 7`` symbols after the turn,

@@ -14,21 +14,16 @@ Failing tests
   with seeds 203 to 205 reacquire twice and never lock. The RTL follows the model on every bit of all four, so
   the cause is the frequency acquisition described under "Missed targets" below. The seeds were kept. The
   check that no start locks on a false trellis passes.
-* ``test_cw_demod[tg_lock_from_random_start]``. With the four-state SOQPSK trellis the third start (seed 204,
-  +2 %, -100 ppm) reacquires three times and does not lock within its 3,200-symbol frame. The RTL follows the
-  model on every bit, and the model does the same. The other two starts lock at symbols 729 and 751, and the
-  two-state trellis locked all three. The start is one of the SOQPSK-TG misses of ``make acquisition`` under
-  "Missed targets". The seeds were kept.
 * ``dv/model/tests/test_fixed_channel_artm.py::test_parity_retry_flips_once_then_locks``. The retry runs once
   as it should and the channel locks on the new parity at symbol 773, but with a BER of 0.04 after lock (2 to
   8 bit errors in every 100 symbols), where the former lock metric locked at symbol 641 with 2 errors in 500
   symbols. The case has a carrier offset of 0.001 cycles per symbol and the FLL frozen, and ``M`` stays near
   0.5 of the decided correlation on the right parity, so the lock is declared on a phase loop that has not
   settled on the offset (see "Weaknesses").
-* ``dv/model/tests/test_soqpsk_class.py::test_quarter_turn_with_the_timing_limit_keeps_the_lock``. SOQPSK-MIL
-  seed 1 of the quarter-turn run with the recommended ``timing_limit`` loses its lock 74 symbols after the
-  turn, one symbol before the other class would have taken the lead (see the quarter-turn entry under
-  "Weaknesses").
+* ``dv/model/tests/test_soqpsk_class.py::test_quarter_turn_with_the_timing_limit_keeps_the_lock[soqpsk_tg]``.
+  SOQPSK-TG seed 2 of the quarter-turn run with the recommended ``timing_limit`` (300 ppm) loses its lock 58
+  symbols after the turn, before the other class takes the lead (see the quarter-turn entry under
+  "Weaknesses"). The SOQPSK-MIL case of the same test passes with its limit of 700 ppm.
 * ``test_cw_demod[tg_lock_from_random_start]``. With the frequency discriminator of the recommended settings
   the start with seed 203 (-2 %, -100 ppm) does not lock within 3,000 symbols, and the model agrees. The
   starts with seeds 202 and 204 lock at symbols 791 and 743 in both. With the former settings and the aid all
@@ -37,16 +32,15 @@ Failing tests
 Missed targets
 --------------
 
-* Lock within 3,000 symbols at Eb/N0 = 12 dB with 2 % carrier offset and 100 ppm, in every start. With the
-  recommended settings (:doc:`interface`), that is the frequency discriminator in FREQ_ACQ, the four-state
-  SOQPSK trellis and the timing limit, the bit-exact model finds a true lock in time on 192 of 200 random
-  starts of SOQPSK-MIL and 192 of 200 of SOQPSK-TG in ``make acquisition``, against 194 and 160 at the start
-  of this release (table in :doc:`verification`). The SOQPSK-TG misses time out with the carrier still off
-  by up to 1.9 % at the end of FREQ_ACQ. The SOQPSK-MIL misses reach LOCKED early with the carrier and rate
-  right, but leave LOCKED once within the 1,000 symbols of the check, so they count as false locks. This is
-  the third attempt at the target and the miss stays. The RTL of the stage follows the model bit for bit in
-  ``test_cw_demod[disc_bit_identical_across_freq_acq]`` and ``[disc_tg_bit_identical_across_freq_acq]``, but
-  the lock rate is measured in the model only.
+* Lock within 3,000 symbols at Eb/N0 = 12 dB with 2 % carrier offset and 100 ppm, in every start, for
+  SOQPSK-TG. With the recommended settings (:doc:`interface`), that is the frequency discriminator in
+  FREQ_ACQ, the four-state SOQPSK trellis and the timing limit, the bit-exact model finds a true lock in time
+  on 192 of 200 random starts of SOQPSK-TG in ``make acquisition``, against 160 at the start of this release
+  (table in :doc:`verification`). The misses time out with the carrier still off by up to 1.9 % at the end of
+  FREQ_ACQ, which is the noise and self-noise of the discriminator on the partial-response pulse. SOQPSK-MIL
+  locks all 200. This is the third attempt at the target, and the SOQPSK-TG miss stays. The lock rate is
+  measured in the model only. The RTL follows the model bit for bit in the top-level lock tests and in
+  ``test_cw_demod[disc_bit_identical_across_freq_acq]`` and ``[disc_tg_bit_identical_across_freq_acq]``.
 * Carrier error at the end of FREQ_ACQ near 0.1 % (:doc:`design_review`, F7). ``make acquisition`` measures
   0.26 % rms for SOQPSK-MIL and 0.58 % rms for SOQPSK-TG with the frequency discriminator, limited by the
   noise of the fourth power and the self-noise of the boxcar (:doc:`numerics`, "Acquisition pull-in").
@@ -76,11 +70,11 @@ Missed targets
   positive slack, but nothing was routed, no hold analysis was run, and the gate-level test of the synthesized
   netlist from X in Icarus does not exist yet. The reset nets are unbuffered before placement, so the timing
   script leaves out paths from ``rst_n`` and the reset synchronizers and the asynchronous set and reset pins.
-* The figure of ``make synth`` for the whole design (1,018,054 cells, worst slack +520 ps before placement) was
-  measured on the RTL before three changes of this release: the mode-dependent loop delay in ``cw_ingress``,
-  the closed trellis of ``cw_survivor`` and the ARTM lock distance in ``cw_acs`` and ``cw_acq_seq``. The run keeps
-  every unit of every channel as a module and took about 85 minutes, so it was not repeated. The changed
-  units were synthesized alone on the final RTL instead (see the README).
+* The figure of ``make synth`` for the whole design (1,042,294 cells, worst slack +512 ps before placement) was
+  measured on the RTL before this release's changes: the timing limit in ``cw_sync_loops`` and ``cw_acq_seq``,
+  the four-state SOQPSK trellis in ``cw_acs``, and the frequency discriminator (``cw_freq_disc`` and its steps
+  in ``cw_freq_acq``). The run keeps every unit of every channel as a module and took about 90 minutes, so it
+  was not repeated. The changed units were synthesized alone on the final RTL instead (see the README).
 * Every mutant row killed. Row m035 (``cw_branch_metric_decision.sv``, the owner check on the multiplier
   results) survives its test because it is equivalent. With the mutant, the correlation and timing registers
   of the loop inputs also take results of the preparation, but never between the two results of a decision
@@ -155,7 +149,7 @@ Weaknesses
   at the Eb/N0 of BER 1e-4. The SOQPSK-TG ``lock_on_threshold`` of 0.6 is only 0.04 above the unlocked peak
   and 0.09 below the held lock, and its ``lock_off_threshold`` of 0.5 lies below the unlocked peak. The
   SOQPSK-MIL ``lock_on_threshold`` of 0.55 is 0.03 above its unlocked peak, and its ``lock_off_threshold`` of
-  0.4 only 0.04 below the least metric of the hold run at 9.0 dB.
+  0.5 only 0.07 below the least metric of the hold runs at 9.0 dB (0.57), measured on one draw of noise.
 * The frequency discriminator runs in every sequencer state of a SOQPSK epoch with ``freq_disc_enable``
   set, because the state of a symbol is known only after its interpolants have passed the stage. Its flops
   toggle in TRACK and LOCKED although its steps are dropped there. An APPLY that clears the enable once
@@ -172,10 +166,10 @@ Weaknesses
 * False lock with a fast symbol clock. When TRACK begins with the carrier still off by more than the lock-in
   range of the tracking phase loop, the phase slips, the phase error biases ``e_t`` and the timing integrator
   runs the clock 300 to 2,600 ppm fast, always fast, while ``M`` stays between 0.3 and 0.5 (a little higher
-  for SOQPSK-TG). The timing limit of the recommended settings (300 ppm) ends such a lock, and a loss of lock
-  clears ``I_timing``, so no start of ``make acquisition`` holds one any more. The lock is still declared
-  first, because the clock runs off only after LOCKED, so these starts count as misses in the sweep. A fast
-  clock that settles below 300 ppm is left to the lock-off threshold.
+  for SOQPSK-TG). The timing limit of the recommended settings (700 ppm for SOQPSK-MIL, 300 ppm for
+  SOQPSK-TG) ends such a lock, and a loss of lock clears ``I_timing``, so no start of ``make acquisition``
+  holds one any more. The lock is still declared first, because the clock runs off only after LOCKED. A fast
+  clock that settles below the limit is left to the lock-off threshold.
 * The SOQPSK-TG frequency aid can settle away from the carrier. In one traced start of ``make acquisition``
   (start 52, 4 samples per symbol, +0.09 %) it took the carrier error from 0.25 % to 2.2 % during PHASE_ACQ and
   held it there, and in another (start 25, 8 samples per symbol) to -2.1 %. The trellis explains part of the
@@ -186,11 +180,11 @@ Weaknesses
 * A path of the wrong class biases ``e_t`` towards a fast clock for as long as it leads. After a quarter turn
   of the carrier in LOCKED with ``timing_limit`` at 0 the other class took the lead within 34 to 80 symbols,
   with 1 to 29 bit errors and the timing integrator up to 737,824 (344 ppm), where the two-state trellis
-  slipped a whole symbol (:doc:`numerics`, "One symbol late"). With the recommended limit of 644,245 (300 ppm)
-  the wind-up ends the lock in all three SOQPSK-MIL runs, 60 to 78 symbols after the turn and before the other
-  class leads, and in one of three SOQPSK-TG runs, 58 symbols after it (``python -m cwmodel.soqpsk_class
-  --no-starts --step --timing-limit``, :doc:`design_review`, C1). A quarter-turn slip in LOCKED therefore
-  costs a new attempt of at least 629 symbols, where it would otherwise cost under 100. Lowering
+  slipped a whole symbol (:doc:`numerics`, "One symbol late"). With the recommended limits the SOQPSK-MIL runs
+  (700 ppm) keep their lock, while one of three SOQPSK-TG runs (300 ppm) loses it 58 symbols after the turn,
+  before the other class leads (``python -m cwmodel.soqpsk_class --no-starts --step --timing-limit``,
+  :doc:`design_review`, C1). With a limit of 300 ppm all three SOQPSK-MIL runs lost it too. Such a loss costs
+  a new attempt of at least 629 symbols, where the takeover would cost under 100. Lowering
   ``CW_CLASS_FLOOR`` to ``2^17`` should halve the takeover time and the wind-up, but it is an RTL change, and
   the 9 dB frames and the clean open-loop starts would have to be run again, so the floor stays at ``2^18``
   in this release. The fast-clock false lock above still occurs in ``make acquisition``.

@@ -794,11 +794,11 @@ SOQPSK-MIL and 0.470 for SOQPSK-TG, with peaks of 0.519 and 0.559, whatever the 
 ``lock_on_threshold`` (0.55 and 0.6) therefore sits only 0.03 and 0.04 above the unlocked peaks, and 0.14 and
 0.09 below the held lock of 0.69.
 
-**What still limits.** With the discriminator ``make acquisition`` finds a true lock in 196 of 200 SOQPSK-MIL
-starts and 183 of 200 SOQPSK-TG starts, against 194 and 160 with the cross-product FLL and the aid. The
-SOQPSK-TG misses time out with the carrier error between 0.4 % and 1.6 % at the end of most FREQ_ACQ, which is
-the noise above. The SOQPSK-MIL misses reach LOCKED early with the loops on the carrier and lose it within the
-1,000 symbols of the check. ARTM is not served by the stage (:doc:`design_review`, F4).
+**What still limits.** With the discriminator, the four-state trellis and the settings of :doc:`interface`,
+``make acquisition`` finds a true lock in 200 of 200 SOQPSK-MIL starts and 192 of 200 SOQPSK-TG starts, against
+194 and 160 with the cross-product FLL and the aid. The SOQPSK-TG misses time out with the carrier error
+between 0.3 % and 1.9 % at the end of most FREQ_ACQ, which is the noise above. ARTM is not served by the stage
+(:doc:`design_review`, F4).
 
 **PCM/FM.** A held PCM/FM lock at 7.5 dB, the Eb/N0 of BER 1e-4, keeps ``M`` near 0.63 of the decided
 correlation. With the loops open and no lock, ``M`` averages about 0.27 with peaks of 0.35 with ``lock_shift`` 8

@@ -500,10 +500,16 @@ samples per symbol.
      - 183 of 200 (94 and 89), declared 184
      - 977
      - 2,998
-   * - recommended (frequency discriminator, four-state trellis), true locks (declared)
+   * - frequency discriminator, four-state trellis, SOQPSK-MIL lock-off 0.4 and limit 300 ppm, true locks
+       (declared)
      - SOQPSK-MIL
      - 192 of 200 (97 and 95), declared 200
      - 781
+     - 2,845
+   * - recommended (frequency discriminator, four-state trellis), true locks (declared)
+     - SOQPSK-MIL
+     - 200 of 200 (100 and 100), declared 200
+     - 784
      - 2,845
    * - recommended (frequency discriminator, four-state trellis), true locks (declared)
      - SOQPSK-TG
@@ -512,11 +518,16 @@ samples per symbol.
      - 2,897
 
 The last two rows are the design as it stands, measured by ``make acquisition`` on the final model. The
-SOQPSK-TG misses all time out, with the carrier still 0.3 % to 1.9 % off at the end of most of their FREQ_ACQ
-states. The eight SOQPSK-MIL misses reach LOCKED between symbols 629 and 1,629 with the carrier and the rate
-right at the end of the check, but leave LOCKED once within its 1,000 symbols. The carrier error at the end
-of the first FREQ_ACQ is 0.27 % rms for SOQPSK-MIL (median 0.18 %, 90 % within 0.44 %) and 0.59 % rms for
-SOQPSK-TG (median 0.39 %, 90 % within 0.96 %).
+eight SOQPSK-TG misses all time out, with the carrier still 0.3 % to 1.9 % off at the end of most of their
+FREQ_ACQ states. The row before them had eight SOQPSK-MIL misses that reached LOCKED between symbols 629 and
+1,629 and left it once within the check. Five were locks declared with the carrier still 0.09 % to 0.42 % off
+and ``M`` between 0.43 and 0.55, and three were true locks that entered TRACK with the timing about 0.2 symbol
+off and whose ``I_timing`` overshot the 300 ppm limit (traced by a probe script that repeats
+``cwmodel.acquisition.run_start`` with the trace kept). The SOQPSK-MIL lock-off threshold of 0.5 and limit of
+700 ppm remove both. The carrier error at the end of the first FREQ_ACQ is 0.27 % rms for SOQPSK-MIL (median
+0.18 %, 90 % within 0.44 %) and 0.59 % rms for SOQPSK-TG (median 0.39 %, 90 % within 0.96 %), 0.28 % and
+0.25 % for SOQPSK-MIL at 4 and 8 samples per symbol. All eight fixed starts with the timing half a symbol off
+lock, at symbols 744 to 1,008.
 
 The last two rows have ``I_timing`` cleared on a reacquisition or a loss of lock and ``timing_limit`` at 300
 ppm (:doc:`numerics`, "Acquisition pull-in"). The two rows before them were measured on the same code without
@@ -590,20 +601,20 @@ reports the first lock, the lock losses, the lock metric in LOCKED, the loop err
 mode        samples/symbol  Eb/N0     first lock  lock losses     M in LOCKED, mean   frequency and rate largest
                                                                   and least           error at the end   ``|I_timing|``
 =========== =============== ========= =========== =============== =================== ================== ==============
-SOQPSK-MIL  4               9.0 dB    4,089       0 in 100,000    0.69, 0.50          +0.004 %, +78 ppm  261 ppm
-SOQPSK-MIL  8               9.0 dB    729         0 in 100,000    0.69, 0.44          +0.003 %, +80 ppm  251 ppm
-SOQPSK-TG   4               9.4 dB    6,864       0 in 100,000    0.69, 0.64          -0.002 %, -3 ppm   222 ppm
-SOQPSK-TG   8               9.4 dB    729         0 in 100,000    0.69, 0.63          -0.002 %, -5 ppm   221 ppm
+SOQPSK-MIL  4               9.0 dB    632         0 in 100,000    0.69, 0.60          +0.004 %, +78 ppm  245 ppm
+SOQPSK-MIL  8               9.0 dB    782         0 in 100,000    0.69, 0.57          +0.003 %, +80 ppm  251 ppm
+SOQPSK-TG   4               9.4 dB    1,794       0 in 100,000    0.69, 0.64          -0.002 %, -3 ppm   222 ppm
+SOQPSK-TG   8               9.4 dB    2,049       0 in 100,000    0.69, 0.65          -0.002 %, -5 ppm   221 ppm
 PCM/FM      4               7.5 dB    1,037       0 in 100,000    0.63, 0.54          +0.001 %, +54 ppm  not traced
 PCM/FM      8               7.5 dB    926         0 in 100,000    0.63, 0.53          +0.000 %, +42 ppm  not traced
 =========== =============== ========= =========== =============== =================== ================== ==============
 
-The figures are the same with ``timing_limit`` at 0 and at its recommended 300 ppm. The first lock of
-SOQPSK-MIL at 4 samples per symbol came only after several attempts, which we did not trace. Neither did we
-trace the first lock of SOQPSK-TG at 4 samples per symbol, which came at symbol 1,101 before ``I_timing`` was
-cleared on a reacquisition and a loss of lock. The errors at the end are the NCO frequency against the carrier
+The SOQPSK rows were measured on the final model with the recommended settings, that is the frequency
+discriminator, the four-state trellis and the timing limits. The first locks of SOQPSK-TG came only after
+several attempts, which we did not trace. The errors at the end are the NCO frequency against the carrier
 offset, in percent of the symbol rate, and the timing integrator against the +100 ppm of the source. The
-largest ``|I_timing|`` is in ppm of ``counter_step``.
+largest ``|I_timing|`` is in ppm of ``counter_step``. The PCM/FM rows predate the timing clear of this
+release, which touches PCM/FM only after a reacquisition or a loss of lock.
 
 The PCM/FM rows come from ``python -m cwmodel.acquisition --mode pcm_fm --hold 100000``, because ``make acquisition`` runs the SOQPSK modes only, and
 7.5 dB is the Eb/N0 of BER 1e-4 of the PCM/FM channel in ``make ber``. Another draw of data and noise

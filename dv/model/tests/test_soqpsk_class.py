@@ -91,10 +91,14 @@ def test_quarter_turn_in_tracking_costs_a_burst_not_a_slip(mode):
     assert step.timing_integrator < 1_000_000
 
 
-@pytest.mark.xfail(strict=False, reason="the wrong class winds I_timing past the 300 ppm limit before the other "
-                                        "class takes the lead, so the lock is lost")
-def test_quarter_turn_with_the_timing_limit_keeps_the_lock():
-    settings = soqpsk_class.step_settings(waveforms.SOQPSK_MIL, timing_limit=True)
-    step = soqpsk_class.quarter_turn_step(waveforms.SOQPSK_MIL, seed=1, settings=settings)
+@pytest.mark.parametrize(("mode", "seed"), [
+    pytest.param(waveforms.SOQPSK_MIL, 1, id="soqpsk_mil"),
+    pytest.param(waveforms.SOQPSK_TG, 2, id="soqpsk_tg", marks=pytest.mark.xfail(
+        strict=False, reason="the wrong class winds I_timing past the 300 ppm limit of SOQPSK-TG before the "
+                             "other class takes the lead, so the lock is lost")),
+])
+def test_quarter_turn_with_the_timing_limit_keeps_the_lock(mode, seed):
+    settings = soqpsk_class.step_settings(mode, timing_limit=True)
+    step = soqpsk_class.quarter_turn_step(mode, seed=seed, settings=settings)
     assert step.lock_losses == [], step
     assert step.takeover is not None
