@@ -24,10 +24,11 @@ Failing tests
   SOQPSK-TG seed 2 of the quarter-turn run with the recommended ``timing_limit`` (300 ppm) loses its lock 58
   symbols after the turn, before the other class takes the lead (see the quarter-turn entry under
   "Weaknesses"). The SOQPSK-MIL case of the same test passes with its limit of 700 ppm.
-* ``test_cw_demod[tg_lock_from_random_start]``. With the frequency discriminator of the recommended settings
-  the start with seed 203 (-2 %, -100 ppm) does not lock within 3,000 symbols, and the model agrees. The
-  starts with seeds 202 and 204 lock at symbols 791 and 743 in both. With the former settings and the aid all
-  three locked. ``test_cw_demod[lock_from_random_start]`` (SOQPSK-MIL) passes with the discriminator.
+* ``test_cw_demod[tg_lock_from_random_start]``. With the recommended settings the start with seed 203 (-2 %,
+  -100 ppm) does not lock within 3,000 symbols, and the model agrees. The starts with seeds 202, 204 and 205
+  lock at symbols 670, 754 and 2,825. With the former settings and the aid the first three starts locked (the
+  fourth was added this release). ``test_cw_demod[lock_from_random_start]`` (SOQPSK-MIL) passes with all four
+  of its starts.
 
 Missed targets
 --------------
@@ -66,7 +67,7 @@ Missed targets
   minutes (``make coverage`` 16, ``make mutants-ci`` about 13). A 2-core machine runs 2 shards and has not
   been timed.
 * ``make pnr`` to a routed layout was not run. One channel (``make synth TOP=cw_channel``) has no negative
-  slack at the slow corner before placement (worst +138 ps on data pins), and ten units were placed with
+  slack at the slow corner before placement (worst +131 ps on data pins), and ten units were placed with
   positive slack, but nothing was routed, no hold analysis was run, and the gate-level test of the synthesized
   netlist from X in Icarus does not exist yet. The reset nets are unbuffered before placement, so the timing
   script leaves out paths from ``rst_n`` and the reset synchronizers and the asynchronous set and reset pins.

@@ -90,7 +90,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Four channels at once, one per mode, with APB traffic | every channel bit-identical | SOQPSK-MIL 296, SOQPSK-TG 3,304, ARTM 3,232 and PCM/FM 792 bits identical | `make test` (`test_cw_demod[four_channels_with_apb_traffic]`) |
 | Cycles per symbol at 80 Msample/s (a sample every 6 cycles) | 48 for ARTM at 8 samples per symbol, 24 for SOQPSK and PCM/FM at 4 | ARTM 48.0 with no INPUT_STALL (39.9 with back-to-back samples); PCM/FM 24.00 at the input and 23.87 at the output with no INPUT_STALL; SOQPSK-TG at 20 Msym/s takes every one of 4,038 samples of a real-time source; ARTM from the same source discards none of 11,632 samples through a parity retry, two flushing depth changes, a cache load and a gain epoch | `make test` (`[artm_throughput_line_rate]`, `[pcmfm_throughput]`, `[tg_real_time_source]`, `[artm_real_time_source_holds]`) |
 | Path-metric spread, ARTM with records at full scale | below 2^21 | 179,191 in the model (8.5 % of 2^21), the RTL's assertion quiet | `make test` (`[artm_metric_spread_strong_input]`) |
-| Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm | within 3,000 symbols | SOQPSK-MIL 1,729 symbols worst over the test's three seeds, SOQPSK-TG 1,729 symbols worst over three (settings with the frequency aid, before the discriminator). With the discriminator settings SOQPSK-MIL passes and SOQPSK-TG seed 203 does not lock (doc/known_issues.rst) | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
+| Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, four starts per mode covering both offset and rate signs, bits against the model | within 3,000 symbols | SOQPSK-MIL all four within 3,000 symbols; SOQPSK-TG three of four (670, 754 and 2,825 symbols), seed 203 (-2 %, -100 ppm) does not lock, in the model as in the RTL, missed (`doc/known_issues.rst`) | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
 | The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols in every start | true locks with the recommended settings (frequency discriminator, four-state trellis, timing limit): SOQPSK-MIL 200 of 200 (worst 2,845 symbols), SOQPSK-TG 192 of 200 (worst 2,897), missed for SOQPSK-TG | `make acquisition` |
 | SOQPSK lock held at the Eb/N0 of BER 1e-4 (9.0 dB SOQPSK-MIL, 9.4 dB SOQPSK-TG), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | locked at 4 and 8 samples per symbol in both modes, 0 lock losses in each 100,000-symbol run (least lock metric 0.57 of the decided correlation against a lock-off threshold of 0.5, largest timing integrator 251 ppm against a limit of 700 ppm for SOQPSK-MIL, 222 ppm against 300 ppm for SOQPSK-TG) | `make acquisition ACQUISITION_FLAGS="--hold 100000"` |
 | PCM/FM and ARTM lock held at the Eb/N0 of BER 1e-4 (7.5 dB PCM/FM, 10.0 dB ARTM), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | PCM/FM acquired from a 1.3 % carrier offset and +100 ppm and held at 4 and 8 samples per symbol, 0 lock losses in each run (least lock metric 0.53 against a lock-off threshold of 0.4). ARTM, started on the right parity and timing, held at 8 samples per symbol (least 0.39 against 0.38) and lost its lock 3 times at 4, missed | `python -m cwmodel.acquisition --mode pcm_fm --hold 100000`, `python -m cwmodel.lock_sweep --hold 100000` |
@@ -106,7 +106,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Mutants | every row killed, at most two waived | 32 of 33 killed, m035 waived as equivalent (proved by `dv/formal/cw_branch_metric_decision.sby`) | `make mutants-ci` |
 | Formal proofs | complete | 5 of 5 proved by k-induction | `make formal` |
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,042,294 cells, 115,843 flops, 141,215 um2 with 8 RAM macros, worst setup slack +512 ps on data pins before placement, no failing path. Measured on the RTL at the start of this release's changes (before the timing limit, the four-state SOQPSK trellis and the frequency discriminator), see `doc/known_issues.rst` | `make synth` |
-| One channel, ASAP7 slow corner, 480 MHz | no negative slack | 240,134 cells, 24,907 flops, 32,184 um2 with 2 RAM macros, worst setup slack +138 ps on data pins before placement, no failing path, on the RTL before the mode-dependent loop delay, the survivor's closed trellis and the ARTM lock metric | `make synth TOP=cw_channel` |
+| One channel, ASAP7 slow corner, 480 MHz | no negative slack | 266,087 cells, 28,618 flops, 35,669 um2 with 2 RAM macros, worst setup slack +131 ps on data pins before placement, no failing path, on the final RTL of this release | `make synth TOP=cw_channel` |
 | Units changed after the full-design run, each alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement: `cw_acs` +573 ps (with the SOQPSK class floor), `cw_sync_loops` +354 ps and `cw_acq_seq` +549 ps (with the timing limit), `cw_freq_acq` +674 ps (with the discriminator steps in its FLL queue), `cw_freq_disc` +564 ps (12,995 cells and 1,757 flops per channel), no failing path | `make synth TOP=cw_acs` (and the other four) |
 | Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 34.9 mW, SOQPSK-MIL at 20 Mb/s 11.4 mW (32.7 %), OFF 0.083 mW (0.24 %), HOLD 0.10 mW (0.29 %). The branch metrics take 24.1 mW of the ARTM channel, and the MF bank (4.5 mW) and interpolator (3.8 mW) most of the SOQPSK channel | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
 | Line and branch coverage of the RTL over the whole of `make test` | 90 % of lines and of branches | lines 100 % (3,104 of 3,104), branches 99.9 % (1,032 of 1,033), with 93 lines and 15 branches of return-only function arms left out that Verilator cannot count (listed in the report with their reason) | `make coverage` (in CI) |
