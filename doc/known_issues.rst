@@ -45,14 +45,13 @@ Missed targets
 * Carrier error at the end of FREQ_ACQ near 0.1 % (:doc:`design_review`, F7). ``make acquisition`` measures
   0.26 % rms for SOQPSK-MIL and 0.58 % rms for SOQPSK-TG with the frequency discriminator, limited by the
   noise of the fourth power and the self-noise of the boxcar (:doc:`numerics`, "Acquisition pull-in").
-* BER with the loops closed from acquisition near BER 1e-4. In the ``--acquire`` run of ``make ber`` (reduced to
-  1.0e5 bits a point) some SOQPSK frames without carrier offset or rate error needed six to nine attempts at
-  9.5 dB and locked only after symbol 5,000, where counting starts, so the fixed BER is far above the float
-  curve (:doc:`verification`). No traced frame lost a lock it held. In the SOQPSK-MIL frame at 9.5 dB the
-  frequency aid itself took the carrier error from below 0.3 % to between 1 % and 2.3 % in four of the
-  attempts we looked at, so at the operating point the aid settles away from the carrier in SOQPSK-MIL as
-  well, which we saw only for SOQPSK-TG at 12 dB. That run used the former settings with the aid and has
-  not been repeated with the frequency discriminator.
+* BER with the loops closed from acquisition near BER 1e-4, SOQPSK-TG. In the ``--acquire`` run of ``make ber``
+  with the recommended settings (reduced to 1.0e5 bits a point, 21 frames) the fixed SOQPSK-TG channel reaches
+  BER 1e-4 at 9.86 dB against 9.48 dB for the float detector, +0.38 dB, because at 9.0 and 9.5 dB some frames
+  lock only after symbol 5,000, where counting starts (fixed BER 6.0e-2 and 7.0e-3). SOQPSK-MIL is at +0.06 dB
+  in the same run (:doc:`verification`). The frames were not traced, and the run is too short to resolve the
+  curve to better than a few tenths of a dB. With the aid settings before this release SOQPSK-MIL was at
+  +0.14 dB and SOQPSK-TG not bracketed.
 * ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm. With the lock
   metric of :doc:`numerics` ("ARTM lock metric") and the settings of ``fixed_settings.artm_config`` (FLL gain
   1/4096 per sample, ``freq_dwell`` 600, ``phase_dwell`` 300, thresholds 0.5 and 0.38), ``make lock-artm`` locks
@@ -154,10 +153,10 @@ Weaknesses
 * The frequency discriminator runs in every sequencer state of a SOQPSK epoch with ``freq_disc_enable``
   set, because the state of a symbol is known only after its interpolants have passed the stage. Its flops
   toggle in TRACK and LOCKED although its steps are dropped there. An APPLY that clears the enable once
-  locked stops it without a flush, but a later reacquisition then runs on the cross-product FLL. ``make power``
-  has not been run with the stage enabled. Running the stage only while the FLL run flag is set, with ``h``,
-  ``q`` and the boxcar cleared when it starts, would stop this at a cost of about ``L + 2`` symbols of each
-  FREQ_ACQ, but it is an RTL change (:doc:`design_review`, D2).
+  locked stops it without a flush, but a later reacquisition then runs on the cross-product FLL. ``make
+  power`` puts the stage at 0.52 mW of the 12.5 mW of a SOQPSK-MIL channel at 20 Mb/s. Running the stage only
+  while the FLL run flag is set, with ``h``, ``q`` and the boxcar cleared when it starts, would stop this at a
+  cost of about ``L + 2`` symbols of each FREQ_ACQ, but it is an RTL change (:doc:`design_review`, D2).
 * A restart in FREQ_ACQ keeps the discriminator state. A flushing epoch from SOQPSK-MIL to SOQPSK-TG, or a
   change of ``counter_step``, restarts the sequencer but keeps ``h``, ``q`` and the boxcar, so for some tens
   of symbols the stage can use a phase chosen for the old mode, and its first step turns against an ``h`` of
@@ -215,10 +214,10 @@ Weaknesses
   cycle slips of the phase loop against the pi/8 steps of the trellis.
 * The power figures of ``make power TOP=cw_channel`` give one channel netlist each channel's activity in
   turn, not the netlist of the whole design, and they are taken before placement (no wires, no clock tree).
-  Only flop outputs and input ports get activity from the run. About 3,100 of the 24,907 flops of a channel
+  Only flop outputs and input ports get activity from the run. About 3,400 of the 28,620 flops of a channel
   find no RTL bit of their name (Yosys names the decision banks of the ACS by flat bit, and some flops have
   no RTL name at all), and they and all the logic take the activity that OpenSTA propagates, which counts no
-  glitches and treats the inputs of a gate as independent. The ratios (SOQPSK 32.7 % and OFF 0.24 % of ARTM)
+  glitches and treats the inputs of a gate as independent. The ratios (SOQPSK 35.9 % and OFF 0.25 % of ARTM)
   are therefore estimates, with more margin on the OFF target than on the SOQPSK one.
 * The parity check bound to the ACS cannot see a parity flip, so it learns the flip bit from every symbol
   with the flush flag and checks the parity of the other symbols only. The interpolator's checker follows

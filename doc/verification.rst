@@ -652,26 +652,27 @@ lock-off threshold would have kept the poor locks and would come close to the 0.
 frames of 10,000 symbols of which the first 5,000 are not counted, beside the usual run that starts in
 LOCKED. The frames have no carrier offset and no rate error. Because the timing loop can settle a few symbols
 away during acquisition, each frame is scored at the best offset within +-64 symbols. The table gives the
-reduced run ``make ber BER_FLAGS="--bits 100000 --processes 2"`` (21 frames a point), whose acquisition step
-took 160 s. The BER of the usual run is in the README.
+reduced run ``python -m cwmodel.ber_fixed --bits 100000 --processes 2 --frame-symbols 10000 --settle 5000
+--mode soqpsk_mil soqpsk_tg --acquire`` (21 frames a point), which is the ``--acquire`` step of ``make ber
+BER_FLAGS="--bits 100000 --processes 2"``, on the final model with the recommended settings. It took 259 s.
+The BER of the usual run is in the README.
 
-=========== ========= ============= ============= ============================================
-mode        Eb/N0     float BER     fixed BER     frames with errors in the counted symbols
-=========== ========= ============= ============= ============================================
-SOQPSK-MIL  8.5 dB    1.7e-4        2.2e-2        not traced
-SOQPSK-MIL  9.0 dB    7.7e-5        7.7e-5        none beyond the float detector
-SOQPSK-MIL  9.5 dB    5.8e-5        5.6e-3        1 of 21 (580 errors, first lock at 6,729)
-SOQPSK-TG   9.0 dB    2.3e-4        1.4e-2        not traced
-SOQPSK-TG   9.5 dB    9.6e-5        3.4e-2        3 of 21 (2,280, 1,098 and 173 errors)
-SOQPSK-TG   10.0 dB   1.9e-5        7.2e-3        not traced
-=========== ========= ============= ============= ============================================
+=========== ========= ============= ============= ========================
+mode        Eb/N0     float BER     fixed BER     lock losses and reacq.
+=========== ========= ============= ============= ========================
+SOQPSK-MIL  8.5 dB    1.7e-4        2.9e-4        17
+SOQPSK-MIL  9.0 dB    7.7e-5        7.7e-5        2
+SOQPSK-MIL  9.5 dB    5.8e-5        3.9e-5        8
+SOQPSK-TG   9.0 dB    2.3e-4        6.0e-2        39
+SOQPSK-TG   9.5 dB    9.6e-5        7.0e-3        20
+SOQPSK-TG   10.0 dB   1.9e-5        1.9e-5        5
+=========== ========= ============= ============= ========================
 
-Every frame we traced that spoils the figure is one that locked late, not one that lost its lock. The
-SOQPSK-MIL frame at 9.5 dB went through six attempts and locked at symbol 6,729, and the worst SOQPSK-TG frame
-through nine and locked at 9,929, with no lock loss in either. In the SOQPSK-MIL frame the frequency aid drove the carrier
-error from below 0.3 % to 1 % to 2.3 % in four of its failed attempts. Once locked, the frames run at the BER of the
-usual run. So with the loops closed from acquisition the BER near 1e-4 is set by the acquisition time at that
-Eb/N0, and the run fails its 0.25 dB check (SOQPSK-MIL +0.14 dB, SOQPSK-TG not bracketed).
+SOQPSK-MIL now passes the 0.25 dB check from acquisition (+0.06 dB), where the aid settings gave +0.14 dB with
+one frame at 9.5 dB locking only at symbol 6,729. SOQPSK-TG fails it (+0.38 dB), because at 9.0 and 9.5 dB
+some frames still lock after symbol 5,000. These frames were not traced this time. With the aid settings the
+frames that spoiled the figure were all ones that locked late, not ones that lost a lock, and the aid had
+driven the carrier error from below 0.3 % to 1 % to 2.3 % in their failed attempts.
 
 The PCM/FM channel runs from acquisition in the same frames, on 100,000 bits a point
 (``BER_PCMFM_ACQUIRE_BITS``), and each frame is scored at the best offset within +-2 symbols as in the run

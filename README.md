@@ -98,7 +98,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | EBN0 reading against the true Eb/N0 from 6 to 15 dB, loops in tracking, bit-exact model, 256-symbol windows | none set | a table per mode in `doc/numerics.rst`, or one offset of 4.3 dB (SOQPSK-MIL), 4.7 dB (SOQPSK-TG), 2.5 dB (PCM/FM) and 1.6 dB (ARTM). Worst single window through the table 1.2, 1.7, 1.5 and 5.0 dB, seed means within 0.6 dB (ARTM 1.5 dB). ARTM readings move by only 0.2 to 0.3 dB per dB above 11 dB | `make ebn0` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.18 dB (9.03 and 9.21 dB, 1.0e6 bits a point), with the recommended tracking phase gain of 0.02 | `make ber` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.16 dB (9.36 and 9.52 dB, 1.0e6 bits a point), with its loop delay of 9 symbols and the recommended tracking phase gain | `make ber` |
-| The same for SOQPSK-MIL and SOQPSK-TG with the loops closed from acquisition (settings with the frequency aid, before the discriminator, counted from symbol 5,000 of 10,000, reduced run of 1.0e5 bits a point) | within 0.25 dB | SOQPSK-MIL +0.14 dB (8.84 and 8.98 dB), SOQPSK-TG not bracketed (2.2e-2 to 7.2e-3 fixed BER from 9 to 10 dB), missed because some frames lock after symbol 5,000 | `make ber BER_FLAGS="--bits 100000 --processes 2"` (its `--acquire` run) |
+| The same for SOQPSK-MIL and SOQPSK-TG with the loops closed from acquisition (recommended settings, counted from symbol 5,000 of 10,000, reduced run of 1.0e5 bits a point) | within 0.25 dB | SOQPSK-MIL +0.06 dB (8.84 and 8.90 dB); SOQPSK-TG +0.38 dB (9.48 and 9.86 dB), missed, because at 9.0 and 9.5 dB some frames lock only after symbol 5,000 (fixed BER 6.0e-2 and 7.0e-3) | `python -m cwmodel.ber_fixed --bits 100000 --processes 2 --frame-symbols 10000 --settle 5000 --mode soqpsk_mil soqpsk_tg --acquire` (the `--acquire` run of `make ber` at a reduced bit count) |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7 and ARTM CPM (detector models) | within 0.25 dB | -0.003 dB and -0.001 dB (4.0e6 and 3.0e6 bits a point) | `make ber` (its detector-level PCM/FM and ARTM runs) |
 | Branch-metric unit alone, records back to back, testbench as ACS | 48 cycles per ARTM symbol, 24 per PCM/FM symbol | ARTM 36 cycles per record (preparation 24 to 25), PCM/FM 21 (preparation 18 to 20) | `make test` (`test_branch_metric.py`, `preparation_cycles`) |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7, whole bit-exact channel (short 20 Msym/s windows), loops in tracking from the first symbol and closed from acquisition | within 0.25 dB | -0.14 dB (7.62 and 7.48 dB, 1.0e6 bits a point) with its loop delay of 12 symbols and the former tracking phase gain of 0.01. With the recommended gain of 0.02, -0.06 dB (7.61 and 7.54 dB, reduced run of 2.0e5 bits a point). With the loops closed from acquisition (counted from symbol 5,000 of 10,000, 1.0e5 bits a point), +0.07 dB (7.42 and 7.49 dB) | `make ber` (its PCM/FM channel runs), the reduced one with `BER_FLAGS="--bits 200000"` |
@@ -108,7 +108,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,042,294 cells, 115,843 flops, 141,215 um2 with 8 RAM macros, worst setup slack +512 ps on data pins before placement, no failing path. Measured on the RTL at the start of this release's changes (before the timing limit, the four-state SOQPSK trellis and the frequency discriminator), see `doc/known_issues.rst` | `make synth` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | 266,087 cells, 28,618 flops, 35,669 um2 with 2 RAM macros, worst setup slack +131 ps on data pins before placement, no failing path, on the final RTL of this release | `make synth TOP=cw_channel` |
 | Units changed after the full-design run, each alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement: `cw_acs` +573 ps (with the SOQPSK class floor), `cw_sync_loops` +354 ps and `cw_acq_seq` +549 ps (with the timing limit), `cw_freq_acq` +674 ps (with the discriminator steps in its FLL queue), `cw_freq_disc` +564 ps (12,995 cells and 1,757 flops per channel), no failing path | `make synth TOP=cw_acs` (and the other four) |
-| Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 34.9 mW, SOQPSK-MIL at 20 Mb/s 11.4 mW (32.7 %), OFF 0.083 mW (0.24 %), HOLD 0.10 mW (0.29 %). The branch metrics take 24.1 mW of the ARTM channel, and the MF bank (4.5 mW) and interpolator (3.8 mW) most of the SOQPSK channel | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
+| Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 34.9 mW, SOQPSK-MIL at 20 Mb/s 12.5 mW (35.9 %), OFF 0.088 mW (0.25 %), HOLD 0.12 mW (0.35 %), on the final RTL with the four-state trellis and the frequency discriminator enabled (0.52 mW of the SOQPSK channel, running in every state). The branch metrics take 24.1 mW of the ARTM channel, and the MF bank (4.4 mW) and interpolator (4.1 mW) most of the SOQPSK channel. Leakage (0.3 mW a channel, mostly the RAM macros) is not counted | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
 | Line and branch coverage of the RTL over the whole of `make test` | 90 % of lines and of branches | lines 100 % (3,104 of 3,104), branches 99.9 % (1,032 of 1,033), with 93 lines and 15 branches of return-only function arms left out that Verilator cannot count (listed in the report with their reason) | `make coverage` (in CI) |
 
 Known issues, missed targets and features not yet built are listed in `doc/known_issues.rst`.
