@@ -62,9 +62,10 @@ Missed targets
   LOCKED by symbol 729, but only 3 of 50 and 1 of 20 with a BER below 1 %, the rest on a false lock. The
   remaining miss is frequency acquisition (see "Weaknesses"). The RTL takes the same lock metric, and
   ``test_cw_demod[artm_lock_from_random_start]`` fails on it (see "Failing tests").
-* CI within half an hour on every machine is not shown. On a clean clone with 8 cores ``.ci/run`` took 33
-  minutes (``make coverage`` 16, ``make mutants-ci`` about 13). A 2-core machine runs 2 shards and has not
-  been timed.
+* CI within half an hour on every machine is not shown. On a clean clone with 8 cores ``.ci/run`` took 43
+  minutes (``make coverage`` 21, ``make mutants-ci`` about 15). A 2-core machine runs 2 shards and has not
+  been timed. The simulations of the shards add up to about 98 minutes, so we estimate 75 to 90 minutes
+  there, which is inside the 120-minute limit with less room than before.
 * ``make pnr`` to a routed layout was not run. One channel (``make synth TOP=cw_channel``) has no negative
   slack at the slow corner before placement (worst +131 ps on data pins), and ten units were placed with
   positive slack, but nothing was routed, no hold analysis was run, and the gate-level test of the synthesized
@@ -266,6 +267,10 @@ Weaknesses
 * The default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv`` (lines 276 to 278) and the
   ``DECIDE_ZERO`` default that feeds it (line 116) can only be reached with a mode above 3, which the
   registers refuse. They are reached in simulation only from the random start values.
+* No test reaches lines 298 to 300 of ``cw_survivor.sv`` any more, where a flush closes the trellis on the
+  cycle in which the last step of a block traceback fires. The previous release reached them, but the SOQPSK
+  pass of the ACS grew from 9 to 11 cycles with the four-state trellis and the coincidence no longer happens
+  in any test (``make coverage``).
 * The mutant table was drawn once before any run but first committed after the first run, during which five
   rows were pointed at a narrower test and one row that did not build was replaced.
 * A flush still holds the ACS in two cases. A second flush waits until the trellis closed by the first one is

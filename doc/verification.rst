@@ -769,13 +769,16 @@ Note that a point also counts when it was reached from the random start values b
 default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv`` (lines 276 to 278) needs a mode
 above 3, which the registers refuse, and it reads 1 in six top-level tests, once per run, from the start values.
 
-The CI run on this release (``.ci/run`` on a clean clone, 8 cores, 6 shards) covered every one of the 3,104
-lines and 1,032 of the 1,033 branches (99.9 %) over 76 runs, and ``make coverage`` took 16 minutes there. An
-earlier run with ``SHARDS=4 JOBS=2`` on 8 cores shared with other work took 30 minutes, and the shard weights
-in ``dv/conftest.py`` were set from its test times. With the return-only arms counted as misses (93 lines, 15
-branches) the figures would be about 97 % and 98.5 %. The five cover properties of the checkers (ingress and
-AGC) were all hit. The one branch not taken is line 79 of ``cw_coef_ram.sv``, the burst counter holding at
-``LOAD_WORDS_MAX`` while a load is granted, which may not be reachable. It was not proved either way.
+The CI run on this release (``.ci/run`` on a clean clone, 8 cores, 6 shards) covered 3,303 of the 3,306
+lines and 1,128 of the 1,130 branches (99.9 % and 99.8 %) over 85 runs, and ``make coverage`` took 21 minutes
+there, with the shards between 14 and 21 minutes. The shard weights in ``dv/conftest.py`` were set from the
+test times of an earlier release, and the shard with the long top-level tests now takes the longest. With the
+return-only arms counted as misses (102 lines, 18 branches) the figures would be 96.9 % and 98.3 %. The five
+cover properties of the checkers (ingress and AGC) were all hit. One branch not taken is line 79 of
+``cw_coef_ram.sv``, the burst counter holding at ``LOAD_WORDS_MAX`` while a load is granted, which may not be
+reachable. It was not proved either way. The other is lines 298 to 300 of ``cw_survivor.sv``, a flush that
+closes the trellis on the cycle in which the last step of a block traceback fires. The previous release
+reached it, but no test does since the SOQPSK pass of the ACS grew from 9 to 11 cycles.
 
 Cover points
 ------------

@@ -57,8 +57,9 @@ fails when a shard fails or collects nothing. A narrowed run such as `make test 
 process unless `SHARDS` is given. Every bench is compiled with `JOBS` jobs, so a run can take `SHARDS` times
 `JOBS` cores while it builds.
 
-On a clean clone with 8 cores the whole of `.ci/run` took 33 minutes, of which `make coverage` took 16 and
-`make mutants-ci` about 13. A 2-core machine runs 2 shards and has not been timed.
+On a clean clone with 8 cores the whole of `.ci/run` took 43 minutes, of which `make coverage` took 21 and
+`make mutants-ci` about 15. A 2-core machine runs 2 shards and has not been timed. The shards' simulations add
+up to about 98 minutes, so we estimate 75 to 90 minutes for the whole run there.
 
 | target | what it does |
 |---|---|
@@ -109,6 +110,6 @@ Every figure names the make target that measured it. Targets are the customer's,
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | 266,087 cells, 28,618 flops, 35,669 um2 with 2 RAM macros, worst setup slack +131 ps on data pins before placement, no failing path, on the final RTL of this release | `make synth TOP=cw_channel` |
 | Units changed after the full-design run, each alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement: `cw_acs` +573 ps (with the SOQPSK class floor), `cw_sync_loops` +354 ps and `cw_acq_seq` +549 ps (with the timing limit), `cw_freq_acq` +674 ps (with the discriminator steps in its FLL queue), `cw_freq_disc` +564 ps (12,995 cells and 1,757 flops per channel), no failing path | `make synth TOP=cw_acs` (and the other four) |
 | Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 34.9 mW, SOQPSK-MIL at 20 Mb/s 12.5 mW (35.9 %), OFF 0.088 mW (0.25 %), HOLD 0.12 mW (0.35 %), on the final RTL with the four-state trellis and the frequency discriminator enabled (0.52 mW of the SOQPSK channel, running in every state). The branch metrics take 24.1 mW of the ARTM channel, and the MF bank (4.4 mW) and interpolator (4.1 mW) most of the SOQPSK channel. Leakage (0.3 mW a channel, mostly the RAM macros) is not counted | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
-| Line and branch coverage of the RTL over the whole of `make test` | 90 % of lines and of branches | lines 100 % (3,104 of 3,104), branches 99.9 % (1,032 of 1,033), with 93 lines and 15 branches of return-only function arms left out that Verilator cannot count (listed in the report with their reason) | `make coverage` (in CI) |
+| Line and branch coverage of the RTL over the whole of `make test` | 90 % of lines and of branches | lines 99.9 % (3,303 of 3,306), branches 99.8 % (1,128 of 1,130), with 102 lines and 18 branches of return-only function arms left out that Verilator cannot count (listed in the report with their reason) | `make coverage` (in CI) |
 
 Known issues, missed targets and features not yet built are listed in `doc/known_issues.rst`.
