@@ -159,10 +159,9 @@ module cw_freq_acq
   assign feedback = agc_freq_record.feedback;
   assign fll_shift = (!seen_q || feedback.epoch_switch) ? ctrl_chan_pending_cfg.fll_shift : fll_shift_active_q;
   assign fll_run = feedback.correction_valid ? feedback.correction.fll_enable : fll_enable_q;
-  assign disc_on = (!seen_q || feedback.epoch_switch) ?
-      (((ctrl_chan_pending_cfg.mode == CW_MODE_SOQPSK_MIL) ||
-        (ctrl_chan_pending_cfg.mode == CW_MODE_SOQPSK_TG)) && ctrl_chan_pending_cfg.freq_disc_enable) :
-      disc_on_q;
+  assign disc_on = (!seen_q || feedback.epoch_switch) ? cw_freq_disc_runs(
+      ctrl_chan_pending_cfg.mode, ctrl_chan_pending_cfg.freq_disc_enable
+  ) : disc_on_q;
 
   assign fll_head = fll_entry_q[fll_read_pointer_q];
   assign fll_due = (fll_count_q != '0) && (fll_head.effective_index == agc_freq_record.index);

@@ -155,8 +155,9 @@ module cw_freq_disc
   logic signed   [       CW_NCO_WIDTH-1:0]                    step_table_q     [  STEP_TABLE_DEPTH];
 
   // Configuration of the epoch, taken with the first interpolant of its first symbol
-  assign pending_run = ((ctrl_chan_pending_cfg.mode == CW_MODE_SOQPSK_MIL) ||
-      (ctrl_chan_pending_cfg.mode == CW_MODE_SOQPSK_TG)) && ctrl_chan_pending_cfg.freq_disc_enable;
+  assign pending_run = cw_freq_disc_runs(
+      ctrl_chan_pending_cfg.mode, ctrl_chan_pending_cfg.freq_disc_enable
+  );
   assign pending_disc_cfg = '{
           run: pending_run,
           mant: ctrl_chan_pending_cfg.freq_disc_mant,

@@ -316,4 +316,9 @@ package cw_pkg;
     logic [CW_GAIN_SHIFT_WIDTH-1:0]            freq_disc_shift;
   } cw_chan_cfg_t;
 
+  // The frequency discriminator runs in a SOQPSK epoch with its enable set
+  function automatic logic cw_freq_disc_runs(cw_mode_e mode, logic enable);
+    return ((mode == CW_MODE_SOQPSK_MIL) || (mode == CW_MODE_SOQPSK_TG)) && enable;
+  endfunction
+
 endpackage

@@ -286,8 +286,9 @@ module cw_sync_loops
       };
 
   assign epoch_switch = start_q & (!configured_q | (symbol_q.tag.epoch != epoch_q));
-  assign pending_disc_run = ((ctrl_chan_pending_cfg.mode == CW_MODE_SOQPSK_MIL) ||
-      (ctrl_chan_pending_cfg.mode == CW_MODE_SOQPSK_TG)) && ctrl_chan_pending_cfg.freq_disc_enable;
+  assign pending_disc_run = cw_freq_disc_runs(
+      ctrl_chan_pending_cfg.mode, ctrl_chan_pending_cfg.freq_disc_enable
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
