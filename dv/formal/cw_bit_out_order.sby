@@ -1,4 +1,4 @@
-# Complete proof by k-induction over 4 clock cycles that cw_bit_out writes the bits of every block
+# Complete proof by k-induction over 2 clock cycles that cw_bit_out writes the bits of every block
 # in time order, nothing lost or repeated, with one symbol followed, run from the repository root
 [tasks]
 prove default
@@ -6,9 +6,9 @@ cover default
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 2
 cover: mode cover
-cover: depth 40
+cover: depth 24
 
 [engines]
 smtbmc yices

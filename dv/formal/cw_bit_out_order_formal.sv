@@ -185,6 +185,17 @@ module cw_bit_out_order_formal
     end
   end
 
+  // Source kept waiting while the followed symbol is on its way
+  logic stalled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stalled_q <= 1'b0;
+    end else if (surv_valid && !surv_ready && expected_q == chosen) begin
+      stalled_q <= 1'b1;
+    end
+  end
+
   // Stack seen by the invariants
   logic [5:0] level;
   logic       draining;
@@ -206,6 +217,12 @@ module cw_bit_out_order_formal
           WriteOwnBit : assert (write_entry == chosen_entry);
         end
       end
+
+      // Reachability
+      SecondBitOfPair : cover (write_valid && expected_q == chosen && expected_half_q);
+      InsideLongBlock :
+      cover (write_valid && expected_q == chosen && chosen != '0 && base_q > chosen + 8'd2);
+      AfterStall : cover (write_valid && expected_q == chosen && stalled_q);
 
       // Invariants that make the proof inductive
       LevelInRange : assert (level <= 6'(ReversalDepth));
