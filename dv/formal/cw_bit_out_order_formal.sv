@@ -9,9 +9,9 @@ module cw_bit_out_order_formal
     input cw_mode_e mode,
 
     // Survivor side. A block of length n hands out symbols n - 1 down to 0 of the block.
-    input logic              source_valid,
-    input logic [       5:0] source_length,
-    input cw_traced_symbol_t source_symbol,
+    input logic                    source_valid,
+    input logic              [5:0] source_length,
+    input cw_traced_symbol_t       source_symbol,
 
     // Symbol number the checks follow, held
     input logic [7:0] chosen
@@ -56,19 +56,19 @@ module cw_bit_out_order_formal
   end
 
   // Survivor model: symbols numbered in time order, each block handed newest first
-  sequence_t  base_q;
-  logic [5:0] length_q;
-  logic [5:0] pushed_q;
-  logic       in_block_q;
-  logic [5:0] length;
-  sequence_t  offered;
-  logic       push;
-  logic       pair;
-  logic       waiting_q;
-  cw_traced_symbol_t symbol_prev_q;
-  logic [5:0] length_prev_q;
-  cw_mode_e   mode_prev_q;
-  sequence_t  chosen_prev_q;
+  sequence_t               base_q;
+  logic              [5:0] length_q;
+  logic              [5:0] pushed_q;
+  logic                    in_block_q;
+  logic              [5:0] length;
+  sequence_t               offered;
+  logic                    push;
+  logic                    pair;
+  logic                    waiting_q;
+  cw_traced_symbol_t       symbol_prev_q;
+  logic              [5:0] length_prev_q;
+  cw_mode_e                mode_prev_q;
+  sequence_t               chosen_prev_q;
 
   assign length = in_block_q ? length_q : source_length;
   assign offered = base_q + sequence_t'(length) - 1'b1 - sequence_t'(pushed_q);
@@ -134,13 +134,13 @@ module cw_bit_out_order_formal
   end
 
   // Bits expected in time order
-  cw_traced_symbol_t chosen_symbol_q;
-  sequence_t         expected_q;
-  logic              expected_half_q;
-  sequence_t         expected_after;
-  logic              expected_half_after;
+  cw_traced_symbol_t       chosen_symbol_q;
+  sequence_t               expected_q;
+  logic                    expected_half_q;
+  sequence_t               expected_after;
+  logic                    expected_half_after;
   logic              [1:0] chosen_bits;
-  cw_out_entry_t     chosen_entry;
+  cw_out_entry_t           chosen_entry;
 
   // Bits of a symbol in sending order
   always_comb begin
@@ -197,10 +197,10 @@ module cw_bit_out_order_formal
   end
 
   // Stack seen by the invariants
-  logic [5:0] level;
-  logic       draining;
-  logic       second;
-  sequence_t  top_sequence;
+  logic      [5:0] level;
+  logic            draining;
+  logic            second;
+  sequence_t       top_sequence;
 
   assign level = u_bit_out.level_q;
   assign draining = u_bit_out.draining_q;

@@ -35,21 +35,21 @@ module cw_output_path_formal
   typedef logic [CountWidth-1:0] count_t;
 
   // Design under test
-  cw_chan_cfg_t                             pending_cfg;
-  cw_symbol_tag_t                           start_tag;
-  logic                                     start_ready;
-  logic                                     seq_locked;
-  logic                                     surv_valid;
-  logic                                     surv_ready;
-  cw_traced_symbol_t                        surv_symbol;
-  logic                                     surv_block_last;
-  logic                                     write_valid;
-  cw_out_entry_t                            write_entry;
+  cw_chan_cfg_t                               pending_cfg;
+  cw_symbol_tag_t                             start_tag;
+  logic                                       start_ready;
+  logic                                       seq_locked;
+  logic                                       surv_valid;
+  logic                                       surv_ready;
+  cw_traced_symbol_t                          surv_symbol;
+  logic                                       surv_block_last;
+  logic                                       write_valid;
+  cw_out_entry_t                              write_entry;
   logic              [CW_COUNTER32_WIDTH-1:0] drop_count;
-  logic                                     overflow;
-  logic                                     m_axis_tvalid;
-  logic              [                 7:0] m_axis_tdata;
-  logic              [                 1:0] m_axis_tuser;
+  logic                                       overflow;
+  logic                                       m_axis_tvalid;
+  logic              [                   7:0] m_axis_tdata;
+  logic              [                   1:0] m_axis_tuser;
 
   always_comb begin
     pending_cfg                 = '0;
@@ -123,18 +123,18 @@ module cw_output_path_formal
   // all four states before its best state. Any other symbol may skip or repeat states, which leaves
   // old fields in the staging word. Those are free data like any decision, and skipping them lets a
   // block traceback start after about 30 cycles instead of 100.
-  count_t           symbols_q;
-  count_t           decided_q;
-  count_t           flags_q;
-  logic   [3:0]     written_q;
-  logic   [3:0]     written;
-  logic             start;
-  logic             start_flush_prev_q;
-  logic             start_waiting_q;
-  cw_mode_e         mode_prev_q;
-  count_t           chosen_prev_q;
-  logic             chosen_decided_q;
-  logic             chosen_stored_q;
+  count_t         symbols_q;
+  count_t         decided_q;
+  count_t         flags_q;
+  logic     [3:0] written_q;
+  logic     [3:0] written;
+  logic           start;
+  logic           start_flush_prev_q;
+  logic           start_waiting_q;
+  cw_mode_e       mode_prev_q;
+  count_t         chosen_prev_q;
+  logic           chosen_decided_q;
+  logic           chosen_stored_q;
 
   assign start = start_valid && start_ready;
   assign seq_locked = flags_q == chosen;
@@ -216,8 +216,8 @@ module cw_output_path_formal
   end
 
   // The followed symbol: its decisions, and whether it opens a trellis
-  logic   [FieldWidth-1:0] chosen_field_q[StateCount];
-  logic                    chosen_first_q;
+  logic [FieldWidth-1:0] chosen_field_q [StateCount];
+  logic                  chosen_first_q;
 
   always_ff @(posedge clk) begin
     if (decision_valid && decided_q == chosen) begin
@@ -239,13 +239,13 @@ module cw_output_path_formal
   endfunction
 
   // Hand-outs of the survivor, newest first within a block
-  logic              transfer;
-  logic              transfer_chosen;
-  logic              in_block_q;
-  cw_traced_symbol_t newer_q;
-  logic              handed_q;
-  cw_out_entry_t     handed_entry_q;
-  logic [FieldWidth-1:0] handed_field;
+  logic                               transfer;
+  logic                               transfer_chosen;
+  logic                               in_block_q;
+  cw_traced_symbol_t                  newer_q;
+  logic                               handed_q;
+  cw_out_entry_t                      handed_entry_q;
+  logic              [FieldWidth-1:0] handed_field;
 
   assign transfer = surv_valid && surv_ready;
   assign transfer_chosen = transfer && surv_symbol.count == chosen;
@@ -314,7 +314,9 @@ module cw_output_path_formal
       if (transfer && in_block_q) begin
         BlockCountsDescend : assert (surv_symbol.count == newer_q.count - 1'b1);
         BlockFollowsPath :
-        assert (surv_symbol.state == predecessor(newer_q.mode, 1'b0, newer_q.state, newer_q.decision));
+        assert (surv_symbol.state == predecessor(
+            newer_q.mode, 1'b0, newer_q.state, newer_q.decision
+        ));
       end
 
       // The bit in the followed symbol's place of the output FIFO is its own, and it is nowhere else
@@ -343,7 +345,8 @@ module cw_output_path_formal
       HandedByFinalTraceback : cover (transfer_chosen && u_survivor.tb_final_q);
       HandedInsideTrellis : cover (transfer_chosen && !chosen_first_q);
       HandedFirstOfSecondTrellis : cover (transfer_chosen && chosen_first_q && chosen != '0);
-      HandedWhileOutputStalled : cover (transfer_chosen && u_out_buffer.m_axis_tvalid && !m_axis_tready);
+      HandedWhileOutputStalled :
+      cover (transfer_chosen && u_out_buffer.m_axis_tvalid && !m_axis_tready);
     end
   end
 

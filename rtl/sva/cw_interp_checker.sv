@@ -26,7 +26,8 @@ module cw_interp_checker
     input logic            [CW_COUNTER_WIDTH-1:0] step_q,
     input logic            [                 1:0] tag_count_q,
     input logic                                   tag_push,
-    input logic                                   tag_pop
+    input logic                                   tag_pop,
+    input logic                                   busy
 );
 
   logic armed;
@@ -86,6 +87,35 @@ module cw_interp_checker
         offset_seen_q  <= 1'b1;
         offset_epoch_q <= interp_mf_interpolant.tag.epoch;
         epoch_offset_q <= epoch_offset;
+      end
+    end
+  end
+
+  // Flip bit of the last tag out, and cycles since the last sample
+  localparam int unsigned IDLE_GAP = 16;
+  logic       tag_seen_q;
+  logic       tag_flip_q;
+  logic [4:0] gap_q;
+  logic       tag_flip;
+  logic [3:0] tag_age;
+
+  assign tag_flip = flip_history_q[interp_mf_interpolant.tag.sample_index[FLIP_INDEX_WIDTH-1:0]];
+  assign tag_age  = sample_index_q[3:0] - interp_mf_interpolant.tag.sample_index[3:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_seen_q <= 1'b0;
+      tag_flip_q <= 1'b0;
+      gap_q      <= '0;
+    end else begin
+      if (tag_out) begin
+        tag_seen_q <= 1'b1;
+        tag_flip_q <= tag_flip;
+      end
+      if (freq_interp_valid) begin
+        gap_q <= 5'd1;
+      end else if (gap_q != 5'(IDLE_GAP)) begin
+        gap_q <= gap_q + 1'b1;
       end
     end
   end
@@ -181,6 +211,22 @@ module cw_interp_checker
     tag_out |-> interp_mf_interpolant.tag.parity == (interp_mf_interpolant.tag.count[0] ^ epoch_offset ^
         flip_history_q[interp_mf_interpolant.tag.sample_index[FLIP_INDEX_WIDTH-1:0]]));
 
+  // The flip history reaches the basepoint of every tag
+  TagBasepointRecent :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    tag_out |-> tag_age != '0 && tag_age <= 4'(FLIP_HISTORY));
+
+  // The first symbol under a new flip bit opens a trellis
+  FlipOpensTrellis :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    tag_out && tag_seen_q && tag_flip != tag_flip_q |-> interp_mf_interpolant.tag.flush);
+
+  // Nothing is in flight 16 cycles after the last sample, which the proof relies on
+  IdleAfterGap :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    gap_q == 5'(IDLE_GAP) |-> !busy && !interp_mf_valid && !interp_ingress_symbol_valid
+        && !interp_ctrl_apply_take && tag_count_q == '0);
+
   FlipComesWithFlush :
   assert property (@(posedge clk) disable iff (!checks_on) flip_event |-> freq_interp_flush);
 
@@ -232,5 +278,6 @@ bind cw_interp cw_interp_checker #(
     .step_q                           (step_q),
     .tag_count_q                      (tag_count_q),
     .tag_push                         (tag_push),
-    .tag_pop                          (tag_pop)
+    .tag_pop                          (tag_pop),
+    .busy                             ((stage_q != '0) || (beat_q != '0) || (farrow_valid_q != '0))
 );

@@ -33,7 +33,14 @@ module cw_survivor_checker
     input logic                                    surv_bitout_valid,
     input logic                                    surv_bitout_ready,
     input cw_traced_symbol_t                       surv_bitout_symbol,
-    input logic                                    surv_bitout_block_last
+    input logic                                    surv_bitout_block_last,
+    input logic                                    start_parity,
+    input logic                                    decision_valid,
+    input logic              [                4:0] decision_state,
+    input logic              [                1:0] decision,
+    input logic              [                3:0] margin,
+    input logic                                    best_valid,
+    input logic                                    seq_surv_locked
 );
 
   logic armed;
@@ -97,6 +104,150 @@ module cw_survivor_checker
       end
     end
   end
+
+  // One symbol followed from its start to its hand-out. A free-running LFSR picks it where the proof
+  // leaves the choice to the solver. Its decisions are recorded by state as they are written, and its
+  // locked flag and trellis start as they arrive. After the hand-out the count is watched for a
+  // repeat over the next 256 hand-outs.
+  localparam int unsigned FIELD_WIDTH = 6;
+  localparam int unsigned REPEAT_WINDOW = 256;
+
+  logic     [               15:0] pick_lfsr_q;
+  logic     [CW_SYMBOL_WIDTH-1:0] starts_q;
+  logic     [CW_SYMBOL_WIDTH-1:0] bests_q;
+  logic                           any_start_q;
+  logic                           following_q;
+  logic                           follow_decided_q;
+  logic                           follow_handed_q;
+  logic     [CW_SYMBOL_WIDTH-1:0] follow_index_q;
+  logic     [CW_SYMBOL_WIDTH-1:0] follow_count_q;
+  logic                           follow_first_q;
+  logic                           follow_locked_q;
+  logic                           follow_locked_seen_q;
+  logic     [    FIELD_WIDTH-1:0] follow_field_q       [CW_MAX_STATES];
+  logic     [                8:0] follow_watch_q;
+  logic                           follow_transfer;
+  logic                           follow_decision;
+  logic     [    FIELD_WIDTH-1:0] handed_field;
+
+  // Parity of recent symbols by count, for the path check in ARTM
+  logic     [               63:0] parity_ring_q;
+  logic     [                5:0] newer_slot_q;
+  cw_mode_e                       newer_mode_q;
+  logic     [                4:0] newer_state_q;
+  logic     [                1:0] newer_decision_q;
+  logic                           newer_parity;
+
+  assign follow_transfer = transfer && following_q && surv_bitout_symbol.count == follow_count_q;
+  assign follow_decision = decision_valid && following_q && !follow_decided_q
+      && bests_q == follow_index_q;
+  assign handed_field = follow_field_q[surv_bitout_symbol.state];
+  assign newer_parity = parity_ring_q[newer_slot_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_lfsr_q          <= 16'hace1;
+      starts_q             <= '0;
+      bests_q              <= '0;
+      any_start_q          <= 1'b0;
+      following_q          <= 1'b0;
+      follow_decided_q     <= 1'b0;
+      follow_handed_q      <= 1'b0;
+      follow_index_q       <= '0;
+      follow_count_q       <= '0;
+      follow_first_q       <= 1'b0;
+      follow_locked_q      <= 1'b0;
+      follow_locked_seen_q <= 1'b0;
+      follow_watch_q       <= '0;
+      newer_slot_q         <= '0;
+      newer_mode_q         <= CW_MODE_SOQPSK_MIL;
+      newer_state_q        <= '0;
+      newer_decision_q     <= '0;
+    end else begin
+      pick_lfsr_q <= {
+        pick_lfsr_q[14:0], pick_lfsr_q[15] ^ pick_lfsr_q[13] ^ pick_lfsr_q[12] ^ pick_lfsr_q[10]
+      };
+      if (start) begin
+        starts_q    <= starts_q + 1'b1;
+        any_start_q <= 1'b1;
+      end
+      if (best_valid) begin
+        bests_q <= bests_q + 1'b1;
+      end
+      if (transfer) begin
+        newer_slot_q     <= surv_bitout_symbol.count[5:0];
+        newer_mode_q     <= surv_bitout_symbol.mode;
+        newer_state_q    <= surv_bitout_symbol.state;
+        newer_decision_q <= surv_bitout_symbol.decision;
+      end
+
+      // Follow one symbol
+      if (!following_q) begin
+        if (start && pick_lfsr_q[0]) begin
+          following_q          <= 1'b1;
+          follow_decided_q     <= 1'b0;
+          follow_handed_q      <= 1'b0;
+          follow_index_q       <= starts_q;
+          follow_count_q       <= start_count;
+          follow_first_q       <= start_flush || !any_start_q;
+          follow_locked_seen_q <= 1'b0;
+        end
+      end else begin
+        if (best_valid && bests_q == follow_index_q) begin
+          follow_decided_q <= 1'b1;
+        end
+        if (seq_surv_valid && flag_count_q == follow_count_q && !follow_locked_seen_q) begin
+          follow_locked_q      <= seq_surv_locked;
+          follow_locked_seen_q <= 1'b1;
+        end
+        if (follow_transfer && !follow_handed_q) begin
+          follow_handed_q <= 1'b1;
+          follow_watch_q  <= 9'(REPEAT_WINDOW);
+        end else if (follow_handed_q && transfer) begin
+          follow_watch_q <= follow_watch_q - 1'b1;
+          if (follow_watch_q == 9'd1) begin
+            following_q <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (follow_decision) begin
+      follow_field_q[decision_state] <= {margin, decision};
+    end
+    if (start) begin
+      parity_ring_q[start_count[5:0]] <= start_parity;
+    end
+  end
+
+  // The followed symbol is handed out once, with a field of its own, its own locked flag and its
+  // trellis start
+  HandedOnce :
+  assert property (@(posedge clk) disable iff (!checks_on) follow_transfer |-> !follow_handed_q);
+
+  HandedOwnField :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    follow_transfer && !follow_handed_q |->
+        {surv_bitout_symbol.margin, surv_bitout_symbol.decision} == handed_field);
+
+  HandedLocked :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    follow_transfer && !follow_handed_q && follow_locked_seen_q |->
+        surv_bitout_symbol.locked == follow_locked_q);
+
+  HandedTrellisFirst :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    follow_transfer && !follow_handed_q |-> surv_bitout_symbol.trellis_first == follow_first_q);
+
+  // Within a block each symbol is the predecessor of the newer one on the traced path, under the
+  // parity of the newer one
+  BlockFollowsPath :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    transfer && in_block_q |-> surv_bitout_symbol.state == cw_trellis_pkg::predecessor(
+      newer_mode_q, newer_parity, newer_state_q, newer_decision_q
+  ));
 
   // Output handshake
   BitoutHeld :
@@ -180,5 +331,12 @@ bind cw_survivor cw_survivor_checker u_cw_survivor_checker (
     .surv_bitout_valid     (surv_bitout_valid),
     .surv_bitout_ready     (surv_bitout_ready),
     .surv_bitout_symbol    (surv_bitout_symbol),
-    .surv_bitout_block_last(surv_bitout_block_last)
+    .surv_bitout_block_last(surv_bitout_block_last),
+    .start_parity          (acs_surv_start_tag.parity),
+    .decision_valid        (acs_surv_decision_valid),
+    .decision_state        (acs_surv_decision_state),
+    .decision              (acs_surv_decision),
+    .margin                (acs_surv_margin),
+    .best_valid            (acs_surv_best_valid),
+    .seq_surv_locked       (seq_surv_locked)
 );
