@@ -374,14 +374,133 @@ else is tested at the top level.
        100 ppm
      - lock within 3,000 symbols
 
-Formal proofs (``make formal``) are complete k-induction proofs, not bounded runs: the output buffer at its
-full 128 entries (order, nothing lost or duplicated, drop accounting, discontinuity, stream stability across a
-channel reset), the status and counter rules of the register banks, the APB response rules, and the gated clock
-of the RAM wrapper. Each proved property is also a concurrent assertion in a ``*_formal_checker.sv`` bound
-checker, so simulation runs it too. A further proof shows that the loop inputs of the branch-metric unit get
-their two multiplier results four and five cycles after the decision, whatever the preparation issues, and
-that mutant m035 cannot change them. The timing half is also ``DecisionResultsOnTime`` in
-``cw_branch_metric_checker.sv``.
+Formal proofs
+-------------
+
+``make formal`` runs every ``dv/formal/*.sby`` with SymbiYosys, each file under ``FORMAL_TIMEOUT`` (600 s), and
+fails unless every task of every file ends in PASS. A harness drives its unit from free inputs under the
+assumptions written in it, and every proved property is also a concurrent assertion in a bound checker, so
+simulation runs it too, except the few named below that rest on a marker only a proof can set. Proofs are complete k-induction proofs unless the table says bounded, where the depth
+is the number of clock cycles from reset that the solver has searched, and nothing is claimed beyond it.
+The times are wall-clock times of the longest task of each file in one ``make formal`` run on the shared
+8-core machine, which took 4 minutes 21 seconds in all. The tasks of one file run side by side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 18 8 10
+
+   * - file
+     - what it proves
+     - size and depth
+     - engine
+     - time
+   * - ``cw_out_buffer.sby``
+     - output FIFO: order, nothing lost or duplicated, drop accounting, discontinuity, stream stability
+       across a channel reset
+     - 128 entries, k = 12 cycles
+     - yices
+     - 46 s
+   * - ``cw_ctrl_regs.sby``, ``cw_ctrl.sby``
+     - status and counter rules of the register banks, APB response rules
+     - 4 and 15 channels, k = 4 and 8 cycles
+     - yices
+     - 30 s
+   * - ``cw_sram_1p.sby``
+     - gated clock of the RAM wrapper
+     - 4 x 4, k = 4 cycles
+     - yices
+     - 1 s
+   * - ``cw_branch_metric_decision.sby``
+     - the loop inputs of the branch-metric unit get their two multiplier results four and five cycles after
+       the decision, and mutant m035 cannot change them
+     - k = 12 cycles
+     - yices
+     - 36 s
+   * - ``cw_bit_out_order.sby``
+     - every bit that ``cw_bit_out`` writes into the output FIFO is the next one in time order, with the
+       reliability, locked flag and discontinuity of its own symbol, so no bit is lost, repeated or moved
+     - full 63-entry stack, blocks of 1 to 63 symbols, every mode, k = 2 cycles
+     - yices
+     - 51 s
+   * - ``cw_output_path.sby``
+     - ``cw_survivor``, ``cw_bit_out`` and ``cw_out_buffer`` together: the survivor hands out each symbol once,
+       with a decision and margin it was given for that symbol, its own locked flag and trellis start, and
+       the traced path steps through the predecessors; the bit in the symbol's place of the output FIFO and
+       of the output port is that symbol's (in the harness, but not reached at this depth)
+     - traceback depth 16, 4-state modes, bounded, 16 cycles
+     - boolector
+     - 56 s
+   * - ``cw_interp_parity.sby``
+     - the tag of every on-time interpolant carries the parity ``count + o(m)`` (:doc:`numerics`), with the
+       epoch's offset and the flip bit at its basepoint, through parity flips, flushes and epochs that change
+       the offset; the first symbol under a new flip bit carries the flush flag; symbols are counted in order
+     - low 4 bits of counts and indexes, k = 44 cycles
+     - yices
+     - 34 s
+
+The output path is checked by following one symbol. The solver picks the symbol number, and the harness
+records what belongs to that symbol only: the decisions and margins given for each of its states, its locked
+flag and whether it opens a trellis. Because the followed symbol alone is marked locked, a locked flag in
+any other place of the survivor hand-out, the FIFO writes or the output port shows a symbol that is
+repeated or out of place, and a lost symbol leaves its place to another one. For example, with symbol 3
+followed in SOQPSK, the fourth bit written into the FIFO must be locked and carry the margin recorded for the
+state the traceback handed out at count 3, and no other bit may be locked.
+
+``cw_bit_out_order.sby`` gets its proof unbounded by modelling the survivor instead. Blocks of any length
+from 1 to 63 arrive newest first, contiguous in time, with stalls anywhere, and the harness states where the
+followed symbol sits in the stack and which bit the FIFO takes next. Together with ``cw_out_buffer.sby``,
+which proves that every bit written is delivered in order or counted as lost, this covers the path from the
+survivor hand-out to the port at every depth.
+
+The survivor memory itself is only checked to a bounded depth. Its bookkeeping (counts relative to the
+trellis start, the closed trellis, the ring of words and the locked flags by count) makes the solver time
+grow steeply once the first symbols can be handed out, at about 13 cycles from reset, with every engine we
+tried (yices, boolector, bitwuzla, ``abc bmc3``), and 16 cycles is what fits the time of ``make formal``. At
+that depth the survivor hands out symbols of trellises of one to three symbols through the final traceback
+at a flush, with output stalls (the cover task lists the cases reached), but the followed symbol does not yet
+get as far as the FIFO, so the FIFO and port checks of this harness are vacuous at 16 cycles. A block traceback needs 24 decided
+symbols at ``D = 16`` and is not reached, nor is ARTM, whose 32 states per symbol make the depth longer
+still. ``cw_survivor_checker.sv`` runs the same checks in every detector and top-level test, where block
+tracebacks, depth changes and ARTM are exercised.
+
+The harnesses use four abstractions. Clock gates are replaced by an open gate
+(``cw_formal_clock_gate.sv``), because every flop behind a gate in these units also tests its own enable, and
+the gates are proved on their own in ``cw_sram_1p.sby`` and ``cw_out_buffer.sby``. The survivor RAM keeps one
+word, at a free address tied to the write of the followed symbol, and returns free data for every other address
+(``cw_formal_sram_1p.sv``). The ACS in front of the survivor is modelled loosely: only the followed symbol
+must write the decisions of all four states before its best state, and any other symbol may skip or repeat
+states. The fields it leaves behind are free data like any decision, and symbols can then be decided one per
+cycle, which brings the first hand-outs within reach of the bounded depth. In the interpolator the counter arithmetic, the interpolant count and the Farrow
+datapath are cut to free values, since the tags do not depend on them, and gaps between samples are cut at
+16 cycles, by which time the interpolator is idle (``IdleAfterGap`` in ``cw_interp_checker.sv`` checks that
+in simulation). The control unit is modelled by its handshake: the pending set changes only in the cycle after
+a take, and no new set is applied before the first tag of the last epoch has left the interpolator.
+
+The simulation side of the new proofs is in the bound checkers: ``HandedOnce``, ``HandedOwnField``,
+``HandedLocked``, ``HandedTrellisFirst`` and ``BlockFollowsPath`` in ``cw_survivor_checker.sv``,
+``FollowedBitInPlace`` and ``WritesMatchPushes`` in ``cw_bit_out_checker.sv``, and ``TagBasepointRecent``,
+``FlipOpensTrellis`` and ``IdleAfterGap`` beside ``ParityMatchesCount`` and ``TagCountInOrder`` in
+``cw_interp_checker.sv``. A free-running LFSR picks the followed symbol there. The proof checks that rest on
+the followed symbol being the only locked one (``OtherNotLocked``, ``WriteOtherNotLocked``,
+``BeatOtherNotLocked`` and ``WriteLockedInPlace``) have no simulation form, because real locked flags are not markers, so simulation
+compares the followed symbol's values in its place instead. ``BlockFollowsPath`` uses the parity of each
+symbol from its tag, so it also covers ARTM, but no test changes ``PARITY_OFFSET`` in a non-flushing ARTM
+epoch, where the parity stops alternating inside a trellis.
+
+The path-metric spread of ``cw_acs`` has no proof, at full or at reduced widths, and no harness for it was
+run. The limit that ``MetricSpread`` checks in simulation (2^21) does not follow from the widths: a branch
+metric can take any 20-bit value, and in ARTM every state is reached from every other within three symbols,
+so free branch metrics can drive the spread to about three times 2^20. Only the range of real branch metrics
+keeps it near 180,000 (``[artm_metric_spread_strong_input]``). What the 24-bit modular compare needs, a spread
+below 2^23, does follow from the widths, but only through those three trellis steps: one pass can widen the
+spread by a whole branch metric, so the bound is not inductive over one pass. A proof would need either
+k-induction over three passes of the 32-state ACS (about 120 cycles, with 32 metrics of 24 bits and their
+phases in the state) or an invariant that bounds every metric against the best one by its distance in the
+trellis. Narrower metrics and branch metrics shrink the words but not that argument, which is why we did
+not expect a reduced-width run to close either. SOQPSK is easier: the class floor lifts every predecessor
+metric to within 2^18 of the previous best, so a pass ends with a spread below 2^18 + 2^20 whatever came
+before, and an invariant on the four bank entries against the best metric should carry that through one pass
+of k-induction. That is the place to start, and it has not been tried.
 
 The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults over every channel unit and the control
 unit, 15 in control logic and 15 in the datapath, drawn once by ``scripts/draw_mutants.sh``. Every row is
