@@ -426,8 +426,8 @@ The times are wall-clock times of the longest task of each file in one ``make fo
      - ``cw_survivor``, ``cw_bit_out`` and ``cw_out_buffer`` together: the survivor hands out each symbol once,
        with a decision and margin it was given for that symbol, its own locked flag and trellis start, and
        the traced path steps through the predecessors; the bit in the symbol's place of the output FIFO and
-       of the output port is that symbol's (in the harness, but not reached at this depth)
-     - traceback depth 16, 4-state modes, bounded, 16 cycles
+       of the output port is that symbol's
+     - traceback depth 16, 4-state modes, bounded, 18 cycles
      - boolector
      - 56 s
    * - ``cw_interp_parity.sby``
@@ -455,10 +455,10 @@ survivor hand-out to the port at every depth.
 The survivor memory itself is only checked to a bounded depth. Its bookkeeping (counts relative to the
 trellis start, the closed trellis, the ring of words and the locked flags by count) makes the solver time
 grow steeply once the first symbols can be handed out, at about 13 cycles from reset, with every engine we
-tried (yices, boolector, bitwuzla, ``abc bmc3``), and 16 cycles is what fits the time of ``make formal``. At
+tried (yices, boolector, bitwuzla, ``abc bmc3``), and 18 cycles is what fits the time of ``make formal``. At
 that depth the survivor hands out symbols of trellises of one to three symbols through the final traceback
-at a flush, with output stalls (the cover task lists the cases reached), but the followed symbol does not yet
-get as far as the FIFO, so the FIFO and port checks of this harness are vacuous at 16 cycles. A block traceback needs 24 decided
+at a flush, with output stalls, and the followed symbol reaches the FIFO after 14 cycles and the port after 16
+(the cover task lists the cases reached). A block traceback needs 24 decided
 symbols at ``D = 16`` and is not reached, nor is ARTM, whose 32 states per symbol make the depth longer
 still. ``cw_survivor_checker.sv`` runs the same checks in every detector and top-level test, where block
 tracebacks, depth changes and ARTM are exercised.

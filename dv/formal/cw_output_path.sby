@@ -1,15 +1,15 @@
-# Bounded check over 16 clock cycles from reset of the survivor memory, the bit output and the output
+# Bounded check over 18 clock cycles from reset of the survivor memory, the bit output and the output
 # FIFO together, with one RAM word kept and open clock gates, run from the repository root. The
-# cover task shows which hand-outs that depth reaches.
+# cover task shows how far the followed symbol gets within that depth.
 [tasks]
 bmc default
 cover default
 
 [options]
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 18
 cover: mode cover
-cover: depth 16
+cover: depth 18
 
 [engines]
 smtbmc boolector

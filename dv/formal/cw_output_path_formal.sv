@@ -340,11 +340,12 @@ module cw_output_path_formal
         end
       end
 
-      // Reachability. At the depth of cw_output_path.sby the followed symbol gets as far as the
-      // survivor hand-out, not yet to the FIFO or the port.
+      // Reachability
       HandedByFinalTraceback : cover (transfer_chosen && u_survivor.tb_final_q);
       HandedInsideTrellis : cover (transfer_chosen && !chosen_first_q);
       HandedFirstOfSecondTrellis : cover (transfer_chosen && chosen_first_q && chosen != '0);
+      WrittenToFifo : cover (write_chosen);
+      DeliveredAtPort : cover (beat_chosen);
       HandedWhileOutputStalled :
       cover (transfer_chosen && u_out_buffer.m_axis_tvalid && !m_axis_tready);
     end
