@@ -193,6 +193,7 @@ else is tested at the top level.
    * - ``dv/tb/top/test_top.py::test_cw_demod[disc_enable_by_apply]``
      - SOQPSK-MIL in FREQ_ACQ on the cross-product FLL, then three non-flushing APPLYs that switch the
        discriminator on, off and on again, bits and status against the model with the same epochs
+     - bit identity
    * - ``dv/tb/top/test_top.py::test_cw_demod[tg_fast_clock_false_lock]``
      - start 172 of the SOQPSK-TG sweep of ``make acquisition`` (sweep seed 1, 4 samples per symbol, +1.04 %,
        -100 ppm), cut to 3,500 symbols, with the recommended settings. The model reaches LOCKED at symbol 1,729
