@@ -1,5 +1,8 @@
 # Verilator build and cocotb run shared by the testbenches
 
+import fcntl
+import hashlib
+import json
 import os
 import re
 from pathlib import Path
@@ -19,10 +22,16 @@ VERILATOR_OPTIONS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"
 COVERAGE = os.environ.get("CW_COVERAGE", "0") == "1"
 COVERAGE_MANIFEST = BUILD_ROOT / "coverage_runs.txt"
 
-# Coverage builds are compiled at -O1. At the default -Os gcc takes over 15 minutes on each of the larger
-# channel files of the top level, against about 1.5 minutes at -O1.
+# Make variables of the Verilator build, given to it in MAKEFLAGS
+MAKE_VARIABLES = []
+
+# Coverage builds compile the model at -O1 (OPT_FAST) and leave the code that runs once at start-up (OPT_SLOW,
+# where the coverage points are registered) at gcc's default -O0. At -Os gcc takes over 15 minutes on each of
+# the larger channel files of the top level, against about 1.5 minutes at -O1, and at -O1 it takes over 6
+# minutes on the largest start-up file of the top level, against 10 s at -O0.
 if COVERAGE:
-    VERILATOR_OPTIONS += ["--coverage-line", "--coverage-user", "-CFLAGS", "-O1"]
+    VERILATOR_OPTIONS += ["--coverage-line", "--coverage-user"]
+    MAKE_VARIABLES += ["OPT_FAST=-O1"]
 
 
 def coverage_file(test_dir, testcase, seed):
@@ -35,26 +44,62 @@ def coverage_file(test_dir, testcase, seed):
     return test_dir / f"coverage_{label}_{seed}.dat"
 
 
+# Built simulators of this process, by build key
+_builds = {}
+
+
+def build_key(top, file_lists=(), sources=(), parameters=None):
+    """Names a build by everything that goes into it, so benches with the same inputs share one."""
+    inputs = [top, [str(file_list) for file_list in file_lists], [str(source) for source in sources],
+              sorted((str(name), str(value)) for name, value in (parameters or {}).items()), VERILATOR_OPTIONS,
+              MAKE_VARIABLES]
+    return f"{top}_{hashlib.sha1(json.dumps(inputs).encode()).hexdigest()[:10]}"
+
+
 def build(top, build_dir, file_lists=(), sources=(), parameters=None, always=True):
-    """Builds top from the file lists and then the sources, paths taken from the repository root."""
+    """Builds top from the file lists and then the sources, paths taken from the repository root.
+
+    Every bench with the same inputs shares one build in BUILD_ROOT/benches, which the first caller
+    compiles under a lock while the others wait. Verilator and make then find it up to date, so each
+    pytest process and each parametrization reuses it. build_dir stays the caller's own folder, where
+    run() puts the test results when no test_dir is given."""
+    key = build_key(top, file_lists, sources, parameters)
+    if key in _builds:
+        return _builds[key]
+
+    shared_dir = BUILD_ROOT / "benches" / key
+    shared_dir.mkdir(parents=True, exist_ok=True)
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
     simulator = cocotb_runner.get_runner("verilator")
     list_args = [arg for file_list in file_lists for arg in ("-f", str(file_list))]
-    simulator.build(
-        hdl_toplevel=top,
-        sources=[REPO_ROOT / source for source in sources],
-        build_args=list_args + VERILATOR_OPTIONS,
-        parameters=parameters or {},
-        build_dir=build_dir,
-        cwd=REPO_ROOT,
-        always=always,
-    )
+    outer_flags = os.environ.get("MAKEFLAGS")
+    with open(shared_dir.parent / f"{key}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        try:
+            if MAKE_VARIABLES:
+                os.environ["MAKEFLAGS"] = " ".join([outer_flags or "", *MAKE_VARIABLES]).strip()
+            simulator.build(
+                hdl_toplevel=top,
+                sources=[REPO_ROOT / source for source in sources],
+                build_args=list_args + VERILATOR_OPTIONS,
+                parameters=parameters or {},
+                build_dir=shared_dir,
+                cwd=REPO_ROOT,
+                always=always,
+            )
+        finally:
+            if outer_flags is None:
+                os.environ.pop("MAKEFLAGS", None)
+            else:
+                os.environ["MAKEFLAGS"] = outer_flags
+    _builds[key] = simulator
     return simulator
 
 
 def run(simulator, top, module, testcase, seed, build_dir, test_dir=None, settings=None,
         results_xml=None, expected_count=None):
-    """Runs one cocotb test, a list of them, or every test of the module (testcase None)."""
+    """Runs one cocotb test, a list of them, or every test of the module (testcase None). The results go
+    to test_dir, or else to build_dir."""
     test_dir = Path(build_dir if test_dir is None else test_dir)
     test_dir.mkdir(parents=True, exist_ok=True)
 
@@ -81,7 +126,7 @@ def run(simulator, top, module, testcase, seed, build_dir, test_dir=None, settin
         seed=seed,
         plusargs=plusargs,
         extra_env={name: str(value) for name, value in (settings or {}).items()},
-        build_dir=build_dir,
+        build_dir=simulator.build_dir,
         test_dir=test_dir,
         results_xml=None if results_xml is None else str(results_xml),
     )

@@ -1,6 +1,5 @@
 # Top-level tests of cw_demod against the bit-exact channel model
 
-import fcntl
 import sys
 from pathlib import Path
 
@@ -87,20 +86,12 @@ def _parameters():
         yield pytest.param(module, name, seed, id=name, marks=marks)
 
 
-_built = []
-
-
 def build():
-    if not _built:
-        # The shards of make test share this build. The first one builds and the others wait on the lock,
-        # then find the build up to date.
-        BUILD_DIR.mkdir(parents=True, exist_ok=True)
-        with open(BUILD_DIR / "build.lock", "w") as lock:
-            fcntl.flock(lock, fcntl.LOCK_EX)
-            _built.append(cw_runner.build("cw_demod", BUILD_DIR / "sim",
-                                          file_lists=["rtl/cw_demod.f", "rtl/cw_demod_sva.f"],
-                                          always=False))
-    return _built[0]
+    # Every shard shares this build. make test builds it once before the shards start (prebuild).
+    return cw_runner.build("cw_demod", BUILD_DIR / "sim", file_lists=["rtl/cw_demod.f", "rtl/cw_demod_sva.f"])
+
+
+prebuild = build
 
 
 @pytest.mark.parametrize(("module", "testcase", "seed"), list(_parameters()))
