@@ -141,14 +141,20 @@ elab: $(addprefix elab-,$(BUILD_TOPS))
 	@$(CHECK_BUILDS)
 	@echo "elab: $(words $(BUILDS)) builds clean"
 
-# Tests: pytest collects test_*.py under dv/ (or TESTS), and cocotb benches build in $(BUILD)/<test name>/.
-# The tests are split over SHARDS pytest processes (at most SHARDS_MAX), which dv/conftest.py balances by
-# CW_TEST_SHARD=i/n. A narrowed TESTS runs in one process unless SHARDS is given.
+# Tests: pytest collects test_*.py under dv/ (or TESTS), and cocotb benches build in $(BUILD)/benches/, one
+# build for each set of build inputs, which every test and shard with the same inputs shares. The tests run in
+# SHARDS pytest processes (at most SHARDS_MAX). A narrowed TESTS runs in one process unless SHARDS is given.
+#
+# First a pytest pass that only collects calls the prebuild function of every test module that has one (the
+# top-level model) with PREBUILD_JOBS compile jobs, so the shards start on a built model. Then each shard,
+# given CW_TEST_SHARD=i/n, takes the next test not yet taken by another, longest first by dv/test_times.tsv
+# (see dv/conftest.py).
 
 PYTEST_FLAGS ?= -ra
 TESTS ?= dv
 SHARDS_MAX := 6
 SHARDS ?= $(if $(filter-out dv,$(TESTS)),1,$(shell nproc))
+PREBUILD_JOBS ?= $(shell nproc)
 
 # Every Verilator build compiles the same runtime sources, which ccache keeps when it is there
 OBJCACHE ?= $(if $(shell command -v ccache),ccache)
@@ -158,20 +164,30 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 TEST_TOOLS = test -x $(PYTHON) || { echo "$@: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }; \
 	command -v $(VERILATOR) > /dev/null || { echo "$@: $(VERILATOR) not found on PATH"; exit 1; }
 
+TEST_ENV = CW_BUILD_ROOT=$(abspath $(1)) PYTHONPATH=$(abspath dv/model)
+
 # Sharded pytest run into the build root $(1) with the extra environment $(2). Each shard logs to
 # $(1)/test_shard_<i>.log. The logs are printed when every shard is done, followed by the shard times and
-# the summed counts. A shard that fails or collects nothing (pytest exit 5) fails the run.
+# the summed counts, and the times of every test go to $(1)/test_times.tsv. The run fails when the prebuild
+# fails, when a shard fails or collects nothing (pytest exit 5), when the shards collected different tests
+# and when a collected test was taken by no shard.
 define run_shards
 ( case "$(SHARDS)" in ''|0|*[!0-9]*) echo "$@: SHARDS=$(SHARDS) is not a shard count"; exit 1;; esac; \
   count=$$(( $(SHARDS) < $(SHARDS_MAX) ? $(SHARDS) : $(SHARDS_MAX) )); \
-  mkdir -p $(1); rm -f $(1)/test_shard_*.log; \
-  start=$$(date +%s); pids=(); \
+  shards=$(abspath $(1))/shards; \
+  mkdir -p $(1); rm -rf $(1)/test_shard_*.log $(1)/test_times.tsv $$shards; mkdir -p $$shards; \
+  start=$$(date +%s); \
+  env $(2) CW_PREBUILD=1 CW_BUILD_JOBS=$(PREBUILD_JOBS) $(call TEST_ENV,$(1)) \
+    $(PYTHON) -m pytest -p no:cacheprovider --collect-only -q $(PYTEST_FLAGS) $(TESTS) > $(1)/prebuild.log 2>&1 \
+    || { cat $(1)/prebuild.log; echo "$@: prebuild failed, log in $(1)/prebuild.log"; exit 1; }; \
+  grep '^prebuild:' $(1)/prebuild.log || true; \
+  echo "$@: prebuild took $$(( $$(date +%s) - start )) s"; \
+  pids=(); \
   for shard in $$(seq 1 $$count); do \
     log=$(1)/test_shard_$$shard.log; \
     ( begin=$$(date +%s); status=0; \
-      env $(2) CW_TEST_SHARD=$$shard/$$count CW_BUILD_ROOT=$(abspath $(1)) CW_BUILD_JOBS=$(JOBS) \
-        PYTHONPATH=$(abspath dv/model) $(PYTHON) -m pytest -p no:cacheprovider $(PYTEST_FLAGS) $(TESTS) \
-        > $$log 2>&1 || status=$$?; \
+      env $(2) CW_TEST_SHARD=$$shard/$$count CW_SHARD_DIR=$$shards CW_BUILD_JOBS=$(JOBS) $(call TEST_ENV,$(1)) \
+        $(PYTHON) -m pytest -p no:cacheprovider $(PYTEST_FLAGS) $(TESTS) > $$log 2>&1 || status=$$?; \
       echo "shard $$shard/$$count: exit $$status after $$(( $$(date +%s) - begin )) s" >> $$log; \
       exit $$status ) & \
     pids+=($$!); \
@@ -189,6 +205,15 @@ define run_shards
     if ($$i ~ /^[0-9]+$$/ && $$(i + 1) !~ /^deselected/) { label = $$(i + 1); sub(/,$$/, "", label); \
     sum[label] += $$i } } END { line = ""; for (label in sum) line = line sprintf("%s%d %s", \
     line == "" ? "" : ", ", sum[label], label); print "all shards: " line }' $(1)/test_shard_*.log; \
+  for shard in $$(seq 1 $$count); do \
+    cmp -s $$shards/collected_1.txt $$shards/collected_$$shard.txt \
+      || { echo "$@: shard $$shard did not collect the tests of shard 1"; failed="$$failed $$shard"; }; \
+  done; \
+  cat $$shards/*.claim 2> /dev/null | sort > $$shards/taken.txt; \
+  sort $$shards/collected_1.txt 2> /dev/null | diff - $$shards/taken.txt > $$shards/not_taken.txt \
+    || { echo "$@: tests that no shard took:"; cat $$shards/not_taken.txt; failed="$$failed (tests not taken)"; }; \
+  { echo "# Seconds per test, setup and teardown included, from $@ with $$count shards (copy to dv/test_times.tsv)"; \
+    sort $$shards/times_*.tsv 2> /dev/null; } > $(1)/test_times.tsv; \
   echo "$@: wall time $$(( $$(date +%s) - start )) s"; \
   test -z "$$failed" || { echo "$@: failed shards:$$failed"; exit 1; } )
 endef
@@ -300,9 +325,11 @@ MUTANT_ENV = PYTHON=$(abspath $(PYTHON)) BUILD=$(abspath $(BUILD))
 mutants:
 	$(MUTANT_ENV) scripts/run_mutants.sh
 
-# CI runs two mutants at a time, which a 2-core machine still carries
+# CI runs one mutant per core, each compiled with one job
+MUTANT_JOBS ?= $(shell nproc)
+
 mutants-ci:
-	$(MUTANT_ENV) scripts/run_mutants.sh -j 2 --units dv/mutants/units_ci.txt
+	$(MUTANT_ENV) scripts/run_mutants.sh -j $(MUTANT_JOBS) --units dv/mutants/units_ci.txt
 
 # OpenROAD flow on ASAP7, outside CI: synth takes the whole design, pnr one unit (UNIT=cw_xxx)
 

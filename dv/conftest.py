@@ -1,8 +1,10 @@
 # Known failing tests stay in the suite and are reported as expected failures
 
+import hashlib
 import os
 import re
 import sys
+import time
 from pathlib import Path
 
 import pytest
@@ -16,18 +18,21 @@ TB_DIR = Path(__file__).resolve().parent / "tb"
 if str(TB_DIR) not in sys.path:
     sys.path.insert(0, str(TB_DIR))
 
-# Rough minutes per test in a coverage run, by node id pattern, first match wins. Used only to balance the
-# shards of make test. A unit bench costs about a minute of build, and the interpolator and MF bank tests
-# share one build per file.
-SHARD_WEIGHTS = (
-    (r"dv/tb/top/test_top\.py::.*\[artm_lock_from_random_start\]", 8.0),
-    (r"dv/tb/top/test_top\.py::.*(bit_identical|lock_from_random_start|fast_clock_false_lock)", 2.0),
-    (r"dv/tb/top/test_top\.py::", 0.8),
-    (r"dv/tb/(interp|mf_bank)/", 0.2),
-    (r"dv/tb/top/test_header\.py::", 0.05),
-    (r"dv/tb/", 1.0),
-    (r"dv/model/", 0.02),
+# Seconds per test in a coverage run, used only to order the tests of make test longest first.
+# make test and make coverage write the times of their run to <build root>/test_times.tsv.
+TEST_TIMES = Path(__file__).resolve().parent / "test_times.tsv"
+
+# Tests not in the times file, by node id pattern, first match wins
+DEFAULT_SECONDS = (
+    (r"dv/tb/", 120.0),
+    (r"", 5.0),
 )
+
+PLAN = pytest.StashKey[list]()
+SHARD = pytest.StashKey[tuple]()
+
+# Seconds of each test this process ran, setup and teardown included
+_run_times = {}
 
 
 def known_failures():
@@ -39,6 +44,16 @@ def known_failures():
     return failures
 
 
+def measured_times():
+    times = {}
+    if TEST_TIMES.is_file():
+        for line in TEST_TIMES.read_text().splitlines():
+            fields = line.split("\t")
+            if len(fields) == 2 and not line.startswith("#"):
+                times[fields[0]] = float(fields[1])
+    return times
+
+
 def shared_build(item):
     """True when the test takes a module or session fixture, which builds one bench for the whole file."""
     fixture_info = getattr(item, "_fixtureinfo", None)
@@ -48,41 +63,38 @@ def shared_build(item):
                for definitions in fixture_info.name2fixturedefs.values() if definitions)
 
 
-def shard_weight(nodeid):
-    for pattern, weight in SHARD_WEIGHTS:
+def test_seconds(nodeid, times):
+    if nodeid in times:
+        return times[nodeid]
+    for pattern, seconds in DEFAULT_SECONDS:
         if re.match(pattern, nodeid):
-            return weight
-    return 1.0
+            return seconds
+    return 0.0
 
 
-def select_shard(config, items, setting):
-    match = re.fullmatch(r"(\d+)/(\d+)", setting)
-    if not match or not 1 <= int(match.group(1)) <= int(match.group(2)):
-        raise pytest.UsageError(f"CW_TEST_SHARD={setting!r}, expected i/n with 1 <= i <= n")
-    index, count = int(match.group(1)) - 1, int(match.group(2))
-
-    # Tests of a file with one shared bench build stay together, every other test is placed on its own
+def shard_plan(items):
+    """Groups of tests, longest first. Tests of a file with a module or session fixture form one group,
+    every other test is a group of its own."""
     groups = {}
     for item in items:
         key = item.nodeid.split("::")[0] if shared_build(item) else item.nodeid
         groups.setdefault(key, []).append(item)
+    times = measured_times()
+    weight = {key: sum(test_seconds(item.nodeid, times) for item in group) for key, group in groups.items()}
+    return [(key, groups[key]) for key in sorted(groups, key=lambda key: (-weight[key], key))]
 
-    # Heaviest group first onto the lightest shard. Every shard collects the same items, so every shard
-    # computes the same placement.
-    loads = [0.0] * count
-    chosen = set()
-    order = sorted(groups, key=lambda key: -sum(shard_weight(item.nodeid) for item in groups[key]))
-    for key in order:
-        shard = loads.index(min(loads))
-        loads[shard] += sum(shard_weight(item.nodeid) for item in groups[key])
-        if shard == index:
-            chosen.update(id(item) for item in groups[key])
 
-    kept = [item for item in items if id(item) in chosen]
-    dropped = [item for item in items if id(item) not in chosen]
-    if dropped:
-        config.hook.pytest_deselected(items=dropped)
-    items[:] = kept
+def claim(shard_dir, key, group):
+    """Takes a group for this process. The claim file is created exclusively, so exactly one shard
+    runs each group."""
+    name = hashlib.sha1(key.encode()).hexdigest()[:16]
+    try:
+        descriptor = os.open(shard_dir / f"{name}.claim", os.O_CREAT | os.O_EXCL | os.O_WRONLY)
+    except FileExistsError:
+        return False
+    with os.fdopen(descriptor, "w") as claim_file:
+        claim_file.write("".join(f"{item.nodeid}\n" for item in group))
+    return True
 
 
 # Runs after -k and -m have deselected, so the shards split what is left
@@ -95,5 +107,74 @@ def pytest_collection_modifyitems(config, items):
             item.add_marker(pytest.mark.xfail(reason=reason, strict=False))
 
     setting = os.environ.get("CW_TEST_SHARD")
-    if setting:
-        select_shard(config, items, setting)
+    if not setting:
+        return
+    match = re.fullmatch(r"(\d+)/(\d+)", setting)
+    if not match or not 1 <= int(match.group(1)) <= int(match.group(2)):
+        raise pytest.UsageError(f"CW_TEST_SHARD={setting!r}, expected i/n with 1 <= i <= n")
+    shard_dir = os.environ.get("CW_SHARD_DIR")
+    if not shard_dir or not Path(shard_dir).is_dir():
+        raise pytest.UsageError(f"CW_TEST_SHARD needs CW_SHARD_DIR, an existing folder (given {shard_dir!r})")
+
+    # Every shard collects the same tests and writes them, so make can check that each ran exactly once
+    index = int(match.group(1))
+    shard_dir = Path(shard_dir)
+    (shard_dir / f"collected_{index}.txt").write_text("".join(f"{item.nodeid}\n" for item in items))
+    config.stash[SHARD] = (index, int(match.group(2)), shard_dir)
+    config.stash[PLAN] = shard_plan(items)
+
+
+# Each shard takes the next unclaimed group, longest first, until none is left
+@pytest.hookimpl(tryfirst=True)
+def pytest_runtestloop(session):
+    plan = session.config.stash.get(PLAN, None)
+    if plan is None:
+        return None
+    if session.testsfailed and not session.config.option.continue_on_collection_errors:
+        raise session.Interrupted(f"{session.testsfailed} errors during collection")
+    if session.config.option.collectonly:
+        return True
+
+    shard_dir = session.config.stash[SHARD][2]
+    for key, group in plan:
+        if not claim(shard_dir, key, group):
+            continue
+        for position, item in enumerate(group):
+            following = group[position + 1] if position + 1 < len(group) else None
+            item.config.hook.pytest_runtest_protocol(item=item, nextitem=following)
+            if session.shouldfail:
+                raise session.Failed(session.shouldfail)
+            if session.shouldstop:
+                raise session.Interrupted(session.shouldstop)
+    return True
+
+
+def pytest_runtest_logreport(report):
+    _run_times[report.nodeid] = _run_times.get(report.nodeid, 0.0) + report.duration
+
+
+def pytest_collection_finish(session):
+    # make test builds the shared benches before the shards start (CW_PREBUILD=1 with --collect-only).
+    # A test module names its shared build with a module-level prebuild function.
+    if os.environ.get("CW_PREBUILD") != "1":
+        return
+    modules = []
+    for item in session.items:
+        module = getattr(item, "module", None)
+        if module is not None and callable(getattr(module, "prebuild", None)) and module not in modules:
+            modules.append(module)
+    for module in modules:
+        start = time.monotonic()
+        module.prebuild()
+        print(f"prebuild: {module.__name__} in {time.monotonic() - start:.0f} s")
+
+
+def pytest_terminal_summary(terminalreporter, config):
+    shard = config.stash.get(SHARD, None)
+    if shard is None:
+        return
+    index, count, shard_dir = shard
+    (shard_dir / f"times_{index}.tsv").write_text(
+        "".join(f"{nodeid}\t{seconds:.1f}\n" for nodeid, seconds in sorted(_run_times.items())))
+    collected = sum(len(group) for _, group in config.stash[PLAN])
+    terminalreporter.write_line(f"shard {index}/{count}: ran {len(_run_times)} of the {collected} collected tests")
