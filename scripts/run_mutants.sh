@@ -3,8 +3,10 @@
 #
 # Runs the rows of dv/mutants/mutants.tsv, all of them or those of the units listed in FILE, each
 # on its own copy of the repository in $BUILD/mutants/<id>/, JOBS copies at a time (MUTANT_JOBS, 1
-# by default). Only a test failure on the mutant counts as killed, and only when the same test
-# passes on an unchanged copy.
+# by default), the rows with the longest test first. Each row runs the one test it names, which builds
+# only the bench of that test. Only a test failure on the mutant counts as killed, and only when the
+# same test passes on an unchanged copy. The unchanged copy is shared by every test, so each bench is
+# built once there.
 set -euo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
@@ -84,17 +86,17 @@ copy_tree() {
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
 }
 
-# Runs one test in a copy; prints passed, failed, time-out or error
+# Runs one test in a copy with the given build root; prints passed, failed, time-out or error
 run_test() {
-  local tree=$1 test_id=$2 status=0
-  (cd "$tree" && CW_BUILD_ROOT="$tree/build" PYTHONPATH="$tree/dv/model" \
+  local tree=$1 build_root=$2 test_id=$3 log=$4 status=0
+  (cd "$tree" && CW_BUILD_ROOT="$build_root" PYTHONPATH="$tree/dv/model" \
     timeout --kill-after=30 "$time_limit" "$python" -m pytest -p no:cacheprovider -q "$test_id") \
-    > "$tree/pytest.log" 2>&1 || status=$?
+    > "$log" 2>&1 || status=$?
   if ((status == 0)); then
     echo passed
   elif ((status == 124 || status == 137)); then
     echo time-out
-  elif ((status == 1)) && grep -rqsE --include='*.xml' '<(failure|error)[ />]' "$tree/build"; then
+  elif ((status == 1)) && grep -rqsE --include='*.xml' '<(failure|error)[ />]' "$build_root"; then
     # A failing test result, as opposed to a build that stopped before any test ran
     echo failed
   else
@@ -113,11 +115,10 @@ start_job() {
   running=$((running + 1))
 }
 
-# Each test must pass on unchanged RTL first
+# Each test must pass on unchanged RTL first. Only a pass counts there, so the tests share one build root.
 run_baseline() {
-  local tree=$build/mutants/baseline/$1 test_id=$2
-  copy_tree "$tree"
-  run_test "$tree" "$test_id" > "$tree.result"
+  local tree=$build/mutants/baseline/tree index=$1 test_id=$2
+  run_test "$tree" "$tree/build" "$test_id" "$build/mutants/baseline/$index.log" > "$build/mutants/baseline/$index.result"
 }
 
 # Applies one row to its own copy and runs its test, leaving the status in <id>.result
@@ -137,19 +138,32 @@ run_row() {
     NEW=$new awk -v target="$line" 'NR == target { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
       "$tree/$file" > "$tree/$file.mutant"
     mv "$tree/$file.mutant" "$tree/$file"
-    case $(run_test "$tree" "$test_id") in
+    case $(run_test "$tree" "$tree/build" "$test_id" "$tree/pytest.log") in
       failed) status=killed ;;
       passed) status=survived ;;
       time-out) status="time-out" ;;
       *) status="does not build or run" ;;
     esac
+    # The bench build of a mutant is not used again
+    rm -rf "$tree/build/benches"
   fi
   echo "$status" > "$tree.result"
 }
 
-mapfile -t tests < <(cut -f 7 <<< "$rows" | sort -u | grep -vx -- -)
+# Longest test first, by the times of dv/test_times.tsv, and a test not listed there before all others
+times_file=$root/dv/test_times.tsv
+by_time() {
+  awk -F '\t' -v column="$1" 'FILENAME == ARGV[1] { if (!/^#/) seconds[$1] = $2; next }
+    { print (($column in seconds) ? seconds[$column] : 1e9) "\t" $0 }' \
+    "$([[ -f $times_file ]] && echo "$times_file" || echo /dev/null)" - | sort -t $'\t' -k1,1gr -s | cut -f 2-
+}
+table_rows=$rows
+rows=$(by_time 7 <<< "$rows")
+
+mapfile -t tests < <(cut -f 7 <<< "$rows" | grep -vx -- - | awk '!seen[$0]++')
 rm -rf "$build/mutants/baseline"
 mkdir -p "$build/mutants/baseline"
+copy_tree "$build/mutants/baseline/tree"
 for index in "${!tests[@]}"; do
   start_job run_baseline "$index" "${tests[$index]}"
 done
@@ -186,7 +200,7 @@ while IFS=$'\t' read -r id unit file line old new test_id; do
     *) not_run=$((not_run + 1)) ;;
   esac
   printf '%s\t%s\t%s:%s\t%s\n' "$id" "$unit" "$file" "$line" "$status"
-done <<< "$rows"
+done <<< "$table_rows"
 
 echo "mutants: $killed killed, $survived survived, $waived_count waived, $not_run not run"
 ((survived == 0 && not_run == 0))
