@@ -1,4 +1,4 @@
-# Known failing tests stay in the suite and are reported as expected failures
+# Expected failures from the known issues, and the shards of make test
 
 import hashlib
 import os
@@ -18,8 +18,8 @@ TB_DIR = Path(__file__).resolve().parent / "tb"
 if str(TB_DIR) not in sys.path:
     sys.path.insert(0, str(TB_DIR))
 
-# Seconds per test in a coverage run, used only to order the tests of make test longest first.
-# make test and make coverage write the times of their run to <build root>/test_times.tsv.
+# Seconds per test in a coverage run, used only to order the tests of make test and the mutant rows longest
+# first. make test and make coverage write the times of their run to <build root>/test_times.tsv.
 TEST_TIMES = Path(__file__).resolve().parent / "test_times.tsv"
 
 # Tests not in the times file, by node id pattern, first match wins
@@ -100,6 +100,7 @@ def claim(shard_dir, key, group):
 # Runs after -k and -m have deselected, so the shards split what is left
 @pytest.hookimpl(trylast=True)
 def pytest_collection_modifyitems(config, items):
+    # Known failing tests stay in the suite and are reported as expected failures
     failures = known_failures()
     for item in items:
         reason = failures.get(item.nodeid)
