@@ -62,10 +62,11 @@ Missed targets
   LOCKED by symbol 729, but only 3 of 50 and 1 of 20 with a BER below 1 %, the rest on a false lock. The
   remaining miss is frequency acquisition (see "Weaknesses"). The RTL takes the same lock metric, and
   ``test_cw_demod[artm_lock_from_random_start]`` fails on it (see "Failing tests").
-* CI within half an hour on every machine is not shown. On a clean clone with 8 cores ``.ci/run`` took 43
-  minutes (``make coverage`` 21, ``make mutants-ci`` about 15). A 2-core machine runs 2 shards and has not
-  been timed. The simulations of the shards add up to about 98 minutes, so we estimate 75 to 90 minutes
-  there, which is inside the 120-minute limit with less room than before.
+* CI within half an hour on every machine is not shown. Before the shared builds, the longest-first shards and
+  the parallel mutant rows, ``.ci/run`` took 43 minutes on a clean clone with 8 cores (``make coverage`` 21,
+  ``make mutants-ci`` about 15). Since then ``make coverage`` was measured only on the shared development
+  machine (see "CI time" in :doc:`verification`), and we estimate about 20 minutes for ``.ci/run`` on 8 cores
+  and 50 to 55 on 2. Neither figure was measured on a clean clone.
 * ``make pnr`` to a routed layout was not run. One channel (``make synth TOP=cw_channel``) has no negative
   slack at the slow corner before placement (worst +131 ps on data pins), and ten units were placed with
   positive slack, but nothing was routed, no hold analysis was run, and the gate-level test of the synthesized

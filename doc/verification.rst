@@ -13,20 +13,32 @@ Where the model and the RTL disagree, :doc:`numerics` decides which one is fixed
 Every bench is built and run through ``dv/tb/cw_runner.py``. It builds with ``--assert`` and random initial
 values, passes the seed to Verilator's random reset, and fails a test that reports a failure or did not run.
 Builds go to ``CW_BUILD_ROOT`` with ``CW_BUILD_JOBS`` compile jobs, which ``make test`` sets from ``BUILD``
-and ``JOBS``.
+and ``JOBS``. A build is named by its inputs (top module, file lists, sources, parameters and build options),
+and every test with the same inputs shares it in ``build/benches/<top>_<hash>``. The first caller compiles
+it under a file lock, and the others then find Verilator's output and the objects up to date. So the six
+``test_loops`` runs share one build, the four ``test_output`` runs another, and every top-level test the
+model of ``cw_demod``. A test keeps its own folder for its results and coverage data. Each compile goes
+through ccache when it is installed (``build/ccache``).
 
 CI runs ``make lint``, ``make elab``, ``make coverage``, ``make formal`` and ``make mutants-ci`` (``.ci/run``).
 ``make coverage`` runs exactly the tests of ``make test``, with the same seeds and expected failures, on
 instrumented builds, so a test that fails there fails CI, and ``make test`` is not run a second time.
 
-``make test`` splits the collected tests over ``SHARDS`` pytest processes (one per core, at most 6). Each
-process is given ``CW_TEST_SHARD=i/n``, and ``dv/conftest.py`` keeps its own share of the tests after ``-k``
-and ``-m`` have been applied. Every test is placed on its own, heaviest first onto the lightest shard, with a
-rough weight taken from the test times of a coverage run (``artm_lock_from_random_start`` alone takes about 8
-minutes). The tests of a file that builds one bench for all of them in a module fixture (the interpolator and
-the MF bank) stay together in one shard, because they share a build folder. The top-level tests also share one
-build, which ``dv/tb/top/test_top.py`` takes under a file lock (``build/top/build.lock``), so the first shard
-builds it and the others find it up to date.
+``make test`` first runs pytest with ``--collect-only`` and ``CW_PREBUILD=1``, which calls the ``prebuild``
+function of every collected test module that has one. Today that is ``dv/tb/top/test_top.py``, so the
+top-level model is compiled once with ``PREBUILD_JOBS`` jobs (one per core by default) before any shard
+starts. The tests then run in ``SHARDS`` pytest processes (one per core, at most 6). Each process is given
+``CW_TEST_SHARD=i/n`` and a shared folder, and ``dv/conftest.py`` hands out the tests left after ``-k`` and
+``-m`` as they are asked for. Every shard takes the next test that no other shard has taken, longest first by
+the times in ``dv/test_times.tsv``, and a test missing from that file counts as 2 minutes (a test outside
+``dv/tb`` as 5 s). The tests of a file with a module fixture (the interpolator, the MF bank, the frequency
+discriminator and some model tests) are taken together, so the fixture is set up once. A test is taken by
+creating its claim file exclusively, so exactly one shard runs it.
+
+The run fails when the prebuild fails, when a shard fails or collects nothing, when the shards did not collect
+the same tests, and when a collected test was taken by no shard. Every run writes the time of each test to
+``<build root>/test_times.tsv``. After a change of the tests, the file of a ``make coverage`` run can be
+copied to ``dv/test_times.tsv``. A stale file costs time and nothing else.
 
 Each checker is armed by ``rtl/sva/cw_checker_arm.sv`` at the first rising clock edge after time zero at
 which its ``rst_n`` is low, so a reset of one clock edge is enough. Checks of the outputs during reset
@@ -80,6 +92,56 @@ Make targets
    * - ``make coverage``
      - ``make test`` on builds with Verilator line and branch coverage, merged per RTL file, failing below 90 %
      - yes
+
+CI time
+-------
+
+Most of the CI time goes to the top-level tests in ``make coverage`` and to the rows of ``make mutants-ci``.
+``.ci/run`` runs ``make lint``, ``make elab`` and ``make formal`` beside ``make coverage``, because they need
+a core or two and nothing from the tests, and ``make mutants-ci`` after it. The figures below were measured
+on the development machine, which had 8 cores shared with other jobs at a load average of 5 to 23, so a wall
+time there is up to three times that of an idle machine. Each before and after pair ran at the same time
+or back to back, from an empty build folder and an empty ccache.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - run
+     - before
+     - after
+   * - instrumented build of ``cw_demod`` alone
+     - 9.1 minutes with 2 jobs, every file at ``-O1``
+     - 3.3 minutes with 4 jobs, start-up code at ``-O0``
+   * - repeated build of a unit bench with the same inputs (``test_loops.py``, ``test_output.py``)
+     - about 4 s each with ccache, 8 of them
+     - none
+   * - ``make coverage`` of 14 tests (``test_loops.py``, ``test_output.py`` and four short top-level tests),
+       ``SHARDS=2 JOBS=2``, and ``PREBUILD_JOBS=4`` after
+     - 13.3 minutes, 12.5 minutes of CPU
+     - 7.0 minutes, 6.8 minutes of CPU
+   * - mutant rows of ``cw_ctrl``, ``cw_out_buffer`` and ``cw_bit_out`` (7 rows, 5 of them top-level),
+       ``scripts/run_mutants.sh -j 1``
+     - 27.5 minutes, 7.4 minutes of CPU
+     - 22.4 minutes, 7.2 minutes of CPU, all 7 killed
+
+In the 14-test run the top-level tests came first on both shards, so before the change the second shard
+waited for the whole top-level build. In the whole suite the shards reached the top level after their unit
+tests, so less was lost there.
+
+The whole of ``make coverage`` was run once after the changes, with ``SHARDS=3 JOBS=2 PREBUILD_JOBS=4``. It
+took 64.7 minutes and 50.2 minutes of CPU: 4.9 minutes of prebuild, then three shards that ended within 4 s of
+each other after 59.8 minutes. 268 tests passed and the 4 expected failures failed, over 85 coverage runs with
+3,304 of 3,307 lines and 1,128 of 1,130 branches covered. The tests add up to 178.9 minutes there, and those
+times are now ``dv/test_times.tsv``. ``artm_lock_from_random_start`` is the longest at 24.7 minutes, which
+took about 8 minutes in CI before, so times on an idle machine are about 0.3 of these.
+
+Scaled by 0.3 and split longest first, the tests give about 9 minutes of shards on 6 cores and 27 minutes on
+2, so we expect ``make coverage`` to take about 12 minutes on 8 cores and 30 minutes on 2, prebuild and
+report included. ``make mutants-ci`` now runs one row per core, so on 8 cores it should take about a
+quarter of its former 15 minutes plus its longest row, and on 2 cores about as long as before. That puts
+``.ci/run`` near 20 minutes on 8 cores and 50 to 55 minutes on 2. These are estimates and were not measured
+on a clean clone.
 
 Test plan
 ---------
@@ -390,6 +452,13 @@ in that run five rows were pointed at a narrower existing test case, one row (m0
 the table and m031 was drawn in its place, and m025 followed its line when the file grew. Rows m038 to m040 were
 written by hand for the timing rules of the sequencer (the clear of ``I_timing`` on a loss of lock, the timing
 limit in LOCKED and the compare with the negated limit), and ``test_loops[31]`` kills each of them.
+
+``scripts/run_mutants.sh`` applies each row to its own copy of the repository in ``build/mutants/<id>`` and runs
+there only the test named in the row, so only that test's bench is built. A row counts as killed only when its
+test fails on the mutant and passes on an unchanged copy. The unchanged copy is shared by every test of the
+table, so each bench is built once there, and the rows start longest test first by ``dv/test_times.tsv``.
+``make mutants-ci`` runs one row per core (``MUTANT_JOBS``), each compiled with one job. ccache keeps the
+objects of every generated file that the changed line does not reach, so a mutant recompiles only the rest.
 
 Acquisition in the model
 ------------------------
@@ -736,8 +805,11 @@ alone, and gives every run its own data file, which it lists in ``build/coverage
 ``build/coverage/report.txt`` and annotated sources in ``build/coverage/annotated``. In the annotated sources a
 line whose point was never hit is marked with ``%`` and a line with some of its points hit with ``~``.
 
-Coverage builds are compiled at ``-O1``, because gcc at the default ``-Os`` spends more than 15 minutes on each
-of the larger channel files of the instrumented top level.
+Coverage builds compile the model code at ``-O1`` (``OPT_FAST``, given to the Verilator makefile in
+``MAKEFLAGS``), because gcc at the default ``-Os`` spends more than 15 minutes on each of the larger channel
+files of the instrumented top level. The code that runs once at start-up, where the coverage points are
+registered, stays at gcc's default ``-O0`` (``OPT_SLOW``). At ``-O1`` the largest of those files alone took
+over 6 minutes, and at ``-O0`` it takes 10 s.
 
 Verilator places a line point on each block of statements and a branch point on each arm of an ``if`` or
 ``case``, the implicit ``else`` included, and on each side of a conditional operator. The report counts a
@@ -771,10 +843,10 @@ above 3, which the registers refuse, and it reads 1 in six top-level tests, once
 
 The CI run on this release (``.ci/run`` on a clean clone, 8 cores, 6 shards) covered 3,303 of the 3,306
 lines and 1,128 of the 1,130 branches (99.9 % and 99.8 %) over 85 runs, and ``make coverage`` took 21 minutes
-there, with the shards between 14 and 21 minutes. The shard weights in ``dv/conftest.py`` were set from the
-test times of an earlier release, and the shard with the long top-level tests now takes the longest. With the
-return-only arms counted as misses (102 lines, 18 branches) the figures would be 96.9 % and 98.3 %. The five
-cover properties of the checkers (ingress and AGC) were all hit. One branch not taken is line 79 of
+there, with the shards between 14 and 21 minutes, before the shared builds and the longest-first shards
+described above (see "CI time" for the run after them). With the return-only arms counted as misses (102
+lines, 18 branches) the figures would be 96.9 % and 98.3 %. The five cover properties of the checkers
+(ingress and AGC) were all hit. One branch not taken is line 79 of
 ``cw_coef_ram.sv``, the burst counter holding at ``LOAD_WORDS_MAX`` while a load is granted, which may not be
 reachable. It was not proved either way. The other is lines 298 to 300 of ``cw_survivor.sv``, a flush that
 closes the trellis on the cycle in which the last step of a block traceback fires. The previous release
