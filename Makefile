@@ -206,8 +206,11 @@ define run_shards
     sum[label] += $$i } } END { line = ""; for (label in sum) line = line sprintf("%s%d %s", \
     line == "" ? "" : ", ", sum[label], label); print "all shards: " line }' $(1)/test_shard_*.log; \
   for shard in $$(seq 1 $$count); do \
-    cmp -s $$shards/collected_1.txt $$shards/collected_$$shard.txt \
-      || { echo "$@: shard $$shard did not collect the tests of shard 1"; failed="$$failed $$shard"; }; \
+    if [[ ! -f $$shards/collected_$$shard.txt ]]; then \
+      echo "$@: shard $$shard listed no tests, so dv/conftest.py did not shard it"; failed="$$failed $$shard"; \
+    elif ! cmp -s $$shards/collected_1.txt $$shards/collected_$$shard.txt; then \
+      echo "$@: shard $$shard did not collect the tests of shard 1"; failed="$$failed $$shard"; \
+    fi; \
   done; \
   cat $$shards/*.claim 2> /dev/null | sort > $$shards/taken.txt; \
   sort $$shards/collected_1.txt 2> /dev/null | diff - $$shards/taken.txt > $$shards/not_taken.txt \
