@@ -267,10 +267,6 @@ Weaknesses
 * The default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv`` (lines 276 to 278) and the
   ``DECIDE_ZERO`` default that feeds it (line 116) can only be reached with a mode above 3, which the
   registers refuse. They are reached in simulation only from the random start values.
-* No test reaches lines 298 to 300 of ``cw_survivor.sv`` any more, where a flush closes the trellis on the
-  cycle in which the last step of a block traceback fires. The previous release reached them, but the SOQPSK
-  pass of the ACS grew from 9 to 11 cycles with the four-state trellis and the coincidence no longer happens
-  in any test (``make coverage``).
 * The mutant table was drawn once before any run but first committed after the first run, during which five
   rows were pointed at a narrower test and one row that did not build was replaced.
 * A flush still holds the ACS in two cases. A second flush waits until the trellis closed by the first one is

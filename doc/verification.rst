@@ -113,7 +113,7 @@ else is tested at the top level.
      - branch-metric unit alone with the testbench as ACS: every branch metric and loop input against ``fixed_artm`` and ``fixed_pcmfm`` over noisy and random records, both ARTM parities, a flush inside a trellis, an energy gain change without a flush, PCM/FM h = 0.7 and random tables, delay lines kept across an SOQPSK epoch, SOQPSK on random quarter turns
      - cycles per ARTM and PCM/FM record
    * - ``dv/tb/detector/test_detector.py``
-     - branch metrics, ACS and traceback against an independent Viterbi (four SOQPSK states with the class floor), noise-free SOQPSK-MIL with the first-bit tie of a fresh trellis, depth epochs and flushes, reliabilities, loop inputs, back-pressure, 16-bit count wrap, survivor layouts for 2, 4 and 32 states
+     - branch metrics, ACS and traceback against an independent Viterbi (four SOQPSK states with the class floor), noise-free SOQPSK-MIL with the first-bit tie of a fresh trellis, depth epochs and flushes, reliabilities, loop inputs, back-pressure, 16-bit count wrap, survivor layouts for 2, 4 and 32 states, and in the survivor bench 14 flushes held back until the cycle in which the last step of a block traceback fires (``survivor_flush_on_last_step``)
      - cycles per symbol
    * - ``dv/tb/detector/test_acs.py``
      - ACS, survivor memory, bit output and output FIFO in PCM/FM and ARTM against the bit-exact models, with the testbench as branch-metric unit: every lookup, decision, margin, best state, predecessor and previous decision, traced symbol and output bit, flushes, depth and index epochs, an ARTM parity flip, back-pressure
@@ -776,9 +776,11 @@ test times of an earlier release, and the shard with the long top-level tests no
 return-only arms counted as misses (102 lines, 18 branches) the figures would be 96.9 % and 98.3 %. The five
 cover properties of the checkers (ingress and AGC) were all hit. One branch not taken is line 79 of
 ``cw_coef_ram.sv``, the burst counter holding at ``LOAD_WORDS_MAX`` while a load is granted, which may not be
-reachable. It was not proved either way. The other is lines 298 to 300 of ``cw_survivor.sv``, a flush that
-closes the trellis on the cycle in which the last step of a block traceback fires. The previous release
-reached it, but no test does since the SOQPSK pass of the ACS grew from 9 to 11 cycles.
+reachable. It was not proved either way. The other was lines 298 to 300 of ``cw_survivor.sv``, a flush that
+closes the trellis on the cycle in which the last step of a block traceback fires, which no test reached after
+the SOQPSK pass of the ACS grew from 9 to 11 cycles. The survivor bench now holds a flush back until that
+cycle (``test_detector.py::test_survivor``, ``survivor_flush_on_last_step``), and a coverage build of that
+bench alone counts the arm 14 times.
 
 Cover points
 ------------

@@ -10,7 +10,7 @@ import cocotb
 import numpy as np
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from cwmodel import fixed_artm, fixed_pcmfm
 
@@ -490,6 +490,9 @@ class Bench:
                 seq_queue.append((got[1], seq_due))
                 loops_received += 1
 
+            if self.flush_gate is not None:
+                self.flush_gate.sample()
+
             if int(dut.bitout_valid.value) and ready:
                 got = (value_of(dut.bitout_count), value_of(dut.bitout_state),
                        value_of(dut.bitout_decision), value_of(dut.bitout_margin),
@@ -715,12 +718,13 @@ async def steady_throughput(dut):
 class SurvivorBench:
     """Plays the ACS at its own pass timing with random decisions and margins."""
 
-    def __init__(self, dut, rng, locked, ready_rate, stall_rate):
+    def __init__(self, dut, rng, locked, ready_rate, stall_rate, flush_gate=None):
         self.dut = dut
         self.rng = rng
         self.locked = locked
         self.ready_rate = ready_rate
         self.stall_rate = stall_rate
+        self.flush_gate = flush_gate
         self.cycle = 0
 
     async def reset(self, first_symbol):
@@ -761,6 +765,7 @@ class SurvivorBench:
         stall = 0
         quiet = 0
         begin = self.cycle
+        gate_open = -1
         while True:
             await RisingEdge(dut.clk)
             self.cycle += 1
@@ -768,6 +773,13 @@ class SurvivorBench:
                 f"watchdog: {index}/{len(symbols)} starts, {received}/{len(model.traced)} traced")
 
             presenting = index < len(symbols) and self.cycle >= next_start
+            # A flush that the gate holds back stays presented once let through. The gate reads the
+            # flops a picosecond after the edge, where the VPI shows their new values.
+            if presenting and index > 0 and symbols[index].flush and self.flush_gate is not None:
+                await Timer(1, unit="ps")
+                if gate_open != index and self.flush_gate(self.cycle):
+                    gate_open = index
+                presenting = gate_open == index
             if presenting:
                 symbol = symbols[index]
                 dut.cfg_mode.value = symbol.mode
@@ -823,6 +835,9 @@ class SurvivorBench:
                 next_start = self.cycle + n + 4 + (rng.randint(0, 12) if rng.random() < 0.3 else 0)
                 index += 1
 
+            if self.flush_gate is not None:
+                self.flush_gate.sample()
+
             if int(dut.bitout_valid.value) and ready:
                 got = (value_of(dut.bitout_count), value_of(dut.bitout_state),
                        value_of(dut.bitout_decision), value_of(dut.bitout_margin),
@@ -858,6 +873,70 @@ async def survivor_shapes(dut):
     assert shapes == {MIL, PCMFM, ARTM, RESERVED}
 
 
+class LastStepGate:
+    """Lets a flush through in the cycle in which the last step of a block traceback of the open trellis
+    fires, once every pass of the trellis is done. These signals hang on flops only, so their values just
+    after the clock edge hold for the whole cycle. After `patience` cycles of waiting the flush goes in
+    anyway and counts as a miss."""
+
+    def __init__(self, dut, patience=2000):
+        self.survivor = dut.u_survivor
+        self.patience = patience
+        self.waiting_since = None
+        self.hits = 0
+        self.misses = 0
+
+    def coincides(self):
+        survivor = self.survivor
+        return (int(survivor.step_fire.value) and int(survivor.last_step.value)
+                and not int(survivor.tb_final_q.value) and not int(survivor.closing_q.value)
+                and int(survivor.done_q.value) == int(survivor.next_q.value))
+
+    def __call__(self, cycle):
+        if self.waiting_since is None:
+            self.waiting_since = cycle
+        if self.coincides():
+            return True
+        if cycle - self.waiting_since > self.patience:
+            self.misses += 1
+            self.waiting_since = None
+            return True
+        return False
+
+    def sample(self):
+        survivor = self.survivor
+        if int(survivor.close.value):
+            self.waiting_since = None
+            if int(survivor.step_fire.value) and int(survivor.last_step.value):
+                self.hits += 1
+
+
+@cocotb.test()
+async def survivor_flush_on_last_step(dut):
+    """Every flush closes its trellis in the cycle in which the last step of a block traceback fires. The
+    epochs end exactly where a block becomes due (D + 8 + 8k symbols), and the flush is held back until
+    that block's last step."""
+    dut.rst_n.value = 0
+    Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start()
+    rng = random.Random(313)
+    gate = LastStepGate(dut)
+    bench = SurvivorBench(dut, rng, locked_flags(313), ready_rate=1.0, stall_rate=0.0, flush_gate=gate)
+    epochs = []
+    for mode in (MIL, PCMFM, ARTM, RESERVED, TG, ARTM, MIL):
+        for _ in range(2):
+            depth = rng.choice(DEPTHS)
+            epochs.append(Epoch(length=depth + BLOCK * rng.randint(1, 4), mode=mode, depth=depth,
+                                margin_shift=0, parity_offset=rng.randint(0, 1)))
+    symbols = make_symbols(rng, epochs)
+    symbols = flush_tail(rng, symbols, Epoch(1, MIL, 16, 0, 0))
+    await bench.reset(symbols[0])
+    model = await bench.run(symbols, limit=400000)
+    dut._log.info("%d symbols, %d traced, %d flushes on a last block step, %d missed", len(symbols),
+                  len(model.traced), gate.hits, gate.misses)
+    assert gate.hits == len(epochs) and not gate.misses, \
+        f"{gate.hits} of {len(epochs)} flushes closed on the last block step, {gate.misses} gave up waiting"
+
+
 # Pytest entry point
 
 def merged_file_list(build_dir, harness):
@@ -891,4 +970,4 @@ def test_detector():
 
 def test_survivor():
     run_bench("survivor", "cw_survivor_harness", "dv/tb/detector/cw_survivor_harness.sv",
-              ["survivor_shapes"], 23)
+              ["survivor_shapes", "survivor_flush_on_last_step"], 23)
