@@ -30,6 +30,15 @@ Failing tests
   fourth was added this release). ``test_cw_demod[lock_from_random_start]`` (SOQPSK-MIL) passes with all four
   of its starts.
 
+* ``dv/tb/top/test_top.py::test_cw_demod[margin_soqpsk_tg_4_sps]``: SOQPSK-TG at 80 Msample/s misses the loop-delay margin rule (96.6 % of the events 12 cycles ahead, 99 % asked).
+  At 4 samples per symbol with the short windows, 27 of 800 loop events reach the meter's queue only 9 cycles
+  before the release of their sample, and the median is 15 cycles (seed 513, :doc:`verification`, "Loop-delay
+  margin"). No sample is lost and every bit matches the model, because the meter holds a sample whose event is
+  late. The rule of :doc:`numerics` ("Feedback timing") asks for the shortest ``L`` that keeps 12 cycles for
+  99 % of the symbols, so SOQPSK-TG needs ``CW_LOOP_DELAY_SOQPSK_TG = 10`` (a change of ``cw_pkg.sv`` and the
+  model), or a shorter path from the record to the loop event. This is finding C3 of :doc:`design_review`
+  measured.
+
 Missed targets
 --------------
 
@@ -130,13 +139,10 @@ Weaknesses
   (:doc:`numerics`, "Acquisition pull-in"), and SOQPSK-TG also its loop delay of 9 symbols. Both stay within
   the 0.25 dB target, with less margin than before. The PCM/FM channel figure of ``make ber`` was measured again
   with its loop delay of 12 symbols (-0.14 dB, against -0.15 dB with 8).
-* The loop delay of each mode was sized from the cycle margin between the loop event and the release of its
-  sample, read with a monitor of the meter that is not part of the testbench. The tests that guard it check
-  the throughput only (``[pcmfm_throughput]``, ``[tg_real_time_source]``), so a change that eats most of the
-  margin without a hold would go unnoticed. The four-state SOQPSK pass takes 11 cycles instead of 9, so
-  SOQPSK-MIL and SOQPSK-TG have lost two cycles of the margin they were sized on, and it has not been read
-  again (:doc:`design_review`, C3). A mode that falls below the rule needs a larger ``L``, which is an RTL
-  change.
+* The ``margin_`` tests read the loop-delay margin on one seed and 800 symbols per mode, at 0.1 % carrier
+  offset and a steady rate. A run with a rate error or with more holds (flushes, cache loads) could show more
+  events below 12 cycles. SOQPSK-MIL keeps 89 cycles and more, so a change would have to eat most of that
+  before a test fails.
 * The floating-point detector keeps one path class (:doc:`numerics`, "One symbol late") and can still start
   one symbol late on a clean signal with the loops open.
 * The first bit of a fresh SOQPSK trellis can be wrong on a clean signal. When the transmitter starts in sign
@@ -273,5 +279,9 @@ Weaknesses
   traced out (a due block and the final traceback, about 230 cycles for ARTM at ``D = 48``), and a pass of the
   new trellis waits when the closed trellis left too few free words in the survivor RAM. ``test_detector.py``
   reaches the second case (with that wait removed, ``ClosedWordsKept`` in ``cw_survivor_checker`` fails there),
-  but no top-level test from a real-time source does. The check runs in simulation only, because
-  ``cw_survivor`` has no formal proof.
+  but no top-level test from a real-time source does. The first case is reached at 80 Msample/s by
+  ``test_cw_demod[depth_then_reacquisition]`` (a hold of 42 cycles in SOQPSK-MIL) and ``[depth_then_parity_retry]``
+  (35 cycles in ARTM) without a discarded sample. Two flushing APPLYs cannot come that close, because the
+  second APPLY waits for BUSY, which falls about ``D + 8`` symbols after the first epoch, so
+  ``[depth_then_mode_change]`` sees no such hold. The check runs in simulation only, because ``cw_survivor``
+  has no formal proof.

@@ -349,6 +349,31 @@ else is tested at the top level.
      - SOQPSK-TG at 20 Msym/s and 4 samples per symbol from the discarding source of
        ``[real_time_source_through_holds]``. Fails today (:doc:`known_issues`).
      - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[depth_then_mode_change]``
+     - SOQPSK-MIL at 4 samples per symbol from the discarding 80 Msample/s source, a flushing change from depth
+       48 to 16 at symbol 360 and, once its APPLY is done, a change to PCM/FM with the short windows at symbol
+       400, where the input switches waveform. Each APPLY is written after the strobe of the symbol before its
+       aimed epoch symbol. No sample discarded, no bit dropped, every bit against the model with both epochs.
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[depth_then_reacquisition]``
+     - SOQPSK-MIL at 4 samples per symbol from the same source, reacquiring every 128 symbols at depth 48. A
+       depth change to 16 starts one symbol before a reacquisition flush and a change back to 48 two symbols
+       before the next one, placed from a model run without the epochs. The survivor memory must hold the ACS
+       on the second flush of a pair (42 cycles in the run), no sample discarded, every bit against the model.
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[depth_then_parity_retry]``
+     - ARTM at 8 samples per symbol from the same source, started on the wrong parity behind a fade, with a
+       depth change from 48 to 40 two symbols before the first symbol of the parity retry (408 with seed 503).
+       The survivor memory must hold the ACS on the retry flush (35 cycles in the run), no sample discarded,
+       every bit against the model.
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[margin_soqpsk_mil_4_sps]`` and the other five ``margin_`` tests
+     - loop-delay margin of each mode at 80 Msample/s, read by a probe of the meter (``dv/tb/top/meter_margin.py``):
+       for every loop event, the cycles from its entry into the meter's queue to the release of the sample that
+       carries it. At least 99 % of the events must have 12 cycles or more (:doc:`numerics`, "Feedback
+       timing"). SOQPSK-MIL and PCM/FM at 4 and 8 samples per symbol, SOQPSK-TG at 4 and ARTM at 8, 800 symbols
+       each, every bit against the model. The SOQPSK-TG test fails today (:doc:`known_issues`).
+     - loop-delay margin
    * - ``dv/tb/top/test_header.py``
      - the C register header compiles and every macro has a value
      - 
@@ -390,6 +415,69 @@ in that run five rows were pointed at a narrower existing test case, one row (m0
 the table and m031 was drawn in its place, and m025 followed its line when the file grew. Rows m038 to m040 were
 written by hand for the timing rules of the sequencer (the clear of ``I_timing`` on a loss of lock, the timing
 limit in LOCKED and the compare with the negated limit), and ``test_loops[31]`` kills each of them.
+
+Loop-delay margin
+-----------------
+
+The loop delay ``L`` of each mode rests on a cycle margin (:doc:`numerics`, "Feedback timing"). The ``margin_``
+top-level tests read it with a probe of the meter in ``dv/tb/top/meter_margin.py``. For every loop event the
+probe takes the edge at which the event enters the meter's queue and the edge at which the meter releases the
+sample that carries it, and their distance is the margin. A release that waited for its event shows a margin
+of 1. Events passed over where ``L`` shrinks are not counted. The source sends a sample every 6 cycles and
+the sink never stalls.
+
+The figures below are from ``make test TESTS=dv/tb/top/test_top.py PYTEST_FLAGS="-k margin_ -s"``, 800
+symbols at Eb/N0 20 dB with 0.1 % carrier offset, all bits identical to the model and no sample discarded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 14 14 12 12
+
+   * - mode, samples per symbol, windows
+     - events
+     - below 12 cycles
+     - least (cycles)
+     - median
+     - rule met
+   * - SOQPSK-MIL, 4
+     - 793
+     - 0
+     - 89
+     - 95
+     - yes
+   * - SOQPSK-MIL, 8
+     - 794
+     - 0
+     - 239
+     - 245
+     - yes
+   * - SOQPSK-TG, 4, short windows
+     - 800
+     - 27 (3.4 %)
+     - 9
+     - 15
+     - no
+   * - PCM/FM, 4, short windows
+     - 790
+     - 0
+     - 25
+     - 31
+     - yes
+   * - PCM/FM, 8, full windows
+     - 791
+     - 0
+     - 81
+     - 87
+     - yes
+   * - ARTM, 8
+     - 796
+     - 0
+     - 77
+     - 83
+     - yes
+
+The margins come in steps of the 6-cycle sample period, because a release waits for its sample. SOQPSK-TG
+misses the rule with ``L = 9``, which :doc:`known_issues` lists.
 
 Acquisition in the model
 ------------------------

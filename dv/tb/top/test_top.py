@@ -67,6 +67,15 @@ TESTS = [
     ("top_power_state_tests", "tg_real_time_source", 405),
     ("top_power_state_tests", "mode_and_depth_changes_live", 406),
     ("top_power_state_tests", "artm_real_time_source_holds", 407),
+    ("top_flush_tests", "depth_then_mode_change", 501),
+    ("top_flush_tests", "depth_then_reacquisition", 502),
+    ("top_flush_tests", "depth_then_parity_retry", 503),
+    ("top_margin_tests", "margin_soqpsk_mil_4_sps", 511),
+    ("top_margin_tests", "margin_soqpsk_mil_8_sps", 512),
+    ("top_margin_tests", "margin_soqpsk_tg_4_sps", 513),
+    ("top_margin_tests", "margin_pcmfm_4_sps", 514),
+    ("top_margin_tests", "margin_pcmfm_8_sps", 515),
+    ("top_margin_tests", "margin_artm_8_sps", 516),
 ]
 
 # Tests listed as failing in doc/known_issues.rst, with the reason given there

@@ -1,0 +1,154 @@
+"""Probes of the ingress meter and the survivor memory of one channel: the cycle margin of each loop event
+against the release of its sample, and the cycles in which the survivor memory refuses the ACS."""
+
+from collections import deque
+
+from bench import FOREVER
+
+# doc/numerics.rst, "Feedback timing": the correction must be queued 12 cycles before its sample can go, for
+# 99 % of the symbols
+MARGIN_CYCLES = 12
+MARGIN_SHARE = 0.99
+
+SYMBOL_COUNT_SHIFT = 17
+SYMBOL_COUNT_MASK = 0xFFFF
+
+
+def channel_scope(dut, channel):
+    return dut.g_channel[channel].u_channel
+
+
+class MeterMargin:
+    """Takes the edge at which each loop event enters the meter's queue and the edge at which the meter
+    releases the sample that carries it. Events are queued and taken in order, and an event passed over where
+    the loop delay shrinks leaves the queue without a release."""
+
+    def __init__(self, dut, channel):
+        ingress = channel_scope(dut, channel).u_ingress
+        self.push = ingress.loops_ingress_valid
+        self.release = ingress.meter_release
+        self.attach = ingress.meter_attach
+        self.drop = ingress.meter_drop
+        self.queued = deque()
+        self.margins = []
+        self.dropped = 0
+
+    def drive(self, bench):
+        pass
+
+    def sample(self, bench, snapshot):
+        # A pop and a push in one cycle: the popped event is the older one, or the pushed one on an empty queue
+        if int(self.push.value):
+            self.queued.append(snapshot.edge)
+        if int(self.release.value) and int(self.attach.value):
+            if not self.queued:
+                raise AssertionError(f"meter attached an event at edge {snapshot.edge} with none queued")
+            self.margins.append(snapshot.edge - self.queued.popleft())
+        elif int(self.drop.value):
+            if not self.queued:
+                raise AssertionError(f"meter dropped an event at edge {snapshot.edge} with none queued")
+            self.queued.popleft()
+            self.dropped += 1
+
+    def quiet_edges(self, bench):
+        return 0
+
+    def skip(self, edges):
+        raise AssertionError("the meter probe cannot follow skipped edges")
+
+    def short(self):
+        return [margin for margin in self.margins if margin < MARGIN_CYCLES]
+
+    def summary(self):
+        if not self.margins:
+            return "no event attached"
+        ordered = sorted(self.margins)
+        return (f"{len(ordered)} events attached, {len(self.short())} below {MARGIN_CYCLES} cycles, least "
+                f"{ordered[0]}, 1st percentile {ordered[len(ordered) // 100]}, median {ordered[len(ordered) // 2]}"
+                f" cycles, {self.dropped} dropped")
+
+    def check(self, label=""):
+        """The rule of "Feedback timing" over every attached event."""
+        if not self.margins:
+            raise AssertionError(f"{label}no loop event reached the meter")
+        share = 1.0 - len(self.short()) / len(self.margins)
+        if share < MARGIN_SHARE:
+            raise AssertionError(f"{label}only {share:.2%} of the loop events were queued {MARGIN_CYCLES} cycles "
+                                 f"before their sample could go, the rule asks for {MARGIN_SHARE:.0%}: "
+                                 f"{self.summary()}")
+        return share
+
+
+class SurvivorHolds:
+    """Counts the cycles in which the ACS offers a symbol that the survivor memory refuses, for a flush (the
+    closed trellis is still traced out) and for room (a pass of the new trellis would overwrite a word of the
+    closed one)."""
+
+    def __init__(self, dut, channel):
+        scope = channel_scope(dut, channel)
+        self.valid = scope.acs_surv_start_valid
+        self.tag = scope.acs_surv_start_tag
+        survivor = scope.u_survivor
+        self.ready = survivor.surv_acs_start_ready
+        self.room = survivor.room
+        self.flush_cycles = 0
+        self.room_cycles = 0
+        self.flush_edges = []
+        self.room_edges = []
+
+    def drive(self, bench):
+        pass
+
+    def sample(self, bench, snapshot):
+        if not int(self.valid.value) or int(self.ready.value):
+            return
+        if not int(self.room.value):
+            self.room_cycles += 1
+            self.room_edges.append(snapshot.edge)
+        elif int(self.tag.value) & 1:
+            self.flush_cycles += 1
+            self.flush_edges.append(snapshot.edge)
+
+    def quiet_edges(self, bench):
+        return 0
+
+    def skip(self, edges):
+        raise AssertionError("the survivor probe cannot follow skipped edges")
+
+    def summary(self):
+        def spans(edges):
+            runs = []
+            for edge in edges:
+                if runs and edge == runs[-1][1] + 1:
+                    runs[-1][1] = edge
+                else:
+                    runs.append([edge, edge])
+            return [(first, last - first + 1) for first, last in runs]
+
+        return (f"survivor refused the ACS for {self.flush_cycles} cycles on a flush {spans(self.flush_edges)[:6]} "
+                f"and {self.room_cycles} for room {spans(self.room_edges)[:6]} (first edge, cycles)")
+
+
+class SymbolWatch:
+    """The count of the latest symbol strobe of the interpolator."""
+
+    def __init__(self, dut, channel):
+        scope = channel_scope(dut, channel)
+        self.valid = scope.interp_ingress_symbol_valid
+        self.report = scope.interp_ingress_symbol
+        self.count = None
+        self.edge = None
+
+    def drive(self, bench):
+        pass
+
+    def sample(self, bench, snapshot):
+        if int(self.valid.value):
+            self.count = (int(self.report.value) >> SYMBOL_COUNT_SHIFT) & SYMBOL_COUNT_MASK
+            self.edge = snapshot.edge
+
+    def quiet_edges(self, bench):
+        return FOREVER
+
+    def skip(self, edges):
+        pass
