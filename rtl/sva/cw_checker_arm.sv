@@ -1,4 +1,30 @@
-// Arming of the bound checkers
+// Arming of the bound checkers, and the start of coverage counting
+
+// One flag for the whole simulation, so that only the first checker out of reset clears the counters. The
+// simulator writes out the code of every instance on its own, so a static in the module would not do.
+/* verilator lint_off DECLFILENAME */
+package cw_coverage_start_pkg;
+
+  bit started = 1'b0;
+
+  // Coverage counts from the end of the first reset, so a point that only the random start values reach
+  // does not count. Builds without coverage have no counters to clear.
+  function automatic void start_counting();
+    if (!started) begin
+      started = 1'b1;
+`ifdef VERILATOR
+      $c("\n#if VM_COVERAGE\n",
+         "VL_PRINTF(\"coverage: counters cleared at the end of the first reset, %lu ps\\n\", ",
+         "(unsigned long)VL_TIME_Q());\n",
+         "Verilated::threadContextp()->coveragep()->zero();\n",
+         "#endif\n");
+`endif
+    end
+  endfunction
+
+endpackage
+/* verilator lint_on DECLFILENAME */
+
 module cw_checker_arm (
     input  logic clk,
     input  logic rst_n,
@@ -26,5 +52,12 @@ module cw_checker_arm (
   end
 
   assign armed = armed_q;
+
+  // First rising edge out of reset
+  always @(posedge clk) begin
+    if (reset_seen && rst_n) begin
+      cw_coverage_start_pkg::start_counting();
+    end
+  end
 
 endmodule
