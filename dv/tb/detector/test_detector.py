@@ -490,9 +490,6 @@ class Bench:
                 seq_queue.append((got[1], seq_due))
                 loops_received += 1
 
-            if self.flush_gate is not None:
-                self.flush_gate.sample()
-
             if int(dut.bitout_valid.value) and ready:
                 got = (value_of(dut.bitout_count), value_of(dut.bitout_state),
                        value_of(dut.bitout_decision), value_of(dut.bitout_margin),
