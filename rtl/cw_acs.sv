@@ -83,8 +83,10 @@ module cw_acs
   // Feedback phase step of a candidate, ARTM takes its new phase from Th instead
   function automatic phase_t candidate_step(cw_mode_e mode, phase_t pcmfm_step, logic state_bit,
                                             lane_t lane);
-    if (mode == CW_MODE_PCMFM) return lane[0] ? pcmfm_step : -pcmfm_step;
-    return phase_step(mode, state_bit, lane);
+    phase_t step;
+    if (mode == CW_MODE_PCMFM) step = lane[0] ? pcmfm_step : -pcmfm_step;
+    else step = phase_step(mode, state_bit, lane);
+    return step;
   endfunction
 
   // Active configuration

@@ -81,12 +81,15 @@ module cw_freq_disc
 
   function automatic logic signed [CW_NCO_WIDTH-1:0] saturate_step(
       logic signed [SCALED_WIDTH-1:0] value);
+    logic signed [CW_NCO_WIDTH-1:0] step;
     if (value > SCALED_WIDTH'(STEP_MAX)) begin
-      return STEP_MAX;
+      step = STEP_MAX;
     end else if (value < SCALED_WIDTH'(STEP_MIN)) begin
-      return STEP_MIN;
+      step = STEP_MIN;
+    end else begin
+      step = CW_NCO_WIDTH'(value);
     end
-    return CW_NCO_WIDTH'(value);
+    return step;
   endfunction
 
   // Epoch and gate

@@ -92,22 +92,26 @@ module cw_mf_bank
 
   // Filters each mode uses, and their slots in the coefficient RAM
   function automatic logic filter_used(cw_mode_e mode, logic [FILTER_WIDTH-1:0] filter);
+    logic used;
     case (mode)
-      CW_MODE_SOQPSK_MIL, CW_MODE_SOQPSK_TG: return filter != 2'd2;
-      CW_MODE_PCMFM: return filter == 2'd0 || filter == 2'd3;
-      CW_MODE_ARTM: return 1'b1;
-      default: return 1'b0;
+      CW_MODE_SOQPSK_MIL, CW_MODE_SOQPSK_TG: used = filter != 2'd2;
+      CW_MODE_PCMFM: used = filter == 2'd0 || filter == 2'd3;
+      CW_MODE_ARTM: used = 1'b1;
+      default: used = 1'b0;
     endcase
+    return used;
   endfunction
 
   function automatic logic [SLOT_ADDR_WIDTH-1:0] filter_slot(
       cw_mode_e mode, logic [FILTER_WIDTH-1:0] filter, logic odd_set);
+    logic [SLOT_ADDR_WIDTH-1:0] slot;
     case (mode)
-      CW_MODE_SOQPSK_MIL: return filter == 2'd3 ? 4'd2 : {2'b00, filter};
-      CW_MODE_SOQPSK_TG: return filter == 2'd3 ? 4'd5 : 4'd3 + {2'b00, filter};
-      CW_MODE_PCMFM: return filter == 2'd3 ? 4'd7 : 4'd6;
-      default: return {1'b1, odd_set, filter};
+      CW_MODE_SOQPSK_MIL: slot = filter == 2'd3 ? 4'd2 : {2'b00, filter};
+      CW_MODE_SOQPSK_TG: slot = filter == 2'd3 ? 4'd5 : 4'd3 + {2'b00, filter};
+      CW_MODE_PCMFM: slot = filter == 2'd3 ? 4'd7 : 4'd6;
+      default: slot = {1'b1, odd_set, filter};
     endcase
+    return slot;
   endfunction
 
   function automatic logic [SLOT_WIDTH-1:0] ring_add(logic [SLOT_WIDTH-1:0] slot,
@@ -118,13 +122,16 @@ module cw_mf_bank
         SLOT_WIDTH'(sum - (SLOT_WIDTH + 1)'(CW_RING_DEPTH)) : SLOT_WIDTH'(sum);
   endfunction
 
+  // Lowest filter in mask, 0 when there is none
   function automatic logic [FILTER_WIDTH-1:0] first_filter(logic [NUM_FILTERS-1:0] mask);
-    for (int candidate = 0; candidate < NUM_FILTERS; candidate++) begin
+    logic [FILTER_WIDTH-1:0] found;
+    found = '0;
+    for (int candidate = NUM_FILTERS - 1; candidate >= 0; candidate--) begin
       if (mask[candidate]) begin
-        return FILTER_WIDTH'($unsigned(candidate));
+        found = FILTER_WIDTH'($unsigned(candidate));
       end
     end
-    return '0;
+    return found;
   endfunction
 
   // Lowest filter in mask above filter, flagged in the top bit when there is one
@@ -600,13 +607,16 @@ module cw_mf_bank
   function automatic logic signed [CW_MF_WIDTH-1:0] shift_saturate(
       logic signed [ACCUMULATOR_WIDTH-1:0] value, logic [SHIFT_WIDTH-1:0] shift);
     logic signed [ACCUMULATOR_WIDTH-1:0] shifted;
+    logic signed [CW_MF_WIDTH-1:0] result;
     shifted = value >>> shift;
     if (shifted > MF_MAX) begin
-      return CW_MF_WIDTH'(MF_MAX);
+      result = CW_MF_WIDTH'(MF_MAX);
     end else if (shifted < MF_MIN) begin
-      return CW_MF_WIDTH'(MF_MIN);
+      result = CW_MF_WIDTH'(MF_MIN);
+    end else begin
+      result = CW_MF_WIDTH'(shifted);
     end
-    return CW_MF_WIDTH'(shifted);
+    return result;
   endfunction
 
   assign filter_output = '{

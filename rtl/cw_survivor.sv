@@ -65,9 +65,11 @@ module cw_survivor
   // Traceback depths other than 16 to 48 in steps of 8 would overrun the ring, so they are clamped
   function automatic logic [DEPTH_EIGHTHS_WIDTH-1:0] depth_eighths(
       logic [DEPTH_EIGHTHS_WIDTH-1:0] eighths);
-    if (eighths < 3'd2) return 3'd2;
-    if (eighths > 3'd6) return 3'd6;
-    return eighths;
+    logic [DEPTH_EIGHTHS_WIDTH-1:0] clamped;
+    if (eighths < 3'd2) clamped = 3'd2;
+    else if (eighths > 3'd6) clamped = 3'd6;
+    else clamped = eighths;
+    return clamped;
   endfunction
 
   // Active configuration

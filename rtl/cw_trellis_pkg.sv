@@ -26,11 +26,14 @@ package cw_trellis_pkg;
 
   // Reserved mode codes run the 2-state shape with zero branch metrics
   function automatic logic [CW_STATE_COUNT_LOG2_WIDTH-1:0] state_count_log2(cw_mode_e mode);
+    logic [CW_STATE_COUNT_LOG2_WIDTH-1:0] count_log2;
     case (mode)
-      CW_MODE_SOQPSK_MIL, CW_MODE_SOQPSK_TG, CW_MODE_PCMFM: return CW_STATE_COUNT_LOG2_WIDTH'(2);
-      CW_MODE_ARTM: return CW_STATE_COUNT_LOG2_WIDTH'(CW_STATE_WIDTH);
-      default: return CW_STATE_COUNT_LOG2_WIDTH'(1);
+      CW_MODE_SOQPSK_MIL, CW_MODE_SOQPSK_TG, CW_MODE_PCMFM:
+      count_log2 = CW_STATE_COUNT_LOG2_WIDTH'(2);
+      CW_MODE_ARTM: count_log2 = CW_STATE_COUNT_LOG2_WIDTH'(CW_STATE_WIDTH);
+      default: count_log2 = CW_STATE_COUNT_LOG2_WIDTH'(1);
     endcase
+    return count_log2;
   endfunction
 
   function automatic logic [CW_STATE_WIDTH-1:0] last_state(cw_mode_e mode);
@@ -69,12 +72,14 @@ package cw_trellis_pkg;
                                                             logic [CW_STATE_WIDTH-1:0] state,
                                                             logic [CW_LANE_WIDTH-1:0] lane);
     logic [2:0] phase;
+    logic [CW_STATE_WIDTH-1:0] previous_state;
     phase = state[4:2] - 3'(artm_previous_index(parity) * lane);
     case (mode)
-      CW_MODE_PCMFM: return {3'b000, state[0], lane[0]};
-      CW_MODE_ARTM:  return {phase, lane};
-      default:       return {3'b000, state[1], state[0] ^ lane[0]};
+      CW_MODE_PCMFM: previous_state = {3'b000, state[0], lane[0]};
+      CW_MODE_ARTM:  previous_state = {phase, lane};
+      default:       previous_state = {3'b000, state[1], state[0] ^ lane[0]};
     endcase
+    return previous_state;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -83,25 +88,31 @@ package cw_trellis_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [CW_PHASE_WIDTH-1:0] start_phase(cw_mode_e mode,
                                                             logic [CW_STATE_WIDTH-1:0] state);
-    if (!is_soqpsk(mode)) return '0;
-    return {1'b0, state[1] ^ state[0], {(CW_PHASE_WIDTH - 2) {1'b0}}};
+    logic [CW_PHASE_WIDTH-1:0] phase;
+    if (is_soqpsk(mode)) phase = {1'b0, state[1] ^ state[0], {(CW_PHASE_WIDTH - 2) {1'b0}}};
+    else phase = '0;
+    return phase;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Candidate 0 is data bit 1 (alpha +1 into state 0, -1 into state 1), candidate 1 is alpha 0
   function automatic logic [1:0] soqpsk_alpha(logic state_bit, logic [CW_LANE_WIDTH-1:0] lane);
-    if (lane != '0) return CW_ALPHA_ZERO;
-    return state_bit ? CW_ALPHA_MINUS : CW_ALPHA_PLUS;
+    logic [1:0] alpha;
+    if (lane != '0) alpha = CW_ALPHA_ZERO;
+    else alpha = state_bit ? CW_ALPHA_MINUS : CW_ALPHA_PLUS;
+    return alpha;
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [CW_HYPOTHESIS_WIDTH-1:0] hypothesis(
       cw_mode_e mode, logic [CW_STATE_WIDTH-1:0] state, logic [CW_LANE_WIDTH-1:0] lane);
+    logic [CW_HYPOTHESIS_WIDTH-1:0] code;
     case (mode)
-      CW_MODE_PCMFM: return CW_HYPOTHESIS_WIDTH'({state[1:0], lane[0]});
-      CW_MODE_ARTM:  return CW_HYPOTHESIS_WIDTH'({lane, state[1:0]});
-      default:       return CW_HYPOTHESIS_WIDTH'(soqpsk_alpha(state[0], lane));
+      CW_MODE_PCMFM: code = CW_HYPOTHESIS_WIDTH'({state[1:0], lane[0]});
+      CW_MODE_ARTM:  code = CW_HYPOTHESIS_WIDTH'({lane, state[1:0]});
+      default:       code = CW_HYPOTHESIS_WIDTH'(soqpsk_alpha(state[0], lane));
     endcase
+    return code;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -109,10 +120,13 @@ package cw_trellis_pkg;
   // keeps only the bit t, so both are handled in the ACS.
   function automatic logic [CW_PHASE_WIDTH-1:0] phase_step(cw_mode_e mode, logic state_bit,
                                                            logic [CW_LANE_WIDTH-1:0] lane);
+    logic [CW_PHASE_WIDTH-1:0] step;
     if (is_soqpsk(mode)) begin
-      return {soqpsk_alpha(state_bit, lane), {(CW_PHASE_WIDTH - 2) {1'b0}}};
+      step = {soqpsk_alpha(state_bit, lane), {(CW_PHASE_WIDTH - 2) {1'b0}}};
+    end else begin
+      step = '0;
     end
-    return '0;
+    return step;
   endfunction
 
 endpackage
