@@ -115,18 +115,26 @@ class SurvivorHolds:
     def skip(self, edges):
         raise AssertionError("the survivor probe cannot follow skipped edges")
 
-    def summary(self):
-        def spans(edges):
-            runs = []
-            for edge in edges:
-                if runs and edge == runs[-1][1] + 1:
-                    runs[-1][1] = edge
-                else:
-                    runs.append([edge, edge])
-            return [(first, last - first + 1) for first, last in runs]
+    @staticmethod
+    def spans(edges):
+        """(first edge, cycles) of every run of consecutive edges."""
+        runs = []
+        for edge in edges:
+            if runs and edge == runs[-1][1] + 1:
+                runs[-1][1] = edge
+            else:
+                runs.append([edge, edge])
+        return [(first, last - first + 1) for first, last in runs]
 
-        return (f"survivor refused the ACS for {self.flush_cycles} cycles on a flush {spans(self.flush_edges)[:6]} "
-                f"and {self.room_cycles} for room {spans(self.room_edges)[:6]} (first edge, cycles)")
+    def longest_flush_wait(self):
+        """Cycles of the longest wait of a flush. Every flush waits one cycle, in which the old trellis
+        closes, so only a longer wait is a hold for the trellis closed before."""
+        return max([cycles for _, cycles in self.spans(self.flush_edges)], default=0)
+
+    def summary(self):
+        return (f"survivor refused the ACS for {self.flush_cycles} cycles on a flush "
+                f"{self.spans(self.flush_edges)[:6]} and {self.room_cycles} for room {self.spans(self.room_edges)[:6]} "
+                f"(first edge, cycles)")
 
 
 class SymbolWatch:

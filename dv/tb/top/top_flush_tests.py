@@ -129,7 +129,8 @@ async def depth_then_reacquisition(dut):
     assert [epoch.symbol for epoch in epochs] == [first - 1, second - 2], "an epoch did not start at the aimed symbol"
     assert {first - 1, first, second - 2, second} <= set(flush_symbols(result)), \
         "the model does not flush at both epochs and both reacquisitions"
-    assert flush.holds.flush_cycles, "the survivor memory never held a flush, so the case was not reached"
+    assert flush.holds.longest_flush_wait() > 1, \
+        "no flush waited for the trellis closed before it, so the case was not reached"
 
 
 # A flushing depth change two symbols before the ARTM parity retry flushes again
@@ -162,4 +163,5 @@ async def depth_then_parity_retry(dut):
     assert epoch.symbol == retry - 2, "the epoch did not start at the aimed symbol"
     assert result.parity_flips == 1 and {retry - 2, retry} <= set(flush_symbols(result)), \
         "the model does not flush at the epoch and at the retry"
-    assert flush.holds.flush_cycles, "the survivor memory never held a flush, so the case was not reached"
+    assert flush.holds.longest_flush_wait() > 1, \
+        "no flush waited for the trellis closed before it, so the case was not reached"
