@@ -18,6 +18,13 @@ rtl/sva/cw_out_buffer_checker.sv
 rtl/sva/cw_ctrl_regs_checker.sv
 rtl/sva/cw_ctrl_checker.sv
 rtl/sva/cw_channel_checker.sv
+rtl/sva/cw_ingress_cover.sv
+rtl/sva/cw_freq_acq_cover.sv
+rtl/sva/cw_branch_metric_cover.sv
+rtl/sva/cw_branch_metric_artm_cover.sv
+rtl/sva/cw_branch_metric_decision_cover.sv
+rtl/sva/cw_branch_metric_pcmfm_cover.sv
+rtl/sva/cw_sync_loops_cover.sv
 rtl/sva/cw_sram_1p_formal_checker.sv
 rtl/sva/cw_out_buffer_formal_checker.sv
 rtl/sva/cw_ctrl_regs_formal_checker.sv

@@ -5,3 +5,4 @@ rtl/cw_freq_acq.sv
 // sva
 rtl/sva/cw_checker_arm.sv
 rtl/sva/cw_freq_acq_checker.sv
+rtl/sva/cw_freq_acq_cover.sv

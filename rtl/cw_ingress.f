@@ -4,3 +4,4 @@ rtl/cw_ingress.sv
 // sva
 rtl/sva/cw_checker_arm.sv
 rtl/sva/cw_ingress_checker.sv
+rtl/sva/cw_ingress_cover.sv

@@ -13,6 +13,43 @@ HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 LINE_LIST = re.compile(r"^\d+(-\d+)?(,\d+(-\d+)?)*$")
 RETURN = re.compile(r"\breturn\b")
+FUNCTION = re.compile(r"\bfunction\s+(?:automatic\s+|static\s+)?(?:[\w:]+\s+)*?(?:\[[^\]]*\]\s*)*(\w+)\s*\(")
+
+# Cover properties of the return-only arms, by source file and function, one label per arm in source order.
+# An arm that returns from a function reads zero in line coverage whatever happens (see summarize), so
+# whether it runs is read from a cover property of the same condition in a bound cover module instead.
+ARM_COVERS = {
+    ("rtl/cw_branch_metric.sv", "alpha_index"):
+        ("rtl/sva/cw_branch_metric_cover.sv", ["AlphaIndexMinus", "AlphaIndexPlus", "AlphaIndexZero"]),
+    ("rtl/cw_branch_metric.sv", "entry_index"):
+        ("rtl/sva/cw_branch_metric_cover.sv", ["EntryIndexPcmfm", "EntryIndexArtm", "EntryIndexSoqpsk"]),
+    ("rtl/cw_branch_metric_artm.sv", "tilt_index"):
+        ("rtl/sva/cw_branch_metric_artm_cover.sv", ["TiltIndex"]),
+    ("rtl/cw_branch_metric_artm.sv", "saturate"):
+        ("rtl/sva/cw_branch_metric_artm_cover.sv", ["SaturateHigh", "SaturateLow"]),
+    ("rtl/cw_branch_metric_pkg.sv", "cw_bm_rotation"):
+        ("rtl/sva/cw_branch_metric_artm_cover.sv", [f"Rotation{k}" for k in range(4)]),
+    ("rtl/cw_branch_metric_pkg.sv", "cw_bm_artm_weight"):
+        ("rtl/sva/cw_branch_metric_artm_cover.sv", [f"ArtmWeight{k}" for k in range(16)]),
+    ("rtl/cw_branch_metric_pkg.sv", "cw_bm_artm_energy"):
+        ("rtl/sva/cw_branch_metric_artm_cover.sv", [f"ArtmEnergy{k}" for k in range(16)]),
+    ("rtl/cw_branch_metric_decision.sv", "alpha_index"):
+        ("rtl/sva/cw_branch_metric_decision_cover.sv", ["AlphaIndexMinus", "AlphaIndexPlus", "AlphaIndexZero"]),
+    ("rtl/cw_branch_metric_decision.sv", "rotate_real"):
+        ("rtl/sva/cw_branch_metric_decision_cover.sv", [f"RotateReal{k}" for k in range(4)]),
+    ("rtl/cw_branch_metric_pcmfm.sv", "saturate_entry"):
+        ("rtl/sva/cw_branch_metric_pcmfm_cover.sv", ["SaturateEntryHigh", "SaturateEntryLow"]),
+    ("rtl/cw_branch_metric_pcmfm.sv", "saturate_filter"):
+        ("rtl/sva/cw_branch_metric_pcmfm_cover.sv", ["SaturateFilterHigh", "SaturateFilterLow"]),
+    ("rtl/cw_freq_acq.sv", "saturate_frequency"):
+        ("rtl/sva/cw_freq_acq_cover.sv", ["SaturateFrequencyHigh", "SaturateFrequencyLow"]),
+    ("rtl/cw_freq_acq.sv", "saturate_sum"):
+        ("rtl/sva/cw_freq_acq_cover.sv", ["SaturateSumHigh", "SaturateSumLow"]),
+    ("rtl/cw_pkg.sv", "cw_loop_delay"):
+        ("rtl/sva/cw_ingress_cover.sv", ["LoopDelaySoqpskTg", "LoopDelayPcmfm", "LoopDelayArtm", "LoopDelayOther"]),
+    ("rtl/cw_sync_loops.sv", "saturate"):
+        ("rtl/sva/cw_sync_loops_cover.sv", ["SaturateHigh", "SaturateLow"]),
+}
 
 
 class CoverageError(Exception):
@@ -110,7 +147,7 @@ def summarize(points):
         totals[key] += count
 
     files = defaultdict(lambda: {"lines": defaultdict(int), "branches": defaultdict(int), "user": defaultdict(int),
-                                 "excluded": set(), "excluded_lines": set()})
+                                 "excluded": set(), "excluded_lines": set(), "arms": defaultdict(set)})
     sources = {}
     for (name, kind, line, column, comment, spans), count in totals.items():
         entry = files[name]
@@ -125,6 +162,7 @@ def summarize(points):
                 and returns_only(name, lines, sources)):
             entry["excluded"].add((kind, line, column, comment))
             entry["excluded_lines"].update(lines)
+            entry["arms"][max(lines)].update(lines)
             continue
 
         if kind == "branch":
@@ -135,6 +173,54 @@ def summarize(points):
     for entry in files.values():
         entry["excluded_lines"] -= set(entry["lines"])
     return files
+
+
+def function_of(name, line, sources):
+    """Name of the function that holds a source line, from the nearest function header above it."""
+    text = sources.get(name) or (REPO_ROOT / name).read_text().splitlines()
+    sources[name] = text
+    for number in range(line - 1, -1, -1):
+        if re.search(r"\bfunction\b", text[number].split("//")[0]):
+            match = FUNCTION.search(" ".join(part.split("//")[0] for part in text[number:number + 3]))
+            if match:
+                return match.group(1)
+            break
+    raise CoverageError(f"{name}:{line}: no function header found above a return-only arm")
+
+
+def arm_covers(files):
+    """Every return-only arm with the cover property that tells whether it ran, as rows of (file, return
+    line, function, arm text, cover file, label, hits). An arm without a cover, or a cover that the data does
+    not hold, stops the report."""
+    sources = {}
+    grouped = defaultdict(list)
+    for name, entry in files.items():
+        for line in entry["arms"]:
+            grouped[(name, function_of(name, line, sources))].append(line)
+
+    rows = []
+    problems = []
+    for (name, function), lines in sorted(grouped.items()):
+        if (name, function) not in ARM_COVERS:
+            problems.append(f"{name}: no cover property for the return-only arms of {function} "
+                            f"(lines {ranges(lines)})")
+            continue
+        cover_file, labels = ARM_COVERS[(name, function)]
+        if len(labels) != len(lines):
+            problems.append(f"{name}: {function} has {len(lines)} return-only arms (lines {ranges(lines)}), "
+                            f"ARM_COVERS lists {len(labels)}")
+            continue
+        user = files.get(cover_file, {}).get("user", {})
+        for line, label in zip(sorted(lines), labels):
+            hits = [count for (_, comment), count in user.items() if comment == label]
+            if not hits:
+                problems.append(f"{cover_file}: no cover property {label} in the data, for {name}:{line}")
+                continue
+            arm = " ".join(sources[name][line - 1].split("//")[0].split())
+            rows.append((name, line, function, arm, cover_file, label, sum(hits)))
+    if problems:
+        raise CoverageError("return-only arms without a cover property:\n  " + "\n  ".join(problems))
+    return rows
 
 
 def ranges(numbers):
@@ -192,6 +278,12 @@ def report(files, data_count):
             excluded.append(f"{name}: {len(entry['excluded_lines'])} lines, {excluded_branches} branches, "
                             f"at lines {ranges({point[1] for point in entry['excluded']})}")
 
+    # Return-only arms by their cover properties
+    arms = arm_covers(files)
+    arm_rows = [f"{hits:10d}  {'reached' if hits else 'NOT REACHED':11s}  {name}:{line} {function}: {arm}  "
+                f"({Path(cover_file).stem} {label})" for name, line, function, arm, cover_file, label, hits in arms]
+    reached = sum(1 for row in arms if row[-1])
+
     # Cover properties of the checkers
     covers = []
     for name in sorted(files):
@@ -214,6 +306,10 @@ def report(files, data_count):
             f"   {branch_hit:6d} / {branch_total + excluded_branch_total:<6d} "
             f"{percent(branch_hit, branch_total + excluded_branch_total)}",
             *excluded,
+            "", f"Return-only arms by the cover property of the same condition at their call sites, "
+            f"{reached} of {len(arms)} reached (hits, file:line function: arm, cover module and label).",
+            "A cover counts the clock edges at which the arm's condition holds where the function is called.",
+            *arm_rows,
             "", "Missed lines and branches (line numbers)", *misses,
             "", "Cover properties (hits, file:line, label)", *covers]
     return "\n".join(text) + "\n", (line_hit, line_total, branch_hit, branch_total)
