@@ -918,12 +918,14 @@ async def survivor_flush_on_last_step(dut):
     rng = random.Random(313)
     gate = LastStepGate(dut)
     bench = SurvivorBench(dut, rng, locked_flags(313), ready_rate=1.0, stall_rate=0.0, flush_gate=gate)
+    # Depths 8 and 56 lie outside the ring and are clamped to 16 and 48
     epochs = []
     for mode in (MIL, PCMFM, ARTM, RESERVED, TG, ARTM, MIL):
         for _ in range(2):
-            depth = rng.choice(DEPTHS)
-            epochs.append(Epoch(length=depth + BLOCK * rng.randint(1, 4), mode=mode, depth=depth,
+            depth = rng.choice(DEPTHS + (8, 56))
+            epochs.append(Epoch(length=clamp_depth(depth) + BLOCK * rng.randint(1, 4), mode=mode, depth=depth,
                                 margin_shift=0, parity_offset=rng.randint(0, 1)))
+    assert {8, 56} <= {epoch.depth for epoch in epochs}, "the draw has no depth outside the ring"
     symbols = make_symbols(rng, epochs)
     symbols = flush_tail(rng, symbols, Epoch(1, MIL, 16, 0, 0))
     await bench.reset(symbols[0])
