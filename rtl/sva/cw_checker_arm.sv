@@ -15,8 +15,7 @@ package cw_coverage_start_pkg;
 `ifdef VERILATOR
       $c("\n#if VM_COVERAGE\n",
          "VL_PRINTF(\"coverage: counters cleared at the end of the first reset, %lu ps\\n\", ",
-         "(unsigned long)VL_TIME_Q());\n",
-         "Verilated::threadContextp()->coveragep()->zero();\n",
+         "(unsigned long)VL_TIME_Q());\n", "Verilated::threadContextp()->coveragep()->zero();\n",
          "#endif\n");
 `endif
     end
