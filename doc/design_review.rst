@@ -461,10 +461,11 @@ no RTL and no model code. The figures it quotes are those of the specification, 
      - low
      - Read the meter margin again once ``cw_acs`` runs four states, and raise ``L`` for a mode that falls
        below the rule of "Feedback timing".
-     - ``test_top.py::test_cw_demod[tg_real_time_source]`` shows a shortfall only when it is large enough to
-       discard samples. The margin itself is not read again in this release, because that needs the monitor of
-       the meter, which the testbench does not have, and a larger ``L`` is an RTL change
-       (:doc:`known_issues`).
+     - The ``margin_`` top-level tests now read the margin with a probe of the meter
+       (:doc:`verification`, "Loop-delay margin"). SOQPSK-MIL, PCM/FM and ARTM keep the rule with at least 25
+       cycles. SOQPSK-TG at 4 samples per symbol with the short windows has 27 of 800 events at 9 cycles (96.6 %
+       at 12 cycles or more), so it misses the rule, and ``test_cw_demod[margin_soqpsk_tg_4_sps]`` fails. A
+       larger ``L`` is an RTL change (:doc:`known_issues`).
    * - C4
      - Open-loop lock metric. "Acquisition pull-in" gives unlocked peaks of 0.47 (SOQPSK-MIL) and 0.51
        (SOQPSK-TG) over 800 symbols, while the table of "One symbol late" gives 0.514 and 0.547 with two states

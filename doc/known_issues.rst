@@ -264,15 +264,24 @@ Weaknesses
   symbols, so acquisition declares bad ARTM locks at that Eb/N0, and the lock-off threshold sends them back.
   The ARTM thresholds were left as they are, because the hold at 8 samples per symbol leaves no room above
   0.38 and the wrong parity sits at 0.35 below it. Neither run started from FREQ_ACQ with a carrier offset.
-* Line and branch coverage is coarse. A line counts as covered when any channel in any bench reached it, a
-  continuous assignment without a conditional operator has no point, and a point reached only from the random
-  start values before the first reset counts too. Verilator 5.052 cannot count an arm of a function whose only
-  statement is a ``return``, so ``make coverage`` leaves 93 lines and 15 branches of such arms out, among them
-  the saturation arms of ``cw_freq_acq.sv``, ``cw_sync_loops.sv`` and ``cw_branch_metric_pcmfm.sv``, and
-  whether they run is not known.
-* The default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv`` (lines 276 to 278) and the
-  ``DECIDE_ZERO`` default that feeds it (line 116) can only be reached with a mode above 3, which the
-  registers refuse. They are reached in simulation only from the random start values.
+* Line and branch coverage is coarse. A line counts as covered when any channel in any bench reached it, and
+  a continuous assignment without a conditional operator has no point. Verilator 5.052 counts a branch-free
+  ``always_comb`` block and a function called only from continuous assignments at their first evaluation only,
+  so since counting starts at the end of the first reset they read zero although they run, and ``make
+  coverage`` lists them as misses (:doc:`verification`, "Coverage"). It cannot count an arm of a function
+  whose only statement is a ``return`` at all. Those arms (74 lines and 9 branches) are left out of the
+  figures and read from cover properties in ``rtl/sva/cw_*_cover.sv``.
+* No test reaches the saturation arms of ``saturate_entry`` in ``cw_branch_metric_pcmfm.sv``, which clamp a
+  PCM/FM table entry to 18 bits. Their cover properties read zero in ``make coverage``, so the clamp is
+  checked by review only.
+* The cover properties of the return-only arms repeat the arguments of each call site in the ``bind`` of their
+  cover module, because the units are edited elsewhere and their functions cannot be restructured here. A
+  change of a call site that keeps the number of arms leaves the cover checking the old condition, and
+  ``scripts/coverage_report.py`` notices only a change in the number of return-only arms of a function.
+* The default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv`` (lines 280 to 282), the
+  ``default`` lane kind of ``cw_branch_metric_lane.sv`` (line 147) and the ``default`` of ``filter_used`` in
+  ``cw_mf_bank.sv`` (line 100) can only be reached with a mode above 3, which the registers refuse. They were
+  reached in simulation only from the random start values and are now reported as misses.
 * The mutant table was drawn once before any run but first committed after the first run, during which five
   rows were pointed at a narrower test and one row that did not build was replaced.
 * A flush still holds the ACS in two cases. A second flush waits until the trellis closed by the first one is

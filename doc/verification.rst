@@ -193,6 +193,7 @@ else is tested at the top level.
    * - ``dv/tb/top/test_top.py::test_cw_demod[disc_enable_by_apply]``
      - SOQPSK-MIL in FREQ_ACQ on the cross-product FLL, then three non-flushing APPLYs that switch the
        discriminator on, off and on again, bits and status against the model with the same epochs
+     - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[tg_fast_clock_false_lock]``
      - start 172 of the SOQPSK-TG sweep of ``make acquisition`` (sweep seed 1, 4 samples per symbol, +1.04 %,
        -100 ppm), cut to 3,500 symbols, with the recommended settings. The model reaches LOCKED at symbol 1,729
@@ -827,6 +828,16 @@ line whose point was never hit is marked with ``%`` and a line with some of its 
 Coverage builds are compiled at ``-O1``, because gcc at the default ``-Os`` spends more than 15 minutes on each
 of the larger channel files of the instrumented top level.
 
+Counting starts at the end of the first reset of each run, so a point that only the random start values
+reach does not count. ``rtl/sva/cw_checker_arm.sv``, which every bound checker instantiates, clears all
+Verilator counters at the first rising clock edge at which any checker sees its ``rst_n`` high after a reset,
+once per simulation, and prints ``coverage: counters cleared at the end of the first reset`` with the time.
+At the top level that is the edge at which the block reset leaves the reset synchronizer. A later reset (a
+soft reset, OFF, ``rst_n`` in traffic, the next test of the same run) counts like any other code. Builds
+without coverage skip the clear. A bench without a bound checker counts from time zero. Of the current benches
+only the reset synchronizer runs of ``test_wrappers.py`` are such runs (2 of 94), and they reach
+``cw_reset_sync.sv`` alone.
+
 Verilator places a line point on each block of statements and a branch point on each arm of an ``if`` or
 ``case``, the implicit ``else`` included, and on each side of a conditional operator. The report counts a
 source line as covered when a point that spans it was hit, and a branch as covered when its arm was taken.
@@ -841,11 +852,28 @@ The following are left out of the figures:
   has no point at all (``cw_demod.sv``, ``cw_pkg.sv``) is listed in the report as such.
 * the ``CW_ASAP7`` arms of the RAM and clock-gate wrappers, because simulation builds the behavioural view.
 * an arm of a function whose only statement is a ``return``. Verilator 5.052 places the counter of an arm after
-  its statements, so such an arm reads zero however often it runs. In ``candidate_step`` of ``cw_acs.sv``, for
-  example, the ``if`` arm that returns the PCM/FM step reads zero while both sides of its conditional operator
-  are counted. The report lists these arms by file and line and also gives the figures with them counted as
-  misses. We cannot tell from the data whether such an arm ran, so a saturation that returns early is not shown
-  to be reached.
+  its statements, so such an arm reads zero however often it runs. The report lists these arms by file and
+  line and also gives the figures with them counted as misses. Whether such an arm ran is read from a cover
+  property instead, see below.
+
+Functions in ``cw_trellis_pkg.sv``, ``cw_survivor.sv``, ``cw_acs.sv``, ``cw_freq_disc.sv`` and ``cw_mf_bank.sv``
+assign their result in each arm and return once at the end, so line coverage counts their arms. The units
+that are not restructured get a bound cover module each (``rtl/sva/cw_<unit>_cover.sv``), with one cover
+property per return-only arm on the condition of that arm at the function's call sites, qualified by the
+enable under which the call is made. ``cw_ingress_cover`` covers ``cw_loop_delay`` of ``cw_pkg.sv``, whose
+only caller is the meter, and ``cw_branch_metric_artm_cover`` the ARTM tables of ``cw_branch_metric_pkg.sv``.
+The table ``ARM_COVERS`` in ``scripts/coverage_report.py`` names the cover of each arm by file, function and
+the order of the arms in the function. The report lists every return-only arm with the hits of its cover and
+says whether it was reached, and it fails when an arm has no cover in the table or its cover is missing from
+the data, so a new return-only arm in one of these files needs a cover before ``make coverage`` passes. A
+cover counts the clock edges at which the condition holds, which for a function in a continuous assignment is
+as close as the data gets to the arm being evaluated.
+
+Verilator 5.052 also counts the statements of a function that is only called from a continuous assignment
+at the first evaluation and not afterwards. With counting from the end of reset such a function reads zero,
+and its lines are reported as misses although the function runs. ``rounded_rotation`` of
+``cw_branch_metric_artm.sv`` and the bodies of the ARTM table functions of ``cw_branch_metric_pkg.sv`` are
+examples, and the cover properties of their arms show that they run.
 
 The target fails when a test fails, when a shard collects nothing, when a run listed in the manifest left no
 data file, when a line of a data file cannot be read, and when lines or branches fall below 90 %
@@ -853,22 +881,38 @@ data file, when a line of a data file cannot be read, and when lines or branches
 test failed. The tests listed as expected failures in :doc:`known_issues` run to the end and write
 their data, so they count like the others. Toggle coverage is not measured.
 
-Note that a point also counts when it was reached from the random start values before the first reset. The
-default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv`` (lines 276 to 278) needs a mode
-above 3, which the registers refuse, and it reads 1 in six top-level tests, once per run, from the start values.
+The figures below are from ``make coverage SHARDS=3 JOBS=2`` on this release, with counting from the end of
+the first reset (94 runs, 276 tests passed and 5 expected failures, 42 minutes, the shards between 38 and 42
+minutes on a machine shared with other jobs). It covered 3,304 of the 3,365 lines and 1,127 of the 1,131
+branches (98.2 % and 99.6 %). With the 74 lines and 9 branches of return-only arms counted as misses the
+figures would be 96.1 % and 98.9 %. Of the 66 return-only arms 64 are reached. The two that no test reaches
+are the saturation arms of ``saturate_entry`` in ``cw_branch_metric_pcmfm.sv``, which clamp a PCM/FM table
+entry to 18 bits. Every cover property of the checkers is hit.
 
-The CI run on this release (``.ci/run`` on a clean clone, 8 cores, 6 shards) covered 3,303 of the 3,306
-lines and 1,128 of the 1,130 branches (99.9 % and 99.8 %) over 85 runs, and ``make coverage`` took 21 minutes
-there, with the shards between 14 and 21 minutes. The shard weights in ``dv/conftest.py`` were set from the
-test times of an earlier release, and the shard with the long top-level tests now takes the longest. With the
-return-only arms counted as misses (102 lines, 18 branches) the figures would be 96.9 % and 98.3 %. The five
-cover properties of the checkers (ingress and AGC) were all hit. One branch not taken is line 79 of
-``cw_coef_ram.sv``, the burst counter holding at ``LOAD_WORDS_MAX`` while a load is granted, which may not be
-reachable. It was not proved either way. The other was lines 298 to 300 of ``cw_survivor.sv``, a flush that
-closes the trellis on the cycle in which the last step of a block traceback fires, which no test reached after
-the SOQPSK pass of the ACS grew from 9 to 11 cycles. The survivor bench now holds a flush back until that
-cycle (``test_detector.py::test_survivor``, ``survivor_flush_on_last_step``), and a coverage build of that
-bench alone counts the arm 14 times.
+The CI run of the previous state (``.ci/run``, 8 cores, 6 shards), which counted from time zero and could not
+see the return-only arms, covered 3,303 of 3,306 lines and 1,128 of 1,130 branches (99.9 % and 99.8 %). The
+difference is mostly code that Verilator 5.052 counts only at its first evaluation, which is no longer counted.
+The misses of this run fall into four groups:
+
+* combinational code that runs but is counted only at the first evaluation: branch-free ``always_comb`` blocks
+  (``cw_agc.sv`` 255 to 262, ``cw_branch_metric.sv`` 217 to 224 and 231 to 237, the SOQPSK hypotheses,
+  ``cw_ctrl_regs.sv`` 532 to 541, ``cw_out_buffer.sv`` 89 to 91) and functions called only from continuous
+  assignments (``is_full_scale`` of ``cw_agc.sv``, ``rounded_rotation`` of ``cw_branch_metric_artm.sv``,
+  ``alpha_index`` of ``cw_branch_metric_decision.sv`` and the bodies of the three ARTM table functions of
+  ``cw_branch_metric_pkg.sv``). The SOQPSK hypotheses feed every SOQPSK test, and the cover properties of the
+  arms of the other functions are hit, so these are misses of the counting only.
+* defaults that were reached only from the start values, because they need a mode above 3, which the
+  registers refuse (``cw_branch_metric_decision.sv`` 280 to 282, ``cw_branch_metric_lane.sv`` 147,
+  ``cw_mf_bank.sv`` 100), or an engine state outside the enumeration (``cw_mf_bank.sv`` 393).
+* the implicit ``else`` of a write under a gated clock that only runs when the write is enabled:
+  ``cw_bit_out.sv`` 73, ``cw_out_buffer.sv`` 95 and ``cw_sram_1p.sv`` 66.
+* line 79 of ``cw_coef_ram.sv``, the burst counter holding at ``LOAD_WORDS_MAX`` while a load is granted,
+  which may not be reachable. It was not proved either way.
+
+Lines 298 to 300 of ``cw_survivor.sv``, a flush that closes the trellis on the cycle in which the last step of
+a block traceback fires, were not reached by the previous release, after the SOQPSK pass of the ACS grew from
+9 to 11 cycles. The survivor bench now holds a flush back until that cycle (``test_detector.py::test_survivor``,
+``survivor_flush_on_last_step``), and ``cw_survivor.sv`` is covered in full, the depth clamps included.
 
 Cover points
 ------------
@@ -902,6 +946,11 @@ by ``make coverage``.
      - ``test_loops.py``
    * - flush with a final traceback
      - ``test_detector.py``, ``test_acs.py``
+   * - flush on the cycle of the last step of a block traceback
+     - ``test_detector.py::test_survivor`` (``survivor_flush_on_last_step``, counted, 14 times)
+   * - second flush held until the trellis closed by the first is traced out, from an 80 Msample/s source
+     - ``test_top.py::test_cw_demod[depth_then_reacquisition]`` and ``[depth_then_parity_retry]`` (the longest
+       wait must exceed one cycle)
    * - ARTM final traceback of 55 symbols (110 bits) with the sink at line rate
      - ``test_acs.py::artm_final_traceback_at_line_rate``
    * - APB access waiting on a cache load

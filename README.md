@@ -89,7 +89,8 @@ Every figure names the make target that measured it. Targets are the customer's,
 | The same for PCM/FM h = 0.7 at 20 Msym/s (short windows) and at 8 samples per symbol | bit-identical over 4,000 symbols | 3,960 bits identical at each rate, with reliability and both flags | `make test` (`test_cw_demod[pcmfm_bit_identical_20_msym]`, `[pcmfm_bit_identical_low_rate]`) |
 | EBN0 register against the model, one test per mode | identical | identical in SOQPSK-MIL, SOQPSK-TG, ARTM (8 and 4 samples per symbol) and PCM/FM (both rates) | `make test` (the six bit-identical tests above) |
 | Four channels at once, one per mode, with APB traffic | every channel bit-identical | SOQPSK-MIL 296, SOQPSK-TG 3,304, ARTM 3,232 and PCM/FM 792 bits identical | `make test` (`test_cw_demod[four_channels_with_apb_traffic]`) |
-| Cycles per symbol at 80 Msample/s (a sample every 6 cycles) | 48 for ARTM at 8 samples per symbol, 24 for SOQPSK and PCM/FM at 4 | ARTM 48.0 with no INPUT_STALL (39.9 with back-to-back samples); PCM/FM 24.00 at the input and 23.87 at the output with no INPUT_STALL; SOQPSK-TG at 20 Msym/s takes every one of 4,038 samples of a real-time source; ARTM from the same source discards none of 11,632 samples through a parity retry, two flushing depth changes, a cache load and a gain epoch | `make test` (`[artm_throughput_line_rate]`, `[pcmfm_throughput]`, `[tg_real_time_source]`, `[artm_real_time_source_holds]`) |
+| Cycles per symbol at 80 Msample/s (a sample every 6 cycles) | 48 for ARTM at 8 samples per symbol, 24 for SOQPSK and PCM/FM at 4 | ARTM 48.0 with no INPUT_STALL (39.9 with back-to-back samples); PCM/FM 24.00 at the input and 23.87 at the output with no INPUT_STALL; SOQPSK-TG at 20 Msym/s takes every one of 4,038 samples of a real-time source; ARTM from the same source discards none of 11,632 samples through a parity retry, two flushing depth changes, a cache load and a gain epoch; a flushing depth change one or two symbols before a reacquisition (SOQPSK-MIL) or the ARTM parity retry, where the survivor memory holds the ACS for 42 and 35 cycles, and a depth change followed 40 symbols later by a change of mode discard no sample | `make test` (`[artm_throughput_line_rate]`, `[pcmfm_throughput]`, `[tg_real_time_source]`, `[artm_real_time_source_holds]`, `[depth_then_reacquisition]`, `[depth_then_parity_retry]`, `[depth_then_mode_change]`) |
+| Loop-delay margin at 80 Msample/s: the loop event in the meter's queue 12 cycles before its sample can go | 99 % of the symbols in every mode | met by SOQPSK-MIL and PCM/FM at 4 and 8 samples per symbol (least margin 89, 239, 25 and 81 cycles) and ARTM at 8 (77 cycles). SOQPSK-TG at 4 samples per symbol with the short windows has 96.6 % (27 of 800 events at 9 cycles), missed (`doc/known_issues.rst`) | `make test` (the six `margin_` tests, e.g. `test_cw_demod[margin_soqpsk_tg_4_sps]`) |
 | Path-metric spread, ARTM with records at full scale | below 2^21 | 179,191 in the model (8.5 % of 2^21), the RTL's assertion quiet | `make test` (`[artm_metric_spread_strong_input]`) |
 | Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, four starts per mode covering both offset and rate signs, bits against the model | within 3,000 symbols | SOQPSK-MIL all four within 3,000 symbols; SOQPSK-TG three of four (670, 754 and 2,825 symbols), seed 203 (-2 %, -100 ppm) does not lock, in the model as in the RTL, missed (`doc/known_issues.rst`) | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
 | The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols in every start | true locks with the recommended settings (frequency discriminator, four-state trellis, timing limit): SOQPSK-MIL 200 of 200 (worst 2,845 symbols), SOQPSK-TG 192 of 200 (worst 2,897), missed for SOQPSK-TG | `make acquisition` |
@@ -110,6 +111,6 @@ Every figure names the make target that measured it. Targets are the customer's,
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | 266,087 cells, 28,618 flops, 35,669 um2 with 2 RAM macros, worst setup slack +131 ps on data pins before placement, no failing path, on the final RTL of this release | `make synth TOP=cw_channel` |
 | Units changed after the full-design run, each alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement: `cw_acs` +573 ps (with the SOQPSK class floor), `cw_sync_loops` +354 ps and `cw_acq_seq` +549 ps (with the timing limit), `cw_freq_acq` +674 ps (with the discriminator steps in its FLL queue), `cw_freq_disc` +564 ps (12,995 cells and 1,757 flops per channel), no failing path | `make synth TOP=cw_acs` (and the other four) |
 | Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 34.9 mW, SOQPSK-MIL at 20 Mb/s 12.5 mW (35.9 %), OFF 0.088 mW (0.25 %), HOLD 0.12 mW (0.35 %), on the final RTL with the four-state trellis and the frequency discriminator enabled (0.52 mW of the SOQPSK channel, running in every state). The branch metrics take 24.1 mW of the ARTM channel, and the MF bank (4.4 mW) and interpolator (4.1 mW) most of the SOQPSK channel. Leakage (0.3 mW a channel, mostly the RAM macros) is not counted | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
-| Line and branch coverage of the RTL over the whole of `make test` | 90 % of lines and of branches | lines 99.9 % (3,303 of 3,306), branches 99.8 % (1,128 of 1,130), with 102 lines and 18 branches of return-only function arms left out that Verilator cannot count (listed in the report with their reason) | `make coverage` (in CI) |
+| Line and branch coverage of the RTL over the whole of `make test`, counted from the end of the first reset | 90 % of lines and of branches | lines 98.2 % (3,304 of 3,365), branches 99.6 % (1,127 of 1,131), with 74 lines and 9 branches of return-only function arms left out that Verilator cannot count. Their cover properties show 64 of the 66 arms reached, the two PCM/FM table-entry saturation arms not | `make coverage SHARDS=3 JOBS=2` (42 minutes) |
 
 Known issues, missed targets and features not yet built are listed in `doc/known_issues.rst`.
