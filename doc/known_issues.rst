@@ -30,6 +30,15 @@ Failing tests
   fourth was added this release). ``test_cw_demod[lock_from_random_start]`` (SOQPSK-MIL) passes with all four
   of its starts.
 
+* ``dv/tb/top/test_top.py::test_cw_demod[margin_soqpsk_tg_4_sps]``: SOQPSK-TG at 80 Msample/s misses the loop-delay margin rule (96.6 % of the events 12 cycles ahead, 99 % asked).
+  At 4 samples per symbol with the short windows, 27 of 800 loop events reach the meter's queue only 9 cycles
+  before the release of their sample, and the median is 15 cycles (seed 513, :doc:`verification`, "Loop-delay
+  margin"). No sample is lost and every bit matches the model, because the meter holds a sample whose event is
+  late. The rule of :doc:`numerics` ("Feedback timing") asks for the shortest ``L`` that keeps 12 cycles for
+  99 % of the symbols, so SOQPSK-TG needs ``CW_LOOP_DELAY_SOQPSK_TG = 10`` (a change of ``cw_pkg.sv`` and the
+  model), or a shorter path from the record to the loop event. This is finding C3 of :doc:`design_review`
+  measured.
+
 Missed targets
 --------------
 
@@ -131,13 +140,10 @@ Weaknesses
   (:doc:`numerics`, "Acquisition pull-in"), and SOQPSK-TG also its loop delay of 9 symbols. Both stay within
   the 0.25 dB target, with less margin than before. The PCM/FM channel figure of ``make ber`` was measured again
   with its loop delay of 12 symbols (-0.14 dB, against -0.15 dB with 8).
-* The loop delay of each mode was sized from the cycle margin between the loop event and the release of its
-  sample, read with a monitor of the meter that is not part of the testbench. The tests that guard it check
-  the throughput only (``[pcmfm_throughput]``, ``[tg_real_time_source]``), so a change that eats most of the
-  margin without a hold would go unnoticed. The four-state SOQPSK pass takes 11 cycles instead of 9, so
-  SOQPSK-MIL and SOQPSK-TG have lost two cycles of the margin they were sized on, and it has not been read
-  again (:doc:`design_review`, C3). A mode that falls below the rule needs a larger ``L``, which is an RTL
-  change.
+* The ``margin_`` tests read the loop-delay margin on one seed and 800 symbols per mode, at 0.1 % carrier
+  offset and a steady rate. A run with a rate error or with more holds (flushes, cache loads) could show more
+  events below 12 cycles. SOQPSK-MIL keeps 89 cycles and more, so a change would have to eat most of that
+  before a test fails.
 * The floating-point detector keeps one path class (:doc:`numerics`, "One symbol late") and can still start
   one symbol late on a clean signal with the loops open.
 * The first bit of a fresh SOQPSK trellis can be wrong on a clean signal. When the transmitter starts in sign
@@ -259,24 +265,33 @@ Weaknesses
   symbols, so acquisition declares bad ARTM locks at that Eb/N0, and the lock-off threshold sends them back.
   The ARTM thresholds were left as they are, because the hold at 8 samples per symbol leaves no room above
   0.38 and the wrong parity sits at 0.35 below it. Neither run started from FREQ_ACQ with a carrier offset.
-* Line and branch coverage is coarse. A line counts as covered when any channel in any bench reached it, a
-  continuous assignment without a conditional operator has no point, and a point reached only from the random
-  start values before the first reset counts too. Verilator 5.052 cannot count an arm of a function whose only
-  statement is a ``return``, so ``make coverage`` leaves 93 lines and 15 branches of such arms out, among them
-  the saturation arms of ``cw_freq_acq.sv``, ``cw_sync_loops.sv`` and ``cw_branch_metric_pcmfm.sv``, and
-  whether they run is not known.
-* The default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv`` (lines 276 to 278) and the
-  ``DECIDE_ZERO`` default that feeds it (line 116) can only be reached with a mode above 3, which the
-  registers refuse. They are reached in simulation only from the random start values.
-* No test reaches lines 298 to 300 of ``cw_survivor.sv`` any more, where a flush closes the trellis on the
-  cycle in which the last step of a block traceback fires. The previous release reached them, but the SOQPSK
-  pass of the ACS grew from 9 to 11 cycles with the four-state trellis and the coincidence no longer happens
-  in any test (``make coverage``).
+* Line and branch coverage is coarse. A line counts as covered when any channel in any bench reached it, and
+  a continuous assignment without a conditional operator has no point. Verilator 5.052 counts a branch-free
+  ``always_comb`` block and a function called only from continuous assignments at their first evaluation only,
+  so since counting starts at the end of the first reset they read zero although they run, and ``make
+  coverage`` lists them as misses (:doc:`verification`, "Coverage"). It cannot count an arm of a function
+  whose only statement is a ``return`` at all. Those arms (74 lines and 9 branches) are left out of the
+  figures and read from cover properties in ``rtl/sva/cw_*_cover.sv``.
+* No test reaches the saturation arms of ``saturate_entry`` in ``cw_branch_metric_pcmfm.sv``, which clamp a
+  PCM/FM table entry to 18 bits. Their cover properties read zero in ``make coverage``, so the clamp is
+  checked by review only.
+* The cover properties of the return-only arms repeat the arguments of each call site in the ``bind`` of their
+  cover module, because the units are edited elsewhere and their functions cannot be restructured here. A
+  change of a call site that keeps the number of arms leaves the cover checking the old condition, and
+  ``scripts/coverage_report.py`` notices only a change in the number of return-only arms of a function.
+* The default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv`` (lines 280 to 282), the
+  ``default`` lane kind of ``cw_branch_metric_lane.sv`` (line 147) and the ``default`` of ``filter_used`` in
+  ``cw_mf_bank.sv`` (line 100) can only be reached with a mode above 3, which the registers refuse. They were
+  reached in simulation only from the random start values and are now reported as misses.
 * The mutant table was drawn once before any run but first committed after the first run, during which five
   rows were pointed at a narrower test and one row that did not build was replaced.
 * A flush still holds the ACS in two cases. A second flush waits until the trellis closed by the first one is
   traced out (a due block and the final traceback, about 230 cycles for ARTM at ``D = 48``), and a pass of the
   new trellis waits when the closed trellis left too few free words in the survivor RAM. ``test_detector.py``
   reaches the second case (with that wait removed, ``ClosedWordsKept`` in ``cw_survivor_checker`` fails there),
-  but no top-level test from a real-time source does. The check runs in simulation only, because
-  ``cw_survivor`` has no formal proof.
+  but no top-level test from a real-time source does. The first case is reached at 80 Msample/s by
+  ``test_cw_demod[depth_then_reacquisition]`` (a hold of 42 cycles in SOQPSK-MIL) and ``[depth_then_parity_retry]``
+  (35 cycles in ARTM) without a discarded sample. Two flushing APPLYs cannot come that close, because the
+  second APPLY waits for BUSY, which falls about ``D + 8`` symbols after the first epoch, so
+  ``[depth_then_mode_change]`` sees no such hold. The check runs in simulation only, because ``cw_survivor``
+  has no formal proof.

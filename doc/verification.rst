@@ -177,7 +177,7 @@ else is tested at the top level.
      - branch-metric unit alone with the testbench as ACS: every branch metric and loop input against ``fixed_artm`` and ``fixed_pcmfm`` over noisy and random records, both ARTM parities, a flush inside a trellis, an energy gain change without a flush, PCM/FM h = 0.7 and random tables, delay lines kept across an SOQPSK epoch, SOQPSK on random quarter turns
      - cycles per ARTM and PCM/FM record
    * - ``dv/tb/detector/test_detector.py``
-     - branch metrics, ACS and traceback against an independent Viterbi (four SOQPSK states with the class floor), noise-free SOQPSK-MIL with the first-bit tie of a fresh trellis, depth epochs and flushes, reliabilities, loop inputs, back-pressure, 16-bit count wrap, survivor layouts for 2, 4 and 32 states
+     - branch metrics, ACS and traceback against an independent Viterbi (four SOQPSK states with the class floor), noise-free SOQPSK-MIL with the first-bit tie of a fresh trellis, depth epochs and flushes, reliabilities, loop inputs, back-pressure, 16-bit count wrap, survivor layouts for 2, 4 and 32 states, and in the survivor bench 14 flushes held back until the cycle in which the last step of a block traceback fires (``survivor_flush_on_last_step``)
      - cycles per symbol
    * - ``dv/tb/detector/test_acs.py``
      - ACS, survivor memory, bit output and output FIFO in PCM/FM and ARTM against the bit-exact models, with the testbench as branch-metric unit: every lookup, decision, margin, best state, predecessor and previous decision, traced symbol and output bit, flushes, depth and index epochs, an ARTM parity flip, back-pressure
@@ -414,6 +414,31 @@ else is tested at the top level.
      - SOQPSK-TG at 20 Msym/s and 4 samples per symbol from the discarding source of
        ``[real_time_source_through_holds]``. Fails today (:doc:`known_issues`).
      - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[depth_then_mode_change]``
+     - SOQPSK-MIL at 4 samples per symbol from the discarding 80 Msample/s source, a flushing change from depth
+       48 to 16 at symbol 360 and, once its APPLY is done, a change to PCM/FM with the short windows at symbol
+       400, where the input switches waveform. Each APPLY is written after the strobe of the symbol before its
+       aimed epoch symbol. No sample discarded, no bit dropped, every bit against the model with both epochs.
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[depth_then_reacquisition]``
+     - SOQPSK-MIL at 4 samples per symbol from the same source, reacquiring every 128 symbols at depth 48. A
+       depth change to 16 starts one symbol before a reacquisition flush and a change back to 48 two symbols
+       before the next one, placed from a model run without the epochs. The survivor memory must hold the ACS
+       on the second flush of a pair (42 cycles in the run), no sample discarded, every bit against the model.
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[depth_then_parity_retry]``
+     - ARTM at 8 samples per symbol from the same source, started on the wrong parity behind a fade, with a
+       depth change from 48 to 40 two symbols before the first symbol of the parity retry (408 with seed 503).
+       The survivor memory must hold the ACS on the retry flush (35 cycles in the run), no sample discarded,
+       every bit against the model.
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[margin_soqpsk_mil_4_sps]`` and the other five ``margin_`` tests
+     - loop-delay margin of each mode at 80 Msample/s, read by a probe of the meter (``dv/tb/top/meter_margin.py``):
+       for every loop event, the cycles from its entry into the meter's queue to the release of the sample that
+       carries it. At least 99 % of the events must have 12 cycles or more (:doc:`numerics`, "Feedback
+       timing"). SOQPSK-MIL and PCM/FM at 4 and 8 samples per symbol, SOQPSK-TG at 4 and ARTM at 8, 800 symbols
+       each, every bit against the model. The SOQPSK-TG test fails today (:doc:`known_issues`).
+     - loop-delay margin
    * - ``dv/tb/top/test_header.py``
      - the C register header compiles and every macro has a value
      - 
@@ -582,6 +607,69 @@ test fails on the mutant and passes on an unchanged copy. The unchanged copy is 
 table, so each bench is built once there, and the rows start longest test first by ``dv/test_times.tsv``.
 ``make mutants-ci`` runs one row per core (``MUTANT_JOBS``), each compiled with one job. ccache keeps the
 objects of every generated file that the changed line does not reach, so a mutant recompiles only the rest.
+
+Loop-delay margin
+-----------------
+
+The loop delay ``L`` of each mode rests on a cycle margin (:doc:`numerics`, "Feedback timing"). The ``margin_``
+top-level tests read it with a probe of the meter in ``dv/tb/top/meter_margin.py``. For every loop event the
+probe takes the edge at which the event enters the meter's queue and the edge at which the meter releases the
+sample that carries it, and their distance is the margin. A release that waited for its event shows a margin
+of 1. Events passed over where ``L`` shrinks are not counted. The source sends a sample every 6 cycles and
+the sink never stalls.
+
+The figures below are from ``make test TESTS=dv/tb/top/test_top.py PYTEST_FLAGS="-k margin_ -s"``, 800
+symbols at Eb/N0 20 dB with 0.1 % carrier offset, all bits identical to the model and no sample discarded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 14 14 12 12
+
+   * - mode, samples per symbol, windows
+     - events
+     - below 12 cycles
+     - least (cycles)
+     - median
+     - rule met
+   * - SOQPSK-MIL, 4
+     - 793
+     - 0
+     - 89
+     - 95
+     - yes
+   * - SOQPSK-MIL, 8
+     - 794
+     - 0
+     - 239
+     - 245
+     - yes
+   * - SOQPSK-TG, 4, short windows
+     - 800
+     - 27 (3.4 %)
+     - 9
+     - 15
+     - no
+   * - PCM/FM, 4, short windows
+     - 790
+     - 0
+     - 25
+     - 31
+     - yes
+   * - PCM/FM, 8, full windows
+     - 791
+     - 0
+     - 81
+     - 87
+     - yes
+   * - ARTM, 8
+     - 796
+     - 0
+     - 77
+     - 83
+     - yes
+
+The margins come in steps of the 6-cycle sample period, because a release waits for its sample. SOQPSK-TG
+misses the rule with ``L = 9``, which :doc:`known_issues` lists.
 
 Acquisition in the model
 ------------------------
@@ -934,6 +1022,16 @@ files of the instrumented top level. The code that runs once at start-up, where 
 registered, stays at gcc's default ``-O0`` (``OPT_SLOW``). At ``-O1`` the largest of those files alone took
 over 6 minutes, and at ``-O0`` it takes 10 s.
 
+Counting starts at the end of the first reset of each run, so a point that only the random start values
+reach does not count. ``rtl/sva/cw_checker_arm.sv``, which every bound checker instantiates, clears all
+Verilator counters at the first rising clock edge at which any checker sees its ``rst_n`` high after a reset,
+once per simulation, and prints ``coverage: counters cleared at the end of the first reset`` with the time.
+At the top level that is the edge at which the block reset leaves the reset synchronizer. A later reset (a
+soft reset, OFF, ``rst_n`` in traffic, the next test of the same run) counts like any other code. Builds
+without coverage skip the clear. A bench without a bound checker counts from time zero. Of the current benches
+only the reset synchronizer runs of ``test_wrappers.py`` are such runs (2 of 94), and they reach
+``cw_reset_sync.sv`` alone.
+
 Verilator places a line point on each block of statements and a branch point on each arm of an ``if`` or
 ``case``, the implicit ``else`` included, and on each side of a conditional operator. The report counts a
 source line as covered when a point that spans it was hit, and a branch as covered when its arm was taken.
@@ -948,11 +1046,28 @@ The following are left out of the figures:
   has no point at all (``cw_demod.sv``, ``cw_pkg.sv``) is listed in the report as such.
 * the ``CW_ASAP7`` arms of the RAM and clock-gate wrappers, because simulation builds the behavioural view.
 * an arm of a function whose only statement is a ``return``. Verilator 5.052 places the counter of an arm after
-  its statements, so such an arm reads zero however often it runs. In ``candidate_step`` of ``cw_acs.sv``, for
-  example, the ``if`` arm that returns the PCM/FM step reads zero while both sides of its conditional operator
-  are counted. The report lists these arms by file and line and also gives the figures with them counted as
-  misses. We cannot tell from the data whether such an arm ran, so a saturation that returns early is not shown
-  to be reached.
+  its statements, so such an arm reads zero however often it runs. The report lists these arms by file and
+  line and also gives the figures with them counted as misses. Whether such an arm ran is read from a cover
+  property instead, see below.
+
+Functions in ``cw_trellis_pkg.sv``, ``cw_survivor.sv``, ``cw_acs.sv``, ``cw_freq_disc.sv`` and ``cw_mf_bank.sv``
+assign their result in each arm and return once at the end, so line coverage counts their arms. The units
+that are not restructured get a bound cover module each (``rtl/sva/cw_<unit>_cover.sv``), with one cover
+property per return-only arm on the condition of that arm at the function's call sites, qualified by the
+enable under which the call is made. ``cw_ingress_cover`` covers ``cw_loop_delay`` of ``cw_pkg.sv``, whose
+only caller is the meter, and ``cw_branch_metric_artm_cover`` the ARTM tables of ``cw_branch_metric_pkg.sv``.
+The table ``ARM_COVERS`` in ``scripts/coverage_report.py`` names the cover of each arm by file, function and
+the order of the arms in the function. The report lists every return-only arm with the hits of its cover and
+says whether it was reached, and it fails when an arm has no cover in the table or its cover is missing from
+the data, so a new return-only arm in one of these files needs a cover before ``make coverage`` passes. A
+cover counts the clock edges at which the condition holds, which for a function in a continuous assignment is
+as close as the data gets to the arm being evaluated.
+
+Verilator 5.052 also counts the statements of a function that is only called from a continuous assignment
+at the first evaluation and not afterwards. With counting from the end of reset such a function reads zero,
+and its lines are reported as misses although the function runs. ``rounded_rotation`` of
+``cw_branch_metric_artm.sv`` and the bodies of the ARTM table functions of ``cw_branch_metric_pkg.sv`` are
+examples, and the cover properties of their arms show that they run.
 
 The target fails when a test fails, when a shard collects nothing, when a run listed in the manifest left no
 data file, when a line of a data file cannot be read, and when lines or branches fall below 90 %
@@ -960,20 +1075,38 @@ data file, when a line of a data file cannot be read, and when lines or branches
 test failed. The tests listed as expected failures in :doc:`known_issues` run to the end and write
 their data, so they count like the others. Toggle coverage is not measured.
 
-Note that a point also counts when it was reached from the random start values before the first reset. The
-default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv`` (lines 276 to 278) needs a mode
-above 3, which the registers refuse, and it reads 1 in six top-level tests, once per run, from the start values.
+The figures below are from ``make coverage SHARDS=3 JOBS=2`` on this release, with counting from the end of
+the first reset (94 runs, 276 tests passed and 5 expected failures, 42 minutes, the shards between 38 and 42
+minutes on a machine shared with other jobs). It covered 3,304 of the 3,365 lines and 1,127 of the 1,131
+branches (98.2 % and 99.6 %). With the 74 lines and 9 branches of return-only arms counted as misses the
+figures would be 96.1 % and 98.9 %. Of the 66 return-only arms 64 are reached. The two that no test reaches
+are the saturation arms of ``saturate_entry`` in ``cw_branch_metric_pcmfm.sv``, which clamp a PCM/FM table
+entry to 18 bits. Every cover property of the checkers is hit.
 
-The CI run on this release (``.ci/run`` on a clean clone, 8 cores, 6 shards) covered 3,303 of the 3,306
-lines and 1,128 of the 1,130 branches (99.9 % and 99.8 %) over 85 runs, and ``make coverage`` took 21 minutes
-there, with the shards between 14 and 21 minutes, before the shared builds and the longest-first shards
-described above (see "CI time" for the run after them). With the return-only arms counted as misses (102
-lines, 18 branches) the figures would be 96.9 % and 98.3 %. The five cover properties of the checkers
-(ingress and AGC) were all hit. One branch not taken is line 79 of
-``cw_coef_ram.sv``, the burst counter holding at ``LOAD_WORDS_MAX`` while a load is granted, which may not be
-reachable. It was not proved either way. The other is lines 298 to 300 of ``cw_survivor.sv``, a flush that
-closes the trellis on the cycle in which the last step of a block traceback fires. The previous release
-reached it, but no test does since the SOQPSK pass of the ACS grew from 9 to 11 cycles.
+The CI run of the previous state (``.ci/run``, 8 cores, 6 shards), which counted from time zero and could not
+see the return-only arms, covered 3,303 of 3,306 lines and 1,128 of 1,130 branches (99.9 % and 99.8 %). The
+difference is mostly code that Verilator 5.052 counts only at its first evaluation, which is no longer counted.
+The misses of this run fall into four groups:
+
+* combinational code that runs but is counted only at the first evaluation: branch-free ``always_comb`` blocks
+  (``cw_agc.sv`` 255 to 262, ``cw_branch_metric.sv`` 217 to 224 and 231 to 237, the SOQPSK hypotheses,
+  ``cw_ctrl_regs.sv`` 532 to 541, ``cw_out_buffer.sv`` 89 to 91) and functions called only from continuous
+  assignments (``is_full_scale`` of ``cw_agc.sv``, ``rounded_rotation`` of ``cw_branch_metric_artm.sv``,
+  ``alpha_index`` of ``cw_branch_metric_decision.sv`` and the bodies of the three ARTM table functions of
+  ``cw_branch_metric_pkg.sv``). The SOQPSK hypotheses feed every SOQPSK test, and the cover properties of the
+  arms of the other functions are hit, so these are misses of the counting only.
+* defaults that were reached only from the start values, because they need a mode above 3, which the
+  registers refuse (``cw_branch_metric_decision.sv`` 280 to 282, ``cw_branch_metric_lane.sv`` 147,
+  ``cw_mf_bank.sv`` 100), or an engine state outside the enumeration (``cw_mf_bank.sv`` 393).
+* the implicit ``else`` of a write under a gated clock that only runs when the write is enabled:
+  ``cw_bit_out.sv`` 73, ``cw_out_buffer.sv`` 95 and ``cw_sram_1p.sv`` 66.
+* line 79 of ``cw_coef_ram.sv``, the burst counter holding at ``LOAD_WORDS_MAX`` while a load is granted,
+  which may not be reachable. It was not proved either way.
+
+Lines 298 to 300 of ``cw_survivor.sv``, a flush that closes the trellis on the cycle in which the last step of
+a block traceback fires, were not reached by the previous release, after the SOQPSK pass of the ACS grew from
+9 to 11 cycles. The survivor bench now holds a flush back until that cycle (``test_detector.py::test_survivor``,
+``survivor_flush_on_last_step``), and ``cw_survivor.sv`` is covered in full, the depth clamps included.
 
 Cover points
 ------------
@@ -1007,6 +1140,11 @@ by ``make coverage``.
      - ``test_loops.py``
    * - flush with a final traceback
      - ``test_detector.py``, ``test_acs.py``
+   * - flush on the cycle of the last step of a block traceback
+     - ``test_detector.py::test_survivor`` (``survivor_flush_on_last_step``, counted, 14 times)
+   * - second flush held until the trellis closed by the first is traced out, from an 80 Msample/s source
+     - ``test_top.py::test_cw_demod[depth_then_reacquisition]`` and ``[depth_then_parity_retry]`` (the longest
+       wait must exceed one cycle)
    * - ARTM final traceback of 55 symbols (110 bits) with the sink at line rate
      - ``test_acs.py::artm_final_traceback_at_line_rate``
    * - APB access waiting on a cache load
