@@ -365,6 +365,7 @@ def open_loop(config):
 # ARTM CPM
 
 ARTM_PHASE_KP_ACQ = 0.04
+ARTM_PHASE_DAMPING_ACQ = PHASE_DAMPING_ACQ
 ARTM_PHASE_KP_TRK = 0.01
 ARTM_TIMING_KP_ACQ = 0.04
 ARTM_TIMING_KP_TRK = 0.005
@@ -439,7 +440,7 @@ def artm_config(samples_per_symbol=8, adc_peak=ADC_PEAK, **overrides):
     timing_unit = scales["timing_slope"] * 2.0**16 / 2.0**33
     gains = {
         "phase_kp_acq": gain_code(ARTM_PHASE_KP_ACQ, phase_unit),
-        "phase_ki_acq": gain_code(integral_gain(ARTM_PHASE_KP_ACQ, PHASE_DAMPING_ACQ), phase_unit * sps),
+        "phase_ki_acq": gain_code(integral_gain(ARTM_PHASE_KP_ACQ, ARTM_PHASE_DAMPING_ACQ), phase_unit * sps),
         "phase_kf_acq": (0, 0),
         "phase_kp_trk": gain_code(ARTM_PHASE_KP_TRK, phase_unit),
         "phase_ki_trk": gain_code(integral_gain(ARTM_PHASE_KP_TRK), phase_unit * sps),
