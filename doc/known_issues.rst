@@ -204,15 +204,25 @@ Weaknesses
   the traced path (probed in the model, it had the wrong sign at 2 %) measures the residual, and a two-gear FLL
   (gain divided by 8 for the second half of FREQ_ACQ, probed in the model) locked none of 16 starts. Figures
   from probes of the bit-exact model at 12 dB and 8 samples per symbol.
+  The fourth-power estimator of :doc:`numerics` ("ARTM frequency and parity estimator") does no better than a
+  guess on the model's records, and a serial search over carrier bins 0.4 % apart found a true lock in 4 of 16
+  starts within 3,000 symbols (:doc:`verification`, "ARTM frequency and parity estimator").
 * The ARTM timing error of a clean signal is linear only within +-0.15 symbol and has a second stable point
   near 0.42 symbol, and on the wrong parity it has a bias that drags the symbol timing by 0.3 to 0.4 symbol
   during the first dwell, so the retry on the right parity can start from a bad timing. With the new lock
   metric such a start fails its dwells and reacquires instead of locking falsely. With no carrier offset and
   the FLL frozen, 9 of 12 random starts locked correctly in time, and the 3 failures had timing offsets of
   0.51, 0.53 and 0.83 symbol.
-* ARTM without a carrier offset and on the right parity still shows error bursts in tracking at 12 dB (6 and
-  12 bit errors in 100-symbol stretches of ``test_cw_demod[artm_parity_retry]``'s model run), which suggests
-  cycle slips of the phase loop against the pi/8 steps of the trellis.
+* The error bursts of ARTM tracking at 12 dB in ``test_cw_demod[artm_parity_retry]``'s model run (and in
+  ``test_parity_retry_flips_once_then_locks``, seed 3, 17 bit errors in the 327 symbols after lock) are steps of
+  pi/8 of the carrier that the trellis takes while the NCO runs 0.09 % to 0.10 % of the symbol rate off. The
+  case has a carrier offset of 0.1 % with the FLL frozen, not zero, and PHASE_ACQ puts only about a third of it
+  into ``I_phase`` before the lock is declared. The tracking loop holds only about ``Kp / 32`` = 0.03 %, because
+  the ARTM phase detector saturates at pi/16 (:doc:`numerics`, "ARTM phase loop"), and the lock metric stays
+  between 0.40 and 0.60 while the carrier slips, so neither threshold ends it. With no carrier offset,
+  ``python -m cwmodel.artm_tracking hold --ebn0 12 --symbols 20000`` counted no bit error in the 19,700
+  symbols after lock at 4 and at 8 samples per symbol. The timing stays within 0.04 symbol through the bursts,
+  so they are not timing drift (:doc:`verification`).
 * The power figures of ``make power TOP=cw_channel`` give one channel netlist each channel's activity in
   turn, not the netlist of the whole design, and they are taken before placement (no wires, no clock tree).
   Only flop outputs and input ports get activity from the run. About 3,400 of the 28,620 flops of a channel
@@ -251,13 +261,18 @@ Weaknesses
   readings of ``make ebn0``, which was not run again, and the PCM/FM channel run of ``make ber`` from LOCKED was
   repeated with it on 2.0e5 bits a point only (-0.06 dB, against -0.14 dB with the former gain on 1.0e6).
 * The ARTM lock does not hold at 4 samples per symbol at the Eb/N0 of BER 1e-4 (10.0 dB). Started on the
-  right parity and timing with the FLL frozen, the channel lost its lock 3 times in 100,000 symbols and
-  flipped its parity 17 times, while at 8 samples per symbol it held with no loss and a least lock metric of
-  0.39 against the lock-off threshold of 0.38 (``python -m cwmodel.lock_sweep --hold 100000``). The three
-  losses ended poor locks with bit errors (2.3 % in the first), and the fourth lock held for the last 87,000
-  symbols, so acquisition declares bad ARTM locks at that Eb/N0, and the lock-off threshold sends them back.
-  The ARTM thresholds were left as they are, because the hold at 8 samples per symbol leaves no room above
-  0.38 and the wrong parity sits at 0.35 below it. Neither run started from FREQ_ACQ with a carrier offset.
+  right parity and timing with the FLL frozen, the channel lost its lock once in 100,000 symbols and flipped its
+  parity twice, while at 8 samples per symbol it held with no loss and a least lock metric of 0.39 against the
+  lock-off threshold of 0.38 (``python -m cwmodel.lock_sweep --hold 100000``). The lost lock was the first one,
+  declared with ``I_phase`` 0.042 % of the symbol rate off a carrier with no offset. The tracking loop cannot pull
+  that in, so the carrier slipped by pi/8 every 200 to 300 symbols with a burst of bit errors each time until the
+  lock metric dropped below 0.38 at symbol 1,412. The acquisition integrator (damping 0.5) leaves such errors
+  from the slips of PHASE_ACQ. Half its gain (a damping of 1/sqrt(2)) cleared the hold at both rates, but it
+  changes the acquisition of the single-start top-level tests. The model half of
+  ``test_cw_demod[artm_real_time_source_holds]``, run without the test's epochs, then flips twice where the test
+  allows one flip, and start 206 of ``test_cw_demod[artm_lock_from_random_start]`` no longer locks, so the setting
+  was not changed. A higher tracking gain lowers the lock metric and cost the hold a loss at 0.015 and at 0.02. The
+  figures of both are in :doc:`verification`. Neither run started from FREQ_ACQ with a carrier offset.
 * Line and branch coverage is coarse. A line counts as covered when any channel in any bench reached it, a
   continuous assignment without a conditional operator has no point, and a point reached only from the random
   start values before the first reset counts too. Verilator 5.052 cannot count an arm of a function whose only

@@ -684,6 +684,100 @@ An epoch that changes ``parity_offset`` toggles ``o`` from ``m_e`` whatever ``f`
 reads the active offset ``o`` of the latest symbol in STATE.PARITY, and ``f`` is STATE.PARITY xor
 PARITY_OFFSET once the epoch has started.
 
+ARTM frequency and parity estimator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This estimator was designed to take the place of the cross-product FLL in ARTM FREQ_ACQ and to name the index
+parity and a usable timing phase before PHASE_ACQ starts. It is defined here bit for bit and modelled in
+``cwmodel.artm_estimator``, but it is not built. The self-noise of the matched-filter records leaves no usable
+spectral line (see "Fitness" below), so we do not recommend it.
+
+**Principle.** For the principal PAM component the pseudo-symbol of symbol ``n`` is ``b0(n) = exp(j*theta(n))``,
+so it steps by ``exp(j*pi*h_n*alpha_n)`` from symbol ``n - 1``. On a symbol of index 4/16 the step is an odd
+multiple of pi/4, and with a residual carrier of ``f`` cycles per symbol the fourth power of
+``b0(n) conj(b0(n - 1))`` is ``-exp(j*8*pi*f)`` whatever the data. On a symbol of index 5/16 it takes four
+equally likely values that sum to zero. A sum of the fourth power over the even and over the odd symbols
+therefore names the 4/16 parity (the larger sum) and gives ``f`` from its angle, without ambiguity for
+``|f|`` below 1/8 of the symbol rate. The estimator uses the record ``y0`` in place of ``b0``.
+
+**Records.** For symbol ``n`` and interpolant phase ``p`` (0 to 3)
+
+``y0_p(n) = sat_16(rsh(sum_(i=0)^15 x(4n + p + i) * c[i], mf_shift))``
+
+with ``c`` the ``y0`` pulse of the parity in the tag of symbol ``n`` (slot 8 or 12), so ``y0_0`` is the record
+that the bank computes anyway. The ARTM records take 2 * (16 + 12 + 8 + 16) = 104 products per symbol, and
+the bank has 184 per symbol at 10 Msym/s, which leaves room for two more phases (64 products) and not for
+three. The on-time phase is therefore filtered on every symbol, and the two late phases rotate over blocks of
+32 symbols, counted from the first symbol of the sum: block ``b`` filters the phases (1, 2), (2, 3) or (3, 1)
+for ``b mod 3`` = 0, 1 or 2. The record of symbol ``n`` is then complete with interpolant ``4n + 18``, which
+``L = 8`` covers.
+
+**Fourth power.** With ``u = y0_p(n)`` and ``v = y0_p(n - 1)``, for a phase filtered at both symbols:
+
+* ``P_i = u_i v_i + u_q v_q`` and ``P_q = u_q v_i - u_i v_q``, exact in 33 bits,
+* ``a = sat_16(rsh(P, 13))`` per component (``CW_ARTM_EST_PRODUCT_SHIFT``),
+* ``b_i = sat_16(rsh(a_i^2 - a_q^2, 14))`` and ``b_q = sat_16(rsh(2 a_i a_q, 14))``
+  (``CW_ARTM_EST_SQUARE_SHIFT``),
+* ``Q`` from ``b`` by the same rule as ``b`` from ``a``.
+
+At the AGC level ``|y0|`` is about 11,300, so ``|a|``, ``|b|`` and ``|Q|`` sit near 2^14 and saturate only on
+noise peaks. The step needs ten real products per phase and symbol, 30 per symbol, which one 16 by 16
+multiplier of its own serves at 48 cycles per symbol.
+
+**Sums.** ``S[p, q]`` (``p`` the phase, ``q`` the tag parity of symbol ``n``) adds ``Q`` over the last
+``N = 2^k`` symbols of FREQ_ACQ, those with ``t >= freq_dwell - N``, each component in a 26-bit saturating
+accumulator. The sums start at 0 with the first of these symbols. A phase that was not filtered at the symbol
+before gives no product, so every block boundary drops one product of the phase that joins.
+
+**Decision.** At the symbol that leaves FREQ_ACQ (``t + 1 >= freq_dwell``), with
+``|S| = max(|S_i|, |S_q|) + (min(|S_i|, |S_q|) >> 1)``, the estimator picks the pair ``(p*, q*)`` of the largest
+``|S|``, the lowest phase and then parity 0 on a tie. Both components of ``-S[p*, q*]`` are shifted right
+(``>>>``) by ``max(0, w - 13)``, where ``w`` is the bit length of the larger component magnitude, which brings
+them into 14 bits, and the vectoring CORDIC of "Frequency discriminator" gives their angle ``theta``, read as a
+signed 16-bit value. ``theta`` is ``4 f`` in turns, so
+``f = theta / 2^18`` cycles per symbol.
+
+**Hand-off.** The loop correction of that symbol (an event of symbol ``n + L``) carries
+
+* the frequency step ``fll_step = g(theta, artm_est_mant, artm_est_shift)``, applied to ``F_fll`` as in
+  "FLL". Software writes ``artm_est_mant * 2^(16 - artm_est_shift) = 2^14 / S`` for ``S`` samples per symbol,
+  128 and 11 at 4 samples per symbol and 128 and 12 at 8 (``cwmodel.artm_estimator.step_register``),
+* an interpolant slip of ``p*``: the interpolator discards the first ``p*`` interpolants it decides at a
+  basepoint at or after ``A(n + L)`` and does not count them. The symbol strobe then moves ``p*`` quarter
+  symbols later and the symbol count stays with the records, so ``y0_p*(m)`` becomes the on-time record of
+  symbol ``m``. We slip later and never earlier, so the parity found for count ``m`` is the parity of count
+  ``m`` after the step,
+* a parity flip with its flush when ``q* = 1``, so the 4/16 symbols carry tag parity 0 from the first symbol of
+  the new trellis on.
+
+PHASE_ACQ then starts with ``r = 0``, so the parity retry stays as the fallback. While the sum runs, the
+cross-product update of the FLL is 0 and the timing loop neither steps nor integrates, because every phase must
+keep its place against the symbols for ``p*`` to mean anything. The slip settles the review case of a start 0.7
+symbol late: the estimator finds the 4/16 symbols on the even tags at phase 3, the slip moves the strobe 0.75
+symbol later, and the timing loop then corrects 0.05 symbol, where without the slip it would pull back 0.3
+symbol onto the odd tags.
+
+The estimator would need these registers:
+
+=================== ===== ========== ===========================================================
+register            width reset      content
+=================== ===== ========== ===========================================================
+ARTM_EST            5     0x00       bit 0 ENABLE, bits 4:1 LENGTH_LOG2 (``k``, 8 to 10)
+ARTM_EST_GAIN       13    0x0000     bits 7:0 MANT, bits 12:8 SHIFT (``artm_est_mant``, ``artm_est_shift``)
+ARTM_EST_RESULT     19    0x00000    bits 15:0 ANGLE (``theta``), bits 17:16 PHASE (``p*``), bit 18 PARITY
+                                     (``q*``) of the latest decision, read only
+=================== ===== ========== ===========================================================
+
+**Fitness.** The estimator rests on ``y0`` standing in for ``b0``, and it does not. The 4T pulse overlaps its
+neighbours, so ``y0(n)`` correlates with ``b0(n)`` at 0.76 of its rms and with ``b0(n - 1)`` and ``b0(n + 1)`` at
+0.23 each, and the 3T and 2T components add data-dependent terms on top. The fourth power of a product
+turns the difference of two such phase errors by four times its size, so the line at ``-exp(j*8*pi*f)`` drowns
+in the data even without noise. On random starts the estimate is no better than a guess (:doc:`verification`, "ARTM frequency and
+parity estimator"). A zero-forcing filter on ``y0`` lifts the line, but not far enough for the 3,000-symbol
+target. We therefore keep the cross-product FLL and the parity retry in ARTM. A serial search over carrier
+bins, each tried with the lock metric, was measured as the fallback and is not fast enough with the present
+phase loop either (:doc:`verification`).
+
 Acquisition pull-in
 -------------------
 
@@ -799,6 +893,22 @@ SOQPSK-MIL and 0.470 for SOQPSK-TG, with peaks of 0.519 and 0.559, whatever the 
 194 and 160 with the cross-product FLL and the aid. The SOQPSK-TG misses time out with the carrier error
 between 0.3 % and 1.9 % at the end of most FREQ_ACQ, which is the noise above. ARTM is not served by the stage
 (:doc:`design_review`, F4).
+
+**ARTM phase loop.** The ARTM trellis follows the carrier in steps of pi/8 (see "Loop inputs" of the ARTM
+trellis), so its phase detector is periodic in pi/8 and saturates at pi/16, a quarter of the SOQPSK range. The
+proportional path then corrects at most ``Kp * pi/16`` radians per symbol, and the lock-in range is about
+``Kp / 32`` cycles per symbol, 0.03 % of the symbol rate at the tracking gain of 0.01 and 0.125 % at the
+acquisition gain of 0.04, less what the delay of about 12 symbols takes. A frequency error beyond that in
+``I_phase`` is not pulled in. The NCO then runs off the carrier, the trellis takes a step of pi/8 every
+``1 / (16 df)`` symbols with a burst of a few bit errors, and ``M`` stays between 0.40 and 0.60, where a true
+lock at 10 dB sits as well, so neither threshold ends such a lock until ``M`` happens to dip below 0.38. The
+acquisition integrator (``Kp = 0.04`` at a damping of 0.5, so ``Ki = Kp^2``) can leave such an error. Its
+steps during the slips of PHASE_ACQ left ``I_phase`` 0.04 % off at the start of TRACK in the hold run at 10 dB
+with no carrier offset. The error bursts of the parity retry test come from the 0.1 % carrier offset that the
+test puts in with the FLL frozen, of which PHASE_ACQ had taken up only a third (:doc:`verification`). A damping
+of 1/sqrt(2) (half the integrator gain) clears the hold run but changes the acquisition of single-start
+top-level tests, and a higher tracking gain lowers ``M`` through the larger ``|C_q|`` and costs the hold run
+a lock loss. The settings are therefore unchanged (:doc:`known_issues`).
 
 **PCM/FM.** A held PCM/FM lock at 7.5 dB, the Eb/N0 of BER 1e-4, keeps ``M`` near 0.63 of the decided
 correlation. With the loops open and no lock, ``M`` averages about 0.27 with peaks of 0.35 with ``lock_shift`` 8

@@ -193,6 +193,7 @@ else is tested at the top level.
    * - ``dv/tb/top/test_top.py::test_cw_demod[disc_enable_by_apply]``
      - SOQPSK-MIL in FREQ_ACQ on the cross-product FLL, then three non-flushing APPLYs that switch the
        discriminator on, off and on again, bits and status against the model with the same epochs
+     - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[tg_fast_clock_false_lock]``
      - start 172 of the SOQPSK-TG sweep of ``make acquisition`` (sweep seed 1, 4 samples per symbol, +1.04 %,
        -100 ppm), cut to 3,500 symbols, with the recommended settings. The model reaches LOCKED at symbol 1,729
@@ -635,18 +636,66 @@ mode        samples/symbol  first lock  lock losses       parity flips  M in LOC
                                                                         and least
 =========== =============== =========== ================= ============= ===================
 ARTM        8               417         0 in 100,000      0             0.58, 0.39
-ARTM        4               337         3 in 100,000      17            0.58, 0.38
+ARTM        4               337         1 in 100,000      2             0.58, 0.38
 =========== =============== =========== ================= ============= ===================
 
 The ARTM hold therefore fails at 4 samples per symbol, and at 8 its least ``M`` is only 0.01 above the
-lock-off threshold of 0.38. A probe script traced the run at 4 samples per symbol in windows of 500 symbols.
-The first lock was a poor one, with 23 bit errors in its first full window (2.3 %), and the lock-off threshold
-dropped it at symbol 1,412. Two more short locks were dropped at symbols 4,707 and 8,142, and the channel spent
-most of the time between them in PHASE_ACQ and its parity retries. The fourth lock began near symbol 12,500
-and held to the end with 10 bit errors in about 87,000 symbols. So the losses are those of locks that should
-not have been declared, and the lock-off threshold did its job. We left the ARTM thresholds alone. A lower
-lock-off threshold would have kept the poor locks and would come close to the 0.35 of the wrong parity
-(:doc:`numerics`, "ARTM lock metric"), and the least ``M`` at 8 samples per symbol leaves no room to raise it.
+lock-off threshold of 0.38. The figures are those of the current model. An earlier release counted 3 losses
+and 17 parity flips at 4 samples per symbol. ``python -m cwmodel.artm_tracking hold --window 500`` repeats the
+run and traces it against the true carrier and timing, counting the bit errors of each symbol against the
+transmitted symbol nearest its on-time interpolant. At 4 samples per symbol the first lock was a slipping one.
+``I_phase`` came out of PHASE_ACQ 0.042 % of the symbol rate off a carrier with no offset, beyond the lock-in
+range of the tracking loop (:doc:`numerics`, "ARTM phase loop"), so the NCO ran off and the carrier error grew
+by a step of pi/8 every 200 to 300 symbols, each with 6 to 13 bit errors, while ``M`` stayed between 0.40 and
+0.60. The lock-off threshold ended it at symbol 1,412, and after two parity flips the channel locked again at
+symbol 2,685 and held to the end with 8 bit errors in 97,325 symbols. At 8 samples per symbol the first lock
+slipped twice (13 bit errors in its first 1,100 symbols, ``I_phase`` up to 0.028 % off) before the integrator
+came back, and the rest held with 8 bit errors. The mean timing error stayed within 0.04 symbol in every window
+of 500 symbols in TRACK or LOCKED, so the bursts are phase slips and not timing drift.
+
+The error bursts that the parity retry test shows at 12 dB come from the same limit. Its signal has a carrier
+offset of 0.1 % of the symbol rate with the FLL frozen, not zero (``python -m cwmodel.artm_tracking retry
+--seeds 3 204 --sps 8 --offset 0.1``). After the flip PHASE_ACQ took up about a third of the offset in
+``I_phase`` before ``M`` passed 0.5, and in LOCKED the NCO stayed 0.09 % to 0.10 % off, so with seed 3 (the
+model test) the carrier turned by pi/8 every 60 to 70 symbols and the lock held with 17 bit errors in 327
+symbols. Seed 204 (the top-level test) took up the offset and had none. With no carrier offset, ``python -m
+cwmodel.artm_tracking hold --ebn0 12 --symbols 20000`` counts no bit error in the 19,700 symbols after the lock
+at either rate.
+
+We measured two changes on the same seeds with ``python -m cwmodel.artm_tracking``: a damping of 1/sqrt(2)
+for the ARTM acquisition loop, half its integrator gain (``--damping-acq 0.707``), and a tracking gain of 0.02
+(``--kp-trk 0.02``). The runs of the table are ``hold``, ``starts --sps 4 --symbols 8000``,
+``starts --sps 8 --symbols 4000 --ebn0 12 --offset 0.1`` (both with ``--seeds`` 1 to 12, random carrier phase
+and timing, the FLL frozen) and ``retry --seeds 3 --sps 8 --offset 0.1``. We adopted neither change.
+
+============================ ========================== ========================== ==========================
+run                          recommended                damping 1/sqrt(2)          tracking gain 0.02
+============================ ========================== ========================== ==========================
+hold, 4 samples per symbol   1 loss, 2 flips, slipping  no loss, no flip, 8 bit    first lock held to symbol
+                             first lock                 errors after the lock at   63,600, lost there on a
+                                                        337                        dip of ``M``
+hold, 8 samples per symbol   no loss, 21 bit errors     no loss, 8 bit errors      a loss at symbol 63,600
+                             after lock                 after the lock at 351
+12 starts at 10 dB           2 losses, one after a      2 losses, after slipping   1 loss, 120 symbols after
+                             slipping lock, one 74      for 123 symbols in LOCKED  the lock on a dip of ``M``
+                             symbols after the lock     and in TRACK
+12 starts at 12 dB and 0.1 % 12 of 12 locked, no bit    12 of 12 locked, no bit    not run
+                             error after lock           error after lock
+retry case, seed 3           17 bit errors after lock   7 bit errors after lock    the lock lost at symbol
+                                                                                   900
+============================ ========================== ========================== ==========================
+
+The damping clears the hold run at both rates, but it changes the course of acquisition, and the ARTM
+top-level tests rest on single starts. A probe script that runs the model half of those tests without the RTL
+found that start 206 of ``test_cw_demod[artm_lock_from_random_start]`` no longer locks and that the start of
+``test_cw_demod[artm_real_time_source_holds]`` flips its parity twice and reacquires twice, which fails that
+test's check of one flip. The probe ran the second one without the test's epochs, which the RTL places, so
+that failure is expected but not shown. ``[artm_wrong_parity_start]``, ``[artm_parity_retry]``,
+``[artm_phase_step_in_tracking]`` and both ``[artm_bit_identical_*]`` kept their model checks. A damping of 1
+with an acquisition gain of 0.05 cleared the hold and the 0.1 % starts and left one loss, on a dip of ``M``,
+in the 10 dB starts, but it also failed the one-retry check of ``[artm_wrong_parity_start]``. A higher tracking
+gain widens the lock-in range but lowers ``M`` through a larger ``|C_q|``, and at 0.015 the hold had two losses
+at 4 samples per symbol. We left the settings as they are (:doc:`known_issues`).
 
 ``make ber`` also runs the SOQPSK channel from acquisition (``--acquire``), with the recommended settings, in
 frames of 10,000 symbols of which the first 5,000 are not counted, beside the usual run that starts in
@@ -816,3 +865,96 @@ by ``make coverage``.
      - ``test_acs.py::artm_final_traceback_at_line_rate``
    * - APB access waiting on a cache load
      - ``test_mf_bank.py``
+
+ARTM frequency and parity estimator
+-----------------------------------
+
+The estimator of :doc:`numerics` ("ARTM frequency and parity estimator") was measured in its bit-exact model
+before anything was built. ``dv/model/tests/test_artm_estimator.py`` checks the model on records made of the
+principal pseudo-symbols alone, where it finds the parity and a carrier of 0.1 % to 1.9 % of the symbol rate
+within 0.002 %, and the step register of 4 and 8 samples per symbol.
+
+**Self-noise.** ``python -m cwmodel.artm_estimator --self-noise`` runs the open-loop front end of the channel
+model (AGC, NCO and interpolator with the FLL and the timing loop still) on 4,000 symbols and gives the
+coherence ``|sum Q| / sum |Q|`` of the fourth power per interpolant phase and tag parity, with the 4/16 symbols
+on the even tags at the on-time phase. For the timing offsets 0, 1/8, 1/4 and 3/8 symbol, at 4 and at 8 samples
+per symbol, it lies between 0.002 and 0.083 at every phase and parity, without noise and at 12 dB alike. At
+the phases nearest the symbol start the 4/16 parity reads 0.002 to 0.046 and the 5/16 parity 0.021 to 0.068
+beside it. A sum of random phasors over 2,000 symbols reads about 0.03, so no phase shows a line. The same run in floating point
+gives the correlation of ``y0(n)`` with ``b0(n - 1)``, ``b0(n)`` and ``b0(n + 1)`` as 0.23, 0.76 and 0.24 of its
+rms, and the coherence after a zero-forcing filter of the ``g0`` autocorrelation as 0.140 (4/16) and 0.052
+(5/16) with 3 taps and 0.162 and 0.100 with 5 taps.
+
+**Random starts.** ``python -m cwmodel.artm_estimator --starts 50 --processes 2`` runs 50 starts at 4 and 50 at
+8 samples per symbol at Eb/N0 = 12 dB, with random carrier phase, timing over a whole symbol, a carrier offset
+within +-2 % and +-100 ppm, on the same open-loop front end. The sum covers the last ``N`` of 64 + ``N``
+symbols. "cycled" is the schedule of :doc:`numerics`, the other rows filter the on-time phase alone, phases
+0 to 2 throughout, or all four phases (more than the bank can afford). The residual is the carrier offset less
+the estimate in percent of the symbol rate, the parity is right when it names the tags of the 4/16 symbols at
+the chosen phase, and the timing error is the distance of the chosen phase from the nearest symbol start.
+
+=== ====== =============== ============== ============== ============== ================ ===============
+sps ``N``  phases          rms residual   within 0.3 %   right parity   rms timing error timing within
+                                                                                         1/8 symbol
+=== ====== =============== ============== ============== ============== ================ ===============
+4   256    cycled          6.8 %          1 of 50        19 of 50       0.27 symbol      11 of 50
+4   512    cycled          6.0 %          1 of 50        23 of 50       0.25 symbol      13 of 50
+4   1024   cycled          6.0 %          2 of 50        21 of 50       0.26 symbol      12 of 50
+4   1024   on-time only    5.1 %          3 of 50        20 of 50       0.27 symbol      16 of 50
+4   1024   all four        5.7 %          3 of 50        21 of 50       0.28 symbol      13 of 50
+8   256    cycled          6.7 %          2 of 50        25 of 50       0.29 symbol      10 of 50
+8   512    cycled          6.7 %          1 of 50        19 of 50       0.29 symbol      12 of 50
+8   1024   cycled          6.8 %          2 of 50        24 of 50       0.27 symbol      13 of 50
+8   1024   on-time only    6.7 %          0 of 50        21 of 50       0.27 symbol      15 of 50
+8   1024   all four        6.1 %          2 of 50        22 of 50       0.26 symbol      18 of 50
+=== ====== =============== ============== ============== ============== ================ ===============
+
+A guess would do as well. An angle drawn at random gives an rms residual of 7.2 %, against 1.15 % for no
+estimate at all, the parity is right half the time, and a phase drawn at random lies within 1/8 symbol of the
+nearest symbol start on a quarter of the starts. The longer sums do not help, because the line is not there to
+be found. The estimator therefore misses the 0.3 % lock-in of the phase loop by a factor of twenty. The run
+takes about 35 s.
+
+**Fallback, a serial search over carrier bins.** ``python -m cwmodel.artm_search`` measures the search on the
+bit-exact channel with the recommended settings at 12 dB. ``--starts 10`` freezes a carrier residual in the
+NCO (FLL off, FREQ_ACQ of one symbol, PHASE_ACQ of 300 symbols with the parity retry) and counts the true
+locks (BER below 1 % after the lock) within 1,000 symbols over 10 starts with random phase, timing and parity
+and +-100 ppm:
+
+=========== ====================== ======================
+residual    8 samples per symbol   4 samples per symbol
+=========== ====================== ======================
+0           3, and 4 false locks   6
+0.1 %       4, and 1 false lock    4, and 1 false lock
+0.2 %       3, and 1 false lock    3, and 2 false locks
+0.3 %       1, and 2 false locks   0, and 2 false locks
+0.4 %       0, and 2 false locks   1
+0.6 %       0                      0
+=========== ====================== ======================
+
+So the present loop pulls in about 0.2 %, and even on the right bin only a third to a half of the attempts
+lock. ``--metric --starts 8 --residuals 0 0.2 0.4 0.8 --sps 8`` holds the sequencer in PHASE_ACQ, with the
+timing within a quarter symbol of the symbol start. Over symbols 200 to 300 ``M`` averages 0.50, 0.44, 0.36 and
+0.29 on the right parity at residuals of 0, 0.2 %, 0.4 % and 0.8 %, and 0.27 to 0.29 on the wrong parity, with
+single starts 0.1 to 0.2 either side. One short attempt per bin therefore ranks the bins only within about
+0.4 % and cannot tell a bin from its neighbour.
+
+``--search 0.4 --starts 16`` steps the NCO through bins 0.4 % apart (0, +0.4 %, -0.4 %, +0.8 % and so on to
++-2 %) and gives each bin one acquisition of 601 symbols on the part of the signal the search has reached,
+until a bin reaches LOCKED. Each attempt starts the channel model from reset, so the AGC and the timing start
+afresh, where a sequencer would carry them over.
+
+=============================== ======================== =================== ===========
+run                             true locks               median true lock    false locks
+=============================== ======================== =================== ===========
+8 samples per symbol, by 3,000  4 of 16                  1,834               0
+8 samples per symbol, by 8,000  7 of 16                  2,824               1
+4 samples per symbol, by 8,000  8 of 16                  2,814               1
+=============================== ======================== =================== ===========
+
+The second and third rows come from ``--budget 8000 --sps 8 4``, whose signals are longer and so draw other
+data and noise. A pass over all 11 bins takes 6,611 symbols, more than twice the target, and the attempts on
+the right bin lock only part of the time. A phase loop with a lock-in range of 0.3 % would allow bins 0.6 %
+apart, but seven of them still take 4,207 symbols for one pass with the retry, so the serial search misses the
+3,000-symbol target as well. The pull-in table took 286 s on one process, and the other runs 18 s, 61 s and
+268 s on two.
