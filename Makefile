@@ -62,7 +62,7 @@ SLANG_ASAP7_WAIVERS := --suppress-warnings $(LISTS_DIR)/asap7_cells.v
 VERILATOR_LINT := $(VERILATOR) --quiet --lint-only -Wall
 SLANG_LINT := $(SLANG) -q -Werror
 
-.PHONY: all help lint elab test coverage formal ber acquisition ebn0 lock-artm format mutants mutants-ci synth pnr power tools
+.PHONY: all help lint elab test coverage formal ber acquisition ebn0 lock-artm format mutants mutants-ci synth pnr pnr-report gls power tools
 all: lint elab test
 
 help:
@@ -307,12 +307,21 @@ mutants-ci:
 # OpenROAD flow on ASAP7, outside CI: synth takes the whole design, pnr one unit (UNIT=cw_xxx)
 
 NUM_CORES ?= $(shell nproc)
+
+# Top-level parameters of a reduced build as name and value pairs (PARAMS="NUM_CHANNELS 1"). The flow hands
+# them to the front end, and the build gets a flow variant named after them, so its results sit beside those
+# of the full size.
+PARAMS ?=
+empty :=
+space := $(empty) $(empty)
+FLOW_VARIANT = $(if $(strip $(PARAMS)),$(subst $(space),_,$(strip $(PARAMS))),base)
 orfs = $(MAKE) -C $(BUILD)/orfs/$(1) -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(1) NUM_CORES=$(NUM_CORES)
+	DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(1) NUM_CORES=$(NUM_CORES) \
+	FLOW_VARIANT=$(FLOW_VARIANT) $(if $(strip $(PARAMS)),VERILOG_TOP_PARAMS="$(strip $(PARAMS))")
 
 STA ?= sta
 SYNTH_DIR := $(BUILD)/orfs/$(TOP)
-SYNTH_NETLIST := $(SYNTH_DIR)/results/asap7/$(TOP)/base/1_2_yosys.v
+SYNTH_NETLIST = $(SYNTH_DIR)/results/asap7/$(TOP)/$(FLOW_VARIANT)/1_2_yosys.v
 asap7_corner_libs = $(wildcard $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_*_RVT_$(1)_nldm_2*.lib*) \
 	$(ASAP7_DIR)/lib/NLDM/fakeram7_256x32.lib $(ASAP7_DIR)/lib/NLDM/fakeram7_64x256.lib
 sta_env = CW_LIBS="$(call asap7_corner_libs,$(1))" CW_NETLIST=$(SYNTH_NETLIST) CW_TOP=$(TOP) \
@@ -322,11 +331,11 @@ sta_env = CW_LIBS="$(call asap7_corner_libs,$(1))" CW_NETLIST=$(SYNTH_NETLIST) C
 synth:
 	@mkdir -p $(SYNTH_DIR)
 	$(call orfs,$(TOP)) synth
-	$(call sta_env,SS) $(STA) -no_init -exit scripts/synth_timing.tcl > $(SYNTH_DIR)/timing.txt
-	grep -E '^(wns|worst slack)|slack \(' $(SYNTH_DIR)/timing.txt | head -3
-	sed -n '/design hierarchy/,$$p' $(SYNTH_DIR)/reports/asap7/$(TOP)/base/synth_stat.txt \
+	$(call sta_env,SS) $(STA) -no_init -exit scripts/synth_timing.tcl > $(SYNTH_DIR)/timing_$(FLOW_VARIANT).txt
+	grep -E '^(wns|worst slack)|slack \(' $(SYNTH_DIR)/timing_$(FLOW_VARIANT).txt | head -3
+	sed -n '/design hierarchy/,$$p' $(SYNTH_DIR)/reports/asap7/$(TOP)/$(FLOW_VARIANT)/synth_stat.txt \
 	  | grep -E ' cells$$|DFF|fakeram|Chip area for top' \
-	  || grep -E ' cells$$|DFF|fakeram|Chip area for module' $(SYNTH_DIR)/reports/asap7/$(TOP)/base/synth_stat.txt
+	  || grep -E ' cells$$|DFF|fakeram|Chip area for module' $(SYNTH_DIR)/reports/asap7/$(TOP)/$(FLOW_VARIANT)/synth_stat.txt
 
 # Dynamic power at the typical corner, with the activity of a traced top-level run, outside CI. It takes
 # the netlist of make synth, of the whole design or, with TOP=cw_channel, of one channel that is given
@@ -344,6 +353,32 @@ power:
 	grep -E '^channel|flops with|^Total|g_channel|^ *[0-9.e+-]+ +[0-9.e+-]+ +[0-9.e+-]+ +[0-9.e+-]+ +u_' \
 	  $(POWER_DIR)/power.txt
 
+# Gate-level test of a synthesized netlist in Icarus, where every flop starts at X, outside CI. The four-channel
+# netlist is too large to simulate, so the netlist is that of make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1",
+# made first when it is missing. The bench fails on X or Z on a control output at any sampled edge.
+GLS_PARAMS ?= NUM_CHANNELS 1
+GLS_TEST ?= bit_identical_4000_symbols
+GLS_NETLIST = $(BUILD)/orfs/cw_demod/results/asap7/cw_demod/$(subst $(space),_,$(GLS_PARAMS))/1_2_yosys.v
+
+gls:
+	@test -x $(PYTHON) || { echo "gls: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
+	test -f $(GLS_NETLIST) || $(MAKE) synth TOP=cw_demod PARAMS="$(GLS_PARAMS)"
+	CW_NETLIST=$(abspath $(GLS_NETLIST)) CW_CELL_MODELS=$(ASAP7_DIR)/verilog/stdcell \
+	  CW_BUILD_ROOT=$(abspath $(BUILD)) PYTHONPATH=$(abspath dv/model) \
+	  $(PYTHON) -m pytest -p no:cacheprovider $(PYTEST_FLAGS) "dv/tb/top/test_top.py::test_cw_demod[$(GLS_TEST)]"
+
+# A unit past about 40,000 cells is laid out at a reduced size, by parameter (see the README)
+LAYOUT_PARAMS_cw_ctrl := NUM_CHANNELS 1
+
+# The flow's run target adds the sign-off figures (reports/7_signoff.rpt) to a finished layout
+pnr: PARAMS = $(LAYOUT_PARAMS_$(UNIT))
 pnr:
 	@mkdir -p $(BUILD)/orfs/$(UNIT)
 	$(call orfs,$(UNIT)) finish
+	$(call orfs,$(UNIT)) run RUN_SCRIPT=$(abspath scripts/pnr_signoff.tcl) RUN_LOG_NAME_STEM=7_signoff
+
+# One row per laid-out unit, failing on a missing report or an unparsed line
+PNR_UNITS ?= cw_survivor
+
+pnr-report:
+	python3 scripts/pnr_report.py --orfs $(BUILD)/orfs $(foreach unit,$(PNR_UNITS),$(unit):$(or $(subst $(space),_,$(LAYOUT_PARAMS_$(unit))),base))

@@ -66,11 +66,16 @@ Missed targets
   minutes (``make coverage`` 21, ``make mutants-ci`` about 15). A 2-core machine runs 2 shards and has not
   been timed. The simulations of the shards add up to about 98 minutes, so we estimate 75 to 90 minutes
   there, which is inside the 120-minute limit with less room than before.
-* ``make pnr`` to a routed layout was not run. One channel (``make synth TOP=cw_channel``) has no negative
-  slack at the slow corner before placement (worst +131 ps on data pins), and ten units were placed with
-  positive slack, but nothing was routed, no hold analysis was run, and the gate-level test of the synthesized
-  netlist from X in Icarus does not exist yet. The reset nets are unbuffered before placement, so the timing
-  script leaves out paths from ``rst_n`` and the reset synchronizers and the asynchronous set and reset pins.
+* Layout at 480 MHz with no negative slack is not yet shown for any unit. The first layout of ``cw_survivor``
+  routed every net with no DRC violation and met setup at both corners, but missed hold at the fast corner by
+  4.7 ps on 81 data inputs of its RAM macro. It is laid out again with 20 ps of hold margin, and no other unit
+  has been laid out. See :doc:`verification` ("Layout") for the figures and the units not laid out.
+* ``make gls`` fails. The one-channel netlist leaves reset with every control output known, but
+  ``m_axis_tvalid`` goes X twelve cycles after the channel's core reset is released, because ``work_mode_q`` in
+  ``cw_branch_metric.sv`` has no reset and selects the multiplier's ``job_valid``. With that flop reset in a
+  copy of the netlist, ``s_axis_tready`` goes X next, from an X ``counter_kick`` in the first loop correction
+  on the ingress sample record. The netlist has not yet run the test to its end, so bit identity of the
+  netlist is not shown (:doc:`verification`, "Gate-level simulation").
 * The figure of ``make synth`` for the whole design (1,042,294 cells, worst slack +512 ps before placement) was
   measured on the RTL before this release's changes: the timing limit in ``cw_sync_loops`` and ``cw_acq_seq``,
   the four-state SOQPSK trellis in ``cw_acs``, and the frequency discriminator (``cw_freq_disc`` and its steps

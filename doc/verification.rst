@@ -74,6 +74,12 @@ Make targets
    * - ``make synth``, ``make pnr``
      - full-design synthesis timed at the slow corner, layout of one unit
      - no
+   * - ``make pnr-report``
+     - one row of routing, DRC, timing at both corners, cells and area per laid-out unit
+     - no
+   * - ``make gls``
+     - one top-level test on the one-channel synthesized netlist in Icarus, from X
+     - no
    * - ``make power``
      - dynamic power of each channel on the synthesized netlist, with the activity of a traced top-level run
      - no
@@ -725,6 +731,163 @@ through the logic, the clock gates and the RAM macros. The power is computed at 
 with the 480 MHz clock of the SDC, before placement, so it has no wire load and no clock tree. A bit that is
 high when the trace starts is counted with one toggle, which adds at most 1/4,000 of a toggle per cycle to a
 flop that holds still.
+
+Layout
+------
+
+``make pnr UNIT=cw_xxx`` lays out one unit with the stock OpenROAD flow, from ``syn/config.mk`` and
+``syn/constraint.sdc`` as ``make synth`` uses them, and then runs ``scripts/pnr_signoff.tcl`` on the finished
+layout through the flow's ``run`` target. The script loads the final database with the parasitics that the flow
+extracted and writes ``reports/asap7/<unit>/<variant>/7_signoff.rpt`` in the unit's flow folder
+(``build/orfs/<unit>``). The report gives the signal nets and how many of them have no wire, the cells, flops and
+macros with their area (fill, tap and decap cells left out), and at each corner the worst setup and hold slack
+with the number of failing endpoints and the worst recovery and removal slack over the asynchronous set and
+reset pins. The worst paths of each check follow the figures.
+
+``make pnr-report`` runs ``scripts/pnr_report.py`` over the units in ``PNR_UNITS``. It reads each unit's
+sign-off report, the DRC report of the last detailed-routing pass (``5_route_drc.rpt``) and the routing log, and
+prints one row per unit. It fails on a missing report, corner or section, on a line of figures it cannot parse,
+and when the DRC report and the last violation count of the routing log disagree. It prints the table and
+returns 2 when a unit misses a target.
+
+Timing is signed off at the slow corner (WC, the SS libraries) and the fast corner (BC, the FF libraries) with
+the one 480 MHz clock and 50 ps of uncertainty, after clock-tree synthesis and routing. Every input but the
+clock has a maximum and minimum delay of 30 % and 5 % of the period and every output 30 % and 2 %, taken from
+the clock edge at the ``clk`` port. The SDC has no false or multicycle path. After clock-tree synthesis the
+flow buffers the reset nets like any high-fanout net, so the recovery and removal checks of every
+asynchronous set and reset pin are timed, from ``rst_n`` and from the reset synchronizers alike. Because the
+flops see the unit's own clock tree (140 to 230 ps in ``cw_survivor`` at the slow corner) and the port delays
+do not, the flow puts hold buffers on the inputs, most of them on ``rst_n``.
+
+A unit places its RAM macros with ``scripts/pnr_macros.tcl``, at the lower left of the core and fixed, which
+leaves the macro placer nothing to do. The placer took ten minutes over the one macro of ``cw_survivor``.
+
+Units past about 40,000 cells are laid out at a reduced size by a top-level parameter
+(``LAYOUT_PARAMS_<unit>`` in the ``Makefile``). The sizes below are from the one-channel synthesis of
+``make gls`` (``make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1"``), which keeps every unit above about 1,000
+NAND2 equivalents as a module.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 16 36
+
+   * - unit
+     - cells, one-channel synthesis
+     - laid out at
+     - note
+   * - ``cw_survivor``
+     - 6,711 and one RAM macro
+     - full size
+     -
+   * - ``cw_acs``
+     - 32,356
+     - full size
+     -
+   * - ``cw_mf_bank``
+     - 32,639
+     - full size
+     -
+   * - ``cw_interp``
+     - 15,003
+     - full size
+     -
+   * - ``cw_freq_disc``
+     - 14,709
+     - full size
+     -
+   * - ``cw_agc``
+     - 9,506
+     - full size
+     -
+   * - ``cw_out_buffer``
+     - 5,702
+     - full size
+     -
+   * - ``cw_coef_ram``
+     - under 1,000 and one RAM macro
+     - full size
+     - flattened into its parent by the synthesis
+   * - ``cw_bit_out``
+     - under 1,000
+     - full size
+     - flattened into its parent by the synthesis
+   * - ``cw_reset_sync``
+     - 2 flops
+     - full size
+     - the only logic of ``cw_demod`` outside its units
+   * - ``cw_ctrl``
+     - about 58,000 with four channels (14,289 a channel of registers)
+     - ``NUM_CHANNELS=1``
+     - past 40,000 cells. One channel keeps every register, the APB path and the interrupt logic.
+   * - ``cw_branch_metric``
+     - 84,858
+     - not laid out
+     - past 40,000 cells with no size parameter, and its RTL was still changing
+   * - ``cw_ingress``
+     - 20,334
+     - not laid out
+     - its RTL was still changing, so it was left for last and not reached
+   * - ``cw_freq_acq``
+     - 14,893
+     - not laid out
+     - its RTL was still changing, so it was left for last and not reached
+   * - ``cw_sync_loops``
+     - 14,844
+     - not laid out
+     - its RTL was still changing, so it was left for last and not reached
+   * - ``cw_acq_seq``
+     - 10,197
+     - not laid out
+     - its RTL was still changing, so it was left for last and not reached
+   * - ``cw_channel``
+     - part of the 3,909 cells left in ``cw_demod``
+     - not laid out
+     - its RTL was still changing. Its own logic (core reset, clock gate, epoch end) has no top of its own.
+
+The first layout of ``cw_survivor`` repaired hold to zero slack. It routed every net with no DRC violation
+and met setup at both corners (+39.1 ps at WC, +442.8 ps at BC) and hold at WC (+11.0 ps), but at BC 81
+endpoints, the data inputs of the RAM macro, ended at -4.7 ps of hold slack once the routed wires were
+extracted. The flow now repairs hold with 20 ps to spare (``HOLD_SLACK_MARGIN``), and the unit is laid out
+again with it.
+
+Gate-level simulation
+---------------------
+
+``make gls`` runs one top-level test on a synthesized netlist in Icarus, with the ASAP7 RVT cell models and
+our own models of the two RAM macros (``dv/tb/gls/fakeram7_models.v``). The four-channel netlist (about a
+million cells) is too large to simulate in reasonable time, so the target synthesizes ``cw_demod`` with
+``NUM_CHANNELS=1`` (``make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1"``, 279,954 cells with 2 macros) when the
+netlist is missing. The test is ``test_cw_demod[bit_identical_4000_symbols]`` (``GLS_TEST``), built from the
+netlist by the ``CW_NETLIST`` option of ``dv/tb/top/test_top.py`` with the bench of the RTL tests. With one
+channel the active channel is channel 0.
+
+Icarus starts every flop and every RAM word at X, and a RAM read word is X after a write. The bench reads
+``s_axis_tready``, ``m_axis_tvalid``, ``apb_pready``, ``apb_pslverr`` and ``irq`` at every sampled edge from the
+first edge it samples in reset, and fails on an X or Z in any bit. It also fails on an X or Z in the data of a
+valid output beat or of an APB read. Data outputs are otherwise allowed to be X, as they are until the first
+beat.
+
+The test fails (``make gls``, on the netlist of this release). The netlist leaves reset with every control
+output known, and they stay known through the coefficient load and the configuration writes, but
+``m_axis_tvalid`` goes X at edge 1,808 (3,624 ns), twelve cycles after the channel's core reset is released. We
+traced it with a waveform dump of the netlist:
+
+#. ``work_mode_q`` in ``cw_branch_metric.sv`` (line 207) has no reset, and the multiplier job mux selects
+   ``job_valid`` by it (lines 289 to 306). Every job valid it selects from is reset to 0, so the RTL is
+   correct for any start value, but in the netlist ``job_valid`` is X during reset.
+#. The X passes through the valid pipeline of ``cw_branch_metric_multiply`` into ``artm_done`` and
+   ``pcmfm_done`` (3,606 ns) and so into ``prep_done``, ``slot_full_q`` and ``bm_acs_valid`` (3,608 ns).
+#. From there ``cw_acs`` (``acs_surv_start_valid``), ``cw_survivor``, ``cw_bit_out`` and ``cw_out_buffer``
+   take it, and ``m_axis_tvalid`` is X from 3,624 ns.
+
+In a copy of the netlist with the three ``work_mode_q`` flops given a reset, kept outside the repository, the
+test runs to edge 2,090 and then fails on ``s_axis_tready``. The first loop correction on the ingress sample
+record (``correction_valid`` set at 4,086 ns) carries an X ``counter_kick`` (bits 68 to 37 of
+``ingress_agc_record``). The interpolator takes it into ``kick_q`` and ``step_q`` (4,108 to 4,114 ns) and then
+into ``interp_mf_pending`` (4,116 ns), which holds back the input. We did not trace it further. The test has
+not yet run to its end on the netlist, so bit identity of the netlist with the model is not shown.
+
+Icarus runs this netlist at about 50 cycles a second, and building it takes about 3 minutes.
 
 Coverage
 --------

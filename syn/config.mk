@@ -43,10 +43,18 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
 	$(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
 export MACRO_PLACE_HALO = 2 2
+# A unit places its macros itself, see the script
+ifeq ($(filter cw_demod cw_channel,$(DESIGN_NAME)),)
+export MACRO_PLACEMENT_TCL = $(CW_ROOT)/scripts/pnr_macros.tcl
+endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # Adders stay with Yosys instead of the platform's full-adder cell map
 export ADDER_MAP_FILE :=
+
+# Hold is repaired with 20 ps to spare. Repaired to zero after clock-tree synthesis, the RAM data inputs of
+# cw_survivor ended at -4.7 ps at the fast corner once the routed wires were extracted.
+export HOLD_SLACK_MARGIN ?= 20
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60

@@ -52,6 +52,20 @@ def build(top, build_dir, file_lists=(), sources=(), parameters=None, always=Tru
     return simulator
 
 
+def build_netlist(top, build_dir, sources, always=False):
+    """Builds a gate-level netlist and its cell models in Icarus, where every flop starts at X."""
+    simulator = cocotb_runner.get_runner("icarus")
+    simulator.build(
+        hdl_toplevel=top,
+        sources=[Path(source) for source in sources],
+        timescale=("1ns", "1ps"),
+        build_dir=build_dir,
+        cwd=REPO_ROOT,
+        always=always,
+    )
+    return simulator
+
+
 def run(simulator, top, module, testcase, seed, build_dir, test_dir=None, settings=None,
         results_xml=None, expected_count=None):
     """Runs one cocotb test, a list of them, or every test of the module (testcase None)."""

@@ -16,6 +16,23 @@ def lane(word, channel, width):
     return (word >> (channel * width)) & ((1 << width) - 1)
 
 
+def control_value(handle, edge):
+    """Value of a control output, which must be 0 or 1 in every bit (a gate-level netlist starts at X)."""
+    value = handle.value
+    if not value.is_resolvable:
+        raise AssertionError(f"{handle._name} is {value} at edge {edge}, X or Z on a control output")
+    return int(value)
+
+
+def data_value(handle, unknown):
+    """Value of a data output with X and Z read as 0, the bits that were neither 0 nor 1 kept in unknown."""
+    value = handle.value
+    if value.is_resolvable:
+        return int(value)
+    unknown[handle._name] = int(value.binstr.translate(str.maketrans("01xXzZuUwW-", "00111111111")), 2)
+    return int(value.resolve("zeros"))
+
+
 class PortBank:
     """One packed per-channel input port, written once per cycle."""
 
@@ -50,6 +67,7 @@ class Snapshot:
     apb_prdata: int
     apb_pslverr: int
     irq: int
+    unknown: dict = field(default_factory=dict)
 
 
 class Bench:
@@ -117,16 +135,18 @@ class Bench:
 
             await ReadOnly()
             self.edge += 1
+            unknown = {}
             snapshot = Snapshot(
                 edge=self.edge,
-                s_axis_tready=int(dut.s_axis_tready.value),
-                m_axis_tvalid=int(dut.m_axis_tvalid.value),
-                m_axis_tdata=int(dut.m_axis_tdata.value),
-                m_axis_tuser=int(dut.m_axis_tuser.value),
-                apb_pready=int(dut.apb_pready.value),
-                apb_prdata=int(dut.apb_prdata.value),
-                apb_pslverr=int(dut.apb_pslverr.value),
-                irq=int(dut.irq.value),
+                s_axis_tready=control_value(dut.s_axis_tready, self.edge),
+                m_axis_tvalid=control_value(dut.m_axis_tvalid, self.edge),
+                m_axis_tdata=data_value(dut.m_axis_tdata, unknown),
+                m_axis_tuser=data_value(dut.m_axis_tuser, unknown),
+                apb_pready=control_value(dut.apb_pready, self.edge),
+                apb_prdata=data_value(dut.apb_prdata, unknown),
+                apb_pslverr=control_value(dut.apb_pslverr, self.edge),
+                irq=control_value(dut.irq, self.edge),
+                unknown=unknown,
             )
             if not self.reset_level:
                 self.reset_edges.append(self.edge)
@@ -338,6 +358,9 @@ class AxisSink:
         valid = lane(snapshot.m_axis_tvalid, self.channel, 1)
         data = lane(snapshot.m_axis_tdata, self.channel, 8)
         user = lane(snapshot.m_axis_tuser, self.channel, 2)
+        if valid and (lane(snapshot.unknown.get("m_axis_tdata", 0), self.channel, 8)
+                      or lane(snapshot.unknown.get("m_axis_tuser", 0), self.channel, 2)):
+            raise AssertionError(f"channel {self.channel}: X or Z in a valid beat at edge {snapshot.edge}")
         if self.presented is not None:
             if not valid or (data, user) != self.presented:
                 raise AssertionError(
@@ -467,6 +490,8 @@ class ApbRequester:
         if self.phase != "access":
             return
         self.transfer.access_cycles += 1
+        if snapshot.apb_pready and not self.transfer.write and snapshot.unknown.get("apb_prdata"):
+            raise AssertionError(f"X or Z in PRDATA of a read of {self.transfer.address:#06x}")
         if snapshot.apb_pready:
             self.transfer.rdata = snapshot.apb_prdata
             self.transfer.error = snapshot.apb_pslverr

@@ -16,14 +16,17 @@ REGISTER_ACCESS_CYCLES = 2
 
 
 class TopEnv:
-    """One active channel by default. With channels, each listed channel gets its own source and sink, and
-    the channel given as channel is the default target of the register helpers."""
+    """One active channel by default, channel 1 or the only channel of a one-channel build. With channels, each
+    listed channel gets its own source and sink, and the channel given as channel is the default target of the
+    register helpers."""
 
-    def __init__(self, dut, seed, channel=ACTIVE_CHANNEL, gap_max=10, stall_probability=0.3, channels=None):
+    def __init__(self, dut, seed, channel=None, gap_max=10, stall_probability=0.3, channels=None):
         self.dut = dut
         self.seed = seed
         self.regs = RegisterMap()
         self.num_channels = len(dut.s_axis_tvalid)
+        if channel is None:
+            channel = min(ACTIVE_CHANNEL, self.num_channels - 1)
         self.channel = channel
         self.channels = [channel] if channels is None else list(channels)
         self.rng = np.random.default_rng(seed)

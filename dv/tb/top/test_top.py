@@ -1,6 +1,7 @@
 # Top-level tests of cw_demod against the bit-exact channel model
 
 import fcntl
+import os
 import sys
 from pathlib import Path
 
@@ -16,7 +17,13 @@ for folder in (MODEL_DIR, TB_DIR):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-BUILD_DIR = cw_runner.BUILD_ROOT / "top"
+# make gls runs a test on a synthesized netlist (CW_NETLIST) in Icarus, with the cell models of the folder
+# CW_CELL_MODELS and RAM models of our own
+NETLIST = os.environ.get("CW_NETLIST")
+CELL_MODELS = os.environ.get("CW_CELL_MODELS")
+RAM_MODELS = TB_DIR.parent / "gls" / "fakeram7_models.v"
+
+BUILD_DIR = cw_runner.BUILD_ROOT / ("gls" if NETLIST else "top")
 
 # Test module, test and seed
 TESTS = [
@@ -97,10 +104,22 @@ def build():
         BUILD_DIR.mkdir(parents=True, exist_ok=True)
         with open(BUILD_DIR / "build.lock", "w") as lock:
             fcntl.flock(lock, fcntl.LOCK_EX)
-            _built.append(cw_runner.build("cw_demod", BUILD_DIR / "sim",
-                                          file_lists=["rtl/cw_demod.f", "rtl/cw_demod_sva.f"],
-                                          always=False))
+            if NETLIST:
+                _built.append(cw_runner.build_netlist("cw_demod", BUILD_DIR / "sim", netlist_sources()))
+            else:
+                _built.append(cw_runner.build("cw_demod", BUILD_DIR / "sim",
+                                              file_lists=["rtl/cw_demod.f", "rtl/cw_demod_sva.f"],
+                                              always=False))
     return _built[0]
+
+
+def netlist_sources():
+    if not Path(NETLIST).is_file():
+        raise FileNotFoundError(f"no netlist at {NETLIST}")
+    cells = sorted(Path(CELL_MODELS).glob("*RVT*.v")) + [Path(CELL_MODELS) / "empty.v"]
+    if len(cells) < 2:
+        raise FileNotFoundError(f"no RVT cell models in {CELL_MODELS}")
+    return [Path(NETLIST), *cells, RAM_MODELS]
 
 
 @pytest.mark.parametrize(("module", "testcase", "seed"), list(_parameters()))
