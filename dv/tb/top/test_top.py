@@ -1,5 +1,6 @@
 # Top-level tests of cw_demod against the bit-exact channel model
 
+import os
 import sys
 from pathlib import Path
 
@@ -15,7 +16,13 @@ for folder in (MODEL_DIR, TB_DIR):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-BUILD_DIR = cw_runner.BUILD_ROOT / "top"
+# make gls runs a test on a synthesized netlist (CW_NETLIST) in Icarus, with the cell models of the folder
+# CW_CELL_MODELS and RAM models of our own
+NETLIST = os.environ.get("CW_NETLIST")
+CELL_MODELS = os.environ.get("CW_CELL_MODELS")
+RAM_MODELS = TB_DIR.parent / "gls" / "fakeram7_models.v"
+
+BUILD_DIR = cw_runner.BUILD_ROOT / ("gls" if NETLIST else "top")
 
 # Test module, test and seed
 TESTS = [
@@ -96,11 +103,22 @@ def _parameters():
 
 
 def build():
+    if NETLIST:
+        return cw_runner.build_netlist("cw_demod", BUILD_DIR / "sim", netlist_sources())
     # Every shard shares this build. make test builds it once before the shards start (prebuild).
     return cw_runner.build("cw_demod", BUILD_DIR / "sim", file_lists=["rtl/cw_demod.f", "rtl/cw_demod_sva.f"])
 
 
 prebuild = build
+
+
+def netlist_sources():
+    if not Path(NETLIST).is_file():
+        raise FileNotFoundError(f"no netlist at {NETLIST}")
+    cells = sorted(Path(CELL_MODELS).glob("*RVT*.v")) + [Path(CELL_MODELS) / "empty.v"]
+    if len(cells) < 2:
+        raise FileNotFoundError(f"no RVT cell models in {CELL_MODELS}")
+    return [Path(NETLIST), *cells, RAM_MODELS]
 
 
 @pytest.mark.parametrize(("module", "testcase", "seed"), list(_parameters()))
