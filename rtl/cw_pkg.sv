@@ -122,6 +122,11 @@ package cw_pkg;
   localparam int unsigned CW_FREQ_DISC_CORDIC_WIDTH  = 18;
   localparam int unsigned CW_FREQ_DISC_QUALITY_SHIFT = 4;
 
+  // symbol-domain carrier phase: width, delay from decision to turn, slope window of the TRACK entry
+  localparam int unsigned CW_THETA_WIDTH      = 32;
+  localparam int unsigned CW_THETA_DELAY      = 3;
+  localparam int unsigned CW_PHASE_SLOPE_LOG2 = 6;
+
   // Complex sample after ingress, AGC, derotator and interpolator
   typedef struct packed {
     logic signed [CW_SAMPLE_WIDTH-1:0] q;
@@ -170,6 +175,12 @@ package cw_pkg;
     logic signed [CW_CORR_WIDTH-1:0] timing_error;
     logic [CW_LOCK_WIDTH-1:0]        best_distance;
   } cw_loop_input_t;
+
+  // Carrier phase Theta(n) after symbol n, from the loops to the branch metrics
+  typedef struct packed {
+    logic [CW_SYMBOL_WIDTH-1:0] count;
+    logic [CW_THETA_WIDTH-1:0]  value;
+  } cw_theta_t;
 
   // Loop corrections of one symbol, applied at a sample index
   typedef struct packed {
@@ -314,6 +325,8 @@ package cw_pkg;
     logic                                      freq_disc_enable;
     logic [CW_GAIN_MANT_WIDTH-1:0]             freq_disc_mant;
     logic [CW_GAIN_SHIFT_WIDTH-1:0]            freq_disc_shift;
+    // TRACK entry: limit on the carrier-phase movement over one slope window
+    logic [CW_THETA_WIDTH-1:0]                 phase_slope_limit;
   } cw_chan_cfg_t;
 
   // The frequency discriminator runs in a SOQPSK epoch with its enable set
