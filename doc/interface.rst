@@ -262,6 +262,8 @@ offset register                type reset       fields
 0x088  TIMING_LIMIT            RW   0x00000000  30:0 VALUE ``timing_limit`` (unsigned, units of ``I_timing``)
 0x08C  FREQ_DISC               RW   0x00000000  7:0 MANT ``freq_disc_mant``, 12:8 SHIFT ``freq_disc_shift``, 16
                                                 ENABLE ``freq_disc_enable``
+0x090  PHASE_SLOPE_LIMIT       RW   0x00000000  31:0 VALUE ``phase_slope_limit`` (unsigned, 2^-32 turn per 64
+                                                symbols)
 0x0A0  PCMFM_FEED_FORWARD[0]   RW   0x00000000  15:0 VALUE ``pcmfm_feed_forward[k]`` (signed), entry ``k`` at
        to [6]                                   ``0x0A0 + 4 * k``
 0x0C0  PCMFM_EXPECTED[0] to    RW   0x00000000  15:0 I, 31:16 Q of ``pcmfm_expected[k]`` (signed), entry ``k``
@@ -271,8 +273,10 @@ offset register                type reset       fields
 
 The nine loop gain registers map to ``phase_kp_acq_mant`` and ``phase_kp_acq_shift`` and so on (PHASE_KF_ACQ
 is the frequency aid gain ``phase_kf_acq``). They reset to 0, which leaves both loops open and the aid off
-until software writes them. TIMING_LIMIT and FREQ_DISC are taken at APPLY like the loop gains. A change of
-them, of ARTM_ENERGY_GAIN or of the PCM/FM tables does not make an APPLY a flushing one. Software must keep ``tap_start + tap_count``
+until software writes them. TIMING_LIMIT, FREQ_DISC and PHASE_SLOPE_LIMIT are taken at APPLY like the loop
+gains. PHASE_SLOPE_LIMIT holds PHASE_ACQ until the proportional phase steps of a 64-symbol window add up to
+no more than its value (the slope rule of :doc:`numerics`, "Acquisition sequencer"), and 0 turns the rule
+off. A change of them, of ARTM_ENERGY_GAIN or of the PCM/FM tables does not make an APPLY a flushing one. Software must keep ``tap_start + tap_count``
 at most 36 for every pulse (16 taps per pulse in ARTM) and SUBSAMPLE_LOG2 at most WINDOW_LOG2, which the block does not check.
 
 Recommended acquisition settings

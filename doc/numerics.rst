@@ -150,11 +150,12 @@ NCO and derotator
 The NCO phase ``phi`` is 32 bits in units of 2^-32 turn and starts at 0. Sample ``j`` is derotated with
 ``phi_j``, and then
 
-``phi_(j+1) = wrap_32(phi_j + F_j + K_j)``, ``F_j = sat_32(F_fll(j) + I_phase(j))``
+``phi_(j+1) = wrap_32(phi_j + F_j)``, ``F_j = sat_32(F_fll(j) + I_phase(j))``
 
-where ``F_fll(j)`` is the FLL register in effect for sample ``j``, ``I_phase(j)`` the phase-loop integrator
-in effect (the value carried by the latest event with ``A <= j``), and ``K_j`` the phase step of the event
-applied at exactly ``A = j`` (otherwise 0).
+where ``F_fll(j)`` is the FLL register in effect for sample ``j`` and ``I_phase(j)`` the phase-loop integrator
+in effect (the value carried by the latest event with ``A <= j``). The NCO takes no phase step. The
+proportional step of the phase loop turns the records in the symbol domain instead (see "Symbol-domain carrier
+phase").
 
 The sine table has 256 entries ``T[a] = round(16383 * sin(2*pi*(a + 0.5) / 1024))``, ``a = 0..255``, a
 generated constant table. With ``p = phi[31:22]``, ``q = p[9:8]`` and ``a = p[7:0]``:
@@ -443,7 +444,8 @@ phase ``theta`` (before the update) and symbol ``alpha``:
 
 ``y_el`` is the correlation with the early-minus-late pulse, whose taps software loads as the scaled time
 derivative of ``g0``. For a receiver that samples late, ``e_t`` is positive, and the phase error ``C_q`` is
-positive when the received carrier leads the NCO.
+positive when the received carrier leads the NCO and the turn ``R(m)`` of "Symbol-domain carrier
+phase" together.
 
 Synchronization loops
 ---------------------
@@ -455,7 +457,8 @@ Both loops are proportional-integral with gains given as an 8-bit mantissa and a
 For symbol ``n`` with sequencer state ``st(n)`` (the state before symbol ``n`` is counted, see below):
 
 * the phase loop runs in PHASE_ACQ (acquisition gains), TRACK and LOCKED (tracking gains). With ``e = C_q``,
-  its phase step is ``g(e, kp)`` and ``I_phase = sat_32(I_phase + g(e, ki))``. It does nothing in FREQ_ACQ,
+  its proportional step is ``P(n) = g(e, kp)`` and ``I_phase = sat_32(I_phase + g(e, ki))``. It does nothing
+  in FREQ_ACQ, where ``P(n) = 0``,
   and ``I_phase`` is set to 0 whenever the sequencer enters FREQ_ACQ. In PHASE_ACQ with
   ``t < freq_aid_dwell`` the frequency aid below is added first, ``I_phase = sat_32(I_phase + g(e_f, kf))``
   with the gain ``phase_kf_acq``, and the update with ``ki`` follows.
@@ -483,28 +486,149 @@ correlation of the symbol before, whatever the state of that symbol, and 0 for s
 kept across epochs and flushes. With ``|C|`` the decided correlation amplitude, ``e_f`` is about
 ``|C|^2 * 2 * pi * f / 2^14`` for a residual ``f`` in cycles per symbol.
 
-Both results are an event of symbol ``n + L``. The phase step and ``I_phase`` go to the NCO (``K_j`` and
-``I_phase(j)``), the timing step and ``I_timing`` to the interpolator counter (``K_b`` and ``I_timing(b)``).
+``I_phase``, the timing step and ``I_timing`` are an event of symbol ``n + L``. ``I_phase`` goes to the NCO
+(``I_phase(j)``), the timing step and ``I_timing`` to the interpolator counter (``K_b`` and ``I_timing(b)``).
+The proportional phase step ``P(n)`` never reaches the sample-rate units. It goes into the carrier phase
+``Theta`` of the next section, which turns the records three symbols later.
 
-The loops are ordinary second-order loops in which the proportional path is a one-time step of the phase (NCO
-phase or counter value) and the integrator steps the frequency. With a delay of ``D`` samples between the
-detector and the correction, and a loop gain ``Kp`` per sample of proportional step, the phase margin is
-about ``90 degrees - Kp * D * 57.3 degrees`` for a small integrator gain. With ``L = 8`` symbols plus the
-matched-filter and trellis latency (about 3 symbols at the highest rate), the proportional gain must stay below
-about 0.05 per symbol for 45 degrees of margin. The longer delay of PCM/FM (``L = 12``) lowers that limit to
-about 0.04 per symbol. The gain registers reset to 0 (loops open), and software
-writes gains that keep ``Kp`` near 0.04 per symbol in acquisition and 0.02 in tracking. Where the frequency aid
-is used, ``phase_kf_acq`` gives about 0.015 per symbol of frequency correction.
+The loops are ordinary second-order loops in which the proportional path is a one-time step of the phase and
+the integrator steps the frequency. With a delay of ``D`` symbols between the detector and the step, and a
+loop gain ``Kp`` per symbol of proportional step, the phase margin is about
+``90 degrees - Kp * D * 57.3 degrees`` for a small integrator gain. The timing loop steps the counter and sees
+``L`` plus the matched-filter and trellis latency (about 3 symbols at the highest rate), so its proportional
+gain must stay below about 0.05 per symbol. The phase loop sees ``D`` of 3 symbols in its proportional path
+and ``L`` plus the latency only in its integrator (see "Symbol-domain carrier phase"), which allows ``Kp``
+up to about 0.2 per symbol. The gain registers reset to 0 (loops open), and software writes gains that keep
+the phase ``Kp`` near 0.15 per symbol in acquisition (0.1 in ARTM) and 0.02 in tracking. Where the frequency
+aid is used, ``phase_kf_acq`` gives about 0.015 per symbol of frequency correction.
 
 The register values map to loop gains as follows, with ``g = mant * 2^(16 - shift)``:
 
-* phase loop, radians of NCO step per radian of phase error: ``Kp = g * |C| * 2*pi / 2^32``, where ``|C|``
+* phase loop, radians of step of ``Theta`` per radian of phase error: ``Kp = g * |C| * 2*pi / 2^32``, where ``|C|``
   is the decided correlation at the AGC level (about 16000 for SOQPSK-MIL with the standard taps),
 * timing loop at 4 samples per symbol, symbols of timing step per symbol of timing error:
   ``Kp = g * S / 2^33``, where ``S`` is the slope of ``e_t`` (about 6500 per symbol at the same level).
 
 Note that a residual phase error biases ``e_t``, so the timing loop needs the lower gain (near 0.005) while a
 carrier offset is still being pulled in.
+
+Symbol-domain carrier phase
+---------------------------
+
+The proportional step of the phase loop turns the carrier in the symbol domain, and only the integrator
+steps the NCO. The loops keep a carrier phase ``Theta``, unsigned and ``CW_THETA_WIDTH = 32`` bits wide in
+units of 2^-32 turn like the NCO phase. The branch-metric unit turns the records of symbol ``m`` (in PCM/FM the
+phases of the trellis states) by ``R(m) = Theta(m - D_p)`` before it uses them, with
+``D_p = CW_THETA_DELAY = 3`` in every mode. A step added into the NCO phase reached the signal only ``L``
+symbols plus the matched-filter and trellis latency after its decision, which held ``Kp`` near 0.05 and the
+lock-in range of the phase loop near 0.6 % of the symbol rate. Three symbols allow a gain three to four times
+higher.
+
+``Theta(-1) = 0`` at the channel start. Once the sequencer has finished symbol ``n``:
+
+1. if symbol ``n`` makes the sequencer enter FREQ_ACQ (a reacquisition or a loss of lock),
+   ``Theta(n) = 0``,
+2. otherwise, if ``st(n)`` is PHASE_ACQ, TRACK or LOCKED, ``Theta(n) = wrap_32(Theta(n - 1) + P(n))``,
+3. otherwise ``Theta(n) = Theta(n - 1)``.
+
+``P(n)`` is the proportional step of "Synchronization loops", with the acquisition gains in PHASE_ACQ and the
+tracking gains in TRACK and LOCKED. Note that it is not the PCM/FM phase step ``P``. The turn of record ``m``
+is ``R(m) = Theta(m - 3)``, and ``R(m) = 0`` for the first three symbols after the channel start, counted on
+the symbol sequence itself and not on the 16-bit count. Its cosine and sine come from the NCO sine table with
+``p = R[31:22]``, exactly as in "NCO and derotator".
+
+Where the turn acts
+~~~~~~~~~~~~~~~~~~~
+
+In SOQPSK-MIL, SOQPSK-TG and ARTM every record of symbol ``m`` (``y[0]``, ``y[1]``, ``y[2]`` and ``y_el``, of
+which the unused ones are 0 and stay 0) is multiplied by ``exp(-j*R(m))`` before anything else uses it:
+
+* ``yr_i = sat_16(rsh(y_i * cos + y_q * sin, 14))``
+* ``yr_q = sat_16(rsh(y_q * cos - y_i * sin, 14))``
+
+Everything in "Branch metrics and trellis, SOQPSK" and "Branch metrics and trellis, ARTM CPM" then uses ``yr``
+in place of ``y``, including the hypothesis table, ``C``, ``e_t``, the ARTM distance ``d*`` and the ARTM loop
+inputs. The ARTM loop input of symbol ``n`` is built from ``G`` and ``y_el`` of symbol ``n - 1``, which were
+turned by ``R(n - 1)``.
+
+In PCM/FM the records are never turned. The feed-forward filter combines record ``m`` with the six before it,
+and its main tap is five records back, so a turned record would carry its turn into the metrics of the next
+six symbols. With ``r = R(m)[31:16]`` (16 bits, 2^-16 turn) the trellis step of record ``m`` uses
+
+* ``cos`` and ``sin`` of ``wrap_16(psi(S) + r)`` in place of ``psi(S)`` in ``z_c`` and in ``C``,
+* ``chi = wrap_16(psi(S*) + s * P + r)`` for ``e_t``.
+
+The update ``psi'(E) = wrap_16(psi(S_c*) + (2 c* - 1) * P)`` is unchanged, so ``r`` never enters the phase
+of a survivor.
+
+``C_q`` is therefore the phase error left after the turn. The loops, the frequency aid, the lock metric and
+the Eb/N0 estimate take ``C``, ``e_t`` and ``d*`` of the turned records exactly as given in their sections,
+and the sequencer sees nothing else of ``Theta`` than the slope rule of "Acquisition sequencer".
+
+Loop delays
+~~~~~~~~~~~
+
+The whole proportional delay counts from the symbol whose loop input gives ``P(n)`` to the first record whose
+loop input it moves. The integrator keeps the path through the NCO, with the delay ``L`` and the
+matched-filter and trellis latency of about 3 symbols.
+
+============ ======= ================================ ===========================
+mode         ``D_p`` whole proportional delay         integrator delay (symbols)
+============ ======= ================================ ===========================
+SOQPSK-MIL   3       3                                ``L`` = 8, plus about 3
+SOQPSK-TG    3       3                                ``L`` = 9, plus about 3
+PCM/FM       3       3                                ``L`` = 12, plus about 3
+ARTM         3       4 (loop input one symbol late)   ``L`` = 8, plus about 4
+============ ======= ================================ ===========================
+
+The branch-metric unit prepares record ``m`` only once it holds ``Theta(m - 3)``. The loops finish a symbol
+within about 30 cycles of its ACS pass, and the records of two more symbols go through the unit before record
+``m`` is prepared, which takes 48 cycles at 24 cycles per SOQPSK and PCM/FM symbol (96 in ARTM). So the value
+is there in time at every budgeted rate, and the wait costs cycles only if the loops fall more than three
+symbols behind. The wait is a condition on symbol indices, so the values never depend on it.
+
+In radians, with ``theta(n) = 2*pi * Theta(n) / 2^32``, the carrier phase ``phi_c(n)`` and the NCO phase
+``nu(n)`` at the record of symbol ``n``, the NCO frequency ``omega(n)`` that ``I_phase`` sets (radians per
+symbol), the whole proportional delay ``D`` (3, or 4 in ARTM) and the integrator delay ``L'``, the linearized
+phase loop is
+
+* ``e(n) = phi_c(n) - nu(n) - theta(n - D)``
+* ``theta(n) = theta(n - 1) + Kp * e(n)``
+* ``omega(n) = omega(n - 1) + Ki * e(n)``
+* ``nu(n) = nu(n - 1) + omega(n - L')``
+
+with ``Kp`` from "Synchronization loops" and ``Ki = S_s * g_i * |C| * 2*pi / 2^32`` for ``S_s`` samples per
+symbol and the integrator gain ``g_i = mant * 2^(16 - shift)``. The open-loop gain is
+
+``G(z) = Kp * z^-D / (1 - z^-1) + Ki * z^-L' / (1 - z^-1)^2``
+
+and for a small ``Ki`` its phase margin is about ``90 degrees - Kp * D * 57.3 degrees``, or 45 degrees at
+``Kp = 0.26`` with ``D = 3`` and at 0.2 with ``D = 4``. In PHASE_ACQ a residual carrier of ``f`` cycles per
+symbol first holds a phase error of ``2*pi*f / Kp``, and ``Theta`` turns by ``f`` per symbol until the
+integrator has taken the frequency over, after about ``Kp / Ki`` symbols. The recommended gains of
+:doc:`interface` keep ``Kp / Ki`` near 100, and their margins are in "Acquisition pull-in".
+
+Starts, flushes and epochs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``Theta`` is cleared exactly where ``I_phase`` is:
+
+* In FREQ_ACQ ``P(n) = 0``, so ``Theta`` holds. The symbol ``n`` that enters FREQ_ACQ by a reacquisition or a
+  loss of lock sets ``Theta(n) = 0``, so records ``n + 1`` and ``n + 2`` are still turned by ``Theta(n - 2)``
+  and ``Theta(n - 1)``, and record ``n + 3`` on by 0.
+* A restart (a flushing epoch that changes the mode or the rate, see "Acquisition sequencer") reads
+  ``Theta(m_e - 1)`` as 0 for the update of ``m_e``, which runs in FREQ_ACQ, so ``Theta(m_e) = 0``. Records
+  ``m_e`` to ``m_e + 2`` are turned by ``Theta(m_e - 3)`` to ``Theta(m_e - 1)`` as defined, whichever epoch
+  computed them. An epoch that changes ``L`` always changes the mode, and ``D_p`` does not depend on the mode,
+  so nothing else changes there.
+* A flush without a restart (a change of ``traceback_depth``, for instance), a parity flip and an epoch that
+  does not restart leave ``Theta`` alone. The fresh trellis starts from its own start phases on records that
+  are turned as before, so a lock survives a flush with any ``Theta``. New gains apply to ``P(n)`` from
+  ``m_e`` on.
+
+For example, from SOQPSK-MIL to PCM/FM at ``m_e = 500``, the PCM/FM records 500 to 502 use ``r`` from
+``Theta(497)`` to ``Theta(499)`` of the SOQPSK-MIL loop, ``Theta(500) = 0``, and records 503 on use
+``r = 0`` until the sequencer reaches PHASE_ACQ.
 
 Acquisition sequencer
 ---------------------
@@ -521,7 +645,8 @@ The sequencer is updated once per symbol after the loops, in this order:
    state          condition                                                  next state
    ============== ========================================================== ====================
    FREQ_ACQ       ``t + 1 >= freq_dwell``                                    PHASE_ACQ
-   PHASE_ACQ      ``M > lock_on_threshold`` and ``t + 1 > freq_aid_dwell``   TRACK
+   PHASE_ACQ      ``M > lock_on_threshold``, ``t + 1 > freq_aid_dwell`` and  TRACK
+                  the slope rule holds
    PHASE_ACQ      otherwise, ``t + 1 >= phase_dwell``, ARTM and ``r = 0``    PHASE_ACQ (parity flip)
    PHASE_ACQ      otherwise, ``t + 1 >= phase_dwell``                        FREQ_ACQ (reacquire)
    TRACK          ``M < lock_off_threshold`` or timing limit exceeded        FREQ_ACQ (loss)
@@ -541,6 +666,18 @@ When symbol ``n`` enters FREQ_ACQ by a reacquisition or a loss, its own event al
 and ``I_timing = 0``, while the phase and timing steps computed from ``n`` are kept. The thresholds are unsigned
 20-bit values compared with the signed 21-bit ``M``.
 
+The slope rule makes TRACK wait until the integrator has taken the frequency over from the proportional
+path, which then no longer turns ``Theta`` steadily. It holds when ``phase_slope_limit`` is 0 (the reset value,
+rule off) or when the flag ``slope_ok``, as updated at this symbol, is set. The sequencer sums ``P(n)`` over
+windows of ``2^CW_PHASE_SLOPE_LOG2 = 64`` PHASE_ACQ symbols in a signed sum ``Sw`` (exact, 38 bits cover
+64 steps of 2^31). At a PHASE_ACQ symbol with ``(t + 1) mod 64 = 0`` it sets
+``slope_ok = (|Sw + P(n)| <= phase_slope_limit)``, with the magnitude exact and compared unsigned with the
+32-bit limit, and clears ``Sw``. At every other PHASE_ACQ symbol ``Sw = Sw + P(n)``. ``Sw`` and ``slope_ok``
+are cleared on entering PHASE_ACQ and at a parity flip, where ``t`` restarts at 0, so the first test comes
+after 64 symbols of PHASE_ACQ. A residual carrier of ``f`` cycles per symbol that the proportional path
+carries gives ``|Sw|`` near ``64 * f * 2^32``. For example, a limit of 274,877,907 (0.064 turn) lets TRACK
+start once the carrier that ``Theta`` follows is below 0.1 % of the symbol rate.
+
 The timing limit is exceeded at symbol ``n`` when ``timing_limit`` is not 0 and ``|I_timing| > timing_limit``.
 ``I_timing`` is the signed 32-bit value after the update of symbol ``n`` (the saturated sum above, before any
 clear). Its magnitude is taken exactly, so -2^31 counts as 2^31 and exceeds every limit, and it is compared
@@ -552,7 +689,7 @@ fire on a value kept through a restart, and TRACK catches that one at its first 
 
 A flushing epoch that changes ``mode``, ``counter_step`` or ``counter_reciprocal`` restarts the sequencer
 before the first symbol of the epoch: that symbol runs in FREQ_ACQ with ``t = 0``, the lock filters,
-``I_phase`` and the retry flag ``r`` are cleared, and ``I_timing`` and the flip bit ``f`` are kept. A restart
+``I_phase``, ``Theta`` (see "Symbol-domain carrier phase") and the retry flag ``r`` are cleared, and ``I_timing`` and the flip bit ``f`` are kept. A restart
 counts in no counter and adds no flush beyond the epoch's own. We keep ``I_timing`` because a restart follows
 a change that software made, not a failed lock, so the integrator still holds the rate error of the source
 (a change of mode at the same rate does not move it). If the kept value is beyond ``timing_limit``, for
@@ -726,11 +863,13 @@ walk, and the mean over ``T`` symbols has a standard deviation of about ``sqrt(1
 
 **Phase-loop pull-in.** The trellis absorbs every quarter turn of the carrier, so the phase detector ``C_q``
 is periodic in 90 degrees and saturates near +-45 degrees. The proportional path then corrects at most
-``Kp * pi/4`` radians per symbol, and the lock-in range is about ``Kp / 8`` cycles per symbol, or 0.5 % of the
-symbol rate at ``Kp = 0.04``. The loop delay (``L = 8`` symbols plus about 3 symbols of matched-filter and
-trellis latency) caps ``Kp`` near 0.05 (see "Synchronization loops"), so the phase loop alone never pulls in
-more than about 0.6 %. Pull-in through the integrator beyond that is slow against the dwell, because the beat
-note averages the detector almost to zero.
+``Kp * pi/4`` radians per symbol, and the lock-in range is about ``Kp / 8`` cycles per symbol. With the step in
+the NCO the loop delay (``L`` plus about 3 symbols) capped ``Kp`` near 0.05, so the phase loop alone never
+pulled in more than about 0.6 % of the symbol rate. The symbol-domain carrier phase (see "Symbol-domain
+carrier phase") cuts the proportional delay to 3 symbols, 4 in ARTM, and the acquisition gain rises to about
+0.15 per symbol (0.1 in ARTM), a lock-in range near 1.9 % (1.25 % in ARTM) by the same rule. Pull-in through
+the integrator beyond that is slow against the dwell, because the beat note averages the detector almost to
+zero.
 
 **Frequency aid.** The aid of PHASE_ACQ compares consecutive decided correlations and is off in the SOQPSK
 settings (``freq_aid_dwell`` 0). With the loops closed the trellis explains part of a carrier offset with wrong
