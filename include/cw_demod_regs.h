@@ -282,6 +282,12 @@
 #define CW_FREQ_DISC_ENABLE_MASK           0x00010000u
 #define CW_FREQ_DISC_RESET                 0x00000000u
 
+/* TRACK entry: carrier-phase movement allowed over one slope window */
+#define CW_PHASE_SLOPE_LIMIT_OFFSET        0x090u
+#define CW_PHASE_SLOPE_LIMIT_VALUE_SHIFT   0u
+#define CW_PHASE_SLOPE_LIMIT_VALUE_MASK    0xFFFFFFFFu
+#define CW_PHASE_SLOPE_LIMIT_RESET         0x00000000u
+
 #define CW_PCMFM_FEED_FORWARD_COUNT        7u
 #define CW_PCMFM_FEED_FORWARD_OFFSET(k)    (0x0A0u + 4u * (unsigned)(k))
 #define CW_PCMFM_FEED_FORWARD_VALUE_SHIFT  0u

@@ -1,9 +1,10 @@
 // Acquisition sequencer of one channel. The loops hand us each symbol after they have read its
 // state st(n), and we then run the lock filters, the state machine with its dwell counter and the
 // Eb/N0 estimator for that symbol. The transition waits for the timing limit check of the symbol from
-// the loops. A reacquisition, a loss of lock or an ARTM parity flip clears the lock filters and returns
-// a flush to the loops for the event of the symbol, and the state after the symbol decides the FLL and
-// AGC flags of that event.
+// the loops, and in PHASE_ACQ also uses the phase step of the symbol, which we sum over windows of 64
+// symbols so that TRACK waits until the carrier phase stops moving. A reacquisition, a loss of lock or
+// an ARTM parity flip clears the lock filters and returns a flush to the loops for the event of the
+// symbol, and the state after the symbol decides the FLL and AGC flags of that event.
 module cw_acq_seq
   import cw_pkg::*;
 #(
@@ -14,10 +15,12 @@ module cw_acq_seq
 
     input cw_chan_cfg_t ctrl_chan_pending_cfg,
 
-    input logic           loops_seq_valid,
-    input cw_loop_input_t loops_seq_input,
-    input logic           loops_seq_limit_valid,
-    input logic           loops_seq_over_limit,
+    input logic                              loops_seq_valid,
+    input cw_loop_input_t                    loops_seq_input,
+    input logic                              loops_seq_limit_valid,
+    input logic                              loops_seq_over_limit,
+    input logic                              loops_seq_phase_valid,
+    input logic signed    [CW_NCO_WIDTH-1:0] loops_seq_phase_step,
 
     output logic          seq_loops_state_valid,
     output cw_seq_state_e seq_loops_state,
@@ -51,6 +54,7 @@ module cw_acq_seq
   localparam int unsigned POWER_SUM_WIDTH = SQUARE_WIDTH + WINDOW_COUNT_WIDTH;
   localparam int unsigned EXPONENT_WIDTH = $clog2(SQUARE_WIDTH);
   localparam int unsigned LOG_WIDTH = EXPONENT_WIDTH + 3;
+  localparam int unsigned SLOPE_WIDTH = CW_NCO_WIDTH + CW_PHASE_SLOPE_LOG2;
 
   typedef struct packed {
     cw_mode_e                       mode;
@@ -122,6 +126,17 @@ module cw_acq_seq
   logic                                   lock_loss;
   logic                                   parity_flip;
   logic                                   state_change;
+
+  logic                                   slope_on_q;
+  logic signed   [       SLOPE_WIDTH-1:0] slope_limit_q;
+  logic signed   [       SLOPE_WIDTH-1:0] slope_limit_negated_q;
+  logic signed   [       SLOPE_WIDTH-1:0] slope_sum_q;
+  logic signed   [       SLOPE_WIDTH-1:0] slope_total_q;
+  logic                                   slope_ok_q;
+  logic                                   slope_window_end;
+  logic                                   slope_ok;
+  logic                                   slope_pass;
+  logic                                   slope_clear;
 
   logic                                   reacquire_q;
   logic                                   lock_loss_q;
@@ -276,6 +291,48 @@ module cw_acq_seq
     end
   end
 
+  // Slope window of PHASE_ACQ. The limit and its negation are taken at the epoch, so the check at the
+  // transition is two compares on registers.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slope_on_q            <= 1'b0;
+      slope_limit_q         <= '0;
+      slope_limit_negated_q <= '0;
+    end else if (epoch_switch) begin
+      slope_on_q            <= ctrl_chan_pending_cfg.phase_slope_limit != '0;
+      slope_limit_q         <= $signed(SLOPE_WIDTH'(ctrl_chan_pending_cfg.phase_slope_limit));
+      slope_limit_negated_q <= -$signed(SLOPE_WIDTH'(ctrl_chan_pending_cfg.phase_slope_limit));
+    end
+  end
+
+  // The phase step arrives a cycle before the timing limit check, so Sw + P(n) is ready for the transition
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slope_total_q <= '0;
+    end else if (loops_seq_phase_valid) begin
+      slope_total_q <= slope_sum_q + SLOPE_WIDTH'(loops_seq_phase_step);
+    end
+  end
+
+  assign slope_window_end = dwell_q[CW_PHASE_SLOPE_LOG2-1:0] == '1;
+  assign slope_ok = slope_window_end ?
+      (slope_total_q <= slope_limit_q) && (slope_total_q >= slope_limit_negated_q) : slope_ok_q;
+  assign slope_pass = !slope_on_q | slope_ok;
+  assign slope_clear = parity_flip | ((state_q != CW_SEQ_PHASE_ACQ) & (state_next == CW_SEQ_PHASE_ACQ));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slope_sum_q <= '0;
+      slope_ok_q  <= 1'b0;
+    end else if (decide && slope_clear) begin
+      slope_sum_q <= '0;
+      slope_ok_q  <= 1'b0;
+    end else if (decide && state_q == CW_SEQ_PHASE_ACQ) begin
+      slope_sum_q <= slope_window_end ? '0 : slope_total_q;
+      slope_ok_q  <= slope_ok;
+    end
+  end
+
   // Transition
   always_comb begin
     unique case (state_q)
@@ -297,7 +354,7 @@ module cw_acq_seq
     parity_flip = 1'b0;
     unique case (state_q)
       CW_SEQ_PHASE_ACQ: begin
-        if (lock_on && aid_done) begin
+        if (lock_on && aid_done && slope_pass) begin
           state_next = CW_SEQ_TRACK;
         end else if (dwell_done) begin
           if ((config_q.mode == CW_MODE_ARTM) && !retry_q) begin

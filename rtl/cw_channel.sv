@@ -130,6 +130,10 @@ module cw_channel
   logic seq_loops_timing_clear;
   logic loops_seq_limit_valid;
   logic loops_seq_over_limit;
+  logic loops_seq_phase_valid;
+  logic signed [CW_NCO_WIDTH-1:0] loops_seq_phase_step;
+  logic loops_bm_theta_valid;
+  cw_theta_t loops_bm_theta;
   logic seq_loops_flush;
   logic seq_loops_parity_flip;
   // The estimate is read whenever software asks
@@ -355,7 +359,9 @@ module cw_channel
       .acs_bm_decision_previous   (acs_bm_decision_previous),
       .acs_bm_decision_distance   (acs_bm_decision_distance),
       .bm_loops_valid             (bm_loops_valid),
-      .bm_loops_input             (bm_loops_input)
+      .bm_loops_input             (bm_loops_input),
+      .loops_bm_theta_valid       (loops_bm_theta_valid),
+      .loops_bm_theta             (loops_bm_theta)
   );
 
   cw_acs u_acs (
@@ -423,6 +429,8 @@ module cw_channel
       .loops_seq_input       (loops_seq_input),
       .loops_seq_limit_valid (loops_seq_limit_valid),
       .loops_seq_over_limit  (loops_seq_over_limit),
+      .loops_seq_phase_valid (loops_seq_phase_valid),
+      .loops_seq_phase_step  (loops_seq_phase_step),
       .seq_loops_state_valid (seq_loops_state_valid),
       .seq_loops_state       (seq_loops_state),
       .seq_loops_aid         (seq_loops_aid),
@@ -436,7 +444,9 @@ module cw_channel
       .loops_disc_count      (loops_disc_count),
       .disc_loops_step       (disc_loops_step),
       .loops_ingress_valid   (loops_ingress_valid),
-      .loops_ingress_event   (loops_ingress_event)
+      .loops_ingress_event   (loops_ingress_event),
+      .loops_bm_theta_valid  (loops_bm_theta_valid),
+      .loops_bm_theta        (loops_bm_theta)
   );
 
   cw_acq_seq u_acq_seq (
@@ -447,6 +457,8 @@ module cw_channel
       .loops_seq_input       (loops_seq_input),
       .loops_seq_limit_valid (loops_seq_limit_valid),
       .loops_seq_over_limit  (loops_seq_over_limit),
+      .loops_seq_phase_valid (loops_seq_phase_valid),
+      .loops_seq_phase_step  (loops_seq_phase_step),
       .seq_loops_state_valid (seq_loops_state_valid),
       .seq_loops_state       (seq_loops_state),
       .seq_loops_aid         (seq_loops_aid),

@@ -86,6 +86,7 @@ module cw_ctrl_regs
   localparam logic [OFFSET_WIDTH-1:0] RegPcmfmPhaseStep = 10'h021;
   localparam logic [OFFSET_WIDTH-1:0] RegTimingLimit = 10'h022;
   localparam logic [OFFSET_WIDTH-1:0] RegFreqDisc = 10'h023;
+  localparam logic [OFFSET_WIDTH-1:0] RegPhaseSlopeLimit = 10'h024;
   localparam logic [OFFSET_WIDTH-1:0] RegPcmfmFeedForward = 10'h028;
   localparam logic [OFFSET_WIDTH-1:0] RegPcmfmExpected = 10'h030;
   localparam logic [OFFSET_WIDTH-1:0] RegPcmfmEnergy = 10'h038;
@@ -259,6 +260,7 @@ module cw_ctrl_regs
         read_data[12:0] = {shadow_q.freq_disc_shift, shadow_q.freq_disc_mant};
         read_data[16]   = shadow_q.freq_disc_enable;
       end
+      RegPhaseSlopeLimit: read_data = shadow_q.phase_slope_limit;
       RegApply:
       read_data[2:0] = {
         ctrl_chan_apply_flushing, apply_pending_q, apply_pending_q | apply_running_q
@@ -422,6 +424,7 @@ module cw_ctrl_regs
           {shadow_q.freq_disc_shift, shadow_q.freq_disc_mant} <= wdata[12:0];
           shadow_q.freq_disc_enable <= wdata[16];
         end
+        RegPhaseSlopeLimit: shadow_q.phase_slope_limit <= wdata;
         default: begin
           if (feed_forward_hit) begin
             shadow_q.pcmfm_feed_forward[table_index] <= wdata[15:0];

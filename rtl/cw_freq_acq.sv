@@ -1,10 +1,10 @@
 // Channel frequency acquisition: NCO, derotator and cross-product FLL
 //
 // Each sample is derotated by the NCO phase, and the phase then advances by the FLL register plus the
-// phase-loop integrator, and by the phase step of an event riding on the sample. The FLL works on the
-// derotated samples and queues each update tagged with the index four samples on, where the register takes
-// it. That keeps the loop delay exact in samples whatever the gaps between them. A discriminator step riding
-// on an event joins the queue entry of its sample and is added after that sample's update.
+// phase-loop integrator of the latest event. The FLL works on the derotated samples and queues each update
+// tagged with the index four samples on, where the register takes it. That keeps the loop delay exact in
+// samples whatever the gaps between them. A discriminator step riding on an event joins the queue entry of
+// its sample and is added after that sample's update.
 module cw_freq_acq
   import cw_pkg::*;
 #(
@@ -100,14 +100,12 @@ module cw_freq_acq
   logic signed      [       CW_NCO_WIDTH-1:0] fll_updated_q;
   logic signed      [       CW_NCO_WIDTH-1:0] fll_stepped_q;
   logic signed      [       CW_NCO_WIDTH-1:0] phase_integral_q;
-  logic signed      [       CW_NCO_WIDTH-1:0] phase_kick_q;
   logic             [       CW_NCO_WIDTH-1:0] phase_q;
   logic                                       nco_valid_s1;
   logic                                       nco_valid_s2;
   logic                                       nco_valid_s3;
   logic signed      [FREQUENCY_SUM_WIDTH-1:0] frequency_sum;
   logic signed      [       CW_NCO_WIDTH-1:0] frequency_s2;
-  logic             [       CW_NCO_WIDTH-1:0] increment_s3;
 
   // Derotator
   logic             [                    5:1] valid_s;
@@ -190,7 +188,6 @@ module cw_freq_acq
       disc_on_q          <= 1'b0;
       fll_frequency_q    <= '0;
       phase_integral_q   <= '0;
-      phase_kick_q       <= '0;
     end else begin
       if (agc_freq_valid) begin
         seen_q             <= 1'b1;
@@ -199,9 +196,6 @@ module cw_freq_acq
         disc_on_q          <= disc_on;
         if (feedback.correction_valid) begin
           phase_integral_q <= feedback.correction.nco_frequency;
-          phase_kick_q     <= feedback.correction.nco_phase_step;
-        end else begin
-          phase_kick_q <= '0;
         end
       end
       if (!seen_q) begin
@@ -233,7 +227,7 @@ module cw_freq_acq
       nco_valid_s2 <= nco_valid_s1;
       nco_valid_s3 <= nco_valid_s2;
       if (nco_valid_s3) begin
-        phase_q <= phase_q + increment_s3;
+        phase_q <= phase_q + frequency_s2;
       end
     end
   end
@@ -243,9 +237,6 @@ module cw_freq_acq
       frequency_s2 <= (frequency_sum > FREQUENCY_SUM_WIDTH'(FREQUENCY_MAX)) ? FREQUENCY_MAX :
           (frequency_sum < FREQUENCY_SUM_WIDTH'(FREQUENCY_MIN)) ? FREQUENCY_MIN :
           CW_NCO_WIDTH'(frequency_sum);
-    end
-    if (nco_valid_s2) begin
-      increment_s3 <= frequency_s2 + phase_kick_q;
     end
   end
 

@@ -186,7 +186,6 @@ package cw_pkg;
   typedef struct packed {
     logic [CW_SYMBOL_WIDTH-1:0]      count;
     logic signed [CW_NCO_WIDTH-1:0]  nco_frequency;
-    logic signed [CW_NCO_WIDTH-1:0]  nco_phase_step;
     logic signed [CW_COUNTER_WIDTH-1:0] counter_step;
     logic signed [CW_COUNTER_WIDTH-1:0] counter_kick;
     logic signed [CW_NCO_WIDTH-1:0]  fll_step;

@@ -2,9 +2,10 @@
 // sequencer for its state st(n), and then run through one shared gain multiplier in up to five slots
 // (timing kp and ki, phase kp, the frequency aid and phase ki). The aid error comes from the turn between
 // this decided correlation and the previous one, worked out in its own pipeline while the timing slots
-// run. The updated timing integrator is compared with timing_limit for the sequencer, and when the
-// sequencer has finished the symbol we clear the integrators it asks for and send one event to the
-// ingress meter.
+// run. The phase step goes to the sequencer for its slope window, and the updated timing integrator is
+// compared with timing_limit for it. When the sequencer has finished the symbol we clear what it asks for,
+// add the phase step into the carrier phase Theta, and send one event to the ingress meter and Theta to
+// the branch metrics.
 module cw_sync_loops
   import cw_pkg::*;
 #(
@@ -18,26 +19,31 @@ module cw_sync_loops
     input logic           bm_loops_valid,
     input cw_loop_input_t bm_loops_input,
 
-    output logic           loops_seq_valid,
-    output cw_loop_input_t loops_seq_input,
-    output logic           loops_seq_limit_valid,
-    output logic           loops_seq_over_limit,
-    input  logic           seq_loops_state_valid,
-    input  cw_seq_state_e  seq_loops_state,
-    input  logic           seq_loops_aid,
-    input  logic           seq_loops_update_valid,
-    input  cw_seq_state_e  seq_loops_next_state,
-    input  logic           seq_loops_phase_clear,
-    input  logic           seq_loops_timing_clear,
-    input  logic           seq_loops_flush,
-    input  logic           seq_loops_parity_flip,
+    output logic                              loops_seq_valid,
+    output cw_loop_input_t                    loops_seq_input,
+    output logic                              loops_seq_limit_valid,
+    output logic                              loops_seq_over_limit,
+    output logic                              loops_seq_phase_valid,
+    output logic signed    [CW_NCO_WIDTH-1:0] loops_seq_phase_step,
+    input  logic                              seq_loops_state_valid,
+    input  cw_seq_state_e                     seq_loops_state,
+    input  logic                              seq_loops_aid,
+    input  logic                              seq_loops_update_valid,
+    input  cw_seq_state_e                     seq_loops_next_state,
+    input  logic                              seq_loops_phase_clear,
+    input  logic                              seq_loops_timing_clear,
+    input  logic                              seq_loops_flush,
+    input  logic                              seq_loops_parity_flip,
 
     output logic                              loops_disc_request,
     output logic        [CW_SYMBOL_WIDTH-1:0] loops_disc_count,
     input  logic signed [   CW_NCO_WIDTH-1:0] disc_loops_step,
 
     output logic                loops_ingress_valid,
-    output cw_loop_correction_t loops_ingress_event
+    output cw_loop_correction_t loops_ingress_event,
+
+    output logic      loops_bm_theta_valid,
+    output cw_theta_t loops_bm_theta
 );
 
   localparam int unsigned QUEUE_INDEX_WIDTH = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
@@ -178,6 +184,7 @@ module cw_sync_loops
   logic signed [CW_CORR_WIDTH-1:0] slot_error;
 
   logic signed [GAIN_WIDTH-1:0] phase_step_q;
+  logic [CW_THETA_WIDTH-1:0] theta_q;
   logic signed [GAIN_WIDTH-1:0] phase_integral_q;
   logic signed [GAIN_WIDTH-1:0] timing_step_q;
   logic signed [GAIN_WIDTH-1:0] timing_integral_q;
@@ -546,6 +553,17 @@ module cw_sync_loops
     end
   end
 
+  // Carrier phase, cleared exactly where the phase integrator is. The step is 0 in FREQ_ACQ.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      theta_q <= '0;
+    end else if (emit && phase_clear_q) begin
+      theta_q <= '0;
+    end else if (emit) begin
+      theta_q <= theta_q + CW_THETA_WIDTH'(phase_step_q);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_integral_q <= '0;
@@ -613,12 +631,13 @@ module cw_sync_loops
   assign loops_seq_input = symbol_q;
   assign loops_seq_limit_valid = limit_valid_q;
   assign loops_seq_over_limit = over_limit_q;
+  assign loops_seq_phase_valid = valid_s3_q && slot_s3_q == SLOT_PHASE_KP;
+  assign loops_seq_phase_step = gain_s3_q;
 
   assign loops_ingress_valid = event_valid_q;
   assign loops_ingress_event = '{
           count: symbol_q.tag.count,
           nco_frequency: phase_integral_q,
-          nco_phase_step: phase_step_q,
           counter_step: timing_integral_q,
           counter_kick: timing_step_q,
           fll_step: fll_step_q,
@@ -627,6 +646,9 @@ module cw_sync_loops
           flush: flush_q,
           parity_flip: parity_flip_q
       };
+
+  assign loops_bm_theta_valid = event_valid_q;
+  assign loops_bm_theta = '{count: symbol_q.tag.count, value: theta_q};
 
   // Only the gain fields and the timing limit of the configuration are read here
   logic unused_config;

@@ -142,14 +142,16 @@ module cw_ctrl_regs_formal
     end
   end
 
-  // ARTM gain and PCM/FM tables, and the gaps between them
+  // ARTM gain, phase slope limit and PCM/FM tables, and the gaps between them
   logic                  table_offset;
   logic                  gap_offset;
   logic [DATA_WIDTH-1:0] table_mask;
 
-  assign table_offset = bus_regs_offset inside {10'h020, 10'h021, [10'h028 : 10'h02E], [10'h030 : 10'h03F]};
-  assign gap_offset = bus_regs_offset inside {[10'h024 : 10'h027], 10'h02F};
-  assign table_mask = bus_regs_offset inside {[10'h030 : 10'h037]} ? '1 : DATA_WIDTH'(16'hFFFF);
+  assign table_offset = bus_regs_offset inside {
+    10'h020, 10'h021, 10'h024, [10'h028 : 10'h02E], [10'h030 : 10'h03F]
+  };
+  assign gap_offset = bus_regs_offset inside {[10'h025 : 10'h027], 10'h02F};
+  assign table_mask = bus_regs_offset inside {10'h024, [10'h030 : 10'h037]} ? '1 : DATA_WIDTH'(16'hFFFF);
 
   // Previous cycle
   logic [ StatusWidth-1:0]                 status_event_prev_q;

@@ -2,7 +2,8 @@
 module cw_acq_seq_checker
   import cw_pkg::*;
 #(
-    parameter int unsigned FILTER_WIDTH = 21
+    parameter int unsigned FILTER_WIDTH = 21,
+    parameter int unsigned SLOPE_WIDTH  = 38
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -29,7 +30,12 @@ module cw_acq_seq_checker
     input logic                             artm,
     input logic                             retry_q,
     input logic                             seq_surv_valid,
-    input logic                             seq_surv_locked
+    input logic                             seq_surv_locked,
+    input logic                             loops_seq_phase_valid,
+    input logic                             slope_on,
+    input logic                             slope_ok,
+    input logic                             slope_ok_q,
+    input logic signed   [ SLOPE_WIDTH-1:0] slope_sum_q
 );
 
   logic armed;
@@ -144,6 +150,43 @@ module cw_acq_seq_checker
   RetryOnlyInPhaseAcq :
   assert property (@(posedge clk) disable iff (!checks_on) retry_q |-> state_q == CW_SEQ_PHASE_ACQ);
 
+  // Slope window: the step of a PHASE_ACQ symbol is in before its transition
+  localparam logic signed [SLOPE_WIDTH-1:0] SLOPE_SUM_MAX = SLOPE_WIDTH'(
+      ((1 << CW_PHASE_SLOPE_LOG2) - 1) * (64'(1) << (CW_NCO_WIDTH - 1)));
+  logic step_given_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_given_q <= 1'b0;
+    end else if (loops_seq_valid) begin
+      step_given_q <= 1'b0;
+    end else if (loops_seq_phase_valid) begin
+      step_given_q <= 1'b1;
+    end
+  end
+
+  SlopeStepBeforeDecision :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    decide && state_q == CW_SEQ_PHASE_ACQ |-> step_given_q);
+
+  SlopeClearOnEntry :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    decide && state_q != CW_SEQ_PHASE_ACQ && state_next == CW_SEQ_PHASE_ACQ |=>
+      slope_sum_q == '0 && !slope_ok_q);
+
+  SlopeClearOnParityFlip :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    seq_loops_parity_flip |-> slope_sum_q == '0 && !slope_ok_q);
+
+  TrackAfterSlope :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    decide && state_q == CW_SEQ_PHASE_ACQ && state_next == CW_SEQ_TRACK |-> !slope_on || slope_ok);
+
+  // Sw holds at most 63 steps
+  SlopeSumRange :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    slope_sum_q <= SLOPE_SUM_MAX && slope_sum_q >= -SLOPE_SUM_MAX);
+
   // The Eb/N0 report of a window is done before the next window ends
   WindowAfterReport :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -152,7 +195,8 @@ module cw_acq_seq_checker
 endmodule
 
 bind cw_acq_seq cw_acq_seq_checker #(
-    .FILTER_WIDTH(FILTER_WIDTH)
+    .FILTER_WIDTH(FILTER_WIDTH),
+    .SLOPE_WIDTH (SLOPE_WIDTH)
 ) u_cw_acq_seq_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -179,5 +223,10 @@ bind cw_acq_seq cw_acq_seq_checker #(
     .artm                  (config_q.mode == CW_MODE_ARTM),
     .retry_q               (retry_q),
     .seq_surv_valid        (seq_surv_valid),
-    .seq_surv_locked       (seq_surv_locked)
+    .seq_surv_locked       (seq_surv_locked),
+    .loops_seq_phase_valid (loops_seq_phase_valid),
+    .slope_on              (slope_on_q),
+    .slope_ok              (slope_ok),
+    .slope_ok_q            (slope_ok_q),
+    .slope_sum_q           (slope_sum_q)
 );

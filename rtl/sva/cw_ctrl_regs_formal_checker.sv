@@ -103,15 +103,17 @@ module cw_ctrl_regs_formal_checker #(
     assert property (!status_clear[index] && !status_event[index] |=> $stable(status_q[index]));
   end
 
-  // ARTM gain and PCM/FM tables: offsets 0x020, 0x021, 0x028 to 0x02E and 0x030 to 0x03F. The PCM/FM
-  // expected response keeps all 32 bits, the others 16.
+  // ARTM gain, phase slope limit and PCM/FM tables: offsets 0x020, 0x021, 0x024, 0x028 to 0x02E and 0x030
+  // to 0x03F. The phase slope limit and the PCM/FM expected response keep all 32 bits, the others 16.
   logic                  table_offset;
   logic                  gap_offset;
   logic [DATA_WIDTH-1:0] table_mask;
 
-  assign table_offset = bus_regs_offset inside {10'h020, 10'h021, [10'h028 : 10'h02E], [10'h030 : 10'h03F]};
-  assign gap_offset = bus_regs_offset inside {[10'h024 : 10'h027], 10'h02F};
-  assign table_mask = bus_regs_offset inside {[10'h030 : 10'h037]} ? '1 : DATA_WIDTH'(16'hFFFF);
+  assign table_offset = bus_regs_offset inside {
+    10'h020, 10'h021, 10'h024, [10'h028 : 10'h02E], [10'h030 : 10'h03F]
+  };
+  assign gap_offset = bus_regs_offset inside {[10'h025 : 10'h027], 10'h02F};
+  assign table_mask = bus_regs_offset inside {10'h024, [10'h030 : 10'h037]} ? '1 : DATA_WIDTH'(16'hFFFF);
 
   TableHit :
   assert property (table_offset |-> regs_bus_hit && !regs_bus_error);

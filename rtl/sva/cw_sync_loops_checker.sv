@@ -24,7 +24,13 @@ module cw_sync_loops_checker
     input logic                                        aid_term,
     input logic                                        freq_error_written,
     input logic                                        loops_ingress_valid,
-    input cw_loop_correction_t                         loops_ingress_event
+    input cw_loop_correction_t                         loops_ingress_event,
+    input logic                                        phase_clear,
+    input logic                                        phase_on,
+    input logic signed         [                 31:0] phase_step,
+    input logic                                        loops_seq_phase_valid,
+    input logic                                        loops_bm_theta_valid,
+    input cw_theta_t                                   loops_bm_theta
 );
 
   logic armed;
@@ -177,6 +183,64 @@ module cw_sync_loops_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     loops_ingress_valid |=> !loops_ingress_valid);
 
+  // Carrier phase, one beat per symbol with its event
+  logic [CW_THETA_WIDTH-1:0] theta_previous_q;
+  logic step_given_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      theta_previous_q <= '0;
+    end else if (loops_bm_theta_valid) begin
+      theta_previous_q <= loops_bm_theta.value;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_given_q <= 1'b0;
+    end else if (loops_seq_valid) begin
+      step_given_q <= 1'b0;
+    end else if (loops_seq_phase_valid) begin
+      step_given_q <= 1'b1;
+    end
+  end
+
+  ThetaWithEvent :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    loops_bm_theta_valid == loops_ingress_valid);
+
+  ThetaCount :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    loops_bm_theta_valid |-> loops_bm_theta.count == loops_ingress_event.count);
+
+  ThetaKnown :
+  assert property (@(posedge clk) disable iff (!checks_on) loops_bm_theta_valid |-> !$isunknown(
+      loops_bm_theta
+  ));
+
+  ThetaClearedWithIntegrator :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    loops_bm_theta_valid && phase_clear |->
+      loops_bm_theta.value == '0 && loops_ingress_event.nco_frequency == '0);
+
+  ThetaStep :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    loops_bm_theta_valid && !phase_clear |->
+      loops_bm_theta.value == theta_previous_q + CW_THETA_WIDTH'(phase_step));
+
+  ThetaHeldInFreqAcq :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    loops_bm_theta_valid && !phase_on |-> phase_step == '0);
+
+  // One phase step to the sequencer per symbol outside FREQ_ACQ, before its update
+  PhaseStepOncePerSymbol :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    loops_seq_phase_valid |-> phase_on && !step_given_q && !update_given_q);
+
+  PhaseStepBeforeUpdate :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    seq_loops_update_valid && phase_on |-> step_given_q);
+
 endmodule
 
 bind cw_sync_loops cw_sync_loops_checker #(
@@ -202,5 +266,11 @@ bind cw_sync_loops cw_sync_loops_checker #(
     .aid_term              (valid_s3_q && slot_s3_q == SLOT_PHASE_KF),
     .freq_error_written    (valid_f4_q),
     .loops_ingress_valid   (loops_ingress_valid),
-    .loops_ingress_event   (loops_ingress_event)
+    .loops_ingress_event   (loops_ingress_event),
+    .phase_clear           (phase_clear_q),
+    .phase_on              (phase_on_q),
+    .phase_step            (phase_step_q),
+    .loops_seq_phase_valid (loops_seq_phase_valid),
+    .loops_bm_theta_valid  (loops_bm_theta_valid),
+    .loops_bm_theta        (loops_bm_theta)
 );
