@@ -25,6 +25,7 @@ from .fixed_common import (
     wrap_signed,
 )
 from .fixed_detector import (
+    CarrierPhase,
     LoopCorrection,
     OutputBit,
     Sequencer,
@@ -33,6 +34,7 @@ from .fixed_detector import (
     SyncLoops,
     mf_record,
     pulse_taps,
+    turn_record,
     window_end,
 )
 from .fixed_artm import PREDECESSORS as ARTM_PREDECESSORS, ArtmTrellis
@@ -41,8 +43,9 @@ from .fixed_pcmfm import PcmfmRegisters, PcmfmTrellis, pcmfm_predecessor
 from .freq_disc import FrequencyDiscriminator, frequency_step, stage_runs
 
 
-# Trellis units, one per mode. step() takes the MF record of a symbol and returns the decisions, margins, best
-# state, C and e_t. bits() maps a traced state and its decision to the output bits of that symbol.
+# Trellis units, one per mode. step() takes the MF record of a symbol and its carrier turn R(m) and returns the
+# decisions, margins, best state, C and e_t. bits() maps a traced state and its decision to the output bits of
+# that symbol.
 
 
 @dataclass
@@ -64,8 +67,8 @@ class SoqpskUnit:
     def flush(self):
         self.trellis = SoqpskTrellis()
 
-    def step(self, record, config, tag):
-        y0, y1, _, y_el = record
+    def step(self, record, config, tag, turn=0):
+        y0, y1, _, y_el = turn_record(record, turn)
         return self.trellis.step(y0, y1, y_el, config.margin_shift)
 
     @staticmethod
@@ -87,7 +90,7 @@ class PcmfmUnit:
     def flush(self):
         self.trellis.flush()
 
-    def step(self, record, config, tag):
+    def step(self, record, config, tag, turn=0):
         fields = (tuple(config.pcmfm_feed_forward), tuple(tuple(z) for z in config.pcmfm_expected),
                   tuple(config.pcmfm_energy), config.pcmfm_phase_step)
         if fields != self.fields:
@@ -96,8 +99,9 @@ class PcmfmUnit:
                                                     np.array(fields[1], dtype=np.int64),
                                                     np.array(fields[2], dtype=np.int64), fields[3])
         y, _, _, y_el = record
+        # The records stay as they are and the turn goes to the state phases
         out = self.trellis.step(np.array([y], dtype=np.int64), np.array([y_el], dtype=np.int64),
-                                config.margin_shift)
+                                config.margin_shift, turn >> 16)
         return TrellisStep(tuple(int(d) for d in out.decisions[0]), tuple(int(m) for m in out.margins[0]),
                            int(out.best_state[0]), int(out.decision[0]),
                            (int(out.correlation[0, 0]), int(out.correlation[0, 1])), int(out.timing_error[0]))
@@ -118,9 +122,10 @@ class ArtmUnit:
     def flush(self):
         self.trellis.flush()
 
-    def step(self, record, config, tag):
+    def step(self, record, config, tag, turn=0):
         self.trellis.energy_gain = int(config.artm_energy_gain)
-        out = self.trellis.step(np.array([record], dtype=np.int64), tag.parity, config.margin_shift)
+        out = self.trellis.step(np.array([turn_record(record, turn)], dtype=np.int64), tag.parity,
+                                config.margin_shift)
         metric = self.trellis.metric[0]
         relative = [wrap_signed(int(value) - int(metric[0]), PM_WIDTH) for value in metric]
         return TrellisStep(tuple(int(d) for d in out.decisions[0]), tuple(int(m) for m in out.margins[0]),
@@ -185,6 +190,8 @@ class Trace:
     tags: list = field(default_factory=list)
     basepoints: list = field(default_factory=list)
     mf_records: list = field(default_factory=list)
+    record_turn: list = field(default_factory=list)
+    theta: list = field(default_factory=list)
     decisions: list = field(default_factory=list)
     metric_spread: list = field(default_factory=list)
     states: list = field(default_factory=list)
@@ -307,6 +314,7 @@ class FixedChannel:
         self.pcmfm = PcmfmUnit()
         self.pulse_cache = {}
         self.loops = SyncLoops()
+        self.carrier_phase = CarrierPhase()
         self.sequencer = Sequencer()
         self.discriminator = FrequencyDiscriminator()
         self.discriminator_values = {}
@@ -324,7 +332,6 @@ class FixedChannel:
         trace = self.trace if self.keep_trace else None
 
         event = self.events.pop(j, None)
-        kick = 0
         fll_step = 0
         if event is not None:
             self._check_ready(event, j)
@@ -336,7 +343,6 @@ class FixedChannel:
                 self.freq.phase_integrator = correction.phase_integrator
                 self.freq.fll_enable = correction.fll_enable
                 self.agc_subsample = correction.agc_subsample
-                kick = correction.phase_step
                 fll_step = correction.fll_step
         config = self.sample_config
 
@@ -345,7 +351,7 @@ class FixedChannel:
         dc = self.dc.process(x, config.dc_shift)
         switch = event is not None and event.epoch_config is not None
         gained = self.agc.process(j, dc, config, self.agc_subsample, switch)
-        derotated, phase, frequency = self.freq.process(gained, config, kick, fll_step)
+        derotated, phase, frequency = self.freq.process(gained, config, fll_step)
         if trace is not None:
             trace.dc.append(dc)
             trace.agc.append(gained)
@@ -519,7 +525,8 @@ class FixedChannel:
             self.trellis.flush()
             self.survivor = Survivor(n, config.traceback_depth, self.trellis.predecessor)
 
-        acs = self.trellis.step(record, config, tag)
+        turn = self.carrier_phase.turn()
+        acs = self.trellis.step(record, config, tag, turn)
         state = self.sequencer.state
         locked = int(state == SEQ_LOCKED)
         self.survivor.store(acs.decisions, acs.margins, locked, acs.best_state, tag.parity)
@@ -534,16 +541,17 @@ class FixedChannel:
         phase_step, timing_step = self.loops.update(state, self.sequencer.time_in_state, acs.correlation,
                                                     acs.timing_error, config)
         outcome, lock_metric = self.sequencer.update(acs.correlation, config, getattr(acs, "best_distance", 0),
-                                                     self.loops.timing_integrator)
-        if self.sequencer.state == SEQ_FREQ_ACQ and state != SEQ_FREQ_ACQ:
+                                                     self.loops.timing_integrator, phase_step)
+        entered_freq_acq = self.sequencer.state == SEQ_FREQ_ACQ and state != SEQ_FREQ_ACQ
+        if entered_freq_acq:
             self._enter_freq_acq()
+        theta = self.carrier_phase.update(state, phase_step, entered_freq_acq)
 
         next_state = self.sequencer.state
         correction = LoopCorrection(
             symbol=None,
             source=n,
             phase_integrator=self.loops.phase_integrator,
-            phase_step=phase_step,
             timing_integrator=self.loops.timing_integrator,
             timing_step=timing_step,
             fll_enable=next_state == SEQ_FREQ_ACQ,
@@ -563,6 +571,8 @@ class FixedChannel:
         if self.keep_trace:
             trace = self.trace
             trace.mf_records.append(record)
+            trace.record_turn.append(turn)
+            trace.theta.append(theta)
             trace.decisions.append(acs)
             trace.metric_spread.append(getattr(acs, "metric_spread", None))
             trace.states.append(state)
@@ -582,6 +592,7 @@ class FixedChannel:
 
     def _enter_freq_acq(self, keep_timing=False):
         self.loops.phase_integrator = 0
+        self.carrier_phase.clear()
         if not keep_timing:
             self.loops.timing_integrator = 0
 

@@ -34,6 +34,9 @@ COEF_DEPTH = 256
 WORDS_PER_SLOT = MAX_TAPS // 2
 OUT_FIFO_DEPTH = 128
 DWELL_MAX = (1 << 16) - 1
+THETA_WIDTH = 32
+THETA_DELAY = 3
+PHASE_SLOPE_LOG2 = 6
 
 COUNTER_ONE = 1 << 31
 COUNTER_STEP_MIN = 1 << 29
@@ -197,6 +200,7 @@ class ChannelConfig:
     freq_disc_enable: int = 0
     freq_disc_mant: int = 0
     freq_disc_shift: int = 0
+    phase_slope_limit: int = 0
 
     @classmethod
     def from_dict(cls, values):

@@ -13,12 +13,16 @@ from .fixed_common import (
     MARGIN_MAX,
     MODE_ARTM,
     MODE_SLOTS,
+    PHASE_SLOPE_LOG2,
     PHASE_WIDTH,
     PM_WIDTH,
     SEQ_FREQ_ACQ,
     SEQ_LOCKED,
     SEQ_PHASE_ACQ,
     SEQ_TRACK,
+    THETA_DELAY,
+    THETA_WIDTH,
+    nco_cos_sin,
     rsh,
     sat,
     unpack_slot,
@@ -63,6 +67,39 @@ def correlate(xi, xq, base, taps, shift):
 
 def mf_record(xi, xq, symbol, pulses, shift):
     return tuple(correlate(xi, xq, 4 * symbol + start, taps, shift) for start, taps in pulses)
+
+
+# Symbol-domain carrier phase
+
+
+def turn_record(record, turn):
+    """Every pulse of a record times exp(-j R), R in 2^-32 turn. R = 0 is not exact, because the table has a
+    half-step offset, and it is applied all the same."""
+    cos, sin = nco_cos_sin(turn)
+    return tuple((sat(rsh(yi * cos + yq * sin, 14), 16), sat(rsh(yq * cos - yi * sin, 14), 16))
+                 for yi, yq in record)
+
+
+class CarrierPhase:
+    """Theta(n) after each finished symbol, and the turn R(m) = Theta(m - 3) of the next record."""
+
+    def __init__(self):
+        self.value = 0
+        self.history = [0] * THETA_DELAY
+
+    def turn(self):
+        return self.history[0]
+
+    def clear(self):
+        self.value = 0
+
+    def update(self, state, step, entered_freq_acq):
+        if entered_freq_acq:
+            self.value = 0
+        elif state != SEQ_FREQ_ACQ:
+            self.value = wrap(self.value + step, THETA_WIDTH)
+        self.history = self.history[1:] + [self.value]
+        return self.value
 
 
 # Branch metrics
@@ -191,7 +228,6 @@ class LoopCorrection:
     symbol: int
     source: int
     phase_integrator: int
-    phase_step: int
     timing_integrator: int
     timing_step: int
     fll_enable: bool
@@ -266,6 +302,8 @@ class Sequencer:
         self.lock_losses = 0
         self.retried = False
         self.parity_flips = 0
+        self.slope_sum = 0
+        self.slope_ok = False
         self.ebn0_sum = 0
         self.ebn0_square_sum = 0
         self.ebn0_count = 0
@@ -277,16 +315,18 @@ class Sequencer:
         self.lock_i = 0
         self.lock_q = 0
         self.retried = False
+        self.slope_sum = 0
+        self.slope_ok = False
 
     def restart_estimator(self):
         self.ebn0_sum = 0
         self.ebn0_square_sum = 0
         self.ebn0_count = 0
 
-    def update(self, correlation, config, distance=0, timing_integrator=0):
+    def update(self, correlation, config, distance=0, timing_integrator=0, phase_step=0):
         """One symbol. Returns 'reacquire', 'loss', 'parity_flip' or None. distance is the ACS margin of the
-        best state, which replaces |C_i| in ARTM, and timing_integrator is I_timing after this symbol's
-        update."""
+        best state, which replaces |C_i| in ARTM, timing_integrator is I_timing after this symbol's update, and
+        phase_step is its proportional phase step P(n)."""
         ci, cq = abs(correlation[0]), abs(correlation[1])
         if config.mode == MODE_ARTM:
             ci = min(distance, LOCK_DISTANCE_MAX)
@@ -298,13 +338,23 @@ class Sequencer:
         state = self.state
         dwell = self.time_in_state + 1
         timing_off = config.timing_limit != 0 and abs(timing_integrator) > config.timing_limit
+
+        # slope window of PHASE_ACQ
+        if state == SEQ_PHASE_ACQ:
+            if dwell % (1 << PHASE_SLOPE_LOG2) == 0:
+                self.slope_ok = abs(self.slope_sum + phase_step) <= config.phase_slope_limit
+                self.slope_sum = 0
+            else:
+                self.slope_sum += phase_step
+        slope_held = config.phase_slope_limit == 0 or self.slope_ok
+
         next_state = state
         outcome = None
         if state == SEQ_FREQ_ACQ:
             if dwell >= config.freq_dwell:
                 next_state = SEQ_PHASE_ACQ
         elif state == SEQ_PHASE_ACQ:
-            if margin > config.lock_on_threshold and dwell > config.freq_aid_dwell:
+            if margin > config.lock_on_threshold and dwell > config.freq_aid_dwell and slope_held:
                 next_state = SEQ_TRACK
             elif dwell >= config.phase_dwell and config.mode == MODE_ARTM and not self.retried:
                 outcome = "parity_flip"
@@ -322,6 +372,9 @@ class Sequencer:
                 next_state = SEQ_FREQ_ACQ
                 outcome = "loss"
 
+        if next_state == SEQ_PHASE_ACQ and (state != SEQ_PHASE_ACQ or outcome == "parity_flip"):
+            self.slope_sum = 0
+            self.slope_ok = False
         if next_state != state:
             self.state = next_state
             self.time_in_state = 0

@@ -103,7 +103,7 @@ class FrequencyAcquisition:
         self.phase_integrator = 0
         self.fll_enable = True
 
-    def process(self, x, config, kick, fll_step=0):
+    def process(self, x, config, fll_step=0):
         fll_in_use = self.fll_history[0] if len(self.fll_history) == FLL_DELAY else self.fll_start
         self.fll_in_use = fll_in_use
         frequency = sat(fll_in_use + self.phase_integrator, 32)
@@ -113,7 +113,7 @@ class FrequencyAcquisition:
         cos, sin = nco_cos_sin(phase)
         yi = sat(rsh(x[0] * cos + x[1] * sin, 14), 12)
         yq = sat(rsh(x[1] * cos - x[0] * sin, 14), 12)
-        self.phase = wrap(phase + frequency + kick, 32)
+        self.phase = wrap(phase + frequency, 32)
 
         # cross-product FLL, replaced by the frequency discriminator where that runs
         error = yq * self.previous[0] - yi * self.previous[1]

@@ -220,8 +220,11 @@ class PcmfmTrellis:
         self.metric = np.zeros((self.batch, NUM_STATES), dtype=np.int64)
         self.phase = np.zeros((self.batch, NUM_STATES), dtype=np.int64)
 
-    def step(self, y, y_el, margin_shift=0):
+    def step(self, y, y_el, margin_shift=0, turn=0):
+        """turn is r = R(m)[31:16] per channel of the batch. It adds to the state phases in the metrics, C and
+        e_t, and never enters the survivor phases."""
         regs = self.registers
+        turn = np.asarray(turn, dtype=np.int64).reshape(-1)[:, None] * np.ones((self.batch, 1), dtype=np.int64)
 
         # feed-forward filter
         history = np.concatenate([y[:, None, :], self.records], axis=1)
@@ -237,7 +240,7 @@ class PcmfmTrellis:
         wq = sat(rsh(vq * zi - vi * zq, EXPECTED_SHIFT), HYPOTHESIS_WIDTH)
 
         # per-state rotation and branch metrics
-        cos, sin = cos_sin(self.phase)
+        cos, sin = cos_sin(wrap(self.phase + turn, PHASE_WIDTH))
         start_cos = cos[:, PREDECESSOR]
         start_sin = sin[:, PREDECESSOR]
         real = rsh(wi[:, ENTRY] * start_cos + wq[:, ENTRY] * start_sin, ROTATION_SHIFT)
@@ -261,7 +264,8 @@ class PcmfmTrellis:
         w_i, w_q = wi[index, entry], wq[index, entry]
         correlation = np.stack([rsh(w_i * c + w_q * s, ROTATION_SHIFT), rsh(w_q * c - w_i * s, ROTATION_SHIFT)],
                                axis=-1)
-        timing_phase = wrap(self.phase[index, source] + (2 * ONES[entry] - 3) * regs.phase_step, PHASE_WIDTH)
+        timing_phase = wrap(self.phase[index, source] + (2 * ONES[entry] - 3) * regs.phase_step + turn[:, 0],
+                            PHASE_WIDTH)
         c, s = cos_sin(timing_phase)
         old = self.early_late[:, EARLY_LATE_DELAY - 1]
         timing_error = rsh(old[:, 0] * c + old[:, 1] * s, ROTATION_SHIFT)
@@ -332,9 +336,10 @@ class PcmfmRun:
     bits: np.ndarray
 
 
-def run_pcmfm(y, y_el, registers, depth=32, margin_shift=0, flush_at=0):
+def run_pcmfm(y, y_el, registers, depth=32, margin_shift=0, flush_at=0, turns=None):
     """Run records (batch, count, 2) through the trellis, flushed at record flush_at, and trace it from there.
-    bits[:, m] is the bit of data symbol m - 2."""
+    turns (batch, count) are the carrier turns r in 2^-16 turn, 0 when not given. bits[:, m] is the bit of data
+    symbol m - 2."""
     batch, count, _ = y.shape
     trellis = PcmfmTrellis(registers, batch)
     steps = []
@@ -344,7 +349,8 @@ def run_pcmfm(y, y_el, registers, depth=32, margin_shift=0, flush_at=0):
     for m in range(count):
         if m == flush_at:
             trellis.flush()
-        result = trellis.step(y[:, m], y_el[:, m], margin_shift)
+        turn = 0 if turns is None else turns[:, m]
+        result = trellis.step(y[:, m], y_el[:, m], margin_shift, turn)
         decisions[:, m] = result.decisions
         margins[:, m] = result.margins
         best[:, m] = result.best_state

@@ -161,6 +161,55 @@ def test_closed_loop_tracks_the_carrier(closed_loop_run):
     assert abs(np.mean(correlation[:, 1])) < 0.05 * np.mean(correlation[:, 0])
 
 
+def _theta_from_trace(result, config, restarts=()):
+    """Theta(n) rebuilt from the states and decided correlations of the trace, by the rules of numerics."""
+    trace = result.trace
+    theta = []
+    value = 0
+    for n, state in enumerate(trace.states):
+        if n in restarts:
+            value = 0
+        tracking = state in (fixed_common.SEQ_TRACK, fixed_common.SEQ_LOCKED)
+        gain = ((config.phase_kp_trk_mant, config.phase_kp_trk_shift) if tracking
+                else (config.phase_kp_acq_mant, config.phase_kp_acq_shift))
+        following = trace.states[n + 1] if n + 1 < len(trace.states) else result.state
+        entered = following == fixed_common.SEQ_FREQ_ACQ and n + 1 not in restarts
+        if entered and state != fixed_common.SEQ_FREQ_ACQ:
+            value = 0
+        elif state != fixed_common.SEQ_FREQ_ACQ:
+            step = fixed_detector.loop_gain(trace.decisions[n].correlation[1], *gain)
+            value = (value + step) % (1 << 32)
+        theta.append(value)
+    return theta
+
+
+def test_theta_takes_the_proportional_step_and_turns_three_records_later(closed_loop_run):
+    _, result, config = closed_loop_run
+    trace = result.trace
+    assert trace.theta == _theta_from_trace(result, config)
+    assert trace.record_turn == [0, 0, 0] + trace.theta[:-3]
+    assert len(set(trace.theta)) > 1000
+
+    # the NCO phase moves by the frequency alone
+    phase = np.array(trace.nco_phase, dtype=np.int64)
+    frequency = np.array(trace.nco_frequency, dtype=np.int64)
+    assert np.array_equal((phase[1:] - phase[:-1]) % (1 << 32), frequency[:-1] % (1 << 32))
+
+
+def test_restart_clears_theta_and_keeps_the_turns_in_flight():
+    _, samples = _received(1500, seed=3, carrier_phase=2.1, frequency_offset=0.002, timing_offset=0.0)
+    config = fixed_settings.quick_lock(fixed_settings.soqpsk_config())
+    restart = config.copy(counter_step=config.counter_step + 1)
+    result = fixed_channel.run_channel(samples, config, fixed_settings.coefficient_image(),
+                                       epochs=[fixed_channel.Epoch(900, restart)])
+    trace = result.trace
+    assert trace.states[899] == fixed_common.SEQ_LOCKED and trace.states[900] == fixed_common.SEQ_FREQ_ACQ
+    assert trace.theta[899] != 0 and trace.theta[900] == 0
+    assert trace.record_turn[900:903] == trace.theta[897:900]
+    assert trace.record_turn[903] == 0
+    assert trace.theta == _theta_from_trace(result, config, restarts=(900,))
+
+
 def test_events_apply_six_samples_after_the_basepoint(closed_loop_run):
     _, result, _ = closed_loop_run
     for m, basepoint in enumerate(result.trace.basepoints[:200]):

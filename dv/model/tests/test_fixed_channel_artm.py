@@ -3,6 +3,7 @@ import pytest
 
 from cwmodel import fixed_artm, fixed_channel, fixed_common, fixed_pcmfm, fixed_settings, lock_sweep
 from cwmodel.fixed_common import SEQ_LOCKED, SEQ_PHASE_ACQ
+from cwmodel.fixed_detector import turn_record
 
 
 def _open_loop(samples_per_symbol, **overrides):
@@ -47,9 +48,13 @@ def test_open_loop_matches_detector(samples_per_symbol):
     settings = fixed_artm.artm_settings()
     count = result.symbols - 8
     records = fixed_artm.records_from_interpolants(x, settings, count)
-    run = fixed_artm.run_artm(records, settings.energy_gain, depth=48)
     assert [tuple(r) for r in result.trace.mf_records[:count]] == [
         tuple(tuple(int(v) for v in pulse) for pulse in records[0, n]) for n in range(count)]
+
+    # With the loops open Theta stays 0, and the turn by 0 still goes through the sine table
+    assert not any(result.trace.record_turn)
+    turned = np.array([[turn_record(r, 0) for r in result.trace.mf_records[:count]]], dtype=np.int64)
+    run = fixed_artm.run_artm(turned, settings.energy_gain, depth=48)
     for n in range(count):
         step = result.trace.decisions[n]
         assert step.correlation == tuple(int(v) for v in run.steps[n].correlation[0])

@@ -85,8 +85,11 @@ def test_channel_steps_are_those_of_the_detector_model(locked_run):
     records = result.trace.mf_records
     y = np.array([[r[0] for r in records]], dtype=np.int64)
     y_el = np.array([[r[3] for r in records]], dtype=np.int64)
+    assert result.trace.record_turn == [0, 0, 0] + result.trace.theta[:-3]
+    assert len(set(result.trace.record_turn)) > 100
+    turns = np.array([result.trace.record_turn], dtype=np.int64) >> 16
     registers = fixed_settings.pcmfm_detector_registers(INDEX, True)
-    run = fixed_pcmfm.run_pcmfm(y, y_el, registers, config.traceback_depth, config.margin_shift)
+    run = fixed_pcmfm.run_pcmfm(y, y_el, registers, config.traceback_depth, config.margin_shift, turns=turns)
     for m, (step, seen) in enumerate(zip(run.steps, result.trace.decisions)):
         assert tuple(step.decisions[0]) == seen.decisions, f"record {m}"
         assert tuple(step.margins[0]) == seen.margins, f"record {m}"
@@ -119,7 +122,8 @@ def test_flush_keeps_the_record_delay_lines(locked_run):
     for m, record in enumerate(records):
         if m == start:
             trellis.flush()
-        step = trellis.step(np.array([record[0]]), np.array([record[3]]), config.margin_shift)
+        step = trellis.step(np.array([record[0]]), np.array([record[3]]), config.margin_shift,
+                            result.trace.record_turn[m] >> 16)
         assert tuple(step.decisions[0]) == result.trace.decisions[m].decisions, f"record {m}"
         assert tuple(step.correlation[0]) == result.trace.decisions[m].correlation, f"record {m}"
     first = [b.symbol for b in result.bits if b.discontinuity]

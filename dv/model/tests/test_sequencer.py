@@ -1,6 +1,6 @@
 from cwmodel import fixed_channel, fixed_settings
-from cwmodel.fixed_common import SEQ_FREQ_ACQ, SEQ_LOCKED, SEQ_PHASE_ACQ, SEQ_TRACK, ChannelConfig
-from cwmodel.fixed_detector import Sequencer
+from cwmodel.fixed_common import SINE_TABLE, SEQ_FREQ_ACQ, SEQ_LOCKED, SEQ_PHASE_ACQ, SEQ_TRACK, ChannelConfig
+from cwmodel.fixed_detector import CarrierPhase, Sequencer, turn_record
 
 LOCKED_CORRELATION = (20000, 0)
 
@@ -46,3 +46,112 @@ def test_loss_clears_the_timing_integrator_and_a_restart_keeps_it():
     channel.loops.phase_integrator = 5
     channel._enter_freq_acq()
     assert (channel.loops.phase_integrator, channel.loops.timing_integrator) == (0, 0)
+
+
+# Slope rule of the TRACK entry
+
+
+def test_slope_rule_waits_for_a_quiet_window():
+    sequencer, config = sequencer_in(SEQ_PHASE_ACQ, phase_slope_limit=6400)
+    for t in range(63):
+        assert sequencer.update(LOCKED_CORRELATION, config, phase_step=101)[0] is None
+        assert sequencer.state == SEQ_PHASE_ACQ and sequencer.time_in_state == t + 1
+
+    # 64 steps of 101 exceed the limit, 64 of 100 meet it exactly
+    sequencer.update(LOCKED_CORRELATION, config, phase_step=101)
+    assert sequencer.state == SEQ_PHASE_ACQ and not sequencer.slope_ok and sequencer.slope_sum == 0
+    for _ in range(63):
+        sequencer.update(LOCKED_CORRELATION, config, phase_step=-100)
+        assert sequencer.state == SEQ_PHASE_ACQ
+    assert sequencer.slope_sum == -6300
+    sequencer.update(LOCKED_CORRELATION, config, phase_step=-100)
+    assert sequencer.state == SEQ_TRACK and sequencer.slope_ok
+
+
+def test_slope_rule_off_at_zero_and_flag_kept_between_windows():
+    sequencer, config = sequencer_in(SEQ_PHASE_ACQ, phase_slope_limit=0)
+    sequencer.update(LOCKED_CORRELATION, config, phase_step=1 << 30)
+    assert sequencer.state == SEQ_TRACK
+
+    # a window that passed lets TRACK start at any later symbol, until a window fails
+    sequencer, config = sequencer_in(SEQ_PHASE_ACQ, phase_slope_limit=1000)
+    for _ in range(64):
+        sequencer.update((150, 0), config, phase_step=10)
+    assert sequencer.slope_ok and sequencer.state == SEQ_PHASE_ACQ
+    sequencer.update((150, 0), config, phase_step=1 << 20)
+    sequencer.lock_i = LOCKED_CORRELATION[0]
+    sequencer.update(LOCKED_CORRELATION, config, phase_step=1 << 20)
+    assert sequencer.state == SEQ_TRACK
+
+
+def test_slope_sum_is_exact_beyond_32_bits():
+    sequencer, config = sequencer_in(SEQ_PHASE_ACQ, phase_slope_limit=(1 << 32) - 1)
+    for _ in range(64):
+        sequencer.update((150, 0), config, phase_step=(1 << 31) - 1)
+    assert not sequencer.slope_ok
+    for _ in range(64):
+        sequencer.update((150, 0), config, phase_step=(1 << 26) - 1)
+    assert sequencer.slope_ok
+
+
+def test_slope_window_restarts_on_entering_phase_acq_and_at_a_parity_flip():
+    sequencer, config = sequencer_in(SEQ_FREQ_ACQ, phase_slope_limit=1000)
+    config.freq_dwell = 1
+    sequencer.slope_sum = 5
+    sequencer.slope_ok = True
+    sequencer.update((150, 0), config)
+    assert sequencer.state == SEQ_PHASE_ACQ and (sequencer.slope_sum, sequencer.slope_ok) == (0, False)
+
+    sequencer, config = sequencer_in(SEQ_PHASE_ACQ, phase_slope_limit=1000, mode=3)
+    config.phase_dwell = 70
+    for _ in range(64):
+        sequencer.update((150, 0), config, phase_step=1)
+    assert sequencer.slope_ok
+    for _ in range(6):
+        sequencer.update((150, 0), config, phase_step=1)
+    assert sequencer.parity_flips == 1 and sequencer.time_in_state == 0
+    assert (sequencer.slope_sum, sequencer.slope_ok) == (0, False)
+
+
+# Symbol-domain carrier phase
+
+
+def test_carrier_phase_turns_records_three_symbols_later():
+    phase = CarrierPhase()
+    turns = []
+    for n in range(8):
+        turns.append(phase.turn())
+        phase.update(SEQ_PHASE_ACQ, 1000 * (n + 1), False)
+    assert turns == [0, 0, 0, 1000, 3000, 6000, 10000, 15000]
+
+    # FREQ_ACQ holds, the entry clears, and the three records after the entry keep the older values
+    phase.update(SEQ_FREQ_ACQ, 5, False)
+    assert phase.value == 36000
+    phase.update(SEQ_TRACK, 5, True)
+    assert [phase.turn()] + phase.history[1:] == [36000, 36000, 0]
+    phase.update(SEQ_LOCKED, -1, False)
+    assert phase.value == (1 << 32) - 1
+
+
+def test_restart_clears_theta_but_not_the_turns_in_flight():
+    channel = fixed_channel.FixedChannel(fixed_settings.soqpsk_config(), fixed_settings.coefficient_image())
+    for step in (100, 200, 300):
+        channel.carrier_phase.update(SEQ_TRACK, step, False)
+    channel._enter_freq_acq(keep_timing=True)
+    assert channel.carrier_phase.value == 0
+    assert channel.carrier_phase.history == [100, 300, 600]
+
+
+def test_turn_of_zero_goes_through_the_table():
+    # cos and sin of R = 0 are T[255] = 16383 and T[0] = 50, half a table step off zero
+    assert turn_record(((16000, 0), (0, 0)), 0) == ((15999, -49), (0, 0))
+
+    # a quarter turn reads cos = -T[0] and sin = T[255]
+    i = (16000 * -50 + 8000 * 16383 + 8192) >> 14
+    q = (8000 * -50 - 16000 * 16383 + 8192) >> 14
+    assert turn_record(((16000, 8000),), 1 << 30) == ((i, q),) == ((7951, -16023),)
+
+    # an eighth of a turn back takes Q past 16 bits, so it saturates
+    cos, sin = SINE_TABLE[128], -SINE_TABLE[127]
+    i = (32767 * cos + 32767 * sin + 8192) >> 14
+    assert turn_record(((32767, 32767),), 7 << 29) == ((i, 32767),) == ((142, 32767),)

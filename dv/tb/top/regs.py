@@ -158,5 +158,6 @@ class RegisterMap:
             ("TIMING_LIMIT", f("TIMING_LIMIT", "VALUE", config.timing_limit)),
             ("FREQ_DISC", f("FREQ_DISC", "MANT", config.freq_disc_mant)
              | f("FREQ_DISC", "SHIFT", config.freq_disc_shift) | f("FREQ_DISC", "ENABLE", config.freq_disc_enable)),
+            ("PHASE_SLOPE_LIMIT", f("PHASE_SLOPE_LIMIT", "VALUE", config.phase_slope_limit)),
             *self.table_writes(config),
         ]

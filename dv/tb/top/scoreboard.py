@@ -115,12 +115,17 @@ def settled_ebn0(result, config):
 
 
 def loop_phase_response(result, step_symbol, step_degrees, fit_symbols=300, average=16):
-    """How the NCO takes up a carrier phase step: the symbols until the NCO phase, against its trend over the
-    fit_symbols before the step and averaged over `average` symbols, first reaches 80 % of the step (None if
-    never), and the largest and the last of those averages, in degrees."""
-    phase = np.unwrap(np.array(result.trace.nco_phase, dtype=float) * (2 * np.pi / 2**32))
+    """How the loop takes up a carrier phase step: the symbols until its carrier phase (the NCO phase at the
+    symbol plus the record turn R), against its trend over the fit_symbols before the step and averaged over
+    `average` symbols, first reaches 80 % of the step (None if never), and the largest and the last of those
+    averages, in degrees."""
+    nco = np.array(result.trace.nco_phase, dtype=np.int64)
     basepoints = np.array(result.trace.basepoints)
-    degrees = np.degrees(phase[basepoints[basepoints < phase.size]])
+    basepoints = basepoints[basepoints < nco.size]
+    turns = np.array(result.trace.record_turn, dtype=np.int64)
+    count = min(basepoints.size, turns.size)
+    words = (nco[basepoints[:count]] + turns[:count]) % (1 << 32)
+    degrees = np.degrees(np.unwrap(words * (2 * np.pi / 2**32)))
     symbols = np.arange(degrees.size)
     before = slice(step_symbol - fit_symbols, step_symbol)
     trend = np.polyval(np.polyfit(symbols[before], degrees[before], 1), symbols)

@@ -58,7 +58,7 @@ async def table_registers(dut):
     await env.start()
 
     tables = [("ARTM_ENERGY_GAIN", "VALUE"), ("PCMFM_PHASE_STEP", "VALUE"), ("TIMING_LIMIT", "VALUE"),
-              ("FREQ_DISC", ("MANT", "SHIFT", "ENABLE"))]
+              ("FREQ_DISC", ("MANT", "SHIFT", "ENABLE")), ("PHASE_SLOPE_LIMIT", "VALUE")]
     tables += [(f"PCMFM_FEED_FORWARD[{k}]", "VALUE") for k in range(regs.CW_PCMFM_FEED_FORWARD_COUNT)]
     tables += [(f"PCMFM_EXPECTED[{k}]", ("I", "Q")) for k in range(regs.CW_PCMFM_EXPECTED_COUNT)]
     tables += [(f"PCMFM_ENERGY[{k}]", "VALUE") for k in range(regs.CW_PCMFM_ENERGY_COUNT)]
@@ -85,7 +85,7 @@ async def table_registers(dut):
 
     # The gaps around the tables answer with an error
     base = regs.CW_CHAN_BASE(env.channel)
-    gaps = (0x090, 0x094, 0x098, 0x09C, 0x0BC)
+    gaps = (0x094, 0x098, 0x09C, 0x0BC)
     for offset in gaps:
         read = await env.apb.read(base + offset)
         write = await env.apb.write(base + offset, 0xFFFFFFFF)
