@@ -33,7 +33,6 @@ module cw_front_tb
     input logic                        event_valid,
     input logic [ CW_SYMBOL_WIDTH-1:0] event_count,
     input logic [    CW_NCO_WIDTH-1:0] event_nco_frequency,
-    input logic [    CW_NCO_WIDTH-1:0] event_nco_phase_step,
     input logic [CW_COUNTER_WIDTH-1:0] event_counter_step,
     input logic [CW_COUNTER_WIDTH-1:0] event_counter_kick,
     input logic [    CW_NCO_WIDTH-1:0] event_fll_step,
@@ -63,7 +62,6 @@ module cw_front_tb
     output logic                        freq_epoch_switch,
     output logic [ CW_SYMBOL_WIDTH-1:0] freq_event_count,
     output logic [    CW_NCO_WIDTH-1:0] freq_event_nco_frequency,
-    output logic [    CW_NCO_WIDTH-1:0] freq_event_nco_phase_step,
     output logic [CW_COUNTER_WIDTH-1:0] freq_event_counter_step,
     output logic [CW_COUNTER_WIDTH-1:0] freq_event_counter_kick,
     output logic                        freq_event_fll_enable,
@@ -113,7 +111,6 @@ module cw_front_tb
 
   assign loop_event.count = event_count;
   assign loop_event.nco_frequency = event_nco_frequency;
-  assign loop_event.nco_phase_step = event_nco_phase_step;
   assign loop_event.counter_step = event_counter_step;
   assign loop_event.counter_kick = event_counter_kick;
   assign loop_event.fll_step = event_fll_step;
@@ -186,7 +183,6 @@ module cw_front_tb
   assign freq_epoch_switch = freq_interp_record.feedback.epoch_switch;
   assign freq_event_count = freq_interp_record.feedback.correction.count;
   assign freq_event_nco_frequency = freq_interp_record.feedback.correction.nco_frequency;
-  assign freq_event_nco_phase_step = freq_interp_record.feedback.correction.nco_phase_step;
   assign freq_event_counter_step = freq_interp_record.feedback.correction.counter_step;
   assign freq_event_counter_kick = freq_interp_record.feedback.correction.counter_kick;
   assign freq_event_fll_enable = freq_interp_record.feedback.correction.fll_enable;

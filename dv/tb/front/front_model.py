@@ -68,7 +68,6 @@ class FrontConfig:
 class LoopEvent:
     count: int
     nco_frequency: int = 0
-    nco_phase_step: int = 0
     counter_step: int = 0
     counter_kick: int = 0
     fll_step: int = 0
@@ -213,11 +212,9 @@ class FrequencyAcquisition:
             update, disc_step = self.pending.pop(index)
             self.fll = saturate(self.fll + update, NCO_BITS)
             self.fll = saturate(self.fll + disc_step, NCO_BITS)
-        step = 0
         disc_step = 0
         if event.correction is not None:
             self.phase_integral = event.correction.nco_frequency
-            step = event.correction.nco_phase_step
             self.fll_enable = event.correction.fll_enable
             disc_step = event.correction.fll_step
         fll_frequency = self.fll
@@ -229,7 +226,7 @@ class FrequencyAcquisition:
         y_q = saturate(round_shift(x_q * cosine - x_i * sine, ROTATION_FRACTION), SAMPLE_BITS)
 
         frequency = saturate(fll_frequency + self.phase_integral, NCO_BITS)
-        self.phase = wrap(self.phase + frequency + step, NCO_BITS)
+        self.phase = wrap(self.phase + frequency, NCO_BITS)
 
         # Cross-product FLL and discriminator step, visible to the NCO four samples later. The update is 0
         # where the discriminator runs, and the step counts whether the FLL runs or not.

@@ -121,8 +121,8 @@ def make_basepoints(rng, count, spacing=(2, 9)):
     return basepoints
 
 
-def make_loop_events(rng, symbols, frequency_range=1 << 22, step_range=1 << 28, fll=None,
-                     subsample=None, extreme_probability=0.0, disc_step=None):
+def make_loop_events(rng, symbols, frequency_range=1 << 22, fll=None, subsample=None,
+                     extreme_probability=0.0, disc_step=None):
     events = []
     for n in range(symbols):
         frequency = rng.randint(-frequency_range, frequency_range)
@@ -133,7 +133,6 @@ def make_loop_events(rng, symbols, frequency_range=1 << 22, step_range=1 << 28, 
             LoopEvent(
                 count=wrap(n, 16),
                 nco_frequency=frequency,
-                nco_phase_step=rng.randint(-step_range, step_range),
                 counter_step=rng.getrandbits(32),
                 counter_kick=rng.getrandbits(32),
                 fll_step=fll_step,
@@ -209,7 +208,6 @@ def pack_feedback(event):
     for field_value, width in (
         (correction.count, 16),
         (correction.nco_frequency, 32),
-        (correction.nco_phase_step, 32),
         (correction.counter_step, 32),
         (correction.counter_kick, 32),
         (correction.fll_step, 32),
@@ -389,7 +387,6 @@ class FrontBench:
                 self.drive("event_valid", 1)
                 self.drive("event_count", loop_event.count)
                 self.drive("event_nco_frequency", wrap(loop_event.nco_frequency, 32))
-                self.drive("event_nco_phase_step", wrap(loop_event.nco_phase_step, 32))
                 self.drive("event_counter_step", loop_event.counter_step)
                 self.drive("event_counter_kick", loop_event.counter_kick)
                 self.drive("event_fll_step", wrap(loop_event.fll_step, 32))
@@ -539,8 +536,6 @@ class FrontBench:
             self.check_equal(f"event count {j}", read(dut.freq_event_count), correction.count)
             self.check_equal(f"event frequency {j}", read_signed(dut.freq_event_nco_frequency, 32),
                              correction.nco_frequency)
-            self.check_equal(f"event phase step {j}", read_signed(dut.freq_event_nco_phase_step, 32),
-                             correction.nco_phase_step)
             self.check_equal(f"event counter step {j}", read(dut.freq_event_counter_step),
                              correction.counter_step)
             self.check_equal(f"event counter kick {j}", read(dut.freq_event_counter_kick),
@@ -689,22 +684,21 @@ async def front_fll_tone(dut):
 
 
 @cocotb.test()
-async def front_phase_steps(dut):
-    """Phase steps and phase-loop integrators from events, including saturating frequency words."""
+async def front_phase_integrators(dut):
+    """Phase-loop integrators from events, including saturating frequency words."""
     bench = await start_bench(dut, 404)
     rng = bench.rng
     count = 2500
     samples = make_samples(rng, count, amplitude=1000.0, frequency=0.0, noise=3.0)
     basepoints = make_basepoints(rng, count)
-    loop_events = make_loop_events(rng, len(basepoints), frequency_range=1 << 30,
-                                   step_range=(1 << 31) - 1, extreme_probability=0.05)
+    loop_events = make_loop_events(rng, len(basepoints), frequency_range=1 << 30, extreme_probability=0.05)
     initial = FrontConfig(fll_shift=14, nco_frequency_init=(1 << 31) - 5)
     epochs = make_epochs(rng, basepoints, count, 50,
                          lambda m: FrontConfig(fll_shift=rng.randint(8, 24),
                                                nco_frequency_init=rng.getrandbits(31)))
     plan = Plan(samples, basepoints, loop_events, epochs, initial)
     stats = await bench.run_session(plan)
-    report(dut, "phase steps", stats)
+    report(dut, "phase integrators", stats)
 
 
 @cocotb.test()

@@ -47,7 +47,7 @@ def signed(value, width):
 
 SAMPLE_RECORD = Packed(
     ("q", 12), ("i", 12), ("index", 16), ("correction_valid", 1), ("count", 16),
-    ("nco_frequency", 32), ("nco_phase_step", 32), ("counter_step", 32), ("counter_kick", 32),
+    ("nco_frequency", 32), ("counter_step", 32), ("counter_kick", 32),
     ("fll_step", 32),
     ("fll_enable", 1), ("agc_subsample", 1), ("flush", 1), ("parity_flip", 1), ("epoch_switch", 1),
 )
@@ -68,6 +68,7 @@ CHAN_CFG = Packed(
     ("phase_dwell", 16), ("freq_aid_dwell", 16), ("track_dwell", 16), ("lock_shift", 4),
     ("lock_on_threshold", 20), ("lock_off_threshold", 20), ("ebn0_window_log2", 4),
     ("timing_limit", 31), ("freq_disc_enable", 1), ("freq_disc_mant", 8), ("freq_disc_shift", 5),
+    ("phase_slope_limit", 32),
 )
 
 
@@ -288,7 +289,7 @@ class Bench:
                 dut.freq_interp_record.value = SAMPLE_RECORD.pack(
                     i=samples[index][0], q=samples[index][1], index=index & 0xFFFF,
                     correction_valid=event["correction_valid"], count=self.rng.getrandbits(16),
-                    nco_frequency=self.rng.getrandbits(32), nco_phase_step=self.rng.getrandbits(32),
+                    nco_frequency=self.rng.getrandbits(32),
                     counter_step=event["timing"], counter_kick=event["kick"],
                     fll_step=(index * 0x9E3779B1) & 0xFFFFFFFF,
                     fll_enable=self.rng.getrandbits(1), agc_subsample=self.rng.getrandbits(1),

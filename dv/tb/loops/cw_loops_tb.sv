@@ -20,6 +20,7 @@ module cw_loops_tb
     input logic [                    3:0]                          cfg_ebn0_window_log2,
     input logic                                                    cfg_freq_disc_enable,
     input logic [                   30:0]                          cfg_timing_limit,
+    input logic [     CW_THETA_WIDTH-1:0]                          cfg_phase_slope_limit,
     input logic [                   31:0]                          cfg_filler,
 
     input logic                              in_valid,
@@ -38,7 +39,6 @@ module cw_loops_tb
     output logic                               event_valid,
     output logic        [ CW_SYMBOL_WIDTH-1:0] event_count,
     output logic signed [    CW_NCO_WIDTH-1:0] event_nco_frequency,
-    output logic signed [    CW_NCO_WIDTH-1:0] event_nco_phase_step,
     output logic signed [CW_COUNTER_WIDTH-1:0] event_counter_step,
     output logic signed [CW_COUNTER_WIDTH-1:0] event_counter_kick,
     output logic signed [    CW_NCO_WIDTH-1:0] event_fll_step,
@@ -46,6 +46,10 @@ module cw_loops_tb
     output logic                               event_agc_subsample,
     output logic                               event_flush,
     output logic                               event_parity_flip,
+
+    output logic                       theta_valid,
+    output logic [CW_SYMBOL_WIDTH-1:0] theta_count,
+    output logic [ CW_THETA_WIDTH-1:0] theta_value,
 
     output logic       surv_valid,
     output logic       surv_locked,
@@ -73,6 +77,9 @@ module cw_loops_tb
   logic                                      seq_loops_timing_clear;
   logic                                      loops_seq_limit_valid;
   logic                                      loops_seq_over_limit;
+  logic                                      loops_seq_phase_valid;
+  logic signed         [   CW_NCO_WIDTH-1:0] loops_seq_phase_step;
+  cw_theta_t                                 loops_bm_theta;
   logic                                      seq_loops_flush;
   logic                                      seq_loops_parity_flip;
   cw_seq_state_e                             seq_ctrl_state;
@@ -123,6 +130,7 @@ module cw_loops_tb
     pending_cfg.ebn0_window_log2 = cfg_ebn0_window_log2;
     pending_cfg.freq_disc_enable = cfg_freq_disc_enable;
     pending_cfg.timing_limit = cfg_timing_limit;
+    pending_cfg.phase_slope_limit = cfg_phase_slope_limit;
   end
 
   assign bm_loops_input = '{
@@ -150,6 +158,8 @@ module cw_loops_tb
       .loops_seq_input       (loops_seq_input),
       .loops_seq_limit_valid (loops_seq_limit_valid),
       .loops_seq_over_limit  (loops_seq_over_limit),
+      .loops_seq_phase_valid(loops_seq_phase_valid),
+      .loops_seq_phase_step  (loops_seq_phase_step),
       .seq_loops_state_valid (seq_loops_state_valid),
       .seq_loops_state       (seq_loops_state),
       .seq_loops_aid         (seq_loops_aid),
@@ -163,7 +173,9 @@ module cw_loops_tb
       .loops_disc_count      (loops_disc_count),
       .disc_loops_step       (disc_loops_step),
       .loops_ingress_valid   (event_valid),
-      .loops_ingress_event   (loops_ingress_event)
+      .loops_ingress_event   (loops_ingress_event),
+      .loops_bm_theta_valid  (theta_valid),
+      .loops_bm_theta        (loops_bm_theta)
   );
 
   cw_acq_seq u_acq_seq (
@@ -174,6 +186,8 @@ module cw_loops_tb
       .loops_seq_input       (loops_seq_input),
       .loops_seq_limit_valid (loops_seq_limit_valid),
       .loops_seq_over_limit  (loops_seq_over_limit),
+      .loops_seq_phase_valid(loops_seq_phase_valid),
+      .loops_seq_phase_step  (loops_seq_phase_step),
       .seq_loops_state_valid (seq_loops_state_valid),
       .seq_loops_state       (seq_loops_state),
       .seq_loops_aid         (seq_loops_aid),
@@ -204,7 +218,6 @@ module cw_loops_tb
   assign ctrl_state           = seq_ctrl_state;
   assign event_count          = loops_ingress_event.count;
   assign event_nco_frequency  = loops_ingress_event.nco_frequency;
-  assign event_nco_phase_step = loops_ingress_event.nco_phase_step;
   assign event_counter_step   = loops_ingress_event.counter_step;
   assign event_counter_kick   = loops_ingress_event.counter_kick;
   assign event_fll_step       = loops_ingress_event.fll_step;
@@ -213,5 +226,7 @@ module cw_loops_tb
   assign event_flush          = loops_ingress_event.flush;
   assign event_parity_flip    = loops_ingress_event.parity_flip;
   assign parity_flip          = seq_loops_parity_flip;
+  assign theta_count          = loops_bm_theta.count;
+  assign theta_value          = loops_bm_theta.value;
 
 endmodule

@@ -21,6 +21,8 @@ MODE_ARTM = 3
 RESTART_FIELDS = ("mode", "counter_step", "counter_reciprocal")
 CORR_MIN, CORR_MAX = -(1 << 19), (1 << 19) - 1
 DISTANCE_MAX = (1 << 20) - 1
+SLOPE_WINDOW = 64
+THETA_MASK = (1 << 32) - 1
 
 
 def run_simulation(test_name, testcase, seed, parameters, settings):
@@ -39,7 +41,7 @@ def test_loops(seed):
         testcase="loops_random",
         seed=seed,
         parameters={},
-        settings={"CW_ARTM_ONLY": 0, "CW_FREQ_AID": 0},
+        settings={"CW_ARTM_ONLY": 0, "CW_FREQ_AID": 0, "CW_PHASE_SLOPE": 0},
     )
 
 
@@ -50,7 +52,7 @@ def test_loops_parity_retry():
         testcase="loops_random",
         seed=34,
         parameters={},
-        settings={"CW_ARTM_ONLY": 1, "CW_FREQ_AID": 0},
+        settings={"CW_ARTM_ONLY": 1, "CW_FREQ_AID": 0, "CW_PHASE_SLOPE": 0},
     )
 
 
@@ -62,7 +64,20 @@ def test_loops_freq_aid(seed):
         testcase="loops_random",
         seed=seed,
         parameters={},
-        settings={"CW_ARTM_ONLY": 0, "CW_FREQ_AID": 1},
+        settings={"CW_ARTM_ONLY": 0, "CW_FREQ_AID": 1, "CW_PHASE_SLOPE": 0},
+    )
+
+
+# Phase slope limits on most epochs, with long PHASE_ACQ dwells so that slope windows end, and limits set
+# right at the window sum now and then
+@pytest.mark.parametrize("seed", [51, 52])
+def test_loops_phase_slope(seed):
+    run_simulation(
+        test_name=f"test_loops_phase_slope_{seed}",
+        testcase="loops_random",
+        seed=seed,
+        parameters={},
+        settings={"CW_ARTM_ONLY": 0, "CW_FREQ_AID": 0, "CW_PHASE_SLOPE": 1},
     )
 
 
@@ -121,6 +136,11 @@ class LoopModel:
         self.limit_losses = 0
         self.limit_losses_locked = 0
         self.timing_clears = 0
+        self.slope_window_ends = 0
+        self.slope_blocked_locks = 0
+        self.slope_tracks = 0
+        self.slope_exact = 0
+        self.theta_clears = 0
         self.reset()
 
     def reset(self):
@@ -133,6 +153,9 @@ class LoopModel:
         self.lock_q = 0
         self.phase_integral = 0
         self.timing_integral = 0
+        self.theta = 0
+        self.slope_sum = 0
+        self.slope_ok = False
         self.previous_correlation = (0, 0)
         self.mean_sum = 0
         self.power_sum = 0
@@ -206,7 +229,19 @@ class LoopModel:
         elif state == PHASE_ACQ:
             aid_done = self.dwell + 1 > cfg["freq_aid_dwell"]
             self.aid_blocked_locks += int(metric > cfg["lock_on"] and not aid_done)
-            if metric > cfg["lock_on"] and aid_done:
+            # Slope window over the phase steps of PHASE_ACQ
+            if (self.dwell + 1) % SLOPE_WINDOW == 0:
+                self.slope_exact += int(abs(self.slope_sum + phase_step) == cfg["phase_slope_limit"])
+                self.slope_ok = abs(self.slope_sum + phase_step) <= cfg["phase_slope_limit"]
+                self.slope_sum = 0
+                self.slope_window_ends += 1
+            else:
+                self.slope_sum += phase_step
+            slope_holds = cfg["phase_slope_limit"] == 0 or self.slope_ok
+            self.slope_blocked_locks += int(metric > cfg["lock_on"] and aid_done and not slope_holds)
+            self.slope_tracks += int(metric > cfg["lock_on"] and aid_done and slope_holds and
+                                     cfg["phase_slope_limit"] != 0)
+            if metric > cfg["lock_on"] and aid_done and slope_holds:
                 next_state = TRACK
             elif dwell_done:
                 if cfg["mode"] == MODE_ARTM and not self.retry:
@@ -233,6 +268,16 @@ class LoopModel:
         self.retry = pulse == "parity_flip" or (self.retry and next_state == PHASE_ACQ)
         if pulse is not None:
             self.lock_i = self.lock_q = 0
+        if pulse == "parity_flip" or (next_state == PHASE_ACQ and state != PHASE_ACQ):
+            self.slope_sum = 0
+            self.slope_ok = False
+
+        # Carrier phase, cleared where the phase integrator is
+        if restart or pulse in ("reacquire", "lock_loss"):
+            self.theta_clears += int(self.theta != 0)
+            self.theta = 0
+        else:
+            self.theta = (self.theta + phase_step) & THETA_MASK
         if restart or pulse in ("reacquire", "lock_loss"):
             self.phase_integral = 0
         if pulse in ("reacquire", "lock_loss"):
@@ -243,7 +288,6 @@ class LoopModel:
         event = (
             symbol["count"],
             self.phase_integral,
-            phase_step,
             self.timing_integral,
             timing_step,
             fll_step,
@@ -251,6 +295,8 @@ class LoopModel:
             int(next_state in (TRACK, LOCKED)),
             int(pulse is not None),
             int(pulse == "parity_flip"),
+            symbol["count"],
+            self.theta,
         )
 
         # Eb/N0 window
@@ -312,6 +358,15 @@ def random_config(rng, previous=None, freq_aid=False):
     return config
 
 
+def add_slope_config(rng, config, slope_on):
+    """Phase slope limit of an epoch, with a PHASE_ACQ dwell long enough for its windows where it is on."""
+    config["phase_slope_limit"] = 0
+    if slope_on and rng.random() < 0.6:
+        config["phase_slope_limit"] = rng.choice(
+            [THETA_MASK, 1, rng.getrandbits(rng.randint(12, 32)), rng.getrandbits(rng.randint(24, 32))])
+        config["phase_dwell"] = rng.choice([rng.randint(64, 200), rng.randint(128, 400)])
+
+
 def drive_config(dut, config):
     dut.cfg_mode.value = config["mode"]
     dut.cfg_counter_step.value = config["counter_step"]
@@ -333,6 +388,7 @@ def drive_config(dut, config):
     dut.cfg_ebn0_window_log2.value = config["ebn0_window_log2"]
     dut.cfg_freq_disc_enable.value = config["freq_disc_enable"]
     dut.cfg_timing_limit.value = config["timing_limit"]
+    dut.cfg_phase_slope_limit.value = config["phase_slope_limit"]
 
 
 class SymbolSource:
@@ -482,8 +538,12 @@ async def loops_random(dut):
     resets = sorted(rng.sample(range(300, num_symbols - 300), 2))
 
     freq_aid = bool(int(os.environ["CW_FREQ_AID"]))
+    # The slope draws have a generator of their own too
+    slope_on = bool(int(os.environ["CW_PHASE_SLOPE"]))
+    slope_rng = random.Random(seed + 2)
     config = random_config(rng, freq_aid=freq_aid)
     config["freq_disc_enable"] = disc_rng.getrandbits(1)
+    add_slope_config(slope_rng, config, slope_on)
     if artm_only:
         config["mode"] = MODE_ARTM
     drive_config(dut, config)
@@ -514,11 +574,11 @@ async def loops_random(dut):
             board.pulses_seen.append((board.events_seen, "parity_flip"))
         if int(dut.ctrl_ebn0_valid.value):
             board.ebn0_seen.append(signed(dut.ctrl_ebn0))
+        assert int(dut.theta_valid.value) == int(dut.event_valid.value), "carrier phase apart from its event"
         if int(dut.event_valid.value):
             observed = (
                 int(dut.event_count.value),
                 signed(dut.event_nco_frequency),
-                signed(dut.event_nco_phase_step),
                 signed(dut.event_counter_step),
                 signed(dut.event_counter_kick),
                 signed(dut.event_fll_step),
@@ -526,6 +586,8 @@ async def loops_random(dut):
                 int(dut.event_agc_subsample.value),
                 int(dut.event_flush.value),
                 int(dut.event_parity_flip.value),
+                int(dut.theta_count.value),
+                int(dut.theta_value.value),
             )
             state = int(dut.ctrl_state.value)
             board.event(observed, state)
@@ -546,6 +608,8 @@ async def loops_random(dut):
     count = rng.getrandbits(16)
     epoch = rng.getrandbits(1)
     until_epoch = rng.randint(30, 200)
+    errors = None
+    slope_edges = 0
     burst_left = 0
     sent = 0
     while sent < num_symbols:
@@ -567,6 +631,7 @@ async def loops_random(dut):
                 await cycle()
             config = random_config(rng, freq_aid=freq_aid)
             config["freq_disc_enable"] = disc_rng.getrandbits(1)
+            add_slope_config(slope_rng, config, slope_on)
             if artm_only:
                 config["mode"] = MODE_ARTM
             drive_config(dut, config)
@@ -596,6 +661,7 @@ async def loops_random(dut):
             previous = config
             config = random_config(rng, config, freq_aid)
             config["freq_disc_enable"] = disc_rng.getrandbits(1)
+            add_slope_config(slope_rng, config, slope_on)
             if artm_only:
                 config["mode"] = MODE_ARTM
             if limit_in_lock:
@@ -604,8 +670,21 @@ async def loops_random(dut):
             drive_config(dut, config)
             epoch ^= 1
             dut.cfg_filler.value = rng.getrandbits(32)
+        elif (slope_on and model.state == PHASE_ACQ and (model.dwell + 1) % SLOPE_WINDOW == 0
+              and config["phase_slope_limit"] != 0 and slope_rng.random() < 0.6):
+            # The symbol ends a slope window: an epoch that changes only the limit puts it at |Sw + P(n)|
+            # or one away
+            errors = source.errors(config)
+            total = abs(model.slope_sum + gain(errors[1], *config["gains"][0]))
+            limit = total + slope_rng.choice([-1, 0, 0, 1])
+            if 1 <= limit <= THETA_MASK:
+                config = dict(config, phase_slope_limit=limit)
+                drive_config(dut, config)
+                epoch ^= 1
+            slope_edges += 1
 
-        corr_i, corr_q, timing_error, distance = source.errors(config)
+        corr_i, corr_q, timing_error, distance = errors if errors is not None else source.errors(config)
+        errors = None
         symbol = {"count": count, "epoch": epoch, "parity": rng.getrandbits(1), "corr_i": corr_i,
                   "corr_q": corr_q, "timing_error": timing_error, "distance": distance}
         board.add(model.symbol(symbol, config))
@@ -649,3 +728,11 @@ async def loops_random(dut):
     assert model.limit_losses_locked > 0 and model.timing_clears > 0
     if freq_aid:
         assert model.aid_terms > 0 and model.aid_blocked_locks > 0
+    dut._log.info("carrier phase cleared %d times; %d slope windows, %d at the limit, %d lock-ons held back by "
+                  "the slope, %d TRACK entries with the rule on, %d window ends with the limit set to the sum",
+                  model.theta_clears, model.slope_window_ends, model.slope_exact, model.slope_blocked_locks,
+                  model.slope_tracks, slope_edges)
+    assert model.theta_clears > 0
+    if slope_on:
+        assert model.slope_window_ends > 0 and model.slope_exact > 0
+        assert model.slope_blocked_locks > 0 and model.slope_tracks > 0
