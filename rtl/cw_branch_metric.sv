@@ -1,7 +1,9 @@
 // Branch metrics for the trellis. Each matched-filter record becomes a hypothesis table in one of two
-// slots, so one symbol can be prepared while the ACS runs the pass of the previous one. The preparation
-// of every mode and the loop inputs after a pass share four general multipliers, and the loop inputs
-// take them first. During the pass four lanes rotate the looked-up hypotheses by the predecessor phases.
+// slots, so one symbol can be prepared while the ACS runs the pass of the previous one. A SOQPSK or ARTM
+// record is first turned by the carrier phase from the loops, and PCM/FM keeps that phase for its lanes.
+// The turn, the preparation of every mode and the loop inputs after a pass share four general
+// multipliers, and the loop inputs take them first. During the pass four lanes rotate the looked-up
+// hypotheses by the predecessor phases.
 module cw_branch_metric
   import cw_pkg::*;
   import cw_trellis_pkg::*;
@@ -17,6 +19,12 @@ module cw_branch_metric
     input  logic          mf_bm_valid,
     output logic          mf_bm_ready,
     input  cw_mf_record_t mf_bm_record,
+
+    input logic      loops_bm_theta_valid,
+    // The count is for the checker, and the turn reads only R[31:16]
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cw_theta_t loops_bm_theta,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic           bm_acs_valid,
     output logic           bm_acs_slot,
@@ -48,6 +56,12 @@ module cw_branch_metric
   localparam int unsigned ALPHAS = 3;
   localparam int unsigned HALF_SQRT2_SHIFT = 15;
   localparam logic signed [CW_BM_B_WIDTH-1:0] HALF_SQRT2 = 17'sd23170;
+  localparam int unsigned THETA_DEPTH = 4;
+  localparam int unsigned TURN_STEP_WIDTH = 2;
+  localparam int unsigned THETA_INDEX_WIDTH = $clog2(THETA_DEPTH);
+  localparam int unsigned STARTED_WIDTH = $clog2(CW_THETA_DELAY + 1);
+  localparam logic [TURN_STEP_WIDTH-1:0] TURN_LAST_SOQPSK = TURN_STEP_WIDTH'(2);
+  localparam logic [TURN_STEP_WIDTH-1:0] TURN_LAST_ARTM = TURN_STEP_WIDTH'(3);
 
   function automatic logic [CW_BM_ENTRY_WIDTH-1:0] alpha_index(logic [1:0] code);
     case (code)
@@ -68,6 +82,15 @@ module cw_branch_metric
     endcase
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic signed [CW_MF_WIDTH-1:0] saturate_turn(
+      logic signed [CW_BM_SUM_WIDTH-1:0] sum);
+    logic signed [CW_BM_SUM_WIDTH-1:0] value;
+    value = sum >>> CW_BM_ROTATION_SHIFT;
+    if (value > CW_BM_SUM_WIDTH'((1 << (CW_MF_WIDTH - 1)) - 1)) return (1 << (CW_MF_WIDTH - 1)) - 1;
+    if (value < -CW_BM_SUM_WIDTH'(1 << (CW_MF_WIDTH - 1))) return -(1 << (CW_MF_WIDTH - 1));
+    return CW_MF_WIDTH'(value);
+  endfunction
 
   // Input buffer
   logic                                       awake_q;
@@ -91,12 +114,33 @@ module cw_branch_metric
   logic                                       prep_done;
   cw_mf_record_t                              work_q;
   cw_mode_e                                   work_mode_q;
+  logic                                       work_adopt_q;
+  logic                                       turn_take;
   logic                                       artm_take;
   logic                                       pcmfm_take;
   logic                                       soqpsk_take;
   logic                                       soqpsk_issue_q;
   logic                                       soqpsk_done;
   logic                                       reserved_done_q;
+
+  // Carrier-phase queue and turn
+  logic               [   CW_PHASE_WIDTH-1:0] theta_q            [ THETA_DEPTH];
+  logic               [THETA_INDEX_WIDTH-1:0] theta_write_q;
+  logic               [THETA_INDEX_WIDTH-1:0] theta_read_q;
+  logic               [  THETA_INDEX_WIDTH:0] theta_count_q;
+  logic               [    STARTED_WIDTH-1:0] started_q;
+  logic                                       theta_pop;
+  logic                                       turn_ready;
+  logic               [   CW_PHASE_WIDTH-1:0] turn_phase_q;
+  logic                                       turn_issue_q;
+  logic               [  TURN_STEP_WIDTH-1:0] turn_step_q;
+  logic               [  TURN_STEP_WIDTH-1:0] turn_last_q;
+  cw_cplx16_t                                 turn_operand;
+  cw_bm_trig_t                                turn_trig;
+  logic                                       turn_write;
+  logic               [  TURN_STEP_WIDTH-1:0] turn_index;
+  cw_cplx16_t                                 turn_value;
+  logic                                       turn_done_q;
   logic signed        [     CW_HYP_WIDTH-1:0] half_i;
   logic signed        [     CW_HYP_WIDTH-1:0] half_q;
   cw_bm_entry_t       [           ALPHAS-1:0] hypotheses;
@@ -111,6 +155,7 @@ module cw_branch_metric
   logic               [   CW_PHASE_WIDTH-1:0] pcmfm_phase_step;
 
   // Multipliers
+  cw_bm_job_t                                 turn_job;
   logic                                       artm_job_valid;
   cw_bm_job_t                                 artm_job;
   logic                                       pcmfm_job_valid;
@@ -164,13 +209,15 @@ module cw_branch_metric
     end
   end
 
-  // Take the next record once its slot is free, adopting a new epoch with it
-  assign prep_take = (buffer_count_q != '0) && !prep_busy_q && !slot_full_q[fill_slot_q];
+  // Take the next record once its slot is free and its carrier phase is in, adopting a new epoch with it.
+  // SOQPSK and ARTM start once the record is turned.
+  assign prep_take = (buffer_count_q != '0) && !prep_busy_q && !slot_full_q[fill_slot_q] && turn_ready;
   assign adopt = !configured_q || (head.tag.epoch != epoch_q);
   assign take_mode = adopt ? ctrl_chan_pending_cfg.mode : mode_q;
-  assign artm_take = prep_take && (take_mode == CW_MODE_ARTM);
+  assign turn_take = prep_take && ((take_mode == CW_MODE_ARTM) || is_soqpsk(take_mode));
   assign pcmfm_take = prep_take && (take_mode == CW_MODE_PCMFM);
-  assign soqpsk_take = prep_take && is_soqpsk(take_mode);
+  assign artm_take = turn_done_q && (work_mode_q == CW_MODE_ARTM);
+  assign soqpsk_take = turn_done_q && is_soqpsk(work_mode_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,14 +247,112 @@ module cw_branch_metric
       end else if (prep_grant) begin
         soqpsk_issue_q <= 1'b0;
       end
-      reserved_done_q <= prep_take && !artm_take && !pcmfm_take && !soqpsk_take;
+      reserved_done_q <= prep_take && !turn_take && !pcmfm_take;
     end
   end
 
   always_ff @(posedge clk) begin
     if (prep_take) begin
-      work_q      <= head;
-      work_mode_q <= take_mode;
+      work_q       <= head;
+      work_mode_q  <= take_mode;
+      work_adopt_q <= adopt;
+    end
+    if (turn_write && (turn_index == '0)) begin
+      work_q.y_el <= turn_value;
+    end
+    for (int unsigned pulse = 0; pulse < CW_NUM_PULSES; pulse++) begin
+      if (turn_write && (turn_index == TURN_STEP_WIDTH'(pulse + 1))) begin
+        work_q.y[pulse] <= turn_value;
+      end
+    end
+  end
+
+  // Carrier-phase queue, one entry per symbol from the loops, of which the turn reads R[31:16]
+  assign theta_pop  = prep_take && (started_q == STARTED_WIDTH'(CW_THETA_DELAY));
+  assign turn_ready = (started_q != STARTED_WIDTH'(CW_THETA_DELAY)) || (theta_count_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      theta_write_q <= '0;
+      theta_read_q  <= '0;
+      theta_count_q <= '0;
+      started_q     <= '0;
+    end else begin
+      if (loops_bm_theta_valid) begin
+        theta_write_q <= theta_write_q + 1'b1;
+      end
+      if (theta_pop) begin
+        theta_read_q <= theta_read_q + 1'b1;
+      end
+      theta_count_q <= theta_count_q + (THETA_INDEX_WIDTH + 1)'(loops_bm_theta_valid) -
+          (THETA_INDEX_WIDTH + 1)'(theta_pop);
+      if (prep_take && !theta_pop) begin
+        started_q <= started_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (loops_bm_theta_valid) begin
+      theta_q[theta_write_q] <= loops_bm_theta.value[CW_THETA_WIDTH-1-:CW_PHASE_WIDTH];
+    end
+  end
+
+  // R is 0 for the first three records after reset
+  always_ff @(posedge clk) begin
+    if (prep_take) begin
+      turn_phase_q <= theta_pop ? theta_q[theta_read_q] : '0;
+      turn_last_q  <= (take_mode == CW_MODE_ARTM) ? TURN_LAST_ARTM : TURN_LAST_SOQPSK;
+    end
+  end
+
+  // Turn jobs, y_el first and then y[0], y[1] and in ARTM y[2]
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_issue_q <= 1'b0;
+      turn_step_q  <= '0;
+    end else if (prep_take) begin
+      turn_issue_q <= turn_take;
+      turn_step_q  <= '0;
+    end else if (turn_issue_q && prep_grant) begin
+      turn_issue_q <= turn_step_q != turn_last_q;
+      turn_step_q  <= turn_step_q + 1'b1;
+    end
+  end
+
+  assign turn_operand = (turn_step_q == '0) ? work_q.y_el : work_q.y[turn_step_q-1'b1];
+
+  cw_branch_metric_sine u_turn_sine (
+      .sine_phase(turn_phase_q),
+      .sine_trig (turn_trig)
+  );
+
+  always_comb begin
+    turn_job       = '0;
+    turn_job.owner = CW_BM_OWNER_TURN;
+    turn_job.step  = CW_BM_STEP_WIDTH'(turn_step_q);
+    turn_job.shift = CW_BM_SHIFT_WIDTH'(CW_BM_ROTATION_SHIFT);
+    turn_job.a[0]  = CW_BM_A_WIDTH'(turn_operand.i);
+    turn_job.a[1]  = CW_BM_A_WIDTH'(turn_operand.q);
+    turn_job.a[2]  = CW_BM_A_WIDTH'(turn_operand.q);
+    turn_job.a[3]  = CW_BM_A_WIDTH'(turn_operand.i);
+    turn_job.b[0]  = CW_BM_B_WIDTH'(turn_trig.cos);
+    turn_job.b[1]  = CW_BM_B_WIDTH'(turn_trig.sin);
+    turn_job.b[2]  = CW_BM_B_WIDTH'(turn_trig.cos);
+    turn_job.b[3]  = CW_BM_B_WIDTH'(turn_trig.sin);
+  end
+
+  // Turned pulses go back into the record, and the mode starts after the last
+  assign turn_write   = result_valid && (result.owner == CW_BM_OWNER_TURN);
+  assign turn_index   = TURN_STEP_WIDTH'(result.step);
+  assign turn_value.i = saturate_turn(result.total[0]);
+  assign turn_value.q = saturate_turn(result.total[1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_done_q <= 1'b0;
+    end else begin
+      turn_done_q <= turn_write && (turn_index == turn_last_q);
     end
   end
 
@@ -249,8 +394,8 @@ module cw_branch_metric
       .clk                  (clk),
       .rst_n                (rst_n),
       .prep_artm_take       (artm_take),
-      .prep_artm_adopt      (adopt),
-      .prep_artm_record     (head),
+      .prep_artm_adopt      (work_adopt_q),
+      .prep_artm_record     (work_q),
       .ctrl_artm_energy_gain(ctrl_chan_pending_cfg.artm_energy_gain),
       .artm_job_valid       (artm_job_valid),
       .artm_job             (artm_job),
@@ -289,7 +434,10 @@ module cw_branch_metric
   always_comb begin
     job_valid = decision_job_valid;
     job       = decision_job;
-    if (!decision_job_valid) begin
+    if (!decision_job_valid && turn_issue_q) begin
+      job_valid = 1'b1;
+      job       = turn_job;
+    end else if (!decision_job_valid) begin
       case (work_mode_q)
         CW_MODE_ARTM: begin
           job_valid = artm_job_valid;
@@ -358,6 +506,7 @@ module cw_branch_metric
       slot_q[fill_slot_q].mode <= work_mode_q;
       slot_q[fill_slot_q].tilt <= artm_tilt;
       slot_q[fill_slot_q].phase_step <= pcmfm_phase_step;
+      slot_q[fill_slot_q].turn <= turn_phase_q;
       slot_q[fill_slot_q].early_late <=
           (work_mode_q == CW_MODE_PCMFM) ? pcmfm_early_late : work_q.y_el;
     end
@@ -385,6 +534,7 @@ module cw_branch_metric
         .lookup_lane_entry(slot_q[acs_bm_lookup_slot].entry[lookup_index[lane]]),
         .lookup_lane_bias (slot_q[acs_bm_lookup_slot].bias[lookup_index[lane]]),
         .lookup_lane_phase(acs_bm_lookup_phase[lane]),
+        .lookup_lane_turn (slot_q[acs_bm_lookup_slot].turn),
         .lane_acs_branch  (bm_acs_branch[lane])
     );
   end

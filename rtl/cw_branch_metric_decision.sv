@@ -1,7 +1,8 @@
 // Loop inputs after every pass. SOQPSK rotates its decided hypothesis by quarter turns, PCM/FM and ARTM
-// run two jobs on the shared multipliers, the decided correlation and then the timing error. ARTM reads
-// the table of the symbol before, which we copy when its own pass ends, because its slot may be refilled
-// before the next decision. Every mode leaves here the same number of cycles after its decision.
+// run two jobs on the shared multipliers, the decided correlation and then the timing error. PCM/FM adds
+// the carrier phase of its record to both phases. ARTM reads the table of the symbol before, which we
+// copy when its own pass ends, because its slot may be refilled before the next decision. Every mode
+// leaves here the same number of cycles after its decision.
 module cw_branch_metric_decision
   import cw_pkg::*;
   import cw_trellis_pkg::*;
@@ -200,8 +201,8 @@ module cw_branch_metric_decision
     if (acs_bm_decision_valid && (kind == DECIDE_PCMFM)) begin
       value_q        <= slot_decision_slot.entry[acs_bm_decision_hypothesis[2:0]];
       early_late_q   <= slot_decision_slot.early_late;
-      phase_q        <= acs_bm_decision_phase;
-      timing_phase_q <= timing_phase;
+      phase_q        <= acs_bm_decision_phase + slot_decision_slot.turn;
+      timing_phase_q <= timing_phase + slot_decision_slot.turn;
     end
     if (acs_bm_decision_valid && (kind == DECIDE_ARTM)) begin
       value_q       <= previous_entry_q[previous_index];

@@ -1,7 +1,8 @@
 // One lane of the pass: the looked-up hypothesis rotated by the predecessor phase, less its bias. ARTM
 // and PCM/FM take cos and sin from their tables in the lookup cycle and multiply in the next, SOQPSK
-// rotates by whole quarter turns without a multiplier and is delayed to the same latency. Each lane has
-// its own copy of the tables, because every lane reads a different phase in every cycle of a pass.
+// rotates by whole quarter turns without a multiplier and is delayed to the same latency. PCM/FM adds
+// the carrier phase of the record to the predecessor phase first. Each lane has its own copy of the
+// tables, because every lane reads a different phase in every cycle of a pass.
 module cw_branch_metric_lane
   import cw_pkg::*;
   import cw_trellis_pkg::*;
@@ -15,6 +16,7 @@ module cw_branch_metric_lane
     input cw_bm_entry_t                        lookup_lane_entry,
     input logic         [CW_BM_BIAS_WIDTH-1:0] lookup_lane_bias,
     input logic         [  CW_PHASE_WIDTH-1:0] lookup_lane_phase,
+    input logic         [  CW_PHASE_WIDTH-1:0] lookup_lane_turn,
 
     output logic [CW_BM_WIDTH-1:0] lane_acs_branch
 );
@@ -30,6 +32,7 @@ module cw_branch_metric_lane
 
   lane_kind_e                           lookup_kind;
   cw_bm_trig_t                          artm_trig;
+  logic         [   CW_PHASE_WIDTH-1:0] pcmfm_phase;
   cw_bm_trig_t                          pcmfm_trig;
   logic signed  [      CW_BM_WIDTH-1:0] quarter;
 
@@ -67,10 +70,12 @@ module cw_branch_metric_lane
     endcase
   end
 
-  assign artm_trig = cw_bm_rotation(lookup_lane_phase[CW_PHASE_WIDTH-1-:CW_BM_TILT_WIDTH]);
+  assign artm_trig   = cw_bm_rotation(lookup_lane_phase[CW_PHASE_WIDTH-1-:CW_BM_TILT_WIDTH]);
+
+  assign pcmfm_phase = lookup_lane_phase + lookup_lane_turn;
 
   cw_branch_metric_sine u_sine (
-      .sine_phase(lookup_lane_phase),
+      .sine_phase(pcmfm_phase),
       .sine_trig (pcmfm_trig)
   );
 

@@ -48,12 +48,14 @@ package cw_branch_metric_pkg;
 
   // One prepared symbol. The entries and biases are indexed by the lookup hypothesis (SOQPSK alpha -1,
   // 0, +1 in entries 0 to 2, PCM/FM e, ARTM 4 c + u), and early_late is the record the loop input of this
-  // symbol reads (y_el(m - 5) in PCM/FM).
+  // symbol reads (y_el(m - 5) in PCM/FM). PCM/FM adds turn, which is R[31:16] of the record, to every
+  // phase of its lanes and loop inputs.
   typedef struct packed {
     cw_symbol_tag_t                                 tag;
     cw_mode_e                                       mode;
     logic [CW_BM_TILT_WIDTH-1:0]                    tilt;
     logic [CW_PHASE_WIDTH-1:0]                      phase_step;
+    logic [CW_PHASE_WIDTH-1:0]                      turn;
     cw_cplx16_t                                     early_late;
     cw_bm_entry_t [CW_BM_ENTRIES-1:0]               entry;
     logic [CW_BM_ENTRIES-1:0][CW_BM_BIAS_WIDTH-1:0] bias;
@@ -61,11 +63,12 @@ package cw_branch_metric_pkg;
 
   // A job is four products a[j] * b[j] summed in pairs as p0 + p1, p2 - p3, p0 - p1 and p2 + p3, each
   // with the rounding constant of the shift added
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     CW_BM_OWNER_SOQPSK,
     CW_BM_OWNER_PCMFM,
     CW_BM_OWNER_ARTM,
-    CW_BM_OWNER_DECISION
+    CW_BM_OWNER_DECISION,
+    CW_BM_OWNER_TURN
   } cw_bm_owner_e;
 
   typedef struct packed {

@@ -29,7 +29,14 @@ module cw_branch_metric_checker
     input logic                                 fill_slot_q,
     input logic                                 artm_take,
     input logic          [                 4:0] artm_tilt,
-    input logic                                 head_flush,
+    input logic                                 artm_flush,
+    input logic          [ CW_SYMBOL_WIDTH-1:0] head_count,
+    input logic                                 loops_bm_theta_valid,
+    input logic          [ CW_SYMBOL_WIDTH-1:0] loops_bm_theta_count,
+    input logic                                 theta_pop,
+    input logic          [                 2:0] theta_count_q,
+    input logic                                 turn_issue_q,
+    input logic                                 turn_done_q,
     input logic                                 bm_loops_valid,
     input logic          [ CW_SYMBOL_WIDTH-1:0] loops_count
 );
@@ -94,7 +101,71 @@ module cw_branch_metric_checker
   // The tilt restarts at every flush
   TiltZeroAtFlush :
   assert property (@(posedge clk) disable iff (!checks_on)
-    artm_take && head_flush |=> artm_tilt == '0);
+    artm_take && artm_flush |=> artm_tilt == '0);
+
+  // Carrier-phase queue. The loops send Theta(n) only after the decision of symbol n, which needs the
+  // record of symbol n prepared, so the queue never holds more than three entries.
+  localparam int unsigned THETA_DEPTH = 4;
+  localparam int unsigned MIRROR_DEPTH = 8;
+  localparam int unsigned COUNTER_WIDTH = 32;
+
+  logic [CW_SYMBOL_WIDTH-1:0] mirror_q       [MIRROR_DEPTH];
+  logic [                2:0] mirror_write_q;
+  logic [                2:0] mirror_read_q;
+  logic [  COUNTER_WIDTH-1:0] records_q;
+  logic [  COUNTER_WIDTH-1:0] pops_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mirror_write_q <= '0;
+      mirror_read_q  <= '0;
+      records_q      <= '0;
+      pops_q         <= '0;
+    end else begin
+      if (loops_bm_theta_valid) begin
+        mirror_write_q <= mirror_write_q + 1'b1;
+      end
+      if (theta_pop) begin
+        mirror_read_q <= mirror_read_q + 1'b1;
+        pops_q        <= pops_q + 1'b1;
+      end
+      if (prep_take) begin
+        records_q <= records_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (loops_bm_theta_valid) begin
+      mirror_q[mirror_write_q] <= loops_bm_theta_count;
+    end
+  end
+
+  ThetaQueueNoOverflow :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    loops_bm_theta_valid |-> theta_count_q < 3'(THETA_DEPTH));
+
+  ThetaQueueBound :
+  assert property (@(posedge clk) disable iff (!checks_on) theta_count_q <= 3'(THETA_DEPTH));
+
+  ThetaPopNotEmpty :
+  assert property (@(posedge clk) disable iff (!checks_on) theta_pop |-> theta_count_q != '0);
+
+  ThetaPopWithRecord :
+  assert property (@(posedge clk) disable iff (!checks_on) theta_pop |-> prep_take);
+
+  ThetaPopCount :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    pops_q == ((records_q > COUNTER_WIDTH'(CW_THETA_DELAY)) ?
+        records_q - COUNTER_WIDTH'(CW_THETA_DELAY) : '0));
+
+  ThetaPopSymbol :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    theta_pop |-> mirror_q[mirror_read_q] == head_count - CW_SYMBOL_WIDTH'(CW_THETA_DELAY));
+
+  // One record is turned at a time, and the mode waits for it
+  TurnWhileBusy :
+  assert property (@(posedge clk) disable iff (!checks_on) turn_issue_q || turn_done_q |-> prep_busy_q);
 
   // A decision is held until its loop input leaves
   DecisionsSpaced :
@@ -144,7 +215,14 @@ bind cw_branch_metric cw_branch_metric_checker u_cw_branch_metric_checker (
     .fill_slot_q          (fill_slot_q),
     .artm_take            (artm_take),
     .artm_tilt            (artm_tilt),
-    .head_flush           (head.tag.flush),
+    .artm_flush           (work_q.tag.flush),
+    .head_count           (head.tag.count),
+    .loops_bm_theta_valid (loops_bm_theta_valid),
+    .loops_bm_theta_count (loops_bm_theta.count),
+    .theta_pop            (theta_pop),
+    .theta_count_q        (theta_count_q),
+    .turn_issue_q         (turn_issue_q),
+    .turn_done_q          (turn_done_q),
     .bm_loops_valid       (bm_loops_valid),
     .loops_count          (bm_loops_input.tag.count)
 );
