@@ -29,6 +29,10 @@ module cw_branch_metric_harness
     input  logic [    CW_MF_WIDTH-1:0] mf_el_i,
     input  logic [    CW_MF_WIDTH-1:0] mf_el_q,
 
+    input logic                       theta_valid,
+    input logic [CW_SYMBOL_WIDTH-1:0] theta_count,
+    input logic [ CW_THETA_WIDTH-1:0] theta_value,
+
     output logic                       acs_valid,
     output logic                       acs_slot,
     output logic [CW_SYMBOL_WIDTH-1:0] acs_count,
@@ -67,6 +71,7 @@ module cw_branch_metric_harness
   logic           [CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] acs_bm_lookup_hypothesis;
   logic           [CW_RADIX-1:0][     CW_PHASE_WIDTH-1:0] acs_bm_lookup_phase;
   logic           [CW_RADIX-1:0][        CW_BM_WIDTH-1:0] bm_acs_branch;
+  cw_theta_t                                              loops_bm_theta;
 
   always_comb begin
     ctrl_chan_pending_cfg                    = '0;
@@ -94,6 +99,8 @@ module cw_branch_metric_harness
           y_el: '{q: mf_el_q, i: mf_el_i}
       };
 
+  assign loops_bm_theta = '{count: theta_count, value: theta_value};
+
   assign acs_count = bm_acs_tag.count;
   assign acs_bm_lookup_hypothesis = lookup_hypothesis;
   assign acs_bm_lookup_phase = lookup_phase;
@@ -114,6 +121,8 @@ module cw_branch_metric_harness
       .mf_bm_valid                (mf_valid),
       .mf_bm_ready                (mf_ready),
       .mf_bm_record               (mf_bm_record),
+      .loops_bm_theta_valid       (theta_valid),
+      .loops_bm_theta             (loops_bm_theta),
       .bm_acs_valid               (acs_valid),
       .bm_acs_slot                (acs_slot),
       .bm_acs_tag                 (bm_acs_tag),

@@ -1,5 +1,6 @@
-# Branch-metric unit against the bit-exact ARTM and PCM/FM models, with the testbench playing the ACS
+# Branch-metric unit against the bit-exact ARTM and PCM/FM models, with the testbench playing the ACS and the loops
 
+import math
 import random
 from collections import defaultdict
 from dataclasses import dataclass, field
@@ -23,6 +24,8 @@ BM_BITS = 20
 CORR_BITS = 20
 QUARTER_TURN = 1 << 14
 ALPHA_CODES = {-1: 3, 0: 0, 1: 1}
+THETA_DELAY = 3
+THETA_BITS = 32
 
 # ACS timing: lookups start two cycles after the pass starts, the decision follows five cycles after the
 # last lookup, and the next pass may start three cycles after the last lookup
@@ -44,6 +47,42 @@ def rsh(value, shift):
     return value if shift == 0 else (value + (1 << (shift - 1))) >> shift
 
 
+def sat(value, bits):
+    top = 1 << (bits - 1)
+    return max(-top, min(top - 1, value))
+
+
+# Carrier phase. Record m is turned by R(m) = Theta(m - 3), and by 0 for the first three records after
+# reset, with cos and sin from the NCO table at R[31:22]. SOQPSK and ARTM turn the records, PCM/FM adds
+# r = R[31:16] to its phases.
+
+SINE = [int(math.floor(16383 * math.sin(2 * math.pi * (a + 0.5) / 1024) + 0.5)) for a in range(256)]
+
+
+def table_cos_sin(phase16):
+    p = (phase16 >> 6) & 0x3FF
+    a = p & 0xFF
+    low, high = SINE[a], SINE[255 - a]
+    return [(high, low), (-low, high), (-high, -low), (low, -high)][p >> 8]
+
+
+def turn(pair, theta):
+    cos, sin = table_cos_sin(theta >> 16)
+    i, q = pair
+    return (sat(rsh(i * cos + q * sin, 14), 16), sat(rsh(q * cos - i * sin, 14), 16))
+
+
+def random_thetas(rng, count):
+    values = [rng.getrandbits(THETA_BITS) for _ in range(count)]
+    for index in rng.sample(range(count), count // 10):
+        values[index] = rng.choice((0, 1 << 30, 1 << 31, 3 << 30, (1 << 32) - 1, 1 << 22, (1 << 22) - 1))
+    return values
+
+
+def turn_of(thetas, count):
+    return 0 if count < THETA_DELAY else thetas[count - THETA_DELAY]
+
+
 # Expected values of every symbol
 
 @dataclass
@@ -62,6 +101,7 @@ class Symbol:
     mode: int
     record: list
     config: dict
+    theta: int = 0
     lookups: list = field(default_factory=list)
     decision: dict = field(default_factory=dict)
     loop: tuple = ()
@@ -83,8 +123,9 @@ def derotate(value, phase):
 
 
 def expect_soqpsk(symbol, rng):
-    """Lookups on random quarter-turn phases, and a random decision."""
-    table = soqpsk_hypotheses(symbol.record[0], symbol.record[1])
+    """Lookups on random quarter-turn phases, and a random decision, on the turned record."""
+    record = [turn(pair, symbol.theta) for pair in symbol.record]
+    table = soqpsk_hypotheses(record[0], record[1])
     for state in range(2):
         alphas = [1 if state == 0 else -1, 0]
         phases = [rng.randrange(4) * QUARTER_TURN for _ in range(2)]
@@ -96,7 +137,7 @@ def expect_soqpsk(symbol, rng):
     alpha = (1 if state == 0 else -1) if lane == 0 else 0
     theta = rng.randrange(4) * QUARTER_TURN
     correlation = derotate(table[alpha], theta)
-    timing = derotate(symbol.record[3], wrap(theta + alpha * QUARTER_TURN, 16))[0]
+    timing = derotate(record[3], wrap(theta + alpha * QUARTER_TURN, 16))[0]
     symbol.decision = dict(state=state, decision=lane, hypothesis=ALPHA_CODES[alpha], phase=theta,
                            predecessor=state ^ lane, previous=0, distance=rng.getrandbits(20))
     symbol.loop = (symbol.count, state, lane, correlation[0], correlation[1], timing, 0)
@@ -117,7 +158,8 @@ class ArtmExpectation:
         parity = symbol.parity
         source = fixed_artm.PREDECESSORS[parity]
         before = trellis.phase[0].copy()
-        result = trellis.step(np.array(symbol.record, dtype=np.int64)[None], parity)
+        record = [turn(pair, symbol.theta) for pair in symbol.record]
+        result = trellis.step(np.array(record, dtype=np.int64)[None], parity)
         for state in range(32):
             phases = []
             for lane in range(RADIX):
@@ -141,36 +183,71 @@ class ArtmExpectation:
 
 
 class PcmfmExpectation:
+    """The 4-state trellis with r added to every phase it rotates by. The model gives the hypotheses w[e],
+    which do not depend on the carrier phase."""
+
     def __init__(self, rng):
-        self.trellis = None
+        self.filter = None
         self.rng = rng
+        self.metric = [0] * 4
+        self.phase = [0] * 4
+        self.early_late = [(0, 0)] * 5
 
     def add(self, symbol):
         registers = symbol.config["pcmfm_registers"]
-        if self.trellis is None:
-            self.trellis = fixed_pcmfm.PcmfmTrellis(registers)
-        trellis = self.trellis
-        trellis.registers = registers
+        if self.filter is None:
+            self.filter = fixed_pcmfm.PcmfmTrellis(registers)
+        self.filter.registers = registers
         if symbol.flush:
-            trellis.flush()
-        before = trellis.phase[0].copy()
+            self.metric = [0] * 4
+            self.phase = [0] * 4
         y = np.array(symbol.record[0], dtype=np.int64)[None]
         el = np.array(symbol.record[3], dtype=np.int64)[None]
-        result = trellis.step(y, el)
+        w = [tuple(int(v) for v in pair) for pair in self.filter.step(y, el).hypotheses[0]]
+        energy = [int(v) for v in registers.energy]
+        step = int(registers.phase_step)
+        r = symbol.theta >> 16
+
+        def rotated(e, phase):
+            cos, sin = table_cos_sin(wrap(phase + r, 16))
+            return (rsh(w[e][0] * cos + w[e][1] * sin, 14), rsh(w[e][1] * cos - w[e][0] * sin, 14))
+
+        def beats(a, b):
+            return to_signed(a - b, 24) > 0
+
+        metric, phase, winners = [], [], []
         for state in range(4):
             predecessors = [2 * (state & 1) + lane for lane in range(2)]
+            branches = [rotated(2 * state + lane, self.phase[predecessors[lane]])[0] - energy[2 * state + lane]
+                        for lane in range(2)]
+            candidates = [wrap(self.metric[predecessors[lane]] + branches[lane], 24) for lane in range(2)]
+            lane = 1 if beats(candidates[1], candidates[0]) else 0
+            winners.append(lane)
+            metric.append(candidates[lane])
+            phase.append(wrap(self.phase[predecessors[lane]] + (2 * lane - 1) * step, 16))
             symbol.lookups.append(Lookup(
                 [2 * state + lane for lane in range(2)] + [self.rng.randrange(8), self.rng.randrange(8)],
-                [int(before[p]) for p in predecessors] + [self.rng.randrange(1 << 16) for _ in range(2)],
-                [int(result.branch[0, state, lane]) for lane in range(2)] + [None, None]))
-        best = int(result.best_state[0])
-        lane = int(result.decision[0])
+                [self.phase[p] for p in predecessors] + [self.rng.randrange(1 << 16) for _ in range(2)],
+                branches + [None, None]))
+        best = 0
+        for state in range(1, 4):
+            if beats(metric[state], metric[best]):
+                best = state
+        lane = winners[best]
         predecessor = 2 * (best & 1) + lane
-        symbol.decision = dict(state=best, decision=lane, hypothesis=2 * best + lane, phase=int(before[predecessor]),
+        entry = 2 * best + lane
+        correlation = rotated(entry, self.phase[predecessor])
+        ones = bin(entry).count("1")
+        cos, sin = table_cos_sin(wrap(self.phase[predecessor] + (2 * ones - 3) * step + r, 16))
+        old = self.early_late[-1]
+        timing = rsh(old[0] * cos + old[1] * sin, 14)
+        symbol.decision = dict(state=best, decision=lane, hypothesis=entry, phase=self.phase[predecessor],
                                predecessor=predecessor, previous=self.rng.randrange(2),
                                distance=self.rng.getrandbits(20))
-        symbol.loop = (symbol.count, best, lane, int(result.correlation[0, 0]), int(result.correlation[0, 1]),
-                       int(result.timing_error[0]), 0)
+        symbol.loop = (symbol.count, best, lane, correlation[0], correlation[1], timing, 0)
+        self.metric = metric
+        self.phase = phase
+        self.early_late = [tuple(symbol.record[3])] + self.early_late[:-1]
 
 
 # Stimulus
@@ -229,7 +306,7 @@ def random_pcmfm_registers(rng):
         rng.randrange(1 << 16))
 
 
-def build_symbols(rng, epochs):
+def build_symbols(rng, epochs, thetas=None):
     symbols = []
     artm = ArtmExpectation(rng)
     pcmfm = PcmfmExpectation(rng)
@@ -241,7 +318,8 @@ def build_symbols(rng, epochs):
         for position, record in enumerate(epoch.records):
             flush = int(count == 0 or (position == 0 and epoch.flush) or position in epoch.flush_at)
             symbol = Symbol(count=wrap(count, 16), parity=(count + epoch.parity_offset) & 1, epoch=epoch_bit,
-                            flush=flush, mode=epoch.mode, record=record, config=epoch.config)
+                            flush=flush, mode=epoch.mode, record=record, config=epoch.config,
+                            theta=turn_of(thetas, count) if thetas else 0)
             if epoch.mode == ARTM:
                 artm.add(symbol)
             elif epoch.mode == PCMFM:
@@ -268,14 +346,18 @@ def pack(values, bits):
 
 
 class Bench:
-    def __init__(self, dut, rng, gap_max=3, pass_gap_max=3):
+    def __init__(self, dut, rng, gap_max=3, pass_gap_max=3, theta_delay=(1, 6), slow_theta=0.0):
         self.dut = dut
         self.rng = rng
         self.gap_max = gap_max
         self.pass_gap_max = pass_gap_max
+        self.theta_delay = theta_delay
+        self.slow_theta = slow_theta
+        self.thetas = []
         self.cycle = 0
         self.branches_checked = 0
         self.loops_checked = 0
+        self.theta_waits = 0
         self.accepted = []
         self.preparations = defaultdict(list)
 
@@ -312,10 +394,22 @@ class Bench:
         dut.lookup_valid.value = 0
         dut.decision_valid.value = 0
 
+    def theta_due(self, now):
+        """Cycle of the next Theta beat, after the loop input of its symbol, sometimes several symbols late."""
+        if self.rng.random() < self.slow_theta:
+            return now + self.rng.randint(60, 200)
+        return now + self.rng.randint(*self.theta_delay)
+
+    def watch_theta_wait(self):
+        unit = self.dut.u_branch_metric
+        if int(unit.buffer_count_q.value) and not int(unit.turn_ready.value):
+            self.theta_waits += 1
+
     async def reset(self, first_symbol):
         dut = self.dut
         await RisingEdge(dut.clk)
         dut.mf_valid.value = 0
+        dut.theta_valid.value = 0
         self.idle_acs()
         self.set_config(first_symbol)
         dut.rst_n.value = 0
@@ -389,6 +483,8 @@ class Bench:
         valid_seen = False
         prep = {}
         begin = self.cycle
+        beats = []
+        last_due = 0
 
         while loops < len(symbols):
             await RisingEdge(dut.clk)
@@ -422,12 +518,21 @@ class Bench:
                 if action[0] != "branch":
                     self.apply(action)
 
+            # Loops side, Theta(n) in symbol order once the loop input of n is out
+            dut.theta_valid.value = 0
+            if beats and beats[0][0] <= self.cycle:
+                _, count = beats.pop(0)
+                dut.theta_valid.value = 1
+                dut.theta_count.value = wrap(count, 16)
+                dut.theta_value.value = self.thetas[count]
+
             await ReadOnly()
 
             for action in events.pop(self.cycle, []):
                 if action[0] == "branch":
                     self.check_branches(*action[1:])
             self.watch_preparation(prep)
+            self.watch_theta_wait()
 
             if presenting and int(dut.mf_ready.value):
                 presenting = False
@@ -448,6 +553,8 @@ class Bench:
                        value_of(dut.loops_timing_error, CORR_BITS), value_of(dut.loops_best_distance))
                 expected = symbols[loops].loop
                 assert got == expected, f"loop input {loops}: got {got}, expected {expected}"
+                last_due = max(last_due + 1, self.theta_due(self.cycle))
+                beats.append((last_due, loops))
                 loops += 1
                 self.loops_checked += 1
 
@@ -463,6 +570,12 @@ async def start_bench(dut, seed, **options):
     Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start()
     rng = random.Random(seed)
     return Bench(dut, rng, **options), rng
+
+
+def with_thetas(bench, rng, epochs):
+    """Symbols of the epochs on a random carrier phase per symbol, which the bench sends as the loops."""
+    bench.thetas = random_thetas(rng, sum(len(epoch.records) for epoch in epochs))
+    return build_symbols(rng, epochs, bench.thetas)
 
 
 def soqpsk_config():
@@ -484,7 +597,7 @@ async def artm_records(dut):
         Epoch(MIL, random_records(rng, 30, 8000), soqpsk_config(), parity_offset=1),
         Epoch(ARTM, random_records(rng, 80, 32767), {"artm_energy_gain": 65535}, parity_offset=1),
     ]
-    symbols = build_symbols(rng, epochs)
+    symbols = with_thetas(bench, rng, epochs)
     await bench.reset(symbols[0])
     await bench.run(symbols, limit=100000)
     bench.report(dut._log)
@@ -505,7 +618,7 @@ async def pcmfm_records(dut):
         Epoch(PCMFM, random_records(rng, 60, 32767), {"pcmfm_registers": random_pcmfm_registers(rng)},
               flush=False),
     ]
-    symbols = build_symbols(rng, epochs)
+    symbols = with_thetas(bench, rng, epochs)
     await bench.reset(symbols[0])
     await bench.run(symbols, limit=100000)
     bench.report(dut._log)
@@ -521,7 +634,7 @@ async def soqpsk_records(dut):
         Epoch(MIL, random_records(rng, 150, 32767), soqpsk_config()),
         Epoch(TG, random_records(rng, 150, 3000), soqpsk_config(), flush_at=(40, 41)),
     ]
-    symbols = build_symbols(rng, epochs)
+    symbols = with_thetas(bench, rng, epochs)
     await bench.reset(symbols[0])
     await bench.run(symbols, limit=100000)
     dut._log.info("%d symbols, %d branch metrics and %d loop inputs checked", len(symbols),
@@ -539,7 +652,7 @@ async def preparation_cycles(dut):
         Epoch(PCMFM, pcmfm, {"pcmfm_registers": registers}),
         Epoch(MIL, random_records(rng, 120, 8000), soqpsk_config()),
     ]
-    symbols = build_symbols(rng, epochs)
+    symbols = with_thetas(bench, rng, epochs)
     await bench.reset(symbols[0])
     await bench.run(symbols, limit=100000)
     bench.report(dut._log)
@@ -547,18 +660,66 @@ async def preparation_cycles(dut):
     for mode, budget in budgets.items():
         worst = max(bench.preparations[mode])
         assert worst <= budget, f"mode {mode}: preparation takes {worst} cycles"
+    symbol_budgets = {ARTM: 48, PCMFM: 24, MIL: 24}
     start = 0
     for epoch in epochs:
         window = [cycle for cycle, mode in bench.accepted[start + 20:start + len(epoch.records)]]
-        dut._log.info("mode %d: %.2f cycles per record at full speed", epoch.mode,
-                      (window[-1] - window[0]) / (len(window) - 1))
+        rate = (window[-1] - window[0]) / (len(window) - 1)
+        dut._log.info("mode %d: %.2f cycles per record at full speed", epoch.mode, rate)
+        assert rate <= symbol_budgets[epoch.mode], f"mode {epoch.mode}: {rate:.2f} cycles per record"
         start += len(epoch.records)
+
+
+@cocotb.test()
+async def carrier_phase_waits(dut):
+    """Every mode with the loops now and then several symbols late, so that records wait for their carrier
+    phase, and a carrier phase in every quadrant."""
+    bench, rng = await start_bench(dut, 55, slow_theta=0.08)
+    artm, gain = artm_noisy_records(12, 60)
+    pcmfm, registers = pcmfm_noisy_records(13, 60)
+    epochs = [
+        Epoch(PCMFM, pcmfm, {"pcmfm_registers": registers}),
+        Epoch(ARTM, artm, {"artm_energy_gain": gain}),
+        Epoch(TG, random_records(rng, 60, 32767), soqpsk_config()),
+        Epoch(PCMFM, random_records(rng, 40, 32767), {"pcmfm_registers": random_pcmfm_registers(rng)},
+              flush=False),
+    ]
+    symbols = with_thetas(bench, rng, epochs)
+    assert {theta >> 30 for theta in bench.thetas} == {0, 1, 2, 3}
+    await bench.reset(symbols[0])
+    await bench.run(symbols, limit=100000)
+    dut._log.info("%d symbols, %d branch metrics and %d loop inputs checked, %d cycles waiting for Theta",
+                  len(symbols), bench.branches_checked, bench.loops_checked, bench.theta_waits)
+    assert bench.theta_waits > 0, "no record waited for its carrier phase"
+
+
+@cocotb.test()
+async def first_records_after_reset(dut):
+    """A few records of every mode after each of several resets, some with Theta beats still queued: the
+    first three records after a reset are turned by 0."""
+    rng = random.Random(66)
+    bench, _ = await start_bench(dut, 66)
+    for mode in (MIL, ARTM, PCMFM, TG, ARTM):
+        if mode == ARTM:
+            records, gain = artm_noisy_records(rng.randrange(1000), 7)
+            config = {"artm_energy_gain": gain}
+        elif mode == PCMFM:
+            records, registers = pcmfm_noisy_records(rng.randrange(1000), 7)
+            config = {"pcmfm_registers": registers}
+        else:
+            records, config = random_records(rng, 7, 20000), soqpsk_config()
+        bench.rng = rng
+        symbols = with_thetas(bench, rng, [Epoch(mode, records, config)])
+        await bench.reset(symbols[0])
+        await bench.run(symbols, limit=20000)
+    dut._log.info("%d branch metrics and %d loop inputs checked", bench.branches_checked, bench.loops_checked)
 
 
 # Pytest entry point
 
 def test_branch_metric():
-    testcases = ["artm_records", "pcmfm_records", "soqpsk_records", "preparation_cycles"]
+    testcases = ["artm_records", "pcmfm_records", "soqpsk_records", "preparation_cycles", "carrier_phase_waits",
+                 "first_records_after_reset"]
     cw_runner.build_and_run("cw_branch_metric_harness", BUILD_ROOT / "branch_metric", Path(__file__).stem,
                             testcases, 31, file_lists=["rtl/cw_branch_metric.f"],
                             sources=["dv/tb/branch_metric/cw_branch_metric_harness.sv"],
