@@ -178,6 +178,7 @@ module cw_branch_metric
 
   // Lookup
   cw_mode_e                                   lookup_mode;
+  logic               [   CW_PHASE_WIDTH-1:0] lookup_turn;
   logic               [CW_BM_ENTRY_WIDTH-1:0] lookup_index       [    CW_RADIX];
 
   // Input buffer, closed until the first cycle after reset
@@ -520,8 +521,10 @@ module cw_branch_metric
     end
   end
 
-  // Lanes
+  // Lanes. Every lookup of a pass comes after its start and before the next, so the turn is read from
+  // the slot of the latest start, which keeps the late lookup slot out of the phase sum of the lanes.
   assign lookup_mode = slot_q[acs_bm_lookup_slot].mode;
+  assign lookup_turn = slot_q[!pass_slot_q].turn;
 
   for (genvar lane = 0; lane < CW_RADIX; lane++) begin : g_lane
     assign lookup_index[lane] = entry_index(lookup_mode, acs_bm_lookup_hypothesis[lane]);
@@ -534,7 +537,7 @@ module cw_branch_metric
         .lookup_lane_entry(slot_q[acs_bm_lookup_slot].entry[lookup_index[lane]]),
         .lookup_lane_bias (slot_q[acs_bm_lookup_slot].bias[lookup_index[lane]]),
         .lookup_lane_phase(acs_bm_lookup_phase[lane]),
-        .lookup_lane_turn (slot_q[acs_bm_lookup_slot].turn),
+        .lookup_lane_turn (lookup_turn),
         .lane_acs_branch  (bm_acs_branch[lane])
     );
   end

@@ -27,6 +27,7 @@ module cw_branch_metric_checker
     input logic                                 prep_done,
     input logic                                 prep_busy_q,
     input logic                                 fill_slot_q,
+    input logic                                 pass_slot_q,
     input logic                                 artm_take,
     input logic          [                 4:0] artm_tilt,
     input logic                                 artm_flush,
@@ -86,6 +87,11 @@ module cw_branch_metric_checker
   DecisionOnPassSlot :
   assert property (@(posedge clk) disable iff (!checks_on)
     acs_bm_decision_valid |-> slot_busy_q[acs_bm_decision_slot]);
+
+  // The lanes read the carrier phase of the slot of the latest start
+  LookupOnLatestPass :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    acs_bm_lookup_valid |-> acs_bm_lookup_slot != pass_slot_q);
 
   BusySlotIsFull :
   assert property (@(posedge clk) disable iff (!checks_on) (slot_busy_q & ~slot_full_q) == '0);
@@ -213,6 +219,7 @@ bind cw_branch_metric cw_branch_metric_checker u_cw_branch_metric_checker (
     .prep_done            (prep_done),
     .prep_busy_q          (prep_busy_q),
     .fill_slot_q          (fill_slot_q),
+    .pass_slot_q          (pass_slot_q),
     .artm_take            (artm_take),
     .artm_tilt            (artm_tilt),
     .artm_flush           (work_q.tag.flush),
