@@ -298,6 +298,13 @@ COUNTER_STEP for SOQPSK-MIL and 300 ppm for SOQPSK-TG. The reasons for the dwell
 are in :doc:`numerics` ("Acquisition pull-in"). We recommend no TIMING_LIMIT for PCM/FM and ARTM yet (leave it
 at 0), because their timing jitter in a held lock has not been measured.
 
+The acquisition phase gains give ``Kp`` = 0.2 per symbol in SOQPSK and 0.15 in PCM/FM, with the integrator
+at ``Kp / 25`` in SOQPSK and ``Kp / 50`` in PCM/FM (:doc:`numerics`, "Symbol-domain carrier phase").
+PHASE_SLOPE_LIMIT is 0.1 % of the symbol rate over the 64-symbol window (``0.001 * 64 * 2^32``), so TRACK
+waits until the proportional path carries less than that. ARTM takes ``Kp`` = 0.1 with the integrator at
+``Kp / 50`` (PHASE_KP_ACQ 133, 11 and PHASE_KI_ACQ 170, 20 at 8 samples per symbol) and a PHASE_SLOPE_LIMIT of
+164,926,744 (0.06 %, half the lock-in range of its tracking gain of 0.01), from ``cwmodel.fixed_settings.artm_config``.
+
 ===================== ============= ============= ============= ============= ============= =============
 register              MIL, 4 sps    MIL, 8 sps    TG, 4 sps     TG, 8 sps     PCM/FM, 4 sps PCM/FM, 8 sps
 ===================== ============= ============= ============= ============= ============= =============
@@ -306,8 +313,8 @@ FREQ_DWELL            500           500           500           500           30
 FREQ_AID_DWELL        0             0             0             0             250           250
 PHASE_DWELL           500           500           500           500           650           650
 TRACK_DWELL           128           128           128           128           128           128
-PHASE_KP_ACQ          148, 12       148, 12       154, 13       154, 13       227, 12       230, 12
-PHASE_KI_ACQ          189, 19       189, 20       197, 20       197, 21       145, 18       147, 19
+PHASE_KP_ACQ          184, 10       184, 10       192, 11       192, 11       213, 10       216, 10
+PHASE_KI_ACQ          236, 17       236, 18       246, 18       246, 19       136, 17       138, 18
 PHASE_KF_ACQ          0, 0          0, 0          0, 0          0, 0          185, 14       190, 15
 PHASE_KP_TRK          148, 13       148, 13       154, 14       154, 14       227, 13       230, 13
 PHASE_KI_TRK          189, 22       189, 23       197, 23       197, 24       145, 21       147, 22
@@ -320,6 +327,7 @@ LOCK_ON_THRESHOLD     6372          6372          13345         13345         37
 LOCK_OFF_THRESHOLD    5793          5793          11121         11121         3011          2971
 FREQ_DISC             246, 18, 1    246, 19, 1    246, 18, 1    246, 19, 1    0, 0, 0       0, 0, 0
 TIMING_LIMIT          1503239       751619        644245        322123        0             0
+PHASE_SLOPE_LIMIT     274877907     274877907     274877907     274877907     274877907     274877907
 ===================== ============= ============= ============= ============= ============= =============
 
 Channel control and status

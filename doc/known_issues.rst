@@ -14,12 +14,6 @@ Failing tests
   with seeds 203 to 205 reacquire twice and never lock. The RTL follows the model on every bit of all four, so
   the cause is the frequency acquisition described under "Missed targets" below. The seeds were kept. The
   check that no start locks on a false trellis passes.
-* ``dv/model/tests/test_fixed_channel_artm.py::test_parity_retry_flips_once_then_locks``. The retry runs once
-  as it should and the channel locks on the new parity at symbol 773, but with a BER of 0.04 after lock (2 to
-  8 bit errors in every 100 symbols), where the former lock metric locked at symbol 641 with 2 errors in 500
-  symbols. The case has a carrier offset of 0.001 cycles per symbol and the FLL frozen, and ``M`` stays near
-  0.5 of the decided correlation on the right parity, so the lock is declared on a phase loop that has not
-  settled on the offset (see "Weaknesses").
 * ``dv/model/tests/test_soqpsk_class.py::test_quarter_turn_with_the_timing_limit_keeps_the_lock[soqpsk_tg]``.
   SOQPSK-TG seed 2 of the quarter-turn run with the recommended ``timing_limit`` (300 ppm) loses its lock 58
   symbols after the turn, before the other class takes the lead (see the quarter-turn entry under

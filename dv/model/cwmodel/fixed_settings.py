@@ -9,6 +9,7 @@ import numpy as np
 from . import fixed_artm, fixed_pcmfm, pcmfm, pulses, waveforms
 from .fixed_common import (
     COUNTER_ONE,
+    PHASE_SLOPE_LOG2,
     MODE_ARTM,
     MODE_PCMFM,
     MODE_SOQPSK_MIL,
@@ -27,14 +28,15 @@ AGC_REFERENCE = 1 << 19
 AGC_AMPLITUDE = math.sqrt(AGC_REFERENCE)
 ADC_PEAK = 1400.0
 
-# Loop targets, proportional gain per symbol. The FLL leaves a residual of up to about 1% of the symbol rate
-# (the unwrapped SOQPSK phase is a random walk that no cross-product FLL averages out in a few hundred
-# symbols), so the phase loop acquires at 0.04 rather than 0.02, still inside the 0.05 stability limit.
+# Loop targets, proportional gain per symbol. The acquisition integrator takes the frequency over from the
+# proportional path in about PHASE_TAKEOVER_ACQ symbols (Ki = Kp / PHASE_TAKEOVER_ACQ), and PHASE_SLOPE is the
+# carrier, in symbol rates, that the proportional path may still carry when TRACK starts (0 turns the rule off).
 PHASE_KP_ACQ = 0.04
 PHASE_KP_TRK = 0.005
 TIMING_KP_ACQ = 0.02
 TIMING_KP_TRK = 0.005
-PHASE_DAMPING_ACQ = 0.5
+PHASE_TAKEOVER_ACQ = 25
+PHASE_SLOPE = 0.0
 DAMPING_TRK = 1 / math.sqrt(2)
 FLL_GAIN = 1 / 1024
 
@@ -65,13 +67,19 @@ FREQ_DISC_GAIN = 0.0
 # source can. SOQPSK-MIL takes 700 ppm, because a true lock that enters TRACK with the timing about 0.2 symbol
 # off overshoots to about 470 ppm while it settles, and its lock-off threshold of 0.5 drops the false locks
 # that 300 ppm caught.
+#
+# The carrier phase Theta turns the records three symbols after the proportional step, so the phase loop
+# acquires at 0.2 with 60 degrees of margin and pulls in 2 % of the symbol rate on its own
+# (cwmodel.phase_pull_in). TRACK waits until the proportional path carries less than 0.1 % of the symbol rate.
 SOQPSK_ACQUISITION = dict(FREQ_DISC_GAIN=0.015, FREQ_AID_GAIN=0.0, FREQ_AID_DWELL=0, FREQ_DWELL=500,
-                          PHASE_DWELL=500, PHASE_KP_TRK=0.02, TIMING_LIMIT_PPM=300)
+                          PHASE_DWELL=500, PHASE_KP_ACQ=0.2, PHASE_TAKEOVER_ACQ=25, PHASE_SLOPE=0.001,
+                          PHASE_KP_TRK=0.02, TIMING_LIMIT_PPM=300)
 DISCRIMINATOR_ACQUISITION = SOQPSK_ACQUISITION
 
 # The former SOQPSK settings with the cross-product FLL and the frequency aid, for comparison runs
 AID_ACQUISITION = dict(FREQ_AID_GAIN=0.015, FREQ_AID_DWELL=300, FREQ_DWELL=300, PHASE_DWELL=700,
-                       PHASE_KP_TRK=0.02, TIMING_LIMIT_PPM=300)
+                       PHASE_KP_ACQ=0.04, PHASE_TAKEOVER_ACQ=25, PHASE_SLOPE=0.0, PHASE_KP_TRK=0.02,
+                       TIMING_LIMIT_PPM=300)
 SOQPSK_BY_MODE = {
     MODE_SOQPSK_MIL: dict(LOCK_ON=0.55, LOCK_OFF=0.5, TIMING_LIMIT_PPM=700),
     MODE_SOQPSK_TG: dict(LOCK_ON=0.6, LOCK_OFF=0.5),
@@ -258,7 +266,8 @@ def loop_registers(correlation, slope, samples_per_symbol, adc_peak, acquisition
     sps = samples_per_symbol
     step, reciprocal = counter_registers(sps)
     targets = dict(PHASE_KP_ACQ=PHASE_KP_ACQ, PHASE_KP_TRK=PHASE_KP_TRK, TIMING_KP_ACQ=TIMING_KP_ACQ,
-                   TIMING_KP_TRK=TIMING_KP_TRK, PHASE_DAMPING_ACQ=PHASE_DAMPING_ACQ, TIMING_KI_ACQ=TIMING_KI_ACQ,
+                   TIMING_KP_TRK=TIMING_KP_TRK, PHASE_TAKEOVER_ACQ=PHASE_TAKEOVER_ACQ, PHASE_SLOPE=PHASE_SLOPE,
+                   TIMING_KI_ACQ=TIMING_KI_ACQ,
                    FREQ_AID_GAIN=FREQ_AID_GAIN, FREQ_AID_DWELL=FREQ_AID_DWELL, FREQ_DWELL=FREQ_DWELL,
                    PHASE_DWELL=PHASE_DWELL, TRACK_DWELL=TRACK_DWELL, LOCK_SHIFT=LOCK_SHIFT, LOCK_ON=LOCK_ON,
                    LOCK_OFF=LOCK_OFF, FLL_GAIN=FLL_GAIN, TIMING_LIMIT_PPM=TIMING_LIMIT_PPM,
@@ -272,8 +281,7 @@ def loop_registers(correlation, slope, samples_per_symbol, adc_peak, acquisition
     # Timing: e_t = slope tau, a counter kick K moves every later interpolant by K / 2^33 symbols.
     timing_unit = slope * 2.0**16 / 2.0**33
     phase_kp_acq = gain_code(acquisition["PHASE_KP_ACQ"], phase_unit)
-    phase_ki_acq = gain_code(integral_gain(acquisition["PHASE_KP_ACQ"], acquisition["PHASE_DAMPING_ACQ"]),
-                             phase_unit * sps)
+    phase_ki_acq = gain_code(acquisition["PHASE_KP_ACQ"] / acquisition["PHASE_TAKEOVER_ACQ"], phase_unit * sps)
     phase_kp_trk = gain_code(acquisition["PHASE_KP_TRK"], phase_unit)
     phase_ki_trk = gain_code(integral_gain(acquisition["PHASE_KP_TRK"]), phase_unit * sps)
     # Frequency aid: the folded cross product of two decided correlations is |C|^2 2 pi f / 2^14 for f in
@@ -345,7 +353,13 @@ def loop_registers(correlation, slope, samples_per_symbol, adc_peak, acquisition
         freq_disc_enable=int(acquisition["FREQ_DISC_GAIN"] > 0),
         freq_disc_mant=freq_disc[0],
         freq_disc_shift=freq_disc[1],
+        phase_slope_limit=slope_limit(acquisition["PHASE_SLOPE"]),
     )
+
+
+def slope_limit(carrier):
+    """PHASE_SLOPE_LIMIT for a carrier in symbol rates: its turn over one slope window in 2^-32 turn."""
+    return int(round(carrier * (1 << PHASE_SLOPE_LOG2) * 2**32))
 
 
 def quick_lock(config):
@@ -364,7 +378,9 @@ def open_loop(config):
 
 # ARTM CPM
 
-ARTM_PHASE_KP_ACQ = 0.04
+ARTM_PHASE_KP_ACQ = 0.1
+ARTM_PHASE_SLOPE = 0.0006
+ARTM_PHASE_TAKEOVER_ACQ = 50
 ARTM_PHASE_KP_TRK = 0.01
 ARTM_TIMING_KP_ACQ = 0.04
 ARTM_TIMING_KP_TRK = 0.005
@@ -439,7 +455,7 @@ def artm_config(samples_per_symbol=8, adc_peak=ADC_PEAK, **overrides):
     timing_unit = scales["timing_slope"] * 2.0**16 / 2.0**33
     gains = {
         "phase_kp_acq": gain_code(ARTM_PHASE_KP_ACQ, phase_unit),
-        "phase_ki_acq": gain_code(integral_gain(ARTM_PHASE_KP_ACQ, PHASE_DAMPING_ACQ), phase_unit * sps),
+        "phase_ki_acq": gain_code(ARTM_PHASE_KP_ACQ / ARTM_PHASE_TAKEOVER_ACQ, phase_unit * sps),
         "phase_kf_acq": (0, 0),
         "phase_kp_trk": gain_code(ARTM_PHASE_KP_TRK, phase_unit),
         "phase_ki_trk": gain_code(integral_gain(ARTM_PHASE_KP_TRK), phase_unit * sps),
@@ -470,6 +486,7 @@ def artm_config(samples_per_symbol=8, adc_peak=ADC_PEAK, **overrides):
         lock_on_threshold=int(round(ARTM_LOCK_ON * correlation)),
         lock_off_threshold=int(round(ARTM_LOCK_OFF * correlation)),
         timing_limit=0,
+        phase_slope_limit=slope_limit(ARTM_PHASE_SLOPE),
     )
     values.update(overrides)
     return ChannelConfig.from_dict(values)
@@ -492,10 +509,13 @@ PCMFM_SHORT_WINDOWS = (24, 20)
 PCMFM_SLOTS = (6, 7)
 
 # PCM/FM acquisition. A held lock at 7.5 dB, the Eb/N0 of BER 1e-4, keeps M near 0.63 of the decided
-# correlation, so LOCK_ON sits at 0.5 with a 256-symbol lock filter. TRACK can then begin before the phase
-# integrator has pulled in, and a tracking phase gain of 0.01 let the phase slip there, so it runs at 0.02.
+# correlation, so LOCK_ON sits at 0.5 with a 256-symbol lock filter. TRACK could then begin before the phase
+# integrator has pulled in, and a tracking phase gain of 0.01 let the phase slip there, so it runs at 0.02 and
+# the slope rule holds TRACK back as in SOQPSK. The phase loop acquires at 0.15 (71 degrees of margin), where
+# with the aid it pulls in 4 % of the symbol rate at 12 dB.
 PCMFM_ACQUISITION = dict(FREQ_AID_GAIN=0.015, FREQ_AID_DWELL=250, FREQ_DWELL=300, PHASE_DWELL=650, LOCK_ON=0.5,
-                         LOCK_SHIFT=8, PHASE_KP_TRK=0.02)
+                         LOCK_SHIFT=8, PHASE_KP_ACQ=0.15, PHASE_TAKEOVER_ACQ=50, PHASE_SLOPE=0.001,
+                         PHASE_KP_TRK=0.02)
 
 
 @dataclass(frozen=True)

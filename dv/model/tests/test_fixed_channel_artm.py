@@ -102,9 +102,6 @@ def _retry_case(parity_offset):
     return signal, config, _run(signal, config)
 
 
-@pytest.mark.xfail(strict=False, reason="with the ACS-margin lock metric the retry locks at symbol 773 with a BER of "
-                                        "0.04 after lock, because the phase loop does not settle on the 0.001 "
-                                        "cycles per symbol of this case")
 def test_parity_retry_flips_once_then_locks():
     signal, config, result = _retry_case(1)
     states = result.trace.states
