@@ -18,34 +18,23 @@ Failing tests
   SOQPSK-TG seed 2 of the quarter-turn run with the recommended ``timing_limit`` (300 ppm) loses its lock 58
   symbols after the turn, before the other class takes the lead (see the quarter-turn entry under
   "Weaknesses"). The SOQPSK-MIL case of the same test passes with its limit of 700 ppm.
-* ``test_cw_demod[tg_lock_from_random_start]``. With the recommended settings the start with seed 203 (-2 %,
-  -100 ppm) does not lock within 3,000 symbols, and the model agrees. The starts with seeds 202, 204 and 205
-  lock at symbols 670, 754 and 2,825. With the former settings and the aid the first three starts locked (the
-  fourth was added this release). ``test_cw_demod[lock_from_random_start]`` (SOQPSK-MIL) passes with all four
-  of its starts.
 
 Missed targets
 --------------
 
-* Lock within 3,000 symbols at Eb/N0 = 12 dB with 2 % carrier offset and 100 ppm, in every start, for
-  SOQPSK-TG. With the recommended settings (:doc:`interface`), that is the frequency discriminator in
-  FREQ_ACQ, the four-state SOQPSK trellis and the timing limit, the bit-exact model finds a true lock in time
-  on 192 of 200 random starts of SOQPSK-TG in ``make acquisition``, against 160 at the start of this release
-  (table in :doc:`verification`). The misses time out with the carrier still off by up to 1.9 % at the end of
-  FREQ_ACQ, which is the noise and self-noise of the discriminator on the partial-response pulse. SOQPSK-MIL
-  locks all 200. This is the third attempt at the target, and the SOQPSK-TG miss stays. The lock rate is
-  measured in the model only. The RTL follows the model bit for bit in the top-level lock tests and in
-  ``test_cw_demod[disc_bit_identical_across_freq_acq]`` and ``[disc_tg_bit_identical_across_freq_acq]``.
 * Carrier error at the end of FREQ_ACQ near 0.1 % (:doc:`design_review`, F7). ``make acquisition`` measures
   0.26 % rms for SOQPSK-MIL and 0.58 % rms for SOQPSK-TG with the frequency discriminator, limited by the
-  noise of the fourth power and the self-noise of the boxcar (:doc:`numerics`, "Acquisition pull-in").
+  noise of the fourth power and the self-noise of the boxcar (:doc:`numerics`, "Acquisition pull-in"). With
+  the symbol-domain carrier phase the acquisition phase loop pulls in about 2 % on its own, so this residual no
+  longer costs a lock in ``make acquisition``.
 * BER with the loops closed from acquisition near BER 1e-4, SOQPSK-TG. In the ``--acquire`` run of ``make ber``
   with the recommended settings (reduced to 1.0e5 bits a point, 21 frames) the fixed SOQPSK-TG channel reaches
   BER 1e-4 at 9.86 dB against 9.48 dB for the float detector, +0.38 dB, because at 9.0 and 9.5 dB some frames
   lock only after symbol 5,000, where counting starts (fixed BER 6.0e-2 and 7.0e-3). SOQPSK-MIL is at +0.06 dB
   in the same run (:doc:`verification`). The frames were not traced, and the run is too short to resolve the
   curve to better than a few tenths of a dB. With the aid settings before this release SOQPSK-MIL was at
-  +0.14 dB and SOQPSK-TG not bracketed.
+  +0.14 dB and SOQPSK-TG not bracketed. This run predates the symbol-domain carrier phase and was not
+  repeated with it.
 * ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm. With the lock
   metric of :doc:`numerics` ("ARTM lock metric") and the settings of ``fixed_settings.artm_config`` (FLL gain
   1/4096 per sample, ``freq_dwell`` 600, ``phase_dwell`` 300, thresholds 0.5 and 0.38), ``make lock-artm`` locks

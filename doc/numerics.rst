@@ -843,8 +843,8 @@ four times its angle has a noise of about 0.7 rad, and now and then a turn wraps
 fold limits but does not remove. The boxcar averages the phase over a symbol of data, which leaves 0.8 to
 1.1 rad rms of self-noise in the turn of the chosen phase even without noise, in both modes. In SOQPSK-TG the
 slope is also about half that of SOQPSK-MIL. The review target of 0.1 % (:doc:`design_review`, F7) is therefore not reached in
-either mode, but the error now lies within the 0.5 % lock-in range of the acquisition phase loop in most
-starts.
+either mode, but the error lies within the lock-in range of the acquisition phase loop (about 2 %, see
+"Phase-loop pull-in") in every start of ``make acquisition``.
 
 We probed the stage in floating point, with the waveforms of ``cwmodel``, before we wrote it down. The sum of the turns of all four phases, which the
 review proposed so that the timing does not matter, ended 300 to 600 symbols of FREQ_ACQ with an rms error of
@@ -866,10 +866,38 @@ is periodic in 90 degrees and saturates near +-45 degrees. The proportional path
 ``Kp * pi/4`` radians per symbol, and the lock-in range is about ``Kp / 8`` cycles per symbol. With the step in
 the NCO the loop delay (``L`` plus about 3 symbols) capped ``Kp`` near 0.05, so the phase loop alone never
 pulled in more than about 0.6 % of the symbol rate. The symbol-domain carrier phase (see "Symbol-domain
-carrier phase") cuts the proportional delay to 3 symbols, 4 in ARTM, and the acquisition gain rises to about
-0.15 per symbol (0.1 in ARTM), a lock-in range near 1.9 % (1.25 % in ARTM) by the same rule. Pull-in through
-the integrator beyond that is slow against the dwell, because the beat note averages the detector almost to
-zero.
+carrier phase") cuts the proportional delay to 3 symbols, 4 in ARTM, and leaves the margin well above 45
+degrees up to ``Kp = 0.25`` in SOQPSK and PCM/FM and up to 0.2 in ARTM.
+
+We measured the pull-in of the phase loop alone in the bit-exact model with ``python -m
+cwmodel.phase_pull_in``. The FLL and the discriminator are off, FREQ_ACQ lasts 16 symbols, and the sequencer
+stays in PHASE_ACQ. Each offset is run with both signs and two random starts (carrier phase, timing, +-100
+ppm), at 4 samples per symbol (ARTM at 8, on the right parity and timing). A start pulls in when the NCO
+frequency, averaged over 64 symbols, comes within 0.05 % of the symbol rate of the carrier within 500 symbols
+of PHASE_ACQ and stays there. The range is the largest offset of the grid (0.5 % steps up to 3 %, then 4 %;
+ARTM 0.25 % steps) up to which all four starts of every offset pulled in. With the integrator at
+``Ki = Kp / 50`` it was, at 12 dB and without noise:
+
+============ ============== ============== ============== ============== ============== ==============
+``Kp``       0.04           0.08           0.12           0.15           0.2            0.25
+============ ============== ============== ============== ============== ============== ==============
+SOQPSK-MIL   0.5 %, 0.5 %   0.5 %, 1.0 %   1.0 %, 1.5 %   1.5 %, 1.5 %   2.0 %, 2.0 %   2.0 %, 2.5 %
+SOQPSK-TG    0, 0.5 %       1.0 %, 1.0 %   1.0 %, 1.5 %   1.5 %, 1.5 %   1.5 %, 1.5 %   2.0 %, 1.5 %
+PCM/FM, aid  3.0 %, 4.0 %   4.0 %, 4.0 %   4.0 %, 4.0 %   4.0 %, 4.0 %   3.0 %, 4.0 %   4.0 %, 4.0 %
+PCM/FM       1.0 %, 1.5 %   3.0 %, 2.0 %   1.5 %, 4.0 %   3.0 %, 2.5 %   3.0 %, 4.0 %   3.0 %, 4.0 %
+ARTM         0.25 %, 0.25 % 0.5 %, 0.5 %   0.5 %, 0.5 %   0, 0.5 %       0, 0           0, 0
+============ ============== ============== ============== ============== ============== ==============
+
+With ``Ki = Kp / 25`` the SOQPSK ranges at 12 dB were 2.0 %, 2.5 % and 1.0 % for SOQPSK-MIL at ``Kp`` = 0.15,
+0.2 and 0.25, and 1.0 %, 1.5 % and 2.5 % for SOQPSK-TG. ``Kp / 100`` gave 1.0 % to 1.5 %, because the
+integrator then takes the frequency over too late for the dwell. Four starts an offset resolve the edge only
+coarsely, and a single start near the edge moves a range by a step, which explains the dips in the table. We
+take ``Kp = 0.2`` with ``Ki = Kp / 25`` for SOQPSK (margin 60 and 62 degrees), ``Kp = 0.15`` with
+``Kp / 50`` for PCM/FM, where the aid stays on (71 degrees), and ``Kp = 0.1`` with ``Kp / 50`` for ARTM (61
+degrees), whose pull-in falls off above that. ``Kp / 25`` costs ARTM its margin (44.6 degrees). The margins come
+from ``python -m cwmodel.phase_pull_in --margin``, which evaluates the loop of "Symbol-domain carrier phase" with
+``L'`` of ``L + 3`` (``L + 4`` in ARTM). Pull-in through the integrator beyond the lock-in range is slow against
+the dwell, because the beat note averages the detector almost to zero.
 
 **Frequency aid.** The aid of PHASE_ACQ compares consecutive decided correlations and is off in the SOQPSK
 settings (``freq_aid_dwell`` 0). With the loops closed the trellis explains part of a carrier offset with wrong
@@ -878,8 +906,10 @@ decisions, so the aid can settle away from the carrier. One traced SOQPSK-TG sta
 SOQPSK-MIL from below 0.3 % to between 1 % and 2.3 %. With the discriminator start 52 locks at symbol 2,035,
 on its second attempt.
 
-**Tracking gain.** TRACK starts as soon as ``M`` is above the threshold, while the carrier may still be off
-by up to about 0.3 %. The tracking phase loop must hold that, so its lock-in range
+**Tracking gain.** Before the slope rule, TRACK started as soon as ``M`` was above the threshold, while the
+carrier could still be off by up to about 0.3 %. Now TRACK waits until the proportional path carries less than
+``phase_slope_limit`` (0.1 % of the symbol rate in the recommended settings), and the tracking loop holds what
+is left. Its lock-in range
 ``Kp / 8`` must exceed it, which needs ``Kp = 0.02`` in tracking. With 0.01 (a lock-in range of 0.125 %) the
 phase slipped in the first hundred symbols of TRACK, the phase error biased ``e_t`` (see "Synchronization
 loops"), and the timing integrator ran the symbol clock 500 to 2,400 ppm fast. ``M`` stayed between 0.3 and
@@ -921,9 +951,9 @@ after LOCKED has been declared and the sweep counts the first lock. Such a start
 1,000 symbols of the check and begins a new attempt with both integrators at 0.
 
 **Dwell budget.** One attempt takes ``freq_dwell + phase_dwell`` = 1,000 symbols (500 and 500). Without the aid
-the lock detector can go to TRACK from the first symbol of PHASE_ACQ, so the earliest lock of an attempt comes
-``freq_dwell + track_dwell + 1`` = 629 symbols after its start. The three attempts that fit in 3,000 symbols
-give earliest locks at 629, 1,629 and 2,629.
+the first slope window ends at the 64th symbol of PHASE_ACQ, so the earliest lock of an attempt comes
+``freq_dwell + 64 + track_dwell`` = 692 symbols after its start. The three attempts that fit in 3,000 symbols
+give earliest locks at 692, 1,692 and 2,692.
 
 **Lock metric.** The trellis picks the path whose decided correlation has the largest real part, so ``M`` is
 positive even with no lock at all. We measure it with the loops open on the four-state trellis at 12 dB, over
@@ -933,11 +963,11 @@ SOQPSK-MIL and 0.470 for SOQPSK-TG, with peaks of 0.519 and 0.559, whatever the 
 ``lock_on_threshold`` (0.55 and 0.6) therefore sits only 0.03 and 0.04 above the unlocked peaks, and 0.14 and
 0.09 below the held lock of 0.69.
 
-**What still limits.** With the discriminator, the four-state trellis and the settings of :doc:`interface`,
-``make acquisition`` finds a true lock in 200 of 200 SOQPSK-MIL starts and 192 of 200 SOQPSK-TG starts, against
-194 and 160 with the cross-product FLL and the aid. The SOQPSK-TG misses time out with the carrier error
-between 0.3 % and 1.9 % at the end of most FREQ_ACQ, which is the noise above. ARTM is not served by the stage
-(:doc:`design_review`, F4).
+**What still limits.** With the discriminator, the four-state trellis, the symbol-domain carrier phase and the
+settings of :doc:`interface`, ``make acquisition`` finds a true lock in 200 of 200 starts of both SOQPSK modes
+(worst 1,692 symbols for SOQPSK-MIL and 1,779 for SOQPSK-TG), against 200 and 192 with the phase step in the
+NCO. The former SOQPSK-TG misses timed out with the carrier between 0.3 % and 1.9 % off at the end of FREQ_ACQ,
+which the phase loop now pulls in. ARTM is not served by the stage (:doc:`design_review`, F4).
 
 **PCM/FM.** A held PCM/FM lock at 7.5 dB, the Eb/N0 of BER 1e-4, keeps ``M`` near 0.63 of the decided
 correlation. With the loops open and no lock, ``M`` averages about 0.27 with peaks of 0.35 with ``lock_shift`` 8

@@ -349,6 +349,44 @@ else is tested at the top level.
      - SOQPSK-TG at 20 Msym/s and 4 samples per symbol from the discarding source of
        ``[real_time_source_through_holds]``. Fails today (:doc:`known_issues`).
      - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[mil_pull_in_without_fll]``
+     - SOQPSK-MIL at Eb/N0 12 dB from +2 % with +100 ppm and from -2 % with -100 ppm, after a soft reset, with
+       ``fll_shift`` 31, the discriminator off and a FREQ_ACQ of 16 symbols, so the phase loop pulls the carrier
+       in alone. Bits against the model, the model's phase integrator within 0.1 % of the offset and its FLL
+       within 0.02 %
+     - lock within 3,000 symbols
+   * - ``dv/tb/top/test_top.py::test_cw_demod[pcmfm_pull_in_without_fll]``
+     - the same for PCM/FM at 20 Msym/s with the short windows (the frequency aid stays on)
+     - lock within 3,000 symbols
+   * - ``dv/tb/top/test_top.py::test_cw_demod[mil_depth_change_at_large_theta]``
+     - SOQPSK-MIL pulled in from 1.5 % with the FLL off, so ``Theta`` ends above 90 degrees, then a live APPLY
+       of TRACEBACK_DEPTH 48 in LOCKED. The seed is the first of eight whose model run holds LOCKED with
+       ``|Theta|`` above a quarter turn for 300 symbols. Every bit against the model with the epoch at
+       EPOCH_SYMBOL, one new trellis at the epoch, LOCKED and ``|Theta| > 90`` degrees at the epoch in the model,
+       no lock loss or reacquisition, every bit after the epoch locked
+     - bit identity
+   * - ``dv/tb/top/test_top.py::test_cw_demod[tg_depth_change_at_large_theta]``
+     - the same for SOQPSK-TG from -1.5 %, depth 32 to 16
+     - bit identity
+   * - ``dv/tb/top/test_top.py::test_cw_demod[pcmfm_depth_change_at_large_theta]``
+     - the same for PCM/FM from 0.8 %, depth 32 to 24
+     - bit identity
+   * - ``dv/tb/top/test_top.py::test_cw_demod[artm_depth_change_at_large_theta]``
+     - the same for ARTM at 8 samples per symbol and 20 dB from 0.6 % with the quick ARTM settings, on the right
+       parity, depth 48 to 32
+     - bit identity
+   * - ``dv/tb/top/test_top.py::test_cw_demod[track_entry_held_by_slope_rule]``
+     - SOQPSK-MIL at 15 dB from 1.8 % with the FLL off, near the lock-in edge of the acquisition loop. The
+       seed is the first of eight whose model run has ``M`` above the lock-on threshold in PHASE_ACQ while the
+       slope rule keeps the sequencer there, and which then enters TRACK after a passed window and locks. Bits,
+       locked flags and the first locked bit against the model
+     - 
+   * - ``dv/model/tests/test_sequencer.py``, ``test_fixed_channel.py``, ``test_phase_pull_in.py``
+     - the slope window (exact sum, limit, clear at PHASE_ACQ entry and parity flip, rule off at 0), ``Theta``
+       rebuilt from the trace and its turn three records later, the clear at a restart with the turns in flight
+       kept, the sine-table turn by 0, the margins of the recommended gains, and the phase loop alone pulling
+       SOQPSK-MIL in from +-2 %
+     - phase margin 45 degrees
    * - ``dv/tb/top/test_header.py``
      - the C register header compiles and every macro has a value
      - 
@@ -506,18 +544,35 @@ samples per symbol.
      - 192 of 200 (97 and 95), declared 200
      - 781
      - 2,845
-   * - recommended (frequency discriminator, four-state trellis), true locks (declared)
+   * - frequency discriminator, four-state trellis, phase step in the NCO, true locks (declared)
      - SOQPSK-MIL
      - 200 of 200 (100 and 100), declared 200
      - 784
      - 2,845
-   * - recommended (frequency discriminator, four-state trellis), true locks (declared)
+   * - frequency discriminator, four-state trellis, phase step in the NCO, true locks (declared)
      - SOQPSK-TG
      - 192 of 200 (95 and 97), declared 192
      - 923
      - 2,897
+   * - recommended (symbol-domain carrier phase, acquisition ``Kp`` 0.2, slope rule), true locks (declared)
+     - SOQPSK-MIL
+     - 200 of 200 (100 and 100), declared 200
+     - 756
+     - 1,692
+   * - recommended (symbol-domain carrier phase, acquisition ``Kp`` 0.2, slope rule), true locks (declared)
+     - SOQPSK-TG
+     - 200 of 200 (100 and 100), declared 200
+     - 770
+     - 1,779
 
-The last two rows are the design as it stands, measured by ``make acquisition`` on the final model. The
+The last two rows are the design as it stands, measured by ``make acquisition VENV=/work/venv JOBS=2`` (306 s
+and 276 s on a loaded machine) with the carrier phase of :doc:`numerics` ("Symbol-domain carrier phase") and the
+settings of :doc:`interface`. Every start locks on its first attempt except one SOQPSK-MIL start and three
+SOQPSK-TG starts, which lock on their second (worst 1,692 and 1,779 symbols). The carrier error at the end of the first FREQ_ACQ is 0.27 % rms for
+SOQPSK-MIL (worst 0.75 %) and 0.58 % rms for SOQPSK-TG (worst 2.06 %), as before, since the discriminator did
+not change. The phase loop now pulls in what it leaves. All eight fixed starts lock, at symbols 723 to 846. The
+two rows before them are the previous design, with the proportional phase step in the NCO, acquisition ``Kp``
+0.04 and no slope rule. Of those rows, the
 eight SOQPSK-TG misses all time out, with the carrier still 0.3 % to 1.9 % off at the end of most of their
 FREQ_ACQ states. The row before them had eight SOQPSK-MIL misses that reached LOCKED between symbols 629 and
 1,629 and left it once within the check. Five were locks declared with the carrier still 0.09 % to 0.42 % off
@@ -698,6 +753,33 @@ The run from LOCKED was measured again with the recommended tracking phase gain 
 ``make ber BER_FLAGS="--bits 200000"`` (its PCM/FM channel step, 1,315 s on 2 processes). The fixed model
 reaches BER 1e-4 at 7.54 dB and the float detector at 7.61 dB (-0.06 dB), where the run of 1.0e6 bits a point
 with the former gain of 0.01 gave 7.48 and 7.62 dB (-0.14 dB).
+
+Phase-loop pull-in in the model
+-------------------------------
+
+``python -m cwmodel.phase_pull_in`` measures how far the acquisition phase loop pulls the carrier in on its
+own, per mode and ``Kp``, and prints the phase margin of the linearized loop of :doc:`numerics`
+("Symbol-domain carrier phase") for the grid and for the recommended settings. The rules of the run and the
+table of ranges are in :doc:`numerics` ("Acquisition pull-in"). The figures there come from these runs, with
+2 processes on a loaded machine:
+
+* ``python -m cwmodel.phase_pull_in --mode soqpsk_mil soqpsk_tg pcm_fm --starts 2``, with ``Ki = Kp / 50``
+  and the PCM/FM aid on (391 s),
+* ``python -m cwmodel.phase_pull_in --mode pcm_fm --no-aid --starts 2`` (335 s),
+* ``python -m cwmodel.phase_pull_in --mode artm --starts 2 --offset 0.0025 0.005 0.0075 0.01 0.015 0.02``
+  (513 s),
+* ``python -m cwmodel.phase_pull_in --mode soqpsk_mil soqpsk_tg --kp 0.15 0.2 0.25 --ebn0 12 --takeover 25
+  --starts 2``, and the same with ``--takeover 100`` (29 s each),
+* ``python -m cwmodel.phase_pull_in --mode pcm_fm --kp 0.15 --ebn0 12 --takeover 25 --starts 2`` and
+  ``--mode artm --kp 0.1 --ebn0 12 --takeover 25 --starts 3 --offset 0.0025 0.005 0.0075 0.01 0.015``, each
+  also with ``--takeover 50``,
+* ``python -m cwmodel.phase_pull_in --margin --kp 0.1 0.15 0.2 0.25 --takeover 25`` (7 s).
+
+PCM/FM with ``Ki = Kp / 25`` pulled in 3.0 % at 12 dB against 4.0 % with ``Kp / 50``, and ARTM 0 against
+0.25 % (three starts a sign). At these gains the recommended margins are 60.1 degrees (SOQPSK-MIL), 62.5
+(SOQPSK-TG), 70.6 (PCM/FM) and 60.6 (ARTM) in acquisition, and 58.6 to 62.0 in tracking, which
+``dv/model/tests/test_phase_pull_in.py`` checks against 45 degrees. The grid has four starts an offset, so a
+range is good to one step of the grid.
 
 Cases still to be written
 -------------------------

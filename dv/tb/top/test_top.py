@@ -67,6 +67,13 @@ TESTS = [
     ("top_power_state_tests", "tg_real_time_source", 405),
     ("top_power_state_tests", "mode_and_depth_changes_live", 406),
     ("top_power_state_tests", "artm_real_time_source_holds", 407),
+    ("top_theta_tests", "mil_pull_in_without_fll", 501),
+    ("top_theta_tests", "pcmfm_pull_in_without_fll", 502),
+    ("top_theta_tests", "mil_depth_change_at_large_theta", 503),
+    ("top_theta_tests", "tg_depth_change_at_large_theta", 504),
+    ("top_theta_tests", "pcmfm_depth_change_at_large_theta", 505),
+    ("top_theta_tests", "artm_depth_change_at_large_theta", 506),
+    ("top_theta_tests", "track_entry_held_by_slope_rule", 507),
 ]
 
 # Tests listed as failing in doc/known_issues.rst, with the reason given there
@@ -74,8 +81,6 @@ EXPECTED_FAILURES = {
     "artm_lock_from_random_start": "with the ARTM lock metric on the ACS distance the model locks only one of the "
                                    "four starts (seed 206) within the 3,200-symbol frame, because the FLL does "
                                    "not settle on ARTM data",
-    "tg_lock_from_random_start": "with the frequency discriminator settings the start with seed 203 (-2 %, "
-                                 "-100 ppm) does not lock within 3,000 symbols, in the model as in the RTL",
 }
 
 
