@@ -39,8 +39,12 @@ Missed targets
   metric of :doc:`numerics` ("ARTM lock metric") and the settings of ``fixed_settings.artm_config`` (FLL gain
   1/4096 per sample, ``freq_dwell`` 600, ``phase_dwell`` 300, thresholds 0.5 and 0.38), ``make lock-artm`` locks
   8 of 50 random starts at 8 samples per symbol in time with a BER below 1 % after lock (worst lock at symbol
-  2,216), and 2 of 20 at 4 samples per symbol (worst at symbol 2,483). Two more starts at 8 samples per symbol reached
-  LOCKED once with a BER of 1.2 % and 2.8 % after a lock loss, and the other 40 never locked. With the former
+  2,426), and 3 of 20 at 4 samples per symbol (worst at symbol 2,128), with the symbol-domain carrier phase
+  and the ARTM acquisition phase gain of 0.1. One more start at 8 samples per symbol reached LOCKED after a
+  lock loss with a BER of 5.5 %, and the other 41 never locked. With the phase step in the NCO and a gain of
+  0.04 it was 8 of 50 (worst 2,216) and 2 of 20 (worst 2,483). The phase loop alone pulls ARTM in from only
+  0.25 % to 0.5 % of the symbol rate (:doc:`numerics`, "Acquisition pull-in"), so the faster loop does not
+  replace a frequency estimator for ARTM. With the former
   lock metric (``|C_i|``, thresholds 0.4 and 0.25, FLL gain 1/1024, ``phase_dwell`` 800) all starts reached
   LOCKED by symbol 729, but only 3 of 50 and 1 of 20 with a BER below 1 %, the rest on a false lock. The
   remaining miss is frequency acquisition (see "Weaknesses"). The RTL takes the same lock metric, and
@@ -233,6 +237,15 @@ Weaknesses
   acquisition. The recommended tracking phase gain of 0.02, twice the former one, also changes the PCM/FM
   readings of ``make ebn0``, which was not run again, and the PCM/FM channel run of ``make ber`` from LOCKED was
   repeated with it on 2.0e5 bits a point only (-0.06 dB, against -0.14 dB with the former gain on 1.0e6).
+* The BER runs of ``make ber`` and the EBN0 table of ``make ebn0`` were not repeated with the symbol-domain
+  carrier phase. The turn of the records adds the rounding of the 15-bit sine table and of ``sat_16`` in
+  SOQPSK and ARTM, and a faster acquisition loop, so the fixed-point losses and the EBN0 readings in
+  :doc:`verification` and :doc:`numerics` belong to the design with the phase step in the NCO.
+* The pull-in ranges that chose the acquisition phase gains rest on four starts an offset (six for the ARTM
+  check of the integrator gain), so each range is good to one step of its grid only. PHASE_SLOPE_LIMIT was set
+  to 0.1 % of the symbol rate (0.06 % for ARTM) by the rule of :doc:`numerics` and not swept. The hold runs
+  at the Eb/N0 of BER 1e-4 and ``make acquisition`` locked with it in every run, but the window sum carries the
+  phase noise of the proportional path, so at lower Eb/N0 TRACK can wait a window or more by chance.
 * The ARTM lock does not hold at 4 samples per symbol at the Eb/N0 of BER 1e-4 (10.0 dB). Started on the
   right parity and timing with the FLL frozen, the channel lost its lock 3 times in 100,000 symbols and
   flipped its parity 17 times, while at 8 samples per symbol it held with no loss and a least lock metric of

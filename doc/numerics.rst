@@ -535,7 +535,9 @@ higher.
 tracking gains in TRACK and LOCKED. Note that it is not the PCM/FM phase step ``P``. The turn of record ``m``
 is ``R(m) = Theta(m - 3)``, and ``R(m) = 0`` for the first three symbols after the channel start, counted on
 the symbol sequence itself and not on the 16-bit count. Its cosine and sine come from the NCO sine table with
-``p = R[31:22]``, exactly as in "NCO and derotator".
+``p = R[31:22]``, exactly as in "NCO and derotator". Note that the turn is applied to every record, also with
+``R = 0``, which the table reads as half a step (0.18 degrees) with a gain of 16383/16384, like the NCO at
+phase 0.
 
 Where the turn acts
 ~~~~~~~~~~~~~~~~~~~
@@ -731,9 +733,10 @@ their format and meaning (software writes them as fractions of the decided corre
 retry, reacquisition and loss rules are those of the table above, so a false lock now runs out of
 ``phase_dwell`` and triggers the parity retry and then a reacquisition.
 
-At Eb/N0 = 12 dB, with the FLL and the timing loop frozen, ``M`` settles at 0.66 of the decided correlation
-amplitude on the right parity and timing, at 0.35 on the wrong parity and at 0.29 with the timing 0.3 symbol
-off (``make lock-artm``, its last lines), while ``|C_i| - |C_q|`` gave 0.51 to 0.53 on all three. So software
+At Eb/N0 = 12 dB, with the FLL and the timing loop frozen, ``M`` settles at 0.64 of the decided correlation
+amplitude on the right parity and timing, at 0.33 on the wrong parity and at 0.31 with the timing 0.3 symbol
+off (``make lock-artm``, its last lines, with the symbol-domain carrier phase, where the phase step in the NCO
+gave 0.66, 0.35 and 0.29), while ``|C_i| - |C_q|`` gave 0.51 to 0.53 on all three. So software
 writes ``lock_on_threshold`` at 0.5 and ``lock_off_threshold`` at 0.38 of that amplitude. The SOQPSK and PCM/FM
 lock metrics are unchanged.
 Reading the Eb/N0 estimate

@@ -656,28 +656,38 @@ reports the first lock, the lock losses, the lock metric in LOCKED, the loop err
 mode        samples/symbol  Eb/N0     first lock  lock losses     M in LOCKED, mean   frequency and rate largest
                                                                   and least           error at the end   ``|I_timing|``
 =========== =============== ========= =========== =============== =================== ================== ==============
-SOQPSK-MIL  4               9.0 dB    632         0 in 100,000    0.69, 0.60          +0.004 %, +78 ppm  245 ppm
-SOQPSK-MIL  8               9.0 dB    782         0 in 100,000    0.69, 0.57          +0.003 %, +80 ppm  251 ppm
-SOQPSK-TG   4               9.4 dB    1,794       0 in 100,000    0.69, 0.64          -0.002 %, -3 ppm   222 ppm
-SOQPSK-TG   8               9.4 dB    2,049       0 in 100,000    0.69, 0.65          -0.002 %, -5 ppm   221 ppm
-PCM/FM      4               7.5 dB    1,037       0 in 100,000    0.63, 0.54          +0.001 %, +54 ppm  not traced
-PCM/FM      8               7.5 dB    926         0 in 100,000    0.63, 0.53          +0.000 %, +42 ppm  not traced
+SOQPSK-MIL  4               9.0 dB    692         0 in 100,000    0.69, 0.56          +0.004 %, +76 ppm  244 ppm
+SOQPSK-MIL  8               9.0 dB    794         0 in 100,000    0.69, 0.61          +0.003 %, +74 ppm  251 ppm
+SOQPSK-TG   4               9.4 dB    1,793       0 in 100,000    0.69, 0.64          -0.002 %, -3 ppm   223 ppm
+SOQPSK-TG   8               9.4 dB    982         0 in 100,000    0.69, 0.65          -0.002 %, -4 ppm   222 ppm
+PCM/FM      4               7.5 dB    730         0 in 100,000    0.63, 0.51          +0.001 %, -48 ppm  181 ppm
+PCM/FM      8               7.5 dB    720         0 in 100,000    0.63, 0.53          -0.000 %, -59 ppm  181 ppm
 =========== =============== ========= =========== =============== =================== ================== ==============
 
-The SOQPSK rows were measured on the final model with the recommended settings, that is the frequency
-discriminator, the four-state trellis and the timing limits. The first locks of SOQPSK-TG came only after
-several attempts, which we did not trace. The errors at the end are the NCO frequency against the carrier
-offset, in percent of the symbol rate, and the timing integrator against the +100 ppm of the source. The
-largest ``|I_timing|`` is in ppm of ``counter_step``. The PCM/FM rows predate the timing clear of this
-release, which touches PCM/FM only after a reacquisition or a loss of lock.
+The rows were measured with the symbol-domain carrier phase and the recommended settings of :doc:`interface`
+(acquisition ``Kp`` 0.2 and 0.15, the slope rule), by ``make acquisition VENV=/work/venv JOBS=2
+ACQUISITION_FLAGS="--hold 100000"`` for SOQPSK and ``python -m cwmodel.acquisition --mode pcm_fm --hold 100000
+--processes 2`` for PCM/FM. The SOQPSK-TG run at 4 samples per symbol locked on its second attempt, and the
+others on their first. With the phase step in the NCO the first locks were at 632, 782, 1,794, 2,049, 1,037 and
+926, the least ``M`` 0.60, 0.57, 0.64, 0.65, 0.54 and 0.53, and none lost its lock either. The errors at the
+end are the NCO frequency against the carrier offset, in percent of the symbol rate, and the timing integrator
+against the +100 ppm of the source. The largest ``|I_timing|`` is in ppm of ``counter_step``. The former
+PCM/FM rows gave the integrator itself in this column (+54 and +42 ppm).
 
 The PCM/FM rows come from ``python -m cwmodel.acquisition --mode pcm_fm --hold 100000``, because ``make acquisition`` runs the SOQPSK modes only, and
-7.5 dB is the Eb/N0 of BER 1e-4 of the PCM/FM channel in ``make ber``. Another draw of data and noise
-(``--seed 2``) gave the same result, with first locks at symbols 792 and 1,864, no lock loss and a least ``M``
+7.5 dB is the Eb/N0 of BER 1e-4 of the PCM/FM channel in ``make ber``. Before the symbol-domain carrier
+phase, another draw of data and noise (``--seed 2``, not run again since) gave the same result, with first locks at symbols 792 and 1,864, no lock loss and a least ``M``
 of 0.53 and 0.54 at 4 and 8 samples per symbol. The model test
 ``test_holds_lock_from_acquisition_at_the_operating_point`` runs 16,000 symbols from the same start at 4 samples
 per symbol (a shorter signal, so other data and noise) and fails on a lock loss or a first lock after symbol
 3,000. With the former PCM/FM settings it fails, because its first lock comes at symbol 7,494.
+
+PCM/FM lock at 12 dB from random starts (``python -m cwmodel.lock_fixed --starts 52``, 2 % carrier offset and
+100 ppm in turn with both signs) locked 52 of 52 starts at 4 samples per symbol, median 679 and worst 1,336
+symbols, with no bit error after lock, and ``--sps 8 --starts 24`` locked 24 of 24, median 679 and worst 808
+(201 s and 81 s). The worst start at 4 samples per symbol (seed 1044, +2 %, +100 ppm) lost a first TRACK and
+locked on the next try. With the phase step in the NCO the figures were a median of 773 and a worst of 950 at 4
+samples per symbol and a worst of 1,009 at 8.
 
 ARTM acquisition misses its target (:doc:`known_issues`), so the ARTM hold starts from a channel that finds its lock
 at once. ``python -m cwmodel.lock_sweep --hold 100000`` runs the recommended ARTM settings with the FLL frozen
