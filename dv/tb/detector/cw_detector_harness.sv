@@ -43,6 +43,10 @@ module cw_detector_harness
     input logic seq_valid,
     input logic seq_locked,
 
+    input logic                       theta_valid,
+    input logic [CW_SYMBOL_WIDTH-1:0] theta_count,
+    input logic [ CW_THETA_WIDTH-1:0] theta_value,
+
     output logic                       bitout_valid,
     input  logic                       bitout_ready,
     output logic [CW_SYMBOL_WIDTH-1:0] bitout_count,
@@ -58,6 +62,7 @@ module cw_detector_harness
   cw_chan_cfg_t                                                         ctrl_chan_pending_cfg;
   cw_mf_record_t                                                        mf_bm_record;
   cw_loop_input_t                                                       bm_loops_input;
+  cw_theta_t                                                            loops_bm_theta;
   cw_traced_symbol_t                                                    surv_bitout_symbol;
 
   logic                                                                 bm_acs_valid;
@@ -113,6 +118,8 @@ module cw_detector_harness
           y_el: '{q: mf_el_q, i: mf_el_i}
       };
 
+  assign loops_bm_theta = '{count: theta_count, value: theta_value};
+
   // Loop input
   assign loops_sample_index = bm_loops_input.tag.sample_index;
   assign loops_count = bm_loops_input.tag.count;
@@ -142,6 +149,8 @@ module cw_detector_harness
       .mf_bm_valid                (mf_valid),
       .mf_bm_ready                (mf_ready),
       .mf_bm_record               (mf_bm_record),
+      .loops_bm_theta_valid       (theta_valid),
+      .loops_bm_theta             (loops_bm_theta),
       .bm_acs_valid               (bm_acs_valid),
       .bm_acs_slot                (bm_acs_slot),
       .bm_acs_tag                 (bm_acs_tag),

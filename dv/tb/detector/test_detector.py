@@ -67,6 +67,20 @@ def hypotheses(y0, y1):
     }
 
 
+# Carrier phase: record m is turned by R(m) = Theta(m - 3), by 0 for the first three records after reset,
+# with cos and sin of the NCO table at R[31:22]. PCM/FM adds r = R[31:16] to its phases instead.
+THETA_DELAY = 3
+SINE = [int(math.floor(16383 * math.sin(2 * math.pi * (a + 0.5) / 1024) + 0.5)) for a in range(256)]
+
+
+def turn(pair, theta):
+    p = (theta >> 22) & 0x3FF
+    low, high = SINE[p & 0xFF], SINE[255 - (p & 0xFF)]
+    cos, sin = [(high, low), (-low, high), (-high, -low), (low, -high)][p >> 8]
+    i, q = pair
+    return (saturate(rsh(i * cos + q * sin, 14), 16), saturate(rsh(q * cos - i * sin, 14), 16))
+
+
 def derotate(value, phase):
     """exp(-j * phase) * value, phase a whole number of quarter turns in 2^-16 turn."""
     i, q = value
@@ -174,16 +188,16 @@ class DetectorModel:
         self.pcmfm = fixed_pcmfm.PcmfmTrellis(fixed_pcmfm.PcmfmRegisters(
             np.zeros(7, dtype=np.int64), np.zeros((8, 2), dtype=np.int64), np.zeros(8, dtype=np.int64), 0))
 
-    def step(self, symbol):
+    def step(self, symbol, theta):
         if symbol.mode in (PCMFM, ARTM):
-            self.step_model(symbol)
+            self.step_model(symbol, theta)
             return
         n = state_count(symbol.mode)
         if symbol.flush or self.metrics is None:
             self.metrics = [0] * n
             self.phases = start_phases(n)
             self.best_metric = 0
-        table = hypotheses(symbol.y0, symbol.y1)
+        table = hypotheses(turn(symbol.y0, theta), turn(symbol.y1, theta))
 
         floor = wrap(self.best_metric - CLASS_FLOOR, PM_BITS)
         floored = [floor if to_signed(metric - floor, PM_BITS) < 0 else metric for metric in self.metrics]
@@ -214,28 +228,30 @@ class DetectorModel:
                 best = (winner[0], state, winner)
 
         _, best_state, (_, lane, predecessor, alpha) = best
+        turn_value = theta
         theta = self.phases[predecessor]
         correlation = derotate(table[alpha], theta)
-        timing = derotate(symbol.el, wrap(theta + alpha * QUARTER_TURN, PHASE_BITS))[0]
+        timing = derotate(turn(symbol.el, turn_value), wrap(theta + alpha * QUARTER_TURN, PHASE_BITS))[0]
         self.loops.append((symbol.sample_index, symbol.count, symbol.parity, symbol.epoch,
                            symbol.flush, best_state, lane, correlation[0], correlation[1], timing, 0))
         self.metrics, self.phases = metrics, phases
         self.best_metric = best[0]
         self.survivor.add(symbol, decisions, margins, best_state)
 
-    def step_model(self, symbol):
+    def step_model(self, symbol, theta):
         """PCM/FM keeps its delay lines across trellises and epochs, as the unit does until reset."""
         self.metrics = None
         if symbol.mode == ARTM:
             if symbol.flush:
                 self.artm.flush()
-            records = np.array([symbol.y0, symbol.y1, symbol.y2, symbol.el], dtype=np.int64)[None]
+            records = np.array([turn(pair, theta) for pair in (symbol.y0, symbol.y1, symbol.y2, symbol.el)],
+                               dtype=np.int64)[None]
             result = self.artm.step(records, symbol.parity, symbol.margin_shift)
         else:
             if symbol.flush:
                 self.pcmfm.flush()
             result = self.pcmfm.step(np.array([symbol.y0], dtype=np.int64),
-                                     np.array([symbol.el], dtype=np.int64), symbol.margin_shift)
+                                     np.array([symbol.el], dtype=np.int64), symbol.margin_shift, theta >> 16)
         best_state = int(result.best_state[0])
         self.loops.append((symbol.sample_index, symbol.count, symbol.parity, symbol.epoch, symbol.flush,
                            best_state, int(result.decision[0]), int(result.correlation[0, 0]),
@@ -342,9 +358,10 @@ def value_of(signal, bits=None):
 
 class Bench:
     def __init__(self, dut, rng, locked, gap_max=3, ready_rate=0.8, stall_rate=0.0,
-                 seq_delay_max=20):
+                 seq_delay_max=20, random_theta=True):
         self.dut = dut
         self.rng = rng
+        self.random_theta = random_theta
         self.locked = locked
         self.gap_max = gap_max
         self.ready_rate = ready_rate
@@ -382,6 +399,7 @@ class Bench:
         dut.mf_valid.value = 0
         dut.seq_valid.value = 0
         dut.seq_locked.value = 0
+        dut.theta_valid.value = 0
         dut.bitout_ready.value = 0
 
     async def reset(self, first_symbol, cycles=4):
@@ -406,8 +424,9 @@ class Bench:
         dut = self.dut
         rng = self.rng
         model = DetectorModel(self.locked)
-        for symbol in symbols:
-            model.step(symbol)
+        thetas = [rng.getrandbits(32) if self.random_theta else 0 for _ in symbols]
+        for index, symbol in enumerate(symbols):
+            model.step(symbol, thetas[index - THETA_DELAY] if index >= THETA_DELAY else 0)
 
         index = 0
         presenting = False
@@ -443,13 +462,17 @@ class Bench:
             if not presenting:
                 dut.mf_valid.value = 0
 
-            # Locked flags, one per symbol in order
+            # Locked flags and the carrier phase, one per symbol in order
             if seq_queue and seq_queue[0][1] <= self.cycle:
-                count, _ = seq_queue.popleft()
+                count, _, position = seq_queue.popleft()
                 dut.seq_valid.value = 1
                 dut.seq_locked.value = self.locked(count)
+                dut.theta_valid.value = 1
+                dut.theta_count.value = count
+                dut.theta_value.value = thetas[position]
             else:
                 dut.seq_valid.value = 0
+                dut.theta_valid.value = 0
 
             # Bit output back-pressure with long stalls
             if stall > 0:
@@ -487,7 +510,7 @@ class Bench:
                 assert got == expected, (
                     f"loop input {loops_received}: got {got}, expected {expected}")
                 seq_due = max(seq_due + 1, self.cycle + rng.randint(1, self.seq_delay_max))
-                seq_queue.append((got[1], seq_due))
+                seq_queue.append((got[1], seq_due, loops_received))
                 loops_received += 1
 
             if int(dut.bitout_valid.value) and ready:
@@ -568,7 +591,7 @@ async def soqpsk_random_records(dut):
 async def soqpsk_mil_noise_free(dut):
     """Noise-free SOQPSK-MIL: every transmitted bit comes back from the traceback, except that a
     first bit 0 of a trellis may come back as 1."""
-    bench, rng = await start_bench(dut, 202, gap_max=2, ready_rate=0.9)
+    bench, rng = await start_bench(dut, 202, gap_max=2, ready_rate=0.9, random_theta=False)
     epochs = []
     records = []
     bits = []
