@@ -302,8 +302,10 @@ The acquisition phase gains give ``Kp`` = 0.2 per symbol in SOQPSK and 0.15 in P
 at ``Kp / 25`` in SOQPSK and ``Kp / 50`` in PCM/FM (:doc:`numerics`, "Symbol-domain carrier phase").
 PHASE_SLOPE_LIMIT is 0.1 % of the symbol rate over the 64-symbol window (``0.001 * 64 * 2^32``), so TRACK
 waits until the proportional path carries less than that. ARTM takes ``Kp`` = 0.1 with the integrator at
-``Kp / 50`` (PHASE_KP_ACQ 133, 11 and PHASE_KI_ACQ 170, 20 at 8 samples per symbol) and a PHASE_SLOPE_LIMIT of
-164,926,744 (0.06 %, half the lock-in range of its tracking gain of 0.01), from ``cwmodel.fixed_settings.artm_config``.
+``Kp / 50`` (PHASE_KP_ACQ 133, 11 and PHASE_KI_ACQ 170, 20 at 8 samples per symbol) from
+``cwmodel.fixed_settings.artm_config``, and PHASE_SLOPE_LIMIT stays 0 there. The ARTM phase detector is noisy
+even on a clean signal, and with a limit of 0.06 % or 0.016 % of the symbol rate the rule kept a lock on the
+right parity in PHASE_ACQ until the parity retry ran out of dwell.
 
 ===================== ============= ============= ============= ============= ============= =============
 register              MIL, 4 sps    MIL, 8 sps    TG, 4 sps     TG, 8 sps     PCM/FM, 4 sps PCM/FM, 8 sps

@@ -243,7 +243,8 @@ Weaknesses
   :doc:`verification` and :doc:`numerics` belong to the design with the phase step in the NCO.
 * The pull-in ranges that chose the acquisition phase gains rest on four starts an offset (six for the ARTM
   check of the integrator gain), so each range is good to one step of its grid only. PHASE_SLOPE_LIMIT was set
-  to 0.1 % of the symbol rate (0.06 % for ARTM) by the rule of :doc:`numerics` and not swept. The hold runs
+  to 0.1 % of the symbol rate by the rule of :doc:`numerics` and not swept, and it is off in ARTM, where its
+  window sum is too noisy (:doc:`interface`). The hold runs
   at the Eb/N0 of BER 1e-4 and ``make acquisition`` locked with it in every run, but the window sum carries the
   phase noise of the proportional path, so at lower Eb/N0 TRACK can wait a window or more by chance.
 * The ARTM lock does not hold at 4 samples per symbol at the Eb/N0 of BER 1e-4 (10.0 dB). Started on the
