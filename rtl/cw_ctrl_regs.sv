@@ -517,7 +517,8 @@ module cw_ctrl_regs
       || staged_q.tap_count != pending_q.tap_count
       || staged_q.tap_start != pending_q.tap_start
       || staged_q.mf_shift != pending_q.mf_shift
-      || staged_q.traceback_depth != pending_q.traceback_depth;
+      || staged_q.traceback_depth != pending_q.traceback_depth
+      || staged_q.parity_offset != pending_q.parity_offset;
 
   assign ctrl_chan_pending_cfg = pending_q;
   assign ctrl_chan_apply_pending = apply_pending_q;

@@ -232,7 +232,7 @@ def _copy_list(values):
 
 
 FLUSHING_FIELDS = ("mode", "counter_step", "counter_reciprocal", "tap_count", "tap_start", "mf_shift",
-                   "traceback_depth")
+                   "traceback_depth", "parity_offset")
 RESTART_FIELDS = ("mode", "counter_step", "counter_reciprocal")
 
 
