@@ -39,7 +39,7 @@ It applies to the NCO from sample ``A(m)`` on, and to the interpolator counter f
 Events of different symbols never share an application index, because ``s(m)`` grows by at least two samples
 per symbol.
 
-The loop correction computed from the decision of symbol ``n`` (phase and timing steps, integrators,
+The loop correction computed from the decision of symbol ``n`` (timing step, integrators,
 sequencer state, flush and parity flip) is an event of symbol ``n + L``. The loop delay ``L`` depends on the
 mode of the configuration epoch:
 
@@ -495,17 +495,17 @@ The loops are ordinary second-order loops in which the proportional path is a on
 the integrator steps the frequency. With a delay of ``D`` symbols between the detector and the step, and a
 loop gain ``Kp`` per symbol of proportional step, the phase margin is about
 ``90 degrees - Kp * D * 57.3 degrees`` for a small integrator gain. The timing loop steps the counter and sees
-``L`` plus the matched-filter and trellis latency (about 3 symbols at the highest rate), so its proportional
-gain must stay below about 0.05 per symbol. The phase loop sees ``D`` of 3 symbols in its proportional path
-and ``L`` plus the latency only in its integrator (see "Symbol-domain carrier phase"), which allows ``Kp``
-up to about 0.2 per symbol. The gain registers reset to 0 (loops open), and software writes gains that keep
-the phase ``Kp`` near 0.15 per symbol in acquisition (0.1 in ARTM) and 0.02 in tracking. Where the frequency
-aid is used, ``phase_kf_acq`` gives about 0.015 per symbol of frequency correction.
+a delay of about ``L`` symbols, so its proportional gain must stay below about 0.05 per symbol. The phase loop
+sees ``D`` of 3 symbols (4 in ARTM) in its proportional path and the path through the NCO only in its
+integrator (see "Symbol-domain carrier phase"), which allows ``Kp`` up to about 0.2 per symbol. The gain
+registers reset to 0 (loops open), and software writes gains that keep the phase ``Kp`` near 0.2 per symbol
+in acquisition in SOQPSK, 0.15 in PCM/FM and 0.1 in ARTM, and near 0.02 in tracking (0.01 in ARTM). Where the
+frequency aid is used, ``phase_kf_acq`` gives about 0.015 per symbol of frequency correction.
 
 The register values map to loop gains as follows, with ``g = mant * 2^(16 - shift)``:
 
 * phase loop, radians of step of ``Theta`` per radian of phase error: ``Kp = g * |C| * 2*pi / 2^32``, where ``|C|``
-  is the decided correlation at the AGC level (about 16000 for SOQPSK-MIL with the standard taps),
+  is the decided correlation at the AGC level (about 11,600 for SOQPSK-MIL with the standard taps),
 * timing loop at 4 samples per symbol, symbols of timing step per symbol of timing error:
   ``Kp = g * S / 2^33``, where ``S`` is the slope of ``e_t`` (about 6500 per symbol at the same level).
 
@@ -537,7 +537,8 @@ is ``R(m) = Theta(m - 3)``, and ``R(m) = 0`` for the first three symbols after t
 the symbol sequence itself and not on the 16-bit count. Its cosine and sine come from the NCO sine table with
 ``p = R[31:22]``, exactly as in "NCO and derotator". Note that the turn is applied to every record, also with
 ``R = 0``, which the table reads as half a step (0.18 degrees) with a gain of 16383/16384, like the NCO at
-phase 0.
+phase 0. For example, ``y = (1000, 1000)`` gives ``yr = (1003, 997)`` with ``R = 0``, so an implementation
+must not bypass the turn there.
 
 Where the turn acts
 ~~~~~~~~~~~~~~~~~~~
@@ -571,23 +572,29 @@ Loop delays
 ~~~~~~~~~~~
 
 The whole proportional delay counts from the symbol whose loop input gives ``P(n)`` to the first record whose
-loop input it moves. The integrator keeps the path through the NCO, with the delay ``L`` and the
-matched-filter and trellis latency of about 3 symbols.
+loop input it moves. The integrator keeps the path through the NCO. Its event reaches the NCO at
+``A(n + L) = s(n + L) + 6`` samples, which is ``6 * 4 / S`` interpolants after the on-time interpolant of
+symbol ``n + L`` at ``S`` samples per symbol, and the first record it moves is the one whose ``y[0]`` window,
+centred ``c`` interpolants after its on-time interpolant, lies mostly after that sample. So the integrator
+delay is ``L' = L + (6 * 4 / S - c) / 4`` symbols, five more in PCM/FM for the main tap of the feed-forward
+filter and one more in ARTM. With the recommended windows (rounded up):
 
-============ ======= ================================ ===========================
-mode         ``D_p`` whole proportional delay         integrator delay (symbols)
-============ ======= ================================ ===========================
-SOQPSK-MIL   3       3                                ``L`` = 8, plus about 3
-SOQPSK-TG    3       3                                ``L`` = 9, plus about 3
-PCM/FM       3       3                                ``L`` = 12, plus about 3
-ARTM         3       4 (loop input one symbol late)   ``L`` = 8, plus about 4
-============ ======= ================================ ===========================
+============ ======= ================================ =====================================
+mode         ``D_p`` whole proportional delay         integrator delay ``L'`` (symbols)
+============ ======= ================================ =====================================
+SOQPSK-MIL   3       3                                9 (``L`` = 8, ``c`` = 4, 4 samples)
+SOQPSK-TG    3       3                                6 (``L`` = 9, ``c`` = 18, 4 samples)
+PCM/FM       3       3                                14 (``L`` = 12, ``c`` = 18, 4 samples)
+ARTM         3       4 (loop input one symbol late)   8 (``L`` = 8, ``c`` = 8, 8 samples)
+============ ======= ================================ =====================================
 
 The branch-metric unit prepares record ``m`` only once it holds ``Theta(m - 3)``. The loops finish a symbol
-within about 30 cycles of its ACS pass, and the records of two more symbols go through the unit before record
-``m`` is prepared, which takes 48 cycles at 24 cycles per SOQPSK and PCM/FM symbol (96 in ARTM). So the value
-is there in time at every budgeted rate, and the wait costs cycles only if the loops fall more than three
-symbols behind. The wait is a condition on symbol indices, so the values never depend on it.
+within about 30 cycles of its ACS pass, and the ACS pass of record ``m`` comes at least three symbol periods
+after that of record ``m - 3``. At 24 cycles per SOQPSK and PCM/FM symbol these are 72 cycles, so the
+preparation of record ``m`` may take up to about 31 cycles before its ACS pass without waiting (the ACS pass
+itself takes about 11). The budget shrinks to about 19 cycles while the meter drains a backlog at its 5-cycle
+spacing (20 cycles a symbol at 4 samples per symbol). Past the budget the preparation waits for the value. The
+wait is a condition on symbol indices, so the values never depend on it, and it costs throughput only.
 
 In radians, with ``theta(n) = 2*pi * Theta(n) / 2^32``, the carrier phase ``phi_c(n)`` and the NCO phase
 ``nu(n)`` at the record of symbol ``n``, the NCO frequency ``omega(n)`` that ``I_phase`` sets (radians per
@@ -608,7 +615,8 @@ and for a small ``Ki`` its phase margin is about ``90 degrees - Kp * D * 57.3 de
 ``Kp = 0.26`` with ``D = 3`` and at 0.2 with ``D = 4``. In PHASE_ACQ a residual carrier of ``f`` cycles per
 symbol first holds a phase error of ``2*pi*f / Kp``, and ``Theta`` turns by ``f`` per symbol until the
 integrator has taken the frequency over, after about ``Kp / Ki`` symbols. The recommended gains of
-:doc:`interface` keep ``Kp / Ki`` near 100, and their margins are in "Acquisition pull-in".
+:doc:`interface` set ``Kp / Ki`` to 25 in SOQPSK and 50 in PCM/FM and ARTM in acquisition, and their margins
+are in "Acquisition pull-in".
 
 Starts, flushes and epochs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -629,8 +637,8 @@ Starts, flushes and epochs
   ``m_e`` on.
 
 For example, from SOQPSK-MIL to PCM/FM at ``m_e = 500``, the PCM/FM records 500 to 502 use ``r`` from
-``Theta(497)`` to ``Theta(499)`` of the SOQPSK-MIL loop, ``Theta(500) = 0``, and records 503 on use
-``r = 0`` until the sequencer reaches PHASE_ACQ.
+``Theta(497)`` to ``Theta(499)`` of the SOQPSK-MIL loop, ``Theta(500) = 0``, and records 503 to ``p + 2`` use
+``r = 0``, where ``p`` is the first symbol in PHASE_ACQ.
 
 Acquisition sequencer
 ---------------------
@@ -658,14 +666,15 @@ The sequencer is updated once per symbol after the loops, in this order:
 
    ``t`` is 0 after a transition or a parity flip and counts up otherwise (saturating at 2^16 - 1). The
    state before symbol 0 is FREQ_ACQ. With ``freq_aid_dwell = 0`` the aid never runs and PHASE_ACQ goes to
-   TRACK on the lock metric alone. ARTM means that the epoch of symbol ``n`` has ``mode`` ARTM, and ``r`` is
+   TRACK on the lock metric and the slope rule. ARTM means that the epoch of symbol ``n`` has ``mode`` ARTM, and ``r`` is
    the retry flag described below.
 3. A reacquisition or a loss of lock counts in the lock-loss counter (loss only) or the reacquisition counter,
    clears ``L_i`` and ``L_q``, and flushes the trellis as an event of symbol ``n + L``. A parity flip also
    clears ``L_i`` and ``L_q`` and flushes, and its event carries the flip as well.
 
 When symbol ``n`` enters FREQ_ACQ by a reacquisition or a loss, its own event already carries ``I_phase = 0``
-and ``I_timing = 0``, while the phase and timing steps computed from ``n`` are kept. The thresholds are unsigned
+and ``I_timing = 0``, and ``Theta(n) = 0``, so ``P(n)`` is dropped, while the timing step computed from ``n``
+is kept. The thresholds are unsigned
 20-bit values compared with the signed 21-bit ``M``.
 
 The slope rule makes TRACK wait until the integrator has taken the frequency over from the proportional
@@ -678,7 +687,9 @@ windows of ``2^CW_PHASE_SLOPE_LOG2 = 64`` PHASE_ACQ symbols in a signed sum ``Sw
 are cleared on entering PHASE_ACQ and at a parity flip, where ``t`` restarts at 0, so the first test comes
 after 64 symbols of PHASE_ACQ. A residual carrier of ``f`` cycles per symbol that the proportional path
 carries gives ``|Sw|`` near ``64 * f * 2^32``. For example, a limit of 274,877,907 (0.064 turn) lets TRACK
-start once the carrier that ``Theta`` follows is below 0.1 % of the symbol rate.
+start once the carrier that ``Theta`` follows is below 0.1 % of the symbol rate. Note that with a nonzero limit
+``phase_dwell`` must be at least 64, because the first window ends at ``t = 63``. A shorter dwell never
+reaches TRACK and reacquires for ever.
 
 The timing limit is exceeded at symbol ``n`` when ``timing_limit`` is not 0 and ``|I_timing| > timing_limit``.
 ``I_timing`` is the signed 32-bit value after the update of symbol ``n`` (the saturated sum above, before any
@@ -869,8 +880,8 @@ is periodic in 90 degrees and saturates near +-45 degrees. The proportional path
 ``Kp * pi/4`` radians per symbol, and the lock-in range is about ``Kp / 8`` cycles per symbol. With the step in
 the NCO the loop delay (``L`` plus about 3 symbols) capped ``Kp`` near 0.05, so the phase loop alone never
 pulled in more than about 0.6 % of the symbol rate. The symbol-domain carrier phase (see "Symbol-domain
-carrier phase") cuts the proportional delay to 3 symbols, 4 in ARTM, and leaves the margin well above 45
-degrees up to ``Kp = 0.25`` in SOQPSK and PCM/FM and up to 0.2 in ARTM.
+carrier phase") cuts the proportional delay to 3 symbols, 4 in ARTM, and leaves the margin above 45 degrees up
+to ``Kp = 0.25`` in SOQPSK and PCM/FM and up to 0.2 in ARTM with ``Ki = Kp / 50``.
 
 We measured the pull-in of the phase loop alone in the bit-exact model with ``python -m
 cwmodel.phase_pull_in``. The FLL and the discriminator are off, FREQ_ACQ lasts 16 symbols, and the sequencer
@@ -895,11 +906,11 @@ With ``Ki = Kp / 25`` the SOQPSK ranges at 12 dB were 2.0 %, 2.5 % and 1.0 % for
 0.2 and 0.25, and 1.0 %, 1.5 % and 2.5 % for SOQPSK-TG. ``Kp / 100`` gave 1.0 % to 1.5 %, because the
 integrator then takes the frequency over too late for the dwell. Four starts an offset resolve the edge only
 coarsely, and a single start near the edge moves a range by a step, which explains the dips in the table. We
-take ``Kp = 0.2`` with ``Ki = Kp / 25`` for SOQPSK (margin 60 and 62 degrees), ``Kp = 0.15`` with
-``Kp / 50`` for PCM/FM, where the aid stays on (71 degrees), and ``Kp = 0.1`` with ``Kp / 50`` for ARTM (61
-degrees), whose pull-in falls off above that. ``Kp / 25`` costs ARTM its margin (44.6 degrees). The margins come
-from ``python -m cwmodel.phase_pull_in --margin``, which evaluates the loop of "Symbol-domain carrier phase" with
-``L'`` of ``L + 3`` (``L + 4`` in ARTM). Pull-in through the integrator beyond the lock-in range is slow against
+take ``Kp = 0.2`` with ``Ki = Kp / 25`` for SOQPSK (margins 55.9 and 51.4 degrees), ``Kp = 0.15`` with
+``Kp / 50`` for PCM/FM, where the aid stays on (69.3 degrees), and ``Kp = 0.1`` with ``Kp / 50`` for ARTM (58.9
+degrees), whose pull-in falls off above that. ``Kp / 25`` would leave ARTM 46.2 degrees. The tracking gains keep
+58.9 to 62.7 degrees. The margins come from ``python -m cwmodel.phase_pull_in --margin``, which evaluates the
+loop of "Symbol-domain carrier phase" with the delays ``L'`` of the table there. Pull-in through the integrator beyond the lock-in range is slow against
 the dwell, because the beat note averages the detector almost to zero.
 
 **Frequency aid.** The aid of PHASE_ACQ compares consecutive decided correlations and is off in the SOQPSK

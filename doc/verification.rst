@@ -783,12 +783,14 @@ table of ranges are in :doc:`numerics` ("Acquisition pull-in"). The figures ther
 * ``python -m cwmodel.phase_pull_in --mode pcm_fm --kp 0.15 --ebn0 12 --takeover 25 --starts 2`` and
   ``--mode artm --kp 0.1 --ebn0 12 --takeover 25 --starts 3 --offset 0.0025 0.005 0.0075 0.01 0.015``, each
   also with ``--takeover 50``,
-* ``python -m cwmodel.phase_pull_in --margin --kp 0.1 0.15 0.2 0.25 --takeover 25`` (7 s).
+* ``python -m cwmodel.phase_pull_in --margin --kp 0.1 0.15 0.2 0.25 --takeover 25``, and the same with
+  ``--takeover 50`` (7 s each).
 
 PCM/FM with ``Ki = Kp / 25`` pulled in 3.0 % at 12 dB against 4.0 % with ``Kp / 50``, and ARTM 0 against
-0.25 % (three starts a sign). At these gains the recommended margins are 60.1 degrees (SOQPSK-MIL), 62.5
-(SOQPSK-TG), 70.6 (PCM/FM) and 60.6 (ARTM) in acquisition, and 58.6 to 62.0 in tracking, which
-``dv/model/tests/test_phase_pull_in.py`` checks against 45 degrees. The grid has four starts an offset, so a
+0.25 % (three starts a sign). At these gains the recommended margins are 55.9 degrees (SOQPSK-MIL), 51.4
+(SOQPSK-TG), 69.3 (PCM/FM) and 58.9 (ARTM) in acquisition, and 58.9 to 62.7 in tracking, with the integrator
+delays of :doc:`numerics` ("Loop delays"), which ``dv/model/tests/test_phase_pull_in.py`` checks against 45
+degrees. An earlier count of the integrator delay as ``L + 3`` gave 60.1, 62.5, 70.6 and 60.6. The grid has four starts an offset, so a
 range is good to one step of the grid.
 
 Cases still to be written

@@ -69,7 +69,7 @@ FREQ_DISC_GAIN = 0.0
 # that 300 ppm caught.
 #
 # The carrier phase Theta turns the records three symbols after the proportional step, so the phase loop
-# acquires at 0.2 with 60 degrees of margin and pulls in 2 % of the symbol rate on its own
+# acquires at 0.2 with 51 to 56 degrees of margin and pulls in 2 % of the symbol rate on its own
 # (cwmodel.phase_pull_in). TRACK waits until the proportional path carries less than 0.1 % of the symbol rate.
 SOQPSK_ACQUISITION = dict(FREQ_DISC_GAIN=0.015, FREQ_AID_GAIN=0.0, FREQ_AID_DWELL=0, FREQ_DWELL=500,
                           PHASE_DWELL=500, PHASE_KP_ACQ=0.2, PHASE_TAKEOVER_ACQ=25, PHASE_SLOPE=0.001,
@@ -515,7 +515,7 @@ PCMFM_SLOTS = (6, 7)
 # PCM/FM acquisition. A held lock at 7.5 dB, the Eb/N0 of BER 1e-4, keeps M near 0.63 of the decided
 # correlation, so LOCK_ON sits at 0.5 with a 256-symbol lock filter. TRACK could then begin before the phase
 # integrator has pulled in, and a tracking phase gain of 0.01 let the phase slip there, so it runs at 0.02 and
-# the slope rule holds TRACK back as in SOQPSK. The phase loop acquires at 0.15 (71 degrees of margin), where
+# the slope rule holds TRACK back as in SOQPSK. The phase loop acquires at 0.15 (69 degrees of margin), where
 # with the aid it pulls in 4 % of the symbol rate at 12 dB.
 PCMFM_ACQUISITION = dict(FREQ_AID_GAIN=0.015, FREQ_AID_DWELL=250, FREQ_DWELL=300, PHASE_DWELL=650, LOCK_ON=0.5,
                          LOCK_SHIFT=8, PHASE_KP_ACQ=0.15, PHASE_TAKEOVER_ACQ=50, PHASE_SLOPE=0.001,

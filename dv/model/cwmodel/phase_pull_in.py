@@ -22,7 +22,7 @@ AVERAGE_SYMBOLS = 64
 KP_GRID = (0.04, 0.08, 0.12, 0.15, 0.2, 0.25)
 OFFSET_GRID = (0.005, 0.01, 0.015, 0.02, 0.025, 0.03, 0.04)
 TAKEOVER = 50
-MATCHED_FILTER_LATENCY = 3
+PCMFM_MAIN_TAP = 5
 
 
 @dataclass(frozen=True)
@@ -87,8 +87,18 @@ def loop_margin(kp, ki, delay, integrator_delay):
 
 
 def integrator_delay(config, mode):
-    extra = 1 if config.mode == fixed_common.MODE_ARTM else 0
-    return fixed_common.loop_delay(config.mode) + MATCHED_FILTER_LATENCY + extra
+    """Symbols from the loop input of symbol n to the first record whose centre sees its integrator event at
+    A(n + L) = s(n + L) + 6 samples: L + (6 * 4 / S - c) / 4 for a y[0] window centred at interpolant c, five
+    more in PCM/FM for the main tap of the feed-forward filter and one more in ARTM for its late loop input.
+    Rounded up, at least D + 1."""
+    spec = MODES[mode]
+    centre = config.tap_start[0] + config.tap_count[0] / 2
+    delay = fixed_common.loop_delay(config.mode) + (6 * 4 / spec.samples_per_symbol - centre) / 4
+    if config.mode == fixed_common.MODE_PCMFM:
+        delay += PCMFM_MAIN_TAP
+    if config.mode == fixed_common.MODE_ARTM:
+        delay += 1
+    return max(spec.delay + 1, math.ceil(delay))
 
 
 def phase_unit(mode):
