@@ -10,8 +10,11 @@ module cw_survivor_checker
     input logic              [                2:0] pending_depth,
     input logic                                    start,
     input logic              [CW_SYMBOL_WIDTH-1:0] start_count,
+    input logic                                    start_parity,
     input logic                                    start_epoch,
     input logic                                    start_flush,
+    input logic                                    open_q,
+    input logic                                    base_parity_q,
     input logic                                    configured_q,
     input logic                                    epoch_q,
     input cw_mode_e                                mode_q,
@@ -142,6 +145,12 @@ module cw_survivor_checker
   ClosedWordsKept :
   assert property (@(posedge clk) disable iff (!checks_on) open_write |-> write_offset > closed_span);
 
+  // The traceback takes one parity per trellis and steps it by the symbol offset. Every parity
+  // change flushes, so the parity alternates inside a trellis.
+  ParityAlternatesInTrellis :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    start && open_q |-> start_parity == (base_parity_q ^ next_q[0]));
+
   // Mode and depth change only with a flush
   ShapeChangesOnFlush :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -157,8 +166,11 @@ bind cw_survivor cw_survivor_checker u_cw_survivor_checker (
     .pending_depth         (depth_eighths(ctrl_chan_pending_cfg.traceback_depth[5:3])),
     .start                 (start),
     .start_count           (acs_surv_start_tag.count),
+    .start_parity          (acs_surv_start_tag.parity),
     .start_epoch           (acs_surv_start_tag.epoch),
     .start_flush           (acs_surv_start_tag.flush),
+    .open_q                (open_q),
+    .base_parity_q         (base_parity_q),
     .configured_q          (configured_q),
     .epoch_q               (epoch_q),
     .mode_q                (mode_q),
