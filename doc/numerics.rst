@@ -831,9 +831,11 @@ The flip is not undone, so the next acquisition starts on the parity of the retr
 and the table reads as if the parity row were not there.
 
 An epoch that changes ``parity_offset`` toggles ``o`` from ``m_e`` whatever ``f`` is, and it neither clears
-``f`` nor ``r``. If the epoch is not a flushing one, the trellis runs on across the change of parity. Software
-reads the active offset ``o`` of the latest symbol in STATE.PARITY, and ``f`` is STATE.PARITY xor
-PARITY_OFFSET once the epoch has started.
+``f`` nor ``r``. Such an epoch is always a flushing one, in every mode, but it does not restart the sequencer.
+As with the flip of a retry, the old trellis ends with its final traceback under the old parity, and the new
+one starts at ``m_e`` on the new parity from fresh metrics with ``tau`` at 0. Software reads the active offset
+``o`` of the latest symbol in STATE.PARITY, and ``f`` is STATE.PARITY xor PARITY_OFFSET once the epoch has
+started.
 
 Acquisition pull-in
 -------------------
@@ -1326,8 +1328,10 @@ and every ``theta`` at 0. Ending state ``E`` has four candidates ``c = u[n-1]``,
 
 The compare, the tie rule, the decision and the margin are those of SOQPSK with four candidates. The winner
 ``c*`` gives ``lambda'(E) = m_c*`` and ``theta'(E) = 2^15 * (Th* >> 3)``. The traceback uses the same
-predecessor ``S`` with the parity of the symbol whose decision it reads, so the survivor memory keeps the parity
-of every stored symbol.
+predecessor ``S`` with the parity of the symbol whose decision it reads. Every change of parity (the flip of a
+retry or an epoch that changes ``parity_offset``) flushes, so the parity alternates inside a trellis. The
+survivor memory therefore keeps only the parity of the first symbol of each trellis and adds the symbol's offset
+from it.
 
 Loop inputs
 ~~~~~~~~~~~
@@ -1373,7 +1377,7 @@ symbol strobe the interpolator toggles the epoch bit and tags that symbol ``m_e`
 the snapshot into the pending set. The sample-rate units adopt
 the new values at ``A(m_e)`` (the NCO, AGC and DC remover from that sample, the counter from that basepoint),
 and every symbol-rate unit adopts them with the record of symbol ``m_e``. A change of ``mode``,
-``counter_step``, ``counter_reciprocal``, ``tap_count``, ``tap_start``, ``mf_shift`` or ``traceback_depth`` is a flushing
-change, so symbol ``m_e`` also carries the flush flag, and a change of mode or rate restarts the sequencer in
-FREQ_ACQ. The symbol count at which the last epoch started is readable, so a test can place the epoch in the
+``counter_step``, ``counter_reciprocal``, ``tap_count``, ``tap_start``, ``mf_shift``, ``traceback_depth`` or
+``parity_offset`` is a flushing change, so symbol ``m_e`` also carries the flush flag, and a change of mode or
+rate restarts the sequencer in FREQ_ACQ. The symbol count at which the last epoch started is readable, so a test can place the epoch in the
 model exactly.
