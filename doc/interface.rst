@@ -406,8 +406,9 @@ survivor memory hands out symbol ``m_e``, which happens only after every unit ha
 flush (a reacquisition, a loss of lock or an ARTM parity flip) ends the trellis in between.
 
 While PENDING is high, FLUSHING shows whether the change is a flushing one, that is whether the snapshot
-differs from the pending set in MODE, COUNTER_STEP, COUNTER_RECIPROCAL, TAP_COUNT, TAP_START, MF_SHIFT or
-TRACEBACK_DEPTH.
+differs from the pending set in MODE, COUNTER_STEP, COUNTER_RECIPROCAL, TAP_COUNT, TAP_START, MF_SHIFT,
+TRACEBACK_DEPTH or PARITY_OFFSET. A change of PARITY_OFFSET flushes in every mode, because the survivor memory
+needs the parity to alternate inside a trellis, but it does not restart the sequencer.
 
 For example, a live change from SOQPSK-MIL to ARTM writes MODE, COUNTER_STEP, COUNTER_RECIPROCAL, TAP_COUNT,
 TAP_START and the gains, writes 1 to APPLY, and polls APPLY until it reads 0. Bits of the old epoch still come
