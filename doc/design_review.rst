@@ -519,8 +519,8 @@ with ``lambda_best = 0x000100`` the floor is ``0xFC0100``, a metric of ``0xFD000
 claimed. A tie between classes keeps the lower state, so class 0 gives the zero-delay decision, which costs
 nothing. The floor cannot touch the leading class, whose two states stay within ``2^18 - 1`` of each other. A
 flush ends the old trellis from the best of four states and starts the new one with ``lambda_best = 0``. The
-class counts trellis symbols and never reads the tag parity, so an epoch that changes only ``parity_offset``
-leaves the SOQPSK trellis alone, and every change of mode flushes.
+class counts trellis symbols and never reads the tag parity, and every change of mode or of ``parity_offset``
+flushes.
 
 The four-state trellis can go to RTL as specified. C1 should be settled first, because it decides whether a
 quarter-turn slip in LOCKED costs 80 symbols or a whole attempt. The repeat run with the limit lost the lock in
