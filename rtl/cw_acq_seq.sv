@@ -2,7 +2,9 @@
 // state st(n), and we then run the lock filters, the state machine with its dwell counter and the
 // Eb/N0 estimator for that symbol. The transition waits for the timing limit check of the symbol from
 // the loops, and in PHASE_ACQ also uses the phase step of the symbol, which we sum over windows of 64
-// symbols so that TRACK waits until the carrier phase stops moving. A reacquisition, a loss of lock or
+// symbols so that TRACK waits until the carrier phase stops moving. The windows start only once the
+// frequency aid and its integrator events are through, and a lock held back by the slope rule gets two
+// more windows before the dwell runs out. A reacquisition, a loss of lock or
 // an ARTM parity flip clears the lock filters and returns a flush to the loops for the event of the
 // symbol, and the state after the symbol decides the FLL and AGC flags of that event.
 module cw_acq_seq
@@ -55,6 +57,8 @@ module cw_acq_seq
   localparam int unsigned EXPONENT_WIDTH = $clog2(SQUARE_WIDTH);
   localparam int unsigned LOG_WIDTH = EXPONENT_WIDTH + 3;
   localparam int unsigned SLOPE_WIDTH = CW_NCO_WIDTH + CW_PHASE_SLOPE_LOG2;
+  localparam int unsigned LIMIT_WIDTH = DWELL_WIDTH + 1;
+  localparam logic [LIMIT_WIDTH-1:0] DWELL_EXTENSION = LIMIT_WIDTH'(1 << (CW_PHASE_SLOPE_LOG2 + 1));
 
   typedef struct packed {
     cw_mode_e                       mode;
@@ -84,94 +88,102 @@ module cw_acq_seq
     return {exponent, fraction};
   endfunction
 
-  seq_config_t                            pending_config;
-  seq_config_t                            config_q;
-  logic                                   configured_q;
-  logic                                   epoch_q;
-  logic                                   epoch_switch;
-  logic                                   restart;
-  logic                                   restarted_q;
+  seq_config_t                             pending_config;
+  seq_config_t                             config_q;
+  logic                                    configured_q;
+  logic                                    epoch_q;
+  logic                                    epoch_switch;
+  logic                                    restart;
+  logic                                    restarted_q;
 
-  cw_seq_state_e                          state_q;
-  cw_seq_state_e                          state_next;
-  logic          [       DWELL_WIDTH-1:0] dwell_q;
-  logic                                   retry_q;
+  cw_seq_state_e                           state_q;
+  cw_seq_state_e                           state_next;
+  logic          [        DWELL_WIDTH-1:0] dwell_q;
+  logic                                    retry_q;
 
-  logic                                   symbol_s1_q;
-  logic                                   symbol_s2_q;
-  logic                                   symbol_s3_q;
-  logic                                   decide;
-  logic                                   decided_q;
+  logic                                    symbol_s1_q;
+  logic                                    symbol_s2_q;
+  logic                                    symbol_s3_q;
+  logic                                    decide;
+  logic                                    decided_q;
 
-  logic signed   [     CW_CORR_WIDTH-1:0] correlation_i;
-  logic signed   [     CW_CORR_WIDTH-1:0] correlation_q;
-  logic          [   MAGNITUDE_WIDTH-1:0] magnitude_i_s1_q;
-  logic          [   MAGNITUDE_WIDTH-1:0] magnitude_q_s1_q;
-  logic                                   symbol_artm;
-  logic          [     CW_LOCK_WIDTH-1:0] distance_s1_q;
-  logic          [   MAGNITUDE_WIDTH-1:0] lock_input_s1;
+  logic signed   [      CW_CORR_WIDTH-1:0] correlation_i;
+  logic signed   [      CW_CORR_WIDTH-1:0] correlation_q;
+  logic          [    MAGNITUDE_WIDTH-1:0] magnitude_i_s1_q;
+  logic          [    MAGNITUDE_WIDTH-1:0] magnitude_q_s1_q;
+  logic                                    symbol_artm;
+  logic          [      CW_LOCK_WIDTH-1:0] distance_s1_q;
+  logic          [    MAGNITUDE_WIDTH-1:0] lock_input_s1;
 
-  logic signed   [      FILTER_WIDTH-1:0] filter_i_q;
-  logic signed   [      FILTER_WIDTH-1:0] filter_q_q;
-  logic signed   [      FILTER_WIDTH-1:0] difference_i_s2_q;
-  logic signed   [      FILTER_WIDTH-1:0] difference_q_s2_q;
-  logic signed   [      FILTER_WIDTH-1:0] metric_s4_q;
+  logic signed   [       FILTER_WIDTH-1:0] filter_i_q;
+  logic signed   [       FILTER_WIDTH-1:0] filter_q_q;
+  logic signed   [       FILTER_WIDTH-1:0] difference_i_s2_q;
+  logic signed   [       FILTER_WIDTH-1:0] difference_q_s2_q;
+  logic signed   [       FILTER_WIDTH-1:0] metric_s4_q;
 
-  logic                                   dwell_done;
-  logic                                   aid_done;
-  logic                                   lock_on;
-  logic                                   lock_off;
-  logic          [       DWELL_WIDTH-1:0] dwell_limit;
-  logic                                   reacquire;
-  logic                                   lock_loss;
-  logic                                   parity_flip;
-  logic                                   state_change;
+  logic                                    dwell_done;
+  logic                                    aid_done;
+  logic                                    lock_on;
+  logic                                    lock_off;
+  logic          [        DWELL_WIDTH-1:0] dwell_limit;
+  logic          [        LIMIT_WIDTH-1:0] dwell_next;
+  logic          [        LIMIT_WIDTH-1:0] phase_dwell_extended_q;
+  logic                                    phase_dwell_done;
+  logic                                    reacquire;
+  logic                                    lock_loss;
+  logic                                    parity_flip;
+  logic                                    state_change;
 
-  logic                                   slope_on_q;
-  logic signed   [       SLOPE_WIDTH-1:0] slope_limit_q;
-  logic signed   [       SLOPE_WIDTH-1:0] slope_limit_negated_q;
-  logic signed   [       SLOPE_WIDTH-1:0] slope_sum_q;
-  logic signed   [       SLOPE_WIDTH-1:0] slope_total_q;
-  logic                                   slope_ok_q;
-  logic                                   slope_window_end;
-  logic                                   slope_ok;
-  logic                                   slope_pass;
-  logic                                   slope_clear;
+  logic                                    slope_on_q;
+  logic signed   [        SLOPE_WIDTH-1:0] slope_limit_q;
+  logic signed   [        SLOPE_WIDTH-1:0] slope_limit_negated_q;
+  logic signed   [        SLOPE_WIDTH-1:0] slope_sum_q;
+  logic signed   [        SLOPE_WIDTH-1:0] slope_total_q;
+  logic          [CW_LOOP_DELAY_WIDTH-1:0] pending_loop_delay;
+  logic          [        LIMIT_WIDTH-1:0] pending_slope_start;
+  logic          [        LIMIT_WIDTH-1:0] slope_start_q;
+  logic          [CW_PHASE_SLOPE_LOG2-1:0] slope_count_q;
+  logic                                    slope_ok_q;
+  logic                                    slope_hold;
+  logic                                    slope_window_end;
+  logic                                    slope_ok;
+  logic                                    slope_pass;
+  logic                                    slope_clear;
 
-  logic                                   reacquire_q;
-  logic                                   lock_loss_q;
-  logic                                   parity_flip_q;
-  logic                                   flush_q;
-  logic                                   phase_clear_q;
-  logic                                   timing_clear_q;
+  logic                                    reacquire_q;
+  logic                                    lock_loss_q;
+  logic                                    parity_flip_q;
+  logic                                    flush_q;
+  logic                                    phase_clear_q;
+  logic                                    timing_clear_q;
 
-  logic          [      SQUARE_WIDTH-1:0] square_s2_q;
-  logic          [WINDOW_COUNT_WIDTH-1:0] window_count_q;
-  logic          [WINDOW_COUNT_WIDTH-1:0] window_last;
-  logic                                   window_end_s2_q;
-  logic          [    MEAN_SUM_WIDTH-1:0] mean_sum_q;
-  logic          [   POWER_SUM_WIDTH-1:0] power_sum_q;
-  logic          [    MEAN_SUM_WIDTH-1:0] mean_sum_next;
-  logic          [   POWER_SUM_WIDTH-1:0] power_sum_next;
+  logic          [       SQUARE_WIDTH-1:0] square_s2_q;
+  logic          [ WINDOW_COUNT_WIDTH-1:0] window_count_q;
+  logic          [ WINDOW_COUNT_WIDTH-1:0] window_last;
+  logic                                    window_end_s2_q;
+  logic          [     MEAN_SUM_WIDTH-1:0] mean_sum_q;
+  logic          [    POWER_SUM_WIDTH-1:0] power_sum_q;
+  logic          [     MEAN_SUM_WIDTH-1:0] mean_sum_next;
+  logic          [    POWER_SUM_WIDTH-1:0] power_sum_next;
 
-  logic                                   ebn0_t1_q;
-  logic                                   ebn0_t2_q;
-  logic                                   ebn0_t3_q;
-  logic                                   ebn0_t4_q;
-  logic                                   ebn0_t5_q;
-  logic                                   ebn0_t6_q;
-  logic          [    MEAN_SUM_WIDTH-1:0] window_mean_sum_t1_q;
-  logic          [   POWER_SUM_WIDTH-1:0] window_power_sum_t1_q;
-  logic          [ WINDOW_LOG2_WIDTH-1:0] window_log2_t1_q;
-  logic          [   MAGNITUDE_WIDTH-1:0] mean_t2_q;
-  logic          [      SQUARE_WIDTH-1:0] power_t2_q;
-  logic          [      SQUARE_WIDTH-1:0] mean_square_t3_q;
-  logic          [      SQUARE_WIDTH-1:0] variance_t4_q;
-  logic          [         LOG_WIDTH-1:0] mean_square_log_t5_q;
-  logic          [         LOG_WIDTH-1:0] variance_log_t5_q;
-  logic signed   [        EBN0_WIDTH-1:0] ebn0_q;
-  logic                                   locked_q;
-  logic                                   parity_q;
+  logic                                    ebn0_t1_q;
+  logic                                    ebn0_t2_q;
+  logic                                    ebn0_t3_q;
+  logic                                    ebn0_t4_q;
+  logic                                    ebn0_t5_q;
+  logic                                    ebn0_t6_q;
+  logic          [     MEAN_SUM_WIDTH-1:0] window_mean_sum_t1_q;
+  logic          [    POWER_SUM_WIDTH-1:0] window_power_sum_t1_q;
+  logic          [  WINDOW_LOG2_WIDTH-1:0] window_log2_t1_q;
+  logic          [    MAGNITUDE_WIDTH-1:0] mean_t2_q;
+  logic          [       SQUARE_WIDTH-1:0] power_t2_q;
+  logic          [       SQUARE_WIDTH-1:0] mean_square_t3_q;
+  logic          [       SQUARE_WIDTH-1:0] variance_t4_q;
+  logic          [          LOG_WIDTH-1:0] mean_square_log_t5_q;
+  logic          [          LOG_WIDTH-1:0] variance_log_t5_q;
+  logic signed   [         EBN0_WIDTH-1:0] ebn0_q;
+  logic                                    locked_q;
+  logic                                    parity_q;
 
   // Configuration epochs
   assign pending_config = '{
@@ -291,17 +303,24 @@ module cw_acq_seq
     end
   end
 
-  // Slope window of PHASE_ACQ. The limit and its negation are taken at the epoch, so the check at the
-  // transition is two compares on registers.
+  assign pending_loop_delay = cw_loop_delay(pending_config.mode);
+  assign pending_slope_start = LIMIT_WIDTH'(pending_config.freq_aid_dwell) + LIMIT_WIDTH'(pending_loop_delay);
+
+  // Slope window of PHASE_ACQ. The limit, its negation, the first window start and the extended phase
+  // dwell are taken at the epoch, so the checks at the transition are compares on registers.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slope_on_q            <= 1'b0;
-      slope_limit_q         <= '0;
-      slope_limit_negated_q <= '0;
+      slope_on_q             <= 1'b0;
+      slope_limit_q          <= '0;
+      slope_limit_negated_q  <= '0;
+      slope_start_q          <= '0;
+      phase_dwell_extended_q <= '0;
     end else if (epoch_switch) begin
-      slope_on_q            <= ctrl_chan_pending_cfg.phase_slope_limit != '0;
-      slope_limit_q         <= $signed(SLOPE_WIDTH'(ctrl_chan_pending_cfg.phase_slope_limit));
+      slope_on_q <= ctrl_chan_pending_cfg.phase_slope_limit != '0;
+      slope_limit_q <= $signed(SLOPE_WIDTH'(ctrl_chan_pending_cfg.phase_slope_limit));
       slope_limit_negated_q <= -$signed(SLOPE_WIDTH'(ctrl_chan_pending_cfg.phase_slope_limit));
+      slope_start_q <= pending_slope_start;
+      phase_dwell_extended_q <= LIMIT_WIDTH'(pending_config.phase_dwell) + DWELL_EXTENSION;
     end
   end
 
@@ -314,22 +333,27 @@ module cw_acq_seq
     end
   end
 
-  assign slope_window_end = dwell_q[CW_PHASE_SLOPE_LOG2-1:0] == '1;
-  assign slope_ok = slope_window_end ?
-      (slope_total_q <= slope_limit_q) && (slope_total_q >= slope_limit_negated_q) : slope_ok_q;
+  // The aid's integrator steps reach the NCO L symbols late, so no window starts before t = aid dwell + L
+  assign slope_hold = LIMIT_WIDTH'(dwell_q) < slope_start_q;
+  assign slope_window_end = slope_count_q == '1;
+  assign slope_ok = !slope_hold && (slope_window_end ?
+      (slope_total_q <= slope_limit_q) && (slope_total_q >= slope_limit_negated_q) : slope_ok_q);
   assign slope_pass = !slope_on_q | slope_ok;
   assign slope_clear = parity_flip | ((state_q != CW_SEQ_PHASE_ACQ) & (state_next == CW_SEQ_PHASE_ACQ));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slope_sum_q <= '0;
-      slope_ok_q  <= 1'b0;
+      slope_sum_q   <= '0;
+      slope_count_q <= '0;
+      slope_ok_q    <= 1'b0;
     end else if (decide && slope_clear) begin
-      slope_sum_q <= '0;
-      slope_ok_q  <= 1'b0;
+      slope_sum_q   <= '0;
+      slope_count_q <= '0;
+      slope_ok_q    <= 1'b0;
     end else if (decide && state_q == CW_SEQ_PHASE_ACQ) begin
-      slope_sum_q <= slope_window_end ? '0 : slope_total_q;
-      slope_ok_q  <= slope_ok;
+      slope_sum_q   <= (slope_hold || slope_window_end) ? '0 : slope_total_q;
+      slope_count_q <= slope_hold ? '0 : slope_count_q + 1'b1;
+      slope_ok_q    <= slope_ok;
     end
   end
 
@@ -342,10 +366,14 @@ module cw_acq_seq
     endcase
   end
 
-  assign dwell_done = ({1'b0, dwell_q} + 1'b1) >= {1'b0, dwell_limit};
+  assign dwell_next = {1'b0, dwell_q} + 1'b1;
+  assign dwell_done = dwell_next >= {1'b0, dwell_limit};
   assign aid_done = dwell_q >= config_q.freq_aid_dwell;
   assign lock_on = metric_s4_q > $signed({1'b0, config_q.lock_on_threshold});
   assign lock_off = metric_s4_q < $signed({1'b0, config_q.lock_off_threshold});
+
+  // A lock held back only by the slope rule keeps PHASE_ACQ for two more windows
+  assign phase_dwell_done = lock_on ? (dwell_next >= phase_dwell_extended_q) : dwell_done;
 
   always_comb begin
     state_next  = state_q;
@@ -356,7 +384,7 @@ module cw_acq_seq
       CW_SEQ_PHASE_ACQ: begin
         if (lock_on && aid_done && slope_pass) begin
           state_next = CW_SEQ_TRACK;
-        end else if (dwell_done) begin
+        end else if (phase_dwell_done) begin
           if ((config_q.mode == CW_MODE_ARTM) && !retry_q) begin
             parity_flip = 1'b1;
           end else begin

@@ -21,6 +21,10 @@ module cw_acq_seq_checker
     input cw_seq_state_e                    state_next,
     input logic          [            15:0] dwell_q,
     input logic          [            15:0] freq_aid_dwell,
+    input logic          [            15:0] phase_dwell,
+    input cw_mode_e                         mode,
+    input logic                             lock_on,
+    input logic                             parity_flip,
     input logic signed   [FILTER_WIDTH-1:0] filter_i_q,
     input logic signed   [FILTER_WIDTH-1:0] filter_q_q,
     input logic                             seq_loops_flush,
@@ -35,7 +39,8 @@ module cw_acq_seq_checker
     input logic                             slope_on,
     input logic                             slope_ok,
     input logic                             slope_ok_q,
-    input logic signed   [ SLOPE_WIDTH-1:0] slope_sum_q
+    input logic signed   [ SLOPE_WIDTH-1:0] slope_sum_q,
+    input logic          [             5:0] slope_count_q
 );
 
   logic armed;
@@ -182,6 +187,29 @@ module cw_acq_seq_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     decide && state_q == CW_SEQ_PHASE_ACQ && state_next == CW_SEQ_TRACK |-> !slope_on || slope_ok);
 
+  // No window runs while the aid and its integrator events are in flight
+  logic [16:0] aid_landed;
+  assign aid_landed = 17'(freq_aid_dwell) + 17'(cw_loop_delay(mode));
+
+  SlopeHeldDuringAid :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    decide && state_q == CW_SEQ_PHASE_ACQ && 17'(dwell_q) < aid_landed |-> !slope_ok);
+
+  SlopeClearDuringAid :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    decide && state_q == CW_SEQ_PHASE_ACQ && 17'(dwell_q) < aid_landed |=>
+      slope_sum_q == '0 && slope_count_q == '0 && !slope_ok_q);
+
+  // Sw holds the steps the window count says
+  SlopeEmptyWindow :
+  assert property (@(posedge clk) disable iff (!checks_on) slope_count_q == '0 |-> slope_sum_q == '0);
+
+  // A held lock keeps PHASE_ACQ for two more windows before a flip or a reacquisition
+  DwellRowsWaitForLock :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    decide && state_q == CW_SEQ_PHASE_ACQ && (parity_flip || state_next == CW_SEQ_FREQ_ACQ) |->
+      17'(dwell_q) + 17'd1 >= 17'(phase_dwell) + (lock_on ? 17'd128 : 17'd0));
+
   // Sw holds at most 63 steps
   SlopeSumRange :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -214,6 +242,10 @@ bind cw_acq_seq cw_acq_seq_checker #(
     .state_next            (state_next),
     .dwell_q               (dwell_q),
     .freq_aid_dwell        (config_q.freq_aid_dwell),
+    .phase_dwell           (config_q.phase_dwell),
+    .mode                  (config_q.mode),
+    .lock_on               (lock_on),
+    .parity_flip           (parity_flip),
     .filter_i_q            (filter_i_q),
     .filter_q_q            (filter_q_q),
     .seq_loops_flush       (seq_loops_flush),
@@ -228,5 +260,6 @@ bind cw_acq_seq cw_acq_seq_checker #(
     .slope_on              (slope_on_q),
     .slope_ok              (slope_ok),
     .slope_ok_q            (slope_ok_q),
-    .slope_sum_q           (slope_sum_q)
+    .slope_sum_q           (slope_sum_q),
+    .slope_count_q         (slope_count_q)
 );

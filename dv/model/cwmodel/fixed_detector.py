@@ -22,6 +22,7 @@ from .fixed_common import (
     SEQ_TRACK,
     THETA_DELAY,
     THETA_WIDTH,
+    loop_delay,
     nco_cos_sin,
     rsh,
     sat,
@@ -303,6 +304,7 @@ class Sequencer:
         self.retried = False
         self.parity_flips = 0
         self.slope_sum = 0
+        self.slope_count = 0
         self.slope_ok = False
         self.ebn0_sum = 0
         self.ebn0_square_sum = 0
@@ -316,6 +318,7 @@ class Sequencer:
         self.lock_q = 0
         self.retried = False
         self.slope_sum = 0
+        self.slope_count = 0
         self.slope_ok = False
 
     def restart_estimator(self):
@@ -339,14 +342,23 @@ class Sequencer:
         dwell = self.time_in_state + 1
         timing_off = config.timing_limit != 0 and abs(timing_integrator) > config.timing_limit
 
-        # slope window of PHASE_ACQ
+        # slope window of PHASE_ACQ, none until the aid's integrator steps have reached the NCO
         if state == SEQ_PHASE_ACQ:
-            if dwell % (1 << PHASE_SLOPE_LOG2) == 0:
+            if self.time_in_state < config.freq_aid_dwell + loop_delay(config.mode):
+                self.slope_sum = 0
+                self.slope_count = 0
+                self.slope_ok = False
+            elif self.slope_count == (1 << PHASE_SLOPE_LOG2) - 1:
                 self.slope_ok = abs(self.slope_sum + phase_step) <= config.phase_slope_limit
                 self.slope_sum = 0
+                self.slope_count = 0
             else:
                 self.slope_sum += phase_step
+                self.slope_count += 1
         slope_held = config.phase_slope_limit == 0 or self.slope_ok
+        locking = margin > config.lock_on_threshold
+        # a lock held back by the slope rule gets two more windows
+        phase_dwell = config.phase_dwell + (2 << PHASE_SLOPE_LOG2 if locking else 0)
 
         next_state = state
         outcome = None
@@ -354,11 +366,11 @@ class Sequencer:
             if dwell >= config.freq_dwell:
                 next_state = SEQ_PHASE_ACQ
         elif state == SEQ_PHASE_ACQ:
-            if margin > config.lock_on_threshold and dwell > config.freq_aid_dwell and slope_held:
+            if locking and dwell > config.freq_aid_dwell and slope_held:
                 next_state = SEQ_TRACK
-            elif dwell >= config.phase_dwell and config.mode == MODE_ARTM and not self.retried:
+            elif dwell >= phase_dwell and config.mode == MODE_ARTM and not self.retried:
                 outcome = "parity_flip"
-            elif dwell >= config.phase_dwell:
+            elif dwell >= phase_dwell:
                 next_state = SEQ_FREQ_ACQ
                 outcome = "reacquire"
         elif state == SEQ_TRACK:
@@ -374,6 +386,7 @@ class Sequencer:
 
         if next_state == SEQ_PHASE_ACQ and (state != SEQ_PHASE_ACQ or outcome == "parity_flip"):
             self.slope_sum = 0
+            self.slope_count = 0
             self.slope_ok = False
         if next_state != state:
             self.state = next_state

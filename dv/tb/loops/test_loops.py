@@ -22,6 +22,8 @@ RESTART_FIELDS = ("mode", "counter_step", "counter_reciprocal")
 CORR_MIN, CORR_MAX = -(1 << 19), (1 << 19) - 1
 DISTANCE_MAX = (1 << 20) - 1
 SLOPE_WINDOW = 64
+DWELL_EXTENSION = 2 * SLOPE_WINDOW
+LOOP_DELAY = {0: 8, 1: 9, 2: 12, 3: 8}
 THETA_MASK = (1 << 32) - 1
 
 
@@ -78,6 +80,19 @@ def test_loops_phase_slope(seed):
         seed=seed,
         parameters={},
         settings={"CW_ARTM_ONLY": 0, "CW_FREQ_AID": 0, "CW_PHASE_SLOPE": 1},
+    )
+
+
+# Slope limits with the frequency aid on, so windows wait for the aid's integrator events and held locks
+# stretch the phase dwell
+@pytest.mark.parametrize("seed", [53, 54])
+def test_loops_slope_after_aid(seed):
+    run_simulation(
+        test_name=f"test_loops_slope_after_aid_{seed}",
+        testcase="loops_random",
+        seed=seed,
+        parameters={},
+        settings={"CW_ARTM_ONLY": 0, "CW_FREQ_AID": 1, "CW_PHASE_SLOPE": 1},
     )
 
 
@@ -140,6 +155,9 @@ class LoopModel:
         self.slope_blocked_locks = 0
         self.slope_tracks = 0
         self.slope_exact = 0
+        self.slope_aid_steps = 0
+        self.dwell_extended = 0
+        self.dwell_extension_spent = 0
         self.theta_clears = 0
         self.reset()
 
@@ -155,11 +173,19 @@ class LoopModel:
         self.timing_integral = 0
         self.theta = 0
         self.slope_sum = 0
+        self.slope_count = 0
         self.slope_ok = False
         self.previous_correlation = (0, 0)
         self.mean_sum = 0
         self.power_sum = 0
         self.window_count = 0
+
+    def slope_hold(self, cfg):
+        """No slope window runs before t = freq_aid_dwell + L, while the aid's integrator events are in flight."""
+        return self.dwell < cfg["freq_aid_dwell"] + LOOP_DELAY[cfg["mode"]]
+
+    def window_ends(self, cfg):
+        return self.state == PHASE_ACQ and not self.slope_hold(cfg) and self.slope_count == SLOPE_WINDOW - 1
 
     def symbol(self, symbol, config):
         # Epoch switch, with a restart on a change of mode or rate
@@ -218,8 +244,10 @@ class LoopModel:
         self.lock_q += (abs(symbol["corr_q"]) - self.lock_q) >> shift
         metric = self.lock_i - self.lock_q
 
-        # Transition
-        dwell_done = self.dwell + 1 >= {PHASE_ACQ: cfg["phase_dwell"], TRACK: cfg["track_dwell"]}.get(
+        # Transition. A lock held back in PHASE_ACQ gets two more slope windows before the dwell rows act.
+        lock_on = metric > cfg["lock_on"]
+        phase_dwell = cfg["phase_dwell"] + (DWELL_EXTENSION if lock_on else 0)
+        dwell_done = self.dwell + 1 >= {PHASE_ACQ: phase_dwell, TRACK: cfg["track_dwell"]}.get(
             state, cfg["freq_dwell"])
         next_state = state
         pulse = None
@@ -230,20 +258,31 @@ class LoopModel:
             aid_done = self.dwell + 1 > cfg["freq_aid_dwell"]
             self.aid_blocked_locks += int(metric > cfg["lock_on"] and not aid_done)
             # Slope window over the phase steps of PHASE_ACQ
-            if (self.dwell + 1) % SLOPE_WINDOW == 0:
+            if self.slope_hold(cfg):
+                self.slope_aid_steps += int(self.dwell >= cfg["freq_aid_dwell"] and phase_step != 0 and
+                                            cfg["phase_slope_limit"] != 0)
+                self.slope_sum = 0
+                self.slope_count = 0
+                self.slope_ok = False
+            elif self.slope_count == SLOPE_WINDOW - 1:
                 self.slope_exact += int(abs(self.slope_sum + phase_step) == cfg["phase_slope_limit"])
                 self.slope_ok = abs(self.slope_sum + phase_step) <= cfg["phase_slope_limit"]
                 self.slope_sum = 0
+                self.slope_count = 0
                 self.slope_window_ends += 1
             else:
                 self.slope_sum += phase_step
+                self.slope_count += 1
             slope_holds = cfg["phase_slope_limit"] == 0 or self.slope_ok
             self.slope_blocked_locks += int(metric > cfg["lock_on"] and aid_done and not slope_holds)
             self.slope_tracks += int(metric > cfg["lock_on"] and aid_done and slope_holds and
                                      cfg["phase_slope_limit"] != 0)
-            if metric > cfg["lock_on"] and aid_done and slope_holds:
+            extended = lock_on and self.dwell + 1 > cfg["phase_dwell"]
+            if lock_on and aid_done and slope_holds:
                 next_state = TRACK
+                self.dwell_extended += int(extended)
             elif dwell_done:
+                self.dwell_extension_spent += int(lock_on)
                 if cfg["mode"] == MODE_ARTM and not self.retry:
                     pulse = "parity_flip"
                 else:
@@ -270,6 +309,7 @@ class LoopModel:
             self.lock_i = self.lock_q = 0
         if pulse == "parity_flip" or (next_state == PHASE_ACQ and state != PHASE_ACQ):
             self.slope_sum = 0
+            self.slope_count = 0
             self.slope_ok = False
 
         # Carrier phase, cleared where the phase integrator is
@@ -399,21 +439,25 @@ class SymbolSource:
         self.locked = False
         self.left = 0
         self.timing_bias = 0
+        self.hold_lock = False
 
     def errors(self, config):
         rng = self.rng
+        if self.hold_lock:
+            self.locked = True
+            self.left = max(self.left, 1)
         if self.left == 0:
             self.locked = rng.random() < 0.6
             self.left = rng.randint(10, 90)
             self.timing_bias = rng.choice([0, rng.randint(-(1 << 15), 1 << 15)])
         self.left -= 1
-        if rng.random() < 0.03:
+        if rng.random() < 0.03 and not self.hold_lock:
             return [rng.choice([CORR_MIN, CORR_MAX, 0, -1]) for _ in range(3)] + [
                 rng.choice([0, 1, DISTANCE_MAX])]
 
         # Without filtering the lock metric is |C_i| - |C_q| (the distance less |C_q| in ARTM), so it can sit
         # right on a threshold
-        if config["lock_shift"] == 0 and rng.random() < 0.3:
+        if config["lock_shift"] == 0 and rng.random() < 0.3 and not self.hold_lock:
             threshold = rng.choice([config["lock_on"], config["lock_off"]]) + rng.choice([-1, 0, 0, 1])
             corr_q = rng.randint(0, max(0, CORR_MAX - threshold))
             corr_i = threshold + corr_q
@@ -610,6 +654,10 @@ async def loops_random(dut):
     until_epoch = rng.randint(30, 200)
     errors = None
     slope_edges = 0
+    # Some PHASE_ACQ stays of the aid and slope runs keep the lock from the end of the dwell on, so that
+    # locks held back by the slope rule run into the extended dwell. Own generator, the other draws stay.
+    stretch_rng = random.Random(seed + 3)
+    stretch_stay = None
     burst_left = 0
     sent = 0
     while sent < num_symbols:
@@ -654,6 +702,7 @@ async def loops_random(dut):
 
         # Epoch change on this symbol. Now and then a held lock gets an epoch that keeps the mode and rate and
         # puts the timing limit below its integrator, so the limit also ends locks in LOCKED.
+        epoch_before = epoch
         until_epoch -= 1
         limit_in_lock = model.state == LOCKED and abs(model.timing_integral) > 1 and rng.random() < 0.03
         if until_epoch == 0 or limit_in_lock:
@@ -670,8 +719,9 @@ async def loops_random(dut):
             drive_config(dut, config)
             epoch ^= 1
             dut.cfg_filler.value = rng.getrandbits(32)
-        elif (slope_on and model.state == PHASE_ACQ and (model.dwell + 1) % SLOPE_WINDOW == 0
-              and config["phase_slope_limit"] != 0 and slope_rng.random() < 0.6):
+        elif (slope_on and model.window_ends(config) and config["phase_slope_limit"] != 0
+              and not (source.hold_lock and (stretch_stay == "spend" or model.dwell + 1 <= config["phase_dwell"]))
+              and slope_rng.random() < 0.6):
             # The symbol ends a slope window: an epoch that changes only the limit puts it at |Sw + P(n)|
             # or one away
             errors = source.errors(config)
@@ -683,6 +733,18 @@ async def loops_random(dut):
                 epoch ^= 1
             slope_edges += 1
 
+        # A held lock with a limit that no window meets either spends the whole extension or enters TRACK in
+        # it (a window end in the extension gets the limit at its sum)
+        if model.state == PHASE_ACQ and model.dwell == 0:
+            stretch_stay = None
+            if slope_on and freq_aid and errors is None and stretch_rng.random() < 0.3:
+                stretch_stay = stretch_rng.choice(["spend", "edge"])
+                until_epoch = max(until_epoch, config["phase_dwell"] + 4 * SLOPE_WINDOW)
+                config = dict(config, phase_slope_limit=1, lock_on=min(config["lock_on"], 1 << 15))
+                drive_config(dut, config)
+                if epoch == epoch_before:
+                    epoch ^= 1
+        source.hold_lock = stretch_stay is not None and model.state == PHASE_ACQ
         corr_i, corr_q, timing_error, distance = errors if errors is not None else source.errors(config)
         errors = None
         symbol = {"count": count, "epoch": epoch, "parity": rng.getrandbits(1), "corr_i": corr_i,
@@ -733,6 +795,12 @@ async def loops_random(dut):
                   model.theta_clears, model.slope_window_ends, model.slope_exact, model.slope_blocked_locks,
                   model.slope_tracks, slope_edges)
     assert model.theta_clears > 0
+    dut._log.info("%d steps kept out of the slope windows after the aid, %d TRACK entries in the extended "
+                  "phase dwell, %d dwell ends after the extension", model.slope_aid_steps, model.dwell_extended,
+                  model.dwell_extension_spent)
     if slope_on:
         assert model.slope_window_ends > 0 and model.slope_exact > 0
         assert model.slope_blocked_locks > 0 and model.slope_tracks > 0
+        assert model.dwell_extended > 0
+    if slope_on and freq_aid:
+        assert model.slope_aid_steps > 0 and model.dwell_extension_spent > 0
