@@ -191,7 +191,7 @@ Global window
 offset register              type   reset        fields
 ====== ===================== ====== ============ ===============================================================
 0x000  ID                    RO     0x4357444D   31:0 identification, ASCII "CWDM"
-0x004  VERSION               RO     0x00000100   15:8 MAJOR (1), 7:0 MINOR (0)
+0x004  VERSION               RO     0x00000101   15:8 MAJOR (1), 7:0 MINOR (1)
 0x008  CHAN_COUNT            RO     NUM_CHANNELS 3:0 number of channels
 0x010  POWER                 RW     0x00000000   ``2c+1:2c`` power state of channel ``c`` (0 OFF, 1 HOLD, 2 RUN)
 0x014  SOFT_RESET            W1S    0x0000000F   bit ``c``: write 1 to reset the core of channel ``c``, reads 1

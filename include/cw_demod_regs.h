@@ -18,7 +18,7 @@
 #define CW_VERSION_MINOR_MASK              0x000000FFu
 #define CW_VERSION_MAJOR_SHIFT             8u
 #define CW_VERSION_MAJOR_MASK              0x0000FF00u
-#define CW_VERSION_RESET                   0x00000100u
+#define CW_VERSION_RESET                   0x00000101u
 
 #define CW_CHAN_COUNT_OFFSET               0x008u
 #define CW_CHAN_COUNT_VALUE_SHIFT          0u

@@ -61,7 +61,7 @@ module cw_ctrl
   localparam logic [OffsetWidth-1:0] GlobalIrqSummaryEnable = 10'h007;
 
   localparam logic [DATA_WIDTH-1:0] IdValue = 32'h4357_444D;
-  localparam logic [DATA_WIDTH-1:0] VersionValue = 32'h0000_0100;
+  localparam logic [DATA_WIDTH-1:0] VersionValue = 32'h0000_0101;
 
   if (NUM_CHANNELS < 1 || NUM_CHANNELS > 15) begin : g_bad_channels
     $error("cw_ctrl takes 1 to 15 channels, not %0d", NUM_CHANNELS);

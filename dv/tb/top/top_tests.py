@@ -176,6 +176,7 @@ async def block_reset_in_traffic(dut):
     assert id_read.completion_edge <= release_edge + 5, "the waiting read took too long after the release"
 
     # Registers are back at reset, the coefficient RAM is kept
+    assert await env.read("VERSION") == env.regs.CW_VERSION_RESET
     assert await env.read("TRACEBACK_DEPTH") == env.regs.CW_TRACEBACK_DEPTH_RESET
     assert await env.read("POWER") == env.regs.CW_POWER_RESET
     assert await env.read("SOFT_RESET") == env.regs.CW_SOFT_RESET_RESET(env.num_channels)
