@@ -51,11 +51,19 @@ def test_loss_clears_the_timing_integrator_and_a_restart_keeps_it():
 # Slope rule of the TRACK entry
 
 
+def hold(sequencer, config, symbols=8, correlation=LOCKED_CORRELATION):
+    """The first L symbols of PHASE_ACQ (8 in SOQPSK-MIL), whose steps no window counts."""
+    for _ in range(symbols):
+        sequencer.update(correlation, config, phase_step=1 << 30)
+        assert (sequencer.slope_sum, sequencer.slope_count, sequencer.slope_ok) == (0, 0, False)
+
+
 def test_slope_rule_waits_for_a_quiet_window():
     sequencer, config = sequencer_in(SEQ_PHASE_ACQ, phase_slope_limit=6400)
+    hold(sequencer, config)
     for t in range(63):
         assert sequencer.update(LOCKED_CORRELATION, config, phase_step=101)[0] is None
-        assert sequencer.state == SEQ_PHASE_ACQ and sequencer.time_in_state == t + 1
+        assert sequencer.state == SEQ_PHASE_ACQ and sequencer.time_in_state == t + 9
 
     # 64 steps of 101 exceed the limit, 64 of 100 meet it exactly
     sequencer.update(LOCKED_CORRELATION, config, phase_step=101)
@@ -75,6 +83,7 @@ def test_slope_rule_off_at_zero_and_flag_kept_between_windows():
 
     # a window that passed lets TRACK start at any later symbol, until a window fails
     sequencer, config = sequencer_in(SEQ_PHASE_ACQ, phase_slope_limit=1000)
+    hold(sequencer, config, correlation=(150, 0))
     for _ in range(64):
         sequencer.update((150, 0), config, phase_step=10)
     assert sequencer.slope_ok and sequencer.state == SEQ_PHASE_ACQ
@@ -86,6 +95,7 @@ def test_slope_rule_off_at_zero_and_flag_kept_between_windows():
 
 def test_slope_sum_is_exact_beyond_32_bits():
     sequencer, config = sequencer_in(SEQ_PHASE_ACQ, phase_slope_limit=(1 << 32) - 1)
+    hold(sequencer, config, correlation=(150, 0))
     for _ in range(64):
         sequencer.update((150, 0), config, phase_step=(1 << 31) - 1)
     assert not sequencer.slope_ok
@@ -103,7 +113,8 @@ def test_slope_window_restarts_on_entering_phase_acq_and_at_a_parity_flip():
     assert sequencer.state == SEQ_PHASE_ACQ and (sequencer.slope_sum, sequencer.slope_ok) == (0, False)
 
     sequencer, config = sequencer_in(SEQ_PHASE_ACQ, phase_slope_limit=1000, mode=3)
-    config.phase_dwell = 70
+    config.phase_dwell = 78
+    hold(sequencer, config, correlation=(150, 0))
     for _ in range(64):
         sequencer.update((150, 0), config, phase_step=1)
     assert sequencer.slope_ok
@@ -111,6 +122,44 @@ def test_slope_window_restarts_on_entering_phase_acq_and_at_a_parity_flip():
         sequencer.update((150, 0), config, phase_step=1)
     assert sequencer.parity_flips == 1 and sequencer.time_in_state == 0
     assert (sequencer.slope_sum, sequencer.slope_ok) == (0, False)
+
+
+def test_slope_windows_start_after_the_aid_and_its_events():
+    # aid 20 and L = 9: the steps up to t = 28 count in no window, the first ends at t = 92
+    sequencer, config = sequencer_in(SEQ_PHASE_ACQ, phase_slope_limit=6400, mode=1, freq_aid_dwell=20)
+    hold(sequencer, config, symbols=29)
+    for _ in range(63):
+        sequencer.update(LOCKED_CORRELATION, config, phase_step=100)
+        assert sequencer.state == SEQ_PHASE_ACQ
+    assert sequencer.slope_count == 63
+    sequencer.update(LOCKED_CORRELATION, config, phase_step=100)
+    assert sequencer.state == SEQ_TRACK and sequencer.time_in_state == 0
+
+
+def test_held_lock_gets_two_more_windows():
+    # a lock that fails the slope rule runs to t + 1 = phase_dwell + 128, an unlocked one stops at phase_dwell
+    for locked, mode, outcome in ((True, 0, "reacquire"), (True, 3, "parity_flip"), (False, 0, "reacquire")):
+        correlation = LOCKED_CORRELATION if locked else (150, 0)
+        sequencer, config = sequencer_in(SEQ_PHASE_ACQ, phase_slope_limit=1, mode=mode)
+        if not locked:
+            sequencer.lock_i = 0
+        config.phase_dwell = 100
+        last = 100 + (128 if locked else 0)
+        distance = correlation[0]
+        for _ in range(last - 1):
+            assert sequencer.update(correlation, config, distance, phase_step=1000)[0] is None
+        assert sequencer.update(correlation, config, distance, phase_step=1000)[0] == outcome
+
+    # a window that passes in the extension lets TRACK start
+    sequencer, config = sequencer_in(SEQ_PHASE_ACQ, phase_slope_limit=64 * 1000)
+    config.phase_dwell = 100
+    hold(sequencer, config)
+    for _ in range(128):
+        sequencer.update(LOCKED_CORRELATION, config, phase_step=1001)
+    assert sequencer.state == SEQ_PHASE_ACQ and sequencer.time_in_state == 136
+    for _ in range(64):
+        sequencer.update(LOCKED_CORRELATION, config, phase_step=1000)
+    assert sequencer.state == SEQ_TRACK
 
 
 # Symbol-domain carrier phase
