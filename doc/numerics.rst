@@ -657,8 +657,8 @@ The sequencer is updated once per symbol after the loops, in this order:
    FREQ_ACQ       ``t + 1 >= freq_dwell``                                    PHASE_ACQ
    PHASE_ACQ      ``M > lock_on_threshold``, ``t + 1 > freq_aid_dwell`` and  TRACK
                   the slope rule holds
-   PHASE_ACQ      otherwise, ``t + 1 >= phase_dwell``, ARTM and ``r = 0``    PHASE_ACQ (parity flip)
-   PHASE_ACQ      otherwise, ``t + 1 >= phase_dwell``                        FREQ_ACQ (reacquire)
+   PHASE_ACQ      otherwise, ``t + 1 >= phase_dwell + X``, ARTM, ``r = 0``   PHASE_ACQ (parity flip)
+   PHASE_ACQ      otherwise, ``t + 1 >= phase_dwell + X``                    FREQ_ACQ (reacquire)
    TRACK          ``M < lock_off_threshold`` or timing limit exceeded        FREQ_ACQ (loss)
    TRACK          otherwise, ``t + 1 >= track_dwell``                        LOCKED
    LOCKED         ``M < lock_off_threshold`` or timing limit exceeded        FREQ_ACQ (loss)
@@ -666,8 +666,9 @@ The sequencer is updated once per symbol after the loops, in this order:
 
    ``t`` is 0 after a transition or a parity flip and counts up otherwise (saturating at 2^16 - 1). The
    state before symbol 0 is FREQ_ACQ. With ``freq_aid_dwell = 0`` the aid never runs and PHASE_ACQ goes to
-   TRACK on the lock metric and the slope rule. ARTM means that the epoch of symbol ``n`` has ``mode`` ARTM, and ``r`` is
-   the retry flag described below.
+   TRACK on the lock metric and the slope rule. ARTM means that the epoch of symbol ``n`` has ``mode`` ARTM,
+   and ``r`` is the retry flag described below. ``X`` is 128 (``2^(CW_PHASE_SLOPE_LOG2 + 1)``) when
+   ``M > lock_on_threshold`` and 0 otherwise, and the sum is compared exactly (17 bits).
 3. A reacquisition or a loss of lock counts in the lock-loss counter (loss only) or the reacquisition counter,
    clears ``L_i`` and ``L_q``, and flushes the trellis as an event of symbol ``n + L``. A parity flip also
    clears ``L_i`` and ``L_q`` and flushes, and its event carries the flip as well.
@@ -681,15 +682,35 @@ The slope rule makes TRACK wait until the integrator has taken the frequency ove
 path, which then no longer turns ``Theta`` steadily. It holds when ``phase_slope_limit`` is 0 (the reset value,
 rule off) or when the flag ``slope_ok``, as updated at this symbol, is set. The sequencer sums ``P(n)`` over
 windows of ``2^CW_PHASE_SLOPE_LOG2 = 64`` PHASE_ACQ symbols in a signed sum ``Sw`` (exact, 38 bits cover
-64 steps of 2^31). At a PHASE_ACQ symbol with ``(t + 1) mod 64 = 0`` it sets
-``slope_ok = (|Sw + P(n)| <= phase_slope_limit)``, with the magnitude exact and compared unsigned with the
-32-bit limit, and clears ``Sw``. At every other PHASE_ACQ symbol ``Sw = Sw + P(n)``. ``Sw`` and ``slope_ok``
-are cleared on entering PHASE_ACQ and at a parity flip, where ``t`` restarts at 0, so the first test comes
-after 64 symbols of PHASE_ACQ. A residual carrier of ``f`` cycles per symbol that the proportional path
-carries gives ``|Sw|`` near ``64 * f * 2^32``. For example, a limit of 274,877,907 (0.064 turn) lets TRACK
-start once the carrier that ``Theta`` follows is below 0.1 % of the symbol rate. Note that with a nonzero limit
-``phase_dwell`` must be at least 64, because the first window ends at ``t = 63``. A shorter dwell never
-reaches TRACK and reacquires for ever.
+64 steps of 2^31) and counts the steps of the window in ``w`` (6 bits). At every PHASE_ACQ symbol ``n``,
+before the transition:
+
+* if ``t < freq_aid_dwell + L`` (``L`` of the epoch of symbol ``n``), ``Sw``, ``w`` and ``slope_ok`` are
+  cleared,
+* otherwise, if ``w = 63``, ``slope_ok = (|Sw + P(n)| <= phase_slope_limit)`` and ``Sw`` and ``w`` are
+  cleared,
+* otherwise ``Sw = Sw + P(n)`` and ``w = w + 1``.
+
+The magnitude is exact and compared unsigned with the 32-bit limit. ``Sw``, ``w`` and ``slope_ok`` are also
+cleared on entering PHASE_ACQ and at a parity flip, where ``t`` restarts at 0. The integrator steps of the
+frequency aid reach the NCO ``L`` symbols after their symbol, so the first window starts at
+``t = freq_aid_dwell + L`` and ends at ``t = freq_aid_dwell + L + 63``. A window that ran during the aid would
+measure a carrier that the NCO has not yet taken over, and could let TRACK start on a stale ``slope_ok``.
+A residual carrier of ``f`` cycles per symbol that the proportional path carries gives ``|Sw|`` near
+``64 * f * 2^32``. For example, a limit of 274,877,907 (0.064 turn) lets TRACK start once the carrier that
+``Theta`` follows is below 0.1 % of the symbol rate.
+
+A lock that only fails the slope rule should not be thrown away, so while ``M > lock_on_threshold`` the
+parity flip and the reacquisition wait 128 symbols (``X``) beyond ``phase_dwell``, which gives the lock at most
+two more windows. If ``M`` falls to the threshold or below in that time, the dwell rows act at once. For
+example, SOQPSK-MIL (``L = 8``) with ``freq_aid_dwell = 0`` and ``phase_dwell = 500`` tests its windows at
+``t = 71, 135, ..., 519, 583``. A lock held from ``t = 499`` on whose windows at 519 and 583 fail reacquires at
+``t = 627`` (``t + 1 = 628``), while TRACK starts after either window if it passes.
+
+With a nonzero limit, ``phase_dwell`` must be at least ``freq_aid_dwell + L + 64``, because the first window
+ends at ``t = freq_aid_dwell + L + 63``. A shorter dwell never reaches TRACK and reacquires for ever without
+any status bit. The recommended settings meet this in every mode (SOQPSK 500 against 72 and 73, PCM/FM 650
+against 326).
 
 The timing limit is exceeded at symbol ``n`` when ``timing_limit`` is not 0 and ``|I_timing| > timing_limit``.
 ``I_timing`` is the signed 32-bit value after the update of symbol ``n`` (the saturated sum above, before any
@@ -932,6 +953,13 @@ loops"), and the timing integrator ran the symbol clock 500 to 2,400 ppm fast. `
 0.5 in that state, so LOCKED was reached and often held. A tracking gain of 0.02 made this false lock rarer
 but did not remove it.
 
+ARTM needs a smaller limit. Its trellis absorbs the carrier in steps of ``pi/8``, so its detector saturates
+near ``+-pi/16`` and the tracking lock-in range is about ``Kp / 32``, or 0.031 % of the symbol rate at the
+ARTM tracking gain of 0.01. A limit of 0.06 % would leave a steady tracking error of about 22 degrees, beyond
+the +-11.25 degrees that the trellis tolerates. An ARTM limit must therefore stay at or below half the lock-in
+range, 42,949,673 (0.016 % over 64 symbols). The recommended ARTM settings of :doc:`interface` leave the rule
+off, because the noisy ARTM window sum held right-parity locks back even at that value.
+
 **Lock-off threshold.** In the false lock above ``M`` stays between 0.3 and 0.5 for SOQPSK-MIL and somewhat
 higher for SOQPSK-TG, while a true lock at 12 dB sits near 0.75 and a held lock at the Eb/N0 of BER 1e-4 did
 did not go below 0.57 in the hold runs of :doc:`verification` with the frequency discriminator. So we set
@@ -966,10 +994,11 @@ check). The count of true locks did not change (:doc:`verification`), because th
 after LOCKED has been declared and the sweep counts the first lock. Such a start now loses that lock within the
 1,000 symbols of the check and begins a new attempt with both integrators at 0.
 
-**Dwell budget.** One attempt takes ``freq_dwell + phase_dwell`` = 1,000 symbols (500 and 500). Without the aid
-the first slope window ends at the 64th symbol of PHASE_ACQ, so the earliest lock of an attempt comes
-``freq_dwell + 64 + track_dwell`` = 692 symbols after its start. The three attempts that fit in 3,000 symbols
-give earliest locks at 692, 1,692 and 2,692.
+**Dwell budget.** One attempt takes ``freq_dwell + phase_dwell`` = 1,000 symbols (500 and 500), or 1,128 when
+a held lock fails the slope rule at the end of the dwell. Without the aid the first slope window ends at
+``t = L + 63``, so the earliest lock of an attempt comes ``freq_dwell + L + 64 + track_dwell`` = 700 symbols
+after its start in SOQPSK-MIL and 701 in SOQPSK-TG. The three attempts that fit in 3,000 symbols give earliest
+locks at 700, 1,700 and 2,700 in SOQPSK-MIL.
 
 **Lock metric.** The trellis picks the path whose decided correlation has the largest real part, so ``M`` is
 positive even with no lock at all. We measure it with the loops open on the four-state trellis at 12 dB, over
@@ -981,7 +1010,8 @@ SOQPSK-MIL and 0.470 for SOQPSK-TG, with peaks of 0.519 and 0.559, whatever the 
 
 **What still limits.** With the discriminator, the four-state trellis, the symbol-domain carrier phase and the
 settings of :doc:`interface`, ``make acquisition`` finds a true lock in 200 of 200 starts of both SOQPSK modes
-(worst 1,692 symbols for SOQPSK-MIL and 1,779 for SOQPSK-TG), against 200 and 192 with the phase step in the
+(worst 1,692 symbols for SOQPSK-MIL and 1,779 for SOQPSK-TG, measured before the slope windows waited
+``freq_aid_dwell + L`` symbols), against 200 and 192 with the phase step in the
 NCO. The former SOQPSK-TG misses timed out with the carrier between 0.3 % and 1.9 % off at the end of FREQ_ACQ,
 which the phase loop now pulls in. ARTM is not served by the stage (:doc:`design_review`, F4).
 
