@@ -276,7 +276,8 @@ is the frequency aid gain ``phase_kf_acq``). They reset to 0, which leaves both 
 until software writes them. TIMING_LIMIT, FREQ_DISC and PHASE_SLOPE_LIMIT are taken at APPLY like the loop
 gains. PHASE_SLOPE_LIMIT holds PHASE_ACQ until the proportional phase steps of a 64-symbol window add up to
 no more than its value (the slope rule of :doc:`numerics`, "Acquisition sequencer"), and 0 turns the rule
-off. A change of them, of ARTM_ENERGY_GAIN or of the PCM/FM tables does not make an APPLY a flushing one. Software must keep ``tap_start + tap_count``
+off. With a nonzero limit, PHASE_DWELL must be at least FREQ_AID_DWELL + ``L`` + 64, or PHASE_ACQ never reaches
+TRACK. A change of them, of ARTM_ENERGY_GAIN or of the PCM/FM tables does not make an APPLY a flushing one. Software must keep ``tap_start + tap_count``
 at most 36 for every pulse (16 taps per pulse in ARTM) and SUBSAMPLE_LOG2 at most WINDOW_LOG2, which the block does not check.
 
 Recommended acquisition settings
@@ -305,7 +306,8 @@ waits until the proportional path carries less than that. ARTM takes ``Kp`` = 0.
 ``Kp / 50`` (PHASE_KP_ACQ 133, 11 and PHASE_KI_ACQ 170, 20 at 8 samples per symbol) from
 ``cwmodel.fixed_settings.artm_config``, and PHASE_SLOPE_LIMIT stays 0 there. The ARTM phase detector is noisy
 even on a clean signal, and with a limit of 0.06 % or 0.016 % of the symbol rate the rule kept a lock on the
-right parity in PHASE_ACQ until the parity retry ran out of dwell.
+right parity in PHASE_ACQ until the parity retry ran out of dwell. An ARTM limit, if used, must not exceed
+42,949,673 (half the ARTM tracking lock-in of about ``Kp / 32``, see :doc:`numerics`, "Acquisition pull-in").
 
 ===================== ============= ============= ============= ============= ============= =============
 register              MIL, 4 sps    MIL, 8 sps    TG, 4 sps     TG, 8 sps     PCM/FM, 4 sps PCM/FM, 8 sps
