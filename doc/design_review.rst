@@ -643,3 +643,158 @@ The gain mapping and the word widths hold at every rate. The stage answers F2 to
 F9 in part. It can stay in the model and in RTL, but the lock figures must be measured again on the merged
 design before they stand in :doc:`verification`, and the residual at 8 samples per symbol must be known before
 the target of F7 is judged. ``make acquisition`` now reports it (D1).
+
+Review of the symbol-domain carrier phase
+-----------------------------------------
+
+A reviewer who had only the requirements and the changed specification worked concrete cases through the
+carrier phase ``Theta`` and the slope rule of the TRACK entry (rows T1 to T11). The rows V1 to V5 come from
+the earlier review of the plan for this change and say what is built now. The ARTM frequency estimator of V1
+and V4 is not in the RTL yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - With the recommended SOQPSK settings (``freq_aid_dwell`` 0, PHASE_SLOPE_LIMIT 274,877,907,
+       ``freq_dwell`` 500) the transition table needs the lock metric, the dwell and the slope rule, while the
+       sentence under it said that PHASE_ACQ goes to TRACK on the lock metric alone. The table gives LOCKED at
+       symbol 692 and the sentence at 629.
+     - high
+     - The sentence names the slope rule. The dwell budget of "Acquisition pull-in" is restated for windows
+       that start at ``t = freq_aid_dwell + L`` (earliest lock at 700 in SOQPSK-MIL, 701 in SOQPSK-TG).
+     - ``test_top.py::test_cw_demod[track_entry_held_by_slope_rule]``,
+       ``test_loops.py::test_loops_phase_slope``, ``test_sequencer.py::test_slope_rule_waits_for_a_quiet_window``.
+   * - T2
+     - At a reacquisition the sequencer text kept "the phase and timing steps computed from ``n``" while the
+       carrier phase rule sets ``Theta(n) = 0``, and "Feedback timing" still listed a phase step in the loop
+       correction. A reacquisition at ``n = 999`` with ``P(999) = 2^24`` gave two values of ``Theta(999)``.
+     - medium
+     - The text says that ``P(n)`` is dropped (``Theta(n) = 0``) and that only the timing step is kept, and the
+       event's field list has no phase step.
+     - ``test_loops.py::test_loops`` (every ``Theta`` beat against the bench model, which counts the clears),
+       ``test_sequencer.py::test_carrier_phase_turns_records_three_symbols_later``.
+   * - T3
+     - The parity-flip and reacquire rows fired on a good lock that only failed the slope rule. ARTM on the
+       right parity with ``phase_dwell`` 500 flipped to the wrong parity at ``t = 499`` because the window of
+       ``t`` = 384 to 447 had failed, and then reacquired. SOQPSK and PCM/FM threw a held phase lock away.
+     - medium
+     - While ``M > lock_on_threshold`` both rows wait until ``t + 1 >= phase_dwell + 128``, so a held lock
+       gets at most two more windows. The compare is exact on 17 bits.
+     - ``test_loops.py::test_loops_slope_after_aid`` (locks that spend the extension and locks that enter
+       TRACK in it), ``test_sequencer.py::test_held_lock_gets_two_more_windows``, checker
+       ``DwellRowsWaitForLock``. No top-level test is built to reach the extension.
+   * - T4
+     - The recommended ARTM limit of 164,926,744 (0.06 %) used the SOQPSK lock-in of ``Kp / 8``. The ARTM
+       detector saturates near ``+-pi/16``, so the tracking lock-in is about ``Kp / 32`` (0.031 % at 0.01), and at
+       0.06 % the steady tracking error is 21.6 degrees, beyond +-11.25 degrees.
+     - medium
+     - An ARTM limit must not exceed 42,949,673, with the reason in "Acquisition pull-in". The recommended ARTM
+       settings leave the rule off (0), because the noisy ARTM window sum held right-parity locks back even at
+       0.016 %.
+     - ``test_top.py::test_cw_demod[artm_bit_identical_8_sps]`` and ``[artm_bit_identical_4_sps]`` with
+       ``artm_config``.
+   * - T5
+     - PCM/FM with ``freq_aid_dwell`` 250: the windows ended at ``t`` = 63, 127, 191 and 255, TRACK was
+       allowed from ``t = 250``, and at ``t`` = 250 to 254 ``slope_ok`` came from the window of 128 to 191,
+       inside the aid, whose integrator steps reach the NCO only ``L = 12`` symbols later. A stale
+       ``slope_ok`` let TRACK start with a residual far over the limit.
+     - medium
+     - ``Sw``, the window count ``w`` and ``slope_ok`` are cleared at every PHASE_ACQ symbol with
+       ``t < freq_aid_dwell + L``, so the first window starts at ``t = freq_aid_dwell + L`` (262 in PCM/FM).
+     - ``test_loops.py::test_loops_slope_after_aid``,
+       ``test_sequencer.py::test_slope_windows_start_after_the_aid_and_its_events``, checkers
+       ``SlopeHeldDuringAid`` and ``SlopeClearDuringAid``, ``test_top.py::test_cw_demod[pcmfm_bit_identical_20_msym]``.
+   * - T6
+     - With a nonzero limit and ``phase_dwell`` below 64 the first window never ends, so TRACK is never
+       reached and the channel reacquires for ever without a status bit.
+     - low
+     - The specification and the register description require ``phase_dwell >= freq_aid_dwell + L + 64`` with a
+       nonzero limit. The recommended settings meet it (500 against 72 and 73, 650 against 326).
+     - Not yet covered. It is a rule for software, and the block does not check it.
+   * - T7
+     - The integrator delay ``L'`` of the margin analysis counted ``L`` and the matched-filter latency on top
+       of each other. SOQPSK-TG at 4 samples per symbol has ``L'`` near 6, not 12, and PCM/FM near 14, which
+       moves the margins (TG 51.4 degrees, stated 62.5).
+     - low
+     - ``L'`` is derived from the event's application index and the centre of the ``y[0]`` window, and the
+       margins of "Acquisition pull-in" come from the script with those delays.
+     - ``python -m cwmodel.phase_pull_in --margin`` (55.9, 51.4, 69.3 and 58.9 degrees in acquisition for
+       SOQPSK-MIL, SOQPSK-TG, PCM/FM and ARTM).
+   * - T8
+     - ``R = 0`` is not an identity turn (``p = 0`` reads cosine 16383 and sine 50), so ``y = (1000, 1000)``
+       becomes ``(1003, 997)``. A design that bypasses the rotator at ``R = 0`` differs on the first three
+       records and on every SOQPSK and ARTM record in FREQ_ACQ.
+     - low
+     - The specification says that the turn always applies and gives this example.
+     - ``test_branch_metric.py`` (``first_records_after_reset``), against the bench's own turn.
+   * - T9
+     - The argument that ``Theta(m - 3)`` is in time assumed a preparation latency that was not stated. At 24
+       cycles per symbol the branch-metric unit may take about 31 cycles, about 19 while the meter drains a
+       backlog at the 5-cycle spacing.
+     - low
+     - The specification states the budget and that a late ``Theta`` only delays the preparation, with the
+       values unchanged.
+     - ``test_branch_metric.py`` (``carrier_phase_waits`` with the loops several symbols late,
+       ``preparation_cycles`` against the cycle budgets).
+   * - T10
+     - Figures disagreed: ``|C|`` of about 16000 for SOQPSK-MIL against 11,586 in the settings, ``Kp / Ki`` near
+       100 against 25 and 50, ``Kp`` near 0.15 against 0.2 in SOQPSK, ``D`` of 3 against 4 in ARTM, and the
+       records that use ``r = 0`` after a restart.
+     - low
+     - The text gives 11,600, the ratios and gains of the recommended settings, ``D`` of 4 in ARTM and records
+       503 to ``p + 2``.
+     - Not yet covered. Text only.
+   * - T11
+     - VERSION still read 0x00000100 although the map gained PHASE_SLOPE_LIMIT (0x090) and the sequencer
+       changed.
+     - low
+     - MINOR is 1 (0x00000101) in the RTL, the C header and :doc:`interface`.
+     - ``test_top.py::test_cw_demod[block_reset_in_traffic]``, which reads VERSION against the header.
+   * - V1
+     - ARTM timing 0.7 symbol late: the estimator finds the 4/16 symbols on even tags, the timing loop then
+       moves them to odd tags, and PHASE_ACQ runs its whole dwell on the wrong parity (about 3 starts in 8).
+     - high
+     - The chosen phase is applied as a timing step in a stated direction in the same event as the FLL step,
+       and the parity is named for the symbol count after that step.
+     - Not yet covered, estimator not built.
+   * - V2
+     - PCM/FM with the turn on the record: the feed-forward filter, whose main tap is five symbols back, makes
+       the proportional delay 8, and at ``Kp = 0.16`` the margin is 17 degrees. The ARTM loop input is one
+       symbol late.
+     - high
+     - Built. In PCM/FM ``r`` is added to the lane phases and to ``chi``, never to the records, and the
+       specification gives each mode's whole proportional delay (3, or 4 in ARTM).
+     - ``test_top.py::test_cw_demod[pcmfm_pull_in_without_fll]``, ``[pcmfm_bit_identical_20_msym]``,
+       ``test_branch_metric.py`` (``pcmfm_records``).
+   * - V3
+     - SOQPSK-TG in LOCKED with ``Theta`` at 130 degrees when software changes the traceback depth: a clear
+       at the flush turns the records by -130 degrees, and the tracking loop loses lock in a fair share of
+       cases.
+     - medium
+     - Built. ``Theta`` is cleared only where ``I_phase`` is (entering FREQ_ACQ, a restart) and kept across a
+       flush, a parity retry and an epoch that does not restart.
+     - ``test_top.py::test_cw_demod`` ``[mil_depth_change_at_large_theta]``, ``[tg_...]``, ``[pcmfm_...]`` and
+       ``[artm_depth_change_at_large_theta]``, bit-identical with no lock loss.
+   * - V4
+     - The ARTM estimator on ``y0`` at all four interpolant phases needs 200 products per symbol against the
+       184 that the matched-filter bank has at 10 Msym/s, so the channel falls behind an 80 Msample/s source.
+     - medium
+     - At most two extra phases, or the extra phases cycled over blocks of symbols.
+     - Not yet covered, estimator not built.
+   * - V5
+     - SOQPSK-TG leaves FREQ_ACQ 0.4 % off. ``Theta`` holds the lock at ``Kp = 0.16``, then TRACK cuts ``Kp`` to
+       0.02, which needs 72 degrees for the same offset, so the phase slips and the fast-clock false lock
+       follows.
+     - medium
+     - Built. TRACK waits for a 64-symbol window in which the proportional steps add up to no more than
+       PHASE_SLOPE_LIMIT (0.1 % of the symbol rate in SOQPSK and PCM/FM), with the fixes of T3 and T5.
+     - ``test_top.py::test_cw_demod[track_entry_held_by_slope_rule]``, ``[mil_pull_in_without_fll]`` (the
+       phase loop alone from +-2 %), ``test_loops.py::test_loops_phase_slope`` and
+       ``test_loops_slope_after_aid``.
