@@ -381,6 +381,18 @@ else is tested at the top level.
        slope rule keeps the sequencer there, and which then enters TRACK after a passed window and locks. Bits,
        locked flags and the first locked bit against the model
      - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[artm_parity_offset_apply]``
+     - ARTM at 8 samples per symbol and 20 dB from 0.4 % with the quick ARTM settings, then 150 symbols after
+       the model locks a live APPLY that changes only PARITY_OFFSET. Every bit against the model with the epoch
+       at EPOCH_SYMBOL. In the model the symbols on either side of the epoch carry the same parity and the
+       epoch symbol the flush flag, and the first bit of the epoch is the second one with the discontinuity
+       flag. On the wrong parity the model loses its lock about 400 symbols later. LOCK_LOSS_COUNT, REACQ_COUNT
+       and STATE.PARITY must match the model
+     - bit identity
+   * - ``dv/tb/top/test_top.py::test_cw_demod[mil_parity_offset_apply]``
+     - the same for SOQPSK-MIL at 4 samples per symbol from 0.1 % with the quick-lock settings, where the
+       change only flushes
+     - bit identity
    * - ``dv/model/tests/test_sequencer.py``, ``test_fixed_channel.py``, ``test_phase_pull_in.py``
      - the slope window (exact sum, limit, clear at PHASE_ACQ entry and parity flip, rule off at 0), ``Theta``
        rebuilt from the trace and its turn three records later, the clear at a restart with the turns in flight

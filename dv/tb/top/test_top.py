@@ -74,6 +74,8 @@ TESTS = [
     ("top_theta_tests", "pcmfm_depth_change_at_large_theta", 505),
     ("top_theta_tests", "artm_depth_change_at_large_theta", 506),
     ("top_theta_tests", "track_entry_held_by_slope_rule", 507),
+    ("top_parity_tests", "artm_parity_offset_apply", 601),
+    ("top_parity_tests", "mil_parity_offset_apply", 602),
 ]
 
 # Tests listed as failing in doc/known_issues.rst, with the reason given there
