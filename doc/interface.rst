@@ -302,8 +302,8 @@ at 0), because their timing jitter in a held lock has not been measured.
 The acquisition phase gains give ``Kp`` = 0.2 per symbol in SOQPSK and 0.15 in PCM/FM, with the integrator
 at ``Kp / 25`` in SOQPSK and ``Kp / 50`` in PCM/FM (:doc:`numerics`, "Symbol-domain carrier phase").
 PHASE_SLOPE_LIMIT is 0.1 % of the symbol rate over the 64-symbol window (``0.001 * 64 * 2^32``), so TRACK
-waits until the proportional path carries less than that. ARTM takes ``Kp`` = 0.1 with the integrator at
-``Kp / 50`` (PHASE_KP_ACQ 133, 11 and PHASE_KI_ACQ 170, 20 at 8 samples per symbol) from
+waits until the proportional path carries less than that. ARTM takes ``Kp`` = 0.06 with the integrator at
+``Kp / 50`` (PHASE_KP_ACQ 160, 12 and PHASE_KI_ACQ 205, 21 at 8 samples per symbol, 205, 20 at 4) from
 ``cwmodel.fixed_settings.artm_config``, and PHASE_SLOPE_LIMIT stays 0 there. The ARTM phase detector is noisy
 even on a clean signal, and with a limit of 0.06 % or 0.016 % of the symbol rate the rule kept a lock on the
 right parity in PHASE_ACQ until the parity retry ran out of dwell. An ARTM limit, if used, must not exceed

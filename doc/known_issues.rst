@@ -9,11 +9,11 @@ Failing tests
 -------------
 
 * ``test_cw_demod[artm_lock_from_random_start]``. With the ARTM lock metric on the ACS distance (:doc:`numerics`,
-  "ARTM lock metric") only one of the four starts locks within its 3,200-symbol frame. The start with seed 206
-  (-2 %, +100 ppm) locks at symbol 2,225 on the right parity (model BER after lock below 1 %), and the starts
-  with seeds 203 to 205 reacquire twice and never lock. The RTL follows the model on every bit of all four, so
-  the cause is the frequency acquisition described under "Missed targets" below. The seeds were kept. The
-  check that no start locks on a false trellis passes.
+  "ARTM lock metric") and the symbol-domain carrier phase, none of the four starts locks within 3,000 symbols
+  in the model. The start with seed 204 (-2 %, -100 ppm) locks at symbol 3,129, and the others not within their
+  3,200-symbol frames. With the phase step in the NCO the start with seed 206 locked at symbol 2,225. The cause
+  is the frequency acquisition described under "Missed targets" below. The seeds were kept. The check that no
+  start locks on a false trellis passes.
 * ``dv/model/tests/test_soqpsk_class.py::test_quarter_turn_with_the_timing_limit_keeps_the_lock[soqpsk_tg]``.
   SOQPSK-TG seed 2 of the quarter-turn run with the recommended ``timing_limit`` (300 ppm) loses its lock 58
   symbols after the turn, before the other class takes the lead (see the quarter-turn entry under
@@ -38,11 +38,12 @@ Missed targets
 * ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm. With the lock
   metric of :doc:`numerics` ("ARTM lock metric") and the settings of ``fixed_settings.artm_config`` (FLL gain
   1/4096 per sample, ``freq_dwell`` 600, ``phase_dwell`` 300, thresholds 0.5 and 0.38), ``make lock-artm`` locks
-  8 of 50 random starts at 8 samples per symbol in time with a BER below 1 % after lock (worst lock at symbol
-  2,426), and 3 of 20 at 4 samples per symbol (worst at symbol 2,128), with the symbol-domain carrier phase
-  and the ARTM acquisition phase gain of 0.1. One more start at 8 samples per symbol reached LOCKED after a
-  lock loss with a BER of 5.5 %, and the other 41 never locked. With the phase step in the NCO and a gain of
-  0.04 it was 8 of 50 (worst 2,216) and 2 of 20 (worst 2,483). The phase loop alone pulls ARTM in from only
+  12 of 50 random starts at 8 samples per symbol in time with a BER below 1 % after lock (worst lock at symbol
+  2,426), and 2 of 20 at 4 samples per symbol (worst at symbol 2,108), with the symbol-domain carrier phase,
+  the ARTM acquisition phase gain of 0.1 and the slope rule off. One more start at 8 samples per symbol locked
+  only at symbol 3,165, one at 4 samples per symbol locked at 1,929 with a BER of 3.4 %, and the others never
+  locked. With the slope rule at 0.06 % it was 8 of 50 and 3 of 20, and with the phase step in the NCO and a
+  gain of 0.04 8 of 50 (worst 2,216) and 2 of 20 (worst 2,483). The phase loop alone pulls ARTM in from only
   0.25 % to 0.5 % of the symbol rate (:doc:`numerics`, "Acquisition pull-in"), so the faster loop does not
   replace a frequency estimator for ARTM. With the former
   lock metric (``|C_i|``, thresholds 0.4 and 0.25, FLL gain 1/1024, ``phase_dwell`` 800) all starts reached
@@ -111,6 +112,11 @@ Limits of this release
 Weaknesses
 ----------
 
+* No top-level test checks any more that a change of the PCM/FM tables alone leaves APPLY.FLUSHING at 0. The
+  waiting APPLY of ``test_cw_demod[apply_busy_after_input_stops]`` carries such a change beside a new
+  PARITY_OFFSET, which is a flushing field, so FLUSHING now reads 1 there. The unit test ``epoch_apply`` of
+  ``dv/tb/interp/test_interp.py`` still drives an epoch that changes the parity offset without a flush, which
+  the control unit no longer produces.
 * The SOQPSK losses against floating point at BER 1e-4 grew with this release's settings, from +0.05 dB to
   +0.18 dB for SOQPSK-MIL and from +0.03 dB to +0.16 dB for SOQPSK-TG (``make ber``, 1.0e6 bits a point). Both
   runs use the recommended tracking phase gain of 0.02, four times the former one, which acquisition needs
@@ -247,7 +253,10 @@ Weaknesses
   window sum is too noisy (:doc:`interface`). The hold runs
   at the Eb/N0 of BER 1e-4 and ``make acquisition`` locked with it in every run, but the window sum carries the
   phase noise of the proportional path, so at lower Eb/N0 TRACK can wait a window or more by chance.
-* The ARTM lock does not hold at 4 samples per symbol at the Eb/N0 of BER 1e-4 (10.0 dB). Started on the
+* The ARTM lock does not hold at the Eb/N0 of BER 1e-4 (10.0 dB). With the symbol-domain carrier phase the
+  hold run lost its lock once at 8 samples per symbol (3 parity flips) and twice at 4 (16 parity flips) in
+  100,000 symbols, and the losses were not traced. The rest of this entry is the run with the phase step in
+  the NCO. Started on the
   right parity and timing with the FLL frozen, the channel lost its lock 3 times in 100,000 symbols and
   flipped its parity 17 times, while at 8 samples per symbol it held with no loss and a least lock metric of
   0.39 against the lock-off threshold of 0.38 (``python -m cwmodel.lock_sweep --hold 100000``). The three

@@ -499,7 +499,7 @@ a delay of about ``L`` symbols, so its proportional gain must stay below about 0
 sees ``D`` of 3 symbols (4 in ARTM) in its proportional path and the path through the NCO only in its
 integrator (see "Symbol-domain carrier phase"), which allows ``Kp`` up to about 0.2 per symbol. The gain
 registers reset to 0 (loops open), and software writes gains that keep the phase ``Kp`` near 0.2 per symbol
-in acquisition in SOQPSK, 0.15 in PCM/FM and 0.1 in ARTM, and near 0.02 in tracking (0.01 in ARTM). Where the
+in acquisition in SOQPSK, 0.15 in PCM/FM and 0.06 in ARTM, and near 0.02 in tracking (0.01 in ARTM). Where the
 frequency aid is used, ``phase_kf_acq`` gives about 0.015 per symbol of frequency correction.
 
 The register values map to loop gains as follows, with ``g = mant * 2^(16 - shift)``:
@@ -519,8 +519,8 @@ The proportional step of the phase loop turns the carrier in the symbol domain, 
 steps the NCO. The loops keep a carrier phase ``Theta``, unsigned and ``CW_THETA_WIDTH = 32`` bits wide in
 units of 2^-32 turn like the NCO phase. The branch-metric unit turns the records of symbol ``m`` (in PCM/FM the
 phases of the trellis states) by ``R(m) = Theta(m - D_p)`` before it uses them, with
-``D_p = CW_THETA_DELAY = 3`` in every mode. A step added into the NCO phase reached the signal only ``L``
-symbols plus the matched-filter and trellis latency after its decision, which held ``Kp`` near 0.05 and the
+``D_p = CW_THETA_DELAY = 3`` in every mode. A step added into the NCO phase reached the signal only about
+``L`` symbols after its decision, which held ``Kp`` near 0.05 and the
 lock-in range of the phase loop near 0.6 % of the symbol rate. Three symbols allow a gain three to four times
 higher.
 
@@ -930,8 +930,12 @@ With ``Ki = Kp / 25`` the SOQPSK ranges at 12 dB were 2.0 %, 2.5 % and 1.0 % for
 integrator then takes the frequency over too late for the dwell. Four starts an offset resolve the edge only
 coarsely, and a single start near the edge moves a range by a step, which explains the dips in the table. We
 take ``Kp = 0.2`` with ``Ki = Kp / 25`` for SOQPSK (margins 55.9 and 51.4 degrees), ``Kp = 0.15`` with
-``Kp / 50`` for PCM/FM, where the aid stays on (69.3 degrees), and ``Kp = 0.1`` with ``Kp / 50`` for ARTM (58.9
-degrees), whose pull-in falls off above that. ``Kp / 25`` would leave ARTM 46.2 degrees. The tracking gains keep
+``Kp / 50`` for PCM/FM, where the aid stays on (69.3 degrees), and ``Kp = 0.06`` with ``Kp / 50`` for ARTM (58.6
+degrees). For ARTM the pull-in alone favoured 0.08 to 0.12, but the two top-level cases of the parity retry
+(a right-parity lock with the FLL frozen at 0.1 %, ``test_cw_demod[artm_wrong_parity_start]`` and
+``[artm_real_time_source_holds]``) failed in the model with 0.08 and 0.1, where the retry ran out of dwell,
+and with 0.04 and ``Kp / 25``. At 0.06 both lock. ``Kp = 0.1`` with ``Kp / 25`` would leave ARTM 46.2
+degrees. The tracking gains keep
 58.9 to 62.7 degrees. The margins come from ``python -m cwmodel.phase_pull_in --margin``, which evaluates the
 loop of "Symbol-domain carrier phase" with the delays ``L'`` of the table there. Pull-in through the integrator beyond the lock-in range is slow against
 the dwell, because the beat note averages the detector almost to zero.

@@ -225,7 +225,7 @@ else is tested at the top level.
        channel hands out about 300 bits and does not reach lock within the run.
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[apply_busy_after_input_stops]``
-     - APPLY taken and APPLY waiting while the input is stopped for 20,000 cycles, completion when the input resumes, a soft reset that clears BUSY and starts the channel from the copied set (with a new PARITY_OFFSET seen in STATE.PARITY), a PCM/FM table change that is not flushing, bits identical to the model
+     - APPLY taken and APPLY waiting while the input is stopped for 20,000 cycles, completion when the input resumes, a soft reset that clears BUSY and starts the channel from the copied set (with a new PARITY_OFFSET seen in STATE.PARITY), FLUSHING of the waiting APPLY against the model's rule (set, because PARITY_OFFSET changes), bits identical to the model
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[table_registers]``
      - reset values of the ARTM gain, PCM/FM table, TIMING_LIMIT and FREQ_DISC registers in every channel, every field bit written and read back, no write reaching another channel, errors on the gaps around the tables
@@ -711,11 +711,15 @@ cwmodel.fixed_artm --bits 200000 --ebn0 9.5 10 10.5``).
 mode        samples/symbol  first lock  lock losses       parity flips  M in LOCKED, mean
                                                                         and least
 =========== =============== =========== ================= ============= ===================
-ARTM        8               417         0 in 100,000      0             0.58, 0.39
-ARTM        4               337         3 in 100,000      17            0.58, 0.38
+ARTM        8               356         1 in 100,000      3             0.58, 0.38
+ARTM        4               3,096       2 in 100,000      16            0.58, 0.38
 =========== =============== =========== ================= ============= ===================
 
-The ARTM hold therefore fails at 4 samples per symbol, and at 8 its least ``M`` is only 0.01 above the
+These rows are from the symbol-domain carrier phase with the recommended ARTM settings (acquisition ``Kp``
+0.1, slope rule off), and the run with the rule at 0.06 % gave the same figures. With the phase step in the
+NCO the first locks were at 417 and 337, with 0 and 3 lock losses, 0 and 17 parity flips and a least ``M`` of
+0.39 and 0.38. The paragraph below describes that earlier run. The ARTM hold fails at 4 samples per symbol,
+and now also at 8, where one loss was not traced. Before, at 8 its least ``M`` was only 0.01 above the
 lock-off threshold of 0.38. A probe script traced the run at 4 samples per symbol in windows of 500 symbols.
 The first lock was a poor one, with 23 bit errors in its first full window (2.3 %), and the lock-off threshold
 dropped it at symbol 1,412. Two more short locks were dropped at symbols 4,707 and 8,142, and the channel spent
@@ -800,7 +804,7 @@ table of ranges are in :doc:`numerics` ("Acquisition pull-in"). The figures ther
 
 PCM/FM with ``Ki = Kp / 25`` pulled in 3.0 % at 12 dB against 4.0 % with ``Kp / 50``, and ARTM 0 against
 0.25 % (three starts a sign). At these gains the recommended margins are 55.9 degrees (SOQPSK-MIL), 51.4
-(SOQPSK-TG), 69.3 (PCM/FM) and 58.9 (ARTM) in acquisition, and 58.9 to 62.7 in tracking, with the integrator
+(SOQPSK-TG), 69.3 (PCM/FM) and 58.6 (ARTM) in acquisition, and 58.9 to 62.7 in tracking, with the integrator
 delays of :doc:`numerics` ("Loop delays"), which ``dv/model/tests/test_phase_pull_in.py`` checks against 45
 degrees. An earlier count of the integrator delay as ``L + 3`` gave 60.1, 62.5, 70.6 and 60.6. The grid has four starts an offset, so a
 range is good to one step of the grid.

@@ -381,8 +381,9 @@ def open_loop(config):
 # The slope rule stays off in ARTM. Its detector saturates near +-pi/16 (a tracking lock-in near Kp / 32), and
 # C_q carries a data-dependent part of about 0.45 of C_i even on a clean signal, so the window sum stays noisy.
 # At 0.06 % and at 0.016 % of the symbol rate the rule held a lock on the right parity past the dwell of the
-# parity retry, and the channel reacquired.
-ARTM_PHASE_KP_ACQ = 0.1
+# parity retry, and the channel reacquired. The acquisition phase gain of 0.06 (59 degrees of margin) locks the
+# parity retry from 0.1 % with the FLL frozen, where 0.08 and 0.1 ran out of dwell and 0.04 lost the right parity.
+ARTM_PHASE_KP_ACQ = 0.06
 ARTM_PHASE_SLOPE = 0.0
 ARTM_PHASE_TAKEOVER_ACQ = 50
 ARTM_PHASE_KP_TRK = 0.01

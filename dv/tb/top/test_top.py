@@ -80,9 +80,9 @@ TESTS = [
 
 # Tests listed as failing in doc/known_issues.rst, with the reason given there
 EXPECTED_FAILURES = {
-    "artm_lock_from_random_start": "with the ARTM lock metric on the ACS distance the model locks only one of the "
-                                   "four starts (seed 206) within the 3,200-symbol frame, because the FLL does "
-                                   "not settle on ARTM data",
+    "artm_lock_from_random_start": "with the ARTM lock metric on the ACS distance the model locks none of the "
+                                   "four starts within 3,000 symbols (seed 204 at symbol 3,129), because the FLL "
+                                   "does not settle on ARTM data",
 }
 
 
