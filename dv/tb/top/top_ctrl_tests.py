@@ -5,7 +5,7 @@ import numpy as np
 
 import scoreboard
 import stimulus
-from cwmodel import fixed_channel
+from cwmodel import fixed_channel, fixed_common
 from env import TopEnv, recorded
 
 SEED = int(os.environ.get("CW_TEST_SEED", "1"))
@@ -142,7 +142,7 @@ async def apply_busy_after_input_stops(dut):
     await env.write("PARITY_OFFSET", env.regs.field("PARITY_OFFSET", "VALUE", again.parity_offset))
     await env.write("PCMFM_ENERGY[3]", 0x1234)
     await env.write("APPLY", busy_mask)
-    waiting = {"busy": 1, "pending": 1, "flushing": 0}
+    waiting = {"busy": 1, "pending": 1, "flushing": int(fixed_common.is_flushing_change(changed, again))}
     assert await apply_bits(env) == waiting
     await hold_while_stopped(env, waiting)
     await env.write("APPLY", busy_mask, expect_error=1)
