@@ -383,11 +383,11 @@ else is tested at the top level.
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_parity_offset_apply]``
      - ARTM at 8 samples per symbol and 20 dB from 0.4 % with the quick ARTM settings, then 150 symbols after
-       the model locks a live APPLY that changes only PARITY_OFFSET. Every bit against the model with the epoch
-       at EPOCH_SYMBOL. In the model the symbols on either side of the epoch carry the same parity and the
-       epoch symbol the flush flag, and the first bit of the epoch is the second one with the discontinuity
-       flag. On the wrong parity the model loses its lock about 400 symbols later. LOCK_LOSS_COUNT, REACQ_COUNT
-       and STATE.PARITY must match the model
+       the model locks a live APPLY that changes only PARITY_OFFSET. The seed is the first of four whose model
+       run locks. Every bit against the model with the epoch at EPOCH_SYMBOL. In the model the symbols on either
+       side of the epoch carry the same parity and the epoch symbol the flush flag, and the first bit of the
+       epoch is the second one with the discontinuity flag. On the wrong parity the model later loses its lock.
+       LOCK_LOSS_COUNT, REACQ_COUNT and STATE.PARITY must match the model
      - bit identity
    * - ``dv/tb/top/test_top.py::test_cw_demod[mil_parity_offset_apply]``
      - the same for SOQPSK-MIL at 4 samples per symbol from 0.1 % with the quick-lock settings, where the
@@ -569,20 +569,22 @@ samples per symbol.
    * - recommended (symbol-domain carrier phase, acquisition ``Kp`` 0.2, slope rule), true locks (declared)
      - SOQPSK-MIL
      - 200 of 200 (100 and 100), declared 200
-     - 756
-     - 1,692
+     - 764
+     - 1,700
    * - recommended (symbol-domain carrier phase, acquisition ``Kp`` 0.2, slope rule), true locks (declared)
      - SOQPSK-TG
      - 200 of 200 (100 and 100), declared 200
-     - 770
+     - 769
      - 1,779
 
-The last two rows are the design as it stands, measured by ``make acquisition VENV=/work/venv JOBS=2`` (306 s
-and 276 s on a loaded machine) with the carrier phase of :doc:`numerics` ("Symbol-domain carrier phase") and the
-settings of :doc:`interface`. Every start locks on its first attempt except one SOQPSK-MIL start and three
-SOQPSK-TG starts, which lock on their second (worst 1,692 and 1,779 symbols). The carrier error at the end of the first FREQ_ACQ is 0.27 % rms for
+The last two rows are the design as it stands, measured by ``make acquisition VENV=/work/venv JOBS=2`` (534 s
+and 278 s on a loaded machine) with the carrier phase of :doc:`numerics` ("Symbol-domain carrier phase"), the
+slope windows that start after the aid and ``L`` and the settings of :doc:`interface`. Every start locks on its
+first attempt except one SOQPSK-MIL start and three SOQPSK-TG starts, which lock on their second (worst 1,700
+and 1,779 symbols). Before the slope windows waited for ``L`` the same run gave medians of 756 and 770 and a
+SOQPSK-MIL worst of 1,692. The carrier error at the end of the first FREQ_ACQ is 0.27 % rms for
 SOQPSK-MIL (worst 0.75 %) and 0.58 % rms for SOQPSK-TG (worst 2.06 %), as before, since the discriminator did
-not change. The phase loop now pulls in what it leaves. All eight fixed starts lock, at symbols 723 to 846. The
+not change. The phase loop now pulls in what it leaves. All eight fixed starts lock, at symbols 764 to 846. The
 two rows before them are the previous design, with the proportional phase step in the NCO, acquisition ``Kp``
 0.04 and no slope rule. Of those rows, the
 eight SOQPSK-TG misses all time out, with the carrier still 0.3 % to 1.9 % off at the end of most of their
