@@ -191,7 +191,7 @@ Global window
 offset register              type   reset        fields
 ====== ===================== ====== ============ ===============================================================
 0x000  ID                    RO     0x4357444D   31:0 identification, ASCII "CWDM"
-0x004  VERSION               RO     0x00000100   15:8 MAJOR (1), 7:0 MINOR (0)
+0x004  VERSION               RO     0x00000101   15:8 MAJOR (1), 7:0 MINOR (1)
 0x008  CHAN_COUNT            RO     NUM_CHANNELS 3:0 number of channels
 0x010  POWER                 RW     0x00000000   ``2c+1:2c`` power state of channel ``c`` (0 OFF, 1 HOLD, 2 RUN)
 0x014  SOFT_RESET            W1S    0x0000000F   bit ``c``: write 1 to reset the core of channel ``c``, reads 1
@@ -262,6 +262,8 @@ offset register                type reset       fields
 0x088  TIMING_LIMIT            RW   0x00000000  30:0 VALUE ``timing_limit`` (unsigned, units of ``I_timing``)
 0x08C  FREQ_DISC               RW   0x00000000  7:0 MANT ``freq_disc_mant``, 12:8 SHIFT ``freq_disc_shift``, 16
                                                 ENABLE ``freq_disc_enable``
+0x090  PHASE_SLOPE_LIMIT       RW   0x00000000  31:0 VALUE ``phase_slope_limit`` (unsigned, 2^-32 turn per 64
+                                                symbols)
 0x0A0  PCMFM_FEED_FORWARD[0]   RW   0x00000000  15:0 VALUE ``pcmfm_feed_forward[k]`` (signed), entry ``k`` at
        to [6]                                   ``0x0A0 + 4 * k``
 0x0C0  PCMFM_EXPECTED[0] to    RW   0x00000000  15:0 I, 31:16 Q of ``pcmfm_expected[k]`` (signed), entry ``k``
@@ -271,8 +273,11 @@ offset register                type reset       fields
 
 The nine loop gain registers map to ``phase_kp_acq_mant`` and ``phase_kp_acq_shift`` and so on (PHASE_KF_ACQ
 is the frequency aid gain ``phase_kf_acq``). They reset to 0, which leaves both loops open and the aid off
-until software writes them. TIMING_LIMIT and FREQ_DISC are taken at APPLY like the loop gains. A change of
-them, of ARTM_ENERGY_GAIN or of the PCM/FM tables does not make an APPLY a flushing one. Software must keep ``tap_start + tap_count``
+until software writes them. TIMING_LIMIT, FREQ_DISC and PHASE_SLOPE_LIMIT are taken at APPLY like the loop
+gains. PHASE_SLOPE_LIMIT holds PHASE_ACQ until the proportional phase steps of a 64-symbol window add up to
+no more than its value (the slope rule of :doc:`numerics`, "Acquisition sequencer"), and 0 turns the rule
+off. With a nonzero limit, PHASE_DWELL must be at least FREQ_AID_DWELL + ``L`` + 64, or PHASE_ACQ never reaches
+TRACK. A change of them, of ARTM_ENERGY_GAIN or of the PCM/FM tables does not make an APPLY a flushing one. Software must keep ``tap_start + tap_count``
 at most 36 for every pulse (16 taps per pulse in ARTM) and SUBSAMPLE_LOG2 at most WINDOW_LOG2, which the block does not check.
 
 Recommended acquisition settings
@@ -294,6 +299,16 @@ COUNTER_STEP for SOQPSK-MIL and 300 ppm for SOQPSK-TG. The reasons for the dwell
 are in :doc:`numerics` ("Acquisition pull-in"). We recommend no TIMING_LIMIT for PCM/FM and ARTM yet (leave it
 at 0), because their timing jitter in a held lock has not been measured.
 
+The acquisition phase gains give ``Kp`` = 0.2 per symbol in SOQPSK and 0.15 in PCM/FM, with the integrator
+at ``Kp / 25`` in SOQPSK and ``Kp / 50`` in PCM/FM (:doc:`numerics`, "Symbol-domain carrier phase").
+PHASE_SLOPE_LIMIT is 0.1 % of the symbol rate over the 64-symbol window (``0.001 * 64 * 2^32``), so TRACK
+waits until the proportional path carries less than that. ARTM takes ``Kp`` = 0.06 with the integrator at
+``Kp / 50`` (PHASE_KP_ACQ 160, 12 and PHASE_KI_ACQ 205, 21 at 8 samples per symbol, 205, 20 at 4) from
+``cwmodel.fixed_settings.artm_config``, and PHASE_SLOPE_LIMIT stays 0 there. The ARTM phase detector is noisy
+even on a clean signal, and with a limit of 0.06 % or 0.016 % of the symbol rate the rule kept a lock on the
+right parity in PHASE_ACQ until the parity retry ran out of dwell. An ARTM limit, if used, must not exceed
+42,949,673 (half the ARTM tracking lock-in of about ``Kp / 32``, see :doc:`numerics`, "Acquisition pull-in").
+
 ===================== ============= ============= ============= ============= ============= =============
 register              MIL, 4 sps    MIL, 8 sps    TG, 4 sps     TG, 8 sps     PCM/FM, 4 sps PCM/FM, 8 sps
 ===================== ============= ============= ============= ============= ============= =============
@@ -302,8 +317,8 @@ FREQ_DWELL            500           500           500           500           30
 FREQ_AID_DWELL        0             0             0             0             250           250
 PHASE_DWELL           500           500           500           500           650           650
 TRACK_DWELL           128           128           128           128           128           128
-PHASE_KP_ACQ          148, 12       148, 12       154, 13       154, 13       227, 12       230, 12
-PHASE_KI_ACQ          189, 19       189, 20       197, 20       197, 21       145, 18       147, 19
+PHASE_KP_ACQ          184, 10       184, 10       192, 11       192, 11       213, 10       216, 10
+PHASE_KI_ACQ          236, 17       236, 18       246, 18       246, 19       136, 17       138, 18
 PHASE_KF_ACQ          0, 0          0, 0          0, 0          0, 0          185, 14       190, 15
 PHASE_KP_TRK          148, 13       148, 13       154, 14       154, 14       227, 13       230, 13
 PHASE_KI_TRK          189, 22       189, 23       197, 23       197, 24       145, 21       147, 22
@@ -316,6 +331,7 @@ LOCK_ON_THRESHOLD     6372          6372          13345         13345         37
 LOCK_OFF_THRESHOLD    5793          5793          11121         11121         3011          2971
 FREQ_DISC             246, 18, 1    246, 19, 1    246, 18, 1    246, 19, 1    0, 0, 0       0, 0, 0
 TIMING_LIMIT          1503239       751619        644245        322123        0             0
+PHASE_SLOPE_LIMIT     274877907     274877907     274877907     274877907     274877907     274877907
 ===================== ============= ============= ============= ============= ============= =============
 
 Channel control and status
@@ -392,8 +408,9 @@ survivor memory hands out symbol ``m_e``, which happens only after every unit ha
 flush (a reacquisition, a loss of lock or an ARTM parity flip) ends the trellis in between.
 
 While PENDING is high, FLUSHING shows whether the change is a flushing one, that is whether the snapshot
-differs from the pending set in MODE, COUNTER_STEP, COUNTER_RECIPROCAL, TAP_COUNT, TAP_START, MF_SHIFT or
-TRACEBACK_DEPTH.
+differs from the pending set in MODE, COUNTER_STEP, COUNTER_RECIPROCAL, TAP_COUNT, TAP_START, MF_SHIFT,
+TRACEBACK_DEPTH or PARITY_OFFSET. A change of PARITY_OFFSET flushes in every mode, because the survivor memory
+needs the parity to alternate inside a trellis, but it does not restart the sequencer.
 
 For example, a live change from SOQPSK-MIL to ARTM writes MODE, COUNTER_STEP, COUNTER_RECIPROCAL, TAP_COUNT,
 TAP_START and the gains, writes 1 to APPLY, and polls APPLY until it reads 0. Bits of the old epoch still come

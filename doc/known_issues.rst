@@ -9,26 +9,15 @@ Failing tests
 -------------
 
 * ``test_cw_demod[artm_lock_from_random_start]``. With the ARTM lock metric on the ACS distance (:doc:`numerics`,
-  "ARTM lock metric") only one of the four starts locks within its 3,200-symbol frame. The start with seed 206
-  (-2 %, +100 ppm) locks at symbol 2,225 on the right parity (model BER after lock below 1 %), and the starts
-  with seeds 203 to 205 reacquire twice and never lock. The RTL follows the model on every bit of all four, so
-  the cause is the frequency acquisition described under "Missed targets" below. The seeds were kept. The
-  check that no start locks on a false trellis passes.
-* ``dv/model/tests/test_fixed_channel_artm.py::test_parity_retry_flips_once_then_locks``. The retry runs once
-  as it should and the channel locks on the new parity at symbol 773, but with a BER of 0.04 after lock (2 to
-  8 bit errors in every 100 symbols), where the former lock metric locked at symbol 641 with 2 errors in 500
-  symbols. The case has a carrier offset of 0.001 cycles per symbol and the FLL frozen, and ``M`` stays near
-  0.5 of the decided correlation on the right parity, so the lock is declared on a phase loop that has not
-  settled on the offset (see "Weaknesses").
+  "ARTM lock metric") and the symbol-domain carrier phase, none of the four starts locks within 3,000 symbols
+  in the model. The start with seed 204 (-2 %, -100 ppm) locks at symbol 3,129, and the others not within their
+  3,200-symbol frames. With the phase step in the NCO the start with seed 206 locked at symbol 2,225. The cause
+  is the frequency acquisition described under "Missed targets" below. The seeds were kept. The check that no
+  start locks on a false trellis passes.
 * ``dv/model/tests/test_soqpsk_class.py::test_quarter_turn_with_the_timing_limit_keeps_the_lock[soqpsk_tg]``.
   SOQPSK-TG seed 2 of the quarter-turn run with the recommended ``timing_limit`` (300 ppm) loses its lock 58
   symbols after the turn, before the other class takes the lead (see the quarter-turn entry under
   "Weaknesses"). The SOQPSK-MIL case of the same test passes with its limit of 700 ppm.
-* ``test_cw_demod[tg_lock_from_random_start]``. With the recommended settings the start with seed 203 (-2 %,
-  -100 ppm) does not lock within 3,000 symbols, and the model agrees. The starts with seeds 202, 204 and 205
-  lock at symbols 670, 754 and 2,825. With the former settings and the aid the first three starts locked (the
-  fourth was added this release). ``test_cw_demod[lock_from_random_start]`` (SOQPSK-MIL) passes with all four
-  of its starts.
 
 * ``dv/tb/top/test_top.py::test_cw_demod[margin_soqpsk_tg_4_sps]``: SOQPSK-TG at 80 Msample/s misses the loop-delay margin rule (96.6 % of the events 12 cycles ahead, 99 % asked).
   At 4 samples per symbol with the short windows, 27 of 800 loop events reach the meter's queue only 9 cycles
@@ -42,31 +31,30 @@ Failing tests
 Missed targets
 --------------
 
-* Lock within 3,000 symbols at Eb/N0 = 12 dB with 2 % carrier offset and 100 ppm, in every start, for
-  SOQPSK-TG. With the recommended settings (:doc:`interface`), that is the frequency discriminator in
-  FREQ_ACQ, the four-state SOQPSK trellis and the timing limit, the bit-exact model finds a true lock in time
-  on 192 of 200 random starts of SOQPSK-TG in ``make acquisition``, against 160 at the start of this release
-  (table in :doc:`verification`). The misses time out with the carrier still off by up to 1.9 % at the end of
-  FREQ_ACQ, which is the noise and self-noise of the discriminator on the partial-response pulse. SOQPSK-MIL
-  locks all 200. This is the third attempt at the target, and the SOQPSK-TG miss stays. The lock rate is
-  measured in the model only. The RTL follows the model bit for bit in the top-level lock tests and in
-  ``test_cw_demod[disc_bit_identical_across_freq_acq]`` and ``[disc_tg_bit_identical_across_freq_acq]``.
 * Carrier error at the end of FREQ_ACQ near 0.1 % (:doc:`design_review`, F7). ``make acquisition`` measures
   0.26 % rms for SOQPSK-MIL and 0.58 % rms for SOQPSK-TG with the frequency discriminator, limited by the
-  noise of the fourth power and the self-noise of the boxcar (:doc:`numerics`, "Acquisition pull-in").
+  noise of the fourth power and the self-noise of the boxcar (:doc:`numerics`, "Acquisition pull-in"). With
+  the symbol-domain carrier phase the acquisition phase loop pulls in about 2 % on its own, so this residual no
+  longer costs a lock in ``make acquisition``.
 * BER with the loops closed from acquisition near BER 1e-4, SOQPSK-TG. In the ``--acquire`` run of ``make ber``
   with the recommended settings (reduced to 1.0e5 bits a point, 21 frames) the fixed SOQPSK-TG channel reaches
   BER 1e-4 at 9.86 dB against 9.48 dB for the float detector, +0.38 dB, because at 9.0 and 9.5 dB some frames
   lock only after symbol 5,000, where counting starts (fixed BER 6.0e-2 and 7.0e-3). SOQPSK-MIL is at +0.06 dB
   in the same run (:doc:`verification`). The frames were not traced, and the run is too short to resolve the
   curve to better than a few tenths of a dB. With the aid settings before this release SOQPSK-MIL was at
-  +0.14 dB and SOQPSK-TG not bracketed.
+  +0.14 dB and SOQPSK-TG not bracketed. This run predates the symbol-domain carrier phase and was not
+  repeated with it.
 * ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm. With the lock
   metric of :doc:`numerics` ("ARTM lock metric") and the settings of ``fixed_settings.artm_config`` (FLL gain
   1/4096 per sample, ``freq_dwell`` 600, ``phase_dwell`` 300, thresholds 0.5 and 0.38), ``make lock-artm`` locks
-  8 of 50 random starts at 8 samples per symbol in time with a BER below 1 % after lock (worst lock at symbol
-  2,216), and 2 of 20 at 4 samples per symbol (worst at symbol 2,483). Two more starts at 8 samples per symbol reached
-  LOCKED once with a BER of 1.2 % and 2.8 % after a lock loss, and the other 40 never locked. With the former
+  12 of 50 random starts at 8 samples per symbol in time with a BER below 1 % after lock (worst lock at symbol
+  2,426), and 2 of 20 at 4 samples per symbol (worst at symbol 2,108), with the symbol-domain carrier phase,
+  the ARTM acquisition phase gain of 0.1 and the slope rule off. One more start at 8 samples per symbol locked
+  only at symbol 3,165, one at 4 samples per symbol locked at 1,929 with a BER of 3.4 %, and the others never
+  locked. With the slope rule at 0.06 % it was 8 of 50 and 3 of 20, and with the phase step in the NCO and a
+  gain of 0.04 8 of 50 (worst 2,216) and 2 of 20 (worst 2,483). The phase loop alone pulls ARTM in from only
+  0.25 % to 0.5 % of the symbol rate (:doc:`numerics`, "Acquisition pull-in"), so the faster loop does not
+  replace a frequency estimator for ARTM. With the former
   lock metric (``|C_i|``, thresholds 0.4 and 0.25, FLL gain 1/1024, ``phase_dwell`` 800) all starts reached
   LOCKED by symbol 729, but only 3 of 50 and 1 of 20 with a BER below 1 %, the rest on a false lock. The
   remaining miss is frequency acquisition (see "Weaknesses"). The RTL takes the same lock metric, and
@@ -139,6 +127,11 @@ Limits of this release
 Weaknesses
 ----------
 
+* No top-level test checks any more that a change of the PCM/FM tables alone leaves APPLY.FLUSHING at 0. The
+  waiting APPLY of ``test_cw_demod[apply_busy_after_input_stops]`` carries such a change beside a new
+  PARITY_OFFSET, which is a flushing field, so FLUSHING now reads 1 there. The unit test ``epoch_apply`` of
+  ``dv/tb/interp/test_interp.py`` still drives an epoch that changes the parity offset without a flush, which
+  the control unit no longer produces.
 * The SOQPSK losses against floating point at BER 1e-4 grew with this release's settings, from +0.05 dB to
   +0.18 dB for SOQPSK-MIL and from +0.03 dB to +0.16 dB for SOQPSK-TG (``make ber``, 1.0e6 bits a point). Both
   runs use the recommended tracking phase gain of 0.02, four times the former one, which acquisition needs
@@ -272,19 +265,28 @@ Weaknesses
   acquisition. The recommended tracking phase gain of 0.02, twice the former one, also changes the PCM/FM
   readings of ``make ebn0``, which was not run again, and the PCM/FM channel run of ``make ber`` from LOCKED was
   repeated with it on 2.0e5 bits a point only (-0.06 dB, against -0.14 dB with the former gain on 1.0e6).
-* The ARTM lock does not hold at 4 samples per symbol at the Eb/N0 of BER 1e-4 (10.0 dB). Started on the
-  right parity and timing with the FLL frozen, the channel lost its lock once in 100,000 symbols and flipped its
-  parity twice, while at 8 samples per symbol it held with no loss and a least lock metric of 0.39 against the
-  lock-off threshold of 0.38 (``python -m cwmodel.lock_sweep --hold 100000``). The lost lock was the first one,
-  declared with ``I_phase`` 0.042 % of the symbol rate off a carrier with no offset. The tracking loop cannot pull
-  that in, so the carrier slipped by pi/8 every 200 to 300 symbols with a burst of bit errors each time until the
-  lock metric dropped below 0.38 at symbol 1,412. The acquisition integrator (damping 0.5) leaves such errors
-  from the slips of PHASE_ACQ. Half its gain (a damping of 1/sqrt(2)) cleared the hold at both rates, but it
-  changes the acquisition of the single-start top-level tests. The model half of
-  ``test_cw_demod[artm_real_time_source_holds]``, run without the test's epochs, then flips twice where the test
-  allows one flip, and start 206 of ``test_cw_demod[artm_lock_from_random_start]`` no longer locks, so the setting
-  was not changed. A higher tracking gain lowers the lock metric and cost the hold a loss at 0.015 and at 0.02. The
-  figures of both are in :doc:`verification`. Neither run started from FREQ_ACQ with a carrier offset.
+* ``make ebn0`` and the PCM/FM and ARTM runs of ``make ber`` were not repeated with the symbol-domain carrier
+  phase, so the EBN0 table in :doc:`numerics` and those losses in :doc:`verification` belong to the design with
+  the phase step in the NCO. The SOQPSK channel runs of ``make ber`` in tracking were repeated on the model with
+  the carrier phase (1.0e6 bits a point) and gave +0.17 dB for SOQPSK-MIL and +0.16 dB for SOQPSK-TG, against
+  +0.18 and +0.16 before. The runs from acquisition were not repeated.
+* The pull-in ranges that chose the acquisition phase gains rest on four starts an offset (six for the ARTM
+  check of the integrator gain), so each range is good to one step of its grid only. PHASE_SLOPE_LIMIT was set
+  to 0.1 % of the symbol rate by the rule of :doc:`numerics` and not swept, and it is off in ARTM, where its
+  window sum is too noisy (:doc:`interface`). The hold runs
+  at the Eb/N0 of BER 1e-4 and ``make acquisition`` locked with it in every run, but the window sum carries the
+  phase noise of the proportional path, so at lower Eb/N0 TRACK can wait a window or more by chance.
+* The ARTM lock does not hold at the Eb/N0 of BER 1e-4 (10.0 dB). With the symbol-domain carrier phase the
+  hold run (``python -m cwmodel.lock_sweep --hold 100000``, started on the right parity and timing with the FLL
+  frozen) lost its lock once at 8 samples per symbol (3 parity flips) and twice at 4 (16 parity flips) in
+  100,000 symbols, and those losses were not traced. The trace of the former design gives the mechanism. The
+  ARTM phase detector repeats every pi/8 and saturates near pi/16, so the tracking loop holds a frequency error
+  of only about ``Kp / 32`` (0.03 % of the symbol rate at 0.01). A lock declared with ``I_phase`` further off
+  than that (0.042 % in the traced loss) slips by pi/8 every few hundred symbols, with a burst of bit errors
+  each time, until the lock metric falls below 0.38. Half the acquisition integrator gain cleared the hold of
+  the former design at both rates but changed the acquisition of single-start top-level tests
+  (``[artm_real_time_source_holds]``, ``[artm_lock_from_random_start]``), and a higher tracking gain lowered the
+  lock metric, so neither was adopted (:doc:`verification`, "ARTM tracking").
 * Line and branch coverage is coarse. A line counts as covered when any channel in any bench reached it, and
   a continuous assignment without a conditional operator has no point. Verilator 5.052 counts a branch-free
   ``always_comb`` block and a function called only from continuous assignments at their first evaluation only,

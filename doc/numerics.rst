@@ -39,7 +39,7 @@ It applies to the NCO from sample ``A(m)`` on, and to the interpolator counter f
 Events of different symbols never share an application index, because ``s(m)`` grows by at least two samples
 per symbol.
 
-The loop correction computed from the decision of symbol ``n`` (phase and timing steps, integrators,
+The loop correction computed from the decision of symbol ``n`` (timing step, integrators,
 sequencer state, flush and parity flip) is an event of symbol ``n + L``. The loop delay ``L`` depends on the
 mode of the configuration epoch:
 
@@ -150,11 +150,12 @@ NCO and derotator
 The NCO phase ``phi`` is 32 bits in units of 2^-32 turn and starts at 0. Sample ``j`` is derotated with
 ``phi_j``, and then
 
-``phi_(j+1) = wrap_32(phi_j + F_j + K_j)``, ``F_j = sat_32(F_fll(j) + I_phase(j))``
+``phi_(j+1) = wrap_32(phi_j + F_j)``, ``F_j = sat_32(F_fll(j) + I_phase(j))``
 
-where ``F_fll(j)`` is the FLL register in effect for sample ``j``, ``I_phase(j)`` the phase-loop integrator
-in effect (the value carried by the latest event with ``A <= j``), and ``K_j`` the phase step of the event
-applied at exactly ``A = j`` (otherwise 0).
+where ``F_fll(j)`` is the FLL register in effect for sample ``j`` and ``I_phase(j)`` the phase-loop integrator
+in effect (the value carried by the latest event with ``A <= j``). The NCO takes no phase step. The
+proportional step of the phase loop turns the records in the symbol domain instead (see "Symbol-domain carrier
+phase").
 
 The sine table has 256 entries ``T[a] = round(16383 * sin(2*pi*(a + 0.5) / 1024))``, ``a = 0..255``, a
 generated constant table. With ``p = phi[31:22]``, ``q = p[9:8]`` and ``a = p[7:0]``:
@@ -443,7 +444,8 @@ phase ``theta`` (before the update) and symbol ``alpha``:
 
 ``y_el`` is the correlation with the early-minus-late pulse, whose taps software loads as the scaled time
 derivative of ``g0``. For a receiver that samples late, ``e_t`` is positive, and the phase error ``C_q`` is
-positive when the received carrier leads the NCO.
+positive when the received carrier leads the NCO and the turn ``R(m)`` of "Symbol-domain carrier
+phase" together.
 
 Synchronization loops
 ---------------------
@@ -455,7 +457,8 @@ Both loops are proportional-integral with gains given as an 8-bit mantissa and a
 For symbol ``n`` with sequencer state ``st(n)`` (the state before symbol ``n`` is counted, see below):
 
 * the phase loop runs in PHASE_ACQ (acquisition gains), TRACK and LOCKED (tracking gains). With ``e = C_q``,
-  its phase step is ``g(e, kp)`` and ``I_phase = sat_32(I_phase + g(e, ki))``. It does nothing in FREQ_ACQ,
+  its proportional step is ``P(n) = g(e, kp)`` and ``I_phase = sat_32(I_phase + g(e, ki))``. It does nothing
+  in FREQ_ACQ, where ``P(n) = 0``,
   and ``I_phase`` is set to 0 whenever the sequencer enters FREQ_ACQ. In PHASE_ACQ with
   ``t < freq_aid_dwell`` the frequency aid below is added first, ``I_phase = sat_32(I_phase + g(e_f, kf))``
   with the gain ``phase_kf_acq``, and the update with ``ki`` follows.
@@ -483,28 +486,159 @@ correlation of the symbol before, whatever the state of that symbol, and 0 for s
 kept across epochs and flushes. With ``|C|`` the decided correlation amplitude, ``e_f`` is about
 ``|C|^2 * 2 * pi * f / 2^14`` for a residual ``f`` in cycles per symbol.
 
-Both results are an event of symbol ``n + L``. The phase step and ``I_phase`` go to the NCO (``K_j`` and
-``I_phase(j)``), the timing step and ``I_timing`` to the interpolator counter (``K_b`` and ``I_timing(b)``).
+``I_phase``, the timing step and ``I_timing`` are an event of symbol ``n + L``. ``I_phase`` goes to the NCO
+(``I_phase(j)``), the timing step and ``I_timing`` to the interpolator counter (``K_b`` and ``I_timing(b)``).
+The proportional phase step ``P(n)`` never reaches the sample-rate units. It goes into the carrier phase
+``Theta`` of the next section, which turns the records three symbols later.
 
-The loops are ordinary second-order loops in which the proportional path is a one-time step of the phase (NCO
-phase or counter value) and the integrator steps the frequency. With a delay of ``D`` samples between the
-detector and the correction, and a loop gain ``Kp`` per sample of proportional step, the phase margin is
-about ``90 degrees - Kp * D * 57.3 degrees`` for a small integrator gain. With ``L = 8`` symbols plus the
-matched-filter and trellis latency (about 3 symbols at the highest rate), the proportional gain must stay below
-about 0.05 per symbol for 45 degrees of margin. The longer delay of PCM/FM (``L = 12``) lowers that limit to
-about 0.04 per symbol. The gain registers reset to 0 (loops open), and software
-writes gains that keep ``Kp`` near 0.04 per symbol in acquisition and 0.02 in tracking. Where the frequency aid
-is used, ``phase_kf_acq`` gives about 0.015 per symbol of frequency correction.
+The loops are ordinary second-order loops in which the proportional path is a one-time step of the phase and
+the integrator steps the frequency. With a delay of ``D`` symbols between the detector and the step, and a
+loop gain ``Kp`` per symbol of proportional step, the phase margin is about
+``90 degrees - Kp * D * 57.3 degrees`` for a small integrator gain. The timing loop steps the counter and sees
+a delay of about ``L`` symbols, so its proportional gain must stay below about 0.05 per symbol. The phase loop
+sees ``D`` of 3 symbols (4 in ARTM) in its proportional path and the path through the NCO only in its
+integrator (see "Symbol-domain carrier phase"), which allows ``Kp`` up to about 0.2 per symbol. The gain
+registers reset to 0 (loops open), and software writes gains that keep the phase ``Kp`` near 0.2 per symbol
+in acquisition in SOQPSK, 0.15 in PCM/FM and 0.06 in ARTM, and near 0.02 in tracking (0.01 in ARTM). Where the
+frequency aid is used, ``phase_kf_acq`` gives about 0.015 per symbol of frequency correction.
 
 The register values map to loop gains as follows, with ``g = mant * 2^(16 - shift)``:
 
-* phase loop, radians of NCO step per radian of phase error: ``Kp = g * |C| * 2*pi / 2^32``, where ``|C|``
-  is the decided correlation at the AGC level (about 16000 for SOQPSK-MIL with the standard taps),
+* phase loop, radians of step of ``Theta`` per radian of phase error: ``Kp = g * |C| * 2*pi / 2^32``, where ``|C|``
+  is the decided correlation at the AGC level (about 11,600 for SOQPSK-MIL with the standard taps),
 * timing loop at 4 samples per symbol, symbols of timing step per symbol of timing error:
   ``Kp = g * S / 2^33``, where ``S`` is the slope of ``e_t`` (about 6500 per symbol at the same level).
 
 Note that a residual phase error biases ``e_t``, so the timing loop needs the lower gain (near 0.005) while a
 carrier offset is still being pulled in.
+
+Symbol-domain carrier phase
+---------------------------
+
+The proportional step of the phase loop turns the carrier in the symbol domain, and only the integrator
+steps the NCO. The loops keep a carrier phase ``Theta``, unsigned and ``CW_THETA_WIDTH = 32`` bits wide in
+units of 2^-32 turn like the NCO phase. The branch-metric unit turns the records of symbol ``m`` (in PCM/FM the
+phases of the trellis states) by ``R(m) = Theta(m - D_p)`` before it uses them, with
+``D_p = CW_THETA_DELAY = 3`` in every mode. A step added into the NCO phase reached the signal only about
+``L`` symbols after its decision, which held ``Kp`` near 0.05 and the
+lock-in range of the phase loop near 0.6 % of the symbol rate. Three symbols allow a gain three to four times
+higher.
+
+``Theta(-1) = 0`` at the channel start. Once the sequencer has finished symbol ``n``:
+
+1. if symbol ``n`` makes the sequencer enter FREQ_ACQ (a reacquisition or a loss of lock),
+   ``Theta(n) = 0``,
+2. otherwise, if ``st(n)`` is PHASE_ACQ, TRACK or LOCKED, ``Theta(n) = wrap_32(Theta(n - 1) + P(n))``,
+3. otherwise ``Theta(n) = Theta(n - 1)``.
+
+``P(n)`` is the proportional step of "Synchronization loops", with the acquisition gains in PHASE_ACQ and the
+tracking gains in TRACK and LOCKED. Note that it is not the PCM/FM phase step ``P``. The turn of record ``m``
+is ``R(m) = Theta(m - 3)``, and ``R(m) = 0`` for the first three symbols after the channel start, counted on
+the symbol sequence itself and not on the 16-bit count. Its cosine and sine come from the NCO sine table with
+``p = R[31:22]``, exactly as in "NCO and derotator". Note that the turn is applied to every record, also with
+``R = 0``, which the table reads as half a step (0.18 degrees) with a gain of 16383/16384, like the NCO at
+phase 0. For example, ``y = (1000, 1000)`` gives ``yr = (1003, 997)`` with ``R = 0``, so an implementation
+must not bypass the turn there.
+
+Where the turn acts
+~~~~~~~~~~~~~~~~~~~
+
+In SOQPSK-MIL, SOQPSK-TG and ARTM every record of symbol ``m`` (``y[0]``, ``y[1]``, ``y[2]`` and ``y_el``, of
+which the unused ones are 0 and stay 0) is multiplied by ``exp(-j*R(m))`` before anything else uses it:
+
+* ``yr_i = sat_16(rsh(y_i * cos + y_q * sin, 14))``
+* ``yr_q = sat_16(rsh(y_q * cos - y_i * sin, 14))``
+
+Everything in "Branch metrics and trellis, SOQPSK" and "Branch metrics and trellis, ARTM CPM" then uses ``yr``
+in place of ``y``, including the hypothesis table, ``C``, ``e_t``, the ARTM distance ``d*`` and the ARTM loop
+inputs. The ARTM loop input of symbol ``n`` is built from ``G`` and ``y_el`` of symbol ``n - 1``, which were
+turned by ``R(n - 1)``.
+
+In PCM/FM the records are never turned. The feed-forward filter combines record ``m`` with the six before it,
+and its main tap is five records back, so a turned record would carry its turn into the metrics of the next
+six symbols. With ``r = R(m)[31:16]`` (16 bits, 2^-16 turn) the trellis step of record ``m`` uses
+
+* ``cos`` and ``sin`` of ``wrap_16(psi(S) + r)`` in place of ``psi(S)`` in ``z_c`` and in ``C``,
+* ``chi = wrap_16(psi(S*) + s * P + r)`` for ``e_t``.
+
+The update ``psi'(E) = wrap_16(psi(S_c*) + (2 c* - 1) * P)`` is unchanged, so ``r`` never enters the phase
+of a survivor.
+
+``C_q`` is therefore the phase error left after the turn. The loops, the frequency aid, the lock metric and
+the Eb/N0 estimate take ``C``, ``e_t`` and ``d*`` of the turned records exactly as given in their sections,
+and the sequencer sees nothing else of ``Theta`` than the slope rule of "Acquisition sequencer".
+
+Loop delays
+~~~~~~~~~~~
+
+The whole proportional delay counts from the symbol whose loop input gives ``P(n)`` to the first record whose
+loop input it moves. The integrator keeps the path through the NCO. Its event reaches the NCO at
+``A(n + L) = s(n + L) + 6`` samples, which is ``6 * 4 / S`` interpolants after the on-time interpolant of
+symbol ``n + L`` at ``S`` samples per symbol, and the first record it moves is the one whose ``y[0]`` window,
+centred ``c`` interpolants after its on-time interpolant, lies mostly after that sample. So the integrator
+delay is ``L' = L + (6 * 4 / S - c) / 4`` symbols, five more in PCM/FM for the main tap of the feed-forward
+filter and one more in ARTM. With the recommended windows (rounded up):
+
+============ ======= ================================ =====================================
+mode         ``D_p`` whole proportional delay         integrator delay ``L'`` (symbols)
+============ ======= ================================ =====================================
+SOQPSK-MIL   3       3                                9 (``L`` = 8, ``c`` = 4, 4 samples)
+SOQPSK-TG    3       3                                6 (``L`` = 9, ``c`` = 18, 4 samples)
+PCM/FM       3       3                                14 (``L`` = 12, ``c`` = 18, 4 samples)
+ARTM         3       4 (loop input one symbol late)   8 (``L`` = 8, ``c`` = 8, 8 samples)
+============ ======= ================================ =====================================
+
+The branch-metric unit prepares record ``m`` only once it holds ``Theta(m - 3)``. The loops finish a symbol
+within about 30 cycles of its ACS pass, and the ACS pass of record ``m`` comes at least three symbol periods
+after that of record ``m - 3``. At 24 cycles per SOQPSK and PCM/FM symbol these are 72 cycles, so the
+preparation of record ``m`` may take up to about 31 cycles before its ACS pass without waiting (the ACS pass
+itself takes about 11). The budget shrinks to about 19 cycles while the meter drains a backlog at its 5-cycle
+spacing (20 cycles a symbol at 4 samples per symbol). Past the budget the preparation waits for the value. The
+wait is a condition on symbol indices, so the values never depend on it, and it costs throughput only.
+
+In radians, with ``theta(n) = 2*pi * Theta(n) / 2^32``, the carrier phase ``phi_c(n)`` and the NCO phase
+``nu(n)`` at the record of symbol ``n``, the NCO frequency ``omega(n)`` that ``I_phase`` sets (radians per
+symbol), the whole proportional delay ``D`` (3, or 4 in ARTM) and the integrator delay ``L'``, the linearized
+phase loop is
+
+* ``e(n) = phi_c(n) - nu(n) - theta(n - D)``
+* ``theta(n) = theta(n - 1) + Kp * e(n)``
+* ``omega(n) = omega(n - 1) + Ki * e(n)``
+* ``nu(n) = nu(n - 1) + omega(n - L')``
+
+with ``Kp`` from "Synchronization loops" and ``Ki = S_s * g_i * |C| * 2*pi / 2^32`` for ``S_s`` samples per
+symbol and the integrator gain ``g_i = mant * 2^(16 - shift)``. The open-loop gain is
+
+``G(z) = Kp * z^-D / (1 - z^-1) + Ki * z^-L' / (1 - z^-1)^2``
+
+and for a small ``Ki`` its phase margin is about ``90 degrees - Kp * D * 57.3 degrees``, or 45 degrees at
+``Kp = 0.26`` with ``D = 3`` and at 0.2 with ``D = 4``. In PHASE_ACQ a residual carrier of ``f`` cycles per
+symbol first holds a phase error of ``2*pi*f / Kp``, and ``Theta`` turns by ``f`` per symbol until the
+integrator has taken the frequency over, after about ``Kp / Ki`` symbols. The recommended gains of
+:doc:`interface` set ``Kp / Ki`` to 25 in SOQPSK and 50 in PCM/FM and ARTM in acquisition, and their margins
+are in "Acquisition pull-in".
+
+Starts, flushes and epochs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``Theta`` is cleared exactly where ``I_phase`` is:
+
+* In FREQ_ACQ ``P(n) = 0``, so ``Theta`` holds. The symbol ``n`` that enters FREQ_ACQ by a reacquisition or a
+  loss of lock sets ``Theta(n) = 0``, so records ``n + 1`` and ``n + 2`` are still turned by ``Theta(n - 2)``
+  and ``Theta(n - 1)``, and record ``n + 3`` on by 0.
+* A restart (a flushing epoch that changes the mode or the rate, see "Acquisition sequencer") reads
+  ``Theta(m_e - 1)`` as 0 for the update of ``m_e``, which runs in FREQ_ACQ, so ``Theta(m_e) = 0``. Records
+  ``m_e`` to ``m_e + 2`` are turned by ``Theta(m_e - 3)`` to ``Theta(m_e - 1)`` as defined, whichever epoch
+  computed them. An epoch that changes ``L`` always changes the mode, and ``D_p`` does not depend on the mode,
+  so nothing else changes there.
+* A flush without a restart (a change of ``traceback_depth``, for instance), a parity flip and an epoch that
+  does not restart leave ``Theta`` alone. The fresh trellis starts from its own start phases on records that
+  are turned as before, so a lock survives a flush with any ``Theta``. New gains apply to ``P(n)`` from
+  ``m_e`` on.
+
+For example, from SOQPSK-MIL to PCM/FM at ``m_e = 500``, the PCM/FM records 500 to 502 use ``r`` from
+``Theta(497)`` to ``Theta(499)`` of the SOQPSK-MIL loop, ``Theta(500) = 0``, and records 503 to ``p + 2`` use
+``r = 0``, where ``p`` is the first symbol in PHASE_ACQ.
 
 Acquisition sequencer
 ---------------------
@@ -521,9 +655,10 @@ The sequencer is updated once per symbol after the loops, in this order:
    state          condition                                                  next state
    ============== ========================================================== ====================
    FREQ_ACQ       ``t + 1 >= freq_dwell``                                    PHASE_ACQ
-   PHASE_ACQ      ``M > lock_on_threshold`` and ``t + 1 > freq_aid_dwell``   TRACK
-   PHASE_ACQ      otherwise, ``t + 1 >= phase_dwell``, ARTM and ``r = 0``    PHASE_ACQ (parity flip)
-   PHASE_ACQ      otherwise, ``t + 1 >= phase_dwell``                        FREQ_ACQ (reacquire)
+   PHASE_ACQ      ``M > lock_on_threshold``, ``t + 1 > freq_aid_dwell`` and  TRACK
+                  the slope rule holds
+   PHASE_ACQ      otherwise, ``t + 1 >= phase_dwell + X``, ARTM, ``r = 0``   PHASE_ACQ (parity flip)
+   PHASE_ACQ      otherwise, ``t + 1 >= phase_dwell + X``                    FREQ_ACQ (reacquire)
    TRACK          ``M < lock_off_threshold`` or timing limit exceeded        FREQ_ACQ (loss)
    TRACK          otherwise, ``t + 1 >= track_dwell``                        LOCKED
    LOCKED         ``M < lock_off_threshold`` or timing limit exceeded        FREQ_ACQ (loss)
@@ -531,15 +666,51 @@ The sequencer is updated once per symbol after the loops, in this order:
 
    ``t`` is 0 after a transition or a parity flip and counts up otherwise (saturating at 2^16 - 1). The
    state before symbol 0 is FREQ_ACQ. With ``freq_aid_dwell = 0`` the aid never runs and PHASE_ACQ goes to
-   TRACK on the lock metric alone. ARTM means that the epoch of symbol ``n`` has ``mode`` ARTM, and ``r`` is
-   the retry flag described below.
+   TRACK on the lock metric and the slope rule. ARTM means that the epoch of symbol ``n`` has ``mode`` ARTM,
+   and ``r`` is the retry flag described below. ``X`` is 128 (``2^(CW_PHASE_SLOPE_LOG2 + 1)``) when
+   ``M > lock_on_threshold`` and 0 otherwise, and the sum is compared exactly (17 bits).
 3. A reacquisition or a loss of lock counts in the lock-loss counter (loss only) or the reacquisition counter,
    clears ``L_i`` and ``L_q``, and flushes the trellis as an event of symbol ``n + L``. A parity flip also
    clears ``L_i`` and ``L_q`` and flushes, and its event carries the flip as well.
 
 When symbol ``n`` enters FREQ_ACQ by a reacquisition or a loss, its own event already carries ``I_phase = 0``
-and ``I_timing = 0``, while the phase and timing steps computed from ``n`` are kept. The thresholds are unsigned
+and ``I_timing = 0``, and ``Theta(n) = 0``, so ``P(n)`` is dropped, while the timing step computed from ``n``
+is kept. The thresholds are unsigned
 20-bit values compared with the signed 21-bit ``M``.
+
+The slope rule makes TRACK wait until the integrator has taken the frequency over from the proportional
+path, which then no longer turns ``Theta`` steadily. It holds when ``phase_slope_limit`` is 0 (the reset value,
+rule off) or when the flag ``slope_ok``, as updated at this symbol, is set. The sequencer sums ``P(n)`` over
+windows of ``2^CW_PHASE_SLOPE_LOG2 = 64`` PHASE_ACQ symbols in a signed sum ``Sw`` (exact, 38 bits cover
+64 steps of 2^31) and counts the steps of the window in ``w`` (6 bits). At every PHASE_ACQ symbol ``n``,
+before the transition:
+
+* if ``t < freq_aid_dwell + L`` (``L`` of the epoch of symbol ``n``), ``Sw``, ``w`` and ``slope_ok`` are
+  cleared,
+* otherwise, if ``w = 63``, ``slope_ok = (|Sw + P(n)| <= phase_slope_limit)`` and ``Sw`` and ``w`` are
+  cleared,
+* otherwise ``Sw = Sw + P(n)`` and ``w = w + 1``.
+
+The magnitude is exact and compared unsigned with the 32-bit limit. ``Sw``, ``w`` and ``slope_ok`` are also
+cleared on entering PHASE_ACQ and at a parity flip, where ``t`` restarts at 0. The integrator steps of the
+frequency aid reach the NCO ``L`` symbols after their symbol, so the first window starts at
+``t = freq_aid_dwell + L`` and ends at ``t = freq_aid_dwell + L + 63``. A window that ran during the aid would
+measure a carrier that the NCO has not yet taken over, and could let TRACK start on a stale ``slope_ok``.
+A residual carrier of ``f`` cycles per symbol that the proportional path carries gives ``|Sw|`` near
+``64 * f * 2^32``. For example, a limit of 274,877,907 (0.064 turn) lets TRACK start once the carrier that
+``Theta`` follows is below 0.1 % of the symbol rate.
+
+A lock that only fails the slope rule should not be thrown away, so while ``M > lock_on_threshold`` the
+parity flip and the reacquisition wait 128 symbols (``X``) beyond ``phase_dwell``, which gives the lock at most
+two more windows. If ``M`` falls to the threshold or below in that time, the dwell rows act at once. For
+example, SOQPSK-MIL (``L = 8``) with ``freq_aid_dwell = 0`` and ``phase_dwell = 500`` tests its windows at
+``t = 71, 135, ..., 519, 583``. A lock held from ``t = 499`` on whose windows at 519 and 583 fail reacquires at
+``t = 627`` (``t + 1 = 628``), while TRACK starts after either window if it passes.
+
+With a nonzero limit, ``phase_dwell`` must be at least ``freq_aid_dwell + L + 64``, because the first window
+ends at ``t = freq_aid_dwell + L + 63``. A shorter dwell never reaches TRACK and reacquires for ever without
+any status bit. The recommended settings meet this in every mode (SOQPSK 500 against 72 and 73, PCM/FM 650
+against 326).
 
 The timing limit is exceeded at symbol ``n`` when ``timing_limit`` is not 0 and ``|I_timing| > timing_limit``.
 ``I_timing`` is the signed 32-bit value after the update of symbol ``n`` (the saturated sum above, before any
@@ -552,7 +723,7 @@ fire on a value kept through a restart, and TRACK catches that one at its first 
 
 A flushing epoch that changes ``mode``, ``counter_step`` or ``counter_reciprocal`` restarts the sequencer
 before the first symbol of the epoch: that symbol runs in FREQ_ACQ with ``t = 0``, the lock filters,
-``I_phase`` and the retry flag ``r`` are cleared, and ``I_timing`` and the flip bit ``f`` are kept. A restart
+``I_phase``, ``Theta`` (see "Symbol-domain carrier phase") and the retry flag ``r`` are cleared, and ``I_timing`` and the flip bit ``f`` are kept. A restart
 counts in no counter and adds no flush beyond the epoch's own. We keep ``I_timing`` because a restart follows
 a change that software made, not a failed lock, so the integrator still holds the rate error of the source
 (a change of mode at the same rate does not move it). If the kept value is beyond ``timing_limit``, for
@@ -594,9 +765,10 @@ their format and meaning (software writes them as fractions of the decided corre
 retry, reacquisition and loss rules are those of the table above, so a false lock now runs out of
 ``phase_dwell`` and triggers the parity retry and then a reacquisition.
 
-At Eb/N0 = 12 dB, with the FLL and the timing loop frozen, ``M`` settles at 0.66 of the decided correlation
-amplitude on the right parity and timing, at 0.35 on the wrong parity and at 0.29 with the timing 0.3 symbol
-off (``make lock-artm``, its last lines), while ``|C_i| - |C_q|`` gave 0.51 to 0.53 on all three. So software
+At Eb/N0 = 12 dB, with the FLL and the timing loop frozen, ``M`` settles at 0.64 of the decided correlation
+amplitude on the right parity and timing, at 0.33 on the wrong parity and at 0.31 with the timing 0.3 symbol
+off (``make lock-artm``, its last lines, with the symbol-domain carrier phase, where the phase step in the NCO
+gave 0.66, 0.35 and 0.29), while ``|C_i| - |C_q|`` gave 0.51 to 0.53 on all three. So software
 writes ``lock_on_threshold`` at 0.5 and ``lock_off_threshold`` at 0.38 of that amplitude. The SOQPSK and PCM/FM
 lock metrics are unchanged.
 Reading the Eb/N0 estimate
@@ -680,9 +852,11 @@ The flip is not undone, so the next acquisition starts on the parity of the retr
 and the table reads as if the parity row were not there.
 
 An epoch that changes ``parity_offset`` toggles ``o`` from ``m_e`` whatever ``f`` is, and it neither clears
-``f`` nor ``r``. If the epoch is not a flushing one, the trellis runs on across the change of parity. Software
-reads the active offset ``o`` of the latest symbol in STATE.PARITY, and ``f`` is STATE.PARITY xor
-PARITY_OFFSET once the epoch has started.
+``f`` nor ``r``. Such an epoch is always a flushing one, in every mode, but it does not restart the sequencer.
+As with the flip of a retry, the old trellis ends with its final traceback under the old parity, and the new
+one starts at ``m_e`` on the new parity from fresh metrics with ``tau`` at 0. Software reads the active offset
+``o`` of the latest symbol in STATE.PARITY, and ``f`` is STATE.PARITY xor PARITY_OFFSET once the epoch has
+started.
 
 ARTM frequency and parity estimator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -800,8 +974,8 @@ four times its angle has a noise of about 0.7 rad, and now and then a turn wraps
 fold limits but does not remove. The boxcar averages the phase over a symbol of data, which leaves 0.8 to
 1.1 rad rms of self-noise in the turn of the chosen phase even without noise, in both modes. In SOQPSK-TG the
 slope is also about half that of SOQPSK-MIL. The review target of 0.1 % (:doc:`design_review`, F7) is therefore not reached in
-either mode, but the error now lies within the 0.5 % lock-in range of the acquisition phase loop in most
-starts.
+either mode, but the error lies within the lock-in range of the acquisition phase loop (about 2 %, see
+"Phase-loop pull-in") in every start of ``make acquisition``.
 
 We probed the stage in floating point, with the waveforms of ``cwmodel``, before we wrote it down. The sum of the turns of all four phases, which the
 review proposed so that the timing does not matter, ended 300 to 600 symbols of FREQ_ACQ with an rms error of
@@ -820,11 +994,45 @@ walk, and the mean over ``T`` symbols has a standard deviation of about ``sqrt(1
 
 **Phase-loop pull-in.** The trellis absorbs every quarter turn of the carrier, so the phase detector ``C_q``
 is periodic in 90 degrees and saturates near +-45 degrees. The proportional path then corrects at most
-``Kp * pi/4`` radians per symbol, and the lock-in range is about ``Kp / 8`` cycles per symbol, or 0.5 % of the
-symbol rate at ``Kp = 0.04``. The loop delay (``L = 8`` symbols plus about 3 symbols of matched-filter and
-trellis latency) caps ``Kp`` near 0.05 (see "Synchronization loops"), so the phase loop alone never pulls in
-more than about 0.6 %. Pull-in through the integrator beyond that is slow against the dwell, because the beat
-note averages the detector almost to zero.
+``Kp * pi/4`` radians per symbol, and the lock-in range is about ``Kp / 8`` cycles per symbol. With the step in
+the NCO the loop delay (``L`` plus about 3 symbols) capped ``Kp`` near 0.05, so the phase loop alone never
+pulled in more than about 0.6 % of the symbol rate. The symbol-domain carrier phase (see "Symbol-domain
+carrier phase") cuts the proportional delay to 3 symbols, 4 in ARTM, and leaves the margin above 45 degrees up
+to ``Kp = 0.25`` in SOQPSK and PCM/FM and up to 0.2 in ARTM with ``Ki = Kp / 50``.
+
+We measured the pull-in of the phase loop alone in the bit-exact model with ``python -m
+cwmodel.phase_pull_in``. The FLL and the discriminator are off, FREQ_ACQ lasts 16 symbols, and the sequencer
+stays in PHASE_ACQ. Each offset is run with both signs and two random starts (carrier phase, timing, +-100
+ppm), at 4 samples per symbol (ARTM at 8, on the right parity and timing). A start pulls in when the NCO
+frequency, averaged over 64 symbols, comes within 0.05 % of the symbol rate of the carrier within 500 symbols
+of PHASE_ACQ and stays there. The range is the largest offset of the grid (0.5 % steps up to 3 %, then 4 %;
+ARTM 0.25 % steps) up to which all four starts of every offset pulled in. With the integrator at
+``Ki = Kp / 50`` it was, at 12 dB and without noise:
+
+============ ============== ============== ============== ============== ============== ==============
+``Kp``       0.04           0.08           0.12           0.15           0.2            0.25
+============ ============== ============== ============== ============== ============== ==============
+SOQPSK-MIL   0.5 %, 0.5 %   0.5 %, 1.0 %   1.0 %, 1.5 %   1.5 %, 1.5 %   2.0 %, 2.0 %   2.0 %, 2.5 %
+SOQPSK-TG    0, 0.5 %       1.0 %, 1.0 %   1.0 %, 1.5 %   1.5 %, 1.5 %   1.5 %, 1.5 %   2.0 %, 1.5 %
+PCM/FM, aid  3.0 %, 4.0 %   4.0 %, 4.0 %   4.0 %, 4.0 %   4.0 %, 4.0 %   3.0 %, 4.0 %   4.0 %, 4.0 %
+PCM/FM       1.0 %, 1.5 %   3.0 %, 2.0 %   1.5 %, 4.0 %   3.0 %, 2.5 %   3.0 %, 4.0 %   3.0 %, 4.0 %
+ARTM         0.25 %, 0.25 % 0.5 %, 0.5 %   0.5 %, 0.5 %   0, 0.5 %       0, 0           0, 0
+============ ============== ============== ============== ============== ============== ==============
+
+With ``Ki = Kp / 25`` the SOQPSK ranges at 12 dB were 2.0 %, 2.5 % and 1.0 % for SOQPSK-MIL at ``Kp`` = 0.15,
+0.2 and 0.25, and 1.0 %, 1.5 % and 2.5 % for SOQPSK-TG. ``Kp / 100`` gave 1.0 % to 1.5 %, because the
+integrator then takes the frequency over too late for the dwell. Four starts an offset resolve the edge only
+coarsely, and a single start near the edge moves a range by a step, which explains the dips in the table. We
+take ``Kp = 0.2`` with ``Ki = Kp / 25`` for SOQPSK (margins 55.9 and 51.4 degrees), ``Kp = 0.15`` with
+``Kp / 50`` for PCM/FM, where the aid stays on (69.3 degrees), and ``Kp = 0.06`` with ``Kp / 50`` for ARTM (58.6
+degrees). For ARTM the pull-in alone favoured 0.08 to 0.12, but the two top-level cases of the parity retry
+(a right-parity lock with the FLL frozen at 0.1 %, ``test_cw_demod[artm_wrong_parity_start]`` and
+``[artm_real_time_source_holds]``) failed in the model with 0.08 and 0.1, where the retry ran out of dwell,
+and with 0.04 and ``Kp / 25``. At 0.06 both lock. ``Kp = 0.1`` with ``Kp / 25`` would leave ARTM 46.2
+degrees. The tracking gains keep
+58.9 to 62.7 degrees. The margins come from ``python -m cwmodel.phase_pull_in --margin``, which evaluates the
+loop of "Symbol-domain carrier phase" with the delays ``L'`` of the table there. Pull-in through the integrator beyond the lock-in range is slow against
+the dwell, because the beat note averages the detector almost to zero.
 
 **Frequency aid.** The aid of PHASE_ACQ compares consecutive decided correlations and is off in the SOQPSK
 settings (``freq_aid_dwell`` 0). With the loops closed the trellis explains part of a carrier offset with wrong
@@ -833,13 +1041,22 @@ decisions, so the aid can settle away from the carrier. One traced SOQPSK-TG sta
 SOQPSK-MIL from below 0.3 % to between 1 % and 2.3 %. With the discriminator start 52 locks at symbol 2,035,
 on its second attempt.
 
-**Tracking gain.** TRACK starts as soon as ``M`` is above the threshold, while the carrier may still be off
-by up to about 0.3 %. The tracking phase loop must hold that, so its lock-in range
+**Tracking gain.** Before the slope rule, TRACK started as soon as ``M`` was above the threshold, while the
+carrier could still be off by up to about 0.3 %. Now TRACK waits until the proportional path carries less than
+``phase_slope_limit`` (0.1 % of the symbol rate in the recommended settings), and the tracking loop holds what
+is left. Its lock-in range
 ``Kp / 8`` must exceed it, which needs ``Kp = 0.02`` in tracking. With 0.01 (a lock-in range of 0.125 %) the
 phase slipped in the first hundred symbols of TRACK, the phase error biased ``e_t`` (see "Synchronization
 loops"), and the timing integrator ran the symbol clock 500 to 2,400 ppm fast. ``M`` stayed between 0.3 and
 0.5 in that state, so LOCKED was reached and often held. A tracking gain of 0.02 made this false lock rarer
 but did not remove it.
+
+ARTM needs a smaller limit. Its trellis absorbs the carrier in steps of ``pi/8``, so its detector saturates
+near ``+-pi/16`` and the tracking lock-in range is about ``Kp / 32``, or 0.031 % of the symbol rate at the
+ARTM tracking gain of 0.01. A limit of 0.06 % would leave a steady tracking error of about 22 degrees, beyond
+the +-11.25 degrees that the trellis tolerates. An ARTM limit must therefore stay at or below half the lock-in
+range, 42,949,673 (0.016 % over 64 symbols). The recommended ARTM settings of :doc:`interface` leave the rule
+off, because the noisy ARTM window sum held right-parity locks back even at that value.
 
 **Lock-off threshold.** In the false lock above ``M`` stays between 0.3 and 0.5 for SOQPSK-MIL and somewhat
 higher for SOQPSK-TG, while a true lock at 12 dB sits near 0.75 and a held lock at the Eb/N0 of BER 1e-4 did
@@ -875,10 +1092,11 @@ check). The count of true locks did not change (:doc:`verification`), because th
 after LOCKED has been declared and the sweep counts the first lock. Such a start now loses that lock within the
 1,000 symbols of the check and begins a new attempt with both integrators at 0.
 
-**Dwell budget.** One attempt takes ``freq_dwell + phase_dwell`` = 1,000 symbols (500 and 500). Without the aid
-the lock detector can go to TRACK from the first symbol of PHASE_ACQ, so the earliest lock of an attempt comes
-``freq_dwell + track_dwell + 1`` = 629 symbols after its start. The three attempts that fit in 3,000 symbols
-give earliest locks at 629, 1,629 and 2,629.
+**Dwell budget.** One attempt takes ``freq_dwell + phase_dwell`` = 1,000 symbols (500 and 500), or 1,128 when
+a held lock fails the slope rule at the end of the dwell. Without the aid the first slope window ends at
+``t = L + 63``, so the earliest lock of an attempt comes ``freq_dwell + L + 64 + track_dwell`` = 700 symbols
+after its start in SOQPSK-MIL and 701 in SOQPSK-TG. The three attempts that fit in 3,000 symbols give earliest
+locks at 700, 1,700 and 2,700 in SOQPSK-MIL.
 
 **Lock metric.** The trellis picks the path whose decided correlation has the largest real part, so ``M`` is
 positive even with no lock at all. We measure it with the loops open on the four-state trellis at 12 dB, over
@@ -888,11 +1106,12 @@ SOQPSK-MIL and 0.470 for SOQPSK-TG, with peaks of 0.519 and 0.559, whatever the 
 ``lock_on_threshold`` (0.55 and 0.6) therefore sits only 0.03 and 0.04 above the unlocked peaks, and 0.14 and
 0.09 below the held lock of 0.69.
 
-**What still limits.** With the discriminator, the four-state trellis and the settings of :doc:`interface`,
-``make acquisition`` finds a true lock in 200 of 200 SOQPSK-MIL starts and 192 of 200 SOQPSK-TG starts, against
-194 and 160 with the cross-product FLL and the aid. The SOQPSK-TG misses time out with the carrier error
-between 0.3 % and 1.9 % at the end of most FREQ_ACQ, which is the noise above. ARTM is not served by the stage
-(:doc:`design_review`, F4).
+**What still limits.** With the discriminator, the four-state trellis, the symbol-domain carrier phase and the
+settings of :doc:`interface`, ``make acquisition`` finds a true lock in 200 of 200 starts of both SOQPSK modes
+(worst 1,692 symbols for SOQPSK-MIL and 1,779 for SOQPSK-TG, measured before the slope windows waited
+``freq_aid_dwell + L`` symbols), against 200 and 192 with the phase step in the
+NCO. The former SOQPSK-TG misses timed out with the carrier between 0.3 % and 1.9 % off at the end of FREQ_ACQ,
+which the phase loop now pulls in. ARTM is not served by the stage (:doc:`design_review`, F4).
 
 **ARTM phase loop.** The ARTM trellis follows the carrier in steps of pi/8 (see "Loop inputs" of the ARTM
 trellis), so its phase detector is periodic in pi/8 and saturates at pi/16, a quarter of the SOQPSK range. The
@@ -1253,8 +1472,10 @@ and every ``theta`` at 0. Ending state ``E`` has four candidates ``c = u[n-1]``,
 
 The compare, the tie rule, the decision and the margin are those of SOQPSK with four candidates. The winner
 ``c*`` gives ``lambda'(E) = m_c*`` and ``theta'(E) = 2^15 * (Th* >> 3)``. The traceback uses the same
-predecessor ``S`` with the parity of the symbol whose decision it reads, so the survivor memory keeps the parity
-of every stored symbol.
+predecessor ``S`` with the parity of the symbol whose decision it reads. Every change of parity (the flip of a
+retry or an epoch that changes ``parity_offset``) flushes, so the parity alternates inside a trellis. The
+survivor memory therefore keeps only the parity of the first symbol of each trellis and adds the symbol's offset
+from it.
 
 Loop inputs
 ~~~~~~~~~~~
@@ -1300,7 +1521,7 @@ symbol strobe the interpolator toggles the epoch bit and tags that symbol ``m_e`
 the snapshot into the pending set. The sample-rate units adopt
 the new values at ``A(m_e)`` (the NCO, AGC and DC remover from that sample, the counter from that basepoint),
 and every symbol-rate unit adopts them with the record of symbol ``m_e``. A change of ``mode``,
-``counter_step``, ``counter_reciprocal``, ``tap_count``, ``tap_start``, ``mf_shift`` or ``traceback_depth`` is a flushing
-change, so symbol ``m_e`` also carries the flush flag, and a change of mode or rate restarts the sequencer in
-FREQ_ACQ. The symbol count at which the last epoch started is readable, so a test can place the epoch in the
+``counter_step``, ``counter_reciprocal``, ``tap_count``, ``tap_start``, ``mf_shift``, ``traceback_depth`` or
+``parity_offset`` is a flushing change, so symbol ``m_e`` also carries the flush flag, and a change of mode or
+rate restarts the sequencer in FREQ_ACQ. The symbol count at which the last epoch started is readable, so a test can place the epoch in the
 model exactly.

@@ -296,7 +296,7 @@ else is tested at the top level.
        channel hands out about 300 bits and does not reach lock within the run.
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[apply_busy_after_input_stops]``
-     - APPLY taken and APPLY waiting while the input is stopped for 20,000 cycles, completion when the input resumes, a soft reset that clears BUSY and starts the channel from the copied set (with a new PARITY_OFFSET seen in STATE.PARITY), a PCM/FM table change that is not flushing, bits identical to the model
+     - APPLY taken and APPLY waiting while the input is stopped for 20,000 cycles, completion when the input resumes, a soft reset that clears BUSY and starts the channel from the copied set (with a new PARITY_OFFSET seen in STATE.PARITY), FLUSHING of the waiting APPLY against the model's rule (set, because PARITY_OFFSET changes), bits identical to the model
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[table_registers]``
      - reset values of the ARTM gain, PCM/FM table, TIMING_LIMIT and FREQ_DISC registers in every channel, every field bit written and read back, no write reaching another channel, errors on the gaps around the tables
@@ -445,6 +445,56 @@ else is tested at the top level.
        timing"). SOQPSK-MIL and PCM/FM at 4 and 8 samples per symbol, SOQPSK-TG at 4 and ARTM at 8, 800 symbols
        each, every bit against the model. The SOQPSK-TG test fails today (:doc:`known_issues`).
      - loop-delay margin
+   * - ``dv/tb/top/test_top.py::test_cw_demod[mil_pull_in_without_fll]``
+     - SOQPSK-MIL at Eb/N0 12 dB from +2 % with +100 ppm and from -2 % with -100 ppm, after a soft reset, with
+       ``fll_shift`` 31, the discriminator off and a FREQ_ACQ of 16 symbols, so the phase loop pulls the carrier
+       in alone. Bits against the model, the model's phase integrator within 0.1 % of the offset and its FLL
+       within 0.02 %
+     - lock within 3,000 symbols
+   * - ``dv/tb/top/test_top.py::test_cw_demod[pcmfm_pull_in_without_fll]``
+     - the same for PCM/FM at 20 Msym/s with the short windows (the frequency aid stays on)
+     - lock within 3,000 symbols
+   * - ``dv/tb/top/test_top.py::test_cw_demod[mil_depth_change_at_large_theta]``
+     - SOQPSK-MIL pulled in from 1.5 % with the FLL off, so ``Theta`` ends above 90 degrees, then a live APPLY
+       of TRACEBACK_DEPTH 48 in LOCKED. The seed is the first of eight whose model run holds LOCKED with
+       ``|Theta|`` above a quarter turn for 300 symbols. Every bit against the model with the epoch at
+       EPOCH_SYMBOL, one new trellis at the epoch, LOCKED and ``|Theta| > 90`` degrees at the epoch in the model,
+       no lock loss or reacquisition, every bit after the epoch locked
+     - bit identity
+   * - ``dv/tb/top/test_top.py::test_cw_demod[tg_depth_change_at_large_theta]``
+     - the same for SOQPSK-TG from -1.5 %, depth 32 to 16
+     - bit identity
+   * - ``dv/tb/top/test_top.py::test_cw_demod[pcmfm_depth_change_at_large_theta]``
+     - the same for PCM/FM from 0.8 %, depth 32 to 24
+     - bit identity
+   * - ``dv/tb/top/test_top.py::test_cw_demod[artm_depth_change_at_large_theta]``
+     - the same for ARTM at 8 samples per symbol and 20 dB from 0.6 % with the quick ARTM settings, on the right
+       parity, depth 48 to 32
+     - bit identity
+   * - ``dv/tb/top/test_top.py::test_cw_demod[track_entry_held_by_slope_rule]``
+     - SOQPSK-MIL at 15 dB from 1.8 % with the FLL off, near the lock-in edge of the acquisition loop. The
+       seed is the first of eight whose model run has ``M`` above the lock-on threshold in PHASE_ACQ while the
+       slope rule keeps the sequencer there, and which then enters TRACK after a passed window and locks. Bits,
+       locked flags and the first locked bit against the model
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[artm_parity_offset_apply]``
+     - ARTM at 8 samples per symbol and 20 dB from 0.4 % with the quick ARTM settings, then 150 symbols after
+       the model locks a live APPLY that changes only PARITY_OFFSET. The seed is the first of four whose model
+       run locks. Every bit against the model with the epoch at EPOCH_SYMBOL. In the model the symbols on either
+       side of the epoch carry the same parity and the epoch symbol the flush flag, and the first bit of the
+       epoch is the second one with the discontinuity flag. On the wrong parity the model later loses its lock.
+       LOCK_LOSS_COUNT, REACQ_COUNT and STATE.PARITY must match the model
+     - bit identity
+   * - ``dv/tb/top/test_top.py::test_cw_demod[mil_parity_offset_apply]``
+     - the same for SOQPSK-MIL at 4 samples per symbol from 0.1 % with the quick-lock settings, where the
+       change only flushes
+     - bit identity
+   * - ``dv/model/tests/test_sequencer.py``, ``test_fixed_channel.py``, ``test_phase_pull_in.py``
+     - the slope window (exact sum, limit, clear at PHASE_ACQ entry and parity flip, rule off at 0), ``Theta``
+       rebuilt from the trace and its turn three records later, the clear at a restart with the turns in flight
+       kept, the sine-table turn by 0, the margins of the recommended gains, and the phase loop alone pulling
+       SOQPSK-MIL in from +-2 %
+     - phase margin 45 degrees
    * - ``dv/tb/top/test_header.py``
      - the C register header compiles and every macro has a value
      - 
@@ -792,18 +842,37 @@ samples per symbol.
      - 192 of 200 (97 and 95), declared 200
      - 781
      - 2,845
-   * - recommended (frequency discriminator, four-state trellis), true locks (declared)
+   * - frequency discriminator, four-state trellis, phase step in the NCO, true locks (declared)
      - SOQPSK-MIL
      - 200 of 200 (100 and 100), declared 200
      - 784
      - 2,845
-   * - recommended (frequency discriminator, four-state trellis), true locks (declared)
+   * - frequency discriminator, four-state trellis, phase step in the NCO, true locks (declared)
      - SOQPSK-TG
      - 192 of 200 (95 and 97), declared 192
      - 923
      - 2,897
+   * - recommended (symbol-domain carrier phase, acquisition ``Kp`` 0.2, slope rule), true locks (declared)
+     - SOQPSK-MIL
+     - 200 of 200 (100 and 100), declared 200
+     - 764
+     - 1,700
+   * - recommended (symbol-domain carrier phase, acquisition ``Kp`` 0.2, slope rule), true locks (declared)
+     - SOQPSK-TG
+     - 200 of 200 (100 and 100), declared 200
+     - 769
+     - 1,779
 
-The last two rows are the design as it stands, measured by ``make acquisition`` on the final model. The
+The last two rows are the design as it stands, measured by ``make acquisition VENV=/work/venv JOBS=2`` (534 s
+and 278 s on a loaded machine) with the carrier phase of :doc:`numerics` ("Symbol-domain carrier phase"), the
+slope windows that start after the aid and ``L`` and the settings of :doc:`interface`. Every start locks on its
+first attempt except one SOQPSK-MIL start and three SOQPSK-TG starts, which lock on their second (worst 1,700
+and 1,779 symbols). Before the slope windows waited for ``L`` the same run gave medians of 756 and 770 and a
+SOQPSK-MIL worst of 1,692. The carrier error at the end of the first FREQ_ACQ is 0.27 % rms for
+SOQPSK-MIL (worst 0.75 %) and 0.58 % rms for SOQPSK-TG (worst 2.06 %), as before, since the discriminator did
+not change. The phase loop now pulls in what it leaves. All eight fixed starts lock, at symbols 764 to 846. The
+two rows before them are the previous design, with the proportional phase step in the NCO, acquisition ``Kp``
+0.04 and no slope rule. Of those rows, the
 eight SOQPSK-TG misses all time out, with the carrier still 0.3 % to 1.9 % off at the end of most of their
 FREQ_ACQ states. The row before them had eight SOQPSK-MIL misses that reached LOCKED between symbols 629 and
 1,629 and left it once within the check. Five were locks declared with the carrier still 0.09 % to 0.42 % off
@@ -887,28 +956,38 @@ reports the first lock, the lock losses, the lock metric in LOCKED, the loop err
 mode        samples/symbol  Eb/N0     first lock  lock losses     M in LOCKED, mean   frequency and rate largest
                                                                   and least           error at the end   ``|I_timing|``
 =========== =============== ========= =========== =============== =================== ================== ==============
-SOQPSK-MIL  4               9.0 dB    632         0 in 100,000    0.69, 0.60          +0.004 %, +78 ppm  245 ppm
-SOQPSK-MIL  8               9.0 dB    782         0 in 100,000    0.69, 0.57          +0.003 %, +80 ppm  251 ppm
-SOQPSK-TG   4               9.4 dB    1,794       0 in 100,000    0.69, 0.64          -0.002 %, -3 ppm   222 ppm
-SOQPSK-TG   8               9.4 dB    2,049       0 in 100,000    0.69, 0.65          -0.002 %, -5 ppm   221 ppm
-PCM/FM      4               7.5 dB    1,037       0 in 100,000    0.63, 0.54          +0.001 %, +54 ppm  not traced
-PCM/FM      8               7.5 dB    926         0 in 100,000    0.63, 0.53          +0.000 %, +42 ppm  not traced
+SOQPSK-MIL  4               9.0 dB    692         0 in 100,000    0.69, 0.56          +0.004 %, +76 ppm  244 ppm
+SOQPSK-MIL  8               9.0 dB    794         0 in 100,000    0.69, 0.61          +0.003 %, +74 ppm  251 ppm
+SOQPSK-TG   4               9.4 dB    1,793       0 in 100,000    0.69, 0.64          -0.002 %, -3 ppm   223 ppm
+SOQPSK-TG   8               9.4 dB    982         0 in 100,000    0.69, 0.65          -0.002 %, -4 ppm   222 ppm
+PCM/FM      4               7.5 dB    730         0 in 100,000    0.63, 0.51          +0.001 %, -48 ppm  181 ppm
+PCM/FM      8               7.5 dB    720         0 in 100,000    0.63, 0.53          -0.000 %, -59 ppm  181 ppm
 =========== =============== ========= =========== =============== =================== ================== ==============
 
-The SOQPSK rows were measured on the final model with the recommended settings, that is the frequency
-discriminator, the four-state trellis and the timing limits. The first locks of SOQPSK-TG came only after
-several attempts, which we did not trace. The errors at the end are the NCO frequency against the carrier
-offset, in percent of the symbol rate, and the timing integrator against the +100 ppm of the source. The
-largest ``|I_timing|`` is in ppm of ``counter_step``. The PCM/FM rows predate the timing clear of this
-release, which touches PCM/FM only after a reacquisition or a loss of lock.
+The rows were measured with the symbol-domain carrier phase and the recommended settings of :doc:`interface`
+(acquisition ``Kp`` 0.2 and 0.15, the slope rule), by ``make acquisition VENV=/work/venv JOBS=2
+ACQUISITION_FLAGS="--hold 100000"`` for SOQPSK and ``python -m cwmodel.acquisition --mode pcm_fm --hold 100000
+--processes 2`` for PCM/FM. The SOQPSK-TG run at 4 samples per symbol locked on its second attempt, and the
+others on their first. With the phase step in the NCO the first locks were at 632, 782, 1,794, 2,049, 1,037 and
+926, the least ``M`` 0.60, 0.57, 0.64, 0.65, 0.54 and 0.53, and none lost its lock either. The errors at the
+end are the NCO frequency against the carrier offset, in percent of the symbol rate, and the timing integrator
+against the +100 ppm of the source. The largest ``|I_timing|`` is in ppm of ``counter_step``. The former
+PCM/FM rows gave the integrator itself in this column (+54 and +42 ppm).
 
 The PCM/FM rows come from ``python -m cwmodel.acquisition --mode pcm_fm --hold 100000``, because ``make acquisition`` runs the SOQPSK modes only, and
-7.5 dB is the Eb/N0 of BER 1e-4 of the PCM/FM channel in ``make ber``. Another draw of data and noise
-(``--seed 2``) gave the same result, with first locks at symbols 792 and 1,864, no lock loss and a least ``M``
+7.5 dB is the Eb/N0 of BER 1e-4 of the PCM/FM channel in ``make ber``. Before the symbol-domain carrier
+phase, another draw of data and noise (``--seed 2``, not run again since) gave the same result, with first locks at symbols 792 and 1,864, no lock loss and a least ``M``
 of 0.53 and 0.54 at 4 and 8 samples per symbol. The model test
 ``test_holds_lock_from_acquisition_at_the_operating_point`` runs 16,000 symbols from the same start at 4 samples
 per symbol (a shorter signal, so other data and noise) and fails on a lock loss or a first lock after symbol
 3,000. With the former PCM/FM settings it fails, because its first lock comes at symbol 7,494.
+
+PCM/FM lock at 12 dB from random starts (``python -m cwmodel.lock_fixed --starts 52``, 2 % carrier offset and
+100 ppm in turn with both signs) locked 52 of 52 starts at 4 samples per symbol, median 679 and worst 1,336
+symbols, with no bit error after lock, and ``--sps 8 --starts 24`` locked 24 of 24, median 679 and worst 808
+(201 s and 81 s). The worst start at 4 samples per symbol (seed 1044, +2 %, +100 ppm) lost a first TRACK and
+locked on the next try. With the phase step in the NCO the figures were a median of 773 and a worst of 950 at 4
+samples per symbol and a worst of 1,009 at 8.
 
 ARTM acquisition misses its target (:doc:`known_issues`), so the ARTM hold starts from a channel that finds its lock
 at once. ``python -m cwmodel.lock_sweep --hold 100000`` runs the recommended ARTM settings with the FLL frozen
@@ -920,23 +999,26 @@ cwmodel.fixed_artm --bits 200000 --ebn0 9.5 10 10.5``).
 mode        samples/symbol  first lock  lock losses       parity flips  M in LOCKED, mean
                                                                         and least
 =========== =============== =========== ================= ============= ===================
-ARTM        8               417         0 in 100,000      0             0.58, 0.39
-ARTM        4               337         1 in 100,000      2             0.58, 0.38
+ARTM        8               356         1 in 100,000      3             0.58, 0.38
+ARTM        4               3,096       2 in 100,000      16            0.58, 0.38
 =========== =============== =========== ================= ============= ===================
 
-The ARTM hold therefore fails at 4 samples per symbol, and at 8 its least ``M`` is only 0.01 above the
-lock-off threshold of 0.38. The figures are those of the current model. An earlier release counted 3 losses
-and 17 parity flips at 4 samples per symbol. ``python -m cwmodel.artm_tracking hold --window 500`` repeats the
-run and traces it against the true carrier and timing, counting the bit errors of each symbol against the
-transmitted symbol nearest its on-time interpolant. At 4 samples per symbol the first lock was a slipping one.
-``I_phase`` came out of PHASE_ACQ 0.042 % of the symbol rate off a carrier with no offset, beyond the lock-in
-range of the tracking loop (:doc:`numerics`, "ARTM phase loop"), so the NCO ran off and the carrier error grew
-by a step of pi/8 every 200 to 300 symbols, each with 6 to 13 bit errors, while ``M`` stayed between 0.40 and
-0.60. The lock-off threshold ended it at symbol 1,412, and after two parity flips the channel locked again at
-symbol 2,685 and held to the end with 8 bit errors in 97,325 symbols. At 8 samples per symbol the first lock
-slipped twice (13 bit errors in its first 1,100 symbols, ``I_phase`` up to 0.028 % off) before the integrator
-came back, and the rest held with 8 bit errors. The mean timing error stayed within 0.04 symbol in every window
-of 500 symbols in TRACK or LOCKED, so the bursts are phase slips and not timing drift.
+These rows are from the symbol-domain carrier phase with the recommended ARTM settings (acquisition ``Kp`` 0.1,
+slope rule off), and the run with the rule at 0.06 % gave the same figures. With the phase step in the NCO the
+first locks were at 417 and 337, with 0 and 3 lock losses, 0 and 17 parity flips and a least ``M`` of 0.39 and
+0.38. The ARTM hold fails at both rates, and the losses of this run were not traced.
+
+The run with the phase step in the NCO was traced against the true carrier and timing with ``python -m
+cwmodel.artm_tracking hold --window 500``, counting the bit errors of each symbol against the transmitted symbol
+nearest its on-time interpolant. At 4 samples per symbol the first lock was a slipping one. ``I_phase`` came out of
+PHASE_ACQ 0.042 % of the symbol rate off a carrier with no offset, beyond the lock-in range of the tracking loop
+(:doc:`numerics`, "ARTM phase loop"), so the NCO ran off and the carrier error grew by a step of pi/8 every 200 to
+300 symbols, each with 6 to 13 bit errors, while ``M`` stayed between 0.40 and 0.60. The lock-off threshold ended
+it at symbol 1,412, and after two parity flips the channel locked again at symbol 2,685 and held to the end with 8
+bit errors in 97,325 symbols. At 8 samples per symbol the first lock slipped twice (13 bit errors in its first
+1,100 symbols, ``I_phase`` up to 0.028 % off) before the integrator came back, and the rest held with 8 bit errors.
+The mean timing error stayed within 0.04 symbol in every window of 500 symbols in TRACK or LOCKED, so the bursts
+are phase slips and not timing drift.
 
 The error bursts that the parity retry test shows at 12 dB come from the same limit. Its signal has a carrier
 offset of 0.1 % of the symbol rate with the FLL frozen, not zero (``python -m cwmodel.artm_tracking retry
@@ -1032,6 +1114,35 @@ The run from LOCKED was measured again with the recommended tracking phase gain 
 ``make ber BER_FLAGS="--bits 200000"`` (its PCM/FM channel step, 1,315 s on 2 processes). The fixed model
 reaches BER 1e-4 at 7.54 dB and the float detector at 7.61 dB (-0.06 dB), where the run of 1.0e6 bits a point
 with the former gain of 0.01 gave 7.48 and 7.62 dB (-0.14 dB).
+
+Phase-loop pull-in in the model
+-------------------------------
+
+``python -m cwmodel.phase_pull_in`` measures how far the acquisition phase loop pulls the carrier in on its
+own, per mode and ``Kp``, and prints the phase margin of the linearized loop of :doc:`numerics`
+("Symbol-domain carrier phase") for the grid and for the recommended settings. The rules of the run and the
+table of ranges are in :doc:`numerics` ("Acquisition pull-in"). The figures there come from these runs, with
+2 processes on a loaded machine:
+
+* ``python -m cwmodel.phase_pull_in --mode soqpsk_mil soqpsk_tg pcm_fm --starts 2``, with ``Ki = Kp / 50``
+  and the PCM/FM aid on (391 s),
+* ``python -m cwmodel.phase_pull_in --mode pcm_fm --no-aid --starts 2`` (335 s),
+* ``python -m cwmodel.phase_pull_in --mode artm --starts 2 --offset 0.0025 0.005 0.0075 0.01 0.015 0.02``
+  (513 s),
+* ``python -m cwmodel.phase_pull_in --mode soqpsk_mil soqpsk_tg --kp 0.15 0.2 0.25 --ebn0 12 --takeover 25
+  --starts 2``, and the same with ``--takeover 100`` (29 s each),
+* ``python -m cwmodel.phase_pull_in --mode pcm_fm --kp 0.15 --ebn0 12 --takeover 25 --starts 2`` and
+  ``--mode artm --kp 0.1 --ebn0 12 --takeover 25 --starts 3 --offset 0.0025 0.005 0.0075 0.01 0.015``, each
+  also with ``--takeover 50``,
+* ``python -m cwmodel.phase_pull_in --margin --kp 0.1 0.15 0.2 0.25 --takeover 25``, and the same with
+  ``--takeover 50`` (7 s each).
+
+PCM/FM with ``Ki = Kp / 25`` pulled in 3.0 % at 12 dB against 4.0 % with ``Kp / 50``, and ARTM 0 against
+0.25 % (three starts a sign). At these gains the recommended margins are 55.9 degrees (SOQPSK-MIL), 51.4
+(SOQPSK-TG), 69.3 (PCM/FM) and 58.6 (ARTM) in acquisition, and 58.9 to 62.7 in tracking, with the integrator
+delays of :doc:`numerics` ("Loop delays"), which ``dv/model/tests/test_phase_pull_in.py`` checks against 45
+degrees. An earlier count of the integrator delay as ``L + 3`` gave 60.1, 62.5, 70.6 and 60.6. The grid has four starts an offset, so a
+range is good to one step of the grid.
 
 Cases still to be written
 -------------------------

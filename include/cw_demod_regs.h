@@ -18,7 +18,7 @@
 #define CW_VERSION_MINOR_MASK              0x000000FFu
 #define CW_VERSION_MAJOR_SHIFT             8u
 #define CW_VERSION_MAJOR_MASK              0x0000FF00u
-#define CW_VERSION_RESET                   0x00000100u
+#define CW_VERSION_RESET                   0x00000101u
 
 #define CW_CHAN_COUNT_OFFSET               0x008u
 #define CW_CHAN_COUNT_VALUE_SHIFT          0u
@@ -281,6 +281,12 @@
 #define CW_FREQ_DISC_ENABLE_SHIFT          16u
 #define CW_FREQ_DISC_ENABLE_MASK           0x00010000u
 #define CW_FREQ_DISC_RESET                 0x00000000u
+
+/* TRACK entry: carrier-phase movement allowed over one slope window */
+#define CW_PHASE_SLOPE_LIMIT_OFFSET        0x090u
+#define CW_PHASE_SLOPE_LIMIT_VALUE_SHIFT   0u
+#define CW_PHASE_SLOPE_LIMIT_VALUE_MASK    0xFFFFFFFFu
+#define CW_PHASE_SLOPE_LIMIT_RESET         0x00000000u
 
 #define CW_PCMFM_FEED_FORWARD_COUNT        7u
 #define CW_PCMFM_FEED_FORWARD_OFFSET(k)    (0x0A0u + 4u * (unsigned)(k))

@@ -24,10 +24,11 @@ def phase_gains(samples_per_symbol, kp_trk, damping_acq=None, kp_acq=None):
     gains = dict(phase_kp_trk_mant=kp[0], phase_kp_trk_shift=kp[1], phase_ki_trk_mant=ki[0], phase_ki_trk_shift=ki[1])
     if damping_acq is not None or kp_acq is not None:
         kp_acq = fixed_settings.ARTM_PHASE_KP_ACQ if kp_acq is None else kp_acq
-        damping_acq = fixed_settings.ARTM_PHASE_DAMPING_ACQ if damping_acq is None else damping_acq
+        ki_acq = (kp_acq / fixed_settings.ARTM_PHASE_TAKEOVER_ACQ if damping_acq is None
+                  else fixed_settings.integral_gain(kp_acq, damping_acq))
         gains["phase_kp_acq_mant"], gains["phase_kp_acq_shift"] = fixed_settings.gain_code(kp_acq, unit)
         gains["phase_ki_acq_mant"], gains["phase_ki_acq_shift"] = fixed_settings.gain_code(
-            fixed_settings.integral_gain(kp_acq, damping_acq), unit * samples_per_symbol)
+            ki_acq, unit * samples_per_symbol)
     return gains
 
 

@@ -82,15 +82,22 @@ TESTS = [
     ("top_margin_tests", "margin_pcmfm_4_sps", 514),
     ("top_margin_tests", "margin_pcmfm_8_sps", 515),
     ("top_margin_tests", "margin_artm_8_sps", 516),
+    ("top_theta_tests", "mil_pull_in_without_fll", 501),
+    ("top_theta_tests", "pcmfm_pull_in_without_fll", 502),
+    ("top_theta_tests", "mil_depth_change_at_large_theta", 503),
+    ("top_theta_tests", "tg_depth_change_at_large_theta", 504),
+    ("top_theta_tests", "pcmfm_depth_change_at_large_theta", 505),
+    ("top_theta_tests", "artm_depth_change_at_large_theta", 506),
+    ("top_theta_tests", "track_entry_held_by_slope_rule", 507),
+    ("top_parity_tests", "artm_parity_offset_apply", 601),
+    ("top_parity_tests", "mil_parity_offset_apply", 602),
 ]
 
 # Tests listed as failing in doc/known_issues.rst, with the reason given there
 EXPECTED_FAILURES = {
-    "artm_lock_from_random_start": "with the ARTM lock metric on the ACS distance the model locks only one of the "
-                                   "four starts (seed 206) within the 3,200-symbol frame, because the FLL does "
-                                   "not settle on ARTM data",
-    "tg_lock_from_random_start": "with the frequency discriminator settings the start with seed 203 (-2 %, "
-                                 "-100 ppm) does not lock within 3,000 symbols, in the model as in the RTL",
+    "artm_lock_from_random_start": "with the ARTM lock metric on the ACS distance the model locks none of the "
+                                   "four starts within 3,000 symbols (seed 204 at symbol 3,129), because the FLL "
+                                   "does not settle on ARTM data",
 }
 
 

@@ -5,7 +5,7 @@ import numpy as np
 
 import scoreboard
 import stimulus
-from cwmodel import fixed_channel
+from cwmodel import fixed_channel, fixed_common
 from env import TopEnv, recorded
 
 SEED = int(os.environ.get("CW_TEST_SEED", "1"))
@@ -58,7 +58,7 @@ async def table_registers(dut):
     await env.start()
 
     tables = [("ARTM_ENERGY_GAIN", "VALUE"), ("PCMFM_PHASE_STEP", "VALUE"), ("TIMING_LIMIT", "VALUE"),
-              ("FREQ_DISC", ("MANT", "SHIFT", "ENABLE"))]
+              ("FREQ_DISC", ("MANT", "SHIFT", "ENABLE")), ("PHASE_SLOPE_LIMIT", "VALUE")]
     tables += [(f"PCMFM_FEED_FORWARD[{k}]", "VALUE") for k in range(regs.CW_PCMFM_FEED_FORWARD_COUNT)]
     tables += [(f"PCMFM_EXPECTED[{k}]", ("I", "Q")) for k in range(regs.CW_PCMFM_EXPECTED_COUNT)]
     tables += [(f"PCMFM_ENERGY[{k}]", "VALUE") for k in range(regs.CW_PCMFM_ENERGY_COUNT)]
@@ -85,7 +85,7 @@ async def table_registers(dut):
 
     # The gaps around the tables answer with an error
     base = regs.CW_CHAN_BASE(env.channel)
-    gaps = (0x090, 0x094, 0x098, 0x09C, 0x0BC)
+    gaps = (0x094, 0x098, 0x09C, 0x0BC)
     for offset in gaps:
         read = await env.apb.read(base + offset)
         write = await env.apb.write(base + offset, 0xFFFFFFFF)
@@ -142,7 +142,7 @@ async def apply_busy_after_input_stops(dut):
     await env.write("PARITY_OFFSET", env.regs.field("PARITY_OFFSET", "VALUE", again.parity_offset))
     await env.write("PCMFM_ENERGY[3]", 0x1234)
     await env.write("APPLY", busy_mask)
-    waiting = {"busy": 1, "pending": 1, "flushing": 0}
+    waiting = {"busy": 1, "pending": 1, "flushing": int(fixed_common.is_flushing_change(changed, again))}
     assert await apply_bits(env) == waiting
     await hold_while_stopped(env, waiting)
     await env.write("APPLY", busy_mask, expect_error=1)
