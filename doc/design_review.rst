@@ -560,8 +560,9 @@ F6           yes                   ``K = kappa * mant * S * 2^(2 - shift)`` reco
 F7           in part               The cross-product update and the aid are off, but the residual is
                                    0.26 % and 0.58 % rms, not 0.1 % (listed in :doc:`known_issues`).
 F8           yes                   The example of the exit holds (symbol 599, event of 607, NCO from
-                                   ``A(607) + 4``). The live mode change has not run with the stage (D4).
-F9           in part               No multiplier, but the stage runs in TRACK and LOCKED (D2).
+                                   ``A(607) + 4``). A restart now clears the stage (D4).
+F9           yes                   No multiplier, and the stage runs only while the FLL run flag is set
+                                   (D2).
 F10          yes                   500 and 500 symbols, earliest locks at 629, 1,629 and 2,629.
 ============ ===================== ====================================================================
 
@@ -604,9 +605,13 @@ F10          yes                   500 and 500 symbols, earliest locks at 629, 1
        for a symbol whose boxcar or ``h[p*]`` has not been filled since then. Each FREQ_ACQ then loses about
        ``L + 2`` of its 500 symbols. Otherwise keep the stage as it is and measure its share in ``make
        power``.
-     - Not done in this release. Gating the stage with the FLL run flag is an RTL change. ``make power TOP=cw_channel``
-       on the final RTL puts the stage at 0.52 mW of the 12.5 mW of a SOQPSK-MIL channel at 20 Mb/s, which
-       stays at 35.9 % of an ARTM channel (:doc:`known_issues`).
+     - Done as proposed. A symbol runs the stage when the flag is set at its basepoint ``s(m)``, and the
+       stage clears when it starts, with ``D = 0`` for the first two symbols after a clear (:doc:`numerics`,
+       "Frequency discriminator"). The RTL takes the flag from the events on the samples into the
+       interpolator. ``test_freq_disc[fll_flag_and_restarts]`` checks the gating and the zero steps of the
+       symbols that do not run, and the checker asserts that the flops hold when the stage does not run.
+       ``make power`` has not been run again, so the 0.52 mW of the stage in a SOQPSK-MIL channel is the
+       figure before the change.
    * - D3
      - The figures of the stage (196 and 183 of 200 true locks, the residuals, the fixed starts and the traced
        starts 25 and 52) were measured on the two-state trellis with no timing limit, because the stage was
@@ -635,11 +640,13 @@ F10          yes                   500 and 500 symbols, earliest locks at 629, 1
      - low
      - Clear ``h``, ``q`` and the boxcar at a restart, as at the channel start, and give ``D = 0`` to the first
        symbol after a clear, so neither the start nor a restart steps on a stale angle.
-     - Not done in this release. The clear is a change to the RTL and the model, and
-       ``test_top.py::test_cw_demod[mode_and_depth_changes_live]`` has not run with FREQ_DISC.ENABLE set
-       (:doc:`known_issues`).
+     - Done as proposed, with ``D = 0`` and ``q`` held for the first two symbols after a clear, because the
+       second still turns against angles of partial boxcars. ``test_freq_disc[fll_flag_and_restarts]`` draws
+       epochs that change the mode or the counter step while the stage runs, and the checker asserts the
+       clear. ``test_top.py::test_cw_demod[mode_and_depth_changes_live]`` was run on the model and the RTL
+       after the change (result in the verification records of this change).
 
-The gain mapping and the word widths hold at every rate. The stage answers F2 to F6, F8 and F10, and F1, F7 and
-F9 in part. It can stay in the model and in RTL, but the lock figures must be measured again on the merged
+The gain mapping and the word widths hold at every rate. The stage answers F2 to F6 and F8 to F10, and F1 and F7
+in part. It can stay in the model and in RTL, but the lock figures must be measured again on the merged
 design before they stand in :doc:`verification`, and the residual at 8 samples per symbol must be known before
 the target of F7 is judged. ``make acquisition`` now reports it (D1).

@@ -138,19 +138,6 @@ Weaknesses
   and 0.09 below the held lock, and its ``lock_off_threshold`` of 0.5 lies below the unlocked peak. The
   SOQPSK-MIL ``lock_on_threshold`` of 0.55 is 0.03 above its unlocked peak, and its ``lock_off_threshold`` of
   0.5 only 0.07 below the least metric of the hold runs at 9.0 dB (0.57), measured on one draw of noise.
-* The frequency discriminator runs in every sequencer state of a SOQPSK epoch with ``freq_disc_enable``
-  set, because the state of a symbol is known only after its interpolants have passed the stage. Its flops
-  toggle in TRACK and LOCKED although its steps are dropped there. An APPLY that clears the enable once
-  locked stops it without a flush, but a later reacquisition then runs on the cross-product FLL. ``make
-  power`` puts the stage at 0.52 mW of the 12.5 mW of a SOQPSK-MIL channel at 20 Mb/s. Running the stage only
-  while the FLL run flag is set, with ``h``, ``q`` and the boxcar cleared when it starts, would stop this at a
-  cost of about ``L + 2`` symbols of each FREQ_ACQ, but it is an RTL change (:doc:`design_review`, D2).
-* A restart in FREQ_ACQ keeps the discriminator state. A flushing epoch from SOQPSK-MIL to SOQPSK-TG, or a
-  change of ``counter_step``, restarts the sequencer but keeps ``h``, ``q`` and the boxcar, so for some tens
-  of symbols the stage can use a phase chosen for the old mode, and its first step turns against an ``h`` of
-  the old mode (up to 0.094 % of the symbol rate at a gain of 0.015). Clearing them at a restart changes the
-  RTL and the model, and ``test_cw_demod[mode_and_depth_changes_live]`` has not run with FREQ_DISC.ENABLE set
-  (:doc:`design_review`, D4).
 * False lock with a fast symbol clock. When TRACK begins with the carrier still off by more than the lock-in
   range of the tracking phase loop, the phase slips, the phase error biases ``e_t`` and the timing integrator
   runs the clock 300 to 2,600 ppm fast, always fast, while ``M`` stays between 0.3 and 0.5 (a little higher

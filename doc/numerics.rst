@@ -205,10 +205,27 @@ measures that turn at each of the four interpolant phases, because the timing is
 uses the phase whose turn has been the quietest. It works on angles from a vectoring CORDIC and has no
 multiplier.
 
-The stage runs for interpolant ``k`` (phase ``p = k mod 4``, symbol ``m = k div 4``, see "Interpolator") when the
-epoch of symbol ``m`` has mode SOQPSK-MIL or SOQPSK-TG and ``freq_disc_enable = 1``. Every flop of the stage loads
-only for such an interpolant and holds otherwise. The input ``x(k)`` is the interpolant as it enters the
-matched-filter bank, 12 bits per component.
+The stage runs for symbol ``m`` when the epoch of symbol ``m`` has mode SOQPSK-MIL or SOQPSK-TG with
+``freq_disc_enable = 1`` and the FLL run flag (see "FLL") is set at NCO sample ``s(m)``, the basepoint of the
+on-time interpolant of symbol ``m``. The flag at sample ``j`` is the ``fll_enable`` of the latest event applied
+at ``A <= j``, and 1 before the first, so it is set exactly while the sequencer state in effect at the
+sample-rate units is FREQ_ACQ. A symbol that runs the stage gives it all four of its interpolants ``k = 4m`` to
+``4m + 3`` (phase ``p = k mod 4``, see "Interpolator"), and a symbol that does not gives it none. Every flop of
+the datapath loads only for the interpolants of a running symbol and holds otherwise. The input ``x(k)`` is the
+interpolant as it enters the matched-filter bank, 12 bits per component.
+
+The stage lags the sequencer by the loop delay. With SOQPSK-MIL (``L = 8``) and a symbol ``n`` that moves the
+sequencer out of FREQ_ACQ, the flag clears at ``A(n + L)``, so the symbols up to about ``n + L + 1`` still run
+the stage, and their steps are dropped because their state is no longer FREQ_ACQ. On the way in, the first
+``L + 1`` or so symbols of FREQ_ACQ after a reacquisition do not run it and get a step of 0.
+
+**Clear.** The stage clears ``h``, ``q`` and the three interpolants of the prefilter to 0 at the first
+interpolant of symbol ``m`` when symbol ``m`` runs the stage and either symbol ``m - 1`` did not (this includes
+``m = 0``) or ``m`` is the first symbol of an epoch that restarts the sequencer (a change of ``mode``,
+``counter_step`` or ``counter_reciprocal`` against the epoch before, see :ref:`epochs`). The first two symbols
+after a clear fill the prefilter and ``h``. For these two ``D = 0``, and ``q`` stays 0. ``q`` is updated from
+the third symbol on, whose turns are the first against a full prefilter at both ends, and that symbol picks
+``p* = 0``.
 
 **Prefilter.** A boxcar over one symbol, ``s(k) = x(k) + x(k') + x(k'') + x(k''')`` per component, where ``k'``,
 ``k''`` and ``k'''`` are the last three interpolants the stage took before ``k``, or 0 where there are fewer.
@@ -265,19 +282,19 @@ fourth power, and the loop integrates it.
 
 ``fll_step(n) = g(D(n), freq_disc_mant, freq_disc_shift)``
 
-with ``g`` of "Synchronization loops", when ``st(n)`` is FREQ_ACQ and the epoch of symbol ``n`` runs the stage,
-and 0 otherwise. It is field ``fll_step`` (signed, ``CW_NCO_WIDTH`` bits) of the loop correction of symbol
+with ``g`` of "Synchronization loops", when ``st(n)`` is FREQ_ACQ and symbol ``n`` ran the stage, and 0
+otherwise. It is field ``fll_step`` (signed, ``CW_NCO_WIDTH`` bits) of the loop correction of symbol
 ``n``, so it is an event of symbol ``n + L``, is applied to ``F_fll`` as given in "FLL", and is skipped with its
 correction where ``L`` shrinks (see "Delay at a change of mode"). While the stage runs, the record of symbol
 ``n`` counts as complete with interpolant ``4n + max(E, 4) - 1``, so ``D(n)`` always exists when the loops take
 the record. The SOQPSK windows that software loads all have ``E`` of 8 or more, so this changes nothing in
 practice.
 
-**State across events.** ``h``, ``q`` and the three interpolants of the prefilter start at 0 at the start of the
-channel. A flush, an epoch, a parity flip, a reacquisition and a change of mode leave them alone, like
-``C(n - 1)`` of the frequency aid. An epoch that stops the stage freezes them, and the next epoch that runs it
-starts from them. The first symbol after the start therefore turns against ``h = 0``, and its ``D`` is
-arbitrary, which moves ``F_fll`` by less than the gain times 2^14.
+**State across events.** Only the clear above resets ``h``, ``q`` and the prefilter. The channel start is a
+clear, because symbol 0 runs the stage from the flag's reset value of 1. A flush, a parity flip or an epoch
+that keeps the mode and the counter fields leaves them alone while the stage runs. Whenever the stage stops,
+for a cleared flag or an epoch that disables it, it starts again with a clear, so no step turns against an
+angle from before the stop or from the mode before a restart.
 
 **Loop gain.** With ``S`` samples per symbol, a register value moves the carrier frequency by
 ``K = kappa * freq_disc_mant * S * 2^(2 - freq_disc_shift)`` of the residual per symbol, where ``kappa`` is the
@@ -292,10 +309,11 @@ other loops, which costs little at these gains.
 channel. Symbols 0 to 599 have ``st = FREQ_ACQ``, and symbol 599 moves the sequencer to PHASE_ACQ. The loop
 correction of symbol 599 carries ``g(D(599))`` and the freeze of the FLL. It is the event of symbol 607, so at
 ``A(607)`` the cross-product update is 0, ``F_fll`` takes the step, and the FLL is frozen from that sample on. The
-NCO uses the new ``F_fll`` from sample ``A(607) + 4``. The correction of symbol 600 carries a step of 0, and the
-stage keeps running on the interpolants, but nothing it computes reaches ``F_fll`` until the sequencer is back
-in FREQ_ACQ. The same holds after a reacquisition, where the first symbol in FREQ_ACQ is the one after the
-symbol that made the transition.
+NCO uses the new ``F_fll`` from sample ``A(607) + 4``. The correction of symbol 600 carries a step of 0. The
+stage runs for every symbol ``m`` with ``s(m) < A(607)`` and stops with the first symbol at or past it, which is
+symbol 609 at 4 samples per symbol and 608 at 8. After a reacquisition the first symbol in FREQ_ACQ is the one after
+the symbol that made the transition. Its step and those of the next ``L`` or so symbols are 0 until the flag is
+set again, and the stage starts from a clear, so two more symbols pass with ``D = 0``.
 
 Interpolator
 ------------

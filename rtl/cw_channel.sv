@@ -307,6 +307,8 @@ module cw_channel
       .clk                  (core_clk),
       .rst_n                (core_rst_n),
       .ctrl_chan_pending_cfg(ctrl_chan_pending_cfg),
+      .freq_disc_valid      (freq_interp_valid),
+      .freq_disc_record     (freq_interp_record),
       .interp_mf_valid      (interp_mf_valid),
       .interp_mf_interpolant(interp_mf_interpolant),
       .loops_disc_request   (loops_disc_request),

@@ -2,7 +2,9 @@
 // vectoring CORDIC takes the angle of that sum, and four times its turn since the same interpolant phase one
 // symbol earlier is kept per phase. At the end of a symbol we take the turn of the phase whose filtered turn
 // has been quietest, fold it, scale it by the FREQ_DISC gain and park the step in a table indexed by symbol
-// count, where the loops ask for it. Nothing here loads outside a SOQPSK epoch with freq_disc_enable set.
+// count, where the loops ask for it. A symbol runs the stage when its epoch enables it and the FLL run flag
+// is set at its basepoint, and nothing in the datapath loads for any other symbol. The stage clears its
+// boxcar, angles and quality filters when it starts or the sequencer restarts, and gives 0 until refilled.
 module cw_freq_disc
   import cw_pkg::*;
 #(
@@ -15,6 +17,12 @@ module cw_freq_disc
     // Only the mode and the discriminator fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input cw_chan_cfg_t ctrl_chan_pending_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Only the index and the FLL flag of the event are used
+    input logic freq_disc_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cw_sample_record_t freq_disc_record,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic interp_mf_valid,
@@ -38,6 +46,8 @@ module cw_freq_disc
   localparam int unsigned SCALED_WIDTH = PRODUCT_WIDTH + 16;
   localparam int unsigned QUEUE_POINTER_WIDTH = $clog2(SYMBOL_QUEUE_DEPTH);
   localparam int unsigned TABLE_INDEX_WIDTH = $clog2(STEP_TABLE_DEPTH);
+  localparam int unsigned FLAG_CHANGES = 2;
+  localparam int unsigned FILL_SYMBOLS = 2;
 
   localparam logic signed [TURN_WIDTH:0] FOLD_LIMIT = (TURN_WIDTH + 1)'(1 << (TURN_WIDTH - 2));
   localparam logic signed [TURN_WIDTH:0] HALF_TURN = (TURN_WIDTH + 1)'(1 << (TURN_WIDTH - 1));
@@ -69,6 +79,12 @@ module cw_freq_disc
   } disc_cfg_t;
 
   typedef struct packed {
+    cw_mode_e                       mode;
+    logic [CW_COUNTER_WIDTH-1:0]    counter_step;
+    logic [CW_RECIPROCAL_WIDTH-1:0] counter_reciprocal;
+  } restart_key_t;
+
+  typedef struct packed {
     logic [CW_SYMBOL_WIDTH-1:0]     count;
     logic [CW_GAIN_MANT_WIDTH-1:0]  mant;
     logic [CW_GAIN_SHIFT_WIDTH-1:0] shift;
@@ -90,69 +106,96 @@ module cw_freq_disc
   endfunction
 
   // Epoch and gate
-  logic                                                       configured_q;
-  logic                                                       epoch_q;
-  disc_cfg_t                                                  active_cfg_q;
-  logic                                                       pending_run;
-  disc_cfg_t                                                  pending_disc_cfg;
-  disc_cfg_t                                                  symbol_cfg;
-  logic                                                       symbol_start;
-  logic                                                       epoch_switch;
-  logic                                                       take;
+  logic configured_q;
+  logic epoch_q;
+  disc_cfg_t active_cfg_q;
+  logic pending_run;
+  disc_cfg_t pending_disc_cfg;
+  disc_cfg_t symbol_cfg;
+  logic symbol_start;
+  logic epoch_switch;
+  logic take;
+  restart_key_t restart_key_q;
+  restart_key_t pending_restart_key;
+  logic restart;
+
+  // FLL run flag at the basepoint of each symbol
+  logic fll_run_q;
+  logic fll_event_run;
+  logic fll_change;
+  logic [FLAG_CHANGES-1:0] change_valid_q;
+  logic [FLAG_CHANGES-1:0][CW_INDEX_WIDTH-1:0] change_index_q;
+  logic [FLAG_CHANGES-1:0] change_after;
+  logic [FLAG_CHANGES-1:0] change_free;
+  logic run_at_basepoint;
+  logic symbol_run;
+  logic symbol_run_q;
+  logic symbol_clear;
 
   // Prefilter
-  cw_sample_t    [  CW_FREQ_DISC_TAPS-2:0]                    history_q;
-  logic signed   [    PREFILTER_WIDTH-1:0]                    prefilter_i;
-  logic signed   [    PREFILTER_WIDTH-1:0]                    prefilter_q;
-  logic signed   [    PREFILTER_WIDTH-1:0]                    prefilter_i_p1;
-  logic signed   [    PREFILTER_WIDTH-1:0]                    prefilter_q_p1;
-  logic          [                    1:0]                    phase_p1;
-  logic                                                       valid_p1;
+  cw_sample_t [CW_FREQ_DISC_TAPS-2:0] history_q;
+  logic signed [PREFILTER_WIDTH-1:0] prefilter_i;
+  logic signed [PREFILTER_WIDTH-1:0] prefilter_q;
+  logic signed [PREFILTER_WIDTH-1:0] prefilter_i_p1;
+  logic signed [PREFILTER_WIDTH-1:0] prefilter_q_p1;
+  logic [1:0] phase_p1;
+  logic clear_p1;
+  logic valid_p1;
 
   // CORDIC
-  logic                                                       cordic_valid;
-  logic          [        ANGLE_WIDTH-1:0]                    cordic_angle;
-  logic          [                    1:0]                    cordic_phase;
+  logic cordic_valid;
+  logic [ANGLE_WIDTH-1:0] cordic_angle;
+  logic [1:0] cordic_phase;
+  logic cordic_clear;
+  logic [2:0] cordic_tag;
 
   // Turn per phase
-  logic          [             PHASES-1:0][  ANGLE_WIDTH-1:0] angle_history_q;
-  logic signed   [         TURN_WIDTH-1:0]                    turn;
-  logic signed   [         TURN_WIDTH-1:0]                    turn_t1;
-  logic          [      QUALITY_WIDTH-1:0]                    magnitude_t1;
-  logic          [                    1:0]                    phase_t1;
-  logic                                                       valid_t1;
-  logic                                                       symbol_done;
-  logic signed   [             PHASES-1:0][   TURN_WIDTH-1:0] turns_q;
-  logic          [             PHASES-1:0][QUALITY_WIDTH-1:0] magnitudes_q;
-  logic                                                       valid_t2;
+  logic [PHASES-1:0][ANGLE_WIDTH-1:0] angle_history_q;
+  logic [ANGLE_WIDTH-1:0] angle_reference;
+  logic signed [TURN_WIDTH-1:0] turn;
+  logic signed [TURN_WIDTH-1:0] turn_t1;
+  logic [QUALITY_WIDTH-1:0] magnitude_t1;
+  logic [1:0] phase_t1;
+  logic valid_t1;
+  logic clear_t1;
+  logic cleared_q;
+  logic symbol_done;
+  logic signed [PHASES-1:0][TURN_WIDTH-1:0] turns_q;
+  logic [PHASES-1:0][QUALITY_WIDTH-1:0] magnitudes_q;
+  logic valid_t2;
+  logic clear_t2;
+  logic [1:0] filled_q;
+  logic filled;
 
   // Phase choice and fold
-  logic          [             PHASES-1:0][QUALITY_WIDTH-1:0] quality_q;
-  logic          [                    1:0]                    first_pair_best;
-  logic          [                    1:0]                    second_pair_best;
-  logic          [                    1:0]                    best_phase;
-  logic signed   [         TURN_WIDTH-1:0]                    chosen_c1;
-  logic                                                       valid_c1;
-  logic signed   [           TURN_WIDTH:0]                    chosen_wide;
-  logic signed   [         TURN_WIDTH-1:0]                    folded;
-  logic signed   [         TURN_WIDTH-1:0]                    value_d1;
-  logic                                                       valid_d1;
+  logic [PHASES-1:0][QUALITY_WIDTH-1:0] quality_q;
+  logic [1:0] first_pair_best;
+  logic [1:0] second_pair_best;
+  logic [1:0] best_phase;
+  logic signed [TURN_WIDTH-1:0] chosen_c1;
+  logic valid_c1;
+  logic signed [TURN_WIDTH:0] chosen_wide;
+  logic signed [TURN_WIDTH-1:0] folded;
+  logic signed [TURN_WIDTH-1:0] value_d1;
+  logic valid_d1;
 
   // Symbol queue
-  symbol_entry_t                                              queue_q          [SYMBOL_QUEUE_DEPTH];
-  logic          [QUEUE_POINTER_WIDTH-1:0]                    queue_write_q;
-  logic          [QUEUE_POINTER_WIDTH-1:0]                    queue_read_q;
-  symbol_entry_t                                              symbol_t2;
-  symbol_entry_t                                              symbol_c1;
-  symbol_entry_t                                              symbol_d1;
+  symbol_entry_t queue_q[SYMBOL_QUEUE_DEPTH];
+  logic [QUEUE_POINTER_WIDTH-1:0] queue_write_q;
+  logic [QUEUE_POINTER_WIDTH-1:0] queue_read_q;
+  symbol_entry_t symbol_t2;
+  symbol_entry_t symbol_c1;
+  symbol_entry_t symbol_d1;
 
   // Gain and step table
-  logic signed   [      PRODUCT_WIDTH-1:0]                    product_g1;
-  logic          [CW_GAIN_SHIFT_WIDTH-1:0]                    shift_g1;
-  logic          [    CW_SYMBOL_WIDTH-1:0]                    count_g1;
-  logic                                                       valid_g1;
-  logic signed   [       SCALED_WIDTH-1:0]                    scaled;
-  logic signed   [       CW_NCO_WIDTH-1:0]                    step_table_q     [  STEP_TABLE_DEPTH];
+  logic signed [PRODUCT_WIDTH-1:0] product_g1;
+  logic [CW_GAIN_SHIFT_WIDTH-1:0] shift_g1;
+  logic [CW_SYMBOL_WIDTH-1:0] count_g1;
+  logic valid_g1;
+  logic signed [SCALED_WIDTH-1:0] scaled;
+  logic signed [CW_NCO_WIDTH-1:0] step_table_q[STEP_TABLE_DEPTH];
+  logic [STEP_TABLE_DEPTH-1:0] step_known_q;
+  logic [TABLE_INDEX_WIDTH-1:0] start_index;
 
   // Configuration of the epoch, taken with the first interpolant of its first symbol
   assign pending_run = cw_freq_disc_runs(
@@ -168,33 +211,104 @@ module cw_freq_disc
   assign epoch_switch = symbol_start &&
       (!configured_q || (interp_mf_interpolant.tag.epoch != epoch_q));
   assign symbol_cfg = epoch_switch ? pending_disc_cfg : active_cfg_q;
-  assign take = interp_mf_valid && symbol_cfg.run;
+
+  // A new epoch that changes the mode or the symbol clock restarts the sequencer
+  assign pending_restart_key = '{
+          mode: ctrl_chan_pending_cfg.mode,
+          counter_step: ctrl_chan_pending_cfg.counter_step,
+          counter_reciprocal: ctrl_chan_pending_cfg.counter_reciprocal
+      };
+  assign restart = epoch_switch && configured_q && (pending_restart_key != restart_key_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      configured_q <= 1'b0;
-      epoch_q      <= 1'b0;
-      active_cfg_q <= '0;
+      configured_q  <= 1'b0;
+      epoch_q       <= 1'b0;
+      active_cfg_q  <= '0;
+      restart_key_q <= '0;
     end else if (epoch_switch) begin
-      configured_q <= 1'b1;
-      epoch_q      <= interp_mf_interpolant.tag.epoch;
-      active_cfg_q <= pending_disc_cfg;
+      configured_q  <= 1'b1;
+      epoch_q       <= interp_mf_interpolant.tag.epoch;
+      active_cfg_q  <= pending_disc_cfg;
+      restart_key_q <= pending_restart_key;
     end
   end
 
-  // Boxcar over the interpolant and the last three taken
+  // The flag follows the events on the samples into the interpolator. A symbol's basepoint sample has
+  // always passed when its first interpolant arrives, but up to two later changes may have too, so we keep
+  // their indices until a basepoint at or past them shows up.
+  assign fll_event_run = freq_disc_record.feedback.correction.fll_enable;
+  assign fll_change = freq_disc_valid && freq_disc_record.feedback.correction_valid &&
+      (fll_event_run != fll_run_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fll_run_q <= 1'b1;
+    end else if (fll_change) begin
+      fll_run_q <= fll_event_run;
+    end
+  end
+
+  for (genvar slot = 0; slot < FLAG_CHANGES; slot++) begin : g_change
+    assign change_after[slot] = change_valid_q[slot] && $signed(
+        CW_INDEX_WIDTH'(change_index_q[slot] - interp_mf_interpolant.tag.sample_index)
+    ) > 0;
+    assign change_free[slot] = !change_valid_q[slot] || (symbol_start && !change_after[slot]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      change_valid_q <= '0;
+      change_index_q <= '0;
+    end else begin
+      for (int slot = 0; slot < FLAG_CHANGES; slot++) begin
+        if (symbol_start && change_valid_q[slot] && !change_after[slot]) begin
+          change_valid_q[slot] <= 1'b0;
+        end
+      end
+      if (fll_change) begin
+        if (change_free[0]) begin
+          change_valid_q[0] <= 1'b1;
+          change_index_q[0] <= freq_disc_record.index;
+        end else if (change_free[1]) begin
+          change_valid_q[1] <= 1'b1;
+          change_index_q[1] <= freq_disc_record.index;
+        end
+      end
+    end
+  end
+
+  // Every change not yet in effect at the basepoint flips the flag back
+  assign run_at_basepoint = fll_run_q ^ (^change_after);
+  assign symbol_run = symbol_start ? (symbol_cfg.run && run_at_basepoint) : symbol_run_q;
+  assign symbol_clear = symbol_start && symbol_run && (!symbol_run_q || restart);
+  assign take = interp_mf_valid && symbol_run;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      symbol_run_q <= 1'b0;
+    end else if (symbol_start) begin
+      symbol_run_q <= symbol_run;
+    end
+  end
+
+  // Boxcar over the interpolant and the last three taken, empty at a clear
   always_comb begin
     prefilter_i = PREFILTER_WIDTH'(interp_mf_interpolant.sample.i);
     prefilter_q = PREFILTER_WIDTH'(interp_mf_interpolant.sample.q);
-    for (int tap = 0; tap < CW_FREQ_DISC_TAPS - 1; tap++) begin
-      prefilter_i = prefilter_i + PREFILTER_WIDTH'(history_q[tap].i);
-      prefilter_q = prefilter_q + PREFILTER_WIDTH'(history_q[tap].q);
+    if (!symbol_clear) begin
+      for (int tap = 0; tap < CW_FREQ_DISC_TAPS - 1; tap++) begin
+        prefilter_i = prefilter_i + PREFILTER_WIDTH'(history_q[tap].i);
+        prefilter_q = prefilter_q + PREFILTER_WIDTH'(history_q[tap].q);
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history_q <= '0;
+    end else if (symbol_clear) begin
+      history_q <= {{(CW_FREQ_DISC_TAPS - 2) {cw_sample_t'('0)}}, interp_mf_interpolant.sample};
     end else if (take) begin
       history_q <= {history_q[CW_FREQ_DISC_TAPS-3:0], interp_mf_interpolant.sample};
     end
@@ -205,6 +319,7 @@ module cw_freq_disc
       prefilter_i_p1 <= prefilter_i;
       prefilter_q_p1 <= prefilter_q;
       phase_p1       <= interp_mf_interpolant.phase;
+      clear_p1       <= symbol_clear;
     end
   end
 
@@ -223,7 +338,7 @@ module cw_freq_disc
       .WORK_WIDTH (CW_FREQ_DISC_CORDIC_WIDTH),
       .ANGLE_WIDTH(ANGLE_WIDTH),
       .ITERATIONS (CW_FREQ_DISC_ITERATIONS),
-      .TAG_WIDTH  (2),
+      .TAG_WIDTH  (3),
       .ARCTANGENT (ARCTANGENT)
   ) u_cordic (
       .clk      (clk),
@@ -231,18 +346,25 @@ module cw_freq_disc
       .in_valid (valid_p1),
       .in_x     (prefilter_i_p1),
       .in_y     (prefilter_q_p1),
-      .in_tag   (phase_p1),
+      .in_tag   ({clear_p1, phase_p1}),
       .out_valid(cordic_valid),
       .out_angle(cordic_angle),
-      .out_tag  (cordic_phase)
+      .out_tag  (cordic_tag)
   );
 
-  // Four times the turn against the same phase one symbol earlier, wrapped
-  assign turn = TURN_WIDTH'(cordic_angle - angle_history_q[cordic_phase]) <<< 2;
+  assign {cordic_clear, cordic_phase} = cordic_tag;
+
+  // Four times the turn against the same phase one symbol earlier, wrapped. A clear empties the angles
+  // with the first interpolant after it, which travels with the clear through the CORDIC.
+  assign angle_reference = cordic_clear ? '0 : angle_history_q[cordic_phase];
+  assign turn = TURN_WIDTH'(cordic_angle - angle_reference) <<< 2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       angle_history_q <= '0;
+    end else if (cordic_valid && cordic_clear) begin
+      angle_history_q <= '0;
+      angle_history_q[cordic_phase] <= cordic_angle;
     end else if (cordic_valid) begin
       angle_history_q[cordic_phase] <= cordic_angle;
     end
@@ -253,10 +375,41 @@ module cw_freq_disc
       turn_t1      <= turn;
       magnitude_t1 <= turn[TURN_WIDTH-1] ? QUALITY_WIDTH'(-turn) : QUALITY_WIDTH'(turn);
       phase_t1     <= cordic_phase;
+      clear_t1     <= cordic_clear;
     end
   end
 
   assign symbol_done = valid_t1 && (phase_t1 == 2'(PHASES - 1));
+
+  // A clear is seen on phase 0 and acted on at the end of its symbol
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cleared_q <= 1'b0;
+    end else if (valid_t1 && clear_t1) begin
+      cleared_q <= 1'b1;
+    end else if (symbol_done) begin
+      cleared_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (symbol_done) begin
+      clear_t2 <= cleared_q;
+    end
+  end
+
+  // Symbols since the clear, two at most
+  assign filled = (filled_q == 2'(FILL_SYMBOLS)) && !clear_t2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filled_q <= '0;
+    end else if (valid_t2 && clear_t2) begin
+      filled_q <= 2'd1;
+    end else if (valid_t2 && !filled) begin
+      filled_q <= filled_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (valid_t1) begin
@@ -273,7 +426,7 @@ module cw_freq_disc
 
   always_ff @(posedge clk) begin
     if (valid_t2) begin
-      chosen_c1 <= turns_q[best_phase];
+      chosen_c1 <= filled ? turns_q[best_phase] : '0;
     end
   end
 
@@ -290,10 +443,13 @@ module cw_freq_disc
     assign correction = difference >>> CW_FREQ_DISC_QUALITY_SHIFT;
     assign updated = QUALITY_WIDTH'(quality_wide + correction);
 
+    // Cleared with the first symbol after a clear and held through the second
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         quality_q[p] <= '0;
-      end else if (valid_t2) begin
+      end else if (valid_t2 && clear_t2) begin
+        quality_q[p] <= '0;
+      end else if (valid_t2 && filled) begin
         quality_q[p] <= updated;
       end
     end
@@ -389,9 +545,27 @@ module cw_freq_disc
     end
   end
 
+  // A symbol that did not run the stage reads 0. Its entry is marked on its first interpolant, which loads
+  // one bit per symbol only while marked entries remain.
+  assign start_index = interp_mf_interpolant.tag.count[TABLE_INDEX_WIDTH-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_known_q <= '0;
+    end else begin
+      if (symbol_start && !symbol_run && step_known_q[start_index]) begin
+        step_known_q[start_index] <= 1'b0;
+      end
+      if (valid_g1) begin
+        step_known_q[count_g1[TABLE_INDEX_WIDTH-1:0]] <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (loops_disc_request) begin
-      disc_loops_step <= step_table_q[loops_disc_count[TABLE_INDEX_WIDTH-1:0]];
+      disc_loops_step <= step_known_q[loops_disc_count[TABLE_INDEX_WIDTH-1:0]] ?
+          step_table_q[loops_disc_count[TABLE_INDEX_WIDTH-1:0]] : '0;
     end
   end
 
@@ -399,6 +573,7 @@ module cw_freq_disc
   logic unused_count;
   assign unused_count = ^{
           count_g1[CW_SYMBOL_WIDTH-1:TABLE_INDEX_WIDTH],
+          interp_mf_interpolant.tag.count[CW_SYMBOL_WIDTH-1:TABLE_INDEX_WIDTH],
           loops_disc_count[CW_SYMBOL_WIDTH-1:TABLE_INDEX_WIDTH]
       };
 

@@ -7,24 +7,37 @@ module cw_freq_disc_checker
     localparam int unsigned QUEUE_POINTER_WIDTH = $clog2(SYMBOL_QUEUE_DEPTH),
     localparam int unsigned TABLE_INDEX_WIDTH   = $clog2(STEP_TABLE_DEPTH)
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  interp_mf_valid,
-    input logic        [                    1:0] interp_mf_phase,
-    input logic                                  run,
-    input logic                                  take,
-    input logic                                  symbol_start,
-    input logic                                  valid_p1,
-    input logic                                  cordic_valid,
-    input logic        [                    1:0] cordic_phase,
-    input logic                                  symbol_done,
-    input logic        [QUEUE_POINTER_WIDTH-1:0] queue_write_q,
-    input logic        [QUEUE_POINTER_WIDTH-1:0] queue_read_q,
-    input logic                                  step_write,
-    input logic        [    CW_SYMBOL_WIDTH-1:0] step_write_count,
-    input logic                                  loops_disc_request,
-    input logic        [    CW_SYMBOL_WIDTH-1:0] loops_disc_count,
-    input logic signed [       CW_NCO_WIDTH-1:0] disc_loops_step
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        interp_mf_valid,
+    input logic        [                    1:0]       interp_mf_phase,
+    input logic                                        run,
+    input logic                                        take,
+    input logic                                        symbol_start,
+    input logic                                        symbol_clear,
+    input logic                                        restart,
+    input logic                                        fll_change,
+    input logic        [                    1:0]       change_free,
+    input cw_sample_t  [  CW_FREQ_DISC_TAPS-2:0]       history_q,
+    input logic        [                    3:0][15:0] angle_history_q,
+    input logic        [                    3:0][15:0] quality_q,
+    input logic                                        clear_t2,
+    input logic                                        valid_t2,
+    input logic                                        filled,
+    input logic signed [                   15:0]       chosen_c1,
+    input logic        [   STEP_TABLE_DEPTH-1:0]       step_known_q,
+    input logic                                        valid_p1,
+    input logic                                        cordic_valid,
+    input logic                                        cordic_clear,
+    input logic        [                    1:0]       cordic_phase,
+    input logic                                        symbol_done,
+    input logic        [QUEUE_POINTER_WIDTH-1:0]       queue_write_q,
+    input logic        [QUEUE_POINTER_WIDTH-1:0]       queue_read_q,
+    input logic                                        step_write,
+    input logic        [    CW_SYMBOL_WIDTH-1:0]       step_write_count,
+    input logic                                        loops_disc_request,
+    input logic        [    CW_SYMBOL_WIDTH-1:0]       loops_disc_count,
+    input logic signed [       CW_NCO_WIDTH-1:0]       disc_loops_step
 );
 
   localparam int unsigned LEVEL_WIDTH = QUEUE_POINTER_WIDTH + 1;
@@ -96,9 +109,49 @@ module cw_freq_disc_checker
   assert property (@(posedge clk) interp_mf_valid && interp_mf_phase != 2'd0 |->
       take == symbol_taken_q);
 
-  // Nothing loads outside an enabled SOQPSK epoch
+  // Nothing loads outside an enabled SOQPSK epoch, or for a symbol that does not run the stage
   IdleWhenOff :
   assert property (@(posedge clk) interp_mf_valid && !run |=> !valid_p1);
+
+  IdleWhenNotTaken :
+  assert property (@(posedge clk) !take |=> !valid_p1 && $stable(history_q));
+
+  AnglesHoldWhenIdle :
+  assert property (@(posedge clk) !cordic_valid |=> $stable(angle_history_q));
+
+  QualityHoldsWhenIdle :
+  assert property (@(posedge clk) !valid_t2 |=> $stable(quality_q));
+
+  // Clear at the start of the stage and at a restart
+  logic previous_run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_run_q <= 1'b0;
+    end else if (symbol_start) begin
+      previous_run_q <= take;
+    end
+  end
+
+  ClearAtStartOrRestart :
+  assert property (@(posedge clk) symbol_clear == (symbol_start && take && (!previous_run_q || restart)));
+
+  ClearEmptiesBoxcar :
+  assert property (@(posedge clk) symbol_clear |=> history_q[CW_FREQ_DISC_TAPS-2:1] == '0);
+
+  ClearEmptiesAngles :
+  assert property (@(posedge clk) cordic_valid && cordic_clear |->
+      cordic_phase == 2'd0 ##1 angle_history_q[3:1] == '0);
+
+  ClearEmptiesQuality :
+  assert property (@(posedge clk) valid_t2 && clear_t2 |=> quality_q == '0);
+
+  ZeroUntilFilled :
+  assert property (@(posedge clk) valid_t2 && !filled |=> chosen_c1 == '0);
+
+  // At most two flag changes wait for a basepoint past them
+  FlagChangesTracked :
+  assert property (@(posedge clk) fll_change |-> change_free != '0);
 
   // The loops only ask for a step that was written for their symbol and not yet replaced
   logic [STEP_TABLE_DEPTH-1:0][CW_SYMBOL_WIDTH-1:0] written_count_q;
@@ -122,8 +175,12 @@ module cw_freq_disc_checker
   end
 
   StepOfOwnSymbol :
-  assert property (@(posedge clk) loops_disc_request |-> written_q[read_index]
-      && written_count_q[read_index] == loops_disc_count);
+  assert property (@(posedge clk) loops_disc_request && step_known_q[read_index] |->
+      written_q[read_index] && written_count_q[read_index] == loops_disc_count);
+
+  ZeroStepWhenNotRun :
+  assert property (@(posedge clk) loops_disc_request && !step_known_q[read_index] |=>
+      disc_loops_step == '0);
 
   StepKnown :
   assert property (@(posedge clk) loops_disc_request |=> !$isunknown(disc_loops_step));
@@ -141,8 +198,21 @@ bind cw_freq_disc cw_freq_disc_checker #(
     .run               (symbol_cfg.run),
     .take              (take),
     .symbol_start      (symbol_start),
+    .symbol_clear      (symbol_clear),
+    .restart           (restart),
+    .fll_change        (fll_change),
+    .change_free       (change_free),
+    .history_q         (history_q),
+    .angle_history_q   (angle_history_q),
+    .quality_q         (quality_q),
+    .clear_t2          (clear_t2),
+    .valid_t2          (valid_t2),
+    .filled            (filled),
+    .chosen_c1         (chosen_c1),
+    .step_known_q      (step_known_q),
     .valid_p1          (valid_p1),
     .cordic_valid      (cordic_valid),
+    .cordic_clear      (cordic_clear),
     .cordic_phase      (cordic_phase),
     .symbol_done       (symbol_done),
     .queue_write_q     (queue_write_q),

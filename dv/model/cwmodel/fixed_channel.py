@@ -40,7 +40,7 @@ from .fixed_detector import (
 from .fixed_artm import PREDECESSORS as ARTM_PREDECESSORS, ArtmTrellis
 from .fixed_front import Agc, DcRemover, FrequencyAcquisition, InterpolatorCounter, farrow
 from .fixed_pcmfm import PcmfmRegisters, PcmfmTrellis, pcmfm_predecessor
-from .freq_disc import FrequencyDiscriminator, frequency_step, stage_runs
+from .freq_disc import FrequencyDiscriminator, frequency_step, stage_runs, symbol_runs
 
 
 # Trellis units, one per mode. step() takes the MF record of a symbol and its carrier turn R(m) and returns the
@@ -318,6 +318,8 @@ class FixedChannel:
         self.carrier_phase = CarrierPhase()
         self.sequencer = Sequencer()
         self.discriminator = FrequencyDiscriminator()
+        self.discriminator_run = False
+        self.fll_run_recent = [True] * 4
         self.discriminator_values = {}
         self.bits = []
         self.epoch_starts = []
@@ -346,6 +348,7 @@ class FixedChannel:
                 self.agc_subsample = correction.agc_subsample
                 fll_step = correction.fll_step
         config = self.sample_config
+        self.fll_run_recent[j % 4] = self.freq.fll_enable
 
         if -2048 in x or 2047 in x:
             self.input_saturations += 1
@@ -403,7 +406,8 @@ class FixedChannel:
 
         if k % 4 == 0:
             self._symbol_strobe(k // 4, b)
-        if stage_runs(self.symbol_configs[self.symbol_epoch[k // 4]][1]):
+            self._discriminator_symbol(k // 4, b)
+        if self.discriminator_run:
             out = self.discriminator.interpolant(k, value)
             if out is not None:
                 self.discriminator_values[out.symbol] = out
@@ -412,6 +416,16 @@ class FixedChannel:
         self._records_ready(k)
         if k % 4 == 0:
             self._schedule(k // 4, b)
+
+    def _discriminator_symbol(self, m, b):
+        # basepoint b is decided at sample b + 2, so its flag is still in the ring
+        epoch = self.symbol_epoch[m]
+        start, config = self.symbol_configs[epoch][:2]
+        runs = symbol_runs(config, self.fll_run_recent[b % 4])
+        restart = m == start and m > 0 and is_restart_change(self.symbol_configs[epoch - 1][1], config)
+        if runs and (not self.discriminator_run or restart):
+            self.discriminator.clear()
+        self.discriminator_run = runs
 
     def _symbol_strobe(self, m, b):
         flush = m == 0
@@ -535,7 +549,7 @@ class FixedChannel:
 
         fll_step = 0
         disc = self.discriminator_values.pop(n, None)
-        if state == SEQ_FREQ_ACQ and stage_runs(config):
+        if state == SEQ_FREQ_ACQ and stage_runs(config) and disc is not None:
             fll_step = frequency_step(disc.value, config)
 
         # loops, then the sequencer

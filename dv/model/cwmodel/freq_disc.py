@@ -12,6 +12,7 @@ FREQ_DISC_ITERATIONS = 14
 FREQ_DISC_GUARD = 2
 FREQ_DISC_CORDIC_WIDTH = 18
 FREQ_DISC_QUALITY_SHIFT = 4
+FREQ_DISC_FILL_SYMBOLS = 2
 ANGLE_WIDTH = 16
 QUARTER_TURN = 1 << (ANGLE_WIDTH - 2)
 HALF_TURN = 1 << (ANGLE_WIDTH - 1)
@@ -23,6 +24,11 @@ ATAN_TABLE = tuple(int(math.floor(math.atan(2.0**-i) * 2**ANGLE_WIDTH / (2 * mat
 
 def stage_runs(config):
     return config.mode in (MODE_SOQPSK_MIL, MODE_SOQPSK_TG) and bool(config.freq_disc_enable)
+
+
+def symbol_runs(config, fll_run):
+    """Whether a symbol runs the stage, from its epoch and the FLL run flag in effect at its basepoint."""
+    return stage_runs(config) and bool(fll_run)
 
 
 def cordic_angle(i, q):
@@ -64,12 +70,20 @@ class SymbolValue:
 
 @dataclass
 class FrequencyDiscriminator:
-    """State of the stage. It sees only the interpolants of symbols whose epoch runs it."""
+    """State of the stage. It sees only the interpolants of the symbols that run it, and starts cleared."""
 
     window: list = field(default_factory=lambda: [(0, 0)] * (FREQ_DISC_TAPS - 1))
     history: list = field(default_factory=lambda: [0] * 4)
     quality: list = field(default_factory=lambda: [0] * 4)
     turns: list = field(default_factory=lambda: [0] * 4)
+    filled: int = 0
+
+    def clear(self):
+        """Start or restart: the boxcar, the angles and the quality filters go back to 0."""
+        self.window = [(0, 0)] * (FREQ_DISC_TAPS - 1)
+        self.history = [0] * 4
+        self.quality = [0] * 4
+        self.filled = 0
 
     def interpolant(self, k, value):
         """Takes interpolant k. Returns the SymbolValue of symbol k // 4 at its phase-3 interpolant."""
@@ -90,6 +104,11 @@ class FrequencyDiscriminator:
         # pick the quietest phase, then update the quality filters
         best = min(range(4), key=lambda p: (self.quality[p], p))
         quality = tuple(self.quality)
+
+        # the first two symbols after a clear fill the boxcar and the angles, and give 0
+        if self.filled < FREQ_DISC_FILL_SYMBOLS:
+            self.filled += 1
+            return SymbolValue(k // 4, tuple(self.turns), quality, best, 0)
         for p in range(4):
             self.quality[p] += (abs(self.turns[p]) - self.quality[p]) >> FREQ_DISC_QUALITY_SHIFT
         return SymbolValue(k // 4, tuple(self.turns), quality, best, fold(self.turns[best]))
@@ -101,7 +120,7 @@ def frequency_step(value, config):
 
 def discriminate(interpolants, first_index=0):
     """Per-symbol values of an interpolant stream (pairs I, Q) that starts at interpolant first_index with the
-    stage in its start state and running throughout."""
+    stage just cleared and running throughout. The first two values are 0."""
     stage = FrequencyDiscriminator()
     values = []
     for offset, value in enumerate(interpolants):

@@ -70,6 +70,7 @@ def test_quietest_phase_follows_the_timing():
 def test_phase_choice_uses_the_quality_before_the_symbol():
     stage = freq_disc.FrequencyDiscriminator()
     stage.quality = [50, 10, 10, 60]
+    stage.filled = freq_disc.FREQ_DISC_FILL_SYMBOLS
     out = None
     for k in range(4):
         out = stage.interpolant(k, (1000, 0))
@@ -77,6 +78,23 @@ def test_phase_choice_uses_the_quality_before_the_symbol():
     assert out.quality == (50, 10, 10, 60)
     assert stage.quality == [50 + ((abs(out.turns[0]) - 50) >> 4), 10 + ((abs(out.turns[1]) - 10) >> 4),
                              10 + ((abs(out.turns[2]) - 10) >> 4), 60 + ((abs(out.turns[3]) - 60) >> 4)]
+
+
+def test_two_symbols_after_a_clear_give_zero_and_hold_the_quality():
+    stage = freq_disc.FrequencyDiscriminator()
+    samples = _interpolants(waveforms.SOQPSK_MIL, 0.01, num_symbols=40)
+    reference = freq_disc.discriminate(samples[:80])
+    assert [v.value for v in reference[:2]] == [0, 0]
+    assert any(v.value != 0 for v in reference[2:])
+    for k, value in enumerate(samples[:80]):
+        stage.interpolant(k, value)
+    stage.clear()
+    assert stage.quality == [0] * 4 and stage.history == [0] * 4 and stage.filled == 0
+    values = [stage.interpolant(80 + k, value) for k, value in enumerate(samples[80:])]
+    values = [v for v in values if v is not None]
+    assert [v.value for v in values[:2]] == [0, 0]
+    assert values[0].quality == values[1].quality == values[2].quality == (0, 0, 0, 0)
+    assert values[2].phase == 0
 
 
 def test_register_value():

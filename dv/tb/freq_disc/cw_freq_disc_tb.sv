@@ -10,6 +10,13 @@ module cw_freq_disc_tb
     input logic [ CW_GAIN_MANT_WIDTH-1:0] cfg_mant,
     input logic [CW_GAIN_SHIFT_WIDTH-1:0] cfg_shift,
     input logic [                   31:0] cfg_filler,
+    input logic [   CW_COUNTER_WIDTH-1:0] cfg_counter_step,
+    input logic [CW_RECIPROCAL_WIDTH-1:0] cfg_counter_reciprocal,
+
+    input logic                      sample_valid,
+    input logic [CW_INDEX_WIDTH-1:0] sample_index,
+    input logic                      sample_event,
+    input logic                      sample_fll_enable,
 
     input logic                              in_valid,
     input logic signed [CW_SAMPLE_WIDTH-1:0] in_i,
@@ -32,6 +39,7 @@ module cw_freq_disc_tb
 );
 
   cw_chan_cfg_t pending_cfg;
+  cw_sample_record_t sample_record;
   cw_interpolant_t interpolant;
   logic [CW_SYMBOL_WIDTH-1:0] loops_disc_count;
   logic signed [CW_NCO_WIDTH-1:0] disc_loops_step;
@@ -47,6 +55,15 @@ module cw_freq_disc_tb
     pending_cfg.freq_disc_enable = cfg_enable;
     pending_cfg.freq_disc_mant = cfg_mant;
     pending_cfg.freq_disc_shift = cfg_shift;
+    pending_cfg.counter_step = cfg_counter_step;
+    pending_cfg.counter_reciprocal = cfg_counter_reciprocal;
+  end
+
+  always_comb begin
+    sample_record = cw_sample_record_t'({($bits(cw_sample_record_t) + 31) / 32{cfg_filler}});
+    sample_record.index = sample_index;
+    sample_record.feedback.correction_valid = sample_event;
+    sample_record.feedback.correction.fll_enable = sample_fll_enable;
   end
 
   assign interpolant = '{
@@ -65,6 +82,8 @@ module cw_freq_disc_tb
       .clk                  (clk),
       .rst_n                (rst_n),
       .ctrl_chan_pending_cfg(pending_cfg),
+      .freq_disc_valid      (sample_valid),
+      .freq_disc_record     (sample_record),
       .interp_mf_valid      (in_valid),
       .interp_mf_interpolant(interpolant),
       .loops_disc_request   (written_q[0] | read_request),

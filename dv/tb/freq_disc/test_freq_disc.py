@@ -29,6 +29,8 @@ DRAIN_CYCLES = 200
 MODES = {"soqpsk_mil": 0, "soqpsk_tg": 1, "pcmfm": 2, "artm": 3}
 SOQPSK_MODES = (0, 1)
 AGC_LEVEL = 724
+INTERPOLANT_LATENCY = 3
+COUNTER_STEPS = ((0x40000000, 0x2000), (0x3FFF0000, 0x2001))
 
 
 def signed(value, width):
@@ -71,8 +73,9 @@ def random_epochs(rng, symbols, switch_chance, enable_chance=0.7):
         run = rng.random() < enable_chance
         mode = rng.choice(SOQPSK_MODES) if run or rng.random() < 0.3 else rng.choice((2, 3))
         enable = run or rng.random() < 0.5
+        clock = COUNTER_STEPS[0] if rng.random() < 0.7 else rng.choice(COUNTER_STEPS)
         return {"mode": mode, "enable": int(enable), "mant": rng.randint(0, 255),
-                "shift": rng.randint(0, 31)}
+                "shift": rng.randint(0, 31), "clock": clock}
 
     configs = []
     current = draw()
@@ -83,38 +86,84 @@ def random_epochs(rng, symbols, switch_chance, enable_chance=0.7):
     return configs
 
 
-def interpolant_times(rng, count, hold_chance):
-    """Cycle of every interpolant, grouped as the interpolator delivers them: a sample every five cycles or
-    more gives none, one or two, the second two cycles after the first."""
-    times = []
+def sample_schedule(rng, count, hold_chance):
+    """Cycles of the samples into the interpolator and of the interpolants, with the basepoint of each
+    interpolant. Sample j decides basepoint j - 2, which gives none, one or two interpolants a few cycles
+    later, the second two cycles after the first."""
+    sample_times, times, basepoints = [], [], []
     cycle = 10
+    j = 0
     while len(times) < count:
-        burst = rng.choices((0, 1, 2), weights=(2, 5, 3))[0]
-        for beat in range(burst):
-            times.append(cycle + 2 * beat)
+        sample_times.append(cycle)
+        if j >= 2:
+            burst = rng.choices((0, 1, 2), weights=(2, 5, 3))[0]
+            for beat in range(burst):
+                times.append(cycle + INTERPOLANT_LATENCY + 2 * beat)
+                basepoints.append(j - 2)
         cycle += SAMPLE_SPACING + rng.choice((0, 0, 0, 1, 2, 7))
         if rng.random() < hold_chance:
             cycle += rng.randint(20, 300)
-    return times[:count]
+        j += 1
+    return sample_times, times[:count], basepoints[:count]
+
+
+def fll_events(rng, samples, change_chance, event_chance=0.3):
+    """FLL run flag events on the samples, as (event, flag) per sample. A change is at least eight samples
+    after the one before, and the flag stays clear for shorter runs than it stays set."""
+    events = []
+    flag = True
+    since_change = 100
+    for _ in range(samples):
+        event = rng.random() < event_chance
+        chance = change_chance if flag else min(1.0, 4 * change_chance)
+        if event and since_change >= 8 and rng.random() < chance:
+            flag = not flag
+            since_change = 0
+        since_change += 1
+        events.append((event, flag))
+    return events
+
+
+def flags_in_effect(events):
+    flags = []
+    flag = True
+    for event, event_flag in events:
+        if event:
+            flag = event_flag
+        flags.append(flag)
+    return flags
 
 
 # Model
 
-def expected_steps(samples, configs):
-    """Per-symbol steps of the model for the symbols whose epoch runs the stage, as (count, step)."""
+def expected_steps(samples, configs, basepoints, flags):
+    """Per-symbol steps of the model for the symbols that run the stage, as (count, step), and the counts of
+    the symbols that do not. A symbol runs when its epoch enables the stage and the FLL flag is set at its
+    basepoint. The stage clears when it starts and at an epoch that changes the mode or the counter step."""
     stage = freq_disc.FrequencyDiscriminator()
-    steps = []
+    steps, idle = [], []
+    running = False
     for index, sample in enumerate(samples):
-        symbol = index // 4
-        config = SimpleNamespace(mode=configs[symbol]["mode"], freq_disc_enable=configs[symbol]["enable"],
-                                 freq_disc_mant=configs[symbol]["mant"],
-                                 freq_disc_shift=configs[symbol]["shift"])
-        if not freq_disc.stage_runs(config):
+        symbol, phase = divmod(index, 4)
+        settings = configs[symbol]
+        config = SimpleNamespace(mode=settings["mode"], freq_disc_enable=settings["enable"],
+                                 freq_disc_mant=settings["mant"], freq_disc_shift=settings["shift"])
+        if phase == 0:
+            runs = freq_disc.symbol_runs(config, flags[basepoints[index]])
+            before = configs[symbol - 1] if symbol > 0 else settings
+            restart = before is not settings and (before["mode"], before["clock"]) != (settings["mode"],
+                                                                                        settings["clock"])
+            if runs and (not running or restart):
+                stage.clear()
+            running = runs
+            if not runs:
+                idle.append(symbol & 0xFFFF)
+        if not running:
             continue
         value = stage.interpolant(index, sample)
         if value is not None:
             steps.append((symbol & 0xFFFF, freq_disc.frequency_step(value.value, config)))
-    return steps
+    return steps, idle
 
 
 # Driver and monitor
@@ -125,6 +174,8 @@ class Bench:
         self.rng = rng
         self.steps = []
         self.reads = []
+        self.idle = []
+        self.driven = -1
         self.cycle = 0
 
     async def reset(self):
@@ -133,6 +184,12 @@ class Bench:
         dut.in_valid.value = 0
         dut.read_request.value = 0
         dut.read_count.value = 0
+        dut.sample_valid.value = 0
+        dut.sample_index.value = 0
+        dut.sample_event.value = 0
+        dut.sample_fll_enable.value = 0
+        dut.cfg_counter_step.value = COUNTER_STEPS[0][0]
+        dut.cfg_counter_reciprocal.value = COUNTER_STEPS[0][1]
         dut.cfg_filler.value = self.rng.getrandbits(32)
         dut.cfg_mode.value = 0
         dut.cfg_enable.value = 0
@@ -148,6 +205,8 @@ class Bench:
         self.dut.cfg_enable.value = config["enable"]
         self.dut.cfg_mant.value = config["mant"]
         self.dut.cfg_shift.value = config["shift"]
+        self.dut.cfg_counter_step.value = config["clock"][0]
+        self.dut.cfg_counter_reciprocal.value = config["clock"][1]
 
     async def monitor(self):
         dut = self.dut
@@ -161,23 +220,29 @@ class Bench:
 
     async def reader(self):
         """Reads back now and then a step of the last twelve symbols, as the loops do some symbols later.
-        An older entry may already hold the step of a symbol sixteen later."""
+        An older entry may already hold the step of a symbol sixteen later. A symbol that did not run the
+        stage is asked for too, once its first interpolant has passed, and must read 0."""
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
             recent = []
             if self.steps:
                 latest = self.steps[-1][0]
-                recent = [count for count, _ in self.steps[-12:] if (latest - count) & 0xFFFF < 12]
+                recent = [count for count, _ in self.steps[-12:]
+                          if (latest - count) & 0xFFFF < 12 and (self.driven - count) & 0xFFFF < 12]
+            recent += [count for count in self.idle[-4:] if (self.driven - count) & 0xFFFF < 8]
             request = bool(recent) and self.rng.random() < 0.05
             dut.read_request.value = int(request)
             if request:
                 dut.read_count.value = self.rng.choice(recent)
 
-    async def drive(self, samples, configs, times):
-        """Drives the interpolants at their cycles. A new epoch's set is written up to twelve cycles ahead
-        of its first interpolant, while interpolants of the old epoch may still pass, as in the channel."""
+    async def drive(self, samples, configs, schedule, events, idle):
+        """Drives the samples and the interpolants at their cycles. A new epoch's set is written up to twelve
+        cycles ahead of its first interpolant, while interpolants of the old epoch may still pass, as in the
+        channel."""
         dut = self.dut
+        sample_times, times, basepoints = schedule
+        sample_at = {time: j for j, time in enumerate(sample_times)}
         changes = {}
         for symbol in range(1, len(configs)):
             if configs[symbol] is not configs[symbol - 1] and 4 * symbol < len(times):
@@ -190,6 +255,7 @@ class Bench:
             while True:
                 if self.cycle in changes:
                     self.set_config(changes[self.cycle])
+                self.drive_sample(sample_at.get(self.cycle), events)
                 if self.cycle >= time:
                     break
                 dut.in_valid.value = 0
@@ -204,37 +270,56 @@ class Bench:
             dut.in_phase.value = phase
             dut.in_count.value = symbol & 0xFFFF if phase == 0 else self.rng.getrandbits(16)
             dut.in_epoch.value = epoch if phase == 0 else self.rng.getrandbits(1)
-            dut.in_sample_index.value = self.rng.getrandbits(16)
+            dut.in_sample_index.value = basepoints[index] & 0xFFFF if phase == 0 else self.rng.getrandbits(16)
             dut.in_parity.value = self.rng.getrandbits(1)
             dut.in_flush.value = self.rng.getrandbits(1)
             await FallingEdge(dut.clk)
             self.cycle += 1
+            if phase == 0:
+                self.driven = symbol & 0xFFFF
+                if self.driven in idle:
+                    self.idle.append(self.driven)
         dut.in_valid.value = 0
+        dut.sample_valid.value = 0
         for _ in range(DRAIN_CYCLES):
             await FallingEdge(dut.clk)
 
+    def drive_sample(self, j, events):
+        dut = self.dut
+        dut.sample_valid.value = int(j is not None)
+        if j is None:
+            return
+        event, flag = events[j]
+        dut.sample_index.value = j & 0xFFFF
+        dut.sample_event.value = int(event)
+        dut.sample_fll_enable.value = int(flag) if event else self.rng.getrandbits(1)
 
-async def run_case(dut, seed, samples, configs, hold_chance=0.02):
+
+async def run_case(dut, seed, samples, configs, hold_chance=0.02, change_chance=0.0):
     rng = random.Random(seed)
     cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start())
     bench = Bench(dut, rng)
     await bench.reset()
     cocotb.start_soon(bench.monitor())
     cocotb.start_soon(bench.reader())
-    times = interpolant_times(rng, len(samples), hold_chance)
-    await bench.drive(samples, configs, times)
+    schedule = sample_schedule(rng, len(samples), hold_chance)
+    events = fll_events(rng, len(schedule[0]), change_chance)
+    expected, idle = expected_steps(samples, configs, schedule[2], flags_in_effect(events))
+    await bench.drive(samples, configs, schedule, events, set(idle))
 
-    expected = expected_steps(samples, configs)
     assert len(bench.steps) == len(expected), f"{len(bench.steps)} steps, model {len(expected)}"
     for seen, wanted in zip(bench.steps, expected):
         assert seen == wanted, f"step of symbol {wanted[0]}: {seen[1]}, model {wanted[1]}"
     by_count = dict(expected)
+    for count in bench.idle:
+        by_count[count] = 0
     for count, step in bench.reads:
         assert step == by_count[count], f"step of symbol {count} read back as {step}, model {by_count[count]}"
     assert bench.reads, "no step was read back"
     nonzero = sum(1 for _, step in expected if step)
-    dut._log.info("%d symbols, %d steps compared, %d nonzero, %d read back, %d epochs", len(configs),
-                  len(expected), nonzero, len(bench.reads), len({id(config) for config in configs}))
+    dut._log.info("%d symbols, %d steps compared, %d nonzero, %d read back, %d epochs, %d symbols idle",
+                  len(configs), len(expected), nonzero, len(bench.reads), len({id(config) for config in configs}),
+                  len(idle))
     return expected
 
 
@@ -247,7 +332,7 @@ async def full_scale_random(dut):
     symbols = 1500
     samples = full_scale_samples(rng, symbols)
     configs = random_epochs(rng, symbols, 1 / 60)
-    expected = await run_case(dut, 12, samples, configs)
+    expected = await run_case(dut, 12, samples, configs, change_chance=0.002)
     assert len(expected) > symbols // 3
 
 
@@ -260,7 +345,7 @@ async def agc_level_offsets(dut):
         block = 300
         samples += soqpsk_like_samples(rng, block, AGC_LEVEL, offset, 60.0)
         config = {"mode": rng.choice(SOQPSK_MODES), "enable": 1, "mant": rng.randint(1, 255),
-                  "shift": rng.randint(8, 24)}
+                  "shift": rng.randint(8, 24), "clock": COUNTER_STEPS[0]}
         configs += [config] * block
     expected = await run_case(dut, 22, samples, configs)
     assert len(expected) == len(configs)
@@ -273,10 +358,22 @@ async def sparse_enables(dut):
     symbols = 1200
     samples = soqpsk_like_samples(rng, symbols, AGC_LEVEL, 0.03, 30.0)
     configs = random_epochs(rng, symbols, 1 / 8, enable_chance=0.35)
-    await run_case(dut, 32, samples, configs, hold_chance=0.05)
+    await run_case(dut, 32, samples, configs, hold_chance=0.05, change_chance=0.005)
 
 
-TESTCASES = ["full_scale_random", "agc_level_offsets", "sparse_enables"]
+@cocotb.test()
+async def fll_flag_and_restarts(dut):
+    """The FLL run flag turns often, some runs only two or three symbols long, and epochs that change the
+    mode or the counter step restart the stage while it runs."""
+    rng = random.Random(41)
+    symbols = 1500
+    samples = soqpsk_like_samples(rng, symbols, AGC_LEVEL, -0.04, 30.0)
+    configs = random_epochs(rng, symbols, 1 / 25, enable_chance=0.9)
+    expected = await run_case(dut, 42, samples, configs, change_chance=0.08)
+    assert sum(1 for _, step in expected if step) > symbols // 4
+
+
+TESTCASES = ["full_scale_random", "agc_level_offsets", "sparse_enables", "fll_flag_and_restarts"]
 
 
 @pytest.fixture(scope="module")

@@ -108,7 +108,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Formal proofs | complete | 5 of 5 proved by k-induction | `make formal` |
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,042,294 cells, 115,843 flops, 141,215 um2 with 8 RAM macros, worst setup slack +512 ps on data pins before placement, no failing path. Measured on the RTL at the start of this release's changes (before the timing limit, the four-state SOQPSK trellis and the frequency discriminator), see `doc/known_issues.rst` | `make synth` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | 266,087 cells, 28,618 flops, 35,669 um2 with 2 RAM macros, worst setup slack +131 ps on data pins before placement, no failing path, on the final RTL of this release | `make synth TOP=cw_channel` |
-| Units changed after the full-design run, each alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement: `cw_acs` +573 ps (with the SOQPSK class floor), `cw_sync_loops` +354 ps and `cw_acq_seq` +549 ps (with the timing limit), `cw_freq_acq` +674 ps (with the discriminator steps in its FLL queue), `cw_freq_disc` +564 ps (12,995 cells and 1,757 flops per channel), no failing path | `make synth TOP=cw_acs` (and the other four) |
+| Units changed after the full-design run, each alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement: `cw_acs` +573 ps (with the SOQPSK class floor), `cw_sync_loops` +354 ps and `cw_acq_seq` +549 ps (with the timing limit), `cw_freq_acq` +674 ps (with the discriminator steps in its FLL queue), `cw_freq_disc` +524 ps (14,010 cells and 1,881 flops per channel, with the run flag and the clear), no failing path | `make synth TOP=cw_acs` (and the other four) |
 | Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 34.9 mW, SOQPSK-MIL at 20 Mb/s 12.5 mW (35.9 %), OFF 0.088 mW (0.25 %), HOLD 0.12 mW (0.35 %), on the final RTL with the four-state trellis and the frequency discriminator enabled (0.52 mW of the SOQPSK channel, running in every state). The branch metrics take 24.1 mW of the ARTM channel, and the MF bank (4.4 mW) and interpolator (4.1 mW) most of the SOQPSK channel. Leakage (0.3 mW a channel, mostly the RAM macros) is not counted | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
 | Line and branch coverage of the RTL over the whole of `make test` | 90 % of lines and of branches | lines 99.9 % (3,303 of 3,306), branches 99.8 % (1,128 of 1,130), with 102 lines and 18 branches of return-only function arms left out that Verilator cannot count (listed in the report with their reason) | `make coverage` (in CI) |
 
