@@ -643,8 +643,9 @@ F10          yes                   500 and 500 symbols, earliest locks at 629, 1
      - Done as proposed, with ``D = 0`` and ``q`` held for the first two symbols after a clear, because the
        second still turns against angles of partial boxcars. ``test_freq_disc[fll_flag_and_restarts]`` draws
        epochs that change the mode or the counter step while the stage runs, and the checker asserts the
-       clear. ``test_top.py::test_cw_demod[mode_and_depth_changes_live]`` was run on the model and the RTL
-       after the change (result in the verification records of this change).
+       clear. ``test_top.py::test_cw_demod[mode_and_depth_changes_live]`` passes with the stage enabled,
+       but its changes come in LOCKED, where the stage is stopped, so a restart while the stage runs is
+       covered by the unit bench only.
 
 The gain mapping and the word widths hold at every rate. The stage answers F2 to F6 and F8 to F10, and F1 and F7
 in part. It can stay in the model and in RTL, but the lock figures must be measured again on the merged

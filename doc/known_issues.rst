@@ -138,6 +138,15 @@ Weaknesses
   and 0.09 below the held lock, and its ``lock_off_threshold`` of 0.5 lies below the unlocked peak. The
   SOQPSK-MIL ``lock_on_threshold`` of 0.55 is 0.03 above its unlocked peak, and its ``lock_off_threshold`` of
   0.5 only 0.07 below the least metric of the hold runs at 9.0 dB (0.57), measured on one draw of noise.
+* The lock and residual figures of the frequency discriminator were measured before the stage was gated by
+  the FLL run flag. Each FREQ_ACQ now starts about ``L + 1`` symbols late on the stage and gives two more
+  symbols of ``D = 0`` after the clear, so the figures of ``make acquisition`` may move slightly. They have not
+  been measured again, and neither has the power share of the stage (``make power``).
+* ``cw_freq_disc`` keeps at most two changes of the FLL run flag that are still ahead of the basepoint of the
+  latest symbol it has seen. A third would need three changes within the interpolator latency of about three
+  samples, while the events of two symbols are at least two samples apart, so we expect it never to happen.
+  This was found by reasoning and is not proven. The checker asserts it (``FlagChangesTracked``), and no run
+  has hit it.
 * False lock with a fast symbol clock. When TRACK begins with the carrier still off by more than the lock-in
   range of the tracking phase loop, the phase slips, the phase error biases ``e_t`` and the timing integrator
   runs the clock 300 to 2,600 ppm fast, always fast, while ``M`` stays between 0.3 and 0.5 (a little higher

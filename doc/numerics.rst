@@ -214,18 +214,10 @@ sample-rate units is FREQ_ACQ. A symbol that runs the stage gives it all four of
 the datapath loads only for the interpolants of a running symbol and holds otherwise. The input ``x(k)`` is the
 interpolant as it enters the matched-filter bank, 12 bits per component.
 
-The stage lags the sequencer by the loop delay. With SOQPSK-MIL (``L = 8``) and a symbol ``n`` that moves the
-sequencer out of FREQ_ACQ, the flag clears at ``A(n + L)``, so the symbols up to about ``n + L + 1`` still run
+The stage lags the sequencer by the loop delay. When symbol ``n`` moves the sequencer out of FREQ_ACQ, the
+flag clears at ``A(n + L)``, so the symbols up to about ``n + L + 1`` still run
 the stage, and their steps are dropped because their state is no longer FREQ_ACQ. On the way in, the first
 ``L + 1`` or so symbols of FREQ_ACQ after a reacquisition do not run it and get a step of 0.
-
-**Clear.** The stage clears ``h``, ``q`` and the three interpolants of the prefilter to 0 at the first
-interpolant of symbol ``m`` when symbol ``m`` runs the stage and either symbol ``m - 1`` did not (this includes
-``m = 0``) or ``m`` is the first symbol of an epoch that restarts the sequencer (a change of ``mode``,
-``counter_step`` or ``counter_reciprocal`` against the epoch before, see :ref:`epochs`). The first two symbols
-after a clear fill the prefilter and ``h``. For these two ``D = 0``, and ``q`` stays 0. ``q`` is updated from
-the third symbol on, whose turns are the first against a full prefilter at both ends, and that symbol picks
-``p* = 0``.
 
 **Prefilter.** A boxcar over one symbol, ``s(k) = x(k) + x(k') + x(k'') + x(k''')`` per component, where ``k'``,
 ``k''`` and ``k'''`` are the last three interpolants the stage took before ``k``, or 0 where there are fewer.
@@ -277,6 +269,14 @@ otherwise                       ``t``
 
 ``D`` lies within +-2^14. Without the fold a noise spike that wraps the turn costs a whole turn of the
 fourth power, and the loop integrates it.
+
+**Clear.** The stage clears ``h``, ``q`` and the three interpolants of the prefilter to 0 at the first
+interpolant of symbol ``m`` when symbol ``m`` runs the stage and either symbol ``m - 1`` did not (this includes
+``m = 0``) or ``m`` is the first symbol of an epoch that restarts the sequencer (a change of ``mode``,
+``counter_step`` or ``counter_reciprocal`` against the epoch before, see :ref:`epochs`). The first two symbols
+after a clear fill the prefilter and ``h``. For these two ``D = 0``, and ``q`` stays 0. ``q`` is updated from
+the third symbol on, whose turns are the first against a full prefilter at both ends, and that symbol picks
+``p* = 0``.
 
 **Step.** The frequency step of symbol ``n`` is
 
