@@ -252,11 +252,20 @@ module cw_branch_metric
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (prep_take) begin
-      work_q       <= head;
+  // The mode of the record in preparation selects the multiplier jobs, so it is control state and reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      work_mode_q  <= CW_MODE_SOQPSK_MIL;
+      work_adopt_q <= 1'b0;
+    end else if (prep_take) begin
       work_mode_q  <= take_mode;
       work_adopt_q <= adopt;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prep_take) begin
+      work_q <= head;
     end
     if (turn_write && (turn_index == '0)) begin
       work_q.y_el <= turn_value;
