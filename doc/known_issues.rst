@@ -66,10 +66,15 @@ Missed targets
   minutes (``make coverage`` 21, ``make mutants-ci`` about 15). A 2-core machine runs 2 shards and has not
   been timed. The simulations of the shards add up to about 98 minutes, so we estimate 75 to 90 minutes
   there, which is inside the 120-minute limit with less room than before.
-* Layout at 480 MHz with no negative slack is not yet shown for any unit. The first layout of ``cw_survivor``
-  routed every net with no DRC violation and met setup at both corners, but missed hold at the fast corner by
-  4.7 ps on 81 data inputs of its RAM macro. It is laid out again with 20 ps of hold margin, and no other unit
-  has been laid out. See :doc:`verification` ("Layout") for the figures and the units not laid out.
+* Layout at 480 MHz with no negative slack is not yet shown for any unit. ``cw_survivor`` routes every net
+  with no DRC violation and meets setup at both corners, but misses hold at the fast corner by 10.0 ps on 13
+  data inputs of its RAM macro, with hold repaired with 20 ps to spare (4.7 ps on 81 inputs when repaired to
+  zero). ``cw_out_buffer``, ``cw_bit_out`` and ``cw_coef_ram`` stop in clock-tree synthesis, where the hold repair runs out of
+  buffers, we think because the input paths need hold buffers while the minimum input delay (104 ps) is below
+  the unit's own clock insertion delay. ``cw_reset_sync`` stops in detailed placement for lack of room in its core.
+  ``cw_acs``, ``cw_mf_bank``, ``cw_interp``, ``cw_agc``, ``cw_freq_disc`` and ``cw_ctrl`` were
+  not laid out for lack of time, and the units whose RTL was changing were left out. See :doc:`verification`
+  ("Layout").
 * ``make gls`` fails. The one-channel netlist leaves reset with every control output known, but
   ``m_axis_tvalid`` goes X twelve cycles after the channel's core reset is released, because ``work_mode_q`` in
   ``cw_branch_metric.sv`` has no reset and selects the multiplier's ``job_valid``. With that flop reset in a

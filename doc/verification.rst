@@ -755,9 +755,12 @@ the one 480 MHz clock and 50 ps of uncertainty, after clock-tree synthesis and r
 clock has a maximum and minimum delay of 30 % and 5 % of the period and every output 30 % and 2 %, taken from
 the clock edge at the ``clk`` port. The SDC has no false or multicycle path. After clock-tree synthesis the
 flow buffers the reset nets like any high-fanout net, so the recovery and removal checks of every
-asynchronous set and reset pin are timed, from ``rst_n`` and from the reset synchronizers alike. Because the
-flops see the unit's own clock tree (140 to 230 ps in ``cw_survivor`` at the slow corner) and the port delays
-do not, the flow puts hold buffers on the inputs, most of them on ``rst_n``.
+asynchronous set and reset pin are timed, from ``rst_n`` and from the reset synchronizers alike. The flops
+see the unit's own clock tree (140 to 230 ps in ``cw_survivor`` at the slow corner) and the port delays do not,
+so the flow puts hold buffers on the input paths, ``rst_n`` among them. It also buffers the data inputs of the
+RAM macros, whose library hold time is 50 ps. Hold is repaired with 20 ps to spare (``HOLD_SLACK_MARGIN``),
+because the first layout of ``cw_survivor``, repaired to zero, lost 4.7 ps on the RAM data inputs at the fast
+corner once the routed wires were extracted.
 
 A unit places its RAM macros with ``scripts/pnr_macros.tcl``, at the lower left of the core and fixed, which
 leaves the macro placer nothing to do. The placer took ten minutes over the one macro of ``cw_survivor``.
@@ -803,16 +806,16 @@ NAND2 equivalents as a module.
      - 5,702
      - full size
      -
-   * - ``cw_coef_ram``
-     - under 1,000 and one RAM macro
-     - full size
-     - flattened into its parent by the synthesis
    * - ``cw_bit_out``
-     - under 1,000
+     - 3,329 in its own synthesis
      - full size
-     - flattened into its parent by the synthesis
+     - flattened into its parent by the one-channel synthesis
+   * - ``cw_coef_ram``
+     - 159 and one RAM macro in its own synthesis
+     - full size
+     - flattened into its parent by the one-channel synthesis
    * - ``cw_reset_sync``
-     - 2 flops
+     - 5 (2 flops)
      - full size
      - the only logic of ``cw_demod`` outside its units
    * - ``cw_ctrl``
@@ -844,11 +847,43 @@ NAND2 equivalents as a module.
      - not laid out
      - its RTL was still changing. Its own logic (core reset, clock gate, epoch end) has no top of its own.
 
-The first layout of ``cw_survivor`` repaired hold to zero slack. It routed every net with no DRC violation
-and met setup at both corners (+39.1 ps at WC, +442.8 ps at BC) and hold at WC (+11.0 ps), but at BC 81
-endpoints, the data inputs of the RAM macro, ended at -4.7 ps of hold slack once the routed wires were
-extracted. The flow now repairs hold with 20 ps to spare (``HOLD_SLACK_MARGIN``), and the unit is laid out
-again with it.
+The layouts of this release, as ``make pnr-report`` prints them (slacks in ps, worst over the path groups, and
+recovery and removal worst over both corners):
+
+=========== ==== ===== ===== ====== ========== ============== === ======== ======= ======== ======= ======== ======= ========================
+unit        size cells flops macros area (um2) nets routed    DRC WC setup WC hold BC setup BC hold recovery removal result
+=========== ==== ===== ===== ====== ========== ============== === ======== ======= ======== ======= ======== ======= ========================
+cw_survivor full 8,345 892   1      2,585      8,711 of 8,711 0   +26.7    +25.9   +437.4   -10.0   +1237.2  +56.7   missed: hold BC -10.0 ps
+=========== ==== ===== ===== ====== ========== ============== === ======== ======= ======== ======= ======== ======= ========================
+
+``cw_survivor`` routes every net with no DRC violation and meets setup at both corners, but misses hold at the
+fast corner on the data inputs of its RAM macro. The worst path runs from ``staging_q[80]`` through two hold
+buffers to ``wd_in[80]`` of the macro, -10.0 ps against the macro's library hold time of 50 ps, and 13
+endpoints fail. The nets to the macro pins are long (16 fF on ``wd_in[80]``), and their extracted delay at the
+fast corner falls short of the estimate that the hold repair after clock-tree synthesis worked with. The first
+layout, with hold repaired to zero and the macro placed by the flow's macro placer, missed by 4.7 ps on 81
+endpoints. The worst setup path at the slow corner (+26.7 ps) crosses the unit from the input
+``acs_surv_start_tag[9]`` to the output ``surv_acs_start_ready`` and takes both port budgets, and its input
+carries hold buffers, so a larger hold margin for the whole unit would eat into it. We have not tried a larger
+margin or a macro orientation with the pins facing the cells.
+
+Four units stopped before routing:
+
+* ``cw_out_buffer`` (5,707 cells), ``cw_bit_out`` (3,329 cells in its own synthesis) and ``cw_coef_ram`` (159
+  cells and one RAM macro) stopped in clock-tree synthesis, where the hold repair reached its limit of buffers
+  (20 % of the instances) after 1,178 buffers, after 696 buffers for 593 endpoints and after 134 buffers for
+  71 endpoints. We take the cause to be the input paths, which need hold buffers because the minimum input
+  delay (104 ps) is less than the unit's own clock insertion delay, but we did not list the failing endpoints. Taking the port delays from a virtual clock whose source latency
+  stands for the neighbouring unit's clock tree would remove this, at the price of changing the SDC of every
+  unit.
+* ``cw_reset_sync`` (5 cells) stopped in detailed placement, which found no legal site for its two flops in the
+  tiny core that 40 % utilization gives it.
+
+``cw_acs``, ``cw_mf_bank``, ``cw_interp``, ``cw_agc``, ``cw_freq_disc`` and ``cw_ctrl`` were not laid out.
+On the 3 cores the layout could use on this shared machine, ``cw_survivor`` (about 8,000 cells) took 85
+minutes in its first run and 41 minutes from floorplan to sign-off in its second, so we expect a unit of 32,000
+cells to take several hours. ``cw_acs`` was started and stopped after global placement to make room for the
+second run of ``cw_survivor``. The units whose RTL was still changing are listed in the table of sizes above.
 
 Gate-level simulation
 ---------------------

@@ -57,4 +57,9 @@ export ADDER_MAP_FILE :=
 export HOLD_SLACK_MARGIN ?= 20
 
 export CORE_UTILIZATION ?= 40
+
+# The coefficient RAM macro is 42 um tall, more than the side of a square core for the unit's few cells
+ifeq ($(DESIGN_NAME),cw_coef_ram)
+export CORE_ASPECT_RATIO = 3
+endif
 export PLACE_DENSITY ?= 0.60

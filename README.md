@@ -126,7 +126,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,042,294 cells, 115,843 flops, 141,215 um2 with 8 RAM macros, worst setup slack +512 ps on data pins before placement, no failing path. Measured on the RTL at the start of this release's changes (before the timing limit, the four-state SOQPSK trellis and the frequency discriminator), see `doc/known_issues.rst` | `make synth` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | 266,087 cells, 28,618 flops, 35,669 um2 with 2 RAM macros, worst setup slack +131 ps on data pins before placement, no failing path, on the final RTL of this release | `make synth TOP=cw_channel` |
 | Units changed after the full-design run, each alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement: `cw_acs` +573 ps (with the SOQPSK class floor), `cw_sync_loops` +354 ps and `cw_acq_seq` +549 ps (with the timing limit), `cw_freq_acq` +674 ps (with the discriminator steps in its FLL queue), `cw_freq_disc` +564 ps (12,995 cells and 1,757 flops per channel), no failing path | `make synth TOP=cw_acs` (and the other four) |
-| Layout of each unit alone, ASAP7, 480 MHz, slow (WC) and fast (BC) corners, every port with minimum and maximum delays, reset recovery and removal timed | every net routed, no DRC violation, no negative setup or hold slack | `cw_survivor` (first run): every net routed, no DRC violation, setup +39.1 ps at WC and +442.8 ps at BC, hold +11.0 ps at WC and -4.7 ps at BC on 81 RAM data inputs, missed. It is laid out again with 20 ps of hold margin. No other unit laid out yet | `make pnr UNIT=cw_xxx`, then `make pnr-report` |
+| Layout of each unit alone, ASAP7, 480 MHz, slow (WC) and fast (BC) corners, every port with minimum and maximum delays, reset recovery and removal timed | every net routed, no DRC violation, no negative setup or hold slack | missed. `cw_survivor`: every net routed, no DRC violation, setup +26.7 ps (WC) and +437.4 ps (BC), hold +25.9 ps (WC) and -10.0 ps (BC, 13 data inputs of the RAM macro). `cw_out_buffer`, `cw_bit_out` and `cw_coef_ram` stop in clock-tree synthesis when the hold repair runs out of buffers, and `cw_reset_sync` in detailed placement. The other units were not laid out (`doc/verification.rst`, "Layout") | `make pnr UNIT=cw_xxx`, then `make pnr-report` |
 | Gate-level test of the one-channel netlist (`NUM_CHANNELS=1`) in Icarus from X, `test_cw_demod[bit_identical_4000_symbols]` | every control output known after reset, bits identical to the model | missed: `m_axis_tvalid` goes X at edge 1,808, twelve cycles after the channel's core reset is released, from `work_mode_q` of `cw_branch_metric`, which has no reset (`doc/verification.rst`, "Gate-level simulation") | `make gls` |
 | Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 34.9 mW, SOQPSK-MIL at 20 Mb/s 12.5 mW (35.9 %), OFF 0.088 mW (0.25 %), HOLD 0.12 mW (0.35 %), on the final RTL with the four-state trellis and the frequency discriminator enabled (0.52 mW of the SOQPSK channel, running in every state). The branch metrics take 24.1 mW of the ARTM channel, and the MF bank (4.4 mW) and interpolator (4.1 mW) most of the SOQPSK channel. Leakage (0.3 mW a channel, mostly the RAM macros) is not counted | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
 | Line and branch coverage of the RTL over the whole of `make test` | 90 % of lines and of branches | lines 99.9 % (3,303 of 3,306), branches 99.8 % (1,128 of 1,130), with 102 lines and 18 branches of return-only function arms left out that Verilator cannot count (listed in the report with their reason) | `make coverage` (in CI) |
