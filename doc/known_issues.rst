@@ -70,8 +70,9 @@ Missed targets
   with no DRC violation and meets setup at both corners, but misses hold at the fast corner by 10.0 ps on 13
   data inputs of its RAM macro, with hold repaired with 20 ps to spare (4.7 ps on 81 inputs when repaired to
   zero). ``cw_out_buffer``, ``cw_bit_out`` and ``cw_coef_ram`` stop in clock-tree synthesis, where the hold repair runs out of
-  buffers, we think because the input paths need hold buffers while the minimum input delay (104 ps) is below
-  the unit's own clock insertion delay. ``cw_reset_sync`` stops in detailed placement for lack of room in its core.
+  buffers. In ``cw_out_buffer`` all but one of the 337 failing hold endpoints start at an input, most of them
+  at the FIFO write data and ``rst_n``, whose minimum input delay (104 ps) is below the unit's own clock
+  insertion delay. ``cw_reset_sync`` stops in detailed placement for lack of room in its core.
   ``cw_acs``, ``cw_mf_bank``, ``cw_interp``, ``cw_agc``, ``cw_freq_disc`` and ``cw_ctrl`` were
   not laid out for lack of time, and the units whose RTL was changing were left out. See :doc:`verification`
   ("Layout").

@@ -872,10 +872,14 @@ Four units stopped before routing:
 * ``cw_out_buffer`` (5,707 cells), ``cw_bit_out`` (3,329 cells in its own synthesis) and ``cw_coef_ram`` (159
   cells and one RAM macro) stopped in clock-tree synthesis, where the hold repair reached its limit of buffers
   (20 % of the instances) after 1,178 buffers, after 696 buffers for 593 endpoints and after 134 buffers for
-  71 endpoints. We take the cause to be the input paths, which need hold buffers because the minimum input
-  delay (104 ps) is less than the unit's own clock insertion delay, but we did not list the failing endpoints. Taking the port delays from a virtual clock whose source latency
-  stands for the neighbouring unit's clock tree would remove this, at the price of changing the SDC of every
-  unit.
+  71 endpoints. In ``cw_out_buffer`` we timed the placed unit after clock-tree synthesis, before any repair:
+  337 endpoints fail hold at the fast corner, and every one of them but one starts at an input. The FIFO write
+  data (``bitout_outbuf_entry``, 250 endpoints, each bit going to all 128 entries) and ``rst_n`` (65 removal
+  checks, worst -62.6 ps) are most of them. Their minimum input delay of 104 ps is less than the insertion delay
+  of the unit's own clock tree plus the uncertainty and the hold time. A trial with the port delays on a
+  virtual clock with a source latency of 100 ps (early) to 200 ps (late), outside the committed SDC, stopped
+  after 1,177 buffers as well. Raising the minimum input delays, or a hold repair allowed more buffers, is
+  needed before these units can be laid out.
 * ``cw_reset_sync`` (5 cells) stopped in detailed placement, which found no legal site for its two flops in the
   tiny core that 40 % utilization gives it.
 
