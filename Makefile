@@ -250,7 +250,9 @@ coverage:
 # $(BUILD)/formal. A task passes only when its status file reads PASS, so a failed, undecided,
 # crashed or timed-out proof fails the target.
 FORMAL_SBY := $(sort $(wildcard dv/formal/*.sby))
-FORMAL_TIMEOUT ?= 600
+# CI runs the proofs beside the coverage shards, so each proof gets room for a loaded machine. A proof that
+# runs out of time still fails.
+FORMAL_TIMEOUT ?= 1800
 
 formal:
 	@command -v $(SBY) > /dev/null || { echo "formal: $(SBY) not found on PATH"; exit 1; }

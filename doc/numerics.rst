@@ -47,7 +47,7 @@ mode of the configuration epoch:
 mode         ``L`` ``cw_pkg`` constant
 ============ ===== ==============================
 SOQPSK-MIL   8     ``CW_LOOP_DELAY_SOQPSK_MIL``
-SOQPSK-TG    9     ``CW_LOOP_DELAY_SOQPSK_TG``
+SOQPSK-TG    10    ``CW_LOOP_DELAY_SOQPSK_TG``
 PCM/FM       12    ``CW_LOOP_DELAY_PCMFM``
 ARTM         8     ``CW_LOOP_DELAY_ARTM``
 ============ ===== ==============================
@@ -96,8 +96,8 @@ that changes ``L`` always changes the mode, so it flushes and restarts the seque
 
 For example, from SOQPSK-MIL to PCM/FM at ``m_e = 500``, symbol 499 carries the correction of symbol 491,
 symbols 500 to 503 carry none, and symbol 504 carries that of 492. From there on symbol ``m`` carries that of
-``m - 12``. Back from PCM/FM to SOQPSK-TG (``L = 9``) at ``m_e = 900``, symbol 899 carries the correction of
-887, those of 888 to 890 are skipped, and symbol 900 carries that of 891.
+``m - 12``. Back from PCM/FM to SOQPSK-TG (``L = 10``) at ``m_e = 900``, symbol 899 carries the correction of
+887, those of 888 and 889 are skipped, and symbol 900 carries that of 890.
 
 We take ``L`` from the epoch of the symbol that carries the event, not from the one that computed it. The
 meter then needs only the delay of the current epoch and the symbol of the next correction in its queue, and

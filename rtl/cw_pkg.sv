@@ -38,7 +38,7 @@ package cw_pkg;
 
   // Loop delay L of each mode, in symbols
   localparam int unsigned CW_LOOP_DELAY_SOQPSK_MIL = 8;
-  localparam int unsigned CW_LOOP_DELAY_SOQPSK_TG  = 9;
+  localparam int unsigned CW_LOOP_DELAY_SOQPSK_TG  = 10;
   localparam int unsigned CW_LOOP_DELAY_PCMFM      = 12;
   localparam int unsigned CW_LOOP_DELAY_ARTM       = 8;
   localparam int unsigned CW_LOOP_DELAY_MAX        = 12;

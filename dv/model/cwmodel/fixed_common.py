@@ -51,7 +51,7 @@ MODE_ARTM = 3
 # Loop delay L per mode, in symbols
 LOOP_DELAYS = {
     MODE_SOQPSK_MIL: 8,
-    MODE_SOQPSK_TG: 9,
+    MODE_SOQPSK_TG: 10,
     MODE_PCMFM: 12,
     MODE_ARTM: 8,
 }

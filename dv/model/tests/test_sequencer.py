@@ -125,9 +125,9 @@ def test_slope_window_restarts_on_entering_phase_acq_and_at_a_parity_flip():
 
 
 def test_slope_windows_start_after_the_aid_and_its_events():
-    # aid 20 and L = 9: the steps up to t = 28 count in no window, the first ends at t = 92
+    # aid 20 and L = 10: the steps up to t = 29 count in no window, the first ends at t = 93
     sequencer, config = sequencer_in(SEQ_PHASE_ACQ, phase_slope_limit=6400, mode=1, freq_aid_dwell=20)
-    hold(sequencer, config, symbols=29)
+    hold(sequencer, config, symbols=30)
     for _ in range(63):
         sequencer.update(LOCKED_CORRELATION, config, phase_step=100)
         assert sequencer.state == SEQ_PHASE_ACQ

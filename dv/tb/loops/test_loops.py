@@ -23,7 +23,7 @@ CORR_MIN, CORR_MAX = -(1 << 19), (1 << 19) - 1
 DISTANCE_MAX = (1 << 20) - 1
 SLOPE_WINDOW = 64
 DWELL_EXTENSION = 2 * SLOPE_WINDOW
-LOOP_DELAY = {0: 8, 1: 9, 2: 12, 3: 8}
+LOOP_DELAY = {0: 8, 1: 10, 2: 12, 3: 8}
 THETA_MASK = (1 << 32) - 1
 
 
