@@ -383,11 +383,11 @@ else is tested at the top level.
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_parity_offset_apply]``
      - ARTM at 8 samples per symbol and 20 dB from 0.4 % with the quick ARTM settings, then 150 symbols after
-       the model locks a live APPLY that changes only PARITY_OFFSET. Every bit against the model with the epoch
-       at EPOCH_SYMBOL. In the model the symbols on either side of the epoch carry the same parity and the
-       epoch symbol the flush flag, and the first bit of the epoch is the second one with the discontinuity
-       flag. On the wrong parity the model loses its lock about 400 symbols later. LOCK_LOSS_COUNT, REACQ_COUNT
-       and STATE.PARITY must match the model
+       the model locks a live APPLY that changes only PARITY_OFFSET. The seed is the first of four whose model
+       run locks. Every bit against the model with the epoch at EPOCH_SYMBOL. In the model the symbols on either
+       side of the epoch carry the same parity and the epoch symbol the flush flag, and the first bit of the
+       epoch is the second one with the discontinuity flag. On the wrong parity the model later loses its lock.
+       LOCK_LOSS_COUNT, REACQ_COUNT and STATE.PARITY must match the model
      - bit identity
    * - ``dv/tb/top/test_top.py::test_cw_demod[mil_parity_offset_apply]``
      - the same for SOQPSK-MIL at 4 samples per symbol from 0.1 % with the quick-lock settings, where the

@@ -10,6 +10,7 @@ from env import TopEnv, recorded
 
 SEED = int(os.environ.get("CW_TEST_SEED", "1"))
 AFTER_LOCK = 150
+CANDIDATE_SEEDS = 4
 
 
 def log(dut, message):
@@ -19,16 +20,24 @@ def log(dut, message):
 # A live APPLY that changes only PARITY_OFFSET
 
 
-async def run_parity_change(dut, name, config, image, signal, bits_per_symbol):
+def locking_plan(name, model, make_signal):
+    """The first candidate seed whose model run locks, its signal and the symbol AFTER_LOCK past the lock."""
+    for seed in range(SEED, SEED + CANDIDATE_SEEDS):
+        signal = make_signal(seed)
+        states = model(signal.words).trace.states
+        if SEQ_LOCKED in states:
+            return seed, signal, states.index(SEQ_LOCKED) + AFTER_LOCK
+    raise AssertionError(f"{name}: no candidate seed locks in the model")
+
+
+async def run_parity_change(dut, name, config, image, make_signal, bits_per_symbol):
     def model(words, epochs=()):
         return fixed_channel.run_channel(words, config, image, epochs=epochs)
 
+    seed, signal, target = locking_plan(name, model, make_signal)
     sps = signal.samples_per_symbol
-    plain = model(signal.words)
-    assert SEQ_LOCKED in plain.trace.states, f"{name}: the model does not lock on seed {SEED}"
-    target = plain.trace.states.index(SEQ_LOCKED) + AFTER_LOCK
 
-    env = TopEnv(dut, SEED)
+    env = TopEnv(dut, seed)
     await env.start()
     if config.mode == MODE_ARTM:
         await top_artm_tests.bring_up(env, config)
@@ -47,7 +56,7 @@ async def run_parity_change(dut, name, config, image, signal, bits_per_symbol):
     epochs = [fixed_channel.Epoch(epoch_symbol, changed)]
     outcome, result = await env.drain_and_compare(lambda words: model(words, epochs))
     flagged = [index for index, beat in enumerate(env.sink.beats) if beat.discontinuity]
-    log(dut, f"{name}: PARITY_OFFSET {config.parity_offset} to {changed.parity_offset} at symbol {epoch_symbol} "
+    log(dut, f"{name} seed {seed}: PARITY_OFFSET {config.parity_offset} to {changed.parity_offset} at symbol {epoch_symbol} "
              f"(planned {target}), {outcome.matched} bits identical, new trellises at beats {flagged}")
 
     # Without the flush the two symbols around the epoch would share one parity inside one trellis
@@ -65,13 +74,13 @@ async def run_parity_change(dut, name, config, image, signal, bits_per_symbol):
 @cocotb.test()
 @recorded
 async def artm_parity_offset_apply(dut):
-    signal = stimulus.artm_signal(1400, SEED, ebn0_db=20, frequency_offset=0.004)
-    await run_parity_change(dut, "ARTM", stimulus.artm_quick_config(), stimulus.artm_coefficient_image(), signal,
+    await run_parity_change(dut, "ARTM", stimulus.artm_quick_config(), stimulus.artm_coefficient_image(),
+                            lambda seed: stimulus.artm_signal(1400, seed, ebn0_db=20, frequency_offset=0.004),
                             top_artm_tests.BITS_PER_SYMBOL)
 
 
 @cocotb.test()
 @recorded
 async def mil_parity_offset_apply(dut):
-    signal = stimulus.soqpsk_signal(1400, SEED, ebn0_db=20, frequency_offset=0.001)
-    await run_parity_change(dut, "SOQPSK-MIL", stimulus.quick_lock_config(), stimulus.coefficient_image(), signal, 1)
+    await run_parity_change(dut, "SOQPSK-MIL", stimulus.quick_lock_config(), stimulus.coefficient_image(),
+                            lambda seed: stimulus.soqpsk_signal(1400, seed, ebn0_db=20, frequency_offset=0.001), 1)
