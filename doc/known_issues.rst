@@ -38,12 +38,13 @@ Missed targets
 * ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm. With the lock
   metric of :doc:`numerics` ("ARTM lock metric") and the settings of ``fixed_settings.artm_config`` (FLL gain
   1/4096 per sample, ``freq_dwell`` 600, ``phase_dwell`` 300, thresholds 0.5 and 0.38), ``make lock-artm`` locks
-  12 of 50 random starts at 8 samples per symbol in time with a BER below 1 % after lock (worst lock at symbol
-  2,426), and 2 of 20 at 4 samples per symbol (worst at symbol 2,108), with the symbol-domain carrier phase,
-  the ARTM acquisition phase gain of 0.1 and the slope rule off. One more start at 8 samples per symbol locked
-  only at symbol 3,165, one at 4 samples per symbol locked at 1,929 with a BER of 3.4 %, and the others never
-  locked. With the slope rule at 0.06 % it was 8 of 50 and 3 of 20, and with the phase step in the NCO and a
-  gain of 0.04 8 of 50 (worst 2,216) and 2 of 20 (worst 2,483). The phase loop alone pulls ARTM in from only
+  6 of 50 random starts at 8 samples per symbol in time with a BER below 1 % after lock (worst lock at symbol
+  2,470), and 2 of 20 at 4 samples per symbol (worst at symbol 2,130), with the symbol-domain carrier phase,
+  the recommended ARTM acquisition phase gain of 0.06 and the slope rule off. Three more starts at 8 samples
+  per symbol locked with a BER of 1.7 % to 2.5 % and one only at symbol 3,168, and the others never locked.
+  With a gain of 0.1 it was 12 of 50 and 2 of 20, but 0.1 made the parity retry of two top-level tests run out
+  of dwell (:doc:`numerics`, "Acquisition pull-in"). With the phase step in the NCO and a gain of 0.04 it was
+  8 of 50 (worst 2,216) and 2 of 20 (worst 2,483). The phase loop alone pulls ARTM in from only
   0.25 % to 0.5 % of the symbol rate (:doc:`numerics`, "Acquisition pull-in"), so the faster loop does not
   replace a frequency estimator for ARTM. With the former
   lock metric (``|C_i|``, thresholds 0.4 and 0.25, FLL gain 1/1024, ``phase_dwell`` 800) all starts reached
@@ -255,7 +256,8 @@ Weaknesses
   phase noise of the proportional path, so at lower Eb/N0 TRACK can wait a window or more by chance.
 * The ARTM lock does not hold at the Eb/N0 of BER 1e-4 (10.0 dB). With the symbol-domain carrier phase the
   hold run lost its lock once at 8 samples per symbol (3 parity flips) and twice at 4 (16 parity flips) in
-  100,000 symbols, and the losses were not traced. The rest of this entry is the run with the phase step in
+  100,000 symbols, with an acquisition phase gain of 0.1, and the losses were not traced. The recommended
+  gain of 0.06 was not run. The rest of this entry is the run with the phase step in
   the NCO. Started on the
   right parity and timing with the FLL frozen, the channel lost its lock 3 times in 100,000 symbols and
   flipped its parity 17 times, while at 8 samples per symbol it held with no loss and a least lock metric of

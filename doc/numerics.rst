@@ -765,10 +765,10 @@ their format and meaning (software writes them as fractions of the decided corre
 retry, reacquisition and loss rules are those of the table above, so a false lock now runs out of
 ``phase_dwell`` and triggers the parity retry and then a reacquisition.
 
-At Eb/N0 = 12 dB, with the FLL and the timing loop frozen, ``M`` settles at 0.64 of the decided correlation
+At Eb/N0 = 12 dB, with the FLL and the timing loop frozen, ``M`` settles at 0.66 of the decided correlation
 amplitude on the right parity and timing, at 0.33 on the wrong parity and at 0.31 with the timing 0.3 symbol
 off (``make lock-artm``, its last lines, with the symbol-domain carrier phase, where the phase step in the NCO
-gave 0.66, 0.35 and 0.29), while ``|C_i| - |C_q|`` gave 0.51 to 0.53 on all three. So software
+gave 0.66, 0.35 and 0.29), while ``|C_i| - |C_q|`` gave 0.50 to 0.53 on all three. So software
 writes ``lock_on_threshold`` at 0.5 and ``lock_off_threshold`` at 0.38 of that amplitude. The SOQPSK and PCM/FM
 lock metrics are unchanged.
 Reading the Eb/N0 estimate
@@ -1014,8 +1014,7 @@ SOQPSK-MIL and 0.470 for SOQPSK-TG, with peaks of 0.519 and 0.559, whatever the 
 
 **What still limits.** With the discriminator, the four-state trellis, the symbol-domain carrier phase and the
 settings of :doc:`interface`, ``make acquisition`` finds a true lock in 200 of 200 starts of both SOQPSK modes
-(worst 1,692 symbols for SOQPSK-MIL and 1,779 for SOQPSK-TG, measured before the slope windows waited
-``freq_aid_dwell + L`` symbols), against 200 and 192 with the phase step in the
+(worst 1,700 symbols for SOQPSK-MIL and 1,779 for SOQPSK-TG), against 200 and 192 with the phase step in the
 NCO. The former SOQPSK-TG misses timed out with the carrier between 0.3 % and 1.9 % off at the end of FREQ_ACQ,
 which the phase loop now pulls in. ARTM is not served by the stage (:doc:`design_review`, F4).
 

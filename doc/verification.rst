@@ -569,20 +569,22 @@ samples per symbol.
    * - recommended (symbol-domain carrier phase, acquisition ``Kp`` 0.2, slope rule), true locks (declared)
      - SOQPSK-MIL
      - 200 of 200 (100 and 100), declared 200
-     - 756
-     - 1,692
+     - 764
+     - 1,700
    * - recommended (symbol-domain carrier phase, acquisition ``Kp`` 0.2, slope rule), true locks (declared)
      - SOQPSK-TG
      - 200 of 200 (100 and 100), declared 200
-     - 770
+     - 769
      - 1,779
 
-The last two rows are the design as it stands, measured by ``make acquisition VENV=/work/venv JOBS=2`` (306 s
-and 276 s on a loaded machine) with the carrier phase of :doc:`numerics` ("Symbol-domain carrier phase") and the
-settings of :doc:`interface`. Every start locks on its first attempt except one SOQPSK-MIL start and three
-SOQPSK-TG starts, which lock on their second (worst 1,692 and 1,779 symbols). The carrier error at the end of the first FREQ_ACQ is 0.27 % rms for
+The last two rows are the design as it stands, measured by ``make acquisition VENV=/work/venv JOBS=2`` (534 s
+and 278 s on a loaded machine) with the carrier phase of :doc:`numerics` ("Symbol-domain carrier phase"), the
+slope windows that start after the aid and ``L`` and the settings of :doc:`interface`. Every start locks on its
+first attempt except one SOQPSK-MIL start and three SOQPSK-TG starts, which lock on their second (worst 1,700
+and 1,779 symbols). Before the slope windows waited for ``L`` the same run gave medians of 756 and 770 and a
+SOQPSK-MIL worst of 1,692. The carrier error at the end of the first FREQ_ACQ is 0.27 % rms for
 SOQPSK-MIL (worst 0.75 %) and 0.58 % rms for SOQPSK-TG (worst 2.06 %), as before, since the discriminator did
-not change. The phase loop now pulls in what it leaves. All eight fixed starts lock, at symbols 723 to 846. The
+not change. The phase loop now pulls in what it leaves. All eight fixed starts lock, at symbols 764 to 846. The
 two rows before them are the previous design, with the proportional phase step in the NCO, acquisition ``Kp``
 0.04 and no slope rule. Of those rows, the
 eight SOQPSK-TG misses all time out, with the carrier still 0.3 % to 1.9 % off at the end of most of their
@@ -715,8 +717,9 @@ ARTM        8               356         1 in 100,000      3             0.58, 0.
 ARTM        4               3,096       2 in 100,000      16            0.58, 0.38
 =========== =============== =========== ================= ============= ===================
 
-These rows are from the symbol-domain carrier phase with the recommended ARTM settings (acquisition ``Kp``
-0.1, slope rule off), and the run with the rule at 0.06 % gave the same figures. With the phase step in the
+These rows are from the symbol-domain carrier phase with an ARTM acquisition ``Kp`` of 0.1 and the slope rule
+off, and the run with the rule at 0.06 % gave the same figures. The hold was not run again with the
+recommended ``Kp`` of 0.06. With the phase step in the
 NCO the first locks were at 417 and 337, with 0 and 3 lock losses, 0 and 17 parity flips and a least ``M`` of
 0.39 and 0.38. The paragraph below describes that earlier run. The ARTM hold fails at 4 samples per symbol,
 and now also at 8, where one loss was not traced. Before, at 8 its least ``M`` was only 0.01 above the
