@@ -47,12 +47,13 @@ Missed targets
 * ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm. With the lock
   metric of :doc:`numerics` ("ARTM lock metric") and the settings of ``fixed_settings.artm_config`` (FLL gain
   1/4096 per sample, ``freq_dwell`` 600, ``phase_dwell`` 300, thresholds 0.5 and 0.38), ``make lock-artm`` locks
-  12 of 50 random starts at 8 samples per symbol in time with a BER below 1 % after lock (worst lock at symbol
-  2,426), and 2 of 20 at 4 samples per symbol (worst at symbol 2,108), with the symbol-domain carrier phase,
-  the ARTM acquisition phase gain of 0.1 and the slope rule off. One more start at 8 samples per symbol locked
-  only at symbol 3,165, one at 4 samples per symbol locked at 1,929 with a BER of 3.4 %, and the others never
-  locked. With the slope rule at 0.06 % it was 8 of 50 and 3 of 20, and with the phase step in the NCO and a
-  gain of 0.04 8 of 50 (worst 2,216) and 2 of 20 (worst 2,483). The phase loop alone pulls ARTM in from only
+  6 of 50 random starts at 8 samples per symbol in time with a BER below 1 % after lock (worst lock at symbol
+  2,470), and 2 of 20 at 4 samples per symbol (worst at symbol 2,130), with the symbol-domain carrier phase,
+  the recommended ARTM acquisition phase gain of 0.06 and the slope rule off. Three more starts at 8 samples
+  per symbol locked with a BER of 1.7 % to 2.5 % and one only at symbol 3,168, and the others never locked.
+  With a gain of 0.1 it was 12 of 50 and 2 of 20, but 0.1 made the parity retry of two top-level tests run out
+  of dwell (:doc:`numerics`, "Acquisition pull-in"). With the phase step in the NCO and a gain of 0.04 it was
+  8 of 50 (worst 2,216) and 2 of 20 (worst 2,483). The phase loop alone pulls ARTM in from only
   0.25 % to 0.5 % of the symbol rate (:doc:`numerics`, "Acquisition pull-in"), so the faster loop does not
   replace a frequency estimator for ARTM. With the former
   lock metric (``|C_i|``, thresholds 0.4 and 0.25, FLL gain 1/1024, ``phase_dwell`` 800) all starts reached
@@ -280,15 +281,15 @@ Weaknesses
   phase noise of the proportional path, so at lower Eb/N0 TRACK can wait a window or more by chance.
 * The ARTM lock does not hold at the Eb/N0 of BER 1e-4 (10.0 dB). With the symbol-domain carrier phase the
   hold run (``python -m cwmodel.lock_sweep --hold 100000``, started on the right parity and timing with the FLL
-  frozen) lost its lock once at 8 samples per symbol (3 parity flips) and twice at 4 (16 parity flips) in
-  100,000 symbols, and those losses were not traced. The trace of the former design gives the mechanism. The
-  ARTM phase detector repeats every pi/8 and saturates near pi/16, so the tracking loop holds a frequency error
-  of only about ``Kp / 32`` (0.03 % of the symbol rate at 0.01). A lock declared with ``I_phase`` further off
+  frozen, with an acquisition phase gain of 0.1) lost its lock once at 8 samples per symbol (3 parity flips) and
+  twice at 4 (16 parity flips) in 100,000 symbols. The recommended gain of 0.06 was not run, and those losses
+  were not traced. The trace of the former design gives the mechanism. The ARTM phase detector repeats every
+  pi/8 and saturates near pi/16, so the tracking loop holds a frequency error of only about ``Kp / 32`` (0.03 % of the symbol rate at 0.01). A lock declared with ``I_phase`` further off
   than that (0.042 % in the traced loss) slips by pi/8 every few hundred symbols, with a burst of bit errors
   each time, until the lock metric falls below 0.38. Half the acquisition integrator gain cleared the hold of
   the former design at both rates but changed the acquisition of single-start top-level tests
   (``[artm_real_time_source_holds]``, ``[artm_lock_from_random_start]``), and a higher tracking gain lowered the
-  lock metric, so neither was adopted (:doc:`verification`, "ARTM tracking").
+  lock metric, so neither was adopted (:doc:`verification`, the ARTM hold).
 * Line and branch coverage is coarse. A line counts as covered when any channel in any bench reached it, and
   a continuous assignment without a conditional operator has no point. Verilator 5.052 counts a branch-free
   ``always_comb`` block and a function called only from continuous assignments at their first evaluation only,

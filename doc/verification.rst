@@ -1003,10 +1003,10 @@ ARTM        8               356         1 in 100,000      3             0.58, 0.
 ARTM        4               3,096       2 in 100,000      16            0.58, 0.38
 =========== =============== =========== ================= ============= ===================
 
-These rows are from the symbol-domain carrier phase with the recommended ARTM settings (acquisition ``Kp`` 0.1,
-slope rule off), and the run with the rule at 0.06 % gave the same figures. With the phase step in the NCO the
-first locks were at 417 and 337, with 0 and 3 lock losses, 0 and 17 parity flips and a least ``M`` of 0.39 and
-0.38. The ARTM hold fails at both rates, and the losses of this run were not traced.
+These rows are from the symbol-domain carrier phase with an ARTM acquisition ``Kp`` of 0.1 and the slope rule
+off, and the run with the rule at 0.06 % gave the same figures. The hold was not run again with the
+recommended ``Kp`` of 0.06. With the phase step in the NCO the first locks were at 417 and 337, with 0 and 3
+lock losses, 0 and 17 parity flips and a least ``M`` of 0.39 and 0.38. The ARTM hold fails at both rates, and the losses of this run were not traced.
 
 The run with the phase step in the NCO was traced against the true carrier and timing with ``python -m
 cwmodel.artm_tracking hold --window 500``, counting the bit errors of each symbol against the transmitted symbol
