@@ -674,15 +674,17 @@ SOQPSK-MIL  4               9.0 dB    692         0 in 100,000    0.69, 0.56    
 SOQPSK-MIL  8               9.0 dB    794         0 in 100,000    0.69, 0.61          +0.003 %, +74 ppm  251 ppm
 SOQPSK-TG   4               9.4 dB    1,793       0 in 100,000    0.69, 0.64          -0.002 %, -3 ppm   223 ppm
 SOQPSK-TG   8               9.4 dB    982         0 in 100,000    0.69, 0.65          -0.002 %, -4 ppm   222 ppm
-PCM/FM      4               7.5 dB    730         0 in 100,000    0.63, 0.51          +0.001 %, -48 ppm  181 ppm
-PCM/FM      8               7.5 dB    720         0 in 100,000    0.63, 0.53          -0.000 %, -59 ppm  181 ppm
+PCM/FM      4               7.5 dB    818         0 in 100,000    0.63, 0.57          +0.001 %, -48 ppm  181 ppm
+PCM/FM      8               7.5 dB    818         0 in 100,000    0.63, 0.57          -0.000 %, -59 ppm  181 ppm
 =========== =============== ========= =========== =============== =================== ================== ==============
 
 The rows were measured with the symbol-domain carrier phase and the recommended settings of :doc:`interface`
 (acquisition ``Kp`` 0.2 and 0.15, the slope rule), by ``make acquisition VENV=/work/venv JOBS=2
 ACQUISITION_FLAGS="--hold 100000"`` for SOQPSK and ``python -m cwmodel.acquisition --mode pcm_fm --hold 100000
 --processes 2`` for PCM/FM. The SOQPSK-TG run at 4 samples per symbol locked on its second attempt, and the
-others on their first. With the phase step in the NCO the first locks were at 632, 782, 1,794, 2,049, 1,037 and
+others on their first. The PCM/FM rows were run with the slope windows that start after the aid and ``L``, the
+SOQPSK rows before that change (which moves the first SOQPSK window end by ``L`` symbols). Before it the PCM/FM
+first locks were 730 and 720 with a least ``M`` of 0.51 and 0.53. With the phase step in the NCO the first locks were at 632, 782, 1,794, 2,049, 1,037 and
 926, the least ``M`` 0.60, 0.57, 0.64, 0.65, 0.54 and 0.53, and none lost its lock either. The errors at the
 end are the NCO frequency against the carrier offset, in percent of the symbol rate, and the timing integrator
 against the +100 ppm of the source. The largest ``|I_timing|`` is in ppm of ``counter_step``. The former
@@ -697,11 +699,11 @@ per symbol (a shorter signal, so other data and noise) and fails on a lock loss 
 3,000. With the former PCM/FM settings it fails, because its first lock comes at symbol 7,494.
 
 PCM/FM lock at 12 dB from random starts (``python -m cwmodel.lock_fixed --starts 52``, 2 % carrier offset and
-100 ppm in turn with both signs) locked 52 of 52 starts at 4 samples per symbol, median 679 and worst 1,336
-symbols, with no bit error after lock, and ``--sps 8 --starts 24`` locked 24 of 24, median 679 and worst 808
-(201 s and 81 s). The worst start at 4 samples per symbol (seed 1044, +2 %, +100 ppm) lost a first TRACK and
-locked on the next try. With the phase step in the NCO the figures were a median of 773 and a worst of 950 at 4
-samples per symbol and a worst of 1,009 at 8.
+100 ppm in turn with both signs) locked 52 of 52 starts at 4 samples per symbol, median 754 and worst 818
+symbols, with no bit error after lock (80 s), with the slope windows that start after the aid and ``L``.
+Before that change the same run gave a median of 679 and a worst of 1,336, and ``--sps 8 --starts 24`` locked
+24 of 24 (median 679, worst 808), which was not run again. With the phase step in the NCO the figures were a
+median of 773 and a worst of 950 at 4 samples per symbol and a worst of 1,009 at 8.
 
 ARTM acquisition misses its target (:doc:`known_issues`), so the ARTM hold starts from a channel that finds its lock
 at once. ``python -m cwmodel.lock_sweep --hold 100000`` runs the recommended ARTM settings with the FLL frozen
