@@ -124,6 +124,14 @@ Limits of this release
 Weaknesses
 ----------
 
+* The ARTM spread bound of :doc:`numerics` (three ranges of ``z``) assumes that the parity alternates. A
+  non-flushing epoch that changes ``PARITY_OFFSET`` repeats one parity, which still reaches every state within
+  three symbols, but two such epochs on consecutive symbols give three symbols of parity 1. Their phase step of
+  4 reaches from a phase only itself and the opposite phase, so the three-symbol bound no longer follows. The
+  metrics would need a long run of such epochs to come near the 2^23 of the modular compare. No test or proof
+  covers it, and ARTM has no spread proof (:doc:`verification`, "Formal proofs").
+* The path-metric spread has a proof for SOQPSK only. The PCM/FM task of ``cw_acs_spread.sby`` has not closed
+  and is not run by ``make formal`` (:doc:`verification`, "Formal proofs").
 * The SOQPSK losses against floating point at BER 1e-4 grew with this release's settings, from +0.05 dB to
   +0.18 dB for SOQPSK-MIL and from +0.03 dB to +0.16 dB for SOQPSK-TG (``make ber``, 1.0e6 bits a point). Both
   runs use the recommended tracking phase gain of 0.02, four times the former one, which acquisition needs

@@ -438,6 +438,12 @@ The times are wall-clock times of the longest task of each file in one ``make fo
      - low 4 bits of counts and indexes, k = 44 cycles
      - yices
      - 39 s
+   * - ``cw_acs_spread.sby``
+     - SOQPSK: after every pass the spread of the path metrics is below 2^19, and between passes the bank to
+       be read lies within that bound below the best metric, with the floor ``CW_CLASS_FLOOR`` below it
+     - full widths, branch metrics of 18 bits, k = 6 cycles
+     - bitwuzla
+     - 3 min
 
 The output path is checked by following one symbol. The solver picks the symbol number, and the harness
 records what belongs to that symbol only: the decisions and margins given for each of its states, its locked
@@ -488,20 +494,46 @@ compares the followed symbol's values in its place instead. ``BlockFollowsPath``
 symbol from its tag, so it also covers ARTM, but no test changes ``PARITY_OFFSET`` in a non-flushing ARTM
 epoch, where the parity stops alternating inside a trellis.
 
-The path-metric spread of ``cw_acs`` has no proof, at full or at reduced widths, and no harness for it was
-run. The limit that ``MetricSpread`` checks in simulation (2^21) does not follow from the widths: a branch
-metric can take any 20-bit value, and in ARTM every state is reached from every other within three symbols,
-so free branch metrics can drive the spread to about three times 2^20. Only the range of real branch metrics
-keeps it near 180,000 (``[artm_metric_spread_strong_input]``). What the 24-bit modular compare needs, a spread
-below 2^23, does follow from the widths, but only through those three trellis steps: one pass can widen the
-spread by a whole branch metric, so the bound is not inductive over one pass. A proof would need either
-k-induction over three passes of the 32-state ACS (about 120 cycles, with 32 metrics of 24 bits and their
-phases in the state) or an invariant that bounds every metric against the best one by its distance in the
-trellis. Narrower metrics and branch metrics shrink the words but not that argument, which is why we did
-not expect a reduced-width run to close either. SOQPSK is easier: the class floor lifts every predecessor
-metric to within 2^18 of the previous best, so a pass ends with a spread below 2^18 + 2^20 whatever came
-before, and an invariant on the four bank entries against the best metric should carry that through one pass
-of k-induction. That is the place to start, and it has not been tried.
+The path-metric spread of ``cw_acs`` is proved for SOQPSK in ``cw_acs_spread.sby``, at the full widths (24-bit
+metrics), with free branch metrics held to the range of ``z`` of each mode (:doc:`numerics`). The harness fixes
+the mode family, because a change of mode is a flushing change and a fresh pass reads no metric. The bounds
+are 2^19 - 1 for SOQPSK (the class floor plus two branch metrics, with ``z`` any 18-bit value) and twice the
+range of ``z``, 872,478, for PCM/FM. Both imply the 2^21 of the numerics and the 2^23 that the modular
+compare needs.
+
+For SOQPSK the argument is one pass long. When a pass reads its predecessors, every metric of the bank it
+reads lies within 2^19 below the best metric of the pass before, and the floor sits ``CW_CLASS_FLOOR`` below
+that best metric. After the floor every predecessor lies within 2^18 of the floor, so every candidate lies
+between 2^17 below the floor and 2^18 + 2^17 - 1 above it, and so does the best metric that the scan finds,
+which gives the bank read by the next pass the same shape. The harness states this for every stage of the
+pipeline (``SettledBest``, ``SettledFloor``, ``DecisionBest`` and the stage bounds), together with the
+pipeline bookkeeping that an arbitrary induction start would otherwise break: the states of a pass follow
+each other from 0 to 3 with their own predecessors, the gap count follows the last pass started, and a
+non-fresh pass reads only a bank whose pass has finished its scan. For PCM/FM the states 0 and 2, and 1 and
+3, share their predecessors, so after every pass they lie within one range of ``z`` of each other, and with
+that, the next pass ends with a spread of at most twice that range (``PairsAtPassEnd``).
+
+The end properties and the between-pass bounds are also concurrent assertions in ``cw_acs_checker.sv``:
+``SoqpskMetricSpread`` and ``MetricSpread`` as before, and ``PcmfmMetricSpread``, ``PcmfmPairsNear``,
+``SoqpskIdleSpread``, ``SoqpskIdleBest``, ``SoqpskIdleFloor``, ``PcmfmIdleSpread`` and
+``PcmfmIdlePairsNear``. The pipeline bookkeeping of the harness has no simulation form, because it
+describes only the states that the design reaches from reset.
+
+The SOQPSK task closes by k-induction over 6 cycles with bitwuzla. With yices the same step had not finished
+after 5 minutes. Before the pipeline bounds were written, induction over up to 22 cycles failed on
+unreachable starts (a pass left without its last state, a pass started while the one before was in its first
+stages), and each of those became one of the bookkeeping assertions. The PCM/FM task (``pcmfm``, not a
+default task, so ``make formal`` does not run it) has only the end and between-pass properties and the
+bookkeeping, without the stage bounds, and its induction had not closed at 18 cycles when it was stopped. It
+needs stage bounds of its own, relative to the larger metric of each predecessor pair, which are not written.
+So PCM/FM rests on the argument above and on ``PcmfmMetricSpread`` and ``PcmfmPairsNear`` in simulation.
+
+ARTM has no harness. Its bound of three ranges of ``z`` rests on every state being reached from every other
+within three symbols, which needs an invariant over three passes of the 32-state pass, about 120 cycles.
+The reach also rests on the parity alternating. Three symbols of parity 1 in a row step by 4 each time and
+reach from a phase only itself and the opposite one. A non-flushing epoch that changes ``PARITY_OFFSET``
+repeats one parity, so it takes two such epochs on consecutive symbols, and no test does that
+(:doc:`known_issues`).
 
 The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults over every channel unit and the control
 unit, 15 in control logic and 15 in the datapath, drawn once by ``scripts/draw_mutants.sh``. Every row is

@@ -35,7 +35,11 @@ module cw_acs_checker
     input logic           [CW_STATE_WIDTH-1:0]                     state_s9,
     input logic           [   CW_PM_WIDTH-1:0]                     metric_s9,
     input logic                                                    acs_surv_best_valid,
-    input logic                                                    acs_bm_decision_valid
+    input logic                                                    acs_bm_decision_valid,
+    input logic                                                    idle,
+    input cw_mode_e                                                mode_q,
+    input logic           [               3:0][   CW_PM_WIDTH-1:0] held_metric,
+    input logic           [   CW_PM_WIDTH-1:0]                     best_metric_q
 );
 
   logic armed;
@@ -52,6 +56,10 @@ module cw_acs_checker
   localparam int unsigned SPREAD_LIMIT = 1 << 21;
   localparam int unsigned SOQPSK_SPREAD_LIMIT = CW_CLASS_FLOOR + (1 << 18);
   localparam int unsigned TIME_WIDTH = 16;
+
+  // Range of the PCM/FM branch metric z, from -250887 to 185352
+  localparam int unsigned PCMFM_BRANCH_RANGE = 436239;
+  localparam int unsigned PCMFM_SPREAD_LIMIT = 2 * PCMFM_BRANCH_RANGE;
 
   // Parity offset of the epoch, and the ARTM flip bit, which can change only on a symbol with the flush
   // flag and is learnt there
@@ -72,6 +80,16 @@ module cw_acs_checker
   logic signed [CW_PM_WIDTH-1:0] low;
   logic signed [CW_PM_WIDTH-1:0] high;
 
+  // Metrics of the first four states of a pass, and the spread of the bank the next pass reads
+  logic        [CW_PM_WIDTH-1:0] pass_metric_q       [4];
+  logic                          pcmfm_pairs_near;
+  logic signed [CW_PM_WIDTH-1:0] held_relative       [4];
+  logic signed [CW_PM_WIDTH-1:0] held_low;
+  logic signed [CW_PM_WIDTH-1:0] held_high;
+  logic signed [  CW_PM_WIDTH:0] held_spread;
+  logic                          pcmfm_held_near;
+  logic                          soqpsk_best_highest;
+
   // Largest spread seen since reset, for the tests to report
   logic        [  CW_PM_WIDTH:0] spread_max_q;
 
@@ -83,7 +101,7 @@ module cw_acs_checker
   // Start to best-state time of the two passes that can be in flight, and the pass length
   logic        [  GAP_WIDTH-1:0] busy_q;
   logic        [ TIME_WIDTH-1:0] now_q;
-  logic        [ TIME_WIDTH-1:0] start_time_q     [2];
+  logic        [ TIME_WIDTH-1:0] start_time_q        [2];
   logic                          start_write_q;
   logic                          start_read_q;
 
@@ -121,6 +139,54 @@ module cw_acs_checker
       high_q <= high;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (valid_s9 && (state_s9 < CW_STATE_WIDTH'(4))) begin
+      pass_metric_q[state_s9[1:0]] <= metric_s9;
+    end
+  end
+
+  function automatic logic metrics_near(logic [CW_PM_WIDTH-1:0] a, logic [CW_PM_WIDTH-1:0] b);
+    logic signed [CW_PM_WIDTH-1:0] difference;
+    difference = $signed(a - b);
+    return (difference <= $signed(
+        CW_PM_WIDTH'(PCMFM_BRANCH_RANGE)
+    )) && (difference >= -$signed(
+        CW_PM_WIDTH'(PCMFM_BRANCH_RANGE)
+    ));
+  endfunction
+
+  // PCM/FM states 0 and 2, and 1 and 3, have the same predecessors
+  assign pcmfm_pairs_near = metrics_near(
+      pass_metric_q[0], pass_metric_q[2]
+  ) && metrics_near(
+      pass_metric_q[1], metric_s9
+  );
+
+  always_comb begin
+    held_low = '0;
+    held_high = '0;
+    soqpsk_best_highest = 1'b1;
+    for (int unsigned state = 0; state < 4; state++) begin
+      held_relative[state] = $signed(held_metric[state] - held_metric[0]);
+      if (held_relative[state] < held_low) held_low = held_relative[state];
+      if (held_relative[state] > held_high) held_high = held_relative[state];
+      soqpsk_best_highest &= ($signed(
+          held_metric[state] - best_metric_q
+      ) <= 0) && ($signed(
+          held_metric[state] - best_metric_q
+      ) > -$signed(
+          CW_PM_WIDTH'(SOQPSK_SPREAD_LIMIT)
+      ));
+    end
+    held_spread = (CW_PM_WIDTH + 1)'(held_high) - (CW_PM_WIDTH + 1)'(held_low);
+  end
+
+  assign pcmfm_held_near = metrics_near(
+      held_metric[0], held_metric[2]
+  ) && metrics_near(
+      held_metric[1], held_metric[3]
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,6 +282,41 @@ module cw_acs_checker
       mode_s9
   ) |-> spread < (CW_PM_WIDTH + 1)'(SOQPSK_SPREAD_LIMIT));
 
+  // PCM/FM reaches every state from every other in two symbols
+  PcmfmMetricSpread :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    valid_s9 && last_s9 && (mode_s9 == CW_MODE_PCMFM)
+        |-> spread <= (CW_PM_WIDTH + 1)'(PCMFM_SPREAD_LIMIT));
+
+  PcmfmPairsNear :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    valid_s9 && last_s9 && (mode_s9 == CW_MODE_PCMFM) |-> pcmfm_pairs_near);
+
+  // Between passes, the bank the next pass reads keeps the bound of its mode, and the SOQPSK floor
+  // sits CW_CLASS_FLOOR below the best of its metrics
+  SoqpskIdleSpread :
+  assert property (@(posedge clk) disable iff (!checks_on) idle && is_soqpsk(
+      mode_q
+  ) |-> held_spread < (CW_PM_WIDTH + 1)'(SOQPSK_SPREAD_LIMIT));
+
+  SoqpskIdleBest :
+  assert property (@(posedge clk) disable iff (!checks_on) idle && is_soqpsk(
+      mode_q
+  ) |-> soqpsk_best_highest);
+
+  SoqpskIdleFloor :
+  assert property (@(posedge clk) disable iff (!checks_on) idle && is_soqpsk(
+      mode_q
+  ) |-> floor_q == best_metric_q - CW_PM_WIDTH'(CW_CLASS_FLOOR));
+
+  PcmfmIdleSpread :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    idle && (mode_q == CW_MODE_PCMFM) |-> held_spread <= (CW_PM_WIDTH + 1)'(PCMFM_SPREAD_LIMIT));
+
+  PcmfmIdlePairsNear :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    idle && (mode_q == CW_MODE_PCMFM) |-> pcmfm_held_near);
+
   // Pass length and latency
   PassWithinLimit :
   assert property (@(posedge clk) disable iff (!checks_on) busy_q <= GAP_WIDTH'(PASS_LIMIT));
@@ -233,30 +334,41 @@ endmodule
 bind cw_acs cw_acs_checker #(
     .GAP_WIDTH(GAP_WIDTH)
 ) u_cw_acs_checker (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .parity_offset        (ctrl_chan_pending_cfg.parity_offset),
-    .acs_surv_start_valid (acs_surv_start_valid),
-    .surv_acs_start_ready (surv_acs_start_ready),
-    .acs_surv_start_tag   (acs_surv_start_tag),
-    .pass_start           (pass_start),
-    .gap_q                (gap_q),
-    .valid_s1             (valid_s1),
-    .mode_s1              (context_q[pass_s1].mode),
-    .lane_valid_s1        (lane_valid_s1),
-    .state_s1             (state_s1),
-    .predecessor_s1       (predecessor_s1),
-    .valid_s6             (valid_s6),
-    .mode_s6              (context_q[pass_s6].mode),
-    .fresh_s6             (context_q[pass_s6].fresh),
-    .lane_valid_s6        (lane_valid_s6),
-    .metric_s6            (metric_s6),
-    .floor_q              (floor_q),
-    .mode_s9              (context_q[pass_s9].mode),
-    .valid_s9             (valid_s9),
-    .last_s9              (last_s9),
-    .state_s9             (state_s9),
-    .metric_s9            (metric_s9),
-    .acs_surv_best_valid  (acs_surv_best_valid),
-    .acs_bm_decision_valid(acs_bm_decision_valid)
+    .clk(clk),
+    .rst_n(rst_n),
+    .parity_offset(ctrl_chan_pending_cfg.parity_offset),
+    .acs_surv_start_valid(acs_surv_start_valid),
+    .surv_acs_start_ready(surv_acs_start_ready),
+    .acs_surv_start_tag(acs_surv_start_tag),
+    .pass_start(pass_start),
+    .gap_q(gap_q),
+    .valid_s1(valid_s1),
+    .mode_s1(context_q[pass_s1].mode),
+    .lane_valid_s1(lane_valid_s1),
+    .state_s1(state_s1),
+    .predecessor_s1(predecessor_s1),
+    .valid_s6(valid_s6),
+    .mode_s6(context_q[pass_s6].mode),
+    .fresh_s6(context_q[pass_s6].fresh),
+    .lane_valid_s6(lane_valid_s6),
+    .metric_s6(metric_s6),
+    .floor_q(floor_q),
+    .mode_s9(context_q[pass_s9].mode),
+    .valid_s9(valid_s9),
+    .last_s9(last_s9),
+    .state_s9(state_s9),
+    .metric_s9(metric_s9),
+    .acs_surv_best_valid(acs_surv_best_valid),
+    .acs_bm_decision_valid(acs_bm_decision_valid),
+    .idle                 (started_q && !index_valid_q && !valid_s1 && !valid_s2 && !valid_s3
+        && !valid_s4 && !valid_s5 && !valid_s6 && !valid_s7 && !valid_s8 && !valid_s9
+        && !acs_bm_decision_valid),
+    .mode_q(mode_q),
+    .held_metric({
+      metric_bank_q[pass_q][3],
+      metric_bank_q[pass_q][2],
+      metric_bank_q[pass_q][1],
+      metric_bank_q[pass_q][0]
+    }),
+    .best_metric_q(best_metric_q)
 );

@@ -1,0 +1,533 @@
+// Formal harness for the path-metric spread of cw_acs in one mode family
+module cw_acs_spread_formal
+  import cw_pkg::*;
+  import cw_trellis_pkg::*;
+#(
+    // 0 SOQPSK (MIL and TG), 1 PCM/FM
+    parameter int unsigned FAMILY = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                                 mode_select,
+    input logic           [               3:0]                  margin_shift,
+    input logic           [CW_PHASE_WIDTH-1:0]                  phase_step,
+    input logic                                                 bm_acs_valid,
+    input logic                                                 bm_acs_slot,
+    input cw_symbol_tag_t                                       bm_acs_tag,
+    input logic           [      CW_RADIX-1:0][CW_BM_WIDTH-1:0] bm_acs_branch,
+    input logic                                                 surv_acs_start_ready
+);
+
+  typedef logic [CW_PM_WIDTH-1:0] metric_t;
+  typedef logic signed [CW_PM_WIDTH-1:0] difference_t;
+
+  localparam int unsigned SoqpskFamily = 0;
+  localparam int unsigned PcmfmFamily = 1;
+
+  // Branch metric ranges of the numerics (z), and the spread bound each family must keep
+  localparam int SoqpskBranchLow = -(1 << 17);
+  localparam int SoqpskBranchHigh = (1 << 17) - 1;
+  localparam int PcmfmBranchLow = -250887;
+  localparam int PcmfmBranchHigh = 185352;
+  localparam int PcmfmRange = PcmfmBranchHigh - PcmfmBranchLow;
+
+  localparam int BranchLow = (FAMILY == SoqpskFamily) ? SoqpskBranchLow : PcmfmBranchLow;
+  localparam int BranchHigh = (FAMILY == SoqpskFamily) ? SoqpskBranchHigh : PcmfmBranchHigh;
+  localparam int SpreadLimit = (FAMILY == SoqpskFamily) ? (CW_CLASS_FLOOR + (1 << 18)) - 1
+      : 2 * PcmfmRange;
+
+  cw_chan_cfg_t                                                      pending_cfg;
+  cw_mode_e                                                          mode;
+
+  logic                                                              acs_bm_start;
+  logic                                                              acs_bm_lookup_valid;
+  logic                                                              acs_bm_lookup_slot;
+  logic           [           CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] acs_bm_lookup_hypothesis;
+  logic           [           CW_RADIX-1:0][     CW_PHASE_WIDTH-1:0] acs_bm_lookup_phase;
+  logic                                                              acs_bm_decision_valid;
+  logic                                                              acs_bm_decision_slot;
+  logic           [     CW_STATE_WIDTH-1:0]                          acs_bm_decision_state;
+  logic           [      CW_LANE_WIDTH-1:0]                          acs_bm_decision;
+  logic           [CW_HYPOTHESIS_WIDTH-1:0]                          acs_bm_decision_hypothesis;
+  logic           [     CW_PHASE_WIDTH-1:0]                          acs_bm_decision_phase;
+  logic           [     CW_STATE_WIDTH-1:0]                          acs_bm_decision_predecessor;
+  logic           [      CW_LANE_WIDTH-1:0]                          acs_bm_decision_previous;
+  logic           [      CW_LOCK_WIDTH-1:0]                          acs_bm_decision_distance;
+  logic                                                              acs_surv_start_valid;
+  cw_symbol_tag_t                                                    acs_surv_start_tag;
+  logic                                                              acs_surv_decision_valid;
+  logic           [     CW_STATE_WIDTH-1:0]                          acs_surv_decision_state;
+  logic           [      CW_LANE_WIDTH-1:0]                          acs_surv_decision;
+  logic           [    CW_MARGIN_WIDTH-1:0]                          acs_surv_margin;
+  logic                                                              acs_surv_best_valid;
+  logic           [     CW_STATE_WIDTH-1:0]                          acs_surv_best_state;
+
+  always_comb begin
+    if (FAMILY == SoqpskFamily) begin
+      mode = mode_select ? CW_MODE_SOQPSK_TG : CW_MODE_SOQPSK_MIL;
+    end else begin
+      mode = CW_MODE_PCMFM;
+    end
+    pending_cfg                  = '0;
+    pending_cfg.mode             = mode;
+    pending_cfg.margin_shift     = margin_shift;
+    pending_cfg.pcmfm_phase_step = phase_step;
+  end
+
+  cw_acs u_acs (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .ctrl_chan_pending_cfg      (pending_cfg),
+      .bm_acs_valid               (bm_acs_valid),
+      .bm_acs_slot                (bm_acs_slot),
+      .bm_acs_tag                 (bm_acs_tag),
+      .acs_bm_start               (acs_bm_start),
+      .acs_bm_lookup_valid        (acs_bm_lookup_valid),
+      .acs_bm_lookup_slot         (acs_bm_lookup_slot),
+      .acs_bm_lookup_hypothesis   (acs_bm_lookup_hypothesis),
+      .acs_bm_lookup_phase        (acs_bm_lookup_phase),
+      .bm_acs_branch              (bm_acs_branch),
+      .acs_bm_decision_valid      (acs_bm_decision_valid),
+      .acs_bm_decision_slot       (acs_bm_decision_slot),
+      .acs_bm_decision_state      (acs_bm_decision_state),
+      .acs_bm_decision            (acs_bm_decision),
+      .acs_bm_decision_hypothesis (acs_bm_decision_hypothesis),
+      .acs_bm_decision_phase      (acs_bm_decision_phase),
+      .acs_bm_decision_predecessor(acs_bm_decision_predecessor),
+      .acs_bm_decision_previous   (acs_bm_decision_previous),
+      .acs_bm_decision_distance   (acs_bm_decision_distance),
+      .acs_surv_start_valid       (acs_surv_start_valid),
+      .acs_surv_start_tag         (acs_surv_start_tag),
+      .surv_acs_start_ready       (surv_acs_start_ready),
+      .acs_surv_decision_valid    (acs_surv_decision_valid),
+      .acs_surv_decision_state    (acs_surv_decision_state),
+      .acs_surv_decision          (acs_surv_decision),
+      .acs_surv_margin            (acs_surv_margin),
+      .acs_surv_best_valid        (acs_surv_best_valid),
+      .acs_surv_best_state        (acs_surv_best_state)
+  );
+
+  // Reset in the first cycle, then run
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n);
+    end
+  end
+
+  // Every branch metric lies in the range of z of its family
+  always_comb begin
+    for (int lane = 0; lane < CW_RADIX; lane++) begin
+      assume ($signed(bm_acs_branch[lane]) >= BranchLow);
+      assume ($signed(bm_acs_branch[lane]) <= BranchHigh);
+    end
+  end
+
+  // Metrics of a bank, relative to state 0
+  function automatic difference_t relative(metric_t metric, metric_t base);
+    return difference_t'(metric - base);
+  endfunction
+
+  function automatic logic [CW_PM_WIDTH:0] bank_spread(metric_t m0, metric_t m1, metric_t m2,
+                                                       metric_t m3);
+    difference_t d1, d2, d3, low, high;
+    d1   = relative(m1, m0);
+    d2   = relative(m2, m0);
+    d3   = relative(m3, m0);
+    low  = '0;
+    high = '0;
+    if (d1 < low) low = d1;
+    if (d2 < low) low = d2;
+    if (d3 < low) low = d3;
+    if (d1 > high) high = d1;
+    if (d2 > high) high = d2;
+    if (d3 > high) high = d3;
+    return (CW_PM_WIDTH + 1)'(high) - (CW_PM_WIDTH + 1)'(low);
+  endfunction
+
+  function automatic logic near(metric_t a, metric_t b, int limit);
+    difference_t d;
+    d = relative(a, b);
+    return (d <= limit) && (d >= -limit);
+  endfunction
+
+  function automatic logic below_best(metric_t metric);
+    difference_t d;
+    d = relative(metric, u_acs.best_metric_q);
+    return (d <= 0) && (d >= -SpreadLimit);
+  endfunction
+
+  // The bank a pass has just finished, and the bank the next pass reads while the ACS is idle
+  metric_t written0, written1, written2, written3;
+  metric_t held0, held1, held2, held3;
+  metric_t read0, read1, read2, read3;
+  logic [CW_PM_WIDTH:0] written_spread;
+  logic [CW_PM_WIDTH:0] held_spread;
+  logic [CW_PM_WIDTH:0] read_spread;
+  logic reading;
+  logic pass_end;
+  logic finished_q;
+  logic idle;
+  logic context_in_family;
+
+  assign written0 = u_acs.metric_bank_q[!u_acs.pass_s9][0];
+  assign written1 = u_acs.metric_bank_q[!u_acs.pass_s9][1];
+  assign written2 = u_acs.metric_bank_q[!u_acs.pass_s9][2];
+  assign written3 = u_acs.metric_bank_q[!u_acs.pass_s9][3];
+  assign held0 = u_acs.metric_bank_q[u_acs.pass_q][0];
+  assign held1 = u_acs.metric_bank_q[u_acs.pass_q][1];
+  assign held2 = u_acs.metric_bank_q[u_acs.pass_q][2];
+  assign held3 = u_acs.metric_bank_q[u_acs.pass_q][3];
+  assign read0 = u_acs.metric_bank_q[u_acs.pass_s4][0];
+  assign read1 = u_acs.metric_bank_q[u_acs.pass_s4][1];
+  assign read2 = u_acs.metric_bank_q[u_acs.pass_s4][2];
+  assign read3 = u_acs.metric_bank_q[u_acs.pass_s4][3];
+  assign read_spread = bank_spread(read0, read1, read2, read3);
+  assign reading = u_acs.valid_s4 && !u_acs.context_q[u_acs.pass_s4].fresh;
+  assign written_spread = bank_spread(written0, written1, written2, written3);
+  assign held_spread = bank_spread(held0, held1, held2, held3);
+
+  assign pass_end = u_acs.valid_s9 && u_acs.last_s9;
+  assign idle = u_acs.started_q && !u_acs.index_valid_q && !u_acs.valid_s1 && !u_acs.valid_s2
+      && !u_acs.valid_s3 && !u_acs.valid_s4 && !u_acs.valid_s5 && !u_acs.valid_s6
+      && !u_acs.valid_s7 && !u_acs.valid_s8 && !u_acs.valid_s9 && !acs_bm_decision_valid;
+
+  function automatic logic in_family(cw_mode_e mode);
+    if (FAMILY == SoqpskFamily) return is_soqpsk(mode);
+    return mode == CW_MODE_PCMFM;
+  endfunction
+
+  assign context_in_family = in_family(u_acs.mode_q);
+
+  // Pipeline of the index stage (0) and stages 1 to 9, as the harness sees it
+  localparam int unsigned Stages = 10;
+
+  logic [Stages-1:0] stage_valid;
+  logic [Stages-1:0] stage_pass;
+  logic [Stages-1:0] stage_last;
+  logic [Stages-1:0][CW_STATE_WIDTH-1:0] stage_state;
+  logic [8:0][CW_RADIX-1:0] stage_lane_valid;
+  logic [4:0][CW_RADIX-1:0][CW_STATE_WIDTH-1:0] stage_predecessor;
+  logic [Stages-1:0] stage_consistent;
+  logic [Stages-1:0] older_stage;
+
+  assign stage_valid = {
+    u_acs.valid_s9,
+    u_acs.valid_s8,
+    u_acs.valid_s7,
+    u_acs.valid_s6,
+    u_acs.valid_s5,
+    u_acs.valid_s4,
+    u_acs.valid_s3,
+    u_acs.valid_s2,
+    u_acs.valid_s1,
+    u_acs.index_valid_q
+  };
+  assign stage_pass = {
+    u_acs.pass_s9,
+    u_acs.pass_s8,
+    u_acs.pass_s7,
+    u_acs.pass_s6,
+    u_acs.pass_s5,
+    u_acs.pass_s4,
+    u_acs.pass_s3,
+    u_acs.pass_s2,
+    u_acs.pass_s1,
+    u_acs.index_pass_q
+  };
+  assign stage_last = {
+    u_acs.last_s9,
+    u_acs.last_s8,
+    u_acs.last_s7,
+    u_acs.last_s6,
+    u_acs.last_s5,
+    u_acs.last_s4,
+    u_acs.last_s3,
+    u_acs.last_s2,
+    u_acs.last_s1,
+    u_acs.index_last
+  };
+  assign stage_state = {
+    u_acs.state_s9,
+    u_acs.state_s8,
+    u_acs.state_s7,
+    u_acs.state_s6,
+    u_acs.state_s5,
+    u_acs.state_s4,
+    u_acs.state_s3,
+    u_acs.state_s2,
+    u_acs.state_s1,
+    u_acs.index_state_q
+  };
+  assign stage_lane_valid = {
+    u_acs.lane_valid_s8,
+    u_acs.lane_valid_s7,
+    u_acs.lane_valid_s6,
+    u_acs.lane_valid_s5,
+    u_acs.lane_valid_s4,
+    u_acs.lane_valid_s3,
+    u_acs.lane_valid_s2,
+    u_acs.lane_valid_s1,
+    4'b0011
+  };
+  assign stage_predecessor = {
+    u_acs.predecessor_s4,
+    u_acs.predecessor_s3,
+    u_acs.predecessor_s2,
+    u_acs.predecessor_s1,
+    u_acs.predecessor_s1
+  };
+
+  always_comb begin
+    for (int stage = 0; stage < Stages; stage++) begin
+      older_stage[stage] = stage_pass[stage] == u_acs.pass_q;
+    end
+  end
+
+  // Every state in flight belongs to a pass of the family, and the states of a pass follow each
+  // other from state 0 to the last with their own predecessors. The gap count follows the pass last started, and the
+  // pass before it is only in the last stages.
+  always_comb begin
+    for (int stage = 0; stage < Stages; stage++) begin
+      stage_consistent[stage] = in_family(u_acs.context_q[stage_pass[stage]].mode) &&
+          (stage_state[stage] < CW_STATE_WIDTH'(4)) &&
+          (stage_last[stage] == (stage_state[stage] == CW_STATE_WIDTH'(3)));
+      if (stage_pass[stage] != u_acs.pass_q) begin
+        stage_consistent[stage] &= int'(u_acs.gap_q) == ((int'(stage_state[stage]) + stage < 10) ?
+            10 - int'(stage_state[stage]) - stage : 0);
+      end else begin
+        stage_consistent[stage] &= int'(stage_state[stage]) + stage >= 11;
+      end
+      if ((stage < Stages - 1) && (stage_state[stage] != '0)) begin
+        stage_consistent[stage] &= stage_valid[stage+1]
+            && (stage_pass[stage+1] == stage_pass[stage])
+            && (stage_state[stage+1] == stage_state[stage] - 1'b1);
+      end
+      if ((stage >= 1) && !stage_last[stage]) begin
+        stage_consistent[stage] &= stage_valid[stage-1]
+            && (stage_pass[stage-1] == stage_pass[stage])
+            && (stage_state[stage-1] == stage_state[stage] + 1'b1);
+      end
+      if ((stage >= 1) && (stage <= 8)) begin
+        stage_consistent[stage] &= stage_lane_valid[stage] == 4'b0011;
+      end
+      if ((stage >= 1) && (stage <= 4)) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          stage_consistent[stage] &= stage_predecessor[stage][lane] == predecessor(
+              u_acs.context_q[stage_pass[stage]].mode,
+              u_acs.context_q[stage_pass[stage]].parity,
+              stage_state[stage],
+              CW_LANE_WIDTH'(lane)
+          );
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (started && rst_n) begin
+      for (int stage = 0; stage < Stages; stage++) begin
+        if (stage_valid[stage]) begin
+          assert (stage_consistent[stage]);
+        end
+      end
+      if ((stage_valid & older_stage) != '0
+          || (acs_bm_decision_valid && (u_acs.pass_s9 == u_acs.pass_q))) begin
+        OlderBeforeLast : assert ((stage_valid & ~older_stage) != '0);
+      end
+      if (finished_q && (stage_valid & ~older_stage) == '0) begin
+        LastPassDone : assert (u_acs.pass_s9 != u_acs.pass_q);
+      end
+      ModeInFamily : assert (!u_acs.configured_q || context_in_family);
+
+      // Every pass ends with its metrics inside the bound, and PCM/FM with each pair of states that
+      // share their predecessors within one range of z
+      if (pass_end) begin
+        SpreadAtPassEnd : assert (written_spread <= (CW_PM_WIDTH + 1)'(SpreadLimit));
+        if (FAMILY == PcmfmFamily) begin
+          PairsAtPassEnd :
+          assert (near(written0, written2, PcmfmRange) && near(written1, written3, PcmfmRange));
+        end
+      end
+
+      // While a pass reads its predecessors the same holds for the bank it reads
+      if (reading) begin
+        SpreadWhileRead : assert (read_spread <= (CW_PM_WIDTH + 1)'(SpreadLimit));
+        if (FAMILY == SoqpskFamily) begin
+          FloorBelowBestWhileRead :
+          assert (u_acs.floor_q == u_acs.best_metric_q - CW_PM_WIDTH'(CW_CLASS_FLOOR));
+          BestHighestWhileRead :
+          assert (below_best(read0) && below_best(read1) && below_best(read2) && below_best(read3));
+        end else begin
+          PairsWhileRead :
+          assert (near(read0, read2, PcmfmRange) && near(read1, read3, PcmfmRange));
+        end
+      end
+
+      // Between passes the bank to be read keeps the same bounds, and in SOQPSK the floor sits
+      // CW_CLASS_FLOOR below the best of its metrics
+      if (idle) begin
+        SpreadWhileIdle : assert (held_spread <= (CW_PM_WIDTH + 1)'(SpreadLimit));
+        if (FAMILY == SoqpskFamily) begin
+          FloorBelowBest :
+          assert (u_acs.floor_q == u_acs.best_metric_q - CW_PM_WIDTH'(CW_CLASS_FLOOR));
+          BestHighest :
+          assert (below_best(held0) && below_best(held1) && below_best(held2) && below_best(held3));
+        end else begin
+          PairsWhileIdle :
+          assert (near(held0, held2, PcmfmRange) && near(held1, held3, PcmfmRange));
+        end
+      end
+    end
+  end
+
+  // SOQPSK through the pipeline. Between passes the bank last written lies within 2^19 below the best
+  // metric, and the floor sits CW_CLASS_FLOOR below it. A pass then holds every value within fixed
+  // bounds of that floor, or of 0 in a fresh trellis, until its own best metric is known.
+  localparam int Floor = CW_CLASS_FLOOR;
+  localparam int Branch = 1 << 17;
+
+  logic settled;
+  logic [CW_RADIX-1:0] fresh_stage;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finished_q <= 1'b0;
+    end else if (acs_bm_decision_valid) begin
+      finished_q <= 1'b1;
+    end
+  end
+
+  assign settled = finished_q && !u_acs.valid_s9 && !acs_bm_decision_valid;
+
+  function automatic logic around(metric_t metric, logic fresh, int low, int high);
+    difference_t d;
+    d = fresh ? difference_t'(metric) : relative(metric, u_acs.floor_q);
+    return (d >= low) && (d <= high);
+  endfunction
+
+  function automatic logic added(metric_t metric, logic fresh);
+    return fresh ? around(metric, 1'b1, -Branch, Branch - 1) :
+        around(metric, 1'b0, -Branch, Floor + Branch - 1);
+  endfunction
+
+  function automatic logic not_above(metric_t a, metric_t b);
+    return relative(a, b) <= 0;
+  endfunction
+
+  function automatic logic not_far_below(metric_t metric);
+    return relative(metric, u_acs.best_metric_q) >= -SpreadLimit;
+  endfunction
+
+  logic fresh5, fresh6, fresh7, fresh8, fresh9;
+  assign fresh5 = u_acs.context_q[u_acs.pass_s5].fresh;
+  assign fresh6 = u_acs.context_q[u_acs.pass_s6].fresh;
+  assign fresh7 = u_acs.context_q[u_acs.pass_s7].fresh;
+  assign fresh8 = u_acs.context_q[u_acs.pass_s8].fresh;
+  assign fresh9 = u_acs.context_q[u_acs.pass_s9].fresh;
+
+  metric_t new_metric[4];
+  assign new_metric[0] = written0;
+  assign new_metric[1] = written1;
+  assign new_metric[2] = written2;
+  assign new_metric[3] = written3;
+
+  if (FAMILY == SoqpskFamily) begin : gen_soqpsk
+    always_ff @(posedge clk) begin
+      if (started && rst_n) begin
+        if (settled) begin
+          SettledFloor : assert (u_acs.floor_q == u_acs.best_metric_q - CW_PM_WIDTH'(Floor));
+          SettledBest :
+          assert (not_above(
+              written0, u_acs.best_metric_q
+          ) && not_far_below(
+              written0
+          ) && not_above(
+              written1, u_acs.best_metric_q
+          ) && not_far_below(
+              written1
+          ) && not_above(
+              written2, u_acs.best_metric_q
+          ) && not_far_below(
+              written2
+          ) && not_above(
+              written3, u_acs.best_metric_q
+          ) && not_far_below(
+              written3
+          ));
+        end
+        if (u_acs.started_q && stage_valid == '0 && !acs_bm_decision_valid) begin
+          FinishedWhenIdle : assert (finished_q);
+        end
+        if (!finished_q && (stage_valid & ~older_stage) != '0
+            && !u_acs.context_q[!u_acs.pass_q].fresh) begin
+          OlderPassInFlight : assert ((stage_valid & older_stage) != '0 || acs_bm_decision_valid);
+        end
+        if (u_acs.valid_s4 && !u_acs.context_q[u_acs.pass_s4].fresh) begin
+          ReadsSettledBank : assert (settled && (u_acs.pass_s4 != u_acs.pass_s9));
+        end
+        if (acs_bm_decision_valid) begin
+          DecisionAfterPass :
+          assert (!u_acs.valid_s4 && !u_acs.valid_s5 && !u_acs.valid_s6 && !u_acs.valid_s7
+              && !u_acs.valid_s8 && !u_acs.valid_s9);
+          DecisionBest :
+          assert (added(
+              u_acs.best_metric_q, fresh9
+          ) && not_above(
+              written0, u_acs.best_metric_q
+          ) && added(
+              written0, fresh9
+          ) && not_above(
+              written1, u_acs.best_metric_q
+          ) && added(
+              written1, fresh9
+          ) && not_above(
+              written2, u_acs.best_metric_q
+          ) && added(
+              written2, fresh9
+          ) && not_above(
+              written3, u_acs.best_metric_q
+          ) && added(
+              written3, fresh9
+          ));
+        end
+        for (int lane = 0; lane < 2; lane++) begin
+          if (u_acs.valid_s5) begin
+            assert (
+                around(u_acs.metric_s5[lane], fresh5, fresh5 ? 0 : 1 - Floor, fresh5 ? 0 : Floor));
+          end
+          if (u_acs.valid_s6) begin
+            assert (around(u_acs.metric_s6[lane], fresh6, 0, fresh6 ? 0 : Floor));
+          end
+          if (u_acs.valid_s7) begin
+            assert (added(u_acs.candidate_s7[lane], fresh7));
+          end
+          if (u_acs.valid_s8) begin
+            assert (added(u_acs.candidate_s8[lane], fresh8));
+          end
+        end
+        if (u_acs.valid_s9) begin
+          assert (added(u_acs.metric_s9, fresh9));
+          for (int state = 0; state < 4; state++) begin
+            if (CW_STATE_WIDTH'(state) <= u_acs.state_s9) begin
+              assert (added(new_metric[state], fresh9));
+            end
+            if (CW_STATE_WIDTH'(state) < u_acs.state_s9) begin
+              assert (added(u_acs.best_metric_q, fresh9) &&
+                      not_above(new_metric[state], u_acs.best_metric_q));
+            end
+          end
+        end
+      end
+    end
+  end
+
+endmodule
