@@ -384,7 +384,7 @@ simulation runs it too, except the few named below that rest on a marker only a 
 complete k-induction proofs unless the table says bounded, where the depth is the number of clock cycles
 from reset that the solver has searched, and nothing is claimed beyond it.
 The times are wall-clock times of the longest task of each file in one ``make formal`` run on the shared
-8-core machine, which took 6 minutes 7 seconds in all. The tasks of one file run side by side.
+8-core machine, which took 8 minutes 29 seconds in all. The tasks of one file run side by side.
 
 .. list-table::
    :header-rows: 1
@@ -400,12 +400,12 @@ The times are wall-clock times of the longest task of each file in one ``make fo
        across a channel reset
      - 128 entries, k = 12 cycles
      - yices
-     - 39 s
+     - 28 s
    * - ``cw_ctrl_regs.sby``, ``cw_ctrl.sby``
      - status and counter rules of the register banks, APB response rules
      - 4 and 15 channels, k = 4 and 8 cycles
      - yices
-     - 20 s
+     - 15 s
    * - ``cw_sram_1p.sby``
      - gated clock of the RAM wrapper
      - 4 x 4, k = 4 cycles
@@ -416,13 +416,13 @@ The times are wall-clock times of the longest task of each file in one ``make fo
        the decision, and mutant m035 cannot change them
      - k = 12 cycles
      - yices
-     - 31 s
+     - 30 s
    * - ``cw_bit_out_order.sby``
      - every bit that ``cw_bit_out`` writes into the output FIFO is the next one in time order, with the
        reliability, locked flag and discontinuity of its own symbol, so no bit is lost, repeated or moved
      - full 63-entry stack, blocks of 1 to 63 symbols, every mode, k = 2 cycles
      - yices
-     - 41 s
+     - 47 s
    * - ``cw_output_path.sby``
      - ``cw_survivor``, ``cw_bit_out`` and ``cw_out_buffer`` together: the survivor hands out each symbol once,
        with a decision and margin it was given for that symbol, its own locked flag and trellis start, and
@@ -430,20 +430,20 @@ The times are wall-clock times of the longest task of each file in one ``make fo
        of the output port is that symbol's
      - traceback depth 16, 4-state modes, bounded, 18 cycles
      - boolector
-     - 3 min
+     - 2 min 38 s
    * - ``cw_interp_parity.sby``
      - the tag of every on-time interpolant carries the parity ``count + o(m)`` (:doc:`numerics`), with the
        epoch's offset and the flip bit at its basepoint, through parity flips, flushes and epochs that change
        the offset; the first symbol under a new flip bit carries the flush flag; symbols are counted in order
      - low 4 bits of counts and indexes, k = 44 cycles
      - yices
-     - 39 s
+     - 36 s
    * - ``cw_acs_spread.sby``
      - SOQPSK: after every pass the spread of the path metrics is below 2^19, and between passes the bank to
        be read lies within that bound below the best metric, with the floor ``CW_CLASS_FLOOR`` below it
      - full widths, branch metrics of 18 bits, k = 6 cycles
      - bitwuzla
-     - 3 min
+     - 3 min 2 s
 
 The output path is checked by following one symbol. The solver picks the symbol number, and the harness
 records what belongs to that symbol only: the decisions and margins given for each of its states, its locked
