@@ -85,7 +85,7 @@ def test_loops_phase_slope(seed):
 
 # Slope limits with the frequency aid on, so windows wait for the aid's integrator events and held locks
 # stretch the phase dwell
-@pytest.mark.parametrize("seed", [53, 54])
+@pytest.mark.parametrize("seed", [53, 55])
 def test_loops_slope_after_aid(seed):
     run_simulation(
         test_name=f"test_loops_slope_after_aid_{seed}",

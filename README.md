@@ -25,10 +25,11 @@ power states are reached over APB4.
 | SOQPSK-MIL, PAM detector with per-survivor phase, the 2-state trellis run once for each path class (4 states) | built, bit-exact against the model at the top level |
 | SOQPSK-TG, same detector with truncated TG pulses | built, bit-exact against the model at the top level |
 | PCM/FM, 4-state detector behind the SRC filter and a 7-tap feed-forward filter, tables for any index in registers | built, bit-exact against the model at the top level, keeps up with 20 Msym/s at 4 samples per symbol (loop delay of 12 symbols) |
-| ARTM CPM, 32-state detector with p' = 8, common tilt, parity retry | built, bit-exact against the model at the top level; lock from a random start mostly false (see the results) |
-| Carrier, frequency and timing recovery | FLL, NCO, cubic Farrow interpolator, decision-directed phase and early-late timing loops, frequency aid in phase acquisition, SOQPSK frequency discriminator |
-| SOQPSK frequency discriminator | vectoring CORDIC on the interpolants in place of the cross-product FLL and the frequency aid in FREQ_ACQ (FREQ_DISC), built, on in the recommended SOQPSK settings, bit-exact against the model in its unit testbench and in every SOQPSK top-level test |
-| Acquisition sequencer | lock detector with hysteresis, timing limit (TIMING_LIMIT), Eb/N0 estimate, reacquisition with both loop integrators cleared, ARTM parity retry |
+| ARTM CPM, 32-state detector with p' = 8, common tilt, parity retry | built, bit-exact against the model at the top level; lock from a random start within 3,000 symbols in few starts (see the results) |
+| Carrier, frequency and timing recovery | FLL, NCO, cubic Farrow interpolator, decision-directed phase and early-late timing loops, frequency aid in phase acquisition, SOQPSK frequency discriminator. The phase loop's proportional step turns the records (PCM/FM: the lane phases) three symbols after its decision through a symbol-domain carrier phase, and only its integrator steps the NCO |
+| SOQPSK frequency discriminator | vectoring CORDIC on the interpolants in place of the cross-product FLL and the frequency aid in FREQ_ACQ (FREQ_DISC), running only while the FLL runs and cleared at a restart, built, on in the recommended SOQPSK settings, bit-exact against the model in its unit testbench and in every SOQPSK top-level test |
+| Acquisition sequencer | lock detector with hysteresis, timing limit (TIMING_LIMIT), slope rule before TRACK (PHASE_SLOPE_LIMIT), Eb/N0 estimate, reacquisition with both loop integrators and the carrier phase cleared, ARTM parity retry |
+| ARTM frequency and parity estimator | not built. The bit-exact model of the planned fourth-power estimator found its line at the level of the self-noise of the partial-response pulse, and the fallback search over frequency bins locked 4 of 16 starts (`doc/known_issues.rst`) |
 | Output | 128-entry FIFO per channel with drop count and a discontinuity flag on the first bit after a gap |
 | Control | shadow registers applied in configuration epochs, W1C status with interrupt, OFF/HOLD/RUN per channel, live mode changes |
 
@@ -100,35 +101,36 @@ Every figure names the make target that measured it. Targets are the customer's,
 
 | figure | target | measured | by |
 |---|---|---|---|
-| RTL against the bit-exact model, SOQPSK-MIL, loops closed, random input gaps and output stalls | bit-identical over 4,000 symbols | 3,968 of 3,968 bits identical, with reliability and both flags | `make test` (`test_cw_demod[bit_identical_4000_symbols]`) |
-| The same for SOQPSK-TG | bit-identical over 4,000 symbols | 3,976 bits identical, with reliability and both flags | `make test` (`test_cw_demod[tg_bit_identical_4000_symbols]`) |
-| The same for ARTM CPM at 10 Msym/s, 8 and 4 samples per symbol | bit-identical over 4,000 symbols | 7,904 of 7,904 bits identical at each rate, with reliability and both flags | `make test` (`test_cw_demod[artm_bit_identical_8_sps]`, `[artm_bit_identical_4_sps]`) |
-| The same for PCM/FM h = 0.7 at 20 Msym/s (short windows) and at 8 samples per symbol | bit-identical over 4,000 symbols | 3,960 bits identical at each rate, with reliability and both flags | `make test` (`test_cw_demod[pcmfm_bit_identical_20_msym]`, `[pcmfm_bit_identical_low_rate]`) |
+| RTL against the bit-exact model, SOQPSK-MIL, loops closed, random input gaps and output stalls | bit-identical over 4,000 symbols | every bit identical, with reliability and both flags | `make test` (`test_cw_demod[bit_identical_4000_symbols]`) |
+| The same for SOQPSK-TG | bit-identical over 4,000 symbols | every bit identical, with reliability and both flags | `make test` (`test_cw_demod[tg_bit_identical_4000_symbols]`) |
+| The same for ARTM CPM at 10 Msym/s, 8 and 4 samples per symbol | bit-identical over 4,000 symbols | every bit identical at each rate, with reliability and both flags | `make test` (`test_cw_demod[artm_bit_identical_8_sps]`, `[artm_bit_identical_4_sps]`) |
+| The same for PCM/FM h = 0.7 at 20 Msym/s (short windows) and at 8 samples per symbol | bit-identical over 4,000 symbols | every bit identical at each rate, with reliability and both flags | `make test` (`test_cw_demod[pcmfm_bit_identical_20_msym]`, `[pcmfm_bit_identical_low_rate]`) |
 | EBN0 register against the model, one test per mode | identical | identical in SOQPSK-MIL, SOQPSK-TG, ARTM (8 and 4 samples per symbol) and PCM/FM (both rates) | `make test` (the six bit-identical tests above) |
-| Four channels at once, one per mode, with APB traffic | every channel bit-identical | SOQPSK-MIL 296, SOQPSK-TG 3,304, ARTM 3,232 and PCM/FM 792 bits identical | `make test` (`test_cw_demod[four_channels_with_apb_traffic]`) |
+| Four channels at once, one per mode, with APB traffic | every channel bit-identical | every channel bit-identical | `make test` (`test_cw_demod[four_channels_with_apb_traffic]`) |
 | Cycles per symbol at 80 Msample/s (a sample every 6 cycles) | 48 for ARTM at 8 samples per symbol, 24 for SOQPSK and PCM/FM at 4 | ARTM 48.0 with no INPUT_STALL (39.9 with back-to-back samples); PCM/FM 24.00 at the input and 23.87 at the output with no INPUT_STALL; SOQPSK-TG at 20 Msym/s takes every one of 4,038 samples of a real-time source; ARTM from the same source discards none of 11,632 samples through a parity retry, two flushing depth changes, a cache load and a gain epoch; a flushing depth change one or two symbols before a reacquisition (SOQPSK-MIL) or the ARTM parity retry, where the survivor memory holds the ACS for 42 and 35 cycles, and a depth change followed 40 symbols later by a change of mode discard no sample | `make test` (`[artm_throughput_line_rate]`, `[pcmfm_throughput]`, `[tg_real_time_source]`, `[artm_real_time_source_holds]`, `[depth_then_reacquisition]`, `[depth_then_parity_retry]`, `[depth_then_mode_change]`) |
-| Loop-delay margin at 80 Msample/s: the loop event in the meter's queue 12 cycles before its sample can go | 99 % of the symbols in every mode | met by SOQPSK-MIL and PCM/FM at 4 and 8 samples per symbol (least margin 89, 239, 25 and 81 cycles) and ARTM at 8 (77 cycles). SOQPSK-TG at 4 samples per symbol with the short windows has 96.6 % (27 of 800 events at 9 cycles), missed (`doc/known_issues.rst`) | `make test` (the six `margin_` tests, e.g. `test_cw_demod[margin_soqpsk_tg_4_sps]`) |
+| Loop-delay margin at 80 Msample/s: the loop event in the meter's queue 12 cycles before its sample can go | 99 % of the symbols in every mode | met by SOQPSK-MIL and PCM/FM at 4 and 8 samples per symbol, ARTM at 8, and SOQPSK-TG at 4 with the short windows now that its loop delay is 10 symbols (100 % of 798 events, least 26 cycles) | `make test` (the six `margin_` tests, e.g. `test_cw_demod[margin_soqpsk_tg_4_sps]`) |
 | Path-metric spread, ARTM with records at full scale | below 2^21 | 179,191 in the model (8.5 % of 2^21), the RTL's assertion quiet | `make test` (`[artm_metric_spread_strong_input]`) |
-| Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, four starts per mode covering both offset and rate signs, bits against the model | within 3,000 symbols | SOQPSK-MIL all four within 3,000 symbols; SOQPSK-TG three of four (670, 754 and 2,825 symbols), seed 203 (-2 %, -100 ppm) does not lock, in the model as in the RTL, missed (`doc/known_issues.rst`) | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
-| The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols in every start | true locks with the recommended settings (frequency discriminator, four-state trellis, timing limit): SOQPSK-MIL 200 of 200 (worst 2,845 symbols), SOQPSK-TG 192 of 200 (worst 2,897), missed for SOQPSK-TG | `make acquisition` |
-| SOQPSK lock held at the Eb/N0 of BER 1e-4 (9.0 dB SOQPSK-MIL, 9.4 dB SOQPSK-TG), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | locked at 4 and 8 samples per symbol in both modes, 0 lock losses in each 100,000-symbol run (least lock metric 0.57 of the decided correlation against a lock-off threshold of 0.5, largest timing integrator 251 ppm against a limit of 700 ppm for SOQPSK-MIL, 222 ppm against 300 ppm for SOQPSK-TG) | `make acquisition ACQUISITION_FLAGS="--hold 100000"` |
-| PCM/FM and ARTM lock held at the Eb/N0 of BER 1e-4 (7.5 dB PCM/FM, 10.0 dB ARTM), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | PCM/FM acquired from a 1.3 % carrier offset and +100 ppm and held at 4 and 8 samples per symbol, 0 lock losses in each run (least lock metric 0.53 against a lock-off threshold of 0.4). ARTM, started on the right parity and timing, held at 8 samples per symbol (least 0.39 against 0.38) and lost its lock 3 times at 4, missed | `python -m cwmodel.acquisition --mode pcm_fm --hold 100000`, `python -m cwmodel.lock_sweep --hold 100000` |
-| ARTM CPM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, BER after lock below 1 %, bit-exact model with the lock metric on the ACS distance | within 3,000 symbols | 8 of 50 starts at 8 samples per symbol (worst 2,216 symbols, 10 of 50 reach LOCKED) and 2 of 20 at 4 (worst 2,483), missed | `make lock-artm` |
+| Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, four starts per mode covering both offset and rate signs, bits against the model | within 3,000 symbols | SOQPSK-MIL and SOQPSK-TG all four within 3,000 symbols | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
+| The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols in every start | true locks with the recommended settings (symbol-domain carrier phase, slope rule, frequency discriminator, four-state trellis, timing limit): SOQPSK-MIL 200 of 200 (median 764, worst 1,020 symbols), SOQPSK-TG 200 of 200 (median 770, worst 1,778) | `make acquisition` |
+| Phase-loop pull-in with the FLL and the discriminator off, SOQPSK-MIL and PCM/FM from +2 % and -2 % at 12 dB, bits against the model | lock within 3,000 symbols | all four runs lock | `make test` (`test_cw_demod[mil_pull_in_without_fll]`, `[pcmfm_pull_in_without_fll]`) |
+| SOQPSK lock held at the Eb/N0 of BER 1e-4 (9.0 dB SOQPSK-MIL, 9.4 dB SOQPSK-TG), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | locked at 4 and 8 samples per symbol in both modes, 0 lock losses in each run (least lock metric 0.56 and 0.61 for SOQPSK-MIL, 0.64 and 0.65 for SOQPSK-TG against a lock-off threshold of 0.5, largest timing integrator 251 and 223 ppm). Measured with the carrier phase before the slope windows moved behind the aid and the loop delay, the discriminator gating and the SOQPSK-TG delay of 10 | `make acquisition ACQUISITION_FLAGS="--hold 100000"` |
+| PCM/FM and ARTM lock held at the Eb/N0 of BER 1e-4 (7.5 dB PCM/FM, 10.0 dB ARTM), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | PCM/FM acquired and held at 4 and 8 samples per symbol, 0 lock losses (least lock metric 0.57 against 0.4). ARTM, started on the right parity and timing with an acquisition gain of 0.1, lost its lock once at 8 and twice at 4 samples per symbol, missed (the recommended gain of 0.06 was not run) | `python -m cwmodel.acquisition --mode pcm_fm --hold 100000`, `python -m cwmodel.lock_sweep --hold 100000` |
+| ARTM CPM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, BER after lock below 1 %, bit-exact model with the lock metric on the ACS distance | within 3,000 symbols | 6 of 50 starts at 8 samples per symbol (worst 2,470 symbols) and 2 of 20 at 4 (worst 2,130), missed. The top-level test locks none of its four starts within 3,000 symbols (expected failure) | `make lock-artm`, `make test` (`[artm_lock_from_random_start]`) |
 | EBN0 reading against the true Eb/N0 from 6 to 15 dB, loops in tracking, bit-exact model, 256-symbol windows | none set | a table per mode in `doc/numerics.rst`, or one offset of 4.3 dB (SOQPSK-MIL), 4.7 dB (SOQPSK-TG), 2.5 dB (PCM/FM) and 1.6 dB (ARTM). Worst single window through the table 1.2, 1.7, 1.5 and 5.0 dB, seed means within 0.6 dB (ARTM 1.5 dB). ARTM readings move by only 0.2 to 0.3 dB per dB above 11 dB | `make ebn0` |
-| Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.18 dB (9.03 and 9.21 dB, 1.0e6 bits a point), with the recommended tracking phase gain of 0.02 | `make ber` |
-| Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.16 dB (9.36 and 9.52 dB, 1.0e6 bits a point), with its loop delay of 9 symbols and the recommended tracking phase gain | `make ber` |
-| The same for SOQPSK-MIL and SOQPSK-TG with the loops closed from acquisition (recommended settings, counted from symbol 5,000 of 10,000, reduced run of 1.0e5 bits a point) | within 0.25 dB | SOQPSK-MIL +0.06 dB (8.84 and 8.90 dB); SOQPSK-TG +0.38 dB (9.48 and 9.86 dB), missed, because at 9.0 and 9.5 dB some frames lock only after symbol 5,000 (fixed BER 6.0e-2 and 7.0e-3) | `python -m cwmodel.ber_fixed --bits 100000 --processes 2 --frame-symbols 10000 --settle 5000 --mode soqpsk_mil soqpsk_tg --acquire` (the `--acquire` run of `make ber` at a reduced bit count) |
+| Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.17 dB (9.03 and 9.20 dB, 1.0e6 bits a point) with the symbol-domain carrier phase (+0.18 dB before) | `make ber` (its SOQPSK tracking run, `python -m cwmodel.ber_fixed --bits 1000000 --mode soqpsk_mil soqpsk_tg`) |
+| Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.16 dB (9.36 and 9.52 dB, 1.0e6 bits a point) with the carrier phase, measured before its loop delay went from 9 to 10 symbols (+0.16 dB before the carrier phase) | the same run |
+| The same for SOQPSK-MIL and SOQPSK-TG with the loops closed from acquisition (recommended settings, counted from symbol 5,000 of 10,000, reduced run of 1.0e5 bits a point) | within 0.25 dB | measured before the carrier phase: SOQPSK-MIL +0.06 dB; SOQPSK-TG +0.38 dB, missed. Not repeated since | `python -m cwmodel.ber_fixed --bits 100000 --processes 2 --frame-symbols 10000 --settle 5000 --mode soqpsk_mil soqpsk_tg --acquire` |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7 and ARTM CPM (detector models) | within 0.25 dB | -0.003 dB and -0.001 dB (4.0e6 and 3.0e6 bits a point) | `make ber` (its detector-level PCM/FM and ARTM runs) |
-| Branch-metric unit alone, records back to back, testbench as ACS | 48 cycles per ARTM symbol, 24 per PCM/FM symbol | ARTM 36 cycles per record (preparation 24 to 25), PCM/FM 21 (preparation 18 to 20) | `make test` (`test_branch_metric.py`, `preparation_cycles`) |
+| Branch-metric unit alone, records back to back, testbench as ACS | 48 cycles per ARTM symbol, 24 per SOQPSK and PCM/FM symbol | ARTM 37 cycles per record (preparation 32 to 33 with the carrier-phase turn), SOQPSK 12 (preparation 11), PCM/FM 21 (preparation 18 to 20) | `make test` (`test_branch_metric.py`, `preparation_cycles`) |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7, whole bit-exact channel (short 20 Msym/s windows), loops in tracking from the first symbol and closed from acquisition | within 0.25 dB | -0.14 dB (7.62 and 7.48 dB, 1.0e6 bits a point) with its loop delay of 12 symbols and the former tracking phase gain of 0.01. With the recommended gain of 0.02, -0.06 dB (7.61 and 7.54 dB, reduced run of 2.0e5 bits a point). With the loops closed from acquisition (counted from symbol 5,000 of 10,000, 1.0e5 bits a point), +0.07 dB (7.42 and 7.49 dB) | `make ber` (its PCM/FM channel runs), the reduced one with `BER_FLAGS="--bits 200000"` |
-| PCM/FM lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, bit-exact model | within 3,000 symbols | 52 of 52 random starts at 4 samples per symbol (worst 950 symbols, median 773) and 24 of 24 at 8 (worst 1,009) | `python -m cwmodel.lock_fixed --starts 52` (`--sps 8 --starts 24` for the second) |
+| PCM/FM lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, bit-exact model | within 3,000 symbols | 52 of 52 random starts at 4 samples per symbol (worst 818 symbols, median 754) and 24 of 24 at 8 (worst 808) | `python -m cwmodel.lock_fixed --starts 52` (`--sps 8 --starts 24` for the second) |
 | Mutants | every row killed, at most two waived | 46 of 47 killed, m035 waived as equivalent (proved by `dv/formal/cw_branch_metric_decision.sby`) | `make mutants-ci` |
-| Formal proofs | complete | 5 of 5 proved by k-induction | `make formal` |
-| Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,042,294 cells, 115,843 flops, 141,215 um2 with 8 RAM macros, worst setup slack +512 ps on data pins before placement, no failing path. Measured on the RTL at the start of this release's changes (before the timing limit, the four-state SOQPSK trellis and the frequency discriminator), see `doc/known_issues.rst` | `make synth` |
+| Formal proofs | complete | 9 of 9 proof files pass: output FIFO, RAM wrapper, control registers, a branch-metric property, block reversal of the bit output and the index parity of the interpolator tags by k-induction, the SOQPSK path-metric spread by k-induction, the survivor-to-port path bounded to 18 cycles. No proof of the PCM/FM and ARTM spread | `make formal` |
+| Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,124,638 cells, 127,699 flops, 152,253 um2 with 8 RAM macros, worst setup slack +512 ps on data pins before placement, no failing path, on the RTL before this release's carrier phase (the units changed since were synthesized alone, next row) | `make synth` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | 266,087 cells, 28,618 flops, 35,669 um2 with 2 RAM macros, worst setup slack +131 ps on data pins before placement, no failing path, on the final RTL of this release | `make synth TOP=cw_channel` |
-| Units changed after the full-design run, each alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement: `cw_acs` +573 ps (with the SOQPSK class floor), `cw_sync_loops` +354 ps and `cw_acq_seq` +549 ps (with the timing limit), `cw_freq_acq` +674 ps (with the discriminator steps in its FLL queue), `cw_freq_disc` +524 ps (14,010 cells and 1,881 flops per channel, with the run flag and the clear), no failing path | `make synth TOP=cw_acs` (and the other four) |
+| Units changed after the full-design run, each alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement: `cw_branch_metric` +143 ps (79,253 cells, with the carrier-phase turn), `cw_sync_loops` +357 ps, `cw_acq_seq` +236 ps (with the slope rule), `cw_freq_acq` +661 ps, `cw_freq_disc` +524 ps (with the run flag and the clear), no failing path | `make synth TOP=cw_branch_metric` (and the other four) |
 | Layout of each unit alone, ASAP7, 480 MHz, slow (WC) and fast (BC) corners, every port with minimum and maximum delays, reset recovery and removal timed | every net routed, no DRC violation, no negative setup or hold slack | missed. `cw_survivor`: every net routed, no DRC violation, setup +26.7 ps (WC) and +437.4 ps (BC), hold +25.9 ps (WC) and -10.0 ps (BC, 13 data inputs of the RAM macro). `cw_out_buffer`, `cw_bit_out` and `cw_coef_ram` stop in clock-tree synthesis when the hold repair runs out of buffers, and `cw_reset_sync` in detailed placement. The other units were not laid out (`doc/verification.rst`, "Layout") | `make pnr UNIT=cw_xxx`, then `make pnr-report` |
-| Gate-level test of the one-channel netlist (`NUM_CHANNELS=1`) in Icarus from X, `test_cw_demod[bit_identical_4000_symbols]` | every control output known after reset, bits identical to the model | missed: `m_axis_tvalid` goes X at edge 1,808, twelve cycles after the channel's core reset is released, from `work_mode_q` of `cw_branch_metric`, which has no reset (`doc/verification.rst`, "Gate-level simulation") | `make gls` |
+| Gate-level test of the one-channel netlist (`NUM_CHANNELS=1`) in Icarus from X, `test_cw_demod[bit_identical_4000_symbols]` | every control output known after reset, bits identical to the model | missed: on the netlist before this release's fix, `m_axis_tvalid` went X twelve cycles after the core reset, from the unreset mode register of the branch-metric preparation (now reset), and with that patched `s_axis_tready` went X from an X `counter_kick` of the first loop correction. Not run again on the fixed RTL | `make gls` |
 | Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 34.9 mW, SOQPSK-MIL at 20 Mb/s 12.5 mW (35.9 %), OFF 0.088 mW (0.25 %), HOLD 0.12 mW (0.35 %), on the final RTL with the four-state trellis and the frequency discriminator enabled (0.52 mW of the SOQPSK channel, running in every state). The branch metrics take 24.1 mW of the ARTM channel, and the MF bank (4.4 mW) and interpolator (4.1 mW) most of the SOQPSK channel. Leakage (0.3 mW a channel, mostly the RAM macros) is not counted | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
 | Line and branch coverage of the RTL over the whole of `make test`, counted from the end of the first reset | 90 % of lines and of branches | lines 98.2 % (3,304 of 3,365), branches 99.6 % (1,127 of 1,131), with 74 lines and 9 branches of return-only function arms left out that Verilator cannot count. Their cover properties show 64 of the 66 arms reached, the two PCM/FM table-entry saturation arms not | `make coverage SHARDS=3 JOBS=2` (42 minutes) |
 
