@@ -117,9 +117,10 @@ First review
      - One channel is past 40,000 cells, and four channels would take hours and about 60 GB to route.
      - medium
      - Layout runs unit by unit from one configuration and SDC, and the full design is synthesized and timed.
-     - ``make synth`` of the full design (573,751 cells, no negative slack before placement). Every unit
-       was synthesized and ten were placed with positive slack, and none was routed, so ``make pnr`` is not
-       yet covered.
+     - ``make synth`` of the full design (no negative slack before placement) and ``make pnr UNIT=cw_xxx`` with
+       ``make pnr-report``. ``cw_survivor`` is routed with no DRC violation but misses hold at the fast corner,
+       three more units stop in clock-tree synthesis and the rest were not laid out (:doc:`verification`,
+       "Layout"), so ``make pnr`` is covered in part.
 
 Second review
 -------------
@@ -807,3 +808,34 @@ and V4 is not in the RTL yet.
      - ``test_top.py::test_cw_demod[track_entry_held_by_slope_rule]``, ``[mil_pull_in_without_fll]`` (the
        phase loop alone from +-2 %), ``test_loops.py::test_loops_phase_slope`` and
        ``test_loops_slope_after_aid``.
+
+Found by proofs and gate-level simulation
+-----------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - P1
+     - ARTM, a non-flushing APPLY that changes only PARITY_OFFSET. Symbols 0 and 1 of the trellis carry tag
+       parity 1, a flush at symbol 2 starts the final traceback, and the survivor memory traces symbol 0 with
+       the parity of the trellis's first symbol xor the symbol offset (0), so it hands out state 18 where
+       parity 1 gives 26. Found by a bounded proof of the output path with a free parity per symbol.
+     - high
+     - A change of ``parity_offset`` is a flushing change, so the parity alternates inside every trellis and
+       the survivor memory may keep one parity per trellis (:doc:`numerics`, "Configuration epochs").
+     - ``test_top.py::test_cw_demod[artm_parity_offset_apply]`` and ``[mil_parity_offset_apply]``, the
+       ``ParityAlternatesInTrellis`` assertion of the survivor checker in every simulation.
+   * - P2
+     - The one-channel netlist started from X in Icarus: ``m_axis_tvalid`` goes X twelve cycles after the
+       channel's core reset is released, because the mode of the record in preparation in
+       ``cw_branch_metric`` had no reset and selects the multiplier jobs.
+     - medium
+     - The mode and adopt flag of the record in preparation are reset like other control state.
+     - ``make gls``, which has not run again on the fixed RTL. A second X (``counter_kick`` of the first loop
+       correction) was seen in a patched copy of the netlist and is not traced yet (:doc:`known_issues`).

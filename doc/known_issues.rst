@@ -19,15 +19,6 @@ Failing tests
   symbols after the turn, before the other class takes the lead (see the quarter-turn entry under
   "Weaknesses"). The SOQPSK-MIL case of the same test passes with its limit of 700 ppm.
 
-* ``dv/tb/top/test_top.py::test_cw_demod[margin_soqpsk_tg_4_sps]``: SOQPSK-TG at 80 Msample/s misses the loop-delay margin rule (96.6 % of the events 12 cycles ahead, 99 % asked).
-  At 4 samples per symbol with the short windows, 27 of 800 loop events reach the meter's queue only 9 cycles
-  before the release of their sample, and the median is 15 cycles (seed 513, :doc:`verification`, "Loop-delay
-  margin"). No sample is lost and every bit matches the model, because the meter holds a sample whose event is
-  late. The rule of :doc:`numerics` ("Feedback timing") asks for the shortest ``L`` that keeps 12 cycles for
-  99 % of the symbols, so SOQPSK-TG needs ``CW_LOOP_DELAY_SOQPSK_TG = 10`` (a change of ``cw_pkg.sv`` and the
-  model), or a shorter path from the record to the loop event. This is finding C3 of :doc:`design_review`
-  measured.
-
 Missed targets
 --------------
 

@@ -689,6 +689,15 @@ the table and m031 was drawn in its place, and m025 followed its line when the f
 written by hand for the timing rules of the sequencer (the clear of ``I_timing`` on a loss of lock, the timing
 limit in LOCKED and the compare with the negated limit), and ``test_loops[31]`` kills each of them.
 
+Rows m052 to m059 were drawn by ``scripts/draw_mutants.sh`` across the branch-metric, loop, sequencer and
+discriminator units after the symbol-domain carrier phase went in, two per unit. In their first run m053 (the
+reset value of the branch metrics' ``epoch_q``) and m057 (the reset value of the sequencer's flag for a nonzero
+slope limit) survived. m053 is waived as equivalent (``dv/mutants/waivers.tsv``), because ``configured_q`` forces
+the adoption that writes ``epoch_q`` before it is read. The flag of m057 only repeated ``slope_limit_q != 0``
+of the same epoch, so the sequencer now derives it from the limit register and the flop is gone, and with its
+line the row left the table. eqy proved 330 of the 331 partitions of ``cw_acq_seq`` equal for m057 and could
+not decide the partition of the flag on its own.
+
 ``scripts/run_mutants.sh`` applies each row to its own copy of the repository in ``build/mutants/<id>`` and runs
 there only the test named in the row, so only that test's bench is built. A row counts as killed only when its
 test fails on the mutant and passes on an unchanged copy. The unchanged copy is shared by every test of the
@@ -732,11 +741,11 @@ symbols at Eb/N0 20 dB with 0.1 % carrier offset, all bits identical to the mode
      - 245
      - yes
    * - SOQPSK-TG, 4, short windows
-     - 800
-     - 27 (3.4 %)
-     - 9
-     - 15
-     - no
+     - 798
+     - 0
+     - 26
+     - 32
+     - yes
    * - PCM/FM, 4, short windows
      - 790
      - 0
@@ -756,8 +765,11 @@ symbols at Eb/N0 20 dB with 0.1 % carrier offset, all bits identical to the mode
      - 83
      - yes
 
-The margins come in steps of the 6-cycle sample period, because a release waits for its sample. SOQPSK-TG
-misses the rule with ``L = 9``, which :doc:`known_issues` lists.
+The margins come in steps of the 6-cycle sample period, because a release waits for its sample. The SOQPSK-TG
+row is from the design with the symbol-domain carrier phase and ``L = 10``. With ``L = 9``, before the carrier
+phase, 27 of 800 events were below 12 cycles (least 9, median 15), which missed the rule, and the carrier phase
+then lengthened the SOQPSK preparation by 7 cycles. The other rows were measured before the carrier phase and
+not repeated, except as pass or fail of their tests.
 
 Acquisition in the model
 ------------------------

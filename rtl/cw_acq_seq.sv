@@ -134,7 +134,7 @@ module cw_acq_seq
   logic                                    parity_flip;
   logic                                    state_change;
 
-  logic                                    slope_on_q;
+  logic                                    slope_on;
   logic signed   [        SLOPE_WIDTH-1:0] slope_limit_q;
   logic signed   [        SLOPE_WIDTH-1:0] slope_limit_negated_q;
   logic signed   [        SLOPE_WIDTH-1:0] slope_sum_q;
@@ -310,13 +310,11 @@ module cw_acq_seq
   // dwell are taken at the epoch, so the checks at the transition are compares on registers.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slope_on_q             <= 1'b0;
       slope_limit_q          <= '0;
       slope_limit_negated_q  <= '0;
       slope_start_q          <= '0;
       phase_dwell_extended_q <= '0;
     end else if (epoch_switch) begin
-      slope_on_q <= ctrl_chan_pending_cfg.phase_slope_limit != '0;
       slope_limit_q <= $signed(SLOPE_WIDTH'(ctrl_chan_pending_cfg.phase_slope_limit));
       slope_limit_negated_q <= -$signed(SLOPE_WIDTH'(ctrl_chan_pending_cfg.phase_slope_limit));
       slope_start_q <= pending_slope_start;
@@ -338,7 +336,8 @@ module cw_acq_seq
   assign slope_window_end = slope_count_q == '1;
   assign slope_ok = !slope_hold && (slope_window_end ?
       (slope_total_q <= slope_limit_q) && (slope_total_q >= slope_limit_negated_q) : slope_ok_q);
-  assign slope_pass = !slope_on_q | slope_ok;
+  assign slope_on = slope_limit_q != '0;
+  assign slope_pass = !slope_on | slope_ok;
   assign slope_clear = parity_flip | ((state_q != CW_SEQ_PHASE_ACQ) & (state_next == CW_SEQ_PHASE_ACQ));
 
   always_ff @(posedge clk or negedge rst_n) begin

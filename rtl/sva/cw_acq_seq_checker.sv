@@ -257,7 +257,7 @@ bind cw_acq_seq cw_acq_seq_checker #(
     .seq_surv_valid        (seq_surv_valid),
     .seq_surv_locked       (seq_surv_locked),
     .loops_seq_phase_valid (loops_seq_phase_valid),
-    .slope_on              (slope_on_q),
+    .slope_on              (slope_on),
     .slope_ok              (slope_ok),
     .slope_ok_q            (slope_ok_q),
     .slope_sum_q           (slope_sum_q),
