@@ -86,10 +86,16 @@ module cw_branch_metric
   function automatic logic signed [CW_MF_WIDTH-1:0] saturate_turn(
       logic signed [CW_BM_SUM_WIDTH-1:0] sum);
     logic signed [CW_BM_SUM_WIDTH-1:0] value;
+    logic signed [    CW_MF_WIDTH-1:0] result;
     value = sum >>> CW_BM_ROTATION_SHIFT;
-    if (value > CW_BM_SUM_WIDTH'((1 << (CW_MF_WIDTH - 1)) - 1)) return (1 << (CW_MF_WIDTH - 1)) - 1;
-    if (value < -CW_BM_SUM_WIDTH'(1 << (CW_MF_WIDTH - 1))) return -(1 << (CW_MF_WIDTH - 1));
-    return CW_MF_WIDTH'(value);
+    if (value > CW_BM_SUM_WIDTH'((1 << (CW_MF_WIDTH - 1)) - 1)) begin
+      result = CW_MF_WIDTH'((1 << (CW_MF_WIDTH - 1)) - 1);
+    end else if (value < -CW_BM_SUM_WIDTH'(1 << (CW_MF_WIDTH - 1))) begin
+      result = CW_MF_WIDTH'(-(1 << (CW_MF_WIDTH - 1)));
+    end else begin
+      result = CW_MF_WIDTH'(value);
+    end
+    return result;
   endfunction
 
   // Input buffer
