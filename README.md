@@ -127,11 +127,11 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Mutants | every row killed, at most two waived | 46 of 47 killed, m035 waived as equivalent (proved by `dv/formal/cw_branch_metric_decision.sby`) | `make mutants-ci` |
 | Formal proofs | complete | 9 of 9 proof files pass: output FIFO, RAM wrapper, control registers, a branch-metric property, block reversal of the bit output and the index parity of the interpolator tags by k-induction, the SOQPSK path-metric spread by k-induction, the survivor-to-port path bounded to 18 cycles. No proof of the PCM/FM and ARTM spread | `make formal` |
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,124,638 cells, 127,699 flops, 152,253 um2 with 8 RAM macros, worst setup slack +512 ps on data pins before placement, no failing path, on the RTL before this release's carrier phase (the units changed since were synthesized alone, next row) | `make synth` |
-| One channel, ASAP7 slow corner, 480 MHz | no negative slack | 266,087 cells, 28,618 flops, 35,669 um2 with 2 RAM macros, worst setup slack +131 ps on data pins before placement, no failing path, on the final RTL of this release | `make synth TOP=cw_channel` |
+| One channel, ASAP7 slow corner, 480 MHz | no negative slack | 267,694 cells, 28,443 flops, 35,876 um2 with 2 RAM macros, worst setup slack +257 ps on data pins before placement, no failing path, on this release's RTL with the carrier phase (before two later changes that keep the logic, the derived slope-rule flag and the single return of the turn's saturation) | `make synth TOP=cw_channel` |
 | Units changed after the full-design run, each alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement: `cw_branch_metric` +143 ps (79,253 cells, with the carrier-phase turn), `cw_sync_loops` +357 ps, `cw_acq_seq` +236 ps (with the slope rule), `cw_freq_acq` +661 ps, `cw_freq_disc` +524 ps (with the run flag and the clear), no failing path | `make synth TOP=cw_branch_metric` (and the other four) |
 | Layout of each unit alone, ASAP7, 480 MHz, slow (WC) and fast (BC) corners, every port with minimum and maximum delays, reset recovery and removal timed | every net routed, no DRC violation, no negative setup or hold slack | missed. `cw_survivor`: every net routed, no DRC violation, setup +26.7 ps (WC) and +437.4 ps (BC), hold +25.9 ps (WC) and -10.0 ps (BC, 13 data inputs of the RAM macro). `cw_out_buffer`, `cw_bit_out` and `cw_coef_ram` stop in clock-tree synthesis when the hold repair runs out of buffers, and `cw_reset_sync` in detailed placement. The other units were not laid out (`doc/verification.rst`, "Layout") | `make pnr UNIT=cw_xxx`, then `make pnr-report` |
 | Gate-level test of the one-channel netlist (`NUM_CHANNELS=1`) in Icarus from X, `test_cw_demod[bit_identical_4000_symbols]` | every control output known after reset, bits identical to the model | missed: on the netlist before this release's fix, `m_axis_tvalid` went X twelve cycles after the core reset, from the unreset mode register of the branch-metric preparation (now reset), and with that patched `s_axis_tready` went X from an X `counter_kick` of the first loop correction. Not run again on the fixed RTL | `make gls` |
-| Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 34.9 mW, SOQPSK-MIL at 20 Mb/s 12.5 mW (35.9 %), OFF 0.088 mW (0.25 %), HOLD 0.12 mW (0.35 %), on the final RTL with the four-state trellis and the frequency discriminator enabled (0.52 mW of the SOQPSK channel, running in every state). The branch metrics take 24.1 mW of the ARTM channel, and the MF bank (4.4 mW) and interpolator (4.1 mW) most of the SOQPSK channel. Leakage (0.3 mW a channel, mostly the RAM macros) is not counted | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
+| Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 36.0 mW, SOQPSK-MIL at 20 Mb/s 13.6 mW (37.6 %), OFF 0.139 mW (0.39 %), HOLD 0.116 mW (0.32 %), on this release's RTL with the carrier-phase turn and the discriminator running only in FREQ_ACQ (0.05 mW of the SOQPSK channel, against 0.52 mW when it ran in every state). The branch metrics take 25.1 mW of the ARTM channel and 2.3 mW of the SOQPSK channel, and the MF bank (4.5 mW) and interpolator (4.1 mW) most of the SOQPSK channel. Leakage (0.3 mW a channel, mostly the RAM macros) is not counted | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
 | Line and branch coverage of the RTL over the whole of `make test`, counted from the end of the first reset | 90 % of lines and of branches | lines 98.2 % (3,304 of 3,365), branches 99.6 % (1,127 of 1,131), with 74 lines and 9 branches of return-only function arms left out that Verilator cannot count. Their cover properties show 64 of the 66 arms reached, the two PCM/FM table-entry saturation arms not | `make coverage SHARDS=3 JOBS=2` (42 minutes) |
 
 Known issues, missed targets and features not yet built are listed in `doc/known_issues.rst`.
