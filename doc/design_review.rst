@@ -612,8 +612,8 @@ F10          yes                   500 and 500 symbols, earliest locks at 629, 1
        "Frequency discriminator"). The RTL takes the flag from the events on the samples into the
        interpolator. ``test_freq_disc[fll_flag_and_restarts]`` checks the gating and the zero steps of the
        symbols that do not run, and the checker asserts that the flops hold when the stage does not run.
-       ``make power`` has not been run again, so the 0.52 mW of the stage in a SOQPSK-MIL channel is the
-       figure before the change.
+       ``make power TOP=cw_channel`` now gives the stage 0.05 mW of the SOQPSK-MIL channel, against 0.52 mW
+       when it ran in every state.
    * - D3
      - The figures of the stage (196 and 183 of 200 true locks, the residuals, the fixed starts and the traced
        starts 25 and 52) were measured on the two-state trellis with no timing limit, because the stage was

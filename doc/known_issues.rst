@@ -228,10 +228,10 @@ Weaknesses
   so they are not timing drift (:doc:`verification`).
 * The power figures of ``make power TOP=cw_channel`` give one channel netlist each channel's activity in
   turn, not the netlist of the whole design, and they are taken before placement (no wires, no clock tree).
-  Only flop outputs and input ports get activity from the run. About 3,400 of the 28,620 flops of a channel
+  Only flop outputs and input ports get activity from the run. About 3,400 of the 28,445 flops of a channel
   find no RTL bit of their name (Yosys names the decision banks of the ACS by flat bit, and some flops have
   no RTL name at all), and they and all the logic take the activity that OpenSTA propagates, which counts no
-  glitches and treats the inputs of a gate as independent. The ratios (SOQPSK 35.9 % and OFF 0.25 % of ARTM)
+  glitches and treats the inputs of a gate as independent. The ratios (SOQPSK 37.6 % and OFF 0.39 % of ARTM)
   are therefore estimates, with more margin on the OFF target than on the SOQPSK one.
 * The parity check bound to the ACS cannot see a parity flip, so it learns the flip bit from every symbol
   with the flush flag and checks the parity of the other symbols only. The interpolator's checker follows
