@@ -423,7 +423,7 @@ else is tested at the top level.
    * - ``dv/tb/top/test_top.py::test_cw_demod[depth_then_mode_change]``
      - SOQPSK-MIL at 4 samples per symbol from the discarding 80 Msample/s source, a flushing change from depth
        48 to 16 at symbol 360 and, once its APPLY is done, a change to PCM/FM with the short windows at symbol
-       400, where the input switches waveform. Each APPLY is written after the strobe of the symbol before its
+       420, where the input switches waveform. Each APPLY is written after the strobe of the symbol before its
        aimed epoch symbol. No sample discarded, no bit dropped, every bit against the model with both epochs.
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[depth_then_reacquisition]``

@@ -81,7 +81,9 @@ async def depth_then_mode_change(dut):
     mil = stimulus.quick_lock_config(traceback_depth=48)
     shallow = mil.copy(traceback_depth=16)
     pcmfm = stimulus.pcmfm_config(traceback_depth=16)
-    switch = 400
+    # The mode change comes 60 symbols after the depth change, because its shadow writes follow BUSY
+    depth_at = 360
+    switch = 420
     words = (stimulus.soqpsk_signal(switch, SEED, **impairments).words
              + stimulus.pcmfm_signal(500, SEED + 1, **impairments).words)
     await env.start(mil, image)
@@ -89,13 +91,13 @@ async def depth_then_mode_change(dut):
 
     # The mode change waits for BUSY of the depth change, which falls when the epoch's first symbol leaves the
     # trellis at D + 8 symbols
-    depth_symbol = await flush.apply_at(switch - 40, flush.depth_writes(16))
+    depth_symbol = await flush.apply_at(depth_at, flush.depth_writes(16))
     mode_symbol = await flush.apply_at(switch, env.regs.configuration_writes(pcmfm))
     epochs = [fixed_channel.Epoch(depth_symbol, shallow), fixed_channel.Epoch(mode_symbol, pcmfm)]
     log(dut, f"depth 48 to 16 at symbol {depth_symbol}, SOQPSK-MIL to PCM/FM at symbol {mode_symbol}")
     result = await flush.finish(dut, lambda accepted: fixed_channel.run_channel(accepted, mil, image, epochs=epochs))
 
-    assert (depth_symbol, mode_symbol) == (switch - 40, switch), "an epoch did not start at the aimed symbol"
+    assert (depth_symbol, mode_symbol) == (depth_at, switch), "an epoch did not start at the aimed symbol"
     assert {depth_symbol, mode_symbol} <= set(flush_symbols(result)), "an epoch did not flush in the model"
 
 
