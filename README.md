@@ -58,9 +58,13 @@ fails when a shard fails or collects nothing. A narrowed run such as `make test 
 process unless `SHARDS` is given. Every bench is compiled with `JOBS` jobs, so a run can take `SHARDS` times
 `JOBS` cores while it builds.
 
-On a clean clone with 8 cores the whole of `.ci/run` took 43 minutes, of which `make coverage` took 21 and
-`make mutants-ci` about 15. A 2-core machine runs 2 shards and has not been timed. The shards' simulations add
-up to about 98 minutes, so we estimate 75 to 90 minutes for the whole run there.
+`make test` builds the top-level model once before the shards start, with `PREBUILD_JOBS` jobs (one per core),
+and benches with the same build inputs share one build. The shards take the tests longest first from
+`dv/test_times.tsv`, and a run also fails when the shards collected different tests or a test ran on no shard.
+`make mutants-ci` runs one row per core. On 4 cores or more `.ci/run` runs lint, elab and formal beside
+`make coverage`. On a clean clone with 8 cores, on a machine that ran a synthesis beside it, the whole of
+`.ci/run` took 16 minutes, of which `make coverage` took 11. A 2-core machine has not been timed. From the
+shard times we estimate 50 to 55 minutes there.
 
 | target | what it does |
 |---|---|
@@ -124,7 +128,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Branch-metric unit alone, records back to back, testbench as ACS | 48 cycles per ARTM symbol, 24 per SOQPSK and PCM/FM symbol | ARTM 37 cycles per record (preparation 32 to 33 with the carrier-phase turn), SOQPSK 12 (preparation 11), PCM/FM 21 (preparation 18 to 20) | `make test` (`test_branch_metric.py`, `preparation_cycles`) |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7, whole bit-exact channel (short 20 Msym/s windows), loops in tracking from the first symbol and closed from acquisition | within 0.25 dB | -0.14 dB (7.62 and 7.48 dB, 1.0e6 bits a point) with its loop delay of 12 symbols and the former tracking phase gain of 0.01. With the recommended gain of 0.02, -0.06 dB (7.61 and 7.54 dB, reduced run of 2.0e5 bits a point). With the loops closed from acquisition (counted from symbol 5,000 of 10,000, 1.0e5 bits a point), +0.07 dB (7.42 and 7.49 dB) | `make ber` (its PCM/FM channel runs), the reduced one with `BER_FLAGS="--bits 200000"` |
 | PCM/FM lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, bit-exact model | within 3,000 symbols | 52 of 52 random starts at 4 samples per symbol (worst 818 symbols, median 754) and 24 of 24 at 8 (worst 808) | `python -m cwmodel.lock_fixed --starts 52` (`--sps 8 --starts 24` for the second) |
-| Mutants | every row killed, at most two waived | 46 of 47 killed, m035 waived as equivalent (proved by `dv/formal/cw_branch_metric_decision.sby`) | `make mutants-ci` |
+| Mutants | every row killed, at most two waived | 52 of 54 rows killed, m035 and m053 waived as equivalent (m035 proved by `dv/formal/cw_branch_metric_decision.sby`, m053 by reasoning on the reset, `dv/mutants/waivers.tsv`). m057 left the table with its line (`doc/verification.rst`, "Mutants") | `make mutants-ci` |
 | Formal proofs | complete | 9 of 9 proof files pass: output FIFO, RAM wrapper, control registers, a branch-metric property, block reversal of the bit output and the index parity of the interpolator tags by k-induction, the SOQPSK path-metric spread by k-induction, the survivor-to-port path bounded to 18 cycles. No proof of the PCM/FM and ARTM spread | `make formal` |
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,124,638 cells, 127,699 flops, 152,253 um2 with 8 RAM macros, worst setup slack +512 ps on data pins before placement, no failing path, on the RTL before this release's carrier phase (the units changed since were synthesized alone, next row) | `make synth` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | 267,694 cells, 28,443 flops, 35,876 um2 with 2 RAM macros, worst setup slack +257 ps on data pins before placement, no failing path, on this release's RTL with the carrier phase (before two later changes that keep the logic, the derived slope-rule flag and the single return of the turn's saturation) | `make synth TOP=cw_channel` |
@@ -132,6 +136,6 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Layout of each unit alone, ASAP7, 480 MHz, slow (WC) and fast (BC) corners, every port with minimum and maximum delays, reset recovery and removal timed | every net routed, no DRC violation, no negative setup or hold slack | missed. `cw_survivor`: every net routed, no DRC violation, setup +26.7 ps (WC) and +437.4 ps (BC), hold +25.9 ps (WC) and -10.0 ps (BC, 13 data inputs of the RAM macro). `cw_out_buffer`, `cw_bit_out` and `cw_coef_ram` stop in clock-tree synthesis when the hold repair runs out of buffers, and `cw_reset_sync` in detailed placement. The other units were not laid out (`doc/verification.rst`, "Layout") | `make pnr UNIT=cw_xxx`, then `make pnr-report` |
 | Gate-level test of the one-channel netlist (`NUM_CHANNELS=1`) in Icarus from X, `test_cw_demod[bit_identical_4000_symbols]` | every control output known after reset, bits identical to the model | missed: on the netlist before this release's fix, `m_axis_tvalid` went X twelve cycles after the core reset, from the unreset mode register of the branch-metric preparation (now reset), and with that patched `s_axis_tready` went X from an X `counter_kick` of the first loop correction. Not run again on the fixed RTL | `make gls` |
 | Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 36.0 mW, SOQPSK-MIL at 20 Mb/s 13.6 mW (37.6 %), OFF 0.139 mW (0.39 %), HOLD 0.116 mW (0.32 %), on this release's RTL with the carrier-phase turn and the discriminator running only in FREQ_ACQ (0.05 mW of the SOQPSK channel, against 0.52 mW when it ran in every state). The branch metrics take 25.1 mW of the ARTM channel and 2.3 mW of the SOQPSK channel, and the MF bank (4.5 mW) and interpolator (4.1 mW) most of the SOQPSK channel. Leakage (0.3 mW a channel, mostly the RAM macros) is not counted | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
-| Line and branch coverage of the RTL over the whole of `make test`, counted from the end of the first reset | 90 % of lines and of branches | lines 98.2 % (3,304 of 3,365), branches 99.6 % (1,127 of 1,131), with 74 lines and 9 branches of return-only function arms left out that Verilator cannot count. Their cover properties show 64 of the 66 arms reached, the two PCM/FM table-entry saturation arms not | `make coverage SHARDS=3 JOBS=2` (42 minutes) |
+| Line and branch coverage of the RTL over the whole of `make test`, counted from the end of the first reset | 90 % of lines and of branches | lines 97.8 % (3,462 of 3,540), branches 99.5 % (1,199 of 1,205), with 74 lines and 9 branches of return-only function arms left out that Verilator cannot count. Their cover properties show 64 of the 66 arms reached, the two PCM/FM table-entry saturation arms not | `make coverage` (in `.ci/run` on a clean clone) |
 
 Known issues, missed targets and features not yet built are listed in `doc/known_issues.rst`.
