@@ -148,8 +148,13 @@ Scaled by 0.3 and split longest first, the tests give about 9 minutes of shards 
 2, so we expect ``make coverage`` to take about 12 minutes on 8 cores and 30 minutes on 2, prebuild and
 report included. ``make mutants-ci`` now runs one row per core, so on 8 cores it should take about a
 quarter of its former 15 minutes plus its longest row, and on 2 cores about as long as before. That puts
-``.ci/run`` near 20 minutes on 8 cores and 50 to 55 minutes on 2. These are estimates and were not measured
-on a clean clone.
+``.ci/run`` near 20 minutes on 8 cores and 50 to 55 minutes on 2. These were estimates.
+
+``bash .ci/run`` on a clean clone of the release candidate, with 8 cores and a full-design synthesis running
+beside it, took 955 s (about 16 minutes): ``make coverage`` 637 s for 318 tests over 6 shards, then lint, elab
+and formal beside it, and ``make mutants-ci`` for the rest. One top-level test failed in that run
+(``[depth_then_mode_change]``, whose second APPLY came too late for its aimed symbol) and was fixed in the test
+afterwards. The 2-core time was not measured.
 
 Test plan
 ---------
