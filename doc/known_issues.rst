@@ -51,11 +51,9 @@ Missed targets
   LOCKED by symbol 729, but only 3 of 50 and 1 of 20 with a BER below 1 %, the rest on a false lock. The
   remaining miss is frequency acquisition (see "Weaknesses"). The RTL takes the same lock metric, and
   ``test_cw_demod[artm_lock_from_random_start]`` fails on it (see "Failing tests").
-* CI within half an hour on every machine is not shown. Before the shared builds, the longest-first shards and
-  the parallel mutant rows, ``.ci/run`` took 43 minutes on a clean clone with 8 cores (``make coverage`` 21,
-  ``make mutants-ci`` about 15). Since then ``make coverage`` was measured only on the shared development
-  machine (see "CI time" in :doc:`verification`), and we estimate about 20 minutes for ``.ci/run`` on 8 cores
-  and 50 to 55 on 2. Neither figure was measured on a clean clone.
+* The 2-core CI time is not measured. On a clean clone with 8 cores, with a synthesis running beside it,
+  ``.ci/run`` took 16 minutes (:doc:`verification`, "CI time"), and from the shard times we estimate 50 to 55
+  minutes on 2 cores.
 * Layout at 480 MHz with no negative slack is not yet shown for any unit. ``cw_survivor`` routes every net
   with no DRC violation and meets setup at both corners, but misses hold at the fast corner by 10.0 ps on 13
   data inputs of its RAM macro, with hold repaired with 20 ps to spare (4.7 ps on 81 inputs when repaired to
@@ -66,17 +64,18 @@ Missed targets
   ``cw_acs``, ``cw_mf_bank``, ``cw_interp``, ``cw_agc``, ``cw_freq_disc`` and ``cw_ctrl`` were
   not laid out for lack of time, and the units whose RTL was changing were left out. See :doc:`verification`
   ("Layout").
-* ``make gls`` fails. The one-channel netlist leaves reset with every control output known, but
-  ``m_axis_tvalid`` goes X twelve cycles after the channel's core reset is released, because ``work_mode_q`` in
-  ``cw_branch_metric.sv`` has no reset and selects the multiplier's ``job_valid``. With that flop reset in a
-  copy of the netlist, ``s_axis_tready`` goes X next, from an X ``counter_kick`` in the first loop correction
-  on the ingress sample record. The netlist has not yet run the test to its end, so bit identity of the
-  netlist is not shown (:doc:`verification`, "Gate-level simulation").
-* The figure of ``make synth`` for the whole design (1,042,294 cells, worst slack +512 ps before placement) was
-  measured on the RTL before this release's changes: the timing limit in ``cw_sync_loops`` and ``cw_acq_seq``,
-  the four-state SOQPSK trellis in ``cw_acs``, and the frequency discriminator (``cw_freq_disc`` and its steps
-  in ``cw_freq_acq``). The run keeps every unit of every channel as a module and took about 90 minutes, so it
-  was not repeated. The changed units were synthesized alone on the final RTL instead (see the README).
+* ``make gls`` fails. On the netlist of the RTL before this release's fix, the one-channel netlist left reset
+  with every control output known, but ``m_axis_tvalid`` went X twelve cycles after the channel's core reset
+  was released, because the mode register of the branch-metric preparation had no reset (it is reset now).
+  With that flop reset in a copy of the netlist, ``s_axis_tready`` went X next, from an X ``counter_kick`` in
+  the first loop correction on the ingress sample record, which is not traced yet. The test has not run on a
+  netlist of the fixed RTL, so bit identity of the netlist is not shown (:doc:`verification`, "Gate-level
+  simulation").
+* The figure of ``make synth`` for the whole design (1,124,638 cells, worst slack +512 ps before placement) was
+  measured on the RTL at the start of this release's changes, before the symbol-domain carrier phase, the
+  sequencer's slope rule, the discriminator gating and the reset of the branch-metric mode register. A run on
+  the carrier-phase RTL was started and had not finished. One channel and the changed units were synthesized
+  on this release's RTL instead (see the README).
 * Every mutant row killed. Row m035 (``cw_branch_metric_decision.sv``, the owner check on the multiplier
   results) survives its test because it is equivalent. With the mutant, the correlation and timing registers
   of the loop inputs also take results of the preparation, but never between the two results of a decision
