@@ -71,11 +71,11 @@ Missed targets
   the first loop correction on the ingress sample record, which is not traced yet. The test has not run on a
   netlist of the fixed RTL, so bit identity of the netlist is not shown (:doc:`verification`, "Gate-level
   simulation").
-* The figure of ``make synth`` for the whole design (1,124,638 cells, worst slack +512 ps before placement) was
-  measured on the RTL at the start of this release's changes, before the symbol-domain carrier phase, the
-  sequencer's slope rule, the discriminator gating and the reset of the branch-metric mode register. A run on
-  the carrier-phase RTL was started and had not finished. One channel and the changed units were synthesized
-  on this release's RTL instead (see the README).
+* The figure of ``make synth`` for the whole design (1,121,182 cells, worst slack +246 ps before placement) was
+  measured on the carrier-phase RTL of commit 1ec6a2f, before the review fixes of the sequencer (slope
+  windows after the aid and L, the held lock's extension, the derived slope flag), the discriminator gating,
+  the flushing parity offset and the reset of the branch-metric mode register. Those units and one channel
+  were synthesized on this release's RTL (see the README).
 * Every mutant row killed. Row m035 (``cw_branch_metric_decision.sv``, the owner check on the multiplier
   results) survives its test because it is equivalent. With the mutant, the correlation and timing registers
   of the loop inputs also take results of the preparation, but never between the two results of a decision
