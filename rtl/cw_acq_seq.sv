@@ -4,9 +4,9 @@
 // the loops, and in PHASE_ACQ also uses the phase step of the symbol, which we sum over windows of 64
 // symbols so that TRACK waits until the carrier phase stops moving. The windows start only once the
 // frequency aid and its integrator events are through, and a lock held back by the slope rule gets two
-// more windows before the dwell runs out. A reacquisition, a loss of lock or
-// an ARTM parity flip clears the lock filters and returns a flush to the loops for the event of the
-// symbol, and the state after the symbol decides the FLL and AGC flags of that event.
+// more windows before the dwell runs out. A reacquisition, a loss of lock or an ARTM parity flip clears
+// the lock filters and returns a flush to the loops for the event of the symbol, and the state after the
+// symbol decides the FLL and AGC flags of that event.
 module cw_acq_seq
   import cw_pkg::*;
 #(
