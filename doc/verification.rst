@@ -154,7 +154,9 @@ quarter of its former 15 minutes plus its longest row, and on 2 cores about as l
 beside it, took 955 s (about 16 minutes): ``make coverage`` 637 s for 318 tests over 6 shards, then lint, elab
 and formal beside it, and ``make mutants-ci`` for the rest. One top-level test failed in that run
 (``[depth_then_mode_change]``, whose second APPLY came too late for its aimed symbol) and was fixed in the test
-afterwards. The 2-core time was not measured.
+afterwards. A second clean-clone run after that fix passed every target in 905 s (``make coverage`` 575 s,
+316 tests passed and 2 expected failures, ``make mutants-ci`` 52 rows killed and 2 waived). The 2-core time
+was not measured.
 
 Test plan
 ---------
