@@ -61,17 +61,15 @@ module cw_acq_seq
   localparam logic [LIMIT_WIDTH-1:0] DWELL_EXTENSION = LIMIT_WIDTH'(1 << (CW_PHASE_SLOPE_LOG2 + 1));
 
   typedef struct packed {
-    cw_mode_e                       mode;
-    logic [CW_COUNTER_WIDTH-1:0]    counter_step;
-    logic [CW_RECIPROCAL_WIDTH-1:0] counter_reciprocal;
-    logic [DWELL_WIDTH-1:0]         freq_dwell;
-    logic [DWELL_WIDTH-1:0]         phase_dwell;
-    logic [DWELL_WIDTH-1:0]         freq_aid_dwell;
-    logic [DWELL_WIDTH-1:0]         track_dwell;
-    logic [3:0]                     lock_shift;
-    logic [CW_LOCK_WIDTH-1:0]       lock_on_threshold;
-    logic [CW_LOCK_WIDTH-1:0]       lock_off_threshold;
-    logic [WINDOW_LOG2_WIDTH-1:0]   ebn0_window_log2;
+    cw_restart_key_t              restart_key;
+    logic [DWELL_WIDTH-1:0]       freq_dwell;
+    logic [DWELL_WIDTH-1:0]       phase_dwell;
+    logic [DWELL_WIDTH-1:0]       freq_aid_dwell;
+    logic [DWELL_WIDTH-1:0]       track_dwell;
+    logic [3:0]                   lock_shift;
+    logic [CW_LOCK_WIDTH-1:0]     lock_on_threshold;
+    logic [CW_LOCK_WIDTH-1:0]     lock_off_threshold;
+    logic [WINDOW_LOG2_WIDTH-1:0] ebn0_window_log2;
   } seq_config_t;
 
   // log2 approximation: eight times the exponent, then the three bits below the leading one
@@ -111,6 +109,7 @@ module cw_acq_seq
   logic signed   [      CW_CORR_WIDTH-1:0] correlation_q;
   logic          [    MAGNITUDE_WIDTH-1:0] magnitude_i_s1_q;
   logic          [    MAGNITUDE_WIDTH-1:0] magnitude_q_s1_q;
+  cw_mode_e                                symbol_mode;
   logic                                    symbol_artm;
   logic          [      CW_LOCK_WIDTH-1:0] distance_s1_q;
   logic          [    MAGNITUDE_WIDTH-1:0] lock_input_s1;
@@ -187,9 +186,11 @@ module cw_acq_seq
 
   // Configuration epochs
   assign pending_config = '{
-          mode: ctrl_chan_pending_cfg.mode,
-          counter_step: ctrl_chan_pending_cfg.counter_step,
-          counter_reciprocal: ctrl_chan_pending_cfg.counter_reciprocal,
+          restart_key: '{
+              mode: ctrl_chan_pending_cfg.mode,
+              counter_step: ctrl_chan_pending_cfg.counter_step,
+              counter_reciprocal: ctrl_chan_pending_cfg.counter_reciprocal
+          },
           freq_dwell: ctrl_chan_pending_cfg.freq_dwell,
           phase_dwell: ctrl_chan_pending_cfg.phase_dwell,
           freq_aid_dwell: ctrl_chan_pending_cfg.freq_aid_dwell,
@@ -201,10 +202,7 @@ module cw_acq_seq
       };
 
   assign epoch_switch = loops_seq_valid & (!configured_q | (loops_seq_input.tag.epoch != epoch_q));
-  assign restart = epoch_switch & configured_q &
-      ((pending_config.mode != config_q.mode) |
-       (pending_config.counter_step != config_q.counter_step) |
-       (pending_config.counter_reciprocal != config_q.counter_reciprocal));
+  assign restart = epoch_switch & configured_q & (pending_config.restart_key != config_q.restart_key);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,7 +262,8 @@ module cw_acq_seq
   end
 
   // ARTM lock distance
-  assign symbol_artm = (epoch_switch ? pending_config.mode : config_q.mode) == CW_MODE_ARTM;
+  assign symbol_mode = epoch_switch ? pending_config.restart_key.mode : config_q.restart_key.mode;
+  assign symbol_artm = symbol_mode == CW_MODE_ARTM;
 
   always_ff @(posedge clk) begin
     if (loops_seq_valid && symbol_artm) begin
@@ -274,8 +273,8 @@ module cw_acq_seq
 
   // Lock filters. ARTM filters the ACS distance of the best state in place of |C_i|, because the
   // trellis finds an equally large C_i on the wrong parity or a slipped timing.
-  assign lock_input_s1 = (config_q.mode == CW_MODE_ARTM) ? MAGNITUDE_WIDTH'(distance_s1_q)
-      : magnitude_i_s1_q;
+  assign lock_input_s1 = (config_q.restart_key.mode == CW_MODE_ARTM) ?
+      MAGNITUDE_WIDTH'(distance_s1_q) : magnitude_i_s1_q;
 
   always_ff @(posedge clk) begin
     if (symbol_s1_q) begin
@@ -303,7 +302,7 @@ module cw_acq_seq
     end
   end
 
-  assign pending_loop_delay = cw_loop_delay(pending_config.mode);
+  assign pending_loop_delay = cw_loop_delay(pending_config.restart_key.mode);
   assign pending_slope_start = LIMIT_WIDTH'(pending_config.freq_aid_dwell) + LIMIT_WIDTH'(pending_loop_delay);
 
   // Slope window of PHASE_ACQ. The limit, its negation, the first window start and the extended phase
@@ -384,7 +383,7 @@ module cw_acq_seq
         if (lock_on && aid_done && slope_pass) begin
           state_next = CW_SEQ_TRACK;
         end else if (phase_dwell_done) begin
-          if ((config_q.mode == CW_MODE_ARTM) && !retry_q) begin
+          if ((config_q.restart_key.mode == CW_MODE_ARTM) && !retry_q) begin
             parity_flip = 1'b1;
           end else begin
             state_next = CW_SEQ_FREQ_ACQ;

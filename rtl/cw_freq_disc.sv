@@ -79,12 +79,6 @@ module cw_freq_disc
   } disc_cfg_t;
 
   typedef struct packed {
-    cw_mode_e                       mode;
-    logic [CW_COUNTER_WIDTH-1:0]    counter_step;
-    logic [CW_RECIPROCAL_WIDTH-1:0] counter_reciprocal;
-  } restart_key_t;
-
-  typedef struct packed {
     logic [CW_SYMBOL_WIDTH-1:0]     count;
     logic [CW_GAIN_MANT_WIDTH-1:0]  mant;
     logic [CW_GAIN_SHIFT_WIDTH-1:0] shift;
@@ -118,8 +112,8 @@ module cw_freq_disc
   logic symbol_start;
   logic epoch_switch;
   logic take;
-  restart_key_t restart_key_q;
-  restart_key_t pending_restart_key;
+  cw_restart_key_t restart_key_q;
+  cw_restart_key_t pending_restart_key;
   logic restart;
 
   // FLL run flag at the basepoint of each symbol
@@ -215,7 +209,7 @@ module cw_freq_disc
       (!configured_q || (interp_mf_interpolant.tag.epoch != epoch_q));
   assign symbol_cfg = epoch_switch ? pending_disc_cfg : active_cfg_q;
 
-  // A new epoch that changes the mode or the symbol clock restarts the sequencer
+  // Restart of the sequencer
   assign pending_restart_key = '{
           mode: ctrl_chan_pending_cfg.mode,
           counter_step: ctrl_chan_pending_cfg.counter_step,

@@ -328,6 +328,13 @@ package cw_pkg;
     logic [CW_THETA_WIDTH-1:0]                 phase_slope_limit;
   } cw_chan_cfg_t;
 
+  // The fields whose change in a new epoch restarts acquisition
+  typedef struct packed {
+    cw_mode_e                       mode;
+    logic [CW_COUNTER_WIDTH-1:0]    counter_step;
+    logic [CW_RECIPROCAL_WIDTH-1:0] counter_reciprocal;
+  } cw_restart_key_t;
+
   // The frequency discriminator runs in a SOQPSK epoch with its enable set
   function automatic logic cw_freq_disc_runs(cw_mode_e mode, logic enable);
     return ((mode == CW_MODE_SOQPSK_MIL) || (mode == CW_MODE_SOQPSK_TG)) && enable;
