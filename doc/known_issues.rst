@@ -51,9 +51,6 @@ Missed targets
   LOCKED by symbol 729, but only 3 of 50 and 1 of 20 with a BER below 1 %, the rest on a false lock. The
   remaining miss is frequency acquisition (see "Weaknesses"). The RTL takes the same lock metric, and
   ``test_cw_demod[artm_lock_from_random_start]`` fails on it (see "Failing tests").
-* The 2-core CI time is not measured. On a clean clone with 8 cores, with a synthesis running beside it,
-  ``.ci/run`` took 15 minutes (:doc:`verification`, "CI time"), and from the shard times we estimate 50 to 55
-  minutes on 2 cores.
 * Layout at 480 MHz with no negative slack is not yet shown for any unit. ``cw_survivor`` routes every net
   with no DRC violation and meets setup at both corners, but misses hold at the fast corner by 10.0 ps on 13
   data inputs of its RAM macro, with hold repaired with 20 ps to spare (4.7 ps on 81 inputs when repaired to

@@ -155,8 +155,13 @@ beside it, took 955 s (about 16 minutes): ``make coverage`` 637 s for 318 tests 
 and formal beside it, and ``make mutants-ci`` for the rest. One top-level test failed in that run
 (``[depth_then_mode_change]``, whose second APPLY came too late for its aimed symbol) and was fixed in the test
 afterwards. A second clean-clone run after that fix passed every target in 905 s (``make coverage`` 575 s,
-316 tests passed and 2 expected failures, ``make mutants-ci`` 52 rows killed and 2 waived). The 2-core time
-was not measured.
+316 tests passed and 2 expected failures, ``make mutants-ci`` 52 rows killed and 2 waived).
+
+The same release (commit 71c5d09) was then run on a clean clone restricted to two cores with
+``taskset -c 0,1 bash .ci/run``, while a full-design synthesis, layouts and model runs kept the other six
+cores and most of the memory busy. Every target passed in 57.5 minutes. With fewer than 4 cores lint, elab and
+formal run first (7.9 minutes with the set-up), then ``make coverage`` took 34.4 minutes on two shards (4.0
+minutes of prebuild) and ``make mutants-ci`` 15.2 minutes.
 
 Test plan
 ---------
