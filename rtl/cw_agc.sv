@@ -168,6 +168,9 @@ module cw_agc
   logic signed   [       ERROR_WIDTH-1:0] error_s8;
   logic signed   [    GAIN_SUM_WIDTH-1:0] gain_sum_s9;
   logic          [     CW_GAIN_WIDTH-1:0] gain_chain_q;
+  logic signed   [    GAIN_SUM_WIDTH-1:0] gain_min_wide;
+  logic signed   [    GAIN_SUM_WIDTH-1:0] gain_max_wide;
+  logic signed   [    GAIN_SUM_WIDTH-1:0] gain_floored;
   logic          [ADJUST_SHIFT_WIDTH-1:0] adjust_shift;
   logic          [     CW_GAIN_WIDTH-1:0] gain_clamped;
 
@@ -361,11 +364,12 @@ module cw_agc
 
   // Gain update
   assign adjust_shift = error_s8[ERROR_WIDTH-1] ? window_head.attack_shift : window_head.decay_shift;
-  assign gain_clamped = (gain_sum_s9 > $signed(
-      GAIN_SUM_WIDTH'(window_head.gain_max)
-  )) ? window_head.gain_max : (gain_sum_s9 < $signed(
-      GAIN_SUM_WIDTH'(window_head.gain_min)
-  )) ? window_head.gain_min : CW_GAIN_WIDTH'(gain_sum_s9);
+
+  // Minimum first and then maximum, so the maximum wins when software crosses the limits
+  assign gain_min_wide = GAIN_SUM_WIDTH'(window_head.gain_min);
+  assign gain_max_wide = GAIN_SUM_WIDTH'(window_head.gain_max);
+  assign gain_floored = gain_sum_s9 < gain_min_wide ? gain_min_wide : gain_sum_s9;
+  assign gain_clamped = gain_floored > gain_max_wide ? window_head.gain_max : CW_GAIN_WIDTH'(gain_floored);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -22,6 +22,10 @@ module cw_agc_checker
     input logic                        restart,
     input logic                        first_add,
     input logic                        first_flag,
+    input logic                        gain_update,
+    input logic [   CW_GAIN_WIDTH-1:0] gain_update_value,
+    input logic [   CW_GAIN_WIDTH-1:0] gain_min,
+    input logic [   CW_GAIN_WIDTH-1:0] gain_max,
     input logic                        agc_freq_valid,
     input logic                        agc_ctrl_output_saturation
 );
@@ -76,11 +80,21 @@ module cw_agc_checker
   WindowStartAdds :
   assert property (@(posedge clk) first_flag |-> first_add);
 
+  // Gain limits, where the maximum wins when the two cross
+  GainAtMostMax :
+  assert property (@(posedge clk) gain_update |-> gain_update_value <= gain_max);
+
+  GainAtLeastMin :
+  assert property (@(posedge clk) gain_update && gain_min <= gain_max |-> gain_update_value >= gain_min);
+
   OutputKnown :
   assert property (@(posedge clk) !$isunknown({agc_freq_valid, agc_ctrl_output_saturation}));
 
   CoverTwoWindows :
   cover property (@(posedge clk) window_count_q == 2'd2);
+
+  CoverCrossedLimits :
+  cover property (@(posedge clk) gain_update && gain_min > gain_max);
 
 endmodule
 
@@ -104,6 +118,10 @@ bind cw_agc cw_agc_checker #(
     .restart                   (restart),
     .first_add                 (add_s[5]),
     .first_flag                (first_s[5]),
+    .gain_update               (update_valid_s9),
+    .gain_update_value         (gain_clamped),
+    .gain_min                  (window_head.gain_min),
+    .gain_max                  (window_head.gain_max),
     .agc_freq_valid            (agc_freq_valid),
     .agc_ctrl_output_saturation(agc_ctrl_output_saturation)
 );

@@ -24,6 +24,12 @@ SAMPLE_MIN = -2048
 FARROW_SIXTH = 10923
 
 
+
+def agc_clamp(gain, gain_min, gain_max):
+    """The minimum first and then the maximum, so the maximum wins when the two cross."""
+    return min(max(gain, gain_min), gain_max)
+
+
 class DcRemover:
     def __init__(self):
         self.accumulator = [0, 0]
@@ -84,7 +90,7 @@ class Agc:
             average = self.power >> (window_log2 - self.subsample)
             error = config.agc_reference - average
             shift = config.agc_attack_shift if error < 0 else config.agc_decay_shift
-            self.gain = min(max(self.gain + (error >> shift), config.agc_gain_min), config.agc_gain_max)
+            self.gain = agc_clamp(self.gain + (error >> shift), config.agc_gain_min, config.agc_gain_max)
             self.pending.append((j + 1 + AGC_DELAY, self.gain))
             self.updates.append((j, average, self.gain))
         return (yi, yq)

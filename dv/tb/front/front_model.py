@@ -4,6 +4,8 @@ import math
 from dataclasses import dataclass
 from typing import Optional
 
+from cwmodel.fixed_front import agc_clamp
+
 SAMPLE_BITS = 12
 INDEX_BITS = 16
 NCO_BITS = 32
@@ -173,11 +175,7 @@ class Agc:
             average = self.power_sum >> (window_log2 - self.subsample_shift)
             error = config.agc_reference - average
             shift = config.agc_attack_shift if error < 0 else config.agc_decay_shift
-            value = self.chain + (error >> shift)
-            if value > config.agc_gain_max:
-                value = config.agc_gain_max
-            elif value < config.agc_gain_min:
-                value = config.agc_gain_min
+            value = agc_clamp(self.chain + (error >> shift), config.agc_gain_min, config.agc_gain_max)
             self.chain = value
             self.pending.append((index + AGC_DELAY + 1, value))
         return output, gain

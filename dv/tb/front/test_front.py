@@ -4,6 +4,7 @@ import bisect
 import math
 import os
 import random
+import sys
 from dataclasses import dataclass, field, replace
 from pathlib import Path
 
@@ -13,7 +14,14 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 import cw_runner
 from cw_runner import BUILD_ROOT, REPO_ROOT
-from front_model import (
+
+# The bench model takes the AGC clamp from the channel model. The runner hands sys.path to the simulator as
+# PYTHONPATH.
+MODEL_DIR = REPO_ROOT / "dv" / "model"
+if str(MODEL_DIR) not in sys.path:
+    sys.path.insert(0, str(MODEL_DIR))
+
+from front_model import (  # noqa: E402
     FEEDBACK_GAP,
     LOOP_DELAY,
     LOOP_DELAYS,
@@ -653,6 +661,26 @@ async def front_agc(dut):
 
 
 @cocotb.test()
+async def front_agc_crossed_limits(dut):
+    """With agc_gain_min above agc_gain_max the maximum wins, also for a gain sum below both."""
+    bench = await start_bench(dut, 252)
+    rng = bench.rng
+    count = 400
+    samples = [(1000, 0)] * count
+    basepoints = make_basepoints(rng, count)
+    config = FrontConfig(agc_enable=True, agc_gain_init=4096, agc_gain_min=5000, agc_gain_max=3000,
+                         agc_reference=0, agc_window_log2=0, agc_attack_shift=0, agc_decay_shift=0,
+                         fll_shift=20)
+    plan = Plan(samples, basepoints, make_loop_events(rng, len(basepoints), fll=lambda n: False), {}, config)
+    stats = await bench.run_session(plan)
+    report(dut, "agc crossed limits", stats)
+
+    # Every window ends on its own sample, and its error of -10^6 drives the sum far below both limits
+    settled = stats.gains[10:]
+    assert settled and all(gain == 3000 for gain in settled), f"gains after the first windows {set(settled)}"
+
+
+@cocotb.test()
 async def front_fll_tone(dut):
     """The FLL pulls a tone with a carrier offset to zero, then holds its value once frozen."""
     bench = await start_bench(dut, 303)
@@ -877,4 +905,4 @@ def file_list_sources():
 def test_front():
     build_dir = BUILD_ROOT / "front" / "sim"
     cw_runner.build_and_run(TOP, build_dir, Path(__file__).stem, None, 4242,
-                            sources=file_list_sources(), expected_count=10)
+                            sources=file_list_sources(), expected_count=11)
