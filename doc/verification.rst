@@ -318,6 +318,13 @@ else is tested at the top level.
        before the next rising edge and restores every reset value. Bits of both channels against the model,
        which must lock.
      - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[apply_waits_through_hold]``
+     - APPLY and then HOLD written during the first cache load after a start, so the core clock runs on in
+       HOLD. Attempts are repeated from a soft reset until a symbol strobe comes in HOLD with none in RUN after
+       the APPLY. Then BUSY and PENDING stay high while the clock runs out and for 2,000 cycles after it
+       stopped, EPOCH_DONE stays clear, and back in RUN the epoch completes with every bit identical to the
+       model with the epoch at EPOCH_SYMBOL
+     - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_bit_identical_8_sps]``, ``[artm_bit_identical_4_sps]``
      - ARTM CPM at 10 Msym/s, 8 and 4 samples per symbol, 4,000 symbols, loops closed with a frozen FLL,
        random input gaps and output stalls, every bit, reliability and flag, counters, status, EBN0 and

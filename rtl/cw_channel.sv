@@ -49,6 +49,7 @@ module cw_channel
   logic core_clock_enable_q;
   logic run_q;
   logic ingress_enable;
+  logic chan_interp_apply_pending;
 
   // Sample path
   logic ingress_agc_valid;
@@ -218,6 +219,10 @@ module cw_channel
 
   assign ingress_enable = run_q & core_clock_enable_q;
 
+  // An APPLY waits through HOLD. The core clock can run on there, for a cache load or one last edge after the
+  // write, and samples still in the core must not take the pending set.
+  assign chan_interp_apply_pending = ctrl_chan_apply_pending & (ctrl_chan_power == CW_POWER_RUN);
+
   // Sample path
   cw_ingress u_ingress (
       .clk                          (core_clk),
@@ -269,7 +274,7 @@ module cw_channel
       .clk                        (core_clk),
       .rst_n                      (core_rst_n),
       .ctrl_chan_pending_cfg      (ctrl_chan_pending_cfg),
-      .ctrl_chan_apply_pending    (ctrl_chan_apply_pending),
+      .ctrl_chan_apply_pending    (chan_interp_apply_pending),
       .ctrl_chan_apply_flushing   (ctrl_chan_apply_flushing),
       .interp_ctrl_apply_take     (interp_ctrl_apply_take),
       .freq_interp_valid          (freq_interp_valid),

@@ -89,6 +89,21 @@ module cw_channel_checker
   TakeOnlyWhilePending :
   assert property (@(posedge clk) disable iff (!checks_on) chan_ctrl_apply_take |-> ctrl_chan_apply_pending);
 
+  // The take reaches the control unit one core edge after the strobe that decided it, and the core clock may
+  // stop in between, so the power state is kept from the cycle before the last core edge.
+  logic run_before_core_edge_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_before_core_edge_q <= 1'b0;
+    end else if (core_clock_enable_q) begin
+      run_before_core_edge_q <= ctrl_chan_power == CW_POWER_RUN;
+    end
+  end
+
+  TakeOnlyInRun :
+  assert property (@(posedge clk) disable iff (!checks_on) chan_ctrl_apply_take |-> run_before_core_edge_q);
+
   NoHandshakeInReset :
   assert property (@(posedge clk) disable iff (!checks_on)
     core_in_reset |-> !chan_ctrl_apply_take && !chan_ctrl_epoch_done);

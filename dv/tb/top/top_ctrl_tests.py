@@ -11,6 +11,8 @@ from env import TopEnv, recorded
 SEED = int(os.environ.get("CW_TEST_SEED", "1"))
 STOPPED_CYCLES = 20_000
 POLL_CYCLES = 2_000
+# Starts of apply_waits_through_hold
+ATTEMPTS = 12
 
 
 def log(dut, message):
@@ -169,6 +171,105 @@ async def apply_busy_after_input_stops(dut):
     scoreboard.check_count(outcome.matched, 0, result, label="after the soft reset: ")
     log(dut, f"{outcome.matched} bits identical after the soft reset, epoch at symbol {last_epoch}")
 
+
+class SymbolStrobes:
+    """Every symbol strobe that the core of the channel takes, with the power state and the edge."""
+
+    def __init__(self, dut, channel):
+        self.scope = dut.g_channel[channel].u_channel
+        self.strobes = []
+
+    def drive(self, bench):
+        pass
+
+    def sample(self, bench, snapshot):
+        scope = self.scope
+        if int(scope.core_clock_enable_q.value) and int(scope.u_interp.symbol_strobe.value):
+            self.strobes.append((snapshot.edge, int(scope.ctrl_chan_power.value)))
+
+    def quiet_edges(self, bench):
+        return 0
+
+    def skip(self, edges):
+        pass
+
+    def after(self, edge, power):
+        return [e for e, state in self.strobes if e >= edge and state == power]
+
+
+@cocotb.test()
+@recorded
+async def apply_waits_through_hold(dut):
+    """APPLY and then HOLD during the first cache load after a start, which keeps the core clock running in
+    HOLD. A symbol strobe in HOLD from samples still in the core must not take the snapshot. Whether such a
+    strobe comes, and none in RUN before it, depends on the timing, so each attempt that misses the case
+    completes its APPLY in RUN and starts the channel again with a soft reset."""
+    env = TopEnv(dut, SEED)
+    current = stimulus.quick_lock_config()
+    signal = stimulus.soqpsk_signal(3000, SEED, ebn0_db=20, frequency_offset=0.001)
+    await env.start()
+    await env.bring_up(current, stimulus.coefficient_image())
+    busy_mask = env.regs.CW_APPLY_BUSY_MASK
+    run_word = env.regs.CW_POWER_RUN << env.regs.CW_POWER_CHAN_SHIFT(env.channel)
+    hold_word = env.regs.CW_POWER_HOLD << env.regs.CW_POWER_CHAN_SHIFT(env.channel)
+    watch = env.bench.add(SymbolStrobes(dut, env.channel))
+    load_busy = dut.g_channel[env.channel].u_channel.mf_ctrl_load_busy
+    env.source.send(signal.words)
+    reset_edge = 0
+
+    for attempt in range(ATTEMPTS):
+        step = 1 if attempt % 2 == 0 else -1
+        changed = current.copy(phase_kp_trk_shift=current.phase_kp_trk_shift + step)
+        await env.write("PHASE_KP_TRK", gain_word(env, changed.phase_kp_trk_mant, changed.phase_kp_trk_shift))
+
+        # APPLY and HOLD back to back. A write takes effect at E - 1, so a strobe sampled at E or later sees it.
+        await env.bench.wait_for(lambda: int(load_busy.value), 200_000, "the first cache load")
+        apply = env.apb.post(True, env.address("APPLY"), busy_mask)
+        hold = env.apb.post(True, env.address("POWER"), hold_word)
+        await hold.done.wait()
+        assert not apply.error and not hold.error
+        await env.bench.wait_for(lambda: not int(load_busy.value), 5000, "the end of the cache load")
+        await env.bench.cycles(50)
+        in_run = watch.after(apply.completion_edge, env.regs.CW_POWER_RUN)
+        in_hold = watch.after(apply.completion_edge, env.regs.CW_POWER_HOLD)
+        log(dut, f"attempt {attempt}: APPLY at edge {apply.completion_edge}, HOLD at {hold.completion_edge}, "
+                 f"symbol strobes after the APPLY in RUN {in_run} and in HOLD {in_hold}")
+        if in_hold and not in_run:
+            break
+
+        # Missed: the APPLY completes in RUN, and a soft reset starts the channel from the new set
+        await env.write("POWER", run_word)
+        await env.wait_epoch_done()
+        await env.write("STATUS", env.regs.CW_STATUS_MASK)
+        current = changed
+        reset_edge = await env.soft_reset()
+    else:
+        raise AssertionError(f"no attempt of {ATTEMPTS} had a symbol strobe in HOLD before any in RUN")
+
+    # No strobe in RUN, so the snapshot waits, also once the core clock has stopped
+    waiting = {"busy": 1, "pending": 1, "flushing": 0}
+    assert not env.regs.read_field("STATE", "CORE_CLOCK", await env.read("STATE")), "core clock runs in HOLD"
+    assert await apply_bits(env) == waiting, "the snapshot was copied in HOLD"
+    await env.bench.cycles(2000)
+    assert await apply_bits(env) == waiting, "APPLY changed in HOLD with the core clock stopped"
+    assert not await env.read("STATUS") & env.regs.CW_STATUS_EPOCH_DONE_MASK
+
+    # Back in RUN the copy takes place, the epoch completes, and every bit after the last start follows the model
+    await env.write("POWER", run_word)
+    epoch_symbol = await env.wait_epoch_done()
+    assert await env.read("STATUS") & env.regs.CW_STATUS_EPOCH_DONE_MASK, "BUSY fell without EPOCH_DONE"
+    await env.run_until_quiet()
+    result = stimulus.model(env.source.accepted_words(after_edge=reset_edge), current,
+                            [fixed_channel.Epoch(epoch_symbol, changed)])
+    # The beat waiting on m_axis at the soft reset belongs to the run before it, and the new run starts flagged
+    beats = [beat for beat in env.sink.beats if beat.edge > reset_edge]
+    if reset_edge:
+        starts = [index for index, beat in enumerate(beats) if beat.discontinuity]
+        assert starts and starts[0] <= 1, f"first flagged beat after the soft reset: {starts[:1]}"
+        beats = beats[starts[0]:]
+    outcome = scoreboard.compare(beats, result, label=f"attempt {attempt}: ")
+    scoreboard.check_count(outcome.matched, 0, result, label=f"attempt {attempt}: ")
+    log(dut, f"attempt {attempt}: epoch at symbol {epoch_symbol}, {outcome.matched} bits identical")
 
 # Interrupts
 
