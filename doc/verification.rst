@@ -430,6 +430,13 @@ else is tested at the top level.
        PCM/FM flop and no entry of the ACS decision bank changes unless its own mode runs (the bank belongs to
        ARTM), and most of the own flops of ARTM and of PCM/FM change while that mode runs.
      - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[control_flops_reset_in_off]``
+     - the control flops of the survivor memory, matched-filter bank, interpolator and ACS that once had no
+       reset (closed-trellis bookkeeping, write address and traceback position, active configuration, load
+       positions and issue counters, flush and flip requests and the decided basepoints, pass contexts) read 0
+       after ``rst_n`` from Verilator's random initial values, at least 10 of them hold a value after traffic
+       with a flushing APPLY, and all read 0 again in OFF
+     - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[tg_real_time_source]``
      - SOQPSK-TG at 20 Msym/s and 4 samples per symbol from the discarding source of
        ``[real_time_source_through_holds]``. Fails today (:doc:`known_issues`).

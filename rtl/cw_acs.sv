@@ -208,8 +208,12 @@ module cw_acs
   end
 
   // The first pass after reset always starts fresh, so stale bank contents are never read
-  always_ff @(posedge clk) begin
-    if (pass_start) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        context_q[bank] <= '0;
+      end
+    end else if (pass_start) begin
       context_q[pass_q] <= '{
           mode: start_mode,
           parity: bm_acs_tag.parity,

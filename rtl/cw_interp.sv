@@ -216,6 +216,14 @@ module cw_interp
       end else begin
         kick_q <= '0;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_request_q <= 1'b0;
+      flip_request_q  <= 1'b0;
+    end else if (freq_interp_valid) begin
       flush_request_q <= freq_interp_record.feedback.correction_valid &
           freq_interp_record.feedback.correction.flush;
       flip_request_q <= freq_interp_record.feedback.correction_valid &
@@ -271,8 +279,11 @@ module cw_interp
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (stage_q[3]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older_q <= '0;
+      newer_q <= '0;
+    end else if (stage_q[3]) begin
       older_q <= newer_q;
       newer_q <= '{
           count: interpolant_count,

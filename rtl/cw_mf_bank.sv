@@ -395,8 +395,20 @@ module cw_mf_bank
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (load_start) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_mode_q  <= CW_MODE_SOQPSK_MIL;
+      active_artm_q  <= 1'b0;
+      active_mask_q  <= '0;
+      active_need_q  <= '0;
+      active_total_q <= '0;
+      active_shift_q <= '0;
+      for (int filter = 0; filter < NUM_FILTERS; filter++) begin
+        active_taps_q[filter]  <= '0;
+        active_words_q[filter] <= '0;
+        active_start_q[filter] <= '0;
+      end
+    end else if (load_start) begin
       active_mode_q  <= pending_mode;
       active_artm_q  <= pending_mode == CW_MODE_ARTM;
       active_mask_q  <= pending_mask;
@@ -462,8 +474,11 @@ module cw_mf_bank
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (load_start) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_issue_q   <= '0;
+      load_receive_q <= '0;
+    end else if (load_start) begin
       load_issue_q   <= '{odd_set: 1'b0, filter: first_filter(pending_mask), word: '0};
       load_receive_q <= '{odd_set: 1'b0, filter: first_filter(pending_mask), word: '0};
     end else begin
@@ -505,8 +520,16 @@ module cw_mf_bank
       {issue_odd_set_q, issue_filter_q, issue_word_q[WORD_WIDTH-2:0]} :
       {issue_filter_q, issue_word_q};
 
-  always_ff @(posedge clk) begin
-    if (record_start) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_index_q   <= '0;
+      issue_base_q    <= '0;
+      issue_slot_q    <= '0;
+      issue_odd_set_q <= 1'b0;
+      issue_filter_q  <= '0;
+      issue_word_q    <= '0;
+      issue_entry_q   <= 1'b0;
+    end else if (record_start) begin
       issue_index_q <= head.index;
       issue_base_q <= head.slot;
       issue_slot_q <= ring_add(head.slot, SLOT_WIDTH'(active_start_q[record_first]));

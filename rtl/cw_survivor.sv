@@ -289,8 +289,17 @@ module cw_survivor
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (close) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_done_q        <= '0;
+      closed_base_count_q  <= '0;
+      closed_base_parity_q <= 1'b0;
+      closed_base_word_q   <= '0;
+      closed_mode_q        <= CW_MODE_SOQPSK_MIL;
+      closed_depth_q       <= '0;
+      closed_origin_q      <= 1'b0;
+      closed_release_q     <= '0;
+    end else if (close) begin
       closed_done_q        <= done_q;
       closed_base_count_q  <= base_count_q;
       closed_base_parity_q <= base_parity_q;
@@ -348,8 +357,10 @@ module cw_survivor
 
   // A partly filled last word is written at the close, because the new trellis soon overwrites the
   // staging register while the closed one may still need that word.
-  always_ff @(posedge clk) begin
-    if (acs_surv_best_valid || close) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_address_q <= '0;
+    end else if (acs_surv_best_valid || close) begin
       write_address_q <= ADDRESS_WIDTH'(base_word_q + word_t'(done_word));
     end
   end
@@ -419,8 +430,13 @@ module cw_survivor
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (start_block) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_symbol_q <= '0;
+      tb_count_q  <= '0;
+      tb_steps_q  <= '0;
+      tb_state_q  <= '0;
+    end else if (start_block) begin
       tb_symbol_q <= trace_release + trace_depth + symbol_t'(CW_BLOCK_LENGTH - 1);
       tb_count_q <= trace_base_count + trace_release + trace_depth + symbol_t'(CW_BLOCK_LENGTH - 1);
       tb_steps_q <= STEP_WIDTH'(trace_depth + symbol_t'(CW_BLOCK_LENGTH));

@@ -42,6 +42,24 @@ ARTM_FLOPS = tuple(f"u_branch_metric.u_artm.{name}" for name in (
 PCMFM_FLOPS = tuple(f"u_branch_metric.u_pcmfm.{name}" for name in (
     "issuing_q", "step_q", "filtered_q", "record_q", "early_late_q", "record_line_q", "early_late_line_q",
     "filter_i_q", "filter_q_q", "feed_forward_q", "energy_q", "expected_q"))
+# Control flops of the channel core with their reset value 0, and the unpacked arrays among them with their
+# lengths
+CONTROL_FLOPS = tuple(
+    [f"u_survivor.{name}" for name in (
+        "closed_done_q", "closed_base_count_q", "closed_base_parity_q", "closed_base_word_q", "closed_mode_q",
+        "closed_depth_q", "closed_origin_q", "closed_release_q", "write_address_q", "tb_symbol_q", "tb_count_q",
+        "tb_steps_q", "tb_state_q")]
+    + [f"u_mf_bank.{name}" for name in (
+        "active_mode_q", "active_artm_q", "active_mask_q", "active_need_q", "active_total_q", "active_shift_q",
+        "load_issue_q", "load_receive_q", "issue_index_q", "issue_base_q", "issue_slot_q", "issue_odd_set_q",
+        "issue_filter_q", "issue_word_q", "issue_entry_q")]
+    + [f"u_interp.{name}" for name in ("flush_request_q", "flip_request_q", "older_q", "newer_q")])
+CONTROL_ARRAYS = {
+    "u_mf_bank.active_taps_q": 4,
+    "u_mf_bank.active_words_q": 4,
+    "u_mf_bank.active_start_q": 4,
+    "u_acs.context_q": 2,
+}
 DECISION_BANK = "u_acs.decision_bank_q"
 DECISION_BANKS = 2
 DECISION_STATES = 32
@@ -622,6 +640,43 @@ async def each_reset_in_traffic(dut):
     outcome, _ = await env.drain_and_compare(lambda words: stimulus.model(words, config), after_edge=reset_edge,
                                              channel=neighbour, label="neighbour after rst_n: ")
     log(dut, f"neighbour: {before.matched} bits identical before rst_n and {outcome.matched} after")
+
+
+def control_flops_not_reset(dut, channel):
+    values = {path: handle(dut, channel, path).value for path in CONTROL_FLOPS}
+    for path, length in CONTROL_ARRAYS.items():
+        array = handle(dut, channel, path)
+        values.update({f"{path}[{index}]": array[index].value for index in range(length)})
+    return {path: str(value) for path, value in values.items() if not value.is_resolvable or int(value) != 0}
+
+
+@cocotb.test()
+@recorded
+async def control_flops_reset_in_off(dut):
+    """The core is in its reset state in OFF, before any traffic and after it."""
+    env = TopEnv(dut, SEED)
+    config = stimulus.quick_lock_config()
+    signal = stimulus.soqpsk_signal(1200, SEED, ebn0_db=20, frequency_offset=0.001)
+    await env.start()
+    await env.bench.cycles(20)
+    wrong = control_flops_not_reset(dut, env.channel)
+    assert not wrong, f"{len(wrong)} control flops not reset after rst_n: {wrong}"
+
+    # A flush in traffic closes a trellis, so the closed bookkeeping holds values too
+    await env.bring_up(config, stimulus.coefficient_image())
+    env.source.send(signal.words)
+    await env.bench.wait_for(lambda: len(env.sink.beats) > 600, 400_000, "600 bits")
+    await env.write("TRACEBACK_DEPTH", env.regs.field("TRACEBACK_DEPTH", "VALUE", 48))
+    await env.write("APPLY", env.regs.CW_APPLY_BUSY_MASK)
+    await env.wait_epoch_done()
+    busy = control_flops_not_reset(dut, env.channel)
+    assert len(busy) >= 10, f"only {sorted(busy)} hold a value in traffic, the probes do not work"
+
+    off_edge = await env.set_power(env.regs.CW_POWER_OFF)
+    await env.bench.cycles(20)
+    wrong = control_flops_not_reset(dut, env.channel)
+    assert not wrong, f"{len(wrong)} control flops not reset in OFF (from edge {off_edge}): {wrong}"
+    log(dut, f"{len(busy)} control flops held a value in traffic, all were 0 in OFF from edge {off_edge}")
 
 
 # Slow configuration
