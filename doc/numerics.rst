@@ -386,7 +386,7 @@ ARTM, odd    slot 12      slot 13      slot 14      slot 15
 
 ``tap_count[0..3]`` give the taps used for ``y[0]``, ``y[1]``, ``y[2]`` and ``y_el`` (0 to 32), and
 ``tap_start[0..3]`` the interpolant at which each window starts (0 to 15), with ``tap_start + tap_count``
-at most 36. The 40-entry ring then always has room for the two interpolants one basepoint can deliver. In
+at most 36 (``CW_TAP_WINDOW_MAX``). APPLY refuses a set with a longer window. In
 ARTM both parity sets share the 128-tap cache, so each ARTM pulse has at most 16 taps. A pulse marked none, or with a tap count of 0, gives 0. ARTM picks the even or odd set by the
 symbol's parity bit, so the two indexes 4/16 and 5/16 each get their own pulses. For symbol ``m``, with ``x``
 the interpolant stream and ``c`` the taps of the pulse,
@@ -399,6 +399,15 @@ windows start at interpolant 12 for ``g0`` and the early-late pulse and 10 for `
 ``m`` needs interpolants up to ``4*m + 23``. The taps in use are those of the configuration epoch of symbol ``m``, as the cache held them when
 that epoch started. Every epoch reloads the cache, so a RAM write during an epoch reaches the filters at the
 next epoch.
+
+The window limit comes from the 40-entry interpolant ring. The ingress meter lets a sample in only while the
+interpolants held for the oldest waiting symbol, those booked in the interpolator and a margin of 2 for the
+samples in flight fit in the ring. When the meter stops on this rule, at most 3 interpolants stay booked,
+because the interpolator keeps the two newest basepoints until later samples arrive and a basepoint gives at
+most 1.5 interpolants at the largest counter step. The ring then holds at least 36 interpolants from the
+on-time one of the waiting symbol, so any window that ends there completes and frees the ring. A window that
+ends at 37 or later can wait for an interpolant that the stopped input never delivers, and the channel then
+takes no more input until a channel reset.
 
 Branch metrics and trellis, SOQPSK
 ----------------------------------

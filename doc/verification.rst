@@ -325,6 +325,12 @@ else is tested at the top level.
        stopped, EPOCH_DONE stays clear, and back in RUN the epoch completes with every bit identical to the
        model with the epoch at EPOCH_SYMBOL
      - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[apply_refuses_long_window]``
+     - an APPLY with the early-late window from interpolant 15 with 32 taps (ending at 47) refused with
+       PSLVERR in RUN, APPLY reading 0 after it and every bit identical to the model of the old set. In OFF, a
+       window ending at 36 (``CW_TAP_WINDOW_MAX``) taken and one ending at 37 refused for each of the four
+       pulses
+     - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_bit_identical_8_sps]``, ``[artm_bit_identical_4_sps]``
      - ARTM CPM at 10 Msym/s, 8 and 4 samples per symbol, 4,000 symbols, loops closed with a frozen FLL,
        random input gaps and output stalls, every bit, reliability and flag, counters, status, EBN0 and

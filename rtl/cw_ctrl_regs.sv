@@ -125,6 +125,12 @@ module cw_ctrl_regs
   localparam int unsigned StatusAgcSaturation = 7;
   localparam int unsigned StatusWidth = 8;
 
+  // Last interpolant a matched-filter window may reach. The 40-entry ring always fills to 36 interpolants past
+  // a symbol's on-time one before the input waits for room, so a window that ends later can stop the channel
+  // for good. APPLY refuses such a set.
+  localparam int unsigned TapWindowMax = 36;
+  localparam int unsigned TapWindowWidth = CW_TAP_COUNT_WIDTH + 1;
+
   // Counters held here (the drop counter is in the output buffer)
   localparam int unsigned CountInputSaturation = 0;
   localparam int unsigned CountAgcSaturation = 1;
@@ -155,6 +161,7 @@ module cw_ctrl_regs
   logic                                                 coef_hit;
   logic                                                 code_reserved;
   logic                                                 apply_refused;
+  logic                                                 window_too_long;
   logic         [     DATA_WIDTH-1:0]                   read_data;
   logic                                                 commit;
   logic                                                 shadow_write;
@@ -328,7 +335,18 @@ module cw_ctrl_regs
     endcase
   end
 
-  assign apply_refused = bus_regs_offset == RegApply && wdata[0] && (apply_pending_q || apply_running_q);
+  always_comb begin
+    window_too_long = 1'b0;
+    for (int pulse = 0; pulse <= CW_NUM_PULSES; pulse++) begin
+      if (TapWindowWidth'(shadow_q.tap_count[pulse]) + TapWindowWidth'(shadow_q.tap_start[pulse])
+          > TapWindowWidth'(TapWindowMax)) begin
+        window_too_long = 1'b1;
+      end
+    end
+  end
+
+  assign apply_refused = bus_regs_offset == RegApply && wdata[0]
+      && (apply_pending_q || apply_running_q || window_too_long);
 
   assign regs_bus_hit = read_hit | coef_hit;
   assign regs_bus_coef = coef_hit;

@@ -338,9 +338,9 @@ module cw_mf_bank
   end
 
   // Credit towards the ingress meter
-  // A symbol holds the ring from its on-time interpolant on. With the margin and up to four interpolants
-  // booked in the interpolator, a window that ends more than 36 interpolants after it can stall the
-  // meter for good.
+  // A symbol holds the ring from its on-time interpolant on. When the meter stops for room, at most three
+  // interpolants stay booked in the interpolator, so the ring holds 36 past the on-time one. APPLY refuses a
+  // window that ends later, because it could stall the meter for good.
 
   assign oldest_index = engine_state_q == ENGINE_ISSUE ? issue_index_q :
       !queue_empty ? head.index : ring_count_q;

@@ -529,7 +529,7 @@ class FixedChannel:
 
         taps = self._pulses(n)
         if max(len(t) for _, t in taps) > MAX_TAPS or window_end(taps) > TAP_WINDOW_MAX:
-            raise ValueError("tap count above 32 or a window past interpolant 40")
+            raise ValueError(f"tap count above {MAX_TAPS} or a window past interpolant {TAP_WINDOW_MAX}")
         record = mf_record(self.xi, self.xq, n, taps, config.mf_shift)
 
         # new trellis

@@ -51,6 +51,7 @@ TESTS = [
     ("top_ctrl_tests", "table_registers", 111),
     ("top_ctrl_tests", "irq_enable_and_summary", 112),
     ("top_ctrl_tests", "apply_waits_through_hold", 113),
+    ("top_ctrl_tests", "apply_refuses_long_window", 114),
     ("top_artm_tests", "artm_bit_identical_8_sps", 201),
     ("top_artm_tests", "artm_bit_identical_4_sps", 202),
     ("top_artm_tests", "artm_lock_from_random_start", 203),

@@ -271,6 +271,56 @@ async def apply_waits_through_hold(dut):
     scoreboard.check_count(outcome.matched, 0, result, label=f"attempt {attempt}: ")
     log(dut, f"attempt {attempt}: epoch at symbol {epoch_symbol}, {outcome.matched} bits identical")
 
+def tap_words(env, counts, starts):
+    fields = ("Y0", "Y1", "Y2", "EL")
+    count_word = sum(env.regs.field("TAP_COUNT", name, value) for name, value in zip(fields, counts))
+    start_word = sum(env.regs.field("TAP_START", name, value) for name, value in zip(fields, starts))
+    return count_word, start_word
+
+
+@cocotb.test()
+@recorded
+async def apply_refuses_long_window(dut):
+    """APPLY is refused when a window ends past CW_TAP_WINDOW_MAX, and the channel runs on with its old set."""
+    env = TopEnv(dut, SEED)
+    config = stimulus.quick_lock_config()
+    signal = stimulus.soqpsk_signal(1200, SEED, ebn0_db=20, frequency_offset=0.001)
+    limit = env.regs.CW_TAP_WINDOW_MAX
+    await env.start()
+    await env.bring_up(config, stimulus.coefficient_image())
+    env.source.send(signal.words)
+    await env.bench.wait_for(lambda: len(env.sink.beats) > 300, 400_000, "300 bits")
+
+    # The early-late window from interpolant 15 with 32 taps ends at 47
+    counts = list(config.tap_count[:3]) + [32]
+    starts = list(config.tap_start[:3]) + [15]
+    count_word, start_word = tap_words(env, counts, starts)
+    await env.write("TAP_COUNT", count_word)
+    await env.write("TAP_START", start_word)
+    await env.write("APPLY", env.regs.CW_APPLY_BUSY_MASK, expect_error=1)
+    assert await apply_bits(env) == {"busy": 0, "pending": 0, "flushing": 0}, "the refused APPLY left a mark"
+    await env.run_until_quiet()
+    result = stimulus.model(env.source.accepted_words(), config)
+    outcome = scoreboard.compare(env.sink.beats, result)
+    scoreboard.check_count(outcome.matched, 0, result)
+    log(dut, f"APPLY refused, {outcome.matched} bits identical with the old set")
+
+    # In OFF the APPLY copies at once, and each window is checked against the limit on its own
+    await env.set_power(env.regs.CW_POWER_OFF)
+    for pulse in range(4):
+        for end, error in ((limit, 0), (limit + 1, 1)):
+            counts = list(config.tap_count)
+            starts = list(config.tap_start)
+            counts[pulse] = 32
+            starts[pulse] = end - 32
+            count_word, start_word = tap_words(env, counts, starts)
+            await env.write("TAP_COUNT", count_word)
+            await env.write("TAP_START", start_word)
+            await env.write("APPLY", env.regs.CW_APPLY_BUSY_MASK, expect_error=error)
+            assert await apply_bits(env) == {"busy": 0, "pending": 0, "flushing": 0}
+    log(dut, f"windows ending at {limit} taken and at {limit + 1} refused for every pulse")
+
+
 # Interrupts
 
 
