@@ -198,8 +198,8 @@ memory         macro         organisation              use
 ============== ============= ========================= ==================================================
 coefficients   256 x 32      two taps per word         16 slots of 32 taps, read to load the pulse cache
                                                        and by APB, a cache load first
-survivor       64 x 256      one word per write        decisions and margins, several symbols per word
-                                                       for 2 and 4 states, a write before a traceback read
+survivor       64 x 256      one word per write        decisions and margins, 8 symbols per word for 4
+                                                       states and 1 for 32, a write before a traceback read
 ============== ============= ========================= ==================================================
 
 Each macro clock is gated by the wrapper and toggles only on access cycles.

@@ -1,6 +1,6 @@
 // Survivor memory with block and final traceback. Every word of the one-port RAM holds 32 fields of
-// decision and margin plus the best state of each symbol in it, which is 16 symbols for 2 states, 8
-// for 4 and one for 32. A word is written when its last symbol is complete, and the traceback reads
+// decision and margin plus the best state of each symbol in it, which is 8 symbols for 4 states and
+// one for 32. A word is written when its last symbol is complete, and the traceback reads
 // the partly filled newest word from the staging register instead. Every 8 symbols we trace D + 8
 // steps back from the stored best state and hand out the oldest 8. At a flush the old trellis is
 // closed and traced out from its own copy of the bookkeeping, while the new trellis already fills
@@ -455,8 +455,8 @@ module cw_survivor
   end
 
   // Word fetch. The newest word may still sit in the staging register, and the next older word is
-  // read while the last symbol of the current one steps. A block of D + 8 steps then takes 61
-  // cycles with 2 states and 113 with 32 at D = 48, against 144 and 336 for 8 short symbols.
+  // read while the last symbol of the current one steps. A block of D + 8 steps then takes 64
+  // cycles with 4 states and 113 with 32 at D = 48, against 144 and 336 for 8 short symbols.
   assign fetch_needed = tb_active_q && !word_ready && !tb_read_pending_q;
   assign fetch_from_staging = !closing_q && (step_word == done_word);
   assign prefetch = step_fire && !last_step && (step_slot == '0);
