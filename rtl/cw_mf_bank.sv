@@ -57,6 +57,17 @@ module cw_mf_bank
   // interpolator has not booked, two interpolants at most
   localparam int unsigned ROOM_MARGIN = 2 * (CW_INFLIGHT_MAX - 2);
 
+  // Filters, and the coefficient slots of the modes with one set. ARTM takes slots 8 to 15.
+  localparam logic [FILTER_WIDTH-1:0] FILTER_Y0 = 2'd0;
+  localparam logic [FILTER_WIDTH-1:0] FILTER_Y2 = 2'd2;
+  localparam logic [FILTER_WIDTH-1:0] FILTER_EL = 2'd3;
+  localparam logic [SLOT_ADDR_WIDTH-1:0] SLOT_MIL_Y0 = 4'd0;
+  localparam logic [SLOT_ADDR_WIDTH-1:0] SLOT_MIL_EL = 4'd2;
+  localparam logic [SLOT_ADDR_WIDTH-1:0] SLOT_TG_Y0 = 4'd3;
+  localparam logic [SLOT_ADDR_WIDTH-1:0] SLOT_TG_EL = 4'd5;
+  localparam logic [SLOT_ADDR_WIDTH-1:0] SLOT_PCMFM_Y0 = 4'd6;
+  localparam logic [SLOT_ADDR_WIDTH-1:0] SLOT_PCMFM_EL = 4'd7;
+
   typedef struct packed {
     cw_symbol_tag_t         tag;
     logic [INDEX_WIDTH-1:0] index;
@@ -94,8 +105,8 @@ module cw_mf_bank
   function automatic logic filter_used(cw_mode_e mode, logic [FILTER_WIDTH-1:0] filter);
     logic used;
     case (mode)
-      CW_MODE_SOQPSK_MIL, CW_MODE_SOQPSK_TG: used = filter != 2'd2;
-      CW_MODE_PCMFM: used = filter == 2'd0 || filter == 2'd3;
+      CW_MODE_SOQPSK_MIL, CW_MODE_SOQPSK_TG: used = filter != FILTER_Y2;
+      CW_MODE_PCMFM: used = filter == FILTER_Y0 || filter == FILTER_EL;
       CW_MODE_ARTM: used = 1'b1;
       default: used = 1'b0;
     endcase
@@ -106,9 +117,11 @@ module cw_mf_bank
       cw_mode_e mode, logic [FILTER_WIDTH-1:0] filter, logic odd_set);
     logic [SLOT_ADDR_WIDTH-1:0] slot;
     case (mode)
-      CW_MODE_SOQPSK_MIL: slot = filter == 2'd3 ? 4'd2 : {2'b00, filter};
-      CW_MODE_SOQPSK_TG: slot = filter == 2'd3 ? 4'd5 : 4'd3 + {2'b00, filter};
-      CW_MODE_PCMFM: slot = filter == 2'd3 ? 4'd7 : 4'd6;
+      CW_MODE_SOQPSK_MIL:
+      slot = filter == FILTER_EL ? SLOT_MIL_EL : SLOT_MIL_Y0 + SLOT_ADDR_WIDTH'(filter);
+      CW_MODE_SOQPSK_TG:
+      slot = filter == FILTER_EL ? SLOT_TG_EL : SLOT_TG_Y0 + SLOT_ADDR_WIDTH'(filter);
+      CW_MODE_PCMFM: slot = filter == FILTER_EL ? SLOT_PCMFM_EL : SLOT_PCMFM_Y0;
       default: slot = {1'b1, odd_set, filter};
     endcase
     return slot;
