@@ -839,3 +839,75 @@ Found by proofs and gate-level simulation
      - The mode and adopt flag of the record in preparation are reset like other control state.
      - ``make gls``, which has not run again on the fixed RTL. A second X (``counter_kick`` of the first loop
        correction) was seen in a patched copy of the netlist and is not traced yet (:doc:`known_issues`).
+
+Found by reading the RTL
+------------------------
+
+A read-only review of the RTL against the specification found the cases below. Each fix came with a test that
+failed on the RTL before it and passes after it, except for L5 and L6, which change no behaviour.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L1
+     - AGC with ``agc_gain_min`` 5000 above ``agc_gain_max`` 3000, ``agc_gain_init`` 4096, reference 0, a
+       window of one sample, attack shift 0 and the input (1000, 0) at every sample. The gain sum falls below
+       both limits, and the clamp tested the maximum first, so the gain was 5000 from sample 5 where
+       :doc:`numerics` ("AGC") gives 3000. The front testbench had the same order in its own model, so its
+       random crossed limits could not catch it.
+     - medium
+     - The clamp takes the minimum first and then the maximum. The front testbench takes the clamp from
+       ``cwmodel.fixed_front``, and the AGC checker asserts after every update that the gain is at most the
+       maximum, and at least the minimum when the limits do not cross.
+     - ``test_front.py`` (``front_agc_crossed_limits``, and the random sessions, which draw crossed limits
+       in one configuration of ten), ``GainAtMostMax`` and ``GainAtLeastMin`` of the AGC checker.
+   * - L2
+     - APPLY and then HOLD written during a pulse-cache load. The load keeps the core clock running in HOLD, a
+       sample still in the core gives a symbol strobe, and the snapshot was copied in HOLD (a load from edge
+       1839 after the start, HOLD written at 1846 with PENDING high, the copy at 1852), where
+       :doc:`interface` has the copy wait for RUN. The last core edge after a HOLD write has the same hazard
+       without a load.
+     - medium
+     - The interpolator sees the pending flag only while POWER is RUN. The channel checker asserts that every
+       take reaching the control unit was decided in RUN (``TakeOnlyInRun``).
+     - ``test_top.py::test_cw_demod[apply_waits_through_hold]``, ``TakeOnlyInRun`` in every top-level
+       simulation. No test aims at the last core edge after a HOLD write without a load.
+   * - L3
+     - Control flops without a reset: the closed-trellis bookkeeping, write address and traceback position of
+       ``cw_survivor``, the active configuration, load positions and issue counters of ``cw_mf_bank``, the
+       flush and flip requests and decided basepoints of ``cw_interp`` and the pass contexts of ``cw_acs``.
+       Flags with a reset kept them from being used before they were written, but control state must not
+       rely on that, and an X there reaches the outputs in a simulation of the netlist.
+     - medium
+     - Each has an asynchronous reset to 0, with its enable as before. The data registers beside them (the
+       counter kick, the staging word, the ring and the cache) stay without one.
+     - ``test_top.py::test_cw_demod[control_flops_reset_in_off]``, which reads every one of these flops after
+       ``rst_n`` and in OFF after traffic.
+   * - L4
+     - TAP_START.EL 15 with TAP_COUNT.EL 32, a window that ends at interpolant 47. The symbol at the head of
+       the matched-filter queue waits for 47 interpolants while the ring holds at most 40, so
+       ``s_axis_tready`` stayed low until a channel reset. Each TAP_COUNT field was checked, but never the end
+       of the window.
+     - low
+     - APPLY is refused with PSLVERR when ``tap_start + tap_count`` of any pulse exceeds 36
+       (``CW_TAP_WINDOW_MAX``), the end that the ring always reaches (:doc:`numerics`, "Matched-filter
+       bank"). The window check of the model uses the same limit.
+     - ``test_top.py::test_cw_demod[apply_refuses_long_window]``.
+   * - L5
+     - The comments of ``cw_survivor`` and the memory table of :doc:`architecture` described words of 16
+       symbols for 2 states, which no mode uses.
+     - low
+     - The survivor RAM holds 8 symbols per word for 4 states and one for 32. A block traceback at
+       ``D = 48`` takes 64 cycles with 4 states, as ``steady_throughput`` of ``test_detector.py`` logs it.
+     - Not a behaviour, nothing to test.
+   * - L6
+     - Filter indices and coefficient slots coded as literals in the slot map of ``cw_mf_bank``.
+     - low
+     - Named constants in the unit.
+     - ``test_mf_bank.py``, unchanged.

@@ -178,7 +178,7 @@ else is tested at the top level.
      - RAM wrapper against a Python dictionary for both macro sizes, reset synchronizer release
      - 
    * - ``dv/tb/front/test_front.py``
-     - ingress, AGC and NCO chained against an independent implementation: DC removal, gain updates and clamps, subsampling, FLL pull-in, discriminator steps beside the FLL and in saturation, phase steps, meter spacing, in-flight bound, holds for late events and for room, the loop delay of each mode and its changes at epochs, index wrap
+     - ingress, AGC and NCO chained against an independent implementation: DC removal, gain updates and clamps (crossed limits among them, where the maximum wins), subsampling, FLL pull-in, discriminator steps beside the FLL and in saturation, phase steps, meter spacing, in-flight bound, holds for late events and for room, the loop delay of each mode and its changes at epochs, index wrap
      - 
    * - ``dv/tb/interp/test_interp.py``
      - every interpolant, phase and tag at 4 samples per symbol +100 ppm (two underflows in one sample), 8 samples per symbol -100 ppm (a symbol longer than 8 samples), 5.3 samples per symbol, counter events, epochs, ARTM parity flips against plain flushes and an epoch that changes the parity offset, reset
