@@ -183,7 +183,7 @@ else is tested at the top level.
      - RAM wrapper against a Python dictionary for both macro sizes, reset synchronizer release
      - 
    * - ``dv/tb/front/test_front.py``
-     - ingress, AGC and NCO chained against an independent implementation: DC removal, gain updates and clamps, subsampling, FLL pull-in, discriminator steps beside the FLL and in saturation, phase steps, meter spacing, in-flight bound, holds for late events and for room, the loop delay of each mode and its changes at epochs, index wrap
+     - ingress, AGC and NCO chained against an independent implementation: DC removal, gain updates and clamps (crossed limits among them, where the maximum wins), subsampling, FLL pull-in, discriminator steps beside the FLL and in saturation, phase steps, meter spacing, in-flight bound, holds for late events and for room, the loop delay of each mode and its changes at epochs, index wrap
      - 
    * - ``dv/tb/interp/test_interp.py``
      - every interpolant, phase and tag at 4 samples per symbol +100 ppm (two underflows in one sample), 8 samples per symbol -100 ppm (a symbol longer than 8 samples), 5.3 samples per symbol, counter events, epochs, ARTM parity flips against plain flushes and an epoch that changes the parity offset, reset
@@ -323,6 +323,19 @@ else is tested at the top level.
        before the next rising edge and restores every reset value. Bits of both channels against the model,
        which must lock.
      - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[apply_waits_through_hold]``
+     - APPLY and then HOLD written during the first cache load after a start, so the core clock runs on in
+       HOLD. Attempts are repeated from a soft reset until a symbol strobe comes in HOLD with none in RUN after
+       the APPLY. Then BUSY and PENDING stay high while the clock runs out and for 2,000 cycles after it
+       stopped, EPOCH_DONE stays clear, and back in RUN the epoch completes with every bit identical to the
+       model with the epoch at EPOCH_SYMBOL
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[apply_refuses_long_window]``
+     - an APPLY with the early-late window from interpolant 15 with 32 taps (ending at 47) refused with
+       PSLVERR in RUN, APPLY reading 0 after it and every bit identical to the model of the old set. In OFF, a
+       window ending at 36 (``CW_TAP_WINDOW_MAX``) taken and one ending at 37 refused for each of the four
+       pulses
+     - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_bit_identical_8_sps]``, ``[artm_bit_identical_4_sps]``
      - ARTM CPM at 10 Msym/s, 8 and 4 samples per symbol, 4,000 symbols, loops closed with a frozen FLL,
        random input gaps and output stalls, every bit, reliability and flag, counters, status, EBN0 and
@@ -427,6 +440,13 @@ else is tested at the top level.
        EPOCH_SYMBOL, a new trellis at every APPLY. Between the end of one epoch and the next APPLY, no ARTM or
        PCM/FM flop and no entry of the ACS decision bank changes unless its own mode runs (the bank belongs to
        ARTM), and most of the own flops of ARTM and of PCM/FM change while that mode runs.
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[control_flops_reset_in_off]``
+     - the control flops of the survivor memory, matched-filter bank, interpolator and ACS that once had no
+       reset (closed-trellis bookkeeping, write address and traceback position, active configuration, load
+       positions and issue counters, flush and flip requests and the decided basepoints, pass contexts) read 0
+       after ``rst_n`` from Verilator's random initial values, at least 10 of them hold a value after traffic
+       with a flushing APPLY, and all read 0 again in OFF
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[tg_real_time_source]``
      - SOQPSK-TG at 20 Msym/s and 4 samples per symbol from the discarding source of

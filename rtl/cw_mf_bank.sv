@@ -57,6 +57,17 @@ module cw_mf_bank
   // interpolator has not booked, two interpolants at most
   localparam int unsigned ROOM_MARGIN = 2 * (CW_INFLIGHT_MAX - 2);
 
+  // Filters, and the coefficient slots of the modes with one set. ARTM takes slots 8 to 15.
+  localparam logic [FILTER_WIDTH-1:0] FILTER_Y0 = 2'd0;
+  localparam logic [FILTER_WIDTH-1:0] FILTER_Y2 = 2'd2;
+  localparam logic [FILTER_WIDTH-1:0] FILTER_EL = 2'd3;
+  localparam logic [SLOT_ADDR_WIDTH-1:0] SLOT_MIL_Y0 = 4'd0;
+  localparam logic [SLOT_ADDR_WIDTH-1:0] SLOT_MIL_EL = 4'd2;
+  localparam logic [SLOT_ADDR_WIDTH-1:0] SLOT_TG_Y0 = 4'd3;
+  localparam logic [SLOT_ADDR_WIDTH-1:0] SLOT_TG_EL = 4'd5;
+  localparam logic [SLOT_ADDR_WIDTH-1:0] SLOT_PCMFM_Y0 = 4'd6;
+  localparam logic [SLOT_ADDR_WIDTH-1:0] SLOT_PCMFM_EL = 4'd7;
+
   typedef struct packed {
     cw_symbol_tag_t         tag;
     logic [INDEX_WIDTH-1:0] index;
@@ -94,8 +105,8 @@ module cw_mf_bank
   function automatic logic filter_used(cw_mode_e mode, logic [FILTER_WIDTH-1:0] filter);
     logic used;
     case (mode)
-      CW_MODE_SOQPSK_MIL, CW_MODE_SOQPSK_TG: used = filter != 2'd2;
-      CW_MODE_PCMFM: used = filter == 2'd0 || filter == 2'd3;
+      CW_MODE_SOQPSK_MIL, CW_MODE_SOQPSK_TG: used = filter != FILTER_Y2;
+      CW_MODE_PCMFM: used = filter == FILTER_Y0 || filter == FILTER_EL;
       CW_MODE_ARTM: used = 1'b1;
       default: used = 1'b0;
     endcase
@@ -106,9 +117,11 @@ module cw_mf_bank
       cw_mode_e mode, logic [FILTER_WIDTH-1:0] filter, logic odd_set);
     logic [SLOT_ADDR_WIDTH-1:0] slot;
     case (mode)
-      CW_MODE_SOQPSK_MIL: slot = filter == 2'd3 ? 4'd2 : {2'b00, filter};
-      CW_MODE_SOQPSK_TG: slot = filter == 2'd3 ? 4'd5 : 4'd3 + {2'b00, filter};
-      CW_MODE_PCMFM: slot = filter == 2'd3 ? 4'd7 : 4'd6;
+      CW_MODE_SOQPSK_MIL:
+      slot = filter == FILTER_EL ? SLOT_MIL_EL : SLOT_MIL_Y0 + SLOT_ADDR_WIDTH'(filter);
+      CW_MODE_SOQPSK_TG:
+      slot = filter == FILTER_EL ? SLOT_TG_EL : SLOT_TG_Y0 + SLOT_ADDR_WIDTH'(filter);
+      CW_MODE_PCMFM: slot = filter == FILTER_EL ? SLOT_PCMFM_EL : SLOT_PCMFM_Y0;
       default: slot = {1'b1, odd_set, filter};
     endcase
     return slot;
@@ -338,9 +351,9 @@ module cw_mf_bank
   end
 
   // Credit towards the ingress meter
-  // A symbol holds the ring from its on-time interpolant on. With the margin and up to four interpolants
-  // booked in the interpolator, a window that ends more than 36 interpolants after it can stall the
-  // meter for good.
+  // A symbol holds the ring from its on-time interpolant on. When the meter stops for room, at most three
+  // interpolants stay booked in the interpolator, so the ring holds 36 past the on-time one. APPLY refuses a
+  // window that ends later, because it could stall the meter for good.
 
   assign oldest_index = engine_state_q == ENGINE_ISSUE ? issue_index_q :
       !queue_empty ? head.index : ring_count_q;
@@ -395,8 +408,20 @@ module cw_mf_bank
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (load_start) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_mode_q  <= CW_MODE_SOQPSK_MIL;
+      active_artm_q  <= 1'b0;
+      active_mask_q  <= '0;
+      active_need_q  <= '0;
+      active_total_q <= '0;
+      active_shift_q <= '0;
+      for (int filter = 0; filter < NUM_FILTERS; filter++) begin
+        active_taps_q[filter]  <= '0;
+        active_words_q[filter] <= '0;
+        active_start_q[filter] <= '0;
+      end
+    end else if (load_start) begin
       active_mode_q  <= pending_mode;
       active_artm_q  <= pending_mode == CW_MODE_ARTM;
       active_mask_q  <= pending_mask;
@@ -462,8 +487,11 @@ module cw_mf_bank
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (load_start) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_issue_q   <= '0;
+      load_receive_q <= '0;
+    end else if (load_start) begin
       load_issue_q   <= '{odd_set: 1'b0, filter: first_filter(pending_mask), word: '0};
       load_receive_q <= '{odd_set: 1'b0, filter: first_filter(pending_mask), word: '0};
     end else begin
@@ -505,8 +533,16 @@ module cw_mf_bank
       {issue_odd_set_q, issue_filter_q, issue_word_q[WORD_WIDTH-2:0]} :
       {issue_filter_q, issue_word_q};
 
-  always_ff @(posedge clk) begin
-    if (record_start) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_index_q   <= '0;
+      issue_base_q    <= '0;
+      issue_slot_q    <= '0;
+      issue_odd_set_q <= 1'b0;
+      issue_filter_q  <= '0;
+      issue_word_q    <= '0;
+      issue_entry_q   <= 1'b0;
+    end else if (record_start) begin
       issue_index_q <= head.index;
       issue_base_q <= head.slot;
       issue_slot_q <= ring_add(head.slot, SLOT_WIDTH'(active_start_q[record_first]));

@@ -1,6 +1,6 @@
 // Survivor memory with block and final traceback. Every word of the one-port RAM holds 32 fields of
-// decision and margin plus the best state of each symbol in it, which is 16 symbols for 2 states, 8
-// for 4 and one for 32. A word is written when its last symbol is complete, and the traceback reads
+// decision and margin plus the best state of each symbol in it, which is 8 symbols for 4 states and
+// one for 32. A word is written when its last symbol is complete, and the traceback reads
 // the partly filled newest word from the staging register instead. Every 8 symbols we trace D + 8
 // steps back from the stored best state and hand out the oldest 8. At a flush the old trellis is
 // closed and traced out from its own copy of the bookkeeping, while the new trellis already fills
@@ -289,8 +289,17 @@ module cw_survivor
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (close) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_done_q        <= '0;
+      closed_base_count_q  <= '0;
+      closed_base_parity_q <= 1'b0;
+      closed_base_word_q   <= '0;
+      closed_mode_q        <= CW_MODE_SOQPSK_MIL;
+      closed_depth_q       <= '0;
+      closed_origin_q      <= 1'b0;
+      closed_release_q     <= '0;
+    end else if (close) begin
       closed_done_q        <= done_q;
       closed_base_count_q  <= base_count_q;
       closed_base_parity_q <= base_parity_q;
@@ -348,8 +357,10 @@ module cw_survivor
 
   // A partly filled last word is written at the close, because the new trellis soon overwrites the
   // staging register while the closed one may still need that word.
-  always_ff @(posedge clk) begin
-    if (acs_surv_best_valid || close) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_address_q <= '0;
+    end else if (acs_surv_best_valid || close) begin
       write_address_q <= ADDRESS_WIDTH'(base_word_q + word_t'(done_word));
     end
   end
@@ -419,8 +430,13 @@ module cw_survivor
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (start_block) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_symbol_q <= '0;
+      tb_count_q  <= '0;
+      tb_steps_q  <= '0;
+      tb_state_q  <= '0;
+    end else if (start_block) begin
       tb_symbol_q <= trace_release + trace_depth + symbol_t'(CW_BLOCK_LENGTH - 1);
       tb_count_q <= trace_base_count + trace_release + trace_depth + symbol_t'(CW_BLOCK_LENGTH - 1);
       tb_steps_q <= STEP_WIDTH'(trace_depth + symbol_t'(CW_BLOCK_LENGTH));
@@ -439,8 +455,8 @@ module cw_survivor
   end
 
   // Word fetch. The newest word may still sit in the staging register, and the next older word is
-  // read while the last symbol of the current one steps. A block of D + 8 steps then takes 61
-  // cycles with 2 states and 113 with 32 at D = 48, against 144 and 336 for 8 short symbols.
+  // read while the last symbol of the current one steps. A block of D + 8 steps then takes 64
+  // cycles with 4 states and 113 with 32 at D = 48, against 144 and 336 for 8 short symbols.
   assign fetch_needed = tb_active_q && !word_ready && !tb_read_pending_q;
   assign fetch_from_staging = !closing_q && (step_word == done_word);
   assign prefetch = step_fire && !last_step && (step_slot == '0);
