@@ -663,10 +663,12 @@ Acquisition sequencer
 
 The sequencer is updated once per symbol after the loops, in this order:
 
-1. Lock filters: ``L_i = L_i + ((a - L_i) >>> lock_shift)`` and ``L_q = L_q + ((|C_q| - L_q) >>> lock_shift)``,
-   both 21-bit signed, and ``M = L_i - L_q``. In SOQPSK and PCM/FM ``a = |C_i|``. In ARTM ``a = min(d*, 2^20 - 1)``,
+1. Lock filters: ``L_i = L_i + ((a - L_i) >>> k)`` and ``L_q = L_q + ((|C_q| - L_q) >>> k)``, both 21-bit
+   signed, and ``M = L_i - L_q``. In SOQPSK and PCM/FM ``a = |C_i|``. In ARTM ``a = min(d*, 2^20 - 1)``,
    where ``d*`` is the distance ``d`` of the best state of symbol ``n`` (the one that gives the zero-delay
-   decision), before the margin shift. See "ARTM lock metric" below.
+   decision), before the margin shift. The shift ``k`` is ``lock_shift``, except that it is ``lock_shift + 1``
+   (up to 16) when the epoch of symbol ``n`` has ``mode`` ARTM and ``st(n)`` is LOCKED. See "ARTM lock metric"
+   below.
 2. Transition, with ``t`` the count of symbols already spent in the state:
 
    ============== ========================================================== ====================
@@ -789,6 +791,16 @@ off (``make lock-artm``, its last lines, with the symbol-domain carrier phase, w
 gave 0.66, 0.35 and 0.29), while ``|C_i| - |C_q|`` gave 0.50 to 0.53 on all three. So software
 writes ``lock_on_threshold`` at 0.5 and ``lock_off_threshold`` at 0.38 of that amplitude. The SOQPSK and PCM/FM
 lock metrics are unchanged.
+
+In LOCKED the ARTM lock filters run at half the bandwidth, with ``lock_shift + 1``. ``d*`` depends on the data
+as well as on the noise, and a held lock at 10 dB (the Eb/N0 of BER 1e-4) has stretches of a few hundred
+symbols where its mean falls by a fifth with no phase or timing error and no bit error. With the 128-symbol
+filter ``M`` has a standard deviation of 0.05 about its mean of 0.58 there, and such a stretch took it to
+0.375, below the lock-off threshold, about once in 100,000 symbols. The 256-symbol filter has a standard
+deviation of 0.036, and on the same records its least ``M`` was 0.44. PHASE_ACQ and TRACK keep ``lock_shift``,
+so the time to lock, the parity retry and the 128 symbols in which TRACK can still drop a false lock do not
+change. The filters keep their values when the shift changes, and a loss of lock clears them as before.
+
 Reading the Eb/N0 estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

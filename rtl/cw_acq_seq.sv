@@ -58,6 +58,7 @@ module cw_acq_seq
   localparam int unsigned LOG_WIDTH = EXPONENT_WIDTH + 3;
   localparam int unsigned SLOPE_WIDTH = CW_NCO_WIDTH + CW_PHASE_SLOPE_LOG2;
   localparam int unsigned LIMIT_WIDTH = DWELL_WIDTH + 1;
+  localparam int unsigned SHIFT_WIDTH = 5;
   localparam logic [LIMIT_WIDTH-1:0] DWELL_EXTENSION = LIMIT_WIDTH'(1 << (CW_PHASE_SLOPE_LOG2 + 1));
 
   typedef struct packed {
@@ -120,6 +121,7 @@ module cw_acq_seq
   logic signed   [       FILTER_WIDTH-1:0] difference_i_s2_q;
   logic signed   [       FILTER_WIDTH-1:0] difference_q_s2_q;
   logic signed   [       FILTER_WIDTH-1:0] metric_s4_q;
+  logic          [        SHIFT_WIDTH-1:0] filter_shift;
 
   logic                                    dwell_done;
   logic                                    aid_done;
@@ -284,6 +286,11 @@ module cw_acq_seq
     end
   end
 
+  // A held ARTM lock filters over twice as many symbols, because d* dips with the data for a few hundred
+  // symbols at a time. state_q is still the state of this symbol here.
+  assign filter_shift = SHIFT_WIDTH'(config_q.lock_shift) +
+      SHIFT_WIDTH'((config_q.mode == CW_MODE_ARTM) & (state_q == CW_SEQ_LOCKED));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       filter_i_q <= '0;
@@ -292,8 +299,8 @@ module cw_acq_seq
       filter_i_q <= '0;
       filter_q_q <= '0;
     end else if (symbol_s2_q) begin
-      filter_i_q <= filter_i_q + (difference_i_s2_q >>> config_q.lock_shift);
-      filter_q_q <= filter_q_q + (difference_q_s2_q >>> config_q.lock_shift);
+      filter_i_q <= filter_i_q + (difference_i_s2_q >>> filter_shift);
+      filter_q_q <= filter_q_q + (difference_q_s2_q >>> filter_shift);
     end
   end
 

@@ -34,6 +34,7 @@ from .fixed_common import (
 INV_SQRT2 = 23170
 QUARTER_TURN = 1 << 14
 LOCK_DISTANCE_MAX = (1 << 20) - 1
+ARTM_LOCKED_SHIFT = 1
 
 
 # Matched-filter bank
@@ -333,8 +334,11 @@ class Sequencer:
         ci, cq = abs(correlation[0]), abs(correlation[1])
         if config.mode == MODE_ARTM:
             ci = min(distance, LOCK_DISTANCE_MAX)
-        self.lock_i = self.lock_i + ((ci - self.lock_i) >> config.lock_shift)
-        self.lock_q = self.lock_q + ((cq - self.lock_q) >> config.lock_shift)
+        shift = config.lock_shift
+        if config.mode == MODE_ARTM and self.state == SEQ_LOCKED:
+            shift += ARTM_LOCKED_SHIFT
+        self.lock_i = self.lock_i + ((ci - self.lock_i) >> shift)
+        self.lock_q = self.lock_q + ((cq - self.lock_q) >> shift)
         margin = self.lock_i - self.lock_q
         self._estimate(correlation[0], config)
 

@@ -1,5 +1,6 @@
 from cwmodel import fixed_channel, fixed_settings
-from cwmodel.fixed_common import SINE_TABLE, SEQ_FREQ_ACQ, SEQ_LOCKED, SEQ_PHASE_ACQ, SEQ_TRACK, ChannelConfig
+from cwmodel.fixed_common import (MODE_ARTM, SINE_TABLE, SEQ_FREQ_ACQ, SEQ_LOCKED, SEQ_PHASE_ACQ, SEQ_TRACK,
+                                  ChannelConfig)
 from cwmodel.fixed_detector import CarrierPhase, Sequencer, turn_record
 
 LOCKED_CORRELATION = (20000, 0)
@@ -46,6 +47,25 @@ def test_loss_clears_the_timing_integrator_and_a_restart_keeps_it():
     channel.loops.phase_integrator = 5
     channel._enter_freq_acq()
     assert (channel.loops.phase_integrator, channel.loops.timing_integrator) == (0, 0)
+
+
+def test_artm_lock_filter_is_one_step_slower_in_locked_only():
+    # One symbol of distance 1024 and |C_q| 512 into empty filters with lock_shift 4
+    expected = {(MODE_ARTM, SEQ_LOCKED): (32, 16), (MODE_ARTM, SEQ_TRACK): (64, 32),
+                (MODE_ARTM, SEQ_PHASE_ACQ): (64, 32), (0, SEQ_LOCKED): (64, 32)}
+    for (mode, state), filters in expected.items():
+        config = ChannelConfig(mode=mode, lock_shift=4, freq_dwell=1000, phase_dwell=1000, track_dwell=1000)
+        sequencer = Sequencer()
+        sequencer.state = state
+        sequencer.update((1024, 512), config, distance=1024)
+        assert (sequencer.lock_i, sequencer.lock_q) == filters, (mode, state)
+
+    # lock_shift 15 becomes a shift of 16
+    config = ChannelConfig(mode=MODE_ARTM, lock_shift=15)
+    sequencer = Sequencer()
+    sequencer.state = SEQ_LOCKED
+    sequencer.update((0, 1 << 17), config, distance=(1 << 20) - 1)
+    assert (sequencer.lock_i, sequencer.lock_q) == (15, 2)
 
 
 # Slope rule of the TRACK entry

@@ -237,8 +237,8 @@ class LoopModel:
         if state == FREQ_ACQ and cfg["mode"] in (0, 1) and cfg["freq_disc_enable"]:
             fll_step = disc_stand_in(symbol["count"])
 
-        # Lock filters, ARTM on the lock distance of the best state
-        shift = cfg["lock_shift"]
+        # Lock filters, ARTM on the lock distance of the best state and one step slower in LOCKED
+        shift = cfg["lock_shift"] + int(cfg["mode"] == MODE_ARTM and state == LOCKED)
         lock_input = symbol["distance"] if cfg["mode"] == MODE_ARTM else abs(symbol["corr_i"])
         self.lock_i += (lock_input - self.lock_i) >> shift
         self.lock_q += (abs(symbol["corr_q"]) - self.lock_q) >> shift
