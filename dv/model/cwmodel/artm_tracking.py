@@ -15,12 +15,13 @@ from .fixed_common import SEQ_LOCKED
 PI_EIGHTH = math.pi / 8
 
 
-def phase_gains(samples_per_symbol, kp_trk, damping_acq=None, kp_acq=None):
+def phase_gains(samples_per_symbol, kp_trk, damping_acq=None, kp_acq=None, damping_trk=None):
     """Phase-loop registers for a tracking gain per symbol and the gain and damping of the acquisition loop, as
     fixed_settings.artm_config sets them."""
     unit = 2 * math.pi * fixed_settings.artm_scales()["correlation"] * 2.0**16 / 2.0**32
+    damping_trk = fixed_settings.ARTM_DAMPING_TRK if damping_trk is None else damping_trk
     kp = fixed_settings.gain_code(kp_trk, unit)
-    ki = fixed_settings.gain_code(fixed_settings.integral_gain(kp_trk), unit * samples_per_symbol)
+    ki = fixed_settings.gain_code(fixed_settings.integral_gain(kp_trk, damping_trk), unit * samples_per_symbol)
     gains = dict(phase_kp_trk_mant=kp[0], phase_kp_trk_shift=kp[1], phase_ki_trk_mant=ki[0], phase_ki_trk_shift=ki[1])
     if damping_acq is not None or kp_acq is not None:
         kp_acq = fixed_settings.ARTM_PHASE_KP_ACQ if kp_acq is None else kp_acq
@@ -36,7 +37,8 @@ def _gains(samples_per_symbol, kp_trk, overrides):
     fields = dict(overrides or {})
     damping = fields.pop("damping_acq", None)
     kp_acq = fields.pop("kp_acq", None)
-    return dict(phase_gains(samples_per_symbol, kp_trk, damping, kp_acq), **fields)
+    damping_trk = fields.pop("damping_trk", None)
+    return dict(phase_gains(samples_per_symbol, kp_trk, damping, kp_acq, damping_trk), **fields)
 
 
 @dataclass
@@ -213,6 +215,7 @@ def main(argv=None):
     parser.add_argument("--window", type=int, default=0, help="print windows of this many symbols")
     parser.add_argument("--kp-acq", type=float, help="acquisition phase gain per symbol")
     parser.add_argument("--damping-acq", type=float, help="damping of the acquisition phase loop")
+    parser.add_argument("--damping-trk", type=float, help="damping of the tracking phase loop")
     parser.add_argument("--set", nargs="+", default=[], metavar="FIELD=VALUE",
                         help="register fields to override, for example lock_shift=8")
     parser.add_argument("--processes", type=int, default=2)
@@ -222,6 +225,8 @@ def main(argv=None):
         overrides["damping_acq"] = args.damping_acq
     if args.kp_acq is not None:
         overrides["kp_acq"] = args.kp_acq
+    if args.damping_trk is not None:
+        overrides["damping_trk"] = args.damping_trk
 
     jobs = []
     for kp in args.kp_trk:

@@ -386,7 +386,8 @@ def open_loop(config):
 ARTM_PHASE_KP_ACQ = 0.06
 ARTM_PHASE_SLOPE = 0.0
 ARTM_PHASE_TAKEOVER_ACQ = 50
-ARTM_PHASE_KP_TRK = 0.01
+ARTM_PHASE_KP_TRK = 0.02
+ARTM_DAMPING_TRK = 1.0
 ARTM_TIMING_KP_ACQ = 0.04
 ARTM_TIMING_KP_TRK = 0.005
 ARTM_FLL_GAIN = 1 / 4096
@@ -463,7 +464,7 @@ def artm_config(samples_per_symbol=8, adc_peak=ADC_PEAK, **overrides):
         "phase_ki_acq": gain_code(ARTM_PHASE_KP_ACQ / ARTM_PHASE_TAKEOVER_ACQ, phase_unit * sps),
         "phase_kf_acq": (0, 0),
         "phase_kp_trk": gain_code(ARTM_PHASE_KP_TRK, phase_unit),
-        "phase_ki_trk": gain_code(integral_gain(ARTM_PHASE_KP_TRK), phase_unit * sps),
+        "phase_ki_trk": gain_code(integral_gain(ARTM_PHASE_KP_TRK, ARTM_DAMPING_TRK), phase_unit * sps),
         "timing_kp_acq": gain_code(ARTM_TIMING_KP_ACQ, timing_unit),
         "timing_ki_acq": (0, 0),
         "timing_kp_trk": gain_code(ARTM_TIMING_KP_TRK, timing_unit),
