@@ -163,14 +163,14 @@ def summary(trace, label):
 
 
 def hold_case(samples_per_symbol, kp_trk, num_symbols=100000, seed=1000, overrides=None,
-              ebn0_db=lock_sweep.HOLD_EBN0):
-    """The hold of python -m cwmodel.lock_sweep --hold, with the phase-loop gains given."""
+              ebn0_db=lock_sweep.HOLD_EBN0, frequency_offset=0.0):
+    """The hold of python -m cwmodel.lock_sweep --hold, with the phase-loop gains and the carrier offset given."""
     signal = lock_sweep.artm_signal(num_symbols, seed, samples_per_symbol, ebn0_db,
                                     rate_error_ppm=lock_sweep.HOLD_RATE_ERROR_PPM, carrier_phase=0.5,
-                                    timing_offset=0.0)
+                                    timing_offset=0.0, frequency_offset=frequency_offset)
     config = fixed_settings.artm_config(samples_per_symbol, fll_shift=31, freq_dwell=1,
                                         **_gains(samples_per_symbol, kp_trk, overrides))
-    return trace_run(signal, config, 0.5, 0.0, 0.0, lock_sweep.HOLD_RATE_ERROR_PPM)
+    return trace_run(signal, config, 0.5, frequency_offset, 0.0, lock_sweep.HOLD_RATE_ERROR_PPM)
 
 
 def retry_case(seed, kp_trk, samples_per_symbol=8, frequency_offset=0.001, overrides=None):
@@ -233,7 +233,7 @@ def main(argv=None):
         for sps in args.sps:
             for seed in args.seeds:
                 if args.case == "hold":
-                    jobs.append(("hold", (sps, kp, args.symbols, seed, overrides, args.ebn0)))
+                    jobs.append(("hold", (sps, kp, args.symbols, seed, overrides, args.ebn0, args.offset / 100)))
                 elif args.case == "retry":
                     jobs.append(("retry", (seed, kp, sps, args.offset / 100, overrides)))
                 else:

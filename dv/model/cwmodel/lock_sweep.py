@@ -108,14 +108,16 @@ def lock_metric_levels(samples_per_symbol=8, num_symbols=1200, seed=5, ebn0_db=1
 # Eb/N0 of BER 1e-4 of the ARTM detector model (python -m cwmodel.fixed_artm)
 HOLD_EBN0 = 10.0
 HOLD_RATE_ERROR_PPM = 100.0
+HOLD_FREQUENCY_OFFSET = 0.001
 
 
 def run_hold(arguments):
-    """Lock losses over a long run on the right parity and timing with no carrier offset. The FLL is frozen and
-    FREQ_ACQ lasts one symbol, so the channel can reach LOCKED as soon as the lock filter has filled."""
-    seed, samples_per_symbol, num_symbols, ebn0_db = arguments
+    """Lock losses over a long run on the right parity and timing with a carrier offset that the phase loop
+    pulls in. The FLL is frozen and FREQ_ACQ lasts one symbol, so the channel can reach LOCKED as soon as the
+    lock filter has filled."""
+    seed, samples_per_symbol, num_symbols, ebn0_db, frequency_offset = arguments
     signal = artm_signal(num_symbols, seed, samples_per_symbol, ebn0_db, rate_error_ppm=HOLD_RATE_ERROR_PPM,
-                         carrier_phase=0.5, timing_offset=0.0)
+                         carrier_phase=0.5, timing_offset=0.0, frequency_offset=frequency_offset)
     config = fixed_settings.artm_config(samples_per_symbol, fll_shift=31, freq_dwell=1)
     model = fixed_channel.FixedChannel(config, fixed_settings.artm_coefficient_image())
     scale = fixed_settings.artm_scales()["correlation"]
@@ -136,14 +138,15 @@ def run_hold(arguments):
             float(held.mean()), float(held.min()))
 
 
-def hold(num_symbols, seed, ebn0_db, processes):
-    jobs = [(seed, sps, num_symbols, ebn0_db) for sps in (8, 4)]
+def hold(num_symbols, seed, ebn0_db, processes, frequency_offset=HOLD_FREQUENCY_OFFSET):
+    jobs = [(seed, sps, num_symbols, ebn0_db, frequency_offset) for sps in (8, 4)]
     with ProcessPoolExecutor(max_workers=processes) as pool:
         results = list(pool.map(run_hold, jobs))
     for sps, first, losses, flips, mean, least in results:
         metric = "" if first is None else f", lock metric mean {mean:.2f} and least {least:.2f} of |C|"
-        print(f"ARTM {sps} samples/symbol at {ebn0_db} dB: first lock {first}, {losses} lock losses and {flips} "
-              f"parity flips in {num_symbols} symbols{metric}", flush=True)
+        print(f"ARTM {sps} samples/symbol at {ebn0_db} dB, seed {seed}, carrier offset {frequency_offset:.2%}: "
+              f"first lock {first}, {losses} lock losses and {flips} parity flips in {num_symbols} symbols{metric}",
+              flush=True)
 
 
 def main(argv=None):
@@ -161,10 +164,12 @@ def main(argv=None):
     parser.add_argument("--levels", action="store_true", help="print the lock metric on right and false trellises")
     parser.add_argument("--hold", type=int, metavar="SYMBOLS",
                         help="instead, count lock losses over this many symbols at the Eb/N0 of HOLD_EBN0")
+    parser.add_argument("--offset", type=float, default=100 * HOLD_FREQUENCY_OFFSET,
+                        help="carrier offset of the hold in percent of the symbol rate")
     args = parser.parse_args(argv)
 
     if args.hold:
-        hold(args.hold, args.first_seed, HOLD_EBN0, args.processes)
+        hold(args.hold, args.first_seed, HOLD_EBN0, args.processes, args.offset / 100)
         return 0
 
     if args.levels:
