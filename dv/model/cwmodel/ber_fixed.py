@@ -10,17 +10,21 @@ from functools import lru_cache
 
 import numpy as np
 
-from . import channel, fixed_channel, fixed_settings, float_detector, pcmfm, pulses, waveforms
+from . import artm, channel, fixed_channel, fixed_settings, float_detector, pcmfm, pulses, waveforms
 from .ber import ebn0_at
-from .fixed_common import MODE_PCMFM, MODE_SOQPSK_MIL, MODE_SOQPSK_TG
+from .fixed_common import MODE_ARTM, MODE_PCMFM, MODE_SOQPSK_MIL, MODE_SOQPSK_TG
 
 MODE_CODES = {waveforms.SOQPSK_MIL: MODE_SOQPSK_MIL, waveforms.SOQPSK_TG: MODE_SOQPSK_TG,
-              waveforms.PCM_FM: MODE_PCMFM}
+              waveforms.PCM_FM: MODE_PCMFM, waveforms.ARTM_CPM: MODE_ARTM}
+MODE_NAMES = {"soqpsk_mil": waveforms.SOQPSK_MIL, "soqpsk_tg": waveforms.SOQPSK_TG, "pcm_fm": waveforms.PCM_FM,
+              "artm": waveforms.ARTM_CPM}
 DEFAULT_POINTS = {
     waveforms.SOQPSK_MIL: (8.5, 9.0, 9.5),
     waveforms.SOQPSK_TG: (9.0, 9.5, 10.0),
     waveforms.PCM_FM: (7.0, 7.5, 8.0),
+    waveforms.ARTM_CPM: (9.5, 10.0, 10.5),
 }
+BITS_PER_SYMBOL = {waveforms.ARTM_CPM: 2}
 
 # Record m of PCM/FM carries the bit of data symbol m - 2
 BIT_DELAY = {waveforms.PCM_FM: 2}
@@ -80,6 +84,7 @@ class Tally:
     fixed_errors: int = 0
     lock_events: int = 0
     slipped_frames: int = 0
+    low_metric_frames: int = 0
     adc_clips: int = 0
     agc_saturations: int = 0
     seconds: float = 0.0
@@ -129,8 +134,35 @@ def pcmfm_channel_config(samples_per_symbol, table_index, acquire, adc_peak=ADC_
 
 
 @lru_cache(maxsize=None)
+def artm_channel_config(samples_per_symbol, acquire, adc_peak=ADC_PEAK):
+    """ARTM settings, straight to LOCKED on the parity the channel starts on unless acquire, as channel_config
+    does. The slope rule is off in ARTM."""
+    config = fixed_settings.artm_config(int(samples_per_symbol), adc_peak=adc_peak)
+    if acquire:
+        return config
+    return config.copy(freq_dwell=1, lock_on_threshold=0, lock_off_threshold=0, track_dwell=1, fll_shift=31,
+                       timing_limit=0)
+
+
+def lock_off_threshold(point, adc_peak=ADC_PEAK):
+    """LOCK_OFF_THRESHOLD of the recommended settings of the point's mode and rate."""
+    if point.mode == waveforms.PCM_FM:
+        config = pcmfm_channel_config(point.samples_per_symbol, point.table_index, True, adc_peak)
+    elif point.mode == waveforms.ARTM_CPM:
+        config = artm_channel_config(point.samples_per_symbol, True, adc_peak)
+    else:
+        config = channel_config(point.mode, point.samples_per_symbol, adc_peak, True)
+    return config.lock_off_threshold
+
+
+@lru_cache(maxsize=None)
 def pcmfm_float_detector(table_index):
     return pcmfm.PcmfmDetector(pcmfm.design_tables(table_index), traceback_depth=fixed_settings.TRACEBACK_DEPTH)
+
+
+@lru_cache(maxsize=None)
+def artm_float_detector():
+    return artm.ArtmDetector(traceback_depth=fixed_settings.ARTM_TRACEBACK_DEPTH, known_start=False)
 
 
 @lru_cache(maxsize=None)
@@ -154,11 +186,14 @@ def run_frame(point, frame, layout=FrameLayout(), seed=1, adc_peak=ADC_PEAK):
 
     Every bit of the model output carries its symbol, and with ideal timing at the input the interpolator
     places interpolant 4n on the start of symbol n, so bit n is sent bit n unless the timing loop slipped.
+    ARTM hands out two bits a symbol, bits 2n and 2n + 1 for symbol n.
     """
     start = time.process_time()
     rng = frame_rng(seed, point, frame)
-    bits = rng.integers(0, 2, layout.symbols).astype(np.int8)
+    width = BITS_PER_SYMBOL.get(point.mode, 1)
+    bits = rng.integers(0, 2, width * layout.symbols).astype(np.int8)
     pcm = point.mode == waveforms.PCM_FM
+    cpm = point.mode == waveforms.ARTM_CPM
     sent = waveforms.transmit(point.mode, bits, TRANSMIT_SPS, index=point.index if pcm else None)
     config = channel.ChannelConfig(output_sps=point.samples_per_symbol, adc_peak=None)
     received = channel.apply_channel(sent, config).samples
@@ -170,16 +205,18 @@ def run_frame(point, frame, layout=FrameLayout(), seed=1, adc_peak=ADC_PEAK):
         noise[: math.ceil(layout.preamble * point.samples_per_symbol)] = 0
         received = received + noise
 
-    counted = slice(layout.settle, layout.symbols - layout.tail)
-    tally = Tally(frames=1, bits=layout.counted)
+    counted = slice(width * layout.settle, width * (layout.symbols - layout.tail))
+    tally = Tally(frames=1, bits=width * layout.counted)
 
     # float detector on ideal interpolants
     interpolants = float_detector.ideal_interpolants(received, point.samples_per_symbol)
     if pcm:
-        decided = pcmfm_float_detector(point.table_index).detect(interpolants, bits.size).bits
+        decided = pcmfm_float_detector(point.table_index).detect(interpolants, layout.symbols).bits
+    elif cpm:
+        decided = artm_float_detector().detect(interpolants, layout.symbols).bits
     else:
         detector = float_detector.SoqpskPamDetector(float_pulses(point.mode), fixed_settings.TRACEBACK_DEPTH)
-        decided = detector.detect(interpolants, bits.size).bits
+        decided = detector.detect(interpolants, layout.symbols).bits
     tally.float_errors = int(np.count_nonzero(decided[counted] != bits[counted]))
 
     # bit-exact channel on the ADC codes of the same signal
@@ -190,22 +227,30 @@ def run_frame(point, frame, layout=FrameLayout(), seed=1, adc_peak=ADC_PEAK):
             config = pcmfm_channel_config(point.samples_per_symbol, point.table_index, point.acquire, adc_peak)
             short = config.tap_count[0] < fixed_settings.PCMFM_FULL_WINDOWS[0]
             image = fixed_settings.pcmfm_coefficient_image(short)
+        elif cpm:
+            config = artm_channel_config(point.samples_per_symbol, point.acquire, adc_peak)
+            image = fixed_settings.artm_coefficient_image()
         else:
             config = channel_config(point.mode, point.samples_per_symbol, adc_peak, point.acquire)
             image = fixed_settings.coefficient_image()
-        result = fixed_channel.run_channel(samples, config, image, trace=False)
-        delay = BIT_DELAY.get(point.mode, 0)
+        result = fixed_channel.run_channel(samples, config, image, trace=True)
+        delay = width * BIT_DELAY.get(point.mode, 0)
         last = counted.stop - 1 + delay
-        if len(result.bits) <= last or result.bits[last].symbol != last:
-            raise RuntimeError(f"{point}, frame {frame}: symbol {last} was not handed out as bit {last}")
+        if len(result.bits) <= last or result.bits[last].symbol != last // width:
+            raise RuntimeError(f"{point}, frame {frame}: symbol {last // width} was not handed out as bit {last}")
         output = result.bit_values[counted.start + delay : counted.stop + delay]
         slips = ACQUIRE_SLIPS if point.acquire and not pcm else SLIPS
-        errors = {slip: int(np.count_nonzero(output != bits[counted.start + slip : counted.stop + slip]))
+        errors = {slip: int(np.count_nonzero(
+                      output != bits[counted.start + width * slip : counted.stop + width * slip]))
                   for slip in slips}
         slip = min(slips, key=lambda slip: (errors[slip], abs(slip)))
         tally.fixed_errors = errors[slip]
         tally.slipped_frames = int(slip != 0)
-        tally.lock_events = result.lock_losses + result.reacquisitions
+        tally.lock_events = result.lock_losses + result.reacquisitions + result.parity_flips
+
+        # a dip that the recommended lock-off threshold would have taken for a loss of lock
+        metric = result.trace.lock_metric[layout.settle : layout.symbols - layout.tail]
+        tally.low_metric_frames = int(min(metric) < lock_off_threshold(point, adc_peak))
         tally.agc_saturations = result.agc_saturations
 
     tally.seconds = time.process_time() - start
@@ -221,14 +266,14 @@ def measure(points, bits, layout=FrameLayout(), seed=1, adc_peak=ADC_PEAK, proce
             report=None):
     """Tally per point over whole frames, at least `bits` counted bits each. report(point, tally) is called
     as each point completes."""
-    frames = math.ceil(bits / layout.counted)
-    jobs = [(point, frame, layout, seed, adc_peak) for point in points for frame in range(frames)]
+    frames = {point: math.ceil(bits / (BITS_PER_SYMBOL.get(point.mode, 1) * layout.counted)) for point in points}
+    jobs = [(point, frame, layout, seed, adc_peak) for point in points for frame in range(frames[point])]
     tallies = {point: Tally() for point in points}
 
     def collect(results):
         for point, tally in results:
             tallies[point].add(tally)
-            if report is not None and tallies[point].frames == frames:
+            if report is not None and tallies[point].frames == frames[point]:
                 report(point, tallies[point])
 
     processes = max(1, min(processes, MAX_PROCESSES))
@@ -297,17 +342,16 @@ def format_row(point, tally, float_points):
     loss = f"{loss:+8.2f}" if loss is not None else f"{'-':>8}"
     return (f"{point.mode:>10} {point.samples_per_symbol:5.2f} {point.ebn0_db:7.2f} {tally.float_errors:8d} "
             f"{tally.float_ber:10.3e} {fixed} {tally.bits:9d} {loss} {tally.slipped_frames:5d} "
-            f"{tally.lock_events:5d} {tally.adc_clips:6d} {tally.agc_saturations:6d} {tally.seconds:8.0f}")
+            f"{tally.lock_events:5d} {tally.low_metric_frames:5d} {tally.adc_clips:6d} {tally.agc_saturations:6d} {tally.seconds:8.0f}")
 
 
 HEADER = (f"{'mode':>10} {'sps':>5} {'Eb/N0':>7} {'float':>8} {'float BER':>10} {'fixed':>8} {'fixed BER':>10} "
-          f"{'bits':>9} {'loss dB':>8} {'slips':>5} {'lock':>5} {'clips':>6} {'agc':>6} {'cpu s':>8}")
+          f"{'bits':>9} {'loss dB':>8} {'slips':>5} {'lock':>5} {'dips':>5} {'clips':>6} {'agc':>6} {'cpu s':>8}")
 
 
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python -m cwmodel.ber_fixed", description=__doc__)
-    parser.add_argument("--mode", nargs="+", default=[waveforms.SOQPSK_MIL, waveforms.SOQPSK_TG],
-                        choices=tuple(MODE_CODES))
+    parser.add_argument("--mode", nargs="+", default=["soqpsk_mil", "soqpsk_tg"], choices=tuple(MODE_NAMES))
     parser.add_argument("--bits", type=float, default=1e6, help="counted bits per point, at least")
     parser.add_argument("--ebn0", type=float, nargs="+", help="points for both detectors (inf for no noise)")
     parser.add_argument("--float-ebn0", type=float, nargs="*", default=[],
@@ -326,6 +370,7 @@ def main(argv=None):
     parser.add_argument("--acquire", action="store_true",
                         help="acquire with the recommended sequencer settings instead of starting in LOCKED")
     args = parser.parse_args(argv)
+    args.mode = [MODE_NAMES[name] for name in args.mode]
     table_index = args.index if args.table_index is None else args.table_index
     extra = dict(index=args.index, table_index=table_index, acquire=args.acquire)
 
