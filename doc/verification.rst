@@ -1007,22 +1007,26 @@ reports the first lock, the lock losses, the lock metric in LOCKED, the loop err
 mode        samples/symbol  Eb/N0     first lock  lock losses     M in LOCKED, mean   frequency and rate largest
                                                                   and least           error at the end   ``|I_timing|``
 =========== =============== ========= =========== =============== =================== ================== ==============
-SOQPSK-MIL  4               9.0 dB    692         0 in 100,000    0.69, 0.56          +0.004 %, +76 ppm  244 ppm
-SOQPSK-MIL  8               9.0 dB    794         0 in 100,000    0.69, 0.61          +0.003 %, +74 ppm  251 ppm
-SOQPSK-TG   4               9.4 dB    1,793       0 in 100,000    0.69, 0.64          -0.002 %, -3 ppm   223 ppm
-SOQPSK-TG   8               9.4 dB    982         0 in 100,000    0.69, 0.65          -0.002 %, -4 ppm   222 ppm
+SOQPSK-MIL  4               9.0 dB    700         0 in 100,000    0.69, 0.63          +0.004 %, +76 ppm  244 ppm
+SOQPSK-MIL  8               9.0 dB    783         0 in 100,000    0.69, 0.60          +0.003 %, +78 ppm  251 ppm
+SOQPSK-TG   4               9.4 dB    853         0 in 100,000    0.69, 0.63          -0.002 %, -3 ppm   224 ppm
+SOQPSK-TG   8               9.4 dB    1,088       0 in 100,000    0.69, 0.65          -0.002 %, -4 ppm   222 ppm
 PCM/FM      4               7.5 dB    818         0 in 100,000    0.63, 0.57          +0.001 %, -48 ppm  181 ppm
 PCM/FM      8               7.5 dB    818         0 in 100,000    0.63, 0.57          -0.000 %, -59 ppm  181 ppm
 =========== =============== ========= =========== =============== =================== ================== ==============
 
 The rows were measured with the symbol-domain carrier phase and the recommended settings of :doc:`interface`
-(acquisition ``Kp`` 0.2 and 0.15, the slope rule), by ``make acquisition VENV=/work/venv JOBS=2
-ACQUISITION_FLAGS="--hold 100000"`` for SOQPSK and ``python -m cwmodel.acquisition --mode pcm_fm --hold 100000
---processes 2`` for PCM/FM. The SOQPSK-TG run at 4 samples per symbol locked on its second attempt, and the
-others on their first. The PCM/FM rows were run with the slope windows that start after the aid and ``L``, the
-SOQPSK rows before that change (which moves the first SOQPSK window end by ``L`` symbols). Before it the PCM/FM
-first locks were 730 and 720 with a least ``M`` of 0.51 and 0.53. With the phase step in the NCO the first locks were at 632, 782, 1,794, 2,049, 1,037 and
-926, the least ``M`` 0.60, 0.57, 0.64, 0.65, 0.54 and 0.53, and none lost its lock either. The errors at the
+(acquisition ``Kp`` 0.2 and 0.15, the slope rule), by ``make acquisition VENV=/work/venv JOBS=1
+ACQUISITION_FLAGS="--hold 100000"`` for SOQPSK (16 minutes on a loaded machine) and ``python -m
+cwmodel.acquisition --mode pcm_fm --hold 100000 --processes 2`` for PCM/FM. The SOQPSK rows come from the model
+of commit d7be0e2, with the final sequencer rule (slope windows that start after the aid and ``L``, the
+extension of a held lock, the derived slope flag), the discriminator gated by the FLL run flag and the
+SOQPSK-TG loop delay of 10 symbols. The PCM/FM rows were run earlier, with the slope windows that start after
+the aid and ``L`` but before the other changes, and were not run again. Before the sequencer rule the SOQPSK
+first locks were 692, 794, 1,793 (on a second attempt) and 982, with a least ``M`` of 0.56, 0.61, 0.64 and
+0.65, and the PCM/FM first locks 730 and 720 with a least ``M`` of 0.51 and 0.53. With the phase step in the
+NCO the first locks were at 632, 782, 1,794, 2,049, 1,037 and 926, the least ``M`` 0.60, 0.57, 0.64, 0.65,
+0.54 and 0.53, and none lost its lock either. The errors at the
 end are the NCO frequency against the carrier offset, in percent of the symbol rate, and the timing integrator
 against the +100 ppm of the source. The largest ``|I_timing|`` is in ppm of ``counter_step``. The former
 PCM/FM rows gave the integrator itself in this column (+54 and +42 ppm).
