@@ -1149,28 +1149,37 @@ driven the carrier error from below 0.3 % to 1 % to 2.3 % in their failed attemp
 
 The PCM/FM channel runs from acquisition in the same frames, on 100,000 bits a point
 (``BER_PCMFM_ACQUIRE_BITS``), and each frame is scored at the best offset within +-2 symbols as in the run
-from LOCKED. With ``make ber`` the step took 590 s on 2 processes. The lock column counts the lock losses and
-reacquisitions of all 21 frames. A probe script traced the frames at 7.5 dB. All 18 events there are
-reacquisitions before the first lock, no frame lost its lock, and the latest first lock came at symbol 4,817.
+from LOCKED. The lock column counts the lock losses and reacquisitions of all 21 frames. The table gives the
+step of ``make ber`` on the model of commit d7be0e2, with the symbol-domain carrier phase (``python -m
+cwmodel.ber_fixed --bits 1000000 --frame-symbols 10000 --settle 5000 --mode pcm_fm --acquire --bits 100000
+--processes 2 --float-ebn0 8.5``, 1,170 s on 2 processes of a loaded machine), beside the run with the phase
+step in the NCO.
 
-============ ============= ============= =========================
-Eb/N0        float BER     fixed BER     lock losses and reacq.
-============ ============= ============= =========================
-7.0 dB       4.1e-4        1.1e-3        35
-7.5 dB       7.7e-5        9.6e-5        18
-8.0 dB       9.6e-5        0             15
+============ ============= ============= ========== ============= =========
+Eb/N0        float BER     fixed BER     lock       fixed BER,    lock,
+                                                    phase step    phase step
+============ ============= ============= ========== ============= =========
+7.0 dB       4.1e-4        3.3e-4        0          1.1e-3        35
+7.5 dB       7.7e-5        1.2e-4        0          9.6e-5        18
+8.0 dB       9.6e-5        0             0          0             15
 8.5 dB       0             (float only)
-============ ============= ============= =========================
+============ ============= ============= ========== ============= =========
 
-The fixed model reaches BER 1e-4 at 7.49 dB and the float detector at 7.42 dB, a loss of +0.07 dB, within
-the 0.25 dB target. With 10 errors or fewer a point the float curve is not even monotonic (8 errors at 7.5 dB,
-10 at 8.0 dB), so this figure is good to a few tenths of a dB only. We did not trace the frames at 7.0 dB,
-where the fixed BER is three times the float one.
+With the carrier phase no frame reacquired or lost its lock, where the phase step in the NCO needed 18
+reacquisitions before the first locks at 7.5 dB (traced by a probe script, the latest first lock at symbol
+4,817). The step now fails its check. The fixed model counts no error at 8.0 dB, so BER 1e-4 is not bracketed
+on a log scale by its points, and the run reports no crossing. Against the float curve the fixed points lie
+at -0.06 dB (7.0 dB) and +0.12 dB (7.5 dB), within the 0.25 dB target, and the float detector reaches BER
+1e-4 at 7.42 dB. With 12 errors or fewer a point the curves are good to a few tenths of a dB only. With the
+phase step in the NCO the same step gave 7.49 dB against 7.42 dB (+0.07 dB).
 
-The run from LOCKED was measured again with the recommended tracking phase gain of 0.02 on a reduced count,
-``make ber BER_FLAGS="--bits 200000"`` (its PCM/FM channel step, 1,315 s on 2 processes). The fixed model
-reaches BER 1e-4 at 7.54 dB and the float detector at 7.61 dB (-0.06 dB), where the run of 1.0e6 bits a point
-with the former gain of 0.01 gave 7.48 and 7.62 dB (-0.14 dB).
+The run from LOCKED was measured again on the model of commit d7be0e2 with the carrier phase, on a reduced
+count, ``make ber BER_FLAGS="--bits 200000"`` (its PCM/FM channel step, ``python -m cwmodel.ber_fixed --bits
+200000 --mode pcm_fm --processes 2 --float-ebn0 8.5``, 1,278 s on 2 processes). The fixed model reaches BER
+1e-4 at 7.54 dB and the float detector at 7.61 dB (-0.06 dB), the same as the reduced run with the phase step
+in the NCO and the recommended tracking phase gain of 0.02. The run of 1.0e6 bits a point, with the phase step
+and the former gain of 0.01, gave 7.48 and 7.62 dB (-0.14 dB). The run of 1.0e6 bits a point was not
+repeated.
 
 Phase-loop pull-in in the model
 -------------------------------
