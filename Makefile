@@ -274,7 +274,8 @@ formal:
 	test -z "$$failed" || { echo "formal: failed:$$failed, logs in $(BUILD)/formal"; exit 1; }
 
 # BER of the bit-exact models against the float detectors, outside CI (the SOQPSK channel runs take about
-# 17 minutes on 3 processes, the PCM/FM channel run about 45 minutes on 2)
+# 17 minutes on 3 processes, the PCM/FM channel run about 45 minutes on 2, the ARTM channel runs about 20 and
+# 7 minutes of CPU a point at 8 and 4 samples per symbol)
 BER_FLAGS ?= --bits 1000000
 # The SOQPSK and PCM/FM channels also run from acquisition with the recommended settings, counting after 5,000
 # symbols. The PCM/FM run from acquisition counts fewer bits to stay near 10 minutes on 2 processes.
@@ -288,12 +289,12 @@ ber:
 	  --ebn0 9.0 --float-ebn0 8.5 8.75 9.25
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode pcm_fm --processes 2 \
 	  --float-ebn0 8.5
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode artm --sps 8
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode artm --sps 4
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) $(BER_ACQUIRE_FLAGS) --mode pcm_fm \
 	  --acquire --bits $(BER_PCMFM_ACQUIRE_BITS) --processes 2 --float-ebn0 8.5
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.fixed_pcmfm $(BER_FLAGS)
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.fixed_artm $(BER_FLAGS)
-	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode artm --sps 8
-	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode artm --sps 4
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) $(BER_ACQUIRE_FLAGS) \
 	  --mode soqpsk_mil soqpsk_tg --acquire
 
