@@ -1032,22 +1032,26 @@ reports the first lock, the lock losses, the lock metric in LOCKED, the loop err
 mode        samples/symbol  Eb/N0     first lock  lock losses     M in LOCKED, mean   frequency and rate largest
                                                                   and least           error at the end   ``|I_timing|``
 =========== =============== ========= =========== =============== =================== ================== ==============
-SOQPSK-MIL  4               9.0 dB    692         0 in 100,000    0.69, 0.56          +0.004 %, +76 ppm  244 ppm
-SOQPSK-MIL  8               9.0 dB    794         0 in 100,000    0.69, 0.61          +0.003 %, +74 ppm  251 ppm
-SOQPSK-TG   4               9.4 dB    1,793       0 in 100,000    0.69, 0.64          -0.002 %, -3 ppm   223 ppm
-SOQPSK-TG   8               9.4 dB    982         0 in 100,000    0.69, 0.65          -0.002 %, -4 ppm   222 ppm
+SOQPSK-MIL  4               9.0 dB    700         0 in 100,000    0.69, 0.63          +0.004 %, +76 ppm  244 ppm
+SOQPSK-MIL  8               9.0 dB    783         0 in 100,000    0.69, 0.60          +0.003 %, +78 ppm  251 ppm
+SOQPSK-TG   4               9.4 dB    853         0 in 100,000    0.69, 0.63          -0.002 %, -3 ppm   224 ppm
+SOQPSK-TG   8               9.4 dB    1,088       0 in 100,000    0.69, 0.65          -0.002 %, -4 ppm   222 ppm
 PCM/FM      4               7.5 dB    818         0 in 100,000    0.63, 0.57          +0.001 %, -48 ppm  181 ppm
 PCM/FM      8               7.5 dB    818         0 in 100,000    0.63, 0.57          -0.000 %, -59 ppm  181 ppm
 =========== =============== ========= =========== =============== =================== ================== ==============
 
 The rows were measured with the symbol-domain carrier phase and the recommended settings of :doc:`interface`
-(acquisition ``Kp`` 0.2 and 0.15, the slope rule), by ``make acquisition VENV=/work/venv JOBS=2
-ACQUISITION_FLAGS="--hold 100000"`` for SOQPSK and ``python -m cwmodel.acquisition --mode pcm_fm --hold 100000
---processes 2`` for PCM/FM. The SOQPSK-TG run at 4 samples per symbol locked on its second attempt, and the
-others on their first. The PCM/FM rows were run with the slope windows that start after the aid and ``L``, the
-SOQPSK rows before that change (which moves the first SOQPSK window end by ``L`` symbols). Before it the PCM/FM
-first locks were 730 and 720 with a least ``M`` of 0.51 and 0.53. With the phase step in the NCO the first locks were at 632, 782, 1,794, 2,049, 1,037 and
-926, the least ``M`` 0.60, 0.57, 0.64, 0.65, 0.54 and 0.53, and none lost its lock either. The errors at the
+(acquisition ``Kp`` 0.2 and 0.15, the slope rule), by ``make acquisition VENV=/work/venv JOBS=1
+ACQUISITION_FLAGS="--hold 100000"`` for SOQPSK (16 minutes on a loaded machine) and ``python -m
+cwmodel.acquisition --mode pcm_fm --hold 100000 --processes 2`` for PCM/FM. The SOQPSK rows come from the model
+of commit d7be0e2, with the final sequencer rule (slope windows that start after the aid and ``L``, the
+extension of a held lock, the derived slope flag), the discriminator gated by the FLL run flag and the
+SOQPSK-TG loop delay of 10 symbols. The PCM/FM rows were run earlier, with the slope windows that start after
+the aid and ``L`` but before the other changes, and were not run again. Before the sequencer rule the SOQPSK
+first locks were 692, 794, 1,793 (on a second attempt) and 982, with a least ``M`` of 0.56, 0.61, 0.64 and
+0.65, and the PCM/FM first locks 730 and 720 with a least ``M`` of 0.51 and 0.53. With the phase step in the
+NCO the first locks were at 632, 782, 1,794, 2,049, 1,037 and 926, the least ``M`` 0.60, 0.57, 0.64, 0.65,
+0.54 and 0.53, and none lost its lock either. The errors at the
 end are the NCO frequency against the carrier offset, in percent of the symbol rate, and the timing integrator
 against the +100 ppm of the source. The largest ``|I_timing|`` is in ppm of ``counter_step``. The former
 PCM/FM rows gave the integrator itself in this column (+54 and +42 ppm).
@@ -1170,28 +1174,37 @@ driven the carrier error from below 0.3 % to 1 % to 2.3 % in their failed attemp
 
 The PCM/FM channel runs from acquisition in the same frames, on 100,000 bits a point
 (``BER_PCMFM_ACQUIRE_BITS``), and each frame is scored at the best offset within +-2 symbols as in the run
-from LOCKED. With ``make ber`` the step took 590 s on 2 processes. The lock column counts the lock losses and
-reacquisitions of all 21 frames. A probe script traced the frames at 7.5 dB. All 18 events there are
-reacquisitions before the first lock, no frame lost its lock, and the latest first lock came at symbol 4,817.
+from LOCKED. The lock column counts the lock losses and reacquisitions of all 21 frames. The table gives the
+step of ``make ber`` on the model of commit d7be0e2, with the symbol-domain carrier phase (``python -m
+cwmodel.ber_fixed --bits 1000000 --frame-symbols 10000 --settle 5000 --mode pcm_fm --acquire --bits 100000
+--processes 2 --float-ebn0 8.5``, 1,170 s on 2 processes of a loaded machine), beside the run with the phase
+step in the NCO.
 
-============ ============= ============= =========================
-Eb/N0        float BER     fixed BER     lock losses and reacq.
-============ ============= ============= =========================
-7.0 dB       4.1e-4        1.1e-3        35
-7.5 dB       7.7e-5        9.6e-5        18
-8.0 dB       9.6e-5        0             15
+============ ============= ============= ========== ============= =========
+Eb/N0        float BER     fixed BER     lock       fixed BER,    lock,
+                                                    phase step    phase step
+============ ============= ============= ========== ============= =========
+7.0 dB       4.1e-4        3.3e-4        0          1.1e-3        35
+7.5 dB       7.7e-5        1.2e-4        0          9.6e-5        18
+8.0 dB       9.6e-5        0             0          0             15
 8.5 dB       0             (float only)
-============ ============= ============= =========================
+============ ============= ============= ========== ============= =========
 
-The fixed model reaches BER 1e-4 at 7.49 dB and the float detector at 7.42 dB, a loss of +0.07 dB, within
-the 0.25 dB target. With 10 errors or fewer a point the float curve is not even monotonic (8 errors at 7.5 dB,
-10 at 8.0 dB), so this figure is good to a few tenths of a dB only. We did not trace the frames at 7.0 dB,
-where the fixed BER is three times the float one.
+With the carrier phase no frame reacquired or lost its lock, where the phase step in the NCO needed 18
+reacquisitions before the first locks at 7.5 dB (traced by a probe script, the latest first lock at symbol
+4,817). The step now fails its check. The fixed model counts no error at 8.0 dB, so BER 1e-4 is not bracketed
+on a log scale by its points, and the run reports no crossing. Against the float curve the fixed points lie
+at -0.06 dB (7.0 dB) and +0.12 dB (7.5 dB), within the 0.25 dB target, and the float detector reaches BER
+1e-4 at 7.42 dB. With 12 errors or fewer a point the curves are good to a few tenths of a dB only. With the
+phase step in the NCO the same step gave 7.49 dB against 7.42 dB (+0.07 dB).
 
-The run from LOCKED was measured again with the recommended tracking phase gain of 0.02 on a reduced count,
-``make ber BER_FLAGS="--bits 200000"`` (its PCM/FM channel step, 1,315 s on 2 processes). The fixed model
-reaches BER 1e-4 at 7.54 dB and the float detector at 7.61 dB (-0.06 dB), where the run of 1.0e6 bits a point
-with the former gain of 0.01 gave 7.48 and 7.62 dB (-0.14 dB).
+The run from LOCKED was measured again on the model of commit d7be0e2 with the carrier phase, on a reduced
+count, ``make ber BER_FLAGS="--bits 200000"`` (its PCM/FM channel step, ``python -m cwmodel.ber_fixed --bits
+200000 --mode pcm_fm --processes 2 --float-ebn0 8.5``, 1,278 s on 2 processes). The fixed model reaches BER
+1e-4 at 7.54 dB and the float detector at 7.61 dB (-0.06 dB), the same as the reduced run with the phase step
+in the NCO and the recommended tracking phase gain of 0.02. The run of 1.0e6 bits a point, with the phase step
+and the former gain of 0.01, gave 7.48 and 7.62 dB (-0.14 dB). The run of 1.0e6 bits a point was not
+repeated.
 
 Phase-loop pull-in in the model
 -------------------------------
