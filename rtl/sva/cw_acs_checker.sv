@@ -39,7 +39,10 @@ module cw_acs_checker
     input logic                                                    idle,
     input cw_mode_e                                                mode_q,
     input logic           [               3:0][   CW_PM_WIDTH-1:0] held_metric,
-    input logic           [   CW_PM_WIDTH-1:0]                     best_metric_q
+    input logic           [   CW_PM_WIDTH-1:0]                     best_metric_q,
+    input cw_mode_e                                                start_mode,
+    input logic                                                    parity_s9,
+    input logic           [ CW_MAX_STATES-1:0][   CW_PM_WIDTH-1:0] written_metric
 );
 
   logic armed;
@@ -89,6 +92,13 @@ module cw_acs_checker
   logic signed [  CW_PM_WIDTH:0] held_spread;
   logic                          pcmfm_held_near;
   logic                          soqpsk_best_highest;
+
+  // ARTM parity of the pass before, and the shape of the bank a pass has written
+  localparam int unsigned ARTM_BRANCH_RANGE = 391398;
+
+  logic                          previous_artm_q;
+  logic                          previous_parity_q;
+  logic                          artm_shaped;
 
   // Largest spread seen since reset, for the tests to report
   logic        [  CW_PM_WIDTH:0] spread_max_q;
@@ -196,6 +206,41 @@ module cw_acs_checker
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_artm_q   <= 1'b0;
+      previous_parity_q <= 1'b0;
+    end else if (pass_start) begin
+      previous_artm_q   <= start_mode == CW_MODE_ARTM;
+      previous_parity_q <= acs_surv_start_tag.parity;
+    end
+  end
+
+  // A state may lie above another of its phase by one range of z, above the opposite phase after
+  // parity 1 by two, and above any other phase by three after parity 0 and four after parity 1
+  function automatic int unsigned artm_reach(logic parity, int unsigned from, int unsigned to);
+    logic [2:0] turn;
+    turn = 3'(to / 4) - 3'(from / 4);
+    if (turn == 3'd0) return 1;
+    if (parity && (turn == 3'd4)) return 2;
+    return parity ? 4 : 3;
+  endfunction
+
+  always_comb begin
+    artm_shaped = 1'b1;
+    for (int unsigned from = 0; from < CW_MAX_STATES; from++) begin
+      for (int unsigned to = 0; to < CW_MAX_STATES; to++) begin
+        if (from != to) begin
+          artm_shaped &= $signed(
+              written_metric[from] - written_metric[to]
+          ) <= $signed(
+              CW_PM_WIDTH'(artm_reach(parity_s9, from, to) * ARTM_BRANCH_RANGE)
+          );
+        end
+      end
+    end
+  end
+
   // Cycles from a pass start until the next start may be taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -292,6 +337,17 @@ module cw_acs_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     valid_s9 && last_s9 && (mode_s9 == CW_MODE_PCMFM) |-> pcmfm_pairs_near);
 
+  // The ARTM index alternates inside a trellis, so with the reach of two successive indexes the
+  // bank a pass writes keeps the shape of its parity
+  ArtmParityAlternates :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    pass_start && !acs_surv_start_tag.flush && (start_mode == CW_MODE_ARTM)
+        && previous_artm_q |-> acs_surv_start_tag.parity != previous_parity_q);
+
+  ArtmMetricShape :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    valid_s9 && last_s9 && (mode_s9 == CW_MODE_ARTM) |-> artm_shaped);
+
   // Between passes, the bank the next pass reads keeps the bound of its mode, and the SOQPSK floor
   // sits CW_CLASS_FLOOR below the best of its metrics
   SoqpskIdleSpread :
@@ -370,5 +426,41 @@ bind cw_acs cw_acs_checker #(
       metric_bank_q[pass_q][1],
       metric_bank_q[pass_q][0]
     }),
-    .best_metric_q(best_metric_q)
+    .best_metric_q(best_metric_q),
+    .start_mode(start_mode),
+    .parity_s9(context_q[pass_s9].parity),
+    .written_metric({
+      metric_bank_q[!pass_s9][31],
+      metric_bank_q[!pass_s9][30],
+      metric_bank_q[!pass_s9][29],
+      metric_bank_q[!pass_s9][28],
+      metric_bank_q[!pass_s9][27],
+      metric_bank_q[!pass_s9][26],
+      metric_bank_q[!pass_s9][25],
+      metric_bank_q[!pass_s9][24],
+      metric_bank_q[!pass_s9][23],
+      metric_bank_q[!pass_s9][22],
+      metric_bank_q[!pass_s9][21],
+      metric_bank_q[!pass_s9][20],
+      metric_bank_q[!pass_s9][19],
+      metric_bank_q[!pass_s9][18],
+      metric_bank_q[!pass_s9][17],
+      metric_bank_q[!pass_s9][16],
+      metric_bank_q[!pass_s9][15],
+      metric_bank_q[!pass_s9][14],
+      metric_bank_q[!pass_s9][13],
+      metric_bank_q[!pass_s9][12],
+      metric_bank_q[!pass_s9][11],
+      metric_bank_q[!pass_s9][10],
+      metric_bank_q[!pass_s9][9],
+      metric_bank_q[!pass_s9][8],
+      metric_bank_q[!pass_s9][7],
+      metric_bank_q[!pass_s9][6],
+      metric_bank_q[!pass_s9][5],
+      metric_bank_q[!pass_s9][4],
+      metric_bank_q[!pass_s9][3],
+      metric_bank_q[!pass_s9][2],
+      metric_bank_q[!pass_s9][1],
+      metric_bank_q[!pass_s9][0]
+    })
 );
