@@ -3,7 +3,7 @@ module cw_acs_spread_formal
   import cw_pkg::*;
   import cw_trellis_pkg::*;
 #(
-    // 0 SOQPSK (MIL and TG), 1 PCM/FM
+    // 0 SOQPSK (MIL and TG), 1 PCM/FM, 2 ARTM
     parameter int unsigned FAMILY = 0
 ) (
     input logic clk,
@@ -21,21 +21,40 @@ module cw_acs_spread_formal
 
   typedef logic [CW_PM_WIDTH-1:0] metric_t;
   typedef logic signed [CW_PM_WIDTH-1:0] difference_t;
+  typedef logic [CW_STATE_WIDTH-1:0] state_t;
 
   localparam int unsigned SoqpskFamily = 0;
   localparam int unsigned PcmfmFamily = 1;
+  localparam int unsigned ArtmFamily = 2;
 
-  // Branch metric ranges of the numerics (z), and the spread bound each family must keep
+  // Branch metric ranges of the numerics (z), cut to the port when the package is narrowed, and the
+  // spread bound each family must keep
+  localparam int PortLow = -(1 << (CW_BM_WIDTH - 1));
+  localparam int PortHigh = (1 << (CW_BM_WIDTH - 1)) - 1;
   localparam int SoqpskBranchLow = -(1 << 17);
   localparam int SoqpskBranchHigh = (1 << 17) - 1;
-  localparam int PcmfmBranchLow = -250887;
-  localparam int PcmfmBranchHigh = 185352;
+  localparam int PcmfmBranchLow = (PortLow > -250887) ? PortLow : -250887;
+  localparam int PcmfmBranchHigh = (PortHigh < 185352) ? PortHigh : 185352;
   localparam int PcmfmRange = PcmfmBranchHigh - PcmfmBranchLow;
+  localparam int ArtmBranchLow = (PortLow > -206038) ? PortLow : -206038;
+  localparam int ArtmBranchHigh = (PortHigh < 185360) ? PortHigh : 185360;
+  localparam int ArtmRange = ArtmBranchHigh - ArtmBranchLow;
 
-  localparam int BranchLow = (FAMILY == SoqpskFamily) ? SoqpskBranchLow : PcmfmBranchLow;
-  localparam int BranchHigh = (FAMILY == SoqpskFamily) ? SoqpskBranchHigh : PcmfmBranchHigh;
+  localparam int BranchLow = (FAMILY == SoqpskFamily) ? SoqpskBranchLow
+      : (FAMILY == PcmfmFamily) ? PcmfmBranchLow : ArtmBranchLow;
+  localparam int BranchHigh = (FAMILY == SoqpskFamily) ? SoqpskBranchHigh
+      : (FAMILY == PcmfmFamily) ? PcmfmBranchHigh : ArtmBranchHigh;
   localparam int SpreadLimit = (FAMILY == SoqpskFamily) ? (CW_CLASS_FLOOR + (1 << 18)) - 1
-      : 2 * PcmfmRange;
+      : (FAMILY == PcmfmFamily) ? 2 * PcmfmRange : 4 * ArtmRange;
+
+  // Trellis shape of the family
+  localparam int unsigned LastState = (FAMILY == ArtmFamily) ? CW_MAX_STATES - 1 : 3;
+  localparam int unsigned Lanes = (FAMILY == ArtmFamily) ? CW_RADIX : 2;
+  localparam logic [CW_RADIX-1:0] LaneMask = (FAMILY == ArtmFamily) ? '1 : CW_RADIX'(2'b11);
+  localparam int unsigned PassCycles = LastState + 8;
+
+  // The SOQPSK proof closes with the bookkeeping it was written with, the others also time every pass
+  localparam logic Timed = FAMILY != SoqpskFamily;
 
   cw_chan_cfg_t                                                      pending_cfg;
   cw_mode_e                                                          mode;
@@ -66,8 +85,10 @@ module cw_acs_spread_formal
   always_comb begin
     if (FAMILY == SoqpskFamily) begin
       mode = mode_select ? CW_MODE_SOQPSK_TG : CW_MODE_SOQPSK_MIL;
-    end else begin
+    end else if (FAMILY == PcmfmFamily) begin
       mode = CW_MODE_PCMFM;
+    end else begin
+      mode = CW_MODE_ARTM;
     end
     pending_cfg                  = '0;
     pending_cfg.mode             = mode;
@@ -128,6 +149,14 @@ module cw_acs_spread_formal
     for (int lane = 0; lane < CW_RADIX; lane++) begin
       assume ($signed(bm_acs_branch[lane]) >= BranchLow);
       assume ($signed(bm_acs_branch[lane]) <= BranchHigh);
+    end
+  end
+
+  // Inside an ARTM trellis the parity alternates from symbol to symbol, because every change of the
+  // parity offset or of the flip bit flushes (ParityMatchesCount in the checker)
+  always_comb begin
+    if ((FAMILY == ArtmFamily) && u_acs.pass_start && u_acs.started_q && !bm_acs_tag.flush) begin
+      assume (bm_acs_tag.parity != u_acs.context_q[!u_acs.pass_q].parity);
     end
   end
 
@@ -202,7 +231,8 @@ module cw_acs_spread_formal
 
   function automatic logic in_family(cw_mode_e mode);
     if (FAMILY == SoqpskFamily) return is_soqpsk(mode);
-    return mode == CW_MODE_PCMFM;
+    if (FAMILY == PcmfmFamily) return mode == CW_MODE_PCMFM;
+    return mode == CW_MODE_ARTM;
   endfunction
 
   assign context_in_family = in_family(u_acs.mode_q);
@@ -276,7 +306,7 @@ module cw_acs_spread_formal
     u_acs.lane_valid_s3,
     u_acs.lane_valid_s2,
     u_acs.lane_valid_s1,
-    4'b0011
+    LaneMask
   };
   assign stage_predecessor = {
     u_acs.predecessor_s4,
@@ -292,19 +322,54 @@ module cw_acs_spread_formal
     end
   end
 
+  // Cycles since the last pass start and between the last two starts, both saturating. A state of a
+  // pass sits in the stage that its position (state + stage + 1) gives, counted from its pass start.
+  localparam int unsigned AgeWidth = 8;
+  localparam int unsigned AgeLimit = (1 << AgeWidth) - 1;
+
+  logic [AgeWidth-1:0] age_q;
+  logic [AgeWidth-1:0] interval_q;
+  logic two_starts_q;
+  int unsigned older_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_q      <= AgeWidth'(AgeLimit);
+      interval_q <= AgeWidth'(AgeLimit);
+    end else if (u_acs.pass_start) begin
+      age_q      <= AgeWidth'(1);
+      interval_q <= age_q;
+    end else if (age_q != AgeWidth'(AgeLimit)) begin
+      age_q <= age_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      two_starts_q <= 1'b0;
+    end else if (u_acs.pass_start && u_acs.started_q) begin
+      two_starts_q <= 1'b1;
+    end
+  end
+
+  assign older_age = int'(age_q) + int'(interval_q);
+
   // Every state in flight belongs to a pass of the family, and the states of a pass follow each
   // other from state 0 to the last with their own predecessors. The gap count follows the pass last started, and the
   // pass before it is only in the last stages.
   always_comb begin
     for (int stage = 0; stage < Stages; stage++) begin
       stage_consistent[stage] = in_family(u_acs.context_q[stage_pass[stage]].mode) &&
-          (stage_state[stage] < CW_STATE_WIDTH'(4)) &&
-          (stage_last[stage] == (stage_state[stage] == CW_STATE_WIDTH'(3)));
+          (stage_state[stage] <= CW_STATE_WIDTH'(LastState)) &&
+          (stage_last[stage] == (stage_state[stage] == CW_STATE_WIDTH'(LastState)));
       if (stage_pass[stage] != u_acs.pass_q) begin
-        stage_consistent[stage] &= int'(u_acs.gap_q) == ((int'(stage_state[stage]) + stage < 10) ?
-            10 - int'(stage_state[stage]) - stage : 0);
+        stage_consistent[stage] &= int'(u_acs.gap_q) ==
+            ((int'(stage_state[stage]) + stage < PassCycles - 1) ?
+            PassCycles - 1 - int'(stage_state[stage]) - stage : 0);
+        stage_consistent[stage] &= Timed ? int'(stage_state[stage]) + stage + 1 == int'(age_q) : 1'b1;
       end else begin
-        stage_consistent[stage] &= int'(stage_state[stage]) + stage >= 11;
+        stage_consistent[stage] &= int'(stage_state[stage]) + stage >= PassCycles;
+        stage_consistent[stage] &= Timed ? int'(stage_state[stage]) + stage + 1 == older_age : 1'b1;
       end
       if ((stage < Stages - 1) && (stage_state[stage] != '0)) begin
         stage_consistent[stage] &= stage_valid[stage+1]
@@ -317,10 +382,10 @@ module cw_acs_spread_formal
             && (stage_state[stage-1] == stage_state[stage] + 1'b1);
       end
       if ((stage >= 1) && (stage <= 8)) begin
-        stage_consistent[stage] &= stage_lane_valid[stage] == 4'b0011;
+        stage_consistent[stage] &= stage_lane_valid[stage] == LaneMask;
       end
       if ((stage >= 1) && (stage <= 4)) begin
-        for (int lane = 0; lane < 2; lane++) begin
+        for (int lane = 0; lane < Lanes; lane++) begin
           stage_consistent[stage] &= stage_predecessor[stage][lane] == predecessor(
               u_acs.context_q[stage_pass[stage]].mode,
               u_acs.context_q[stage_pass[stage]].parity,
@@ -350,18 +415,19 @@ module cw_acs_spread_formal
 
       // Every pass ends with its metrics inside the bound, and PCM/FM with each pair of states that
       // share their predecessors within one range of z
-      if (pass_end) begin
-        SpreadAtPassEnd : assert (written_spread <= (CW_PM_WIDTH + 1)'(SpreadLimit));
-        if (FAMILY == PcmfmFamily) begin
+      if (pass_end && (FAMILY != ArtmFamily)) begin
+        if (FAMILY == SoqpskFamily) begin
+          SpreadAtPassEnd : assert (written_spread <= (CW_PM_WIDTH + 1)'(SpreadLimit));
+        end else begin
           PairsAtPassEnd :
           assert (near(written0, written2, PcmfmRange) && near(written1, written3, PcmfmRange));
         end
       end
 
       // While a pass reads its predecessors the same holds for the bank it reads
-      if (reading) begin
-        SpreadWhileRead : assert (read_spread <= (CW_PM_WIDTH + 1)'(SpreadLimit));
+      if (reading && (FAMILY != ArtmFamily)) begin
         if (FAMILY == SoqpskFamily) begin
+          SpreadWhileRead : assert (read_spread <= (CW_PM_WIDTH + 1)'(SpreadLimit));
           FloorBelowBestWhileRead :
           assert (u_acs.floor_q == u_acs.best_metric_q - CW_PM_WIDTH'(CW_CLASS_FLOOR));
           BestHighestWhileRead :
@@ -374,9 +440,9 @@ module cw_acs_spread_formal
 
       // Between passes the bank to be read keeps the same bounds, and in SOQPSK the floor sits
       // CW_CLASS_FLOOR below the best of its metrics
-      if (idle) begin
-        SpreadWhileIdle : assert (held_spread <= (CW_PM_WIDTH + 1)'(SpreadLimit));
+      if (idle && (FAMILY != ArtmFamily)) begin
         if (FAMILY == SoqpskFamily) begin
+          SpreadWhileIdle : assert (held_spread <= (CW_PM_WIDTH + 1)'(SpreadLimit));
           FloorBelowBest :
           assert (u_acs.floor_q == u_acs.best_metric_q - CW_PM_WIDTH'(CW_CLASS_FLOOR));
           BestHighest :
@@ -396,7 +462,6 @@ module cw_acs_spread_formal
   localparam int Branch = 1 << 17;
 
   logic settled;
-  logic [CW_RADIX-1:0] fresh_stage;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -440,6 +505,100 @@ module cw_acs_spread_formal
   assign new_metric[2] = written2;
   assign new_metric[3] = written3;
 
+  // Pass order in every family: a pass starts its reads only after the pass that wrote its bank has
+  // made its decision, and no pass writes a bank while a later pass still reads it
+  logic [Stages-1:0] reading_stage;
+
+  always_comb begin
+    for (int stage = 0; stage < Stages; stage++) begin
+      reading_stage[stage] = (stage >= 4) && stage_valid[stage]
+          && !u_acs.context_q[stage_pass[stage]].fresh;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (started && rst_n) begin
+      if (u_acs.started_q && stage_valid == '0 && !acs_bm_decision_valid) begin
+        FinishedWhenIdle : assert (finished_q);
+      end
+      if (!finished_q && (stage_valid & ~older_stage) != '0
+          && !u_acs.context_q[!u_acs.pass_q].fresh) begin
+        OlderPassInFlight : assert ((stage_valid & older_stage) != '0 || acs_bm_decision_valid);
+      end
+      if (!Timed && u_acs.valid_s4 && !u_acs.context_q[u_acs.pass_s4].fresh) begin
+        ReadsSettledBank : assert (settled && (u_acs.pass_s4 != u_acs.pass_s9));
+      end
+      if (acs_bm_decision_valid) begin
+        DecisionAfterPass :
+        assert (!u_acs.valid_s4 && !u_acs.valid_s5 && !u_acs.valid_s6 && !u_acs.valid_s7
+            && !u_acs.valid_s8 && !u_acs.valid_s9);
+      end
+    end
+  end
+
+  // Pass timing: the gap follows the last start, starts lie at least one pass apart, every state of the
+  // last two passes sits where its position puts it, and the decision comes one cycle after the last
+  // state
+  function automatic logic pass_in_place(logic pass, int unsigned age);
+    logic in_place;
+    int position;
+    in_place = 1'b1;
+    for (int stage = 0; stage < Stages; stage++) begin
+      position = int'(age) - 1 - stage;
+      if ((position >= 0) && (position <= LastState)) begin
+        in_place &= stage_valid[stage] && (stage_pass[stage] == pass)
+            && (int'(stage_state[stage]) == position);
+      end
+    end
+    if (age == PassCycles + 3) begin
+      in_place &= acs_bm_decision_valid && (u_acs.pass_s9 == pass);
+    end
+    return in_place;
+  endfunction
+
+  if (Timed) begin : gen_timed
+    always_ff @(posedge clk) begin
+      if (started && rst_n) begin
+        AgeCounted : assert (age_q != '0);
+        if (u_acs.started_q) begin
+          GapFollowsAge :
+          assert (int'(u_acs.gap_q) == ((int'(age_q) < PassCycles) ? PassCycles - int'(age_q) : 0));
+          StartsApart : assert (int'(interval_q) >= PassCycles);
+        end else begin
+          NoneStarted : assert (age_q == AgeWidth'(AgeLimit) && stage_valid == '0);
+        end
+        if ((u_acs.started_q && (int'(age_q) >= PassCycles + 4))
+            || (two_starts_q && (older_age >= PassCycles + 4))) begin
+          FinishedAfterDecision : assert (finished_q);
+        end
+        if (u_acs.started_q && !u_acs.context_q[!u_acs.pass_q].fresh) begin
+          FreshFirst : assert (two_starts_q);
+        end
+        if (acs_bm_decision_valid) begin
+          DecisionAtPassEnd :
+          assert (((u_acs.pass_s9 != u_acs.pass_q) ? int'(age_q) : older_age) == PassCycles + 3);
+        end
+        if (u_acs.started_q) begin
+          YoungInPlace : assert (pass_in_place(!u_acs.pass_q, int'(age_q)));
+        end
+        if (two_starts_q) begin
+          OlderInPlace : assert (pass_in_place(u_acs.pass_q, older_age));
+        end
+        if (u_acs.started_q && (int'(age_q) >= 10)) begin
+          YoungLastAtS9 : assert (u_acs.pass_s9 != u_acs.pass_q);
+        end else if (two_starts_q && (older_age >= 10)) begin
+          OlderLastAtS9 : assert (u_acs.pass_s9 == u_acs.pass_q);
+        end
+        for (int stage = 4; stage < Stages; stage++) begin
+          if (reading_stage[stage]) begin
+            assert (finished_q && !acs_bm_decision_valid
+                && !(u_acs.valid_s8 && (u_acs.pass_s8 != stage_pass[stage])));
+          end
+        end
+      end
+    end
+  end
+
   if (FAMILY == SoqpskFamily) begin : gen_soqpsk
     always_ff @(posedge clk) begin
       if (started && rst_n) begin
@@ -464,20 +623,7 @@ module cw_acs_spread_formal
               written3
           ));
         end
-        if (u_acs.started_q && stage_valid == '0 && !acs_bm_decision_valid) begin
-          FinishedWhenIdle : assert (finished_q);
-        end
-        if (!finished_q && (stage_valid & ~older_stage) != '0
-            && !u_acs.context_q[!u_acs.pass_q].fresh) begin
-          OlderPassInFlight : assert ((stage_valid & older_stage) != '0 || acs_bm_decision_valid);
-        end
-        if (u_acs.valid_s4 && !u_acs.context_q[u_acs.pass_s4].fresh) begin
-          ReadsSettledBank : assert (settled && (u_acs.pass_s4 != u_acs.pass_s9));
-        end
         if (acs_bm_decision_valid) begin
-          DecisionAfterPass :
-          assert (!u_acs.valid_s4 && !u_acs.valid_s5 && !u_acs.valid_s6 && !u_acs.valid_s7
-              && !u_acs.valid_s8 && !u_acs.valid_s9);
           DecisionBest :
           assert (added(
               u_acs.best_metric_q, fresh9
@@ -524,6 +670,226 @@ module cw_acs_spread_formal
               assert (added(u_acs.best_metric_q, fresh9) &&
                       not_above(new_metric[state], u_acs.best_metric_q));
             end
+          end
+        end
+      end
+    end
+  end
+
+  // PCM/FM and ARTM through the pipeline. Every value in flight is tied to the bank its pass reads, or
+  // to 0 in a fresh trellis: a predecessor metric equals its bank word, a candidate lies one branch
+  // metric above its predecessor, and every survivor written so far lies one branch metric above the
+  // largest metric of its predecessors. No pass writes that bank before the reading pass has ended.
+  metric_t bank[2][CW_MAX_STATES];
+
+  for (genvar b = 0; b < 2; b++) begin : gen_bank
+    for (genvar state = 0; state < CW_MAX_STATES; state++) begin : gen_state
+      assign bank[b][state] = u_acs.metric_bank_q[b][state];
+    end
+  end
+
+  // Every pass is of the harness mode (ModeInFamily and the stage checks)
+  function automatic metric_t source(logic pass, state_t state, int lane);
+    if (u_acs.context_q[pass].fresh) return '0;
+    return bank[pass][predecessor(mode, u_acs.context_q[pass].parity, state, CW_LANE_WIDTH'(lane))];
+  endfunction
+
+  function automatic logic one_branch(metric_t metric, metric_t base);
+    difference_t d;
+    d = relative(metric, base);
+    return (d >= BranchLow) && (d <= BranchHigh);
+  endfunction
+
+  // Not below any predecessor by more than the lowest branch metric, and not above the best of them by
+  // more than the highest. ARTM keeps the winning lane of every state, which names that predecessor.
+  function automatic logic survivor_kept(logic pass, metric_t metric, state_t state,
+                                         logic [CW_LANE_WIDTH-1:0] winner);
+    logic low_kept, high_kept;
+    difference_t d;
+    low_kept  = 1'b1;
+    high_kept = 1'b0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      d = relative(metric, source(pass, state, lane));
+      low_kept &= d >= BranchLow;
+      if (FAMILY != ArtmFamily) begin
+        high_kept |= d <= BranchHigh;
+      end else if (winner == CW_LANE_WIDTH'(lane)) begin
+        high_kept = d <= BranchHigh;
+      end
+    end
+    return low_kept && high_kept;
+  endfunction
+
+  // The compare results of stage 8 belong to its candidates
+  function automatic logic beats(metric_t a, metric_t b);
+    return (relative(a, b) > 0);
+  endfunction
+
+  logic compared;
+
+  always_comb begin
+    int unsigned pair;
+    compared = 1'b1;
+    for (int low = 0; low < Lanes; low++) begin
+      for (int high = low + 1; high < Lanes; high++) begin
+        pair = low * (2 * CW_RADIX - low - 1) / 2 + high - low - 1;
+        compared &= (u_acs.above_s8[pair] == beats(u_acs.candidate_s8[low], u_acs.candidate_s8[high]))
+            && (u_acs.below_s8[pair] == beats(u_acs.candidate_s8[high], u_acs.candidate_s8[low]));
+      end
+    end
+  end
+
+  if (FAMILY != SoqpskFamily) begin : gen_tied
+    always_ff @(posedge clk) begin
+      if (started && rst_n) begin
+        for (int lane = 0; lane < Lanes; lane++) begin
+          if (u_acs.valid_s5) begin
+            assert (u_acs.metric_s5[lane] == source(u_acs.pass_s5, u_acs.state_s5, lane));
+          end
+          if (u_acs.valid_s6) begin
+            assert (u_acs.metric_s6[lane] == source(u_acs.pass_s6, u_acs.state_s6, lane));
+          end
+          if (u_acs.valid_s7) begin
+            assert (one_branch(u_acs.candidate_s7[lane], source(u_acs.pass_s7, u_acs.state_s7, lane)));
+          end
+          if (u_acs.valid_s8) begin
+            assert (one_branch(u_acs.candidate_s8[lane], source(u_acs.pass_s8, u_acs.state_s8, lane)));
+          end
+        end
+        if (u_acs.valid_s8) begin
+          CompareS8 : assert (compared);
+        end
+        if (u_acs.valid_s9) begin
+          SurvivorS9 :
+          assert (survivor_kept(u_acs.pass_s9, u_acs.metric_s9, u_acs.state_s9, u_acs.decision_s9));
+          for (int state = 0; state <= LastState; state++) begin
+            if (state_t'(state) <= u_acs.state_s9) begin
+              assert (survivor_kept(u_acs.pass_s9, bank[!u_acs.pass_s9][state], state_t'(state),
+                                    u_acs.decision_bank_q[!u_acs.pass_s9][state]));
+            end
+          end
+        end
+        if (acs_bm_decision_valid) begin
+          for (int state = 0; state <= LastState; state++) begin
+            assert (survivor_kept(u_acs.pass_s9, bank[!u_acs.pass_s9][state], state_t'(state),
+                                  u_acs.decision_bank_q[!u_acs.pass_s9][state]));
+          end
+        end
+      end
+    end
+  end
+
+  // PCM/FM states 0 and 2, and 1 and 3, share their predecessors, so a bank that a pass has written
+  // keeps each pair within one range of z, and with that every state within two
+  if (FAMILY == PcmfmFamily) begin : gen_pcmfm
+    function automatic logic pairs_near(logic b);
+      return near(bank[b][0], bank[b][2], PcmfmRange) && near(bank[b][1], bank[b][3], PcmfmRange)
+          && near(bank[b][0], bank[b][1], SpreadLimit) && near(bank[b][0], bank[b][3], SpreadLimit)
+          && near(bank[b][2], bank[b][1], SpreadLimit) && near(bank[b][2], bank[b][3], SpreadLimit);
+    endfunction
+
+    always_ff @(posedge clk) begin
+      if (started && rst_n) begin
+        if (acs_bm_decision_valid) begin
+          PairsAtDecision : assert (pairs_near(!u_acs.pass_s9));
+        end
+        if (settled) begin
+          SettledPairs : assert (pairs_near(!u_acs.pass_s9));
+        end
+        for (int stage = 4; stage < Stages; stage++) begin
+          if (reading_stage[stage]) begin
+            assert (pairs_near(stage_pass[stage]));
+          end
+        end
+      end
+    end
+  end
+
+  // ARTM states with the same phase share their predecessors. After a pass of parity 0 (index 5/16)
+  // every state lies within one range of z of another of its phase and within three of any other,
+  // after parity 1 (index 4/16) within two of the opposite phase and within four of the rest. A pass of
+  // either parity takes a bank of the other parity's shape to its own shape, so the bound holds with
+  // the parity alternating and is 4 ranges of z.
+  if (FAMILY == ArtmFamily) begin : gen_artm
+    function automatic int reach(logic parity, int from, int to);
+      logic [2:0] turn;
+      turn = 3'(to / 4) - 3'(from / 4);
+      if (turn == 3'd0) return 1;
+      if (parity && (turn == 3'd4)) return 2;
+      return parity ? 4 : 3;
+    endfunction
+
+    logic shaped_bank;
+    logic shaped_parity;
+    logic shaped_check;
+    logic read_any;
+    logic read_pass;
+    logic writer_parity;
+
+    // Every pair of states of each bank against the bounds of each parity. Both bounds of a pair are
+    // constants, so only the parity selects between them.
+    logic [1:0][1:0][CW_MAX_STATES-1:0][CW_MAX_STATES-1:0] pair_kept;
+
+    always_comb begin
+      difference_t d;
+      pair_kept = '1;
+      for (int b = 0; b < 2; b++) begin
+        for (int from = 0; from < CW_MAX_STATES; from++) begin
+          for (int to = from + 1; to < CW_MAX_STATES; to++) begin
+            d = relative(bank[b][from], bank[b][to]);
+            for (int parity = 0; parity < 2; parity++) begin
+              pair_kept[b][parity][from][to] =
+                  (d <= difference_t'(reach(parity[0], from, to) * ArtmRange))
+                  && (d >= -difference_t'(reach(parity[0], to, from) * ArtmRange));
+            end
+          end
+        end
+      end
+    end
+
+    // Pairs up to a state, so a pass checks each survivor against those it wrote before
+    function automatic logic kept_up_to(logic b, logic parity, state_t last);
+      logic kept;
+      kept = 1'b1;
+      for (int to = 1; to < CW_MAX_STATES; to++) begin
+        if (state_t'(to) <= last) begin
+          for (int from = 0; from < to; from++) begin
+            kept &= pair_kept[b][parity][from][to];
+          end
+        end
+      end
+      return kept;
+    endfunction
+
+    always_comb begin
+      read_any  = 1'b0;
+      read_pass = 1'b0;
+      for (int stage = Stages - 1; stage >= 4; stage--) begin
+        if (reading_stage[stage]) begin
+          read_any  = 1'b1;
+          read_pass = stage_pass[stage];
+        end
+      end
+    end
+
+    // The bank a pass reads while it reads, else the bank last written
+    assign writer_parity = u_acs.context_q[u_acs.pass_s9].parity;
+    assign shaped_bank = read_any ? read_pass : !u_acs.pass_s9;
+    assign shaped_parity = read_any ? !u_acs.context_q[read_pass].parity : writer_parity;
+    assign shaped_check = read_any || settled || acs_bm_decision_valid;
+
+    always_ff @(posedge clk) begin
+      if (started && rst_n) begin
+        if (shaped_check) begin
+          BankShaped : assert (kept_up_to(shaped_bank, shaped_parity, state_t'(LastState)));
+        end
+        if (u_acs.valid_s9) begin
+          WrittenShaped : assert (kept_up_to(!u_acs.pass_s9, writer_parity, u_acs.state_s9));
+        end
+        for (int stage = 0; stage <= 4; stage++) begin
+          if (stage_valid[stage] && !u_acs.context_q[stage_pass[stage]].fresh) begin
+            assert (u_acs.context_q[stage_pass[stage]].parity
+                != u_acs.context_q[!stage_pass[stage]].parity);
           end
         end
       end
