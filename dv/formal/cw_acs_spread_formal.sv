@@ -760,6 +760,9 @@ module cw_acs_spread_formal
           CompareS8 : assert (compared);
         end
         if (u_acs.valid_s9) begin
+          WrittenS9 :
+          assert ((bank[!u_acs.pass_s9][u_acs.state_s9] == u_acs.metric_s9) && ((FAMILY != ArtmFamily)
+              || (u_acs.decision_bank_q[!u_acs.pass_s9][u_acs.state_s9] == u_acs.decision_s9)));
           SurvivorS9 :
           assert (survivor_kept(u_acs.pass_s9, u_acs.metric_s9, u_acs.state_s9, u_acs.decision_s9));
           for (int state = 0; state <= LastState; state++) begin
@@ -805,61 +808,92 @@ module cw_acs_spread_formal
     end
   end
 
-  // ARTM states with the same phase share their predecessors. After a pass of parity 0 (index 5/16)
-  // every state lies within one range of z of another of its phase and within three of any other,
-  // after parity 1 (index 4/16) within two of the opposite phase and within four of the rest. A pass of
-  // either parity takes a bank of the other parity's shape to its own shape, so the bound holds with
-  // the parity alternating and is 4 ranges of z.
+  // ARTM states with the same phase (state bits 4:2) share their predecessors, so a pass keeps them within
+  // one range of z of each other. After a pass of parity 1 (index 4/16) states of opposite phases lie
+  // within two ranges, because their predecessors pair up by phase. Every state lies at most 3 ranges
+  // below the best metric after a pass of parity 0 (index 5/16) and 4 after parity 1, and within one or,
+  // in the opposite phase after parity 1, two ranges of it in the phase of the best state. A pass of
+  // either parity that reads a bank of the other parity's shape writes a bank of its own shape.
   if (FAMILY == ArtmFamily) begin : gen_artm
-    function automatic int reach(logic parity, int from, int to);
-      logic [2:0] turn;
-      turn = 3'(to / 4) - 3'(from / 4);
-      if (turn == 3'd0) return 1;
-      if (parity && (turn == 3'd4)) return 2;
-      return parity ? 4 : 3;
-    endfunction
+    // Best metric and best state of each bank, kept from the decision of the pass that wrote it
+    metric_t kept_best_q[2];
+    state_t  kept_state_q[2];
 
-    logic shaped_bank;
-    logic shaped_parity;
-    logic shaped_check;
-    logic read_any;
-    logic read_pass;
-    logic writer_parity;
-
-    // Every pair of states of each bank against the bounds of each parity. Both bounds of a pair are
-    // constants, so only the parity selects between them.
-    logic [1:0][1:0][CW_MAX_STATES-1:0][CW_MAX_STATES-1:0] pair_kept;
-
-    always_comb begin
-      difference_t d;
-      pair_kept = '1;
-      for (int b = 0; b < 2; b++) begin
-        for (int from = 0; from < CW_MAX_STATES; from++) begin
-          for (int to = from + 1; to < CW_MAX_STATES; to++) begin
-            d = relative(bank[b][from], bank[b][to]);
-            for (int parity = 0; parity < 2; parity++) begin
-              pair_kept[b][parity][from][to] =
-                  (d <= difference_t'(reach(parity[0], from, to) * ArtmRange))
-                  && (d >= -difference_t'(reach(parity[0], to, from) * ArtmRange));
-            end
-          end
-        end
+    always_ff @(posedge clk) begin
+      if (acs_bm_decision_valid) begin
+        kept_best_q[!u_acs.pass_s9]  <= u_acs.best_metric_q;
+        kept_state_q[!u_acs.pass_s9] <= acs_bm_decision_state;
       end
     end
 
-    // Pairs up to a state, so a pass checks each survivor against those it wrote before
-    function automatic logic kept_up_to(logic b, logic parity, state_t last);
+    function automatic logic [2:0] phase_of(int state);
+      return 3'(state / 4);
+    endfunction
+
+    // Same phase within one range, after parity 1 opposite phases within two, up to a state
+    function automatic logic phases_near(logic b, logic parity, state_t last);
       logic kept;
+      difference_t d;
       kept = 1'b1;
       for (int to = 1; to < CW_MAX_STATES; to++) begin
-        if (state_t'(to) <= last) begin
-          for (int from = 0; from < to; from++) begin
-            kept &= pair_kept[b][parity][from][to];
+        for (int from = 0; from < to; from++) begin
+          d = relative(bank[b][from], bank[b][to]);
+          if (state_t'(to) <= last) begin
+            if (phase_of(from) == phase_of(to)) begin
+              kept &= (d <= ArtmRange) && (d >= -ArtmRange);
+            end else if (parity && (phase_of(from) == phase_of(to) + 3'd4)) begin
+              kept &= (d <= 2 * ArtmRange) && (d >= -2 * ArtmRange);
+            end
           end
         end
       end
       return kept;
     endfunction
+
+    function automatic logic shaped(logic b, metric_t best, state_t best_state, logic parity);
+      logic kept;
+      difference_t d;
+      kept = (bank[b][best_state] == best) && phases_near(b, parity, state_t'(LastState));
+      for (int state = 0; state < CW_MAX_STATES; state++) begin
+        d = relative(bank[b][state], best);
+        kept &= (d <= 0) && (d >= -(parity ? 4 : 3) * ArtmRange);
+        if (phase_of(state) == best_state[4:2]) begin
+          kept &= d >= -ArtmRange;
+        end
+        if (parity && (phase_of(state) == best_state[4:2] + 3'd4)) begin
+          kept &= d >= -2 * ArtmRange;
+        end
+      end
+      return kept;
+    endfunction
+
+    // A survivor of a pass lies within the branch range above the best metric of the bank it read, less
+    // 2 ranges after a pass of parity 0 and 3 after parity 1, or within the branch range of 0 when fresh
+    function automatic logic near_base(metric_t metric, logic pass);
+      difference_t d;
+      int low;
+      d = u_acs.context_q[pass].fresh ? difference_t'(metric) : relative(metric, kept_best_q[pass]);
+      low = u_acs.context_q[pass].fresh ? BranchLow
+          : BranchLow - (u_acs.context_q[pass].parity ? 3 : 2) * ArtmRange;
+      return (d >= low) && (d <= BranchHigh);
+    endfunction
+
+    // The scan so far: every state before the one in stage 9 lies at or below the best metric, which is
+    // the metric of the best state
+    function automatic logic scanned(logic b, state_t last);
+      logic kept;
+      kept = (bank[b][acs_bm_decision_state] == u_acs.best_metric_q)
+          && (acs_bm_decision_state <= last);
+      for (int state = 0; state < CW_MAX_STATES; state++) begin
+        if (state_t'(state) <= last) begin
+          kept &= relative(bank[b][state], u_acs.best_metric_q) <= 0;
+        end
+      end
+      return kept;
+    endfunction
+
+    logic read_any;
+    logic read_pass;
 
     always_comb begin
       read_any  = 1'b0;
@@ -872,19 +906,53 @@ module cw_acs_spread_formal
       end
     end
 
-    // The bank a pass reads while it reads, else the bank last written
-    assign writer_parity = u_acs.context_q[u_acs.pass_s9].parity;
-    assign shaped_bank = read_any ? read_pass : !u_acs.pass_s9;
-    assign shaped_parity = read_any ? !u_acs.context_q[read_pass].parity : writer_parity;
-    assign shaped_check = read_any || settled || acs_bm_decision_valid;
-
     always_ff @(posedge clk) begin
       if (started && rst_n) begin
-        if (shaped_check) begin
-          BankShaped : assert (kept_up_to(shaped_bank, shaped_parity, state_t'(LastState)));
+        if (read_any) begin
+          ReadShaped :
+          assert (shaped(
+              read_pass,
+              kept_best_q[read_pass],
+              kept_state_q[read_pass],
+              !u_acs.context_q[read_pass].parity
+          ));
+        end
+        if (settled) begin
+          SettledShaped :
+          assert (shaped(
+              !u_acs.pass_s9,
+              kept_best_q[!u_acs.pass_s9],
+              kept_state_q[!u_acs.pass_s9],
+              u_acs.context_q[u_acs.pass_s9].parity
+          ));
+        end
+        if (acs_bm_decision_valid) begin
+          BankShaped :
+          assert (shaped(
+              !u_acs.pass_s9,
+              u_acs.best_metric_q,
+              acs_bm_decision_state,
+              u_acs.context_q[u_acs.pass_s9].parity
+          ));
         end
         if (u_acs.valid_s9) begin
-          WrittenShaped : assert (kept_up_to(!u_acs.pass_s9, writer_parity, u_acs.state_s9));
+          NearBaseS9 : assert (near_base(u_acs.metric_s9, u_acs.pass_s9));
+          WrittenNear :
+          assert (phases_near(!u_acs.pass_s9, u_acs.context_q[u_acs.pass_s9].parity, u_acs.state_s9));
+          if (u_acs.state_s9 != '0) begin
+            ScanS9 : assert (scanned(!u_acs.pass_s9, u_acs.state_s9 - 1'b1));
+          end
+          for (int state = 0; state < CW_MAX_STATES; state++) begin
+            if (state_t'(state) <= u_acs.state_s9) begin
+              assert (near_base(bank[!u_acs.pass_s9][state], u_acs.pass_s9));
+            end
+          end
+        end
+        if (acs_bm_decision_valid) begin
+          ScanDone : assert (scanned(!u_acs.pass_s9, state_t'(LastState)));
+          for (int state = 0; state < CW_MAX_STATES; state++) begin
+            assert (near_base(bank[!u_acs.pass_s9][state], u_acs.pass_s9));
+          end
         end
         for (int stage = 0; stage <= 4; stage++) begin
           if (stage_valid[stage] && !u_acs.context_q[stage_pass[stage]].fresh) begin
