@@ -52,11 +52,25 @@ export GDS_ALLOW_EMPTY = fake.*
 # Adders stay with Yosys instead of the platform's full-adder cell map
 export ADDER_MAP_FILE :=
 
-# Hold is repaired with 20 ps to spare. Repaired to zero after clock-tree synthesis, the RAM data inputs of
-# cw_survivor ended at -4.7 ps at the fast corner once the routed wires were extracted.
+# Hold is repaired to zero, as the flow does by default. The units with RAM macros keep 20 ps to spare,
+# because the RAM data inputs of cw_survivor, repaired to zero after clock-tree synthesis, ended at -4.7 ps
+# at the fast corner once the routed wires were extracted. A margin for every unit would buffer the hold
+# loop of every enabled flop, which sits a few ps above zero at the fast corner, and the 896 FIFO flops of
+# cw_out_buffer alone ran the repair out of buffers.
+ifneq ($(filter cw_survivor cw_coef_ram,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN ?= 20
+else
+export HOLD_SLACK_MARGIN ?= 0
+endif
 
+# The two flops of the reset synchronizer get a fixed core of 8.64 um square (32 rows), because a core sized
+# by utilization is narrower than a row with its tap cells and leaves detailed placement no legal site
+ifeq ($(DESIGN_NAME),cw_reset_sync)
+export DIE_AREA = 0 0 10.8 10.8
+export CORE_AREA = 1.08 1.08 9.72 9.72
+else
 export CORE_UTILIZATION ?= 40
+endif
 
 # The coefficient RAM macro is 42 um tall, more than the side of a square core for the unit's few cells
 ifeq ($(DESIGN_NAME),cw_coef_ram)
