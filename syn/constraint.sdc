@@ -20,9 +20,8 @@ set output_max [expr {0.30 * $clock_period}]
 set output_min [expr {0.02 * $clock_period}]
 
 # Leaf of the unit's tree. Many units gate most of their flops, so the leaf is a flop on the clock net with
-# the most flops among clk and the outputs of the cells on clk (the clock gates). The whole design and a
-# channel keep their units as modules and are only timed with an ideal clock, where no leaf is found and
-# the budgets are taken from clk, which is the same with an ideal clock.
+# the most flops among clk and the outputs of the cells on clk (the clock gates). With an ideal clock, as in
+# make synth, a leaf and clk are the same, and a netlist with no such flop takes its budgets from clk.
 set clock_nets [list [get_name $clock_port]]
 foreach pin [get_pins -of_objects [get_nets [get_name $clock_port]]] {
   foreach gated [get_pins -quiet -of_objects [get_cells -of_objects $pin] -filter "direction == output"] {
