@@ -52,15 +52,15 @@ export GDS_ALLOW_EMPTY = fake.*
 # Adders stay with Yosys instead of the platform's full-adder cell map
 export ADDER_MAP_FILE :=
 
-# Hold is repaired to zero, as the flow does by default. The units with RAM macros keep 20 ps to spare,
-# because the RAM data inputs of cw_survivor, repaired to zero after clock-tree synthesis, ended at -4.7 ps
-# at the fast corner once the routed wires were extracted. A margin for every unit would buffer the hold
-# loop of every enabled flop, which sits a few ps above zero at the fast corner, and the 896 FIFO flops of
-# cw_out_buffer alone ran the repair out of buffers.
+# Hold is repaired with 10 ps to spare, 20 ps in the units with RAM macros. Repaired to zero after clock-tree
+# synthesis, the RAM data inputs of cw_survivor ended at -4.7 ps at the fast corner and a counter loop of
+# cw_out_buffer at -0.4 ps once the routed wires were extracted. The margin is kept small because an
+# enabled flop feeds itself through a multiplexer, and that loop sits a few ps above zero at the fast corner.
+# At 20 ps the 896 FIFO flops of cw_out_buffer took two buffers each and ran the repair out of buffers.
 ifneq ($(filter cw_survivor cw_coef_ram,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN ?= 20
 else
-export HOLD_SLACK_MARGIN ?= 0
+export HOLD_SLACK_MARGIN ?= 10
 endif
 
 # The two flops of the reset synchronizer get a fixed core of 8.64 um square (32 rows), because a core sized
