@@ -52,11 +52,29 @@ export GDS_ALLOW_EMPTY = fake.*
 # Adders stay with Yosys instead of the platform's full-adder cell map
 export ADDER_MAP_FILE :=
 
-# Hold is repaired with 20 ps to spare. Repaired to zero after clock-tree synthesis, the RAM data inputs of
-# cw_survivor ended at -4.7 ps at the fast corner once the routed wires were extracted.
+# Hold is repaired with 10 ps to spare. Repaired to zero after clock-tree synthesis, the RAM data inputs of
+# cw_survivor ended at -4.7 ps at the fast corner and a counter loop of cw_out_buffer at -0.4 ps once the
+# routed wires were extracted. The margin is kept small because an enabled flop feeds itself through a
+# multiplexer, and that loop sits a few ps above zero at the fast corner. At 20 ps the 896 FIFO flops of
+# cw_out_buffer took two buffers each and ran the repair out of buffers. In cw_survivor, with its RAM pins
+# turned towards the cells, the 256 RAM data inputs start 26 ps short of the macro's hold time and took
+# 1,504 buffers at 20 ps before the repair stopped, so it gets 5 ps. cw_coef_ram keeps 20 ps.
+ifeq ($(DESIGN_NAME),cw_coef_ram)
 export HOLD_SLACK_MARGIN ?= 20
+else ifeq ($(DESIGN_NAME),cw_survivor)
+export HOLD_SLACK_MARGIN ?= 5
+else
+export HOLD_SLACK_MARGIN ?= 10
+endif
 
+# The two flops of the reset synchronizer get a fixed core of 8.64 um square (32 rows), because a core sized
+# by utilization is narrower than a row with its tap cells and leaves detailed placement no legal site
+ifeq ($(DESIGN_NAME),cw_reset_sync)
+export DIE_AREA = 0 0 10.8 10.8
+export CORE_AREA = 1.08 1.08 9.72 9.72
+else
 export CORE_UTILIZATION ?= 40
+endif
 
 # The coefficient RAM macro is 42 um tall, more than the side of a square core for the unit's few cells
 ifeq ($(DESIGN_NAME),cw_coef_ram)
