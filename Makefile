@@ -385,19 +385,31 @@ power:
 	grep -E '^channel|flops with|^Total|g_channel|^ *[0-9.e+-]+ +[0-9.e+-]+ +[0-9.e+-]+ +[0-9.e+-]+ +u_' \
 	  $(POWER_DIR)/power.txt
 
-# Gate-level test of a synthesized netlist in Icarus, where every flop starts at X, outside CI. The four-channel
-# netlist is too large to simulate, so the netlist is that of make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1",
-# made first when it is missing. The bench fails on X or Z on a control output at any sampled edge.
+# Gate-level tests of a synthesized netlist, outside CI. The four-channel netlist is too large to simulate, so
+# the netlist is that of make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1", made first when it is missing.
+# Icarus starts every flop at X and runs reset and the bring-up, and in a second run a short frame, failing on X
+# or Z on a control output at any sampled edge. Verilator starts every flop at a random value and runs GLS_TEST
+# bit for bit against the model, on the netlist flattened by Yosys (about 13 minutes and 6 GB). The target runs
+# both and fails if either fails.
 GLS_PARAMS ?= NUM_CHANNELS 1
 GLS_TEST ?= bit_identical_4000_symbols
 GLS_NETLIST = $(BUILD)/orfs/cw_demod/results/asap7/cw_demod/$(subst $(space),_,$(GLS_PARAMS))/1_2_yosys.v
+gls_env = CW_NETLIST=$(abspath $(GLS_NETLIST)) CW_NETLIST_SIMULATOR=$(1) CW_CELL_MODELS=$(ASAP7_DIR)/verilog/stdcell \
+	CW_LIBERTY=$(ASAP7_DIR)/lib/NLDM CW_BUILD_ROOT=$(abspath $(BUILD)) CW_BUILD_JOBS=$(JOBS) \
+	PYTHONPATH=$(abspath dv/model)
 
 gls:
 	@test -x $(PYTHON) || { echo "gls: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
+	@command -v iverilog > /dev/null || { echo "gls: iverilog not found on PATH"; exit 1; }
+	@command -v $(VERILATOR) > /dev/null || { echo "gls: $(VERILATOR) not found on PATH"; exit 1; }
+	@command -v $(YOSYS) > /dev/null || { echo "gls: $(YOSYS) not found on PATH"; exit 1; }
 	test -f $(GLS_NETLIST) || $(MAKE) synth TOP=cw_demod PARAMS="$(GLS_PARAMS)"
-	CW_NETLIST=$(abspath $(GLS_NETLIST)) CW_CELL_MODELS=$(ASAP7_DIR)/verilog/stdcell \
-	  CW_BUILD_ROOT=$(abspath $(BUILD)) PYTHONPATH=$(abspath dv/model) \
-	  $(PYTHON) -m pytest -p no:cacheprovider $(PYTEST_FLAGS) "dv/tb/top/test_top.py::test_cw_demod[$(GLS_TEST)]"
+	@failed=""; \
+	$(call gls_env,icarus) $(PYTHON) -m pytest -p no:cacheprovider $(PYTEST_FLAGS) \
+	  "dv/tb/top/test_top.py::test_netlist_from_x" || failed="$$failed icarus"; \
+	$(call gls_env,verilator) $(PYTHON) -m pytest -p no:cacheprovider $(PYTEST_FLAGS) \
+	  "dv/tb/top/test_top.py::test_cw_demod[$(GLS_TEST)]" || failed="$$failed verilator"; \
+	test -z "$$failed" || { echo "gls: failed:$$failed"; exit 1; }
 
 # A unit past about 40,000 cells is laid out at a reduced size, by parameter (see the README)
 LAYOUT_PARAMS_cw_ctrl := NUM_CHANNELS 1

@@ -1,6 +1,8 @@
 # Top-level tests of cw_demod against the bit-exact channel model
 
 import os
+import re
+import subprocess
 import sys
 from pathlib import Path
 
@@ -16,13 +18,30 @@ for folder in (MODEL_DIR, TB_DIR):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-# make gls runs a test on a synthesized netlist (CW_NETLIST) in Icarus, with the cell models of the folder
-# CW_CELL_MODELS and RAM models of our own
+# make gls runs tests on a synthesized netlist (CW_NETLIST) in Icarus, from X, with the cell models of the folder
+# CW_CELL_MODELS, or in Verilator, from random values, as CW_NETLIST_SIMULATOR says. Both take RAM models of our
+# own.
 NETLIST = os.environ.get("CW_NETLIST")
+NETLIST_SIMULATOR = os.environ.get("CW_NETLIST_SIMULATOR", "icarus")
 CELL_MODELS = os.environ.get("CW_CELL_MODELS")
-RAM_MODELS = TB_DIR.parent / "gls" / "fakeram7_models.v"
+LIBERTY = os.environ.get("CW_LIBERTY")
+GLS_DIR = TB_DIR.parent / "gls"
+RAM_MODELS = GLS_DIR / "fakeram7_models.v"
 
-BUILD_DIR = cw_runner.BUILD_ROOT / ("gls" if NETLIST else "top")
+# Verilator cannot read the UDPs of the sequential cell models, and it had not finished the netlist of
+# 283,000 cell instances after 51 minutes. It takes the netlist flattened by Yosys instead, with every
+# combinational cell from its Liberty function and our own models of the sequential cells, under a wrapper whose
+# ports alone are public (netlist.vlt).
+SEQUENTIAL_MODELS = GLS_DIR / "asap7_seq_models.v"
+NETLIST_CONTROL = GLS_DIR / "netlist.vlt"
+PORT = re.compile(r"^\s*(input|output)\s*(\[[^]]+\])?\s*(\w+);")
+
+if NETLIST and NETLIST_SIMULATOR not in ("icarus", "verilator"):
+    raise ValueError(f"CW_NETLIST_SIMULATOR={NETLIST_SIMULATOR}, expected icarus or verilator")
+if NETLIST and str(GLS_DIR) not in sys.path:
+    sys.path.insert(0, str(GLS_DIR))
+
+BUILD_DIR = cw_runner.BUILD_ROOT / (f"gls_{NETLIST_SIMULATOR}" if NETLIST else "top")
 
 # Test module, test and seed
 TESTS = [
@@ -110,6 +129,8 @@ def _parameters():
 
 
 def build():
+    if NETLIST and NETLIST_SIMULATOR == "verilator":
+        return netlist_verilator()
     if NETLIST:
         return cw_runner.build_netlist("cw_demod", BUILD_DIR / "sim", netlist_sources())
     # Every shard shares this build. make test builds it once before the shards start (prebuild).
@@ -128,11 +149,104 @@ def netlist_sources():
     return [Path(NETLIST), *cells, RAM_MODELS]
 
 
+def flat_netlist():
+    """The netlist flattened for Verilator as cw_demod_gates under a cw_demod wrapper, written again when the
+    netlist or our cell models are newer."""
+    netlist = Path(NETLIST)
+    if not netlist.is_file():
+        raise FileNotFoundError(f"no netlist at {NETLIST}")
+    libraries = sorted(Path(LIBERTY).glob("asap7sc7p5t_*_RVT_TT_nldm_2*.lib*"))
+    macros = [Path(LIBERTY) / "fakeram7_256x32.lib", Path(LIBERTY) / "fakeram7_64x256.lib"]
+    if len(libraries) < 5 or not all(macro.is_file() for macro in macros):
+        raise FileNotFoundError(f"no RVT Liberty files or RAM macros in {LIBERTY}")
+    flat = BUILD_DIR / "netlist_flat.v"
+    if flat.is_file() and flat.stat().st_mtime > max(netlist.stat().st_mtime, SEQUENTIAL_MODELS.stat().st_mtime):
+        return flat
+    BUILD_DIR.mkdir(parents=True, exist_ok=True)
+    gates = BUILD_DIR / "netlist_gates.v"
+    commands = [f"read_liberty -ignore_miss_func {library}" for library in libraries]
+    commands += [f"read_verilog -sv -overwrite {SEQUENTIAL_MODELS}"]
+    commands += [f"read_liberty -lib {macro}" for macro in macros]
+    commands += [f"read_verilog {netlist}", "hierarchy -top cw_demod", "proc", "setattr -mod -unset keep_hierarchy",
+                 "flatten", "opt_clean", "rename cw_demod cw_demod_gates", f"write_verilog -noattr {gates}"]
+    subprocess.run(["yosys", "-q", "-l", str(BUILD_DIR / "flatten.log"), "-p", "; ".join(commands)], check=True,
+                   env={**os.environ, "TMPDIR": "/tmp"})
+    write_wrapper(gates, flat)
+    return flat
+
+
+def write_wrapper(gates, flat):
+    """Writes the gates and a cw_demod with their ports around them."""
+    ports = []
+    with open(gates) as text:
+        for line in text:
+            if line.startswith("module cw_demod_gates"):
+                break
+        for line in text:
+            match = PORT.match(line)
+            if match:
+                ports.append((match.group(1), match.group(2) or "", match.group(3)))
+            elif line.startswith("endmodule"):
+                break
+    if not ports:
+        raise ValueError(f"no ports of cw_demod_gates in {gates}")
+    declarations = ",\n".join(f"    {direction} {width} {name}".replace("  ", " ") for direction, width, name in ports)
+    connections = ",\n".join(f"      .{name}({name})" for _, _, name in ports)
+    wrapper = f"module cw_demod (\n{declarations}\n);\n  cw_demod_gates u_gates (\n{connections}\n  );\nendmodule\n"
+    part = Path(f"{flat}.part")
+    with open(part, "w") as output, open(gates) as text:
+        output.write(wrapper)
+        for line in text:
+            output.write(line)
+    part.replace(flat)
+
+
+def netlist_verilator():
+    from cocotb_tools import runner as cocotb_runner
+
+    class NetlistVerilator(cocotb_runner.Verilator):
+        # The runner makes every signal public, which keeps Verilator from optimizing any of the gates away
+        def _build_command(self):
+            commands = super()._build_command()
+            commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+            return commands
+
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = cw_runner.BUILD_JOBS
+    simulator = NetlistVerilator()
+    simulator.build(hdl_toplevel="cw_demod", sources=[NETLIST_CONTROL, flat_netlist(), RAM_MODELS],
+                    build_args=cw_runner.VERILATOR_OPTIONS, build_dir=BUILD_DIR / "sim", cwd=cw_runner.REPO_ROOT,
+                    always=False)
+    return simulator
+
+
 @pytest.mark.parametrize(("module", "testcase", "seed"), list(_parameters()))
 def test_cw_demod(module, testcase, seed):
     cw_runner.run(build(), "cw_demod", module, testcase, seed, BUILD_DIR / "sim",
                   test_dir=BUILD_DIR / testcase,
                   settings={"CW_TEST_SEED": seed, "CW_CASES_FILE": BUILD_DIR / "cases.md"})
+
+
+# Gate-level tests from X, collected only for a netlist run in Icarus, so make test never lists them
+GLS_TESTS = [
+    ("bring_up_from_x", 101),
+    ("short_frame_from_x", 101),
+]
+
+# Gate-level tests listed as failing in doc/known_issues.rst, with the reason given there
+GLS_EXPECTED_FAILURES = {
+    "short_frame_from_x": "s_axis_tready goes X in the first loop corrections, from X pessimism of Icarus in the "
+                          "matched-filter accumulator",
+}
+
+if NETLIST and NETLIST_SIMULATOR == "icarus":
+    @pytest.mark.parametrize(("testcase", "seed"), [
+        pytest.param(name, seed, id=name, marks=[pytest.mark.xfail(strict=False, reason=GLS_EXPECTED_FAILURES[name])]
+                     if name in GLS_EXPECTED_FAILURES else [])
+        for name, seed in GLS_TESTS])
+    def test_netlist_from_x(testcase, seed):
+        cw_runner.run(build(), "cw_demod", "gls_tests", testcase, seed, BUILD_DIR / "sim",
+                      test_dir=BUILD_DIR / testcase,
+                      settings={"CW_TEST_SEED": seed, "CW_CASES_FILE": BUILD_DIR / "cases.md"})
 
 
 if __name__ == "__main__":
