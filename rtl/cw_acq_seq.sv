@@ -288,7 +288,7 @@ module cw_acq_seq
   // A held ARTM lock filters over twice as many symbols, because d* dips with the data for a few hundred
   // symbols at a time. state_q is still the state of this symbol here.
   assign filter_shift = SHIFT_WIDTH'(config_q.lock_shift) +
-      SHIFT_WIDTH'((config_q.mode == CW_MODE_ARTM) & (state_q == CW_SEQ_LOCKED));
+      SHIFT_WIDTH'((config_q.restart_key.mode == CW_MODE_ARTM) & (state_q == CW_SEQ_LOCKED));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
