@@ -40,7 +40,8 @@ Missed targets
   1/4096 per sample, ``freq_dwell`` 600, ``phase_dwell`` 300, thresholds 0.5 and 0.38), ``make lock-artm`` locks
   6 of 50 random starts at 8 samples per symbol in time with a BER below 1 % after lock (worst lock at symbol
   2,470), and 2 of 20 at 4 samples per symbol (worst at symbol 2,130), with the symbol-domain carrier phase,
-  the recommended ARTM acquisition phase gain of 0.06 and the slope rule off. Three more starts at 8 samples
+  the recommended ARTM acquisition phase gain of 0.06, the former tracking gain of 0.01 and the slope rule off
+  (not repeated with the tracking gain of 0.02 and the slower lock filter in LOCKED). Three more starts at 8 samples
   per symbol locked with a BER of 1.7 % to 2.5 % and one only at symbol 3,168, and the others never locked.
   With a gain of 0.1 it was 12 of 50 and 2 of 20, but 0.1 made the parity retry of two top-level tests run out
   of dwell (:doc:`numerics`, "Acquisition pull-in"). With the phase step in the NCO and a gain of 0.04 it was
@@ -215,16 +216,6 @@ Weaknesses
   metric such a start fails its dwells and reacquires instead of locking falsely. With no carrier offset and
   the FLL frozen, 9 of 12 random starts locked correctly in time, and the 3 failures had timing offsets of
   0.51, 0.53 and 0.83 symbol.
-* The error bursts of ARTM tracking at 12 dB in ``test_cw_demod[artm_parity_retry]``'s model run (and in
-  ``test_parity_retry_flips_once_then_locks``, seed 3, 17 bit errors in the 327 symbols after lock) are steps of
-  pi/8 of the carrier that the trellis takes while the NCO runs 0.09 % to 0.10 % of the symbol rate off. The
-  case has a carrier offset of 0.1 % with the FLL frozen, not zero, and PHASE_ACQ puts only about a third of it
-  into ``I_phase`` before the lock is declared. The tracking loop holds only about ``Kp / 32`` = 0.03 %, because
-  the ARTM phase detector saturates at pi/16 (:doc:`numerics`, "ARTM phase loop"), and the lock metric stays
-  between 0.40 and 0.60 while the carrier slips, so neither threshold ends it. With no carrier offset,
-  ``python -m cwmodel.artm_tracking hold --ebn0 12 --symbols 20000`` counted no bit error in the 19,700
-  symbols after lock at 4 and at 8 samples per symbol. The timing stays within 0.04 symbol through the bursts,
-  so they are not timing drift (:doc:`verification`).
 * The power figures of ``make power TOP=cw_channel`` give one channel netlist each channel's activity in
   turn, not the netlist of the whole design, and they are taken before placement (no wires, no clock tree).
   Only flop outputs and input ports get activity from the run. About 3,400 of the 28,445 flops of a channel
@@ -241,9 +232,9 @@ Weaknesses
 * A carrier phase step of 20 degrees or more in ARTM tracking is taken by the trellis as a turn of pi/8 and not
   by the phase loop. In the model at 20 dB, steps of 20 and 30 degrees each cost a pair of bit errors on three
   of three seeds without a lock loss, while a 10 degree step is taken up by the NCO in about 100 symbols
-  without a bit error, so ``test_cw_demod[artm_phase_step_in_tracking]`` uses 10 degrees. After the take-up
-  the NCO phase keeps drifting from its trend before the step, by about 10 degrees in 500 symbols, as the
-  residual carrier frequency of ARTM tracking described above would give.
+  without a bit error, so ``test_cw_demod[artm_phase_step_in_tracking]`` uses 10 degrees. These steps were
+  measured with the former ARTM tracking gain of 0.01 and not repeated with 0.02. With 0.02 the model run of the
+  test takes up 80 % of its 10 degree step in 55 symbols and ends 8.8 degrees from its former trend.
 * The ARTM reading of EBN0 moves by only 0.2 to 0.3 dB per dB of Eb/N0 above 11 dB. Even without noise the
   decided correlation of ARTM varies with the data, and a noise-free run of the model reads about 38 (14.2 dB)
   where SOQPSK-MIL reads about 80. A single 256-symbol window can be off by up to 5 dB of Eb/N0 there
@@ -273,17 +264,19 @@ Weaknesses
   window sum is too noisy (:doc:`interface`). The hold runs
   at the Eb/N0 of BER 1e-4 and ``make acquisition`` locked with it in every run, but the window sum carries the
   phase noise of the proportional path, so at lower Eb/N0 TRACK can wait a window or more by chance.
-* The ARTM lock does not hold at the Eb/N0 of BER 1e-4 (10.0 dB). With the symbol-domain carrier phase the
-  hold run (``python -m cwmodel.lock_sweep --hold 100000``, started on the right parity and timing with the FLL
-  frozen, with an acquisition phase gain of 0.1) lost its lock once at 8 samples per symbol (3 parity flips) and
-  twice at 4 (16 parity flips) in 100,000 symbols. The recommended gain of 0.06 was not run, and those losses
-  were not traced. The trace of the former design gives the mechanism. The ARTM phase detector repeats every
-  pi/8 and saturates near pi/16, so the tracking loop holds a frequency error of only about ``Kp / 32`` (0.03 % of the symbol rate at 0.01). A lock declared with ``I_phase`` further off
-  than that (0.042 % in the traced loss) slips by pi/8 every few hundred symbols, with a burst of bit errors
-  each time, until the lock metric falls below 0.38. Half the acquisition integrator gain cleared the hold of
-  the former design at both rates but changed the acquisition of single-start top-level tests
-  (``[artm_real_time_source_holds]``, ``[artm_lock_from_random_start]``), and a higher tracking gain lowered the
-  lock metric, so neither was adopted (:doc:`verification`, the ARTM hold).
+* The ARTM hold at the Eb/N0 of BER 1e-4 (10.0 dB) rests on a few records of ``python -m cwmodel.lock_sweep
+  --hold 100000`` (:doc:`verification`), all started on the right parity and timing with the FLL frozen and the
+  offset pulled in by the phase loop. A slip of the acquisition loop still moves the NCO by 0.125 % of the
+  symbol rate, twice the lock-in range of the tracking gain of 0.02, so a TRACK that begins right after one can
+  slip a few times with a few bit errors each before it settles (two of 16 locked starts at 10 dB slipped once,
+  without a loss, :doc:`numerics`, "ARTM phase loop"). Since the ARTM lock filters run over 256 symbols in
+  LOCKED, a held ARTM lock also notices a real loss (a fade or an NCO that runs off) about half as fast as
+  before.
+* At 10 dB the ARTM ``phase_dwell`` of 300 symbols is short for the lock filter of 128 symbols. A held lock
+  needs about 250 symbols to take ``M`` past 0.5, and seed 1000 of the hold run reached 0.47 at the end of its
+  first dwell. The parity retry then ran on the wrong parity, which dragged the NCO up to 0.24 % and the timing
+  up to 0.4 symbol away, and the first lock came only at symbol 2,741 after four parity flips. A longer dwell
+  moves every ARTM lock time and was not evaluated.
 * Line and branch coverage is coarse. A line counts as covered when any channel in any bench reached it, and
   a continuous assignment without a conditional operator has no point. Verilator 5.052 counts a branch-free
   ``always_comb`` block and a function called only from continuous assignments at their first evaluation only,

@@ -517,7 +517,7 @@ a delay of about ``L`` symbols, so its proportional gain must stay below about 0
 sees ``D`` of 3 symbols (4 in ARTM) in its proportional path and the path through the NCO only in its
 integrator (see "Symbol-domain carrier phase"), which allows ``Kp`` up to about 0.2 per symbol. The gain
 registers reset to 0 (loops open), and software writes gains that keep the phase ``Kp`` near 0.2 per symbol
-in acquisition in SOQPSK, 0.15 in PCM/FM and 0.06 in ARTM, and near 0.02 in tracking (0.01 in ARTM). Where the
+in acquisition in SOQPSK, 0.15 in PCM/FM and 0.06 in ARTM, and near 0.02 in tracking. Where the
 frequency aid is used, ``phase_kf_acq`` gives about 0.015 per symbol of frequency correction.
 
 The register values map to loop gains as follows, with ``g = mant * 2^(16 - shift)``:
@@ -795,9 +795,10 @@ lock metrics are unchanged.
 In LOCKED the ARTM lock filters run at half the bandwidth, with ``lock_shift + 1``. ``d*`` depends on the data
 as well as on the noise, and a held lock at 10 dB (the Eb/N0 of BER 1e-4) has stretches of a few hundred
 symbols where its mean falls by a fifth with no phase or timing error and no bit error. With the 128-symbol
-filter ``M`` has a standard deviation of 0.05 about its mean of 0.58 there, and such a stretch took it to
-0.375, below the lock-off threshold, about once in 100,000 symbols. The 256-symbol filter has a standard
-deviation of 0.036, and on the same records its least ``M`` was 0.44. PHASE_ACQ and TRACK keep ``lock_shift``,
+filter ``M`` has a standard deviation of 0.05 about its mean of 0.58 there, and such stretches took it to
+0.375 and 0.377, below the lock-off threshold of 0.38, in two of three hold records of 100,000 symbols
+(:doc:`verification`). The 256-symbol filter has a standard deviation of 0.036, and on the same records its
+least ``M`` was 0.44. PHASE_ACQ and TRACK keep ``lock_shift``,
 so the time to lock, the parity retry and the 128 symbols in which TRACK can still drop a false lock do not
 change. The filters keep their values when the shift changes, and a loss of lock clears them as before.
 
@@ -1060,7 +1061,8 @@ degrees). For ARTM the pull-in alone favoured 0.08 to 0.12, but the two top-leve
 ``[artm_real_time_source_holds]``) failed in the model with 0.08 and 0.1, where the retry ran out of dwell,
 and with 0.04 and ``Kp / 25``. At 0.06 both lock. ``Kp = 0.1`` with ``Kp / 25`` would leave ARTM 46.2
 degrees. The tracking gains keep
-58.9 to 62.7 degrees. The margins come from ``python -m cwmodel.phase_pull_in --margin``, which evaluates the
+58.9 to 62.7 degrees, and 71.9 in ARTM (``Kp = 0.02`` at a damping of 1, see "ARTM phase loop" below). The
+margins come from ``python -m cwmodel.phase_pull_in --margin``, which evaluates the
 loop of "Symbol-domain carrier phase" with the delays ``L'`` of the table there. Pull-in through the integrator beyond the lock-in range is slow against
 the dwell, because the beat note averages the detector almost to zero.
 
@@ -1082,11 +1084,11 @@ loops"), and the timing integrator ran the symbol clock 500 to 2,400 ppm fast. `
 but did not remove it.
 
 ARTM needs a smaller limit. Its trellis absorbs the carrier in steps of ``pi/8``, so its detector saturates
-near ``+-pi/16`` and the tracking lock-in range is about ``Kp / 32``, or 0.031 % of the symbol rate at the
-ARTM tracking gain of 0.01. A limit of 0.06 % would leave a steady tracking error of about 22 degrees, beyond
+near ``+-pi/16`` and the tracking lock-in range is about ``Kp / 32``, or 0.0625 % of the symbol rate at the
+ARTM tracking gain of 0.02. A limit of 0.1 % would leave a steady tracking error of about 18 degrees, beyond
 the +-11.25 degrees that the trellis tolerates. An ARTM limit must therefore stay at or below half the lock-in
-range, 42,949,673 (0.016 % over 64 symbols). The recommended ARTM settings of :doc:`interface` leave the rule
-off, because the noisy ARTM window sum held right-parity locks back even at that value.
+range, 85,899,346 (0.031 % over 64 symbols). The recommended ARTM settings of :doc:`interface` leave the rule
+off, because the noisy ARTM window sum held right-parity locks back at 0.016 % and at 0.06 %.
 
 **Lock-off threshold.** In the false lock above ``M`` stays between 0.3 and 0.5 for SOQPSK-MIL and somewhat
 higher for SOQPSK-TG, while a true lock at 12 dB sits near 0.75 and a held lock at the Eb/N0 of BER 1e-4 did
@@ -1145,18 +1147,50 @@ which the phase loop now pulls in. ARTM is not served by the stage (:doc:`design
 **ARTM phase loop.** The ARTM trellis follows the carrier in steps of pi/8 (see "Loop inputs" of the ARTM
 trellis), so its phase detector is periodic in pi/8 and saturates at pi/16, a quarter of the SOQPSK range. The
 proportional path then corrects at most ``Kp * pi/16`` radians per symbol, and the lock-in range is about
-``Kp / 32`` cycles per symbol, 0.03 % of the symbol rate at the tracking gain of 0.01 and 0.125 % at the
-acquisition gain of 0.04, less what the delay of about 12 symbols takes. A frequency error beyond that in
-``I_phase`` is not pulled in. The NCO then runs off the carrier, the trellis takes a step of pi/8 every
-``1 / (16 df)`` symbols with a burst of a few bit errors, and ``M`` stays between 0.40 and 0.60, where a true
-lock at 10 dB sits as well, so neither threshold ends such a lock until ``M`` happens to dip below 0.38. The
-acquisition integrator (``Kp = 0.04`` at a damping of 0.5, so ``Ki = Kp^2``) can leave such an error. Its
-steps during the slips of PHASE_ACQ left ``I_phase`` 0.04 % off at the start of TRACK in the hold run at 10 dB
-with no carrier offset. The error bursts of the parity retry test come from the 0.1 % carrier offset that the
-test puts in with the FLL frozen, of which PHASE_ACQ had taken up only a third (:doc:`verification`). A damping
-of 1/sqrt(2) (half the integrator gain) clears the hold run but changes the acquisition of single-start
-top-level tests, and a higher tracking gain lowers ``M`` through the larger ``|C_q|`` and costs the hold run
-a lock loss. The settings are therefore unchanged (:doc:`known_issues`).
+``Kp / 32`` cycles per symbol. A frequency error beyond that in ``I_phase`` is not pulled in. The NCO then runs
+off the carrier, the trellis takes a step of pi/8 every ``1 / (16 df)`` symbols with a burst of a few bit
+errors, and ``M`` stays between 0.40 and 0.60, where a true lock at 10 dB sits as well, so neither threshold
+ends such a lock.
+
+The error that TRACK starts with comes from the acquisition integrator. In PHASE_ACQ both ``Theta`` and
+``I_phase`` sum the same phase errors from 0, so the NCO frequency is always ``Ki / Kp`` times the turn of
+``Theta``. When the loop slips to the next zero of its detector, ``Theta`` turns by pi/8 and the NCO frequency
+jumps by ``(pi/8) * Ki / Kp``, which is 0.125 % of the symbol rate at ``Kp / Ki = 50``. The loop undoes it over
+its settling time of the order of a hundred symbols. Between slips the integrator wanders by about 0.025 % rms
+at 10 dB (a PHASE_ACQ of 3,000 symbols at a carrier offset of 0.1 %, traced by a probe script). With the
+former tracking gain of 0.01 (lock-in 0.031 %, damping 1/sqrt(2)) a TRACK that began during such a jump or
+wander kept the NCO off. The lock then slipped and was lost in one of eight starts at 0.1 % (see the table
+below). The same mechanism gave the error bursts of the parity retry test at 12 dB while the phase step was
+still in the NCO, where seed 3 of ``test_parity_retry_flips_once_then_locks`` kept the NCO 0.09 % to 0.10 % off
+in LOCKED with 17 bit errors in 327 symbols (:doc:`verification`).
+
+We therefore track ARTM at ``Kp = 0.02`` with a damping of 1 (``Ki = Kp^2 / 4``, ``Kp / Ki = 200``). The lock-in
+range of 0.0625 % is 2.5 times the wander of the acquisition integrator. A slip in tracking moves the NCO by
+``(pi/8) * Ki / Kp`` = 0.031 %, half the lock-in range, so the loop comes back from it, where at the damping of
+1/sqrt(2) the same slip would take it to the edge. The jump of a slip in PHASE_ACQ is still twice the new
+lock-in range, so a TRACK that begins right after one can slip a few times before it settles. The settings
+were chosen on starts at 8 samples per symbol (10 dB, carrier offsets of +-0.1 % and +-0.2 %, random carrier
+phase, timing within 0.05 symbol, the FLL frozen, 3,000 symbols, a probe script around
+``cwmodel.artm_tracking``), and the hold runs of :doc:`verification` then checked them:
+
+========================================= ========= ======== ========================== ===========
+tracking gains                            starts    locked   with bit errors after lock lock losses
+========================================= ========= ======== ========================== ===========
+0.01, damping 1/sqrt(2) (former)          10        8        1                          1
+0.02, damping 1                           20        16       2                          0
+0.03, damping 1.5                         20        16       2                          0
+0.06, ``Kp / 50`` (the acquisition gains) 20        16       8                          0
+========================================= ========= ======== ========================== ===========
+
+The former gains were run at +-0.1 % only. The starts that did not lock ran out of their 3,000 symbols in
+parity retries, and they are the same four starts for each gain of the 20-start runs. At 0.02 the NCO was at
+most 0.037 % off in the first 100 symbols of TRACK, inside the new lock-in range, and the two starts with bit
+errors slipped once each (6 and 7 bit errors). The acquisition gains in tracking keep the lock but slip on
+noise, with up to 34 bit errors in 2,700 symbols. An acquisition integrator at ``Kp / 100``, which halves the
+jump, locked only 11 of the 20 starts and lost two locks, so the acquisition gains stay as they are. The higher
+tracking gain adds phase jitter. In the zero-offset hold record of seed 1000 at 8 samples per
+symbol it made three error events of four bits where 0.01 made one, which is within the BER of 1e-4 of that
+Eb/N0, and the mean of ``M`` in LOCKED stayed at 0.58.
 
 **PCM/FM.** A held PCM/FM lock at 7.5 dB, the Eb/N0 of BER 1e-4, keeps ``M`` near 0.63 of the decided
 correlation. With the loops open and no lock, ``M`` averages about 0.27 with peaks of 0.35 with ``lock_shift`` 8

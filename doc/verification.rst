@@ -1042,80 +1042,57 @@ Before that change the same run gave a median of 679 and a worst of 1,336, and `
 24 of 24 (median 679, worst 808), which was not run again. With the phase step in the NCO the figures were a
 median of 773 and a worst of 950 at 4 samples per symbol and a worst of 1,009 at 8.
 
-ARTM acquisition misses its target (:doc:`known_issues`), so the ARTM hold starts from a channel that finds its lock
-at once. ``python -m cwmodel.lock_sweep --hold 100000`` runs the recommended ARTM settings with the FLL frozen
-and a FREQ_ACQ of one symbol, on the right parity and timing with no carrier offset and +100 ppm, for 100,000
-symbols at 10.0 dB. That is the Eb/N0 of BER 1e-4 of the ARTM detector model (9.96 dB in ``python -m
-cwmodel.fixed_artm --bits 200000 --ebn0 9.5 10 10.5``).
+ARTM acquisition misses its target (:doc:`known_issues`), so the ARTM hold starts from a channel that finds its
+lock with the phase loop alone. ``python -m cwmodel.lock_sweep --hold 100000`` runs the recommended ARTM settings
+with the FLL frozen and a FREQ_ACQ of one symbol, on the right parity and timing, with a carrier offset of
+0.1 % of the symbol rate that the phase loop pulls in and a source at +100 ppm, for 100,000 symbols at 10.0 dB.
+That is the Eb/N0 of BER 1e-4 of the ARTM detector model (9.96 dB in ``python -m cwmodel.fixed_artm --bits
+200000 --ebn0 9.5 10 10.5``). ``--first-seed`` draws other data and noise and ``--offset`` sets the carrier
+offset in percent. The noise is added at the transmitter's rate, so both rates of one seed see the same data
+and noise. The runs below are of the model at commit 7015224, with the tracking gain of 0.02 at a damping of
+1 and the slower ARTM lock filter in LOCKED (:doc:`numerics`, "ARTM phase loop" and "ARTM lock metric").
 
-=========== =============== =========== ================= ============= ===================
-mode        samples/symbol  first lock  lock losses       parity flips  M in LOCKED, mean
+======= ======== =============== =========== ============ ============= ===================
+seed    offset   samples/symbol  first lock  lock losses  parity flips  M in LOCKED, mean
                                                                         and least
-=========== =============== =========== ================= ============= ===================
-ARTM        8               356         1 in 100,000      3             0.58, 0.38
-ARTM        4               3,096       2 in 100,000      16            0.58, 0.38
-=========== =============== =========== ================= ============= ===================
+======= ======== =============== =========== ============ ============= ===================
+1000    0.1 %    8               2,741       0            4             0.58, 0.47
+1000    0.1 %    4               2,743       0            4             0.58, 0.45
+1001    0.1 %    8               280         0            0             0.59, 0.47
+1001    0.1 %    4               275         0            0             0.58, 0.47
+1002    0.1 %    8               385         0            0             0.58, 0.46
+1002    0.1 %    4               385         0            0             0.58, 0.46
+======= ======== =============== =========== ============ ============= ===================
 
-These rows are from the symbol-domain carrier phase with an ARTM acquisition ``Kp`` of 0.1 and the slope rule
-off, and the run with the rule at 0.06 % gave the same figures. The hold was not run again with the
-recommended ``Kp`` of 0.06. With the phase step in the NCO the first locks were at 417 and 337, with 0 and 3
-lock losses, 0 and 17 parity flips and a least ``M`` of 0.39 and 0.38. The ARTM hold fails at both rates, and the losses of this run were not traced.
+The least ``M`` stands against the lock-off threshold of 0.38. Seed 1000 missed its first lock at the end of
+the first dwell (``M`` reached 0.47 by symbol 300), and the wrong parity of the retry then dragged the NCO and
+the timing away, so it locked on a later attempt (:doc:`known_issues`).
 
-The run with the phase step in the NCO was traced against the true carrier and timing with ``python -m
-cwmodel.artm_tracking hold --window 500``, counting the bit errors of each symbol against the transmitted symbol
-nearest its on-time interpolant. At 4 samples per symbol the first lock was a slipping one. ``I_phase`` came out of
-PHASE_ACQ 0.042 % of the symbol rate off a carrier with no offset, beyond the lock-in range of the tracking loop
-(:doc:`numerics`, "ARTM phase loop"), so the NCO ran off and the carrier error grew by a step of pi/8 every 200 to
-300 symbols, each with 6 to 13 bit errors, while ``M`` stayed between 0.40 and 0.60. The lock-off threshold ended
-it at symbol 1,412, and after two parity flips the channel locked again at symbol 2,685 and held to the end with 8
-bit errors in 97,325 symbols. At 8 samples per symbol the first lock slipped twice (13 bit errors in its first
-1,100 symbols, ``I_phase`` up to 0.028 % off) before the integrator came back, and the rest held with 8 bit errors.
-The mean timing error stayed within 0.04 symbol in every window of 500 symbols in TRACK or LOCKED, so the bursts
-are phase slips and not timing drift.
+The former settings (a tracking gain of 0.01 at a damping of 1/sqrt(2) and the 128-symbol filter in LOCKED)
+were traced with ``python -m cwmodel.artm_tracking hold --sps 4 8 --window 500`` and a probe script over the
+same records. Without a carrier offset (the former hold) seed 1000 lost its lock at symbol 63,675 at both
+rates. Neither the carrier nor the timing moved there and no bit was wrong, but ``d*`` averaged 0.70 to 0.88
+of its mean over 150 symbols and took ``M`` below 0.38. The channel needed 1,800 and 3,400 symbols and three and
+five parity flips to lock again at 4 and 8 samples per symbol, with 654 and 1,406 bit errors. Seed 1002 lost its
+lock the same way near symbol 32,690, and seed 1001 held with a least ``M`` of 0.42. With the lock-off
+threshold at 0 the least ``M`` of seeds 1000 and 1002 was 0.375 and 0.377, and the 256-symbol filter in LOCKED
+takes the same records to 0.44. With a carrier offset the former tracking gain lost locks to slips after
+TRACK began. In one of the eight starts that locked at +-0.1 % (10 dB, random carrier phase, the FLL frozen)
+the lock slipped three times with 18 bit errors and was lost. A trace of that start on a record of 1,000
+symbols (other data and noise) showed the cause: the loop slipped by pi/8 in the 40 symbols before TRACK,
+``I_phase`` fell from 0.12 % to 0.001 % with it, and TRACK then held the NCO 0.09 % off the 0.1 % carrier until
+the lock was lost.
+The starts of both gains are compared in :doc:`numerics` ("ARTM phase loop").
 
-The error bursts that the parity retry test shows at 12 dB come from the same limit. Its signal has a carrier
-offset of 0.1 % of the symbol rate with the FLL frozen, not zero (``python -m cwmodel.artm_tracking retry
---seeds 3 204 --sps 8 --offset 0.1``). After the flip PHASE_ACQ took up about a third of the offset in
-``I_phase`` before ``M`` passed 0.5, and in LOCKED the NCO stayed 0.09 % to 0.10 % off, so with seed 3 (the
-model test) the carrier turned by pi/8 every 60 to 70 symbols and the lock held with 17 bit errors in 327
-symbols. Seed 204 (the top-level test) took up the offset and had none. With no carrier offset, ``python -m
-cwmodel.artm_tracking hold --ebn0 12 --symbols 20000`` counts no bit error in the 19,700 symbols after the lock
-at either rate.
-
-We measured two changes on the same seeds with ``python -m cwmodel.artm_tracking``: a damping of 1/sqrt(2)
-for the ARTM acquisition loop, half its integrator gain (``--damping-acq 0.707``), and a tracking gain of 0.02
-(``--kp-trk 0.02``). The runs of the table are ``hold``, ``starts --sps 4 --symbols 8000``,
-``starts --sps 8 --symbols 4000 --ebn0 12 --offset 0.1`` (both with ``--seeds`` 1 to 12, random carrier phase
-and timing, the FLL frozen) and ``retry --seeds 3 --sps 8 --offset 0.1``. We adopted neither change.
-
-============================ ========================== ========================== ==========================
-run                          recommended                damping 1/sqrt(2)          tracking gain 0.02
-============================ ========================== ========================== ==========================
-hold, 4 samples per symbol   1 loss, 2 flips, slipping  no loss, no flip, 8 bit    first lock held to symbol
-                             first lock                 errors after the lock at   63,600, lost there on a
-                                                        337                        dip of ``M``
-hold, 8 samples per symbol   no loss, 21 bit errors     no loss, 8 bit errors      a loss at symbol 63,600
-                             after lock                 after the lock at 351
-12 starts at 10 dB           2 losses, one after a      2 losses, after slipping   1 loss, 120 symbols after
-                             slipping lock, one 74      for 123 symbols in LOCKED  the lock on a dip of ``M``
-                             symbols after the lock     and in TRACK
-12 starts at 12 dB and 0.1 % 12 of 12 locked, no bit    12 of 12 locked, no bit    not run
-                             error after lock           error after lock
-retry case, seed 3           17 bit errors after lock   7 bit errors after lock    the lock lost at symbol
-                                                                                   900
-============================ ========================== ========================== ==========================
-
-The damping clears the hold run at both rates, but it changes the course of acquisition, and the ARTM
-top-level tests rest on single starts. A probe script that runs the model half of those tests without the RTL
-found that start 206 of ``test_cw_demod[artm_lock_from_random_start]`` no longer locks and that the start of
-``test_cw_demod[artm_real_time_source_holds]`` flips its parity twice and reacquires twice, which fails that
-test's check of one flip. The probe ran the second one without the test's epochs, which the RTL places, so
-that failure is expected but not shown. ``[artm_wrong_parity_start]``, ``[artm_parity_retry]``,
-``[artm_phase_step_in_tracking]`` and both ``[artm_bit_identical_*]`` kept their model checks. A damping of 1
-with an acquisition gain of 0.05 cleared the hold and the 0.1 % starts and left one loss, on a dip of ``M``,
-in the 10 dB starts, but it also failed the one-retry check of ``[artm_wrong_parity_start]``. A higher tracking
-gain widens the lock-in range but lowers ``M`` through a larger ``|C_q|``, and at 0.015 the hold had two losses
-at 4 samples per symbol. We left the settings as they are (:doc:`known_issues`).
+The error bursts of ARTM tracking at 12 dB that ``test_parity_retry_flips_once_then_locks`` showed with the
+phase step in the NCO (seed 3, 17 bit errors in the 327 symbols after lock) had the same cause. The test puts in
+a carrier offset of 0.1 % with the FLL frozen, and PHASE_ACQ after the parity flip left the NCO 0.09 % to 0.10 %
+off in LOCKED, so the carrier turned by pi/8 every 60 to 70 symbols while the timing stayed within 0.04 symbol.
+With the symbol-domain carrier phase ``python -m cwmodel.artm_tracking retry --seeds 3 204 --sps 8 --offset
+0.1`` locks seed 3 at symbol 712 and seed 204 (the top-level test) at 677 with either tracking gain. With the
+former gain (``--kp-trk 0.01 --damping-trk 0.7071``) seed 3 has 4 bit errors in the 388 symbols after its lock,
+soon after LOCKED begins, with the NCO within 0.02 % and no step of pi/8, and seed 204 none. With the gain of
+0.02 neither has a bit error after its lock.
 
 ``make ber`` also runs the SOQPSK channel from acquisition (``--acquire``), with the recommended settings, in
 frames of 10,000 symbols of which the first 5,000 are not counted, beside the usual run that starts in
@@ -1192,7 +1169,8 @@ table of ranges are in :doc:`numerics` ("Acquisition pull-in"). The figures ther
 
 PCM/FM with ``Ki = Kp / 25`` pulled in 3.0 % at 12 dB against 4.0 % with ``Kp / 50``, and ARTM 0 against
 0.25 % (three starts a sign). At these gains the recommended margins are 55.9 degrees (SOQPSK-MIL), 51.4
-(SOQPSK-TG), 69.3 (PCM/FM) and 58.6 (ARTM) in acquisition, and 58.9 to 62.7 in tracking, with the integrator
+(SOQPSK-TG), 69.3 (PCM/FM) and 58.6 (ARTM) in acquisition, and 58.9 to 62.7 in tracking (71.9 for the ARTM
+tracking gain of 0.02 at a damping of 1), with the integrator
 delays of :doc:`numerics` ("Loop delays"), which ``dv/model/tests/test_phase_pull_in.py`` checks against 45
 degrees. An earlier count of the integrator delay as ``L + 3`` gave 60.1, 62.5, 70.6 and 60.6. The grid has four starts an offset, so a
 range is good to one step of the grid.

@@ -28,7 +28,7 @@ power states are reached over APB4.
 | ARTM CPM, 32-state detector with p' = 8, common tilt, parity retry | built, bit-exact against the model at the top level; lock from a random start within 3,000 symbols in few starts (see the results) |
 | Carrier, frequency and timing recovery | FLL, NCO, cubic Farrow interpolator, decision-directed phase and early-late timing loops, frequency aid in phase acquisition, SOQPSK frequency discriminator. The phase loop's proportional step turns the records (PCM/FM: the lane phases) three symbols after its decision through a symbol-domain carrier phase, and only its integrator steps the NCO |
 | SOQPSK frequency discriminator | vectoring CORDIC on the interpolants in place of the cross-product FLL and the frequency aid in FREQ_ACQ (FREQ_DISC), running only while the FLL runs and cleared at a restart, built, on in the recommended SOQPSK settings, bit-exact against the model in its unit testbench and in every SOQPSK top-level test |
-| Acquisition sequencer | lock detector with hysteresis, timing limit (TIMING_LIMIT), slope rule before TRACK (PHASE_SLOPE_LIMIT), Eb/N0 estimate, reacquisition with both loop integrators and the carrier phase cleared, ARTM parity retry |
+| Acquisition sequencer | lock detector with hysteresis (in ARTM with a filter twice as long in LOCKED), timing limit (TIMING_LIMIT), slope rule before TRACK (PHASE_SLOPE_LIMIT), Eb/N0 estimate, reacquisition with both loop integrators and the carrier phase cleared, ARTM parity retry |
 | ARTM frequency and parity estimator | not built. The bit-exact model of the planned fourth-power estimator found its line at the level of the self-noise of the partial-response pulse, and the fallback search over frequency bins locked 4 of 16 starts (`doc/known_issues.rst`) |
 | Output | 128-entry FIFO per channel with drop count and a discontinuity flag on the first bit after a gap |
 | Control | shadow registers applied in configuration epochs, W1C status with interrupt, OFF/HOLD/RUN per channel, live mode changes |
@@ -118,8 +118,8 @@ Every figure names the make target that measured it. Targets are the customer's,
 | The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols in every start | true locks with the recommended settings (symbol-domain carrier phase, slope rule, frequency discriminator, four-state trellis, timing limit): SOQPSK-MIL 200 of 200 (median 764, worst 1,020 symbols), SOQPSK-TG 200 of 200 (median 770, worst 1,778) | `make acquisition` |
 | Phase-loop pull-in with the FLL and the discriminator off, SOQPSK-MIL and PCM/FM from +2 % and -2 % at 12 dB, bits against the model | lock within 3,000 symbols | all four runs lock | `make test` (`test_cw_demod[mil_pull_in_without_fll]`, `[pcmfm_pull_in_without_fll]`) |
 | SOQPSK lock held at the Eb/N0 of BER 1e-4 (9.0 dB SOQPSK-MIL, 9.4 dB SOQPSK-TG), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | locked at 4 and 8 samples per symbol in both modes, 0 lock losses in each run (least lock metric 0.56 and 0.61 for SOQPSK-MIL, 0.64 and 0.65 for SOQPSK-TG against a lock-off threshold of 0.5, largest timing integrator 251 and 223 ppm). Measured with the carrier phase before the slope windows moved behind the aid and the loop delay, the discriminator gating and the SOQPSK-TG delay of 10 | `make acquisition ACQUISITION_FLAGS="--hold 100000"` |
-| PCM/FM and ARTM lock held at the Eb/N0 of BER 1e-4 (7.5 dB PCM/FM, 10.0 dB ARTM), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | PCM/FM acquired and held at 4 and 8 samples per symbol, 0 lock losses (least lock metric 0.57 against 0.4). ARTM, started on the right parity and timing with an acquisition gain of 0.1, lost its lock once at 8 and twice at 4 samples per symbol, missed (the recommended gain of 0.06 was not run) | `python -m cwmodel.acquisition --mode pcm_fm --hold 100000`, `python -m cwmodel.lock_sweep --hold 100000` |
-| ARTM CPM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, BER after lock below 1 %, bit-exact model with the lock metric on the ACS distance | within 3,000 symbols | 6 of 50 starts at 8 samples per symbol (worst 2,470 symbols) and 2 of 20 at 4 (worst 2,130), missed. The top-level test locks none of its four starts within 3,000 symbols (expected failure) | `make lock-artm`, `make test` (`[artm_lock_from_random_start]`) |
+| PCM/FM and ARTM lock held at the Eb/N0 of BER 1e-4 (7.5 dB PCM/FM, 10.0 dB ARTM), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | PCM/FM acquired and held at 4 and 8 samples per symbol, 0 lock losses (least lock metric 0.57 against 0.4). ARTM, started on the right parity and timing with the FLL frozen and a carrier offset of 0.1 % that the phase loop pulls in, held its lock at 4 and 8 samples per symbol in three draws of data and noise, 0 lock losses (least lock metric 0.45 against 0.38), with the ARTM tracking gain of 0.02 at a damping of 1 and the ARTM lock filter twice as long in LOCKED (model at 7015224). The former settings lost the lock on dips of the lock metric in two of three draws without an offset | `python -m cwmodel.acquisition --mode pcm_fm --hold 100000`, `python -m cwmodel.lock_sweep --hold 100000` (and `--first-seed 1001`, `--first-seed 1002`) |
+| ARTM CPM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, BER after lock below 1 %, bit-exact model with the lock metric on the ACS distance | within 3,000 symbols | 6 of 50 starts at 8 samples per symbol (worst 2,470 symbols) and 2 of 20 at 4 (worst 2,130), missed (with the former ARTM tracking gain of 0.01, not repeated with 0.02). The top-level test locks none of its four starts within 3,000 symbols (expected failure) | `make lock-artm`, `make test` (`[artm_lock_from_random_start]`) |
 | EBN0 reading against the true Eb/N0 from 6 to 15 dB, loops in tracking, bit-exact model, 256-symbol windows | none set | a table per mode in `doc/numerics.rst`, or one offset of 4.3 dB (SOQPSK-MIL), 4.7 dB (SOQPSK-TG), 2.5 dB (PCM/FM) and 1.6 dB (ARTM). Worst single window through the table 1.2, 1.7, 1.5 and 5.0 dB, seed means within 0.6 dB (ARTM 1.5 dB). ARTM readings move by only 0.2 to 0.3 dB per dB above 11 dB. Measured with the phase step in the NCO and not repeated with the carrier phase | `make ebn0` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.17 dB (9.03 and 9.20 dB, 1.0e6 bits a point) with the symbol-domain carrier phase (+0.18 dB before) | `make ber` (its SOQPSK tracking run, `python -m cwmodel.ber_fixed --bits 1000000 --mode soqpsk_mil soqpsk_tg`) |
 | Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.16 dB (9.36 and 9.52 dB, 1.0e6 bits a point) with the carrier phase, measured before its loop delay went from 9 to 10 symbols (+0.16 dB before the carrier phase) | the same run |
