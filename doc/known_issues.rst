@@ -13,7 +13,9 @@ Failing tests
   in the model. The start with seed 204 (-2 %, -100 ppm) locks at symbol 3,129, and the others not within their
   3,200-symbol frames. With the phase step in the NCO the start with seed 206 locked at symbol 2,225. The cause
   is the frequency acquisition described under "Missed targets" below. The seeds were kept. The check that no
-  start locks on a false trellis passes.
+  start locks on a false trellis passes. These figures are from the former ARTM tracking gain of 0.01, and the
+  test was not run with 0.02. A model run of the four 3,200-symbol signals alone, without the test's source,
+  locks none of them with either gain.
 * ``dv/model/tests/test_soqpsk_class.py::test_quarter_turn_with_the_timing_limit_keeps_the_lock[soqpsk_tg]``.
   SOQPSK-TG seed 2 of the quarter-turn run with the recommended ``timing_limit`` (300 ppm) loses its lock 58
   symbols after the turn, before the other class takes the lead (see the quarter-turn entry under
@@ -268,8 +270,9 @@ Weaknesses
   --hold 100000`` (:doc:`verification`), all started on the right parity and timing with the FLL frozen and the
   offset pulled in by the phase loop. A slip of the acquisition loop still moves the NCO by 0.125 % of the
   symbol rate, twice the lock-in range of the tracking gain of 0.02, so a TRACK that begins right after one can
-  slip a few times with a few bit errors each before it settles (two of 16 locked starts at 10 dB slipped once,
-  without a loss, :doc:`numerics`, "ARTM phase loop"). Since the ARTM lock filters run over 256 symbols in
+  slip a few times with a few bit errors each before it settles. At 10 dB, 2 of 16 locked starts at 8 samples
+  per symbol and 5 of 16 at 4 had one burst of 6 to 9 bit errors after their lock, without a loss
+  (:doc:`numerics`, "ARTM phase loop"). Since the ARTM lock filters run over 256 symbols in
   LOCKED, a held ARTM lock also notices a real loss (a fade or an NCO that runs off) about half as fast as
   before.
 * At 10 dB the ARTM ``phase_dwell`` of 300 symbols is short for the lock filter of 128 symbols. A held lock

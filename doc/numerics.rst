@@ -1185,7 +1185,9 @@ tracking gains                            starts    locked   with bit errors aft
 The former gains were run at +-0.1 % only. The starts that did not lock ran out of their 3,000 symbols in
 parity retries, and they are the same four starts for each gain of the 20-start runs. At 0.02 the NCO was at
 most 0.037 % off in the first 100 symbols of TRACK, inside the new lock-in range, and the two starts with bit
-errors slipped once each (6 and 7 bit errors). The acquisition gains in tracking keep the lock but slip on
+errors slipped once each (6 and 7 bit errors). At 4 samples per symbol the same 20 starts with the final
+settings locked 16, lost none, and five had 6 to 9 bit errors after their lock, with the NCO at most 0.045 % off
+in the first 100 symbols of TRACK. The acquisition gains in tracking keep the lock but slip on
 noise, with up to 34 bit errors in 2,700 symbols. An acquisition integrator at ``Kp / 100``, which halves the
 jump, locked only 11 of the 20 starts and lost two locks, so the acquisition gains stay as they are. The higher
 tracking gain adds phase jitter. In the zero-offset hold record of seed 1000 at 8 samples per

@@ -1062,27 +1062,32 @@ seed    offset   samples/symbol  first lock  lock losses  parity flips  M in LOC
 1001    0.1 %    4               275         0            0             0.58, 0.47
 1002    0.1 %    8               385         0            0             0.58, 0.46
 1002    0.1 %    4               385         0            0             0.58, 0.46
+1000    0        8               353         0            0             0.58, 0.44
+1000    0        4               350         0            0             0.58, 0.44
+1001    0.2 %    8               368         0            0             0.58, 0.45
+1001    0.2 %    4               394         0            0             0.58, 0.45
 ======= ======== =============== =========== ============ ============= ===================
 
-The least ``M`` stands against the lock-off threshold of 0.38. Seed 1000 missed its first lock at the end of
-the first dwell (``M`` reached 0.47 by symbol 300), and the wrong parity of the retry then dragged the NCO and
-the timing away, so it locked on a later attempt (:doc:`known_issues`).
+The rows without an offset (``--offset 0``) repeat the former hold, in which the former settings lost their
+lock at symbol 63,675 (below). The least ``M`` stands against the lock-off threshold of 0.38. Seed 1000 at
+0.1 % missed its first lock at the end of the first dwell (``M`` reached 0.47 by symbol 300), and the wrong
+parity of the retry then dragged the NCO and the timing away, so it locked on a later attempt
+(:doc:`known_issues`).
 
 The former settings (a tracking gain of 0.01 at a damping of 1/sqrt(2) and the 128-symbol filter in LOCKED)
-were traced with ``python -m cwmodel.artm_tracking hold --sps 4 8 --window 500`` and a probe script over the
-same records. Without a carrier offset (the former hold) seed 1000 lost its lock at symbol 63,675 at both
-rates. Neither the carrier nor the timing moved there and no bit was wrong, but ``d*`` averaged 0.70 to 0.88
-of its mean over 150 symbols and took ``M`` below 0.38. The channel needed 1,800 and 3,400 symbols and three and
-five parity flips to lock again at 4 and 8 samples per symbol, with 654 and 1,406 bit errors. Seed 1002 lost its
-lock the same way near symbol 32,690, and seed 1001 held with a least ``M`` of 0.42. With the lock-off
-threshold at 0 the least ``M`` of seeds 1000 and 1002 was 0.375 and 0.377, and the 256-symbol filter in LOCKED
-takes the same records to 0.44. With a carrier offset the former tracking gain lost locks to slips after
+were traced at commit 71c5d09 with ``python -m cwmodel.artm_tracking hold --sps 4 8 --window 500`` and a probe
+script over the same records. Without a carrier offset (the former hold) seed 1000 lost its lock at symbol
+63,675 at both rates. Neither the carrier nor the timing moved there and no bit was wrong, but ``d*`` averaged
+0.70 to 0.88 of its mean over 150 symbols and took ``M`` below 0.38. The channel needed 1,800 and 3,400 symbols
+and three and five parity flips to lock again at 4 and 8 samples per symbol, with 654 and 1,406 bit errors.
+Seed 1002 lost its lock the same way near symbol 32,690, and seed 1001 held with a least ``M`` of 0.42. With the
+lock-off threshold at 0 the least ``M`` of seeds 1000 and 1002 was 0.375 and 0.377, and the 256-symbol filter in
+LOCKED takes the same records to 0.44. With a carrier offset the former tracking gain lost locks to slips after
 TRACK began. In one of the eight starts that locked at +-0.1 % (10 dB, random carrier phase, the FLL frozen)
 the lock slipped three times with 18 bit errors and was lost. A trace of that start on a record of 1,000
 symbols (other data and noise) showed the cause: the loop slipped by pi/8 in the 40 symbols before TRACK,
 ``I_phase`` fell from 0.12 % to 0.001 % with it, and TRACK then held the NCO 0.09 % off the 0.1 % carrier until
-the lock was lost.
-The starts of both gains are compared in :doc:`numerics` ("ARTM phase loop").
+the lock was lost. The starts of both gains are compared in :doc:`numerics` ("ARTM phase loop").
 
 The error bursts of ARTM tracking at 12 dB that ``test_parity_retry_flips_once_then_locks`` showed with the
 phase step in the NCO (seed 3, 17 bit errors in the 327 symbols after lock) had the same cause. The test puts in

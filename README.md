@@ -118,7 +118,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols in every start | true locks with the recommended settings (symbol-domain carrier phase, slope rule, frequency discriminator, four-state trellis, timing limit): SOQPSK-MIL 200 of 200 (median 764, worst 1,020 symbols), SOQPSK-TG 200 of 200 (median 770, worst 1,778) | `make acquisition` |
 | Phase-loop pull-in with the FLL and the discriminator off, SOQPSK-MIL and PCM/FM from +2 % and -2 % at 12 dB, bits against the model | lock within 3,000 symbols | all four runs lock | `make test` (`test_cw_demod[mil_pull_in_without_fll]`, `[pcmfm_pull_in_without_fll]`) |
 | SOQPSK lock held at the Eb/N0 of BER 1e-4 (9.0 dB SOQPSK-MIL, 9.4 dB SOQPSK-TG), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | locked at 4 and 8 samples per symbol in both modes, 0 lock losses in each run (least lock metric 0.56 and 0.61 for SOQPSK-MIL, 0.64 and 0.65 for SOQPSK-TG against a lock-off threshold of 0.5, largest timing integrator 251 and 223 ppm). Measured with the carrier phase before the slope windows moved behind the aid and the loop delay, the discriminator gating and the SOQPSK-TG delay of 10 | `make acquisition ACQUISITION_FLAGS="--hold 100000"` |
-| PCM/FM and ARTM lock held at the Eb/N0 of BER 1e-4 (7.5 dB PCM/FM, 10.0 dB ARTM), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | PCM/FM acquired and held at 4 and 8 samples per symbol, 0 lock losses (least lock metric 0.57 against 0.4). ARTM, started on the right parity and timing with the FLL frozen and a carrier offset of 0.1 % that the phase loop pulls in, held its lock at 4 and 8 samples per symbol in three draws of data and noise, 0 lock losses (least lock metric 0.45 against 0.38), with the ARTM tracking gain of 0.02 at a damping of 1 and the ARTM lock filter twice as long in LOCKED (model at 7015224). The former settings lost the lock on dips of the lock metric in two of three draws without an offset | `python -m cwmodel.acquisition --mode pcm_fm --hold 100000`, `python -m cwmodel.lock_sweep --hold 100000` (and `--first-seed 1001`, `--first-seed 1002`) |
+| PCM/FM and ARTM lock held at the Eb/N0 of BER 1e-4 (7.5 dB PCM/FM, 10.0 dB ARTM), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | PCM/FM acquired and held at 4 and 8 samples per symbol, 0 lock losses (least lock metric 0.57 against 0.4). ARTM, started on the right parity and timing with the FLL frozen and a carrier offset of 0.1 % that the phase loop pulls in, held its lock at 4 and 8 samples per symbol in three draws of data and noise, and also without an offset and at 0.2 %, 0 lock losses in 10 runs (least lock metric 0.44 against a lock-off threshold of 0.38), with the ARTM tracking gain of 0.02 at a damping of 1 and the ARTM lock filter twice as long in LOCKED (model at 7015224). The former settings lost the lock on dips of the lock metric in two of three draws without an offset | `python -m cwmodel.acquisition --mode pcm_fm --hold 100000`, `python -m cwmodel.lock_sweep --hold 100000` (also with `--first-seed 1001`, `--first-seed 1002`, `--offset 0`, `--offset 0.2 --first-seed 1001`) |
 | ARTM CPM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, BER after lock below 1 %, bit-exact model with the lock metric on the ACS distance | within 3,000 symbols | 6 of 50 starts at 8 samples per symbol (worst 2,470 symbols) and 2 of 20 at 4 (worst 2,130), missed (with the former ARTM tracking gain of 0.01, not repeated with 0.02). The top-level test locks none of its four starts within 3,000 symbols (expected failure) | `make lock-artm`, `make test` (`[artm_lock_from_random_start]`) |
 | EBN0 reading against the true Eb/N0 from 6 to 15 dB, loops in tracking, bit-exact model, 256-symbol windows | none set | a table per mode in `doc/numerics.rst`, or one offset of 4.3 dB (SOQPSK-MIL), 4.7 dB (SOQPSK-TG), 2.5 dB (PCM/FM) and 1.6 dB (ARTM). Worst single window through the table 1.2, 1.7, 1.5 and 5.0 dB, seed means within 0.6 dB (ARTM 1.5 dB). ARTM readings move by only 0.2 to 0.3 dB per dB above 11 dB. Measured with the phase step in the NCO and not repeated with the carrier phase | `make ebn0` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.17 dB (9.03 and 9.20 dB, 1.0e6 bits a point) with the symbol-domain carrier phase (+0.18 dB before) | `make ber` (its SOQPSK tracking run, `python -m cwmodel.ber_fixed --bits 1000000 --mode soqpsk_mil soqpsk_tg`) |
