@@ -304,14 +304,15 @@ at ``Kp / 25`` in SOQPSK and ``Kp / 50`` in PCM/FM (:doc:`numerics`, "Symbol-dom
 PHASE_SLOPE_LIMIT is 0.1 % of the symbol rate over the 64-symbol window (``0.001 * 64 * 2^32``), so TRACK
 waits until the proportional path carries less than that. ARTM takes ``Kp`` = 0.06 with the integrator at
 ``Kp / 50`` (PHASE_KP_ACQ 160, 12 and PHASE_KI_ACQ 205, 21 at 8 samples per symbol, 205, 20 at 4) from
-``cwmodel.fixed_settings.artm_config``, and PHASE_SLOPE_LIMIT stays 0 there. It tracks at ``Kp`` = 0.02 with
-the integrator at ``Kp^2 / 4`` (PHASE_KP_TRK 213, 14 and PHASE_KI_TRK 136, 24 at 8 samples per symbol, 136, 23
-at 4), which a slip of the acquisition loop needs (:doc:`numerics`, "ARTM phase loop"). The ARTM thresholds are
-0.5 and 0.38 of the decided correlation (LOCK_ON_THRESHOLD 8019, LOCK_OFF_THRESHOLD 6094, LOCK_SHIFT 7), and in
-LOCKED the ARTM lock filters run one shift slower on their own. The ARTM phase detector is noisy
+``cwmodel.fixed_settings.artm_config``, and PHASE_SLOPE_LIMIT stays 0 there. The ARTM phase detector is noisy
 even on a clean signal, and with a limit of 0.06 % or 0.016 % of the symbol rate the rule kept a lock on the
 right parity in PHASE_ACQ until the parity retry ran out of dwell. An ARTM limit, if used, must not exceed
 85,899,346 (half the ARTM tracking lock-in of about ``Kp / 32``, see :doc:`numerics`, "Acquisition pull-in").
+ARTM tracks at ``Kp`` = 0.02 with the integrator at ``Kp^2 / 4`` (PHASE_KP_TRK 213, 14 and PHASE_KI_TRK 136, 24
+at 8 samples per symbol, 136, 23 at 4), because a slip of the acquisition loop can start TRACK with the NCO up
+to about 0.1 % off (:doc:`numerics`, "ARTM phase loop"). The ARTM thresholds are 0.5 and 0.38 of the decided
+correlation (LOCK_ON_THRESHOLD 8019, LOCK_OFF_THRESHOLD 6094, LOCK_SHIFT 7), and in LOCKED the ARTM lock
+filters run one shift slower on their own.
 
 ===================== ============= ============= ============= ============= ============= =============
 register              MIL, 4 sps    MIL, 8 sps    TG, 4 sps     TG, 8 sps     PCM/FM, 4 sps PCM/FM, 8 sps
