@@ -311,7 +311,12 @@ waits until the proportional path carries less than that. ARTM takes ``Kp`` = 0.
 ``cwmodel.fixed_settings.artm_config``, and PHASE_SLOPE_LIMIT stays 0 there. The ARTM phase detector is noisy
 even on a clean signal, and with a limit of 0.06 % or 0.016 % of the symbol rate the rule kept a lock on the
 right parity in PHASE_ACQ until the parity retry ran out of dwell. An ARTM limit, if used, must not exceed
-42,949,673 (half the ARTM tracking lock-in of about ``Kp / 32``, see :doc:`numerics`, "Acquisition pull-in").
+85,899,346 (half the ARTM tracking lock-in of about ``Kp / 32``, see :doc:`numerics`, "Acquisition pull-in").
+ARTM tracks at ``Kp`` = 0.02 with the integrator at ``Kp^2 / 4`` (PHASE_KP_TRK 213, 14 and PHASE_KI_TRK 136, 24
+at 8 samples per symbol, 136, 23 at 4), because a slip of the acquisition loop can start TRACK with the NCO up
+to about 0.1 % off (:doc:`numerics`, "ARTM phase loop"). The ARTM thresholds are 0.5 and 0.38 of the decided
+correlation (LOCK_ON_THRESHOLD 8019, LOCK_OFF_THRESHOLD 6094, LOCK_SHIFT 7), and in LOCKED the ARTM lock
+filters run one shift slower on their own.
 
 ===================== ============= ============= ============= ============= ============= =============
 register              MIL, 4 sps    MIL, 8 sps    TG, 4 sps     TG, 8 sps     PCM/FM, 4 sps PCM/FM, 8 sps
