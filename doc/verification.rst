@@ -530,14 +530,16 @@ else is tested at the top level.
 Formal proofs
 -------------
 
-``make formal`` runs every ``dv/formal/*.sby`` with SymbiYosys, each file under ``FORMAL_TIMEOUT`` (600 s), and
+``make formal`` runs every ``dv/formal/*.sby`` with SymbiYosys, each file under ``FORMAL_TIMEOUT`` (1800 s), and
 fails unless every task of every file ends in PASS. A harness drives its unit from free inputs under the
 assumptions written in it, and every proved property is also a concurrent assertion in a bound checker, so
 simulation runs it too, except the few named below that rest on a marker only a proof can set. Proofs are
 complete k-induction proofs unless the table says bounded, where the depth is the number of clock cycles
 from reset that the solver has searched, and nothing is claimed beyond it.
-The times are wall-clock times of the longest task of each file in one ``make formal`` run on the shared
-8-core machine, which took 8 minutes 29 seconds in all. The tasks of one file run side by side.
+The times are wall-clock times of the longest task of each file in one ``make formal`` run at commit
+``133e6e6`` on the shared 8-core machine at a load average of 15 to 24, which took 22 minutes 32 seconds in
+all (14 minutes 29 seconds of CPU). On that machine a wall time is up to three times that of an idle one. The
+tasks of one file run side by side.
 
 .. list-table::
    :header-rows: 1
@@ -553,12 +555,12 @@ The times are wall-clock times of the longest task of each file in one ``make fo
        across a channel reset
      - 128 entries, k = 12 cycles
      - yices
-     - 28 s
+     - 1 min 19 s
    * - ``cw_ctrl_regs.sby``, ``cw_ctrl.sby``
      - status and counter rules of the register banks, APB response rules
      - 4 and 15 channels, k = 4 and 8 cycles
      - yices
-     - 15 s
+     - 1 min 7 s
    * - ``cw_sram_1p.sby``
      - gated clock of the RAM wrapper
      - 4 x 4, k = 4 cycles
@@ -569,13 +571,13 @@ The times are wall-clock times of the longest task of each file in one ``make fo
        the decision, and mutant m035 cannot change them
      - k = 12 cycles
      - yices
-     - 30 s
+     - 52 s
    * - ``cw_bit_out_order.sby``
      - every bit that ``cw_bit_out`` writes into the output FIFO is the next one in time order, with the
        reliability, locked flag and discontinuity of its own symbol, so no bit is lost, repeated or moved
      - full 63-entry stack, blocks of 1 to 63 symbols, every mode, k = 2 cycles
      - yices
-     - 47 s
+     - 2 min 33 s
    * - ``cw_output_path.sby``
      - ``cw_survivor``, ``cw_bit_out`` and ``cw_out_buffer`` together: the survivor hands out each symbol once,
        with a decision and margin it was given for that symbol, its own locked flag and trellis start, and
@@ -583,20 +585,32 @@ The times are wall-clock times of the longest task of each file in one ``make fo
        of the output port is that symbol's
      - traceback depth 16, 4-state modes, bounded, 18 cycles
      - boolector
-     - 2 min 38 s
+     - 3 min 55 s
    * - ``cw_interp_parity.sby``
      - the tag of every on-time interpolant carries the parity ``count + o(m)`` (:doc:`numerics`), with the
        epoch's offset and the flip bit at its basepoint, through parity flips, flushes and epochs that change
        the offset; the first symbol under a new flip bit carries the flush flag; symbols are counted in order
      - low 4 bits of counts and indexes, k = 44 cycles
      - yices
-     - 36 s
-   * - ``cw_acs_spread.sby``
+     - 3 min 0 s
+   * - ``cw_acs_spread.sby`` (``soqpsk``)
      - SOQPSK: after every pass the spread of the path metrics is below 2^19, and between passes the bank to
        be read lies within that bound below the best metric, with the floor ``CW_CLASS_FLOOR`` below it
      - full widths, branch metrics of 18 bits, k = 6 cycles
      - bitwuzla
-     - 3 min 2 s
+     - 9 min 2 s (5 min 41 s of CPU)
+   * - ``cw_acs_spread.sby`` (``pcmfm``)
+     - PCM/FM: after every pass and between passes every path metric lies within two ranges of ``z`` of
+       every other, and each pair of states with the same predecessors within one
+     - 7-bit metrics, 3-bit branch metrics over their whole range, k = 2 cycles
+     - bitwuzla
+     - 2 min 55 s (1 min 13 s of CPU)
+   * - ``cw_acs_spread.sby`` (``artm``, not run by ``make formal``)
+     - no proof: the harness states for ARTM the shape of every bank around its best metric, within 3 or 4
+       ranges of ``z`` by the parity of the pass that wrote it
+     - 7-bit metrics, 3-bit branch metrics, k = 2 cycles, not finished
+     - bitwuzla
+     - stopped at 30 min
 
 The output path is checked by following one symbol. The solver picks the symbol number, and the harness
 records what belongs to that symbol only: the decisions and margins given for each of its states, its locked
@@ -647,12 +661,44 @@ compares the followed symbol's values in its place instead. ``BlockFollowsPath``
 symbol from its tag, so it also covers ARTM, but no test changes ``PARITY_OFFSET`` in a non-flushing ARTM
 epoch, where the parity stops alternating inside a trellis.
 
-The path-metric spread of ``cw_acs`` is proved for SOQPSK in ``cw_acs_spread.sby``, at the full widths (24-bit
-metrics), with free branch metrics held to the range of ``z`` of each mode (:doc:`numerics`). The harness fixes
-the mode family, because a change of mode is a flushing change and a fresh pass reads no metric. The bounds
-are 2^19 - 1 for SOQPSK (the class floor plus two branch metrics, with ``z`` any 18-bit value) and twice the
-range of ``z``, 872,478, for PCM/FM. Both imply the 2^21 of the numerics and the 2^23 that the modular
-compare needs.
+The path-metric spread of ``cw_acs`` is checked in ``cw_acs_spread.sby``, one task per mode family, with free
+branch metrics held to the range of ``z`` of each mode (:doc:`numerics`). The SOQPSK and PCM/FM tasks are
+complete proofs. The ARTM task (``artm``) is not a default task, because its induction step has not finished
+within the time of a proof, so ARTM has a harness and no proof. The harness fixes the mode family, because a
+change of mode is a flushing change and a fresh pass reads no metric. The SOQPSK task runs at the full widths
+(24-bit metrics). The PCM/FM and ARTM tasks read the package narrowed by
+``dv/formal/cw_acs_narrow.sed`` when the proof starts: 7-bit path metrics, 3-bit branch metrics, which may
+then take every value of the port (-4 to 3, a range of 7), and a 4-bit lock distance, which keeps the clamp
+of the lock distance a valid part-select of the metric. At the full widths the PCM/FM induction step had not
+finished after 25 minutes with bitwuzla. At 8-bit metrics it took about 5 minutes of wall time on the loaded
+machine with bitwuzla, and yices and boolector had not finished after 3 and 5 minutes, so 7 bits is what fits
+the budget of a proof.
+The bounds, in ranges of ``z``, are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 44
+
+   * - family
+     - bound of the harness
+     - value at the full widths
+   * - SOQPSK
+     - the class floor plus two branch metrics
+     - 2^19 - 1 (proved at the full widths)
+   * - PCM/FM
+     - 2 ranges
+     - 872,478
+   * - ARTM (not proved)
+     - 3 ranges after a pass of parity 0, 4 after a pass of parity 1
+     - 1,174,194 and 1,565,592
+
+Every value at the full widths lies below the 2^21 of the numerics, and with one more range for the
+candidates of a state, below the 2^23 that the modular compare needs. The narrowed PCM/FM proof shows the
+argument in 7 bits, where 2 ranges plus one is 21, below 2^6 (and the ARTM harness would need 4 ranges plus
+one, 35). The PCM/FM and ARTM paths of ``cw_acs`` add and compare modulo 2^``CW_PM_WIDTH`` and hold no
+constant that depends on the width, so the induction goes through at any width where the bound plus one
+range stays below half the metric range. That step from 7 to 24 bits is this argument and has not been
+proved.
 
 For SOQPSK the argument is one pass long. When a pass reads its predecessors, every metric of the bank it
 reads lies within 2^19 below the best metric of the pass before, and the floor sits ``CW_CLASS_FLOOR`` below
@@ -662,31 +708,71 @@ which gives the bank read by the next pass the same shape. The harness states th
 pipeline (``SettledBest``, ``SettledFloor``, ``DecisionBest`` and the stage bounds), together with the
 pipeline bookkeeping that an arbitrary induction start would otherwise break: the states of a pass follow
 each other from 0 to 3 with their own predecessors, the gap count follows the last pass started, and a
-non-fresh pass reads only a bank whose pass has finished its scan. For PCM/FM the states 0 and 2, and 1 and
-3, share their predecessors, so after every pass they lie within one range of ``z`` of each other, and with
-that, the next pass ends with a spread of at most twice that range (``PairsAtPassEnd``).
+non-fresh pass reads only a bank whose pass has finished its scan.
+
+PCM/FM and ARTM have no floor, so the harness ties every value in flight to the bank its pass reads (or to 0
+in a fresh trellis). A predecessor metric equals its bank word, a candidate lies one branch metric above its
+predecessor, and every survivor (``SurvivorS9``) lies no lower than the lowest ``z`` below any of its
+predecessors and no higher than the highest ``z`` above the best of them. The bookkeeping is stronger than
+for SOQPSK: two counters in the harness hold the cycles since the last pass start and between the last two
+starts, and every state of the last two passes must sit in the stage that its position gives
+(``YoungInPlace``, ``OlderInPlace``), with the gap count, the decision, the finished flag and the pass index
+of stage 9 following from them. With these, and with the compare results of stage 8 tied to its candidates
+(``CompareS8``), the PCM/FM induction closes over 2 cycles.
+
+In PCM/FM the states 0 and 2, and 1 and 3, share their predecessors, so after every pass each pair lies within
+one range of ``z``, and since the larger metrics of the two predecessor pairs then lie within one range of each
+other, every state lies within two ranges of every other (``PairsAtDecision``, ``SettledPairs``).
+
+In ARTM the states of one phase (state bits 4:2) share their four predecessors, so they lie within one range of
+each other after every pass. After a pass of parity 1 (index 4/16) the predecessors of two states of opposite
+phases pair up by phase, so those states lie within two ranges of each other. For example, state 0 (phase 0)
+takes its predecessors from phases 0 and 4, and state 16 (phase 4) from phases 4 and 0. Against the best metric
+of the bank, every state lies at most 3 ranges below it after a pass of parity 0 (index 5/16) and 4 after a
+pass of parity 1, and the states in the phase of the best state lie within one range of it, in the opposite
+phase after parity 1 within two. A pass of parity 1 that reads a bank of the parity-0 shape finds every
+predecessor at most 3 ranges below the best metric read, which gives 4. A pass of parity 0 that reads a bank of
+the parity-1 shape finds for every state a predecessor in the phase of the best state or the opposite one,
+because the four predecessor phases of index 5/16 together with their opposites cover all eight phases, which
+gives 3. The harness keeps the best metric and best state of each bank from the decision of the pass that wrote
+it, because the next pass's scan overwrites them while that pass still reads the bank. It checks the shape of
+the bank at the decision (``BankShaped``), between passes (``SettledShaped``) and while a pass reads it
+(``ReadShaped``), and it checks each survivor as it is written against the best metric read (``NearBaseS9``),
+against the states of its own and the opposite phase written before it (``WrittenNear``), and the scan against
+the states before it (``ScanS9``, ``ScanDone``).
+
+Every one of these checks compares a state with one other value. A first ARTM harness kept a bound for each of
+the 496 pairs of states instead, and its induction step over 3 cycles had not finished after 18 minutes. The
+step from one bank to the next alone, for the pairs of the last state written, with the bank read and the
+survivors as free values, had not finished after 4 minutes with bitwuzla nor after 2 minutes with yices or
+boolector. The harness above, over 2 cycles, had not finished when the 30-minute time-out stopped it with
+bitwuzla, nor after 6 minutes with yices, on the loaded machine. Neither a counterexample nor a proof came
+out, so ARTM rests on the argument here and on the simulation checks below.
+
+The numerics give ARTM 3 ranges, from every state reaching every other within three symbols. That argument
+looks three passes back, which no bank holds. The bound kept in one bank reaches 4 ranges after a pass of
+parity 1, so even a finished ARTM proof would show 4 ranges, and the 3 of the numerics rests on its own
+argument.
+
+The ARTM harness assumes that a non-fresh pass has the other parity than the pass before. Three symbols of
+parity 1 in a row step by 4 each time and reach from a phase only itself and the opposite one, so without the
+alternation the spread has no bound. Every change of ``PARITY_OFFSET`` or of the flip bit flushes, the tags
+follow ``count + o(m)`` (``cw_interp_parity.sby``), and ``ArtmParityAlternates`` checks the alternation at
+the ACS in simulation.
 
 The end properties and the between-pass bounds are also concurrent assertions in ``cw_acs_checker.sv``:
-``SoqpskMetricSpread`` and ``MetricSpread`` as before, and ``PcmfmMetricSpread``, ``PcmfmPairsNear``,
-``SoqpskIdleSpread``, ``SoqpskIdleBest``, ``SoqpskIdleFloor``, ``PcmfmIdleSpread`` and
-``PcmfmIdlePairsNear``. The pipeline bookkeeping of the harness has no simulation form, because it
-describes only the states that the design reaches from reset.
+``SoqpskMetricSpread`` and ``MetricSpread``, ``PcmfmMetricSpread``, ``PcmfmPairsNear``, ``SoqpskIdleSpread``,
+``SoqpskIdleBest``, ``SoqpskIdleFloor``, ``PcmfmIdleSpread``, ``PcmfmIdlePairsNear``, and for ARTM
+``ArtmMetricShape`` (every pair of the 32 states at the end of each pass, with the ranges of the full widths)
+and ``ArtmParityAlternates``. The stage ties and the pipeline bookkeeping of the harness have no simulation
+form, because they describe only the states that the design reaches from reset.
 
 The SOQPSK task closes by k-induction over 6 cycles with bitwuzla. With yices the same step had not finished
 after 5 minutes. Before the pipeline bounds were written, induction over up to 22 cycles failed on
 unreachable starts (a pass left without its last state, a pass started while the one before was in its first
-stages), and each of those became one of the bookkeeping assertions. The PCM/FM task (``pcmfm``, not a
-default task, so ``make formal`` does not run it) has only the end and between-pass properties and the
-bookkeeping, without the stage bounds, and its induction had not closed at 18 cycles when it was stopped. It
-needs stage bounds of its own, relative to the larger metric of each predecessor pair, which are not written.
-So PCM/FM rests on the argument above and on ``PcmfmMetricSpread`` and ``PcmfmPairsNear`` in simulation.
-
-ARTM has no harness. Its bound of three ranges of ``z`` rests on every state being reached from every other
-within three symbols, which needs an invariant over three passes of the 32-state pass, about 120 cycles.
-The reach also rests on the parity alternating. Three symbols of parity 1 in a row step by 4 each time and
-reach from a phase only itself and the opposite one. A non-flushing epoch that changes ``PARITY_OFFSET``
-repeats one parity, so it takes two such epochs on consecutive symbols, and no test does that
-(:doc:`known_issues`).
+stages), and each of those became one of the bookkeeping assertions. The PCM/FM and ARTM tasks failed in the
+same way until the stage positions and the pass index of stage 9 were tied to the two counters. The ARTM task
+runs with ``sby -f dv/formal/cw_acs_spread.sby artm`` from the repository root.
 
 The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults over every channel unit and the control
 unit, 15 in control logic and 15 in the datapath, drawn once by ``scripts/draw_mutants.sh``. Every row is

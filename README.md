@@ -129,7 +129,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7, whole bit-exact channel (short 20 Msym/s windows), loops in tracking from the first symbol and closed from acquisition | within 0.25 dB | -0.14 dB (7.62 and 7.48 dB, 1.0e6 bits a point) with its loop delay of 12 symbols and the former tracking phase gain of 0.01. With the recommended gain of 0.02, -0.06 dB (7.61 and 7.54 dB, reduced run of 2.0e5 bits a point). With the loops closed from acquisition (counted from symbol 5,000 of 10,000, 1.0e5 bits a point), +0.07 dB (7.42 and 7.49 dB). All measured with the phase step in the NCO and not repeated with the carrier phase | `make ber` (its PCM/FM channel runs), the reduced one with `BER_FLAGS="--bits 200000"` |
 | PCM/FM lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, bit-exact model | within 3,000 symbols | 52 of 52 random starts at 4 samples per symbol (worst 818 symbols, median 754) and 24 of 24 at 8 (worst 808) | `python -m cwmodel.lock_fixed --starts 52` (`--sps 8 --starts 24` for the second) |
 | Mutants | every row killed, at most two waived | 52 of 54 rows killed, m035 and m053 waived as equivalent (m035 proved by `dv/formal/cw_branch_metric_decision.sby`, m053 by reasoning on the reset, `dv/mutants/waivers.tsv`). m057 left the table with its line (`doc/verification.rst`, "Mutants") | `make mutants-ci` |
-| Formal proofs | complete | 9 of 9 proof files pass: output FIFO, RAM wrapper, control registers, a branch-metric property, block reversal of the bit output and the index parity of the interpolator tags by k-induction, the SOQPSK path-metric spread by k-induction, the survivor-to-port path bounded to 18 cycles. No proof of the PCM/FM and ARTM spread | `make formal` |
+| Formal proofs | complete | 9 of 9 proof files pass: output FIFO, RAM wrapper, control registers, a branch-metric property, block reversal of the bit output and the index parity of the interpolator tags by k-induction, the SOQPSK path-metric spread by k-induction at the full widths and the PCM/FM spread by k-induction at 7-bit metrics, the survivor-to-port path bounded to 18 cycles. The ARTM spread has a harness whose induction did not finish (`artm` task, not run by `make formal`), so no proof | `make formal` |
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,121,182 cells, 126,759 flops, 152,101 um2 with 8 RAM macros, worst setup slack +246 ps on data pins before placement, no failing path, on the carrier-phase RTL of commit 1ec6a2f (before the review fixes of the sequencer, the discriminator gating and the reset of the branch-metric mode register, which were synthesized per unit and in one channel) | `make synth` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | 267,694 cells, 28,443 flops, 35,876 um2 with 2 RAM macros, worst setup slack +257 ps on data pins before placement, no failing path, on this release's RTL with the carrier phase (before two later changes that keep the logic, the derived slope-rule flag and the single return of the turn's saturation) | `make synth TOP=cw_channel` |
 | Units changed after the full-design run (or in it), each alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement: `cw_branch_metric` +143 ps (79,253 cells, with the carrier-phase turn), `cw_sync_loops` +357 ps, `cw_acq_seq` +236 ps (with the slope rule), `cw_freq_acq` +661 ps, `cw_freq_disc` +524 ps (with the run flag and the clear), no failing path | `make synth TOP=cw_branch_metric` (and the other four) |
