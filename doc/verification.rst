@@ -631,8 +631,8 @@ trellis start, the closed trellis, the ring of words and the locked flags by cou
 grow steeply once the first symbols can be handed out, at about 13 cycles from reset, with every engine we
 tried (yices, boolector, bitwuzla, ``abc bmc3``), and 18 cycles is what fits the time of ``make formal``. A run
 with ``bmc: depth 20`` outside ``make formal``, on the loaded machine at commit ``1ace4a9``, passed a bound of
-19 cycles after 12 minutes 24 seconds, with the checks of cycles 16, 17 and 18 taking 95, 220 and 320 seconds,
-so the bound in ``make formal`` stays at 18. At
+20 cycles after 21 minutes 11 seconds (12 minutes 13 seconds of CPU), with the checks of cycles 16 to 19 taking
+95, 220, 320 and 523 seconds, so the bound in ``make formal`` stays at 18. At
 18 cycles the survivor hands out symbols of trellises of one to three symbols through the final traceback
 at a flush, with output stalls, and the followed symbol reaches the FIFO after 14 cycles and the port after 16
 (the cover task lists the cases reached). A block traceback needs 24 decided
