@@ -749,7 +749,8 @@ the 496 pairs of states instead, and its induction step over 3 cycles had not fi
 step from one bank to the next alone, for the pairs of the last state written, with the bank read and the
 survivors as free values, had not finished after 4 minutes with bitwuzla nor after 2 minutes with yices or
 boolector. The harness above, over 2 cycles, had not finished when the 30-minute time-out stopped it with
-bitwuzla, nor after 6 minutes with yices, on the loaded machine. Neither a counterexample nor a proof came
+bitwuzla, nor after 6 minutes with yices, on the loaded machine, and at 6-bit metrics and 2-bit branch metrics
+it had not finished after 27 minutes. Neither a counterexample nor a proof came
 out, so ARTM rests on the argument here and on the simulation checks below.
 
 The numerics give ARTM 3 ranges, from every state reaching every other within three symbols. That argument
