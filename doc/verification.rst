@@ -105,7 +105,7 @@ CI time
 Most of the CI time goes to the top-level tests in ``make coverage`` and to the rows of ``make mutants-ci``.
 On a machine with 4 cores or more ``.ci/run`` runs ``make lint``, ``make elab`` and ``make formal`` beside
 ``make coverage``, because they need one core and nothing from the tests. With fewer cores they run first,
-because a proof that shares its core with the shards can reach the 10-minute limit of ``make formal``.
+because a proof that shares its core with the shards can reach the 30-minute limit of ``make formal`` (``FORMAL_TIMEOUT``).
 ``make mutants-ci`` runs last. The figures below were measured
 on the development machine, which had 8 cores shared with other jobs at a load average of 5 to 23, so a wall
 time there is up to three times that of an idle machine. Each before and after pair ran at the same time
