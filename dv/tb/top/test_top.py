@@ -211,11 +211,21 @@ def netlist_verilator():
             commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
             return commands
 
+    # The model is compiled at -O0, because gcc at the default -Os took about 2.5 minutes for each of its
+    # 73 files of 4 MB on a loaded machine. The bench, not the model, sets the pace of the test.
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = cw_runner.BUILD_JOBS
     simulator = NetlistVerilator()
-    simulator.build(hdl_toplevel="cw_demod", sources=[NETLIST_CONTROL, flat_netlist(), RAM_MODELS],
-                    build_args=cw_runner.VERILATOR_OPTIONS, build_dir=BUILD_DIR / "sim", cwd=cw_runner.REPO_ROOT,
-                    always=False)
+    outer_flags = os.environ.get("MAKEFLAGS")
+    os.environ["MAKEFLAGS"] = " ".join([outer_flags or "", "OPT_FAST=-O0"]).strip()
+    try:
+        simulator.build(hdl_toplevel="cw_demod", sources=[NETLIST_CONTROL, flat_netlist(), RAM_MODELS],
+                        build_args=cw_runner.VERILATOR_OPTIONS, build_dir=BUILD_DIR / "sim",
+                        cwd=cw_runner.REPO_ROOT, always=False)
+    finally:
+        if outer_flags is None:
+            os.environ.pop("MAKEFLAGS", None)
+        else:
+            os.environ["MAKEFLAGS"] = outer_flags
     return simulator
 
 
