@@ -837,5 +837,6 @@ Found by proofs and gate-level simulation
        ``cw_branch_metric`` had no reset and selects the multiplier jobs.
      - medium
      - The mode and adopt flag of the record in preparation are reset like other control state.
-     - ``make gls``, which has not run again on the fixed RTL. A second X (``counter_kick`` of the first loop
-       correction) was seen in a patched copy of the netlist and is not traced yet (:doc:`known_issues`).
+     - ``make gls`` (``bring_up_from_x``) on the netlist of the fixed RTL, which leaves reset and brings the
+       channel up with every control output known. The later X of ``counter_kick`` is pessimism of Icarus in
+       the matched-filter accumulator (:doc:`verification`, "Gate-level simulation").

@@ -18,6 +18,16 @@ Failing tests
   SOQPSK-TG seed 2 of the quarter-turn run with the recommended ``timing_limit`` (300 ppm) loses its lock 58
   symbols after the turn, before the other class takes the lead (see the quarter-turn entry under
   "Weaknesses"). The SOQPSK-MIL case of the same test passes with its limit of 700 ppm.
+* ``test_netlist_from_x[short_frame_from_x]`` (``make gls`` only, outside CI). On the one-channel netlist of the
+  RTL of commit 71c5d09, started from X in Icarus, ``s_axis_tready`` goes X at edge 2,094, in the first loop
+  corrections. The X comes from pessimism of Icarus: on the first beat of each filter the netlist computes bit
+  29 of the matched-filter accumulator (``cw_mf_bank.sv``, line 589) from its old value on two paths that
+  cancel, so the bit never leaves X, and from there the X reaches ``counter_kick`` and the interpolator step.
+  The flop is data, and we gave it no reset. With that bit driven to its value in a diagnostic run, no other X
+  reached a control output, and the short frame passed, bit for bit. The same netlist leaves reset and brings
+  the channel up with every control output known (``bring_up_from_x`` passes), and it passes
+  ``test_cw_demod[bit_identical_4000_symbols]`` in Verilator. :doc:`verification`, "Gate-level simulation",
+  has the trace.
 
 Missed targets
 --------------
@@ -64,13 +74,6 @@ Missed targets
   ``cw_acs``, ``cw_mf_bank``, ``cw_interp``, ``cw_agc``, ``cw_freq_disc`` and ``cw_ctrl`` were
   not laid out for lack of time, and the units whose RTL was changing were left out. See :doc:`verification`
   ("Layout").
-* ``make gls`` fails. On the netlist of the RTL before this release's fix, the one-channel netlist left reset
-  with every control output known, but ``m_axis_tvalid`` went X twelve cycles after the channel's core reset
-  was released, because the mode register of the branch-metric preparation had no reset (it is reset now).
-  With that flop reset in a copy of the netlist, ``s_axis_tready`` went X next, from an X ``counter_kick`` in
-  the first loop correction on the ingress sample record, which is not traced yet. The test has not run on a
-  netlist of the fixed RTL, so bit identity of the netlist is not shown (:doc:`verification`, "Gate-level
-  simulation").
 * The figure of ``make synth`` for the whole design (1,121,182 cells, worst slack +246 ps before placement) was
   measured on the carrier-phase RTL of commit 1ec6a2f, before the review fixes of the sequencer (slope
   windows after the aid and L, the held lock's extension, the derived slope flag), the discriminator gating,
@@ -97,6 +100,11 @@ None at present.
 
 Limits of this release
 ----------------------
+
+* The gate-level checks of ``make gls`` ran on the one-channel netlist only (``NUM_CHANNELS=1``), because the
+  four-channel netlist is too large to simulate. The Verilator run of ``bit_identical_4000_symbols`` was built
+  in steps (the same commands, with the first 8 of 125 model files compiled at -Os) rather than by one
+  ``make gls``, and the whole 4,000-symbol test was not run in Icarus (more than 5 hours at 5 cycles a second).
 
 * The loop delay of a mode covers the windows named in :doc:`numerics` ("Feedback timing"). A window that
   ends later (past about interpolant 21 in SOQPSK-MIL at 4 samples per symbol or ARTM at 8), or the full

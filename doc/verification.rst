@@ -90,7 +90,8 @@ Make targets
      - one row of routing, DRC, timing at both corners, cells and area per laid-out unit
      - no
    * - ``make gls``
-     - one top-level test on the one-channel synthesized netlist in Icarus, from X
+     - the one-channel synthesized netlist from X in Icarus (reset, bring-up, a short frame) and bit for bit in
+       Verilator
      - no
    * - ``make power``
      - dynamic power of each channel on the synthesized netlist, with the activity of a traced top-level run
@@ -1384,41 +1385,112 @@ second run of ``cw_survivor``. The units whose RTL was still changing are listed
 Gate-level simulation
 ---------------------
 
-``make gls`` runs one top-level test on a synthesized netlist in Icarus, with the ASAP7 RVT cell models and
-our own models of the two RAM macros (``dv/tb/gls/fakeram7_models.v``). The four-channel netlist (about a
-million cells) is too large to simulate in reasonable time, so the target synthesizes ``cw_demod`` with
-``NUM_CHANNELS=1`` (``make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1"``, 279,954 cells with 2 macros) when the
-netlist is missing. The test is ``test_cw_demod[bit_identical_4000_symbols]`` (``GLS_TEST``), built from the
-netlist by the ``CW_NETLIST`` option of ``dv/tb/top/test_top.py`` with the bench of the RTL tests. With one
-channel the active channel is channel 0.
+``make gls`` checks a synthesized netlist the way the customer signs it off: the netlist must pass one top-level
+test, and started from X in Icarus it must leave reset with every control output known. The control outputs are
+``s_axis_tready``, ``m_axis_tvalid``, ``apb_pready``, ``apb_pslverr`` and ``irq``. The four-channel netlist
+(about 1.1 million cells) is too large to simulate in reasonable time, so the target synthesizes ``cw_demod``
+with ``NUM_CHANNELS=1`` (``make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1"``) when the netlist is missing, and
+the active channel is channel 0. Both simulators take our own models of the two RAM macros
+(``dv/tb/gls/fakeram7_models.v``, one model with a wrapper for each macro), whose read word is X after a write.
+The target runs every check below and fails if one fails.
 
-Icarus starts every flop and every RAM word at X, and a RAM read word is X after a write. The bench reads
-``s_axis_tready``, ``m_axis_tvalid``, ``apb_pready``, ``apb_pslverr`` and ``irq`` at every sampled edge from the
-first edge it samples in reset, and fails on an X or Z in any bit. It also fails on an X or Z in the data of a
-valid output beat or of an APB read. Data outputs are otherwise allowed to be X, as they are until the first
-beat.
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
 
-The test fails (``make gls``, on the netlist of this release). The netlist leaves reset with every control
-output known, and they stay known through the coefficient load and the configuration writes, but
-``m_axis_tvalid`` goes X at edge 1,808 (3,624 ns), twelve cycles after the channel's core reset is released. We
-traced it with a waveform dump of the netlist:
+   * - test
+     - simulator and start
+     - what it runs
+   * - ``test_netlist_from_x[bring_up_from_x]``
+     - Icarus, every flop and RAM word X
+     - reset, the coefficient load, the configuration writes, the POWER write to RUN and 500 idle cycles
+   * - ``test_netlist_from_x[short_frame_from_x]``
+     - Icarus, every flop and RAM word X
+     - the same bring-up, then a frame of 300 SOQPSK-MIL symbols, every beat compared with the model
+   * - ``test_cw_demod[bit_identical_4000_symbols]`` (``GLS_TEST``)
+     - Verilator, every flop at a random value (``+verilator+rand+reset+2``)
+     - the top-level test of the RTL, 4,000 symbols bit for bit against the model and the status registers
 
-#. ``work_mode_q`` in ``cw_branch_metric.sv`` (line 207) has no reset, and the multiplier job mux selects
-   ``job_valid`` by it (lines 289 to 306). Every job valid it selects from is reset to 0, so the RTL is
-   correct for any start value, but in the netlist ``job_valid`` is X during reset.
-#. The X passes through the valid pipeline of ``cw_branch_metric_multiply`` into ``artm_done`` and
-   ``pcmfm_done`` (3,606 ns) and so into ``prep_done``, ``slot_full_q`` and ``bm_acs_valid`` (3,608 ns).
-#. From there ``cw_acs`` (``acs_surv_start_valid``), ``cw_survivor``, ``cw_bit_out`` and ``cw_out_buffer``
-   take it, and ``m_axis_tvalid`` is X from 3,624 ns.
+In the Icarus runs the bench reads the control outputs at every sampled edge from the third edge in reset and
+fails on an X or Z in any bit. It also fails on an X or Z in the data of a valid output beat or of an APB
+read. Icarus takes the platform's RVT cell models as they are. The two Icarus tests are separate runs, so each
+starts from X. Verilator cannot read the UDPs of the platform's sequential cell models, and it had not finished
+building the netlist with its 283,000 cell instances when we stopped it after 51 minutes. It therefore takes the
+netlist flattened by Yosys, with every combinational cell from its Liberty function and our own models of the
+flops and the clock gate (``dv/tb/gls/asap7_seq_models.v``). Flattening takes about 13 minutes and 6 GB.
 
-In a copy of the netlist with the three ``work_mode_q`` flops given a reset, kept outside the repository, the
-test runs to edge 2,090 and then fails on ``s_axis_tready``. The first loop correction on the ingress sample
-record (``correction_valid`` set at 4,086 ns) carries an X ``counter_kick`` (bits 68 to 37 of
-``ingress_agc_record``). The interpolator takes it into ``kick_q`` and ``step_q`` (4,108 to 4,114 ns) and then
-into ``interp_mf_pending`` (4,116 ns), which holds back the input. We did not trace it further. The test has
-not yet run to its end on the netlist, so bit identity of the netlist with the model is not shown.
+Results
+~~~~~~~
 
-Icarus runs this netlist at about 50 cycles a second, and building it takes about 3 minutes.
+On the netlist of the RTL of commit 71c5d09 (282,882 cells, 31,904 flops, 2 RAM macros, worst setup slack
++266 ps before placement):
+
+* ``bring_up_from_x`` passes. The channel is in RUN at edge 1,798 and every control output is known from the
+  third edge in reset to the end of the run. The X of ``m_axis_tvalid`` that the netlist of the previous
+  release showed twelve cycles after the core reset (from the unreset ``work_mode_q`` of
+  ``cw_branch_metric.sv``) is gone.
+* ``short_frame_from_x`` fails, as listed in :doc:`known_issues`. ``s_axis_tready`` goes X at edge 2,094
+  (4,196 ns), in the first loop corrections. The trace below shows that the X comes from pessimism of Icarus,
+  not from an unreset flop.
+* ``bit_identical_4000_symbols`` passes in Verilator: 3,968 bits identical to the model, the model locks at
+  symbol 700, and the status registers read back as the model's, in 102,193 cycles. This run was built in
+  steps rather than by one ``make gls``: the same Yosys commands, Verilator with the options of the target,
+  then its compile at -O0 (the first 8 of 125 files were compiled at -Os before the change to -O0), and the
+  test started on the built model.
+
+All times are from this shared machine with about 18 jobs running on 8 cores. Icarus builds the netlist in 1 to
+3 minutes and runs it at about 18 cycles a second through the bring-up (2,306 cycles in 130 s), but only at
+about 5 cycles a second once the channel runs without X (the diagnostic run below, 12,190 cycles in 2,441 s).
+The whole 4,000-symbol test (102,193 cycles) would take more than 5 hours, so it was not run in Icarus. For
+Verilator, Yosys flattens the netlist in 13 minutes (6 GB), Verilator takes about 17 minutes (8 GB), gcc
+about 6 minutes with 3 jobs at -O0, and the test 606 s.
+
+Tracing an X
+~~~~~~~~~~~~
+
+``dv/tb/gls/x_trace.py`` traces an X on any net of the netlist back to its source. It flattens the netlist with
+Yosys, runs ``short_frame_from_x`` in Icarus with a VCD of every net from a given time, and follows the X back
+from the first edge at which the net is X: through each cell to the inputs that are X, and through each flop to
+its D input at the clock edge that loaded the X. A flop that holds an X from the start of the dump ends a
+branch. At each such load the script evaluates the whole combinational cone of the D input from the Liberty
+functions for every value of the X bits where the cone ends, and a D input that comes out the same for every
+value is marked as pessimism.
+
+.. code-block:: text
+
+   python dv/tb/gls/x_trace.py --netlist <netlist> --work <folder> --net s_axis_tready --dump-start 3000
+
+For ``s_axis_tready`` at edge 2,094 the trace runs back as follows:
+
+#. In ``cw_mf_bank.sv`` (line 589) the first beat of each filter adds its product pair to zero instead of to
+   ``accumulator_i_a_q``. The netlist computes bit 29 of that sum from the old bit 29 on two paths that cancel
+   when the beat is the first. Icarus cannot see that, so the bit keeps its X on the first beat of the first
+   symbol (3,766 ns). On the first beat of the next filter (3,774 ns) the old bit 29 is the only X in the cone
+   of its D input, and the cone gives 1 for either value of it. From then on every beat that accumulates reads
+   the X bit, so the accumulator never leaves X in Icarus. The flop is data and its value is never used on a
+   first beat, so the RTL does not depend on its start value, and neither does the netlist in Verilator.
+#. The X then takes real data paths: the matched-filter outputs of the symbol (``mf_bm_record``), the branch
+   metrics of every lane, the ACS candidates, its decision and phase, the correlation and timing error of the
+   first symbol into the loops (``bm_loops_input``, 3,856 ns), the timing step ``timing_step_q`` of
+   ``cw_sync_loops.sv`` and so ``counter_kick`` of the first loop event (3,882 ns).
+#. The event waits in the ingress event queue and rides on the ingress sample record
+   (``ingress_agc_record`` bits 37 to 68, 4,094 ns) through the AGC and the frequency stage into the
+   interpolator, where ``kick_q``, ``step_raw_q`` and ``step_q`` take it (4,116 to 4,122 ns), then
+   ``interp_mf_pending`` (4,124 ns), ``mf_ingress_room`` and the input FIFO count of ``cw_ingress.sv``, and
+   ``s_axis_tready`` at 4,196 ns.
+
+To look past this X, a diagnostic run of the script drove the D input of that accumulator bit to 1 across the
+edge at 3,766 ns (``--force``, a run outside the product and its tests). With that one bit known,
+``short_frame_from_x`` passes in Icarus from X: every control output known at every edge, 264 bits identical to
+the model, 1,211 samples in 12,190 cycles. No other X reached a control output, so no flop needed a reset.
+
+.. code-block:: text
+
+   python dv/tb/gls/x_trace.py --netlist <netlist> --work <folder> --dump-start 100000000 \
+       --force "g_channel[0].u_channel.u_mf_bank._00406_=1@3766"
+
+We did not give the accumulator a reset or an initial value to hide the X, because it is data and the RTL is
+correct for any start value. The short-frame test therefore stays a known failure in Icarus.
 
 Coverage
 --------
