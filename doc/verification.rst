@@ -1459,8 +1459,12 @@ value is marked as pessimism.
 .. code-block:: text
 
    python dv/tb/gls/x_trace.py --netlist <netlist> --work <folder> --net s_axis_tready --dump-start 3000
+   python dv/tb/gls/x_trace.py --netlist <netlist> --work <folder> --dump-start 3000 \
+       --net "g_channel[0].u_channel.mf_bm_record[0]" --at 3789 --limit 150
 
-For ``s_axis_tready`` at edge 2,094 the trace runs back as follows:
+The first run follows ``s_axis_tready`` back into the loops, where the tree grows wide, and the second starts
+at the first matched-filter record and ends at the accumulator flop marked as pessimism. For ``s_axis_tready``
+at edge 2,094 the X runs back as follows:
 
 #. In ``cw_mf_bank.sv`` (line 589) the first beat of each filter adds its product pair to zero instead of to
    ``accumulator_i_a_q``. The netlist computes bit 29 of that sum from the old bit 29 on two paths that cancel
