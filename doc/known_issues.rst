@@ -102,9 +102,8 @@ Limits of this release
 ----------------------
 
 * The gate-level checks of ``make gls`` ran on the one-channel netlist only (``NUM_CHANNELS=1``), because the
-  four-channel netlist is too large to simulate. The Verilator run of ``bit_identical_4000_symbols`` was built
-  in steps (the same commands, with the first 8 of 125 model files compiled at -Os) rather than by one
-  ``make gls``, and the whole 4,000-symbol test was not run in Icarus (more than 5 hours at 5 cycles a second).
+  four-channel netlist is too large to simulate. The whole 4,000-symbol test was not run in Icarus (more than
+  5 hours at 5 cycles a second on this machine), only in Verilator.
 
 * The loop delay of a mode covers the windows named in :doc:`numerics` ("Feedback timing"). A window that
   ends later (past about interpolant 21 in SOQPSK-MIL at 4 samples per symbol or ARTM at 8), or the full

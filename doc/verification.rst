@@ -1417,7 +1417,7 @@ read. Icarus takes the platform's RVT cell models as they are. The two Icarus te
 starts from X. Verilator cannot read the UDPs of the platform's sequential cell models, and it had not finished
 building the netlist with its 283,000 cell instances when we stopped it after 51 minutes. It therefore takes the
 netlist flattened by Yosys, with every combinational cell from its Liberty function and our own models of the
-flops and the clock gate (``dv/tb/gls/asap7_seq_models.v``). Flattening takes about 13 minutes and 6 GB.
+flops and the clock gate (``dv/tb/gls/asap7_seq_models.v``).
 
 Results
 ~~~~~~~
@@ -1433,17 +1433,18 @@ On the netlist of the RTL of commit 71c5d09 (282,882 cells, 31,904 flops, 2 RAM 
   (4,196 ns), in the first loop corrections. The trace below shows that the X comes from pessimism of Icarus,
   not from an unreset flop.
 * ``bit_identical_4000_symbols`` passes in Verilator: 3,968 bits identical to the model, the model locks at
-  symbol 700, and the status registers read back as the model's, in 102,193 cycles. This run was built in
-  steps rather than by one ``make gls``: the same Yosys commands, Verilator with the options of the target,
-  then its compile at -O0 (the first 8 of 125 files were compiled at -Os before the change to -O0), and the
-  test started on the built model.
+  symbol 700, and the status registers read back as the model's, in 102,193 cycles.
+
+``make gls`` ran end to end on this netlist in 32 minutes and passed, with ``short_frame_from_x`` as an
+expected failure.
 
 All times are from this shared machine with about 18 jobs running on 8 cores. Icarus builds the netlist in 1 to
 3 minutes and runs it at about 18 cycles a second through the bring-up (2,306 cycles in 130 s), but only at
 about 5 cycles a second once the channel runs without X (the diagnostic run below, 12,190 cycles in 2,441 s).
-The whole 4,000-symbol test (102,193 cycles) would take more than 5 hours, so it was not run in Icarus. For
-Verilator, Yosys flattens the netlist in 13 minutes (6 GB), Verilator takes about 17 minutes (8 GB), gcc
-about 6 minutes with 3 jobs at -O0, and the test 606 s.
+The whole 4,000-symbol test (102,193 cycles) would take more than 5 hours, so it was not run in Icarus. In the
+``make gls`` run the two Icarus tests took 3 minutes with the build. For Verilator, Yosys flattened the
+netlist in 6 minutes (6 GB peak), Verilator took 11 minutes (8 GB), gcc 5 minutes with 3 jobs at -O0, and the
+test 203 s. Under a heavier load an earlier run took 13, 17 and 6 minutes and 606 s.
 
 Tracing an X
 ~~~~~~~~~~~~
