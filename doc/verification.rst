@@ -1392,7 +1392,7 @@ test, and started from X in Icarus it must leave reset with every control output
 with ``NUM_CHANNELS=1`` (``make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1"``) when the netlist is missing, and
 the active channel is channel 0. Both simulators take our own models of the two RAM macros
 (``dv/tb/gls/fakeram7_models.v``, one model with a wrapper for each macro), whose read word is X after a write.
-The target runs every check below and fails if one fails.
+The target runs every check below and fails if one fails, other than a test listed as an expected failure.
 
 .. list-table::
    :header-rows: 1
