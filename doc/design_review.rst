@@ -809,6 +809,38 @@ and V4 is not in the RTL yet.
        phase loop alone from +-2 %), ``test_loops.py::test_loops_phase_slope`` and
        ``test_loops_slope_after_aid``.
 
+ARTM lock filter in LOCKED
+-------------------------
+
+The ARTM hold at the Eb/N0 of BER 1e-4 changed one rule of the sequencer (the lock filters run one shift
+slower in LOCKED) and the recommended ARTM tracking gain (0.02 at a damping of 1). One reviewer with only the
+requirements and the changed specification worked the cases below through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - H1
+     - Cases worked with no fault in the rule: ``lock_shift`` 15, which gives a shift of 16 against the 21-bit
+       filters and the 5-bit shift of the RTL; the symbol that enters LOCKED (its update still uses
+       ``lock_shift``) and the one that loses the lock (the clear wins); a live change of mode in LOCKED,
+       which always restarts and clears the filters; a flush or PARITY_OFFSET epoch in LOCKED, which keeps the
+       filters; a fade to noise, noticed about half as fast (375 symbols against 188 for a noise level of 0.32).
+       Faults found: the tracking margins of the text still carried the former ARTM figure of 62.7 degrees,
+       the ARTM dwells were given nowhere in the specification, and no RTL test runs a shift above 5.
+     - low
+     - Rule kept. The text gives 58.9 to 61.6 degrees for SOQPSK and PCM/FM in tracking and the ARTM dwells
+       (600, 300, 128) in :doc:`interface`. The shift of 16 in the RTL is listed in :doc:`known_issues`.
+     - ``dv/model/tests/test_sequencer.py::test_artm_lock_filter_is_one_step_slower_in_locked_only`` (shifts
+       5 and 16 in the model), ``dv/tb/loops/test_loops.py`` (shifts up to 5 in the RTL),
+       ``python -m cwmodel.lock_sweep --hold 100000`` (0 lock losses, least lock metric 0.44). A real ARTM loss
+       of lock in LOCKED is not yet covered.
+
 Found by proofs and gate-level simulation
 -----------------------------------------
 

@@ -316,7 +316,8 @@ ARTM tracks at ``Kp`` = 0.02 with the integrator at ``Kp^2 / 4`` (PHASE_KP_TRK 2
 at 8 samples per symbol, 136, 23 at 4), because a slip of the acquisition loop can start TRACK with the NCO up
 to about 0.1 % off (:doc:`numerics`, "ARTM phase loop"). The ARTM thresholds are 0.5 and 0.38 of the decided
 correlation (LOCK_ON_THRESHOLD 8019, LOCK_OFF_THRESHOLD 6094, LOCK_SHIFT 7), and in LOCKED the ARTM lock
-filters run one shift slower on their own.
+filters run one shift slower on their own. The ARTM dwells are FREQ_DWELL 600, PHASE_DWELL 300 and
+TRACK_DWELL 128.
 
 ===================== ============= ============= ============= ============= ============= =============
 register              MIL, 4 sps    MIL, 8 sps    TG, 4 sps     TG, 8 sps     PCM/FM, 4 sps PCM/FM, 8 sps

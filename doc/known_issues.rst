@@ -91,7 +91,13 @@ Missed targets
 Features not built
 ------------------
 
-None at present.
+* The ARTM frequency and parity estimator of :doc:`numerics` ("ARTM frequency and parity estimator") is
+  specified but not in the RTL. Its bit-exact model found the fourth-power line at the level of the
+  self-noise of the partial-response pulse, with an rms frequency residual of 5 to 7 % and the right parity in
+  19 to 25 of 50 starts, so it would not help the ARTM lock target, and the fallback search over frequency bins
+  locked 4 of 16 starts (:doc:`verification`, "ARTM frequency and parity estimator"). ARTM acquires with the
+  cross-product FLL, the phase loop and the parity retry, and the lock target stays missed (see above). The
+  design review rows V1 and V4, which concern the estimator, are not covered.
 
 Tests not yet written
 ---------------------
@@ -130,6 +136,15 @@ Limits of this release
 
 Weaknesses
 ----------
+
+* No RTL test runs the ARTM lock filters at a shift above 5. In LOCKED the shift is ``lock_shift + 1``, up
+  to 16, and only the model test ``test_artm_lock_filter_is_one_step_slower_in_locked_only`` checks 16, so a
+  fault that dropped bit 4 of ``filter_shift`` in ``cw_acq_seq`` would pass every RTL test
+  (:doc:`design_review`, H1).
+* The integrator delay of SOQPSK-TG differs between the "Loop delays" table of :doc:`numerics` (``L'`` of
+  6, from a window centre of 18 interpolants) and ``python -m cwmodel.phase_pull_in --margin``, which prints
+  delays of 3 and 7 and gives 52.6 degrees in acquisition and 61.2 in tracking where the text gives 51.4 and
+  61.6. Which centre is right has not been settled, so these two figures are good to about a degree.
 
 * No top-level test checks any more that a change of the PCM/FM tables alone leaves APPLY.FLUSHING at 0. The
   waiting APPLY of ``test_cw_demod[apply_busy_after_input_stops]`` carries such a change beside a new

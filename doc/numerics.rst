@@ -1070,7 +1070,7 @@ degrees). For ARTM the pull-in alone favoured 0.08 to 0.12, but the two top-leve
 ``[artm_real_time_source_holds]``) failed in the model with 0.08 and 0.1, where the retry ran out of dwell,
 and with 0.04 and ``Kp / 25``. At 0.06 both lock. ``Kp = 0.1`` with ``Kp / 25`` would leave ARTM 46.2
 degrees. The tracking gains keep
-58.9 to 62.7 degrees, and 71.9 in ARTM (``Kp = 0.02`` at a damping of 1, see "ARTM phase loop" below). The
+58.9 to 61.6 degrees in SOQPSK and PCM/FM, and 71.9 in ARTM (``Kp = 0.02`` at a damping of 1, see "ARTM phase loop" below). The
 margins come from ``python -m cwmodel.phase_pull_in --margin``, which evaluates the
 loop of "Symbol-domain carrier phase" with the delays ``L'`` of the table there. Pull-in through the integrator beyond the lock-in range is slow against
 the dwell, because the beat note averages the detector almost to zero.
