@@ -93,7 +93,8 @@ Features not built
 
 * The ARTM frequency and parity estimator of :doc:`numerics` ("ARTM frequency and parity estimator") is
   specified but not in the RTL. Its bit-exact model found the fourth-power line at the level of the
-  self-noise of the partial-response pulse, with an rms frequency residual of 5 to 7 % and the right parity in
+  self-noise of the partial-response pulse, with an rms frequency residual of 5 to 7 % of the symbol rate (1.15 %
+  with no estimate at all) and the right parity in
   19 to 25 of 50 starts, so it would not help the ARTM lock target, and the fallback search over frequency bins
   locked 4 of 16 starts (:doc:`verification`, "ARTM frequency and parity estimator"). ARTM acquires with the
   cross-product FLL, the phase loop and the parity retry, and the lock target stays missed (see above). The
