@@ -73,7 +73,8 @@ Make targets
      - the mutant table against the test named in each row
      - rows of the units listed in ``dv/mutants/units_ci.txt``
    * - ``make ber``
-     - BER in the model, fixed point against floating point, for PCM/FM on the whole channel model, and the
+     - BER in the model, fixed point against floating point, for every mode on the whole channel model in
+       tracking (ARTM at 8 and 4 samples per symbol), for PCM/FM and ARTM also on the detector models, and the
        SOQPSK and PCM/FM channels also from acquisition
      - no
    * - ``make acquisition``
@@ -1180,6 +1181,49 @@ count, ``make ber BER_FLAGS="--bits 200000"`` (its PCM/FM channel step, ``python
 in the NCO and the recommended tracking phase gain of 0.02. The run of 1.0e6 bits a point, with the phase step
 and the former gain of 0.01, gave 7.48 and 7.62 dB (-0.14 dB). The run of 1.0e6 bits a point was not
 repeated.
+
+``make ber`` also runs the ARTM channel at 10 Msym/s, at 8 and at 4 samples per symbol, in the frames of the
+SOQPSK run from LOCKED (symbols 1,024 to 5,935 of 6,000 counted, noise from symbol 256, no carrier offset, no
+rate error). As in the other runs in tracking, the channel starts on the parity and timing of the signal, the
+FLL is frozen and both lock thresholds are 0, so the sequencer is in LOCKED within a few symbols and the
+frames measure the detector and the loops in tracking, not acquisition. ARTM hands out two bits a symbol, so a
+frame counts 9,824 bits. The float detector is the 32-state detector of ``cwmodel.artm`` on ideal
+interpolants. Because no lock can be lost with a lock-off threshold of 0, the run also counts the frames whose
+lock metric ``M`` falls below the recommended ARTM lock-off threshold (0.38 of the decided correlation) within
+the counted symbols (the dips column). The rows come from the model of commit d7be0e2, by ``python -m
+cwmodel.ber_fixed --bits 1000000 --mode artm --sps 8`` (3,775 s on 3 processes of a loaded machine, 1,100 to
+1,360 s of CPU a point) and a reduced ``--bits 300000 --mode artm --sps 4 --processes 1`` (about 400 s of CPU
+a point), which are the ARTM steps of ``make ber`` and of ``make ber BER_FLAGS="--bits 300000"``.
+
+=============== ========= ============= ============= =========== ======== =========
+samples/symbol  Eb/N0     float BER     fixed BER     bits        dips     lock
+=============== ========= ============= ============= =========== ======== =========
+8               9.5 dB    2.06e-4       2.17e-4       1,002,048   2        13
+8               10.0 dB   6.4e-5        6.2e-5        1,002,048   0        18
+8               10.5 dB   8.0e-6        8.0e-6        1,002,048   0        13
+4               9.5 dB    2.33e-4       2.99e-4       304,544     0        3
+4               10.0 dB   9.5e-5        1.12e-4       304,544     0        5
+4               10.5 dB   0             2.6e-5        304,544     0        6
+=============== ========= ============= ============= =========== ======== =========
+
+At 8 samples per symbol both detectors reach BER 1e-4 at 9.81 dB (+0.00 dB). At 4 samples per symbol the
+fixed channel reaches it at 10.04 dB and the float detector at 9.97 dB (+0.07 dB), on 3.0e5 bits a point, so
+with 29 and 34 errors at 10.0 dB that figure is good to about 0.1 dB. Both are within the 0.25 dB target. The
+float crossings differ by 0.16 dB between the two rates, which see other noise, and the one at 8 samples per
+symbol lies 0.15 dB below the 9.96 dB of the detector-level run ``python -m cwmodel.fixed_artm --bits 200000``.
+Both differences are of the order of the counting error of the shorter runs, and we did not trace them. The
+8 errors of the fixed channel at 10.5 dB and 4 samples per symbol, where the float detector
+made none, were not traced either.
+
+The lock column counts the lock losses, reacquisitions and parity flips of all frames. A probe script that
+runs the first 1,100 symbols of frames 0 to 11 at 10.0 dB and 8 samples per symbol with the trace kept found 2
+such events, both losses at symbol 2 or 3 inside the noise-free preamble, where the lock filters still hold a
+few symbols and ``L_q`` briefly exceeds ``L_i``. The channel was back in LOCKED by symbol 8, so these events
+cost no counted bit. In the counted symbols ``M`` stayed above 0.38 in every frame at 10.0 and 10.5 dB at
+both rates, about 500,000 symbols at 10.0 dB and 8 samples per symbol, and dipped below it in 2 of 102 frames
+at 9.5 dB. These frames start on the right carrier with ``I_phase`` at 0, so they do not test the lock
+declared with ``I_phase`` off the carrier that the ARTM hold below BER 1e-4 loses (:doc:`known_issues`). The
+ARTM channel was not run from acquisition.
 
 Phase-loop pull-in in the model
 -------------------------------
