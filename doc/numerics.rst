@@ -794,33 +794,37 @@ Reading the Eb/N0 estimate
 
 The estimator gives the SNR of the decided correlation ``C_i``, not Eb/N0. Even without noise the data and the
 pulse windows leave some variance in ``C_i``, so the reading depends on the mode and grows more slowly than
-Eb/N0. ARTM shows this most. With no noise at all, the runs described below read about 80 in SOQPSK-MIL, 69
-in SOQPSK-TG, 60 in PCM/FM and only 38 in ARTM, so the ARTM reading hardly moves above 11 dB. A reading ``E``
+Eb/N0. ARTM shows this most. With no noise at all, the runs described below read about 79 in SOQPSK-MIL, 70
+in SOQPSK-TG, 60 in PCM/FM and only 39 in ARTM, so the ARTM reading hardly moves above 11 dB. A reading ``E``
 is ``0.376 * E`` dB (an eighth of an octave is ``10 log10(2) / 8`` dB).
 
 We measured the relation in the bit-exact model with ``make ebn0`` (``cwmodel.ebn0_table``). Each run uses the
 tracking settings of the mode's top-level tests with windows of 256 symbols, at 4 samples per symbol and
 a carrier offset of 0.1 % of the symbol rate (ARTM at 8 samples per symbol and 0.05 %). The channel locks at
 15 dB, and from symbol 960 on the noise is that of the point under test. Only windows that start at symbol
-1,024 or later and run in TRACK or LOCKED throughout count. Each point has five seeds of six windows, and no
-run lost lock. The channel locks before the noise rises because below about 10 dB the SOQPSK lock detector
-does not reach its lock-on threshold from a cold start (:doc:`known_issues`).
+1,024 or later and run in TRACK or LOCKED throughout count. Each point has five seeds of six windows. In
+SOQPSK and PCM/FM every window counts and no run lost lock. In ARTM the runs lost lock 7 times, and only 113
+of the 300 windows ran in TRACK or LOCKED throughout (4 to 15 a point, 7 of 12 without noise), so the ARTM
+column rests on few windows (:doc:`known_issues`). The channel locks before the noise rises because below about
+10 dB the SOQPSK lock detector does not reach its lock-on threshold from a cold start. The table comes from
+``make ebn0 JOBS=1`` on the model of commit d7be0e2, with the symbol-domain carrier phase (2,096 s on one
+process of a loaded machine).
 
 The mean reading in eighths of an octave:
 
 ============ ============ ============ ============ ============
 Eb/N0 (dB)   SOQPSK-MIL   SOQPSK-TG    PCM/FM       ARTM
 ============ ============ ============ ============ ============
-6            29.5         30.8         24.7         27.9
-7            31.5         32.6         27.0         28.8
-8            33.4         34.5         29.4         30.1
-9            35.3         36.9         31.5         31.2
-10           37.8         39.4         33.3         32.0
-11           40.2         41.6         35.3         33.1
-12           42.8         43.5         38.0         33.8
-13           44.9         45.7         40.1         34.5
-14           47.3         48.3         42.0         35.1
-15           50.1         50.6         43.9         35.4
+6            29.4         30.8         24.7         27.8
+7            31.4         32.6         27.0         28.3
+8            33.4         34.5         29.4         30.6
+9            35.3         37.0         31.5         31.9
+10           37.9         39.4         33.4         33.1
+11           40.3         41.5         35.4         34.1
+12           42.9         43.6         38.0         34.7
+13           44.9         45.7         40.1         35.8
+14           47.4         48.3         42.0         36.7
+15           50.1         50.6         43.9         37.2
 ============ ============ ============ ============ ============
 
 Software can read Eb/N0 from EBN0 in two ways, by subtracting one offset per mode from ``0.376 * E`` or by
@@ -833,14 +837,14 @@ mode         offset (dB) worst error of the worst single       worst single     
                                             (dB)               (dB)
 ============ =========== ================== ================== ================== =================
 SOQPSK-MIL   4.3         0.8                1.4                1.2                0.6
-SOQPSK-TG    4.7         0.9                1.9                1.7                0.5
+SOQPSK-TG    4.7         0.9                1.8                1.8                0.6
 PCM/FM       2.5         1.0                1.8                1.5                0.6
-ARTM         1.6         3.3                4.2                5.0                1.5
+ARTM         1.9         2.9                3.4                3.6                0.9
 ============ =========== ================== ================== ================== =================
 
-A single window scatters by 0.3 to 0.5 dB (standard deviation) in SOQPSK and PCM/FM and by up to 0.65 dB in
-ARTM. In ARTM a change of 1 dB above 11 dB moves the reading by only 0.2 to 0.3 dB, so that scatter becomes
-several dB of Eb/N0 there, and the reading is useful only as "above about 11 dB".
+A single window scatters by 0.3 to 0.5 dB (standard deviation) in every mode. In ARTM a change of 1 dB above
+11 dB moves the reading by only 0.2 to 0.4 dB, so that scatter becomes several dB of Eb/N0 there, and the
+reading is useful only as "above about 11 dB".
 
 ARTM parity retry
 ~~~~~~~~~~~~~~~~~

@@ -120,7 +120,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | SOQPSK lock held at the Eb/N0 of BER 1e-4 (9.0 dB SOQPSK-MIL, 9.4 dB SOQPSK-TG), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | locked at 4 and 8 samples per symbol in both modes, 0 lock losses in each run (first locks at symbols 700 and 783 for SOQPSK-MIL, 853 and 1,088 for SOQPSK-TG, least lock metric 0.63 and 0.60, and 0.63 and 0.65, against a lock-off threshold of 0.5, largest timing integrator 251 and 224 ppm), on the model of commit d7be0e2 with the final sequencer rule, the discriminator gating and the SOQPSK-TG delay of 10 | `make acquisition ACQUISITION_FLAGS="--hold 100000"` |
 | PCM/FM and ARTM lock held at the Eb/N0 of BER 1e-4 (7.5 dB PCM/FM, 10.0 dB ARTM), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | PCM/FM acquired and held at 4 and 8 samples per symbol, 0 lock losses (least lock metric 0.57 against 0.4). ARTM, started on the right parity and timing with an acquisition gain of 0.1, lost its lock once at 8 and twice at 4 samples per symbol, missed (the recommended gain of 0.06 was not run) | `python -m cwmodel.acquisition --mode pcm_fm --hold 100000`, `python -m cwmodel.lock_sweep --hold 100000` |
 | ARTM CPM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, BER after lock below 1 %, bit-exact model with the lock metric on the ACS distance | within 3,000 symbols | 6 of 50 starts at 8 samples per symbol (worst 2,470 symbols) and 2 of 20 at 4 (worst 2,130), missed. The top-level test locks none of its four starts within 3,000 symbols (expected failure) | `make lock-artm`, `make test` (`[artm_lock_from_random_start]`) |
-| EBN0 reading against the true Eb/N0 from 6 to 15 dB, loops in tracking, bit-exact model, 256-symbol windows | none set | a table per mode in `doc/numerics.rst`, or one offset of 4.3 dB (SOQPSK-MIL), 4.7 dB (SOQPSK-TG), 2.5 dB (PCM/FM) and 1.6 dB (ARTM). Worst single window through the table 1.2, 1.7, 1.5 and 5.0 dB, seed means within 0.6 dB (ARTM 1.5 dB). ARTM readings move by only 0.2 to 0.3 dB per dB above 11 dB. Measured with the phase step in the NCO and not repeated with the carrier phase | `make ebn0` |
+| EBN0 reading against the true Eb/N0 from 6 to 15 dB, loops in tracking, bit-exact model, 256-symbol windows | none set | a table per mode in `doc/numerics.rst`, or one offset of 4.3 dB (SOQPSK-MIL), 4.7 dB (SOQPSK-TG), 2.5 dB (PCM/FM) and 1.9 dB (ARTM). Worst single window through the table 1.2, 1.8, 1.5 and 3.6 dB, seed means within 0.6 dB (ARTM 0.9 dB). ARTM readings move by only 0.2 to 0.4 dB per dB above 11 dB, and its runs lost lock 7 times, so only 113 of its 300 windows count. Model of commit d7be0e2 with the carrier phase | `make ebn0` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.17 dB (9.03 and 9.20 dB, 1.0e6 bits a point) with the symbol-domain carrier phase (+0.18 dB before) | `make ber` (its SOQPSK tracking run, `python -m cwmodel.ber_fixed --bits 1000000 --mode soqpsk_mil soqpsk_tg`) |
 | Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.16 dB (9.36 and 9.52 dB, 1.0e6 bits a point) with the carrier phase, measured before its loop delay went from 9 to 10 symbols (+0.16 dB before the carrier phase) | the same run |
 | The same for SOQPSK-MIL and SOQPSK-TG with the loops closed from acquisition (recommended settings, counted from symbol 5,000 of 10,000, reduced run of 1.0e5 bits a point) | within 0.25 dB | measured before the carrier phase: SOQPSK-MIL +0.06 dB; SOQPSK-TG +0.38 dB, missed. Not repeated since | `python -m cwmodel.ber_fixed --bits 100000 --processes 2 --frame-symbols 10000 --settle 5000 --mode soqpsk_mil soqpsk_tg --acquire` |
