@@ -1022,8 +1022,8 @@ ACQUISITION_FLAGS="--hold 100000"`` for SOQPSK (16 minutes on a loaded machine) 
 cwmodel.acquisition --mode pcm_fm --hold 100000 --processes 2`` for PCM/FM. The SOQPSK rows come from the model
 of commit d7be0e2, with the final sequencer rule (slope windows that start after the aid and ``L``, the
 extension of a held lock, the derived slope flag), the discriminator gated by the FLL run flag and the
-SOQPSK-TG loop delay of 10 symbols. The PCM/FM rows were run earlier, with the slope windows that start after
-the aid and ``L`` but before the other changes, and were not run again. Before the sequencer rule the SOQPSK
+SOQPSK-TG loop delay of 10 symbols. The PCM/FM rows come from an earlier model, with the slope windows that
+start after the aid and ``L``, and were not run again. Before the sequencer rule the SOQPSK
 first locks were 692, 794, 1,793 (on a second attempt) and 982, with a least ``M`` of 0.56, 0.61, 0.64 and
 0.65, and the PCM/FM first locks 730 and 720 with a least ``M`` of 0.51 and 0.53. With the phase step in the
 NCO the first locks were at 632, 782, 1,794, 2,049, 1,037 and 926, the least ``M`` 0.60, 0.57, 0.64, 0.65,
@@ -1126,27 +1126,32 @@ at 4 samples per symbol. We left the settings as they are (:doc:`known_issues`).
 frames of 10,000 symbols of which the first 5,000 are not counted, beside the usual run that starts in
 LOCKED. The frames have no carrier offset and no rate error. Because the timing loop can settle a few symbols
 away during acquisition, each frame is scored at the best offset within +-64 symbols. The table gives the
-reduced run ``python -m cwmodel.ber_fixed --bits 100000 --processes 2 --frame-symbols 10000 --settle 5000
---mode soqpsk_mil soqpsk_tg --acquire`` (21 frames a point), which is the ``--acquire`` step of ``make ber
-BER_FLAGS="--bits 100000 --processes 2"``, on the final model with the recommended settings. It took 259 s.
-The BER of the usual run is in the README.
+reduced run ``python -m cwmodel.ber_fixed --bits 500000 --processes 2 --frame-symbols 10000 --settle 5000
+--mode soqpsk_mil soqpsk_tg --acquire`` (102 frames a point), which is the ``--acquire`` step of ``make ber
+BER_FLAGS="--bits 500000 --processes 2"``, on the model of commit d7be0e2 with the symbol-domain carrier
+phase. It took 2,552 s on a loaded machine. The lock column counts the lock losses and reacquisitions of all
+frames, and no frame had ``M`` below the lock-off threshold in its counted symbols. The last column is the
+run with the phase step in the NCO, on 1.0e5 bits a point. The BER of the usual run is in the README.
 
-=========== ========= ============= ============= ========================
-mode        Eb/N0     float BER     fixed BER     lock losses and reacq.
-=========== ========= ============= ============= ========================
-SOQPSK-MIL  8.5 dB    1.7e-4        2.9e-4        17
-SOQPSK-MIL  9.0 dB    7.7e-5        7.7e-5        2
-SOQPSK-MIL  9.5 dB    5.8e-5        3.9e-5        8
-SOQPSK-TG   9.0 dB    2.3e-4        6.0e-2        39
-SOQPSK-TG   9.5 dB    9.6e-5        7.0e-3        20
-SOQPSK-TG   10.0 dB   1.9e-5        1.9e-5        5
-=========== ========= ============= ============= ========================
+=========== ========= ============= ============= ======== ===================
+mode        Eb/N0     float BER     fixed BER     lock     fixed BER,
+                                                           phase step
+=========== ========= ============= ============= ======== ===================
+SOQPSK-MIL  8.5 dB    1.75e-4       2.1e-4        7        2.9e-4
+SOQPSK-MIL  9.0 dB    9.5e-5        1.23e-4       5        7.7e-5
+SOQPSK-MIL  9.5 dB    4.0e-5        2.8e-5        4        3.9e-5
+SOQPSK-TG   9.0 dB    1.67e-4       1.91e-4       11       6.0e-2
+SOQPSK-TG   9.5 dB    9.1e-5        1.39e-4       7        7.0e-3
+SOQPSK-TG   10.0 dB   4.8e-5        7.2e-5        5        1.9e-5
+=========== ========= ============= ============= ======== ===================
 
-SOQPSK-MIL now passes the 0.25 dB check from acquisition (+0.06 dB), where the aid settings gave +0.14 dB with
-one frame at 9.5 dB locking only at symbol 6,729. SOQPSK-TG fails it (+0.38 dB), because at 9.0 and 9.5 dB
-some frames still lock after symbol 5,000. These frames were not traced this time. With the aid settings the
-frames that spoiled the figure were all ones that locked late, not ones that lost a lock, and the aid had
-driven the carrier error from below 0.3 % to 1 % to 2.3 % in their failed attempts.
+SOQPSK-MIL passes the 0.25 dB check from acquisition, +0.11 dB (8.96 and 9.07 dB). SOQPSK-TG misses it,
++0.32 dB (9.43 and 9.75 dB). The frames that locked after symbol 5,000 with the phase step in the NCO (fixed
+BER 6.0e-2 at 9.0 dB) are gone, and the fixed curve now runs parallel to the float one, about 0.3 dB to its
+right at 9.5 and 10.0 dB, where the SOQPSK-TG run in tracking loses about 0.16 dB. The frames were not traced.
+The first 41 frames of each point (``--bits 200000``, 1,012 s) gave +0.15 dB and +0.26 dB. With the aid
+settings before this release SOQPSK-MIL was at +0.14 dB and SOQPSK-TG not bracketed, and with the phase step
+in the NCO +0.06 dB and +0.38 dB on 1.0e5 bits a point.
 
 The PCM/FM channel runs from acquisition in the same frames, on 100,000 bits a point
 (``BER_PCMFM_ACQUIRE_BITS``), and each frame is scored at the best offset within +-2 symbols as in the run
