@@ -28,13 +28,22 @@ Missed targets
   the symbol-domain carrier phase the acquisition phase loop pulls in about 2 % on its own, so this residual no
   longer costs a lock in ``make acquisition``.
 * BER with the loops closed from acquisition near BER 1e-4, SOQPSK-TG. In the ``--acquire`` run of ``make ber``
-  with the recommended settings (reduced to 1.0e5 bits a point, 21 frames) the fixed SOQPSK-TG channel reaches
-  BER 1e-4 at 9.86 dB against 9.48 dB for the float detector, +0.38 dB, because at 9.0 and 9.5 dB some frames
-  lock only after symbol 5,000, where counting starts (fixed BER 6.0e-2 and 7.0e-3). SOQPSK-MIL is at +0.06 dB
-  in the same run (:doc:`verification`). The frames were not traced, and the run is too short to resolve the
-  curve to better than a few tenths of a dB. With the aid settings before this release SOQPSK-MIL was at
-  +0.14 dB and SOQPSK-TG not bracketed. This run predates the symbol-domain carrier phase and was not
-  repeated with it.
+  with the recommended settings and the symbol-domain carrier phase (reduced to 5.0e5 bits a point, 102 frames)
+  the fixed SOQPSK-TG channel reaches BER 1e-4 at 9.75 dB against 9.43 dB for the float detector, +0.32 dB.
+  No frame had its lock metric fall below the lock-off threshold in the counted symbols, and with at most 96
+  errors a point no frame can have spent many counted symbols unlocked. The fixed BER stays about 0.3 dB to
+  the right of the float curve at 9.5 and 10.0 dB, about twice the loss of the run in tracking. The frames
+  were not traced. SOQPSK-MIL is at +0.11 dB in the same run
+  (:doc:`verification`). With the phase step in the NCO, on 1.0e5 bits a point, it was +0.38 dB, from frames
+  that locked only after symbol 5,000.
+* BER 1e-4 of the PCM/FM channel from acquisition. The ``--acquire`` PCM/FM step of ``make ber`` (1.0e5 bits a
+  point) fails its check on the model with the symbol-domain carrier phase, because the fixed channel counts no
+  error at 8.0 dB, so its points do not bracket BER 1e-4 on a log scale and the run gives no crossing. Its
+  points lie -0.06 dB (7.0 dB) and +0.12 dB (7.5 dB) from the float curve, with 12 errors or fewer a point, and
+  no frame reacquired or lost its lock (:doc:`verification`). A run of more bits a point was not made. Because
+  ``make`` stops at the first failing step, ``make ber`` does not reach the steps after it. The SOQPSK run from
+  acquisition was made on its own, and the detector-level ``fixed_pcmfm`` and ``fixed_artm`` steps were not run
+  again on this design.
 * ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm. With the lock
   metric of :doc:`numerics` ("ARTM lock metric") and the settings of ``fixed_settings.artm_config`` (FLL gain
   1/4096 per sample, ``freq_dwell`` 600, ``phase_dwell`` 300, thresholds 0.5 and 0.38), ``make lock-artm`` locks
@@ -244,10 +253,17 @@ Weaknesses
   without a bit error, so ``test_cw_demod[artm_phase_step_in_tracking]`` uses 10 degrees. After the take-up
   the NCO phase keeps drifting from its trend before the step, by about 10 degrees in 500 symbols, as the
   residual carrier frequency of ARTM tracking described above would give.
-* The ARTM reading of EBN0 moves by only 0.2 to 0.3 dB per dB of Eb/N0 above 11 dB. Even without noise the
-  decided correlation of ARTM varies with the data, and a noise-free run of the model reads about 38 (14.2 dB)
-  where SOQPSK-MIL reads about 80. A single 256-symbol window can be off by up to 5 dB of Eb/N0 there
+* The ARTM reading of EBN0 moves by only 0.2 to 0.4 dB per dB of Eb/N0 above 11 dB. Even without noise the
+  decided correlation of ARTM varies with the data, and a noise-free run of the model reads about 39 (14.8 dB)
+  where SOQPSK-MIL reads about 79. A single 256-symbol window can be off by up to 3.6 dB of Eb/N0 there
   (:doc:`numerics`, "Reading the Eb/N0 estimate", ``make ebn0``).
+* The ARTM runs of ``make ebn0`` do not hold their lock. With the symbol-domain carrier phase, the 50 ARTM runs
+  (8 samples per symbol, a carrier offset of 0.05 % of the symbol rate with the FLL frozen, locked at 15 dB
+  before the noise of the point) lost lock 7 times, and only 113 of their 300 windows ran in TRACK or LOCKED
+  throughout, against all 300 and no loss with the phase step in the NCO. Without noise after the step, 7 of
+  12 windows counted. The runs were not traced. Their offset lies above the lock-in range of about ``Kp / 32``
+  (0.03 %) of the ARTM tracking loop, which the ARTM hold entry below describes, so the ARTM column of the EBN0
+  table in :doc:`numerics` rests on few windows.
 * The top-level bench checks the ports of a block in reset only from the third clock edge on. Verilator models
   an asynchronous reset by its falling edge, and flops start at random values. When the output of
   ``cw_reset_sync`` starts at 0, the fall of ``rst_n`` gives it no edge, so the flops behind it keep their random
@@ -256,17 +272,19 @@ Weaknesses
   the seed 215.
 * The PCM/FM hold at the Eb/N0 of BER 1e-4 (7.5 dB) rests on one start per rate with two draws of data and noise.
   With the recommended settings both acquired and then held their lock for 100,000 symbols at 4 and at 8 samples
-  per symbol (:doc:`verification`), but acquisition at 7.5 dB still takes several attempts now and then. In the
-  run from acquisition of ``make ber`` the 21 frames at 7.5 dB needed 18 reacquisitions before their first locks,
-  the latest at symbol 4,817, so frames counted from an earlier symbol than 5,000 would take in the errors of
-  acquisition. The recommended tracking phase gain of 0.02, twice the former one, also changes the PCM/FM
-  readings of ``make ebn0``, which was not run again, and the PCM/FM channel run of ``make ber`` from LOCKED was
-  repeated with it on 2.0e5 bits a point only (-0.06 dB, against -0.14 dB with the former gain on 1.0e6).
-* ``make ebn0`` and the PCM/FM and ARTM runs of ``make ber`` were not repeated with the symbol-domain carrier
-  phase, so the EBN0 table in :doc:`numerics` and those losses in :doc:`verification` belong to the design with
-  the phase step in the NCO. The SOQPSK channel runs of ``make ber`` in tracking were repeated on the model with
-  the carrier phase (1.0e6 bits a point) and gave +0.17 dB for SOQPSK-MIL and +0.16 dB for SOQPSK-TG, against
-  +0.18 and +0.16 before. The runs from acquisition were not repeated.
+  per symbol (:doc:`verification`), on an earlier model than the SOQPSK hold, and was not run again. With the
+  phase step in the NCO, the 21 frames at 7.5 dB of the run from acquisition of ``make ber`` needed 18
+  reacquisitions before their first locks, the latest at symbol 4,817. With the symbol-domain carrier phase no
+  frame of that run reacquired, but the frames have no carrier offset, so acquisition at 7.5 dB from an offset
+  rests on the two hold starts alone. The PCM/FM channel run of ``make ber`` from LOCKED with the
+  recommended tracking phase gain of 0.02 was made on 2.0e5 bits a point only (-0.06 dB with the phase step and
+  again with the carrier phase, against -0.14 dB with the former gain on 1.0e6).
+* Not every run of ``make ber`` was repeated on the model with the symbol-domain carrier phase (commit
+  d7be0e2) at its full count. The PCM/FM channel in tracking ran on 2.0e5 bits a point and ARTM at 4 samples per
+  symbol on 3.0e5, the SOQPSK runs from acquisition on 5.0e5. The SOQPSK-MIL run in tracking, the SOQPSK-MIL
+  run at 5.3 samples per symbol and the detector-level ``fixed_pcmfm`` and ``fixed_artm`` runs were not
+  repeated on that commit. The SOQPSK-MIL figure in tracking (+0.17 dB) was measured with the carrier phase on
+  an earlier commit.
 * The pull-in ranges that chose the acquisition phase gains rest on four starts an offset (six for the ARTM
   check of the integrator gain), so each range is good to one step of its grid only. PHASE_SLOPE_LIMIT was set
   to 0.1 % of the symbol rate by the rule of :doc:`numerics` and not swept, and it is off in ARTM, where its
@@ -283,7 +301,11 @@ Weaknesses
   each time, until the lock metric falls below 0.38. Half the acquisition integrator gain cleared the hold of
   the former design at both rates but changed the acquisition of single-start top-level tests
   (``[artm_real_time_source_holds]``, ``[artm_lock_from_random_start]``), and a higher tracking gain lowered the
-  lock metric, so neither was adopted (:doc:`verification`, the ARTM hold).
+  lock metric, so neither was adopted (:doc:`verification`, the ARTM hold). The ARTM channel runs of ``make
+  ber``, which start on the right carrier with ``I_phase`` at 0 and lock at once, kept ``M`` above 0.38 in every
+  counted symbol at 10.0 dB (102 frames of 4,912 symbols at 8 samples per symbol, 31 at 4) and met the 0.25 dB
+  target (:doc:`verification`). This points to the lock that PHASE_ACQ declares, and not to tracking on the
+  right carrier, as the source of the losses of the hold.
 * Line and branch coverage is coarse. A line counts as covered when any channel in any bench reached it, and
   a continuous assignment without a conditional operator has no point. Verilator 5.052 counts a branch-free
   ``always_comb`` block and a function called only from continuous assignments at their first evaluation only,
