@@ -146,7 +146,10 @@ Weaknesses
   +0.18 dB for SOQPSK-MIL and from +0.03 dB to +0.16 dB for SOQPSK-TG (``make ber``, 1.0e6 bits a point). Both
   runs use the recommended tracking phase gain of 0.02, four times the former one, which acquisition needs
   (:doc:`numerics`, "Acquisition pull-in"), and SOQPSK-TG also its loop delay of 9 symbols. Both stay within
-  the 0.25 dB target, with less margin than before. The PCM/FM channel figure of ``make ber`` was measured again
+  the 0.25 dB target, with less margin than before. With the symbol-domain carrier phase they did not grow
+  further. On the model of commit d7be0e2 they are +0.17 dB for SOQPSK-MIL and +0.15 dB for SOQPSK-TG, with
+  its loop delay of 10 symbols (``python -m cwmodel.ber_fixed --bits 1000000 --mode soqpsk_mil``, and the same
+  with ``soqpsk_tg``, the frames of the two-mode step of ``make ber``). The PCM/FM channel figure of ``make ber`` was measured again
   with its loop delay of 12 symbols (-0.14 dB, against -0.15 dB with 8).
 * The ``margin_`` tests read the loop-delay margin on one seed and 800 symbols per mode, at 0.1 % carrier
   offset and a steady rate. A run with a rate error or with more holds (flushes, cache loads) could show more
@@ -281,10 +284,8 @@ Weaknesses
   again with the carrier phase, against -0.14 dB with the former gain on 1.0e6).
 * Not every run of ``make ber`` was repeated on the model with the symbol-domain carrier phase (commit
   d7be0e2) at its full count. The PCM/FM channel in tracking ran on 2.0e5 bits a point and ARTM at 4 samples per
-  symbol on 3.0e5, the SOQPSK runs from acquisition on 5.0e5. The SOQPSK-MIL run in tracking, the SOQPSK-MIL
-  run at 5.3 samples per symbol and the detector-level ``fixed_pcmfm`` and ``fixed_artm`` runs were not
-  repeated on that commit. The SOQPSK-MIL figure in tracking (+0.17 dB) was measured with the carrier phase on
-  an earlier commit.
+  symbol on 3.0e5, the SOQPSK runs from acquisition on 5.0e5. The SOQPSK-MIL run at 5.3 samples per symbol
+  and the detector-level ``fixed_pcmfm`` and ``fixed_artm`` runs were not repeated on that commit.
 * The pull-in ranges that chose the acquisition phase gains rest on four starts an offset (six for the ARTM
   check of the integrator gain), so each range is good to one step of its grid only. PHASE_SLOPE_LIMIT was set
   to 0.1 % of the symbol rate by the rule of :doc:`numerics` and not swept, and it is off in ARTM, where its

@@ -1148,7 +1148,7 @@ SOQPSK-TG   10.0 dB   4.8e-5        7.2e-5        5        1.9e-5
 SOQPSK-MIL passes the 0.25 dB check from acquisition, +0.11 dB (8.96 and 9.07 dB). SOQPSK-TG misses it,
 +0.32 dB (9.43 and 9.75 dB). The frames that locked after symbol 5,000 with the phase step in the NCO (fixed
 BER 6.0e-2 at 9.0 dB) are gone, and the fixed curve now runs parallel to the float one, about 0.3 dB to its
-right at 9.5 and 10.0 dB, where the SOQPSK-TG run in tracking loses about 0.16 dB. The frames were not traced.
+right at 9.5 and 10.0 dB, where the SOQPSK-TG run in tracking loses 0.15 dB. The frames were not traced.
 The first 41 frames of each point (``--bits 200000``, 1,012 s) gave +0.15 dB and +0.26 dB. With the aid
 settings before this release SOQPSK-MIL was at +0.14 dB and SOQPSK-TG not bracketed, and with the phase step
 in the NCO +0.06 dB and +0.38 dB on 1.0e5 bits a point.

@@ -121,8 +121,8 @@ Every figure names the make target that measured it. Targets are the customer's,
 | PCM/FM and ARTM lock held at the Eb/N0 of BER 1e-4 (7.5 dB PCM/FM, 10.0 dB ARTM), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | PCM/FM acquired and held at 4 and 8 samples per symbol, 0 lock losses (least lock metric 0.57 against 0.4). ARTM, started on the right parity and timing with an acquisition gain of 0.1, lost its lock once at 8 and twice at 4 samples per symbol, missed (the recommended gain of 0.06 was not run) | `python -m cwmodel.acquisition --mode pcm_fm --hold 100000`, `python -m cwmodel.lock_sweep --hold 100000` |
 | ARTM CPM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, BER after lock below 1 %, bit-exact model with the lock metric on the ACS distance | within 3,000 symbols | 6 of 50 starts at 8 samples per symbol (worst 2,470 symbols) and 2 of 20 at 4 (worst 2,130), missed. The top-level test locks none of its four starts within 3,000 symbols (expected failure) | `make lock-artm`, `make test` (`[artm_lock_from_random_start]`) |
 | EBN0 reading against the true Eb/N0 from 6 to 15 dB, loops in tracking, bit-exact model, 256-symbol windows | none set | a table per mode in `doc/numerics.rst`, or one offset of 4.3 dB (SOQPSK-MIL), 4.7 dB (SOQPSK-TG), 2.5 dB (PCM/FM) and 1.9 dB (ARTM). Worst single window through the table 1.2, 1.8, 1.5 and 3.6 dB, seed means within 0.6 dB (ARTM 0.9 dB). ARTM readings move by only 0.2 to 0.4 dB per dB above 11 dB, and its runs lost lock 7 times, so only 113 of its 300 windows count. Model of commit d7be0e2 with the carrier phase | `make ebn0` |
-| Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.17 dB (9.03 and 9.20 dB, 1.0e6 bits a point) with the symbol-domain carrier phase (+0.18 dB before) | `make ber` (its SOQPSK tracking run, `python -m cwmodel.ber_fixed --bits 1000000 --mode soqpsk_mil soqpsk_tg`) |
-| Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.16 dB (9.36 and 9.52 dB, 1.0e6 bits a point) with the carrier phase, measured before its loop delay went from 9 to 10 symbols (+0.16 dB before the carrier phase) | the same run |
+| Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.17 dB (9.03 and 9.20 dB, 1.0e6 bits a point) with the symbol-domain carrier phase, again on the model of commit d7be0e2 (+0.18 dB before the carrier phase) | `make ber` (its SOQPSK tracking run, `python -m cwmodel.ber_fixed --bits 1000000 --mode soqpsk_mil soqpsk_tg`) |
+| Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.15 dB (9.36 and 9.51 dB, 1.0e6 bits a point) on the model of commit d7be0e2, with the carrier phase and the loop delay of 10 symbols (+0.16 dB with a delay of 9, and before the carrier phase) | the same run (`--mode soqpsk_tg` alone gives the same frames) |
 | The same for SOQPSK-MIL and SOQPSK-TG with the loops closed from acquisition (recommended settings, counted from symbol 5,000 of 10,000, reduced run of 5.0e5 bits a point) | within 0.25 dB | with the symbol-domain carrier phase (model of commit d7be0e2): SOQPSK-MIL +0.11 dB (8.96 and 9.07 dB); SOQPSK-TG +0.32 dB (9.43 and 9.75 dB), missed. Before the carrier phase, on 1.0e5 bits a point, +0.06 and +0.38 dB | `python -m cwmodel.ber_fixed --bits 500000 --processes 2 --frame-symbols 10000 --settle 5000 --mode soqpsk_mil soqpsk_tg --acquire` (the `--acquire` step of `make ber BER_FLAGS="--bits 500000 --processes 2"`) |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7 and ARTM CPM (detector models) | within 0.25 dB | -0.003 dB and -0.001 dB (4.0e6 and 3.0e6 bits a point) | `make ber` (its detector-level PCM/FM and ARTM runs) |
 | Fixed point against floating point at BER 1e-4, ARTM CPM at 10 Msym/s, whole bit-exact channel, loops in tracking from the first symbol | within 0.25 dB | +0.00 dB at 8 samples per symbol (9.81 and 9.81 dB, 1.0e6 bits a point), +0.07 dB at 4 (9.97 and 10.04 dB, reduced run of 3.0e5 bits a point), on the model of commit d7be0e2 with the carrier phase. In the counted symbols the lock metric stayed above the lock-off threshold of 0.38 in every frame at 10.0 and 10.5 dB, and fell below it in 2 of 102 frames at 9.5 dB. Not run from acquisition | `make ber` (its ARTM channel runs, `python -m cwmodel.ber_fixed --bits 1000000 --mode artm --sps 8`), the 4 samples per symbol run with `--bits 300000` |
