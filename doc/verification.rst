@@ -73,7 +73,8 @@ Make targets
      - the mutant table against the test named in each row
      - rows of the units listed in ``dv/mutants/units_ci.txt``
    * - ``make ber``
-     - BER in the model, fixed point against floating point, for PCM/FM on the whole channel model, and the
+     - BER in the model, fixed point against floating point, for every mode on the whole channel model in
+       tracking (ARTM at 8 and 4 samples per symbol), for PCM/FM and ARTM also on the detector models, and the
        SOQPSK and PCM/FM channels also from acquisition
      - no
    * - ``make acquisition``
@@ -1137,8 +1138,8 @@ ACQUISITION_FLAGS="--hold 100000"`` for SOQPSK (16 minutes on a loaded machine) 
 cwmodel.acquisition --mode pcm_fm --hold 100000 --processes 2`` for PCM/FM. The SOQPSK rows come from the model
 of commit d7be0e2, with the final sequencer rule (slope windows that start after the aid and ``L``, the
 extension of a held lock, the derived slope flag), the discriminator gated by the FLL run flag and the
-SOQPSK-TG loop delay of 10 symbols. The PCM/FM rows were run earlier, with the slope windows that start after
-the aid and ``L`` but before the other changes, and were not run again. Before the sequencer rule the SOQPSK
+SOQPSK-TG loop delay of 10 symbols. The PCM/FM rows come from an earlier model, with the slope windows that
+start after the aid and ``L``, and were not run again. Before the sequencer rule the SOQPSK
 first locks were 692, 794, 1,793 (on a second attempt) and 982, with a least ``M`` of 0.56, 0.61, 0.64 and
 0.65, and the PCM/FM first locks 730 and 720 with a least ``M`` of 0.51 and 0.53. With the phase step in the
 NCO the first locks were at 632, 782, 1,794, 2,049, 1,037 and 926, the least ``M`` 0.60, 0.57, 0.64, 0.65,
@@ -1223,27 +1224,32 @@ soon after LOCKED begins, with the NCO within 0.02 % and no step of pi/8, and se
 frames of 10,000 symbols of which the first 5,000 are not counted, beside the usual run that starts in
 LOCKED. The frames have no carrier offset and no rate error. Because the timing loop can settle a few symbols
 away during acquisition, each frame is scored at the best offset within +-64 symbols. The table gives the
-reduced run ``python -m cwmodel.ber_fixed --bits 100000 --processes 2 --frame-symbols 10000 --settle 5000
---mode soqpsk_mil soqpsk_tg --acquire`` (21 frames a point), which is the ``--acquire`` step of ``make ber
-BER_FLAGS="--bits 100000 --processes 2"``, on the final model with the recommended settings. It took 259 s.
-The BER of the usual run is in the README.
+reduced run ``python -m cwmodel.ber_fixed --bits 500000 --processes 2 --frame-symbols 10000 --settle 5000
+--mode soqpsk_mil soqpsk_tg --acquire`` (102 frames a point), which is the ``--acquire`` step of ``make ber
+BER_FLAGS="--bits 500000 --processes 2"``, on the model of commit d7be0e2 with the symbol-domain carrier
+phase. It took 2,552 s on a loaded machine. The lock column counts the lock losses and reacquisitions of all
+frames, and no frame had ``M`` below the lock-off threshold in its counted symbols. The last column is the
+run with the phase step in the NCO, on 1.0e5 bits a point. The BER of the usual run is in the README.
 
-=========== ========= ============= ============= ========================
-mode        Eb/N0     float BER     fixed BER     lock losses and reacq.
-=========== ========= ============= ============= ========================
-SOQPSK-MIL  8.5 dB    1.7e-4        2.9e-4        17
-SOQPSK-MIL  9.0 dB    7.7e-5        7.7e-5        2
-SOQPSK-MIL  9.5 dB    5.8e-5        3.9e-5        8
-SOQPSK-TG   9.0 dB    2.3e-4        6.0e-2        39
-SOQPSK-TG   9.5 dB    9.6e-5        7.0e-3        20
-SOQPSK-TG   10.0 dB   1.9e-5        1.9e-5        5
-=========== ========= ============= ============= ========================
+=========== ========= ============= ============= ======== ===================
+mode        Eb/N0     float BER     fixed BER     lock     fixed BER,
+                                                           phase step
+=========== ========= ============= ============= ======== ===================
+SOQPSK-MIL  8.5 dB    1.75e-4       2.1e-4        7        2.9e-4
+SOQPSK-MIL  9.0 dB    9.5e-5        1.23e-4       5        7.7e-5
+SOQPSK-MIL  9.5 dB    4.0e-5        2.8e-5        4        3.9e-5
+SOQPSK-TG   9.0 dB    1.67e-4       1.91e-4       11       6.0e-2
+SOQPSK-TG   9.5 dB    9.1e-5        1.39e-4       7        7.0e-3
+SOQPSK-TG   10.0 dB   4.8e-5        7.2e-5        5        1.9e-5
+=========== ========= ============= ============= ======== ===================
 
-SOQPSK-MIL now passes the 0.25 dB check from acquisition (+0.06 dB), where the aid settings gave +0.14 dB with
-one frame at 9.5 dB locking only at symbol 6,729. SOQPSK-TG fails it (+0.38 dB), because at 9.0 and 9.5 dB
-some frames still lock after symbol 5,000. These frames were not traced this time. With the aid settings the
-frames that spoiled the figure were all ones that locked late, not ones that lost a lock, and the aid had
-driven the carrier error from below 0.3 % to 1 % to 2.3 % in their failed attempts.
+SOQPSK-MIL passes the 0.25 dB check from acquisition, +0.11 dB (8.96 and 9.07 dB). SOQPSK-TG misses it,
++0.32 dB (9.43 and 9.75 dB). The frames that locked after symbol 5,000 with the phase step in the NCO (fixed
+BER 6.0e-2 at 9.0 dB) are gone, and the fixed curve now runs parallel to the float one, about 0.3 dB to its
+right at 9.5 and 10.0 dB, where the SOQPSK-TG run in tracking loses 0.15 dB. The frames were not traced.
+The first 41 frames of each point (``--bits 200000``, 1,012 s) gave +0.15 dB and +0.26 dB. With the aid
+settings before this release SOQPSK-MIL was at +0.14 dB and SOQPSK-TG not bracketed, and with the phase step
+in the NCO +0.06 dB and +0.38 dB on 1.0e5 bits a point.
 
 The PCM/FM channel runs from acquisition in the same frames, on 100,000 bits a point
 (``BER_PCMFM_ACQUIRE_BITS``), and each frame is scored at the best offset within +-2 symbols as in the run
@@ -1278,6 +1284,49 @@ count, ``make ber BER_FLAGS="--bits 200000"`` (its PCM/FM channel step, ``python
 in the NCO and the recommended tracking phase gain of 0.02. The run of 1.0e6 bits a point, with the phase step
 and the former gain of 0.01, gave 7.48 and 7.62 dB (-0.14 dB). The run of 1.0e6 bits a point was not
 repeated.
+
+``make ber`` also runs the ARTM channel at 10 Msym/s, at 8 and at 4 samples per symbol, in the frames of the
+SOQPSK run from LOCKED (symbols 1,024 to 5,935 of 6,000 counted, noise from symbol 256, no carrier offset, no
+rate error). As in the other runs in tracking, the channel starts on the parity and timing of the signal, the
+FLL is frozen and both lock thresholds are 0, so the sequencer is in LOCKED within a few symbols and the
+frames measure the detector and the loops in tracking, not acquisition. ARTM hands out two bits a symbol, so a
+frame counts 9,824 bits. The float detector is the 32-state detector of ``cwmodel.artm`` on ideal
+interpolants. Because no lock can be lost with a lock-off threshold of 0, the run also counts the frames whose
+lock metric ``M`` falls below the recommended ARTM lock-off threshold (0.38 of the decided correlation) within
+the counted symbols (the dips column). The rows come from the model of commit d7be0e2, by ``python -m
+cwmodel.ber_fixed --bits 1000000 --mode artm --sps 8`` (3,775 s on 3 processes of a loaded machine, 1,100 to
+1,360 s of CPU a point) and a reduced ``--bits 300000 --mode artm --sps 4 --processes 1`` (about 400 s of CPU
+a point), which are the ARTM steps of ``make ber`` and of ``make ber BER_FLAGS="--bits 300000"``.
+
+=============== ========= ============= ============= =========== ======== =========
+samples/symbol  Eb/N0     float BER     fixed BER     bits        dips     lock
+=============== ========= ============= ============= =========== ======== =========
+8               9.5 dB    2.06e-4       2.17e-4       1,002,048   2        13
+8               10.0 dB   6.4e-5        6.2e-5        1,002,048   0        18
+8               10.5 dB   8.0e-6        8.0e-6        1,002,048   0        13
+4               9.5 dB    2.33e-4       2.99e-4       304,544     0        3
+4               10.0 dB   9.5e-5        1.12e-4       304,544     0        5
+4               10.5 dB   0             2.6e-5        304,544     0        6
+=============== ========= ============= ============= =========== ======== =========
+
+At 8 samples per symbol both detectors reach BER 1e-4 at 9.81 dB (+0.00 dB). At 4 samples per symbol the
+fixed channel reaches it at 10.04 dB and the float detector at 9.97 dB (+0.07 dB), on 3.0e5 bits a point, so
+with 29 and 34 errors at 10.0 dB that figure is good to about 0.1 dB. Both are within the 0.25 dB target. The
+float crossings differ by 0.16 dB between the two rates, which see other noise, and the one at 8 samples per
+symbol lies 0.15 dB below the 9.96 dB of the detector-level run ``python -m cwmodel.fixed_artm --bits 200000``.
+Both differences are of the order of the counting error of the shorter runs, and we did not trace them. The
+8 errors of the fixed channel at 10.5 dB and 4 samples per symbol, where the float detector
+made none, were not traced either.
+
+The lock column counts the lock losses, reacquisitions and parity flips of all frames. A probe script that
+runs the first 1,100 symbols of frames 0 to 11 at 10.0 dB and 8 samples per symbol with the trace kept found 2
+such events, both losses at symbol 2 or 3 inside the noise-free preamble, where the lock filters still hold a
+few symbols and ``L_q`` briefly exceeds ``L_i``. The channel was back in LOCKED by symbol 8, so these events
+cost no counted bit. In the counted symbols ``M`` stayed above 0.38 in every frame at 10.0 and 10.5 dB at
+both rates, about 500,000 symbols at 10.0 dB and 8 samples per symbol, and dipped below it in 2 of 102 frames
+at 9.5 dB. These frames start on the right carrier with ``I_phase`` at 0, so they do not test the lock
+declared with ``I_phase`` off the carrier that the ARTM hold below BER 1e-4 loses (:doc:`known_issues`). The
+ARTM channel was not run from acquisition.
 
 Phase-loop pull-in in the model
 -------------------------------
