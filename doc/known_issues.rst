@@ -83,11 +83,12 @@ Missed targets
   ``cw_acs``, ``cw_mf_bank``, ``cw_interp``, ``cw_agc``, ``cw_freq_disc`` and ``cw_ctrl`` were
   not laid out for lack of time, and the units whose RTL was changing were left out. See :doc:`verification`
   ("Layout").
-* The figure of ``make synth`` for the whole design (1,121,182 cells, worst slack +246 ps before placement) was
-  measured on the carrier-phase RTL of commit 1ec6a2f, before the review fixes of the sequencer (slope
-  windows after the aid and L, the held lock's extension, the derived slope flag), the discriminator gating,
-  the flushing parity offset and the reset of the branch-metric mode register. Those units and one channel
-  were synthesized on this release's RTL (see the README).
+* The figure of ``make synth`` for the whole design (1,130,052 cells, worst slack +246 ps before placement) was
+  measured on the RTL of commit 71c5d09, before the fixes found by reading the RTL (the AGC clamp, the APPLY
+  in HOLD, the resets of control flops, the tap-window check), the restart key and the ARTM lock filter in
+  LOCKED. The units those changes touch were synthesized alone on the final RTL (see the README), and
+  ``cw_channel`` and ``cw_demod`` were not synthesized again. ``make power`` was not repeated either, so its
+  figures belong to the RTL before these changes.
 * Every mutant row killed. Row m035 (``cw_branch_metric_decision.sv``, the owner check on the multiplier
   results) survives its test because it is equivalent. With the mutant, the correlation and timing registers
   of the loop inputs also take results of the preparation, but never between the two results of a decision
