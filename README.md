@@ -134,7 +134,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Formal proofs | complete | 9 of 9 proof files pass: output FIFO, RAM wrapper, control registers, a branch-metric property, block reversal of the bit output and the index parity of the interpolator tags by k-induction, the SOQPSK path-metric spread by k-induction at the full widths and the PCM/FM spread by k-induction at 7-bit metrics, the survivor-to-port path bounded to 18 cycles. The ARTM spread has a harness whose induction did not finish (`artm` task, not run by `make formal`), so no proof | `make formal` |
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,130,052 cells, 127,379 flops, 153,144 um2 with 8 RAM macros, worst setup slack +246 ps on data pins before placement, no failing path, on the RTL of commit 71c5d09 (2 hours 12 minutes on a shared machine). The changes after it (the fixes found by reading the RTL, the restart key and the ARTM lock filter in LOCKED) were synthesized unit by unit, see below | `make synth` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | `cw_demod` with `NUM_CHANNELS=1` (one channel and its registers) on the RTL of commit 71c5d09: 282,882 cells, 31,904 flops, 38,290 um2 with 2 RAM macros, worst setup slack +266 ps before placement, no failing path. `cw_channel` alone, on the RTL before the last changes of the sequencer: 267,694 cells, 28,443 flops, +257 ps | `make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1"` (run by `make gls`), `make synth TOP=cw_channel` |
-| Units changed after the full-design run (or in it), each alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement: `cw_branch_metric` +143 ps (79,253 cells, with the carrier-phase turn), `cw_sync_loops` +357 ps, `cw_acq_seq` +236 ps (with the slope rule), `cw_freq_acq` +661 ps, `cw_freq_disc` +524 ps (with the run flag and the clear), no failing path | `make synth TOP=cw_branch_metric` (and the other four) |
+| Units changed after the full-design run, each alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement on the RTL of commit 12c2958 (the fixes found by reading the RTL, the restart key and the ARTM lock filter in LOCKED): `cw_acq_seq` +202 ps (11,878 cells), `cw_agc` +469 ps (9,357), `cw_freq_disc` +382 ps (13,744), `cw_ctrl` +713 ps (62,861, four channels of registers), `cw_mf_bank` +141 ps (32,132), `cw_survivor` +160 ps (6,713 and one RAM macro), `cw_interp` +503 ps (14,624), `cw_acs` +623 ps (32,312), no failing path. From the earlier run, unchanged since: `cw_branch_metric` +143 ps (79,253 cells), `cw_sync_loops` +357 ps, `cw_freq_acq` +661 ps | `make synth TOP=cw_acq_seq` (and the others) |
 | Layout of each unit alone, ASAP7, 480 MHz, slow (WC) and fast (BC) corners, every port with minimum and maximum delays, reset recovery and removal timed | every net routed, no DRC violation, no negative setup or hold slack | missed. `cw_survivor`: every net routed, no DRC violation, setup +26.7 ps (WC) and +437.4 ps (BC), hold +25.9 ps (WC) and -10.0 ps (BC, 13 data inputs of the RAM macro). `cw_out_buffer`, `cw_bit_out` and `cw_coef_ram` stop in clock-tree synthesis when the hold repair runs out of buffers, and `cw_reset_sync` in detailed placement. The other units were not laid out (`doc/verification.rst`, "Layout") | `make pnr UNIT=cw_xxx`, then `make pnr-report` |
 | Gate-level tests of the one-channel netlist (`NUM_CHANNELS=1`): from X in Icarus, and `test_cw_demod[bit_identical_4000_symbols]` | every control output known after reset, bits identical to the model | met on the one-channel netlist of the RTL of commit 71c5d09 (282,882 cells, 31,904 flops, 2 RAM macros, synthesized in 29 minutes): from X in Icarus every control output is known through reset and bring-up (`bring_up_from_x`, 2,306 cycles in 130 s), and `bit_identical_4000_symbols` passes in Verilator (3,968 bits, 102,193 cycles). `make gls` passed end to end in 32 minutes: 3 for Icarus, then 6 of flattening, 11 of Verilator, 5 of gcc and 203 s of test. In a short frame from X, Icarus loses `s_axis_tready` at edge 2,094 to its own X pessimism in the matched-filter accumulator (expected failure, known issue) | `make gls` |
 | Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 36.0 mW, SOQPSK-MIL at 20 Mb/s 13.6 mW (37.6 %), OFF 0.139 mW (0.39 %), HOLD 0.116 mW (0.32 %), on a one-channel netlist with the logic of commit 71c5d09, the carrier-phase turn and the discriminator running only in FREQ_ACQ (not repeated after the later changes, which add resets, a register check and one shift) (0.05 mW of the SOQPSK channel, against 0.52 mW when it ran in every state). The branch metrics take 25.1 mW of the ARTM channel and 2.3 mW of the SOQPSK channel, and the MF bank (4.5 mW) and interpolator (4.1 mW) most of the SOQPSK channel. Leakage (0.3 mW a channel, mostly the RAM macros) is not counted | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
