@@ -1244,18 +1244,44 @@ returns 2 when a unit misses a target.
 
 Timing is signed off at the slow corner (WC, the SS libraries) and the fast corner (BC, the FF libraries) with
 the one 480 MHz clock and 50 ps of uncertainty, after clock-tree synthesis and routing. Every input but the
-clock has a maximum and minimum delay of 30 % and 5 % of the period and every output 30 % and 2 %, taken from
-the clock edge at the ``clk`` port. The SDC has no false or multicycle path. After clock-tree synthesis the
-flow buffers the reset nets like any high-fanout net, so the recovery and removal checks of every
-asynchronous set and reset pin are timed, from ``rst_n`` and from the reset synchronizers alike. The flops
-see the unit's own clock tree (140 to 230 ps in ``cw_survivor`` at the slow corner) and the port delays do not,
-so the flow puts hold buffers on the input paths, ``rst_n`` among them. It also buffers the data inputs of the
-RAM macros, whose library hold time is 50 ps. Hold is repaired with 20 ps to spare (``HOLD_SLACK_MARGIN``),
-because the first layout of ``cw_survivor``, repaired to zero, lost 4.7 ps on the RAM data inputs at the fast
-corner once the routed wires were extracted.
+clock has a maximum and minimum delay of 30 % and 5 % of the period and every output 30 % and 2 %. The SDC has
+no false or multicycle path. After clock-tree synthesis the flow buffers the reset nets like any high-fanout
+net, so the recovery and removal checks of every asynchronous set and reset pin are timed, from ``rst_n`` and
+from the reset synchronizers alike.
+
+The port delays are measured from the clock at a leaf of the unit's own clock tree, with
+``-reference_pin`` on the clock pin of one of its flops. In the chip every unit sits on one balanced tree, so
+the neighbouring flop that drives an input launches at a leaf of that tree, and the flop that takes an output
+captures at one. The SDC picks a flop on the clock net with the most flops, among ``clk`` and the outputs of
+the clock gates on ``clk`` (in ``cw_out_buffer`` a FIFO flop behind the write gate, where no flop is clocked
+straight from ``clk``). Once the clock is propagated, OpenSTA adds the insertion delay to that pin to every
+port delay. The worst input and output paths in a sign-off report show it as a "clock network delay
+(propagated)" line before the external delay (46.7 ps in ``cw_reset_sync`` at the slow corner, where the
+input and output paths carry the same figure as the flops). Setup and hold move alike. The insertion delay now
+counts against the setup of an input path and no longer against that of an output path, so a path from port
+to port keeps the budget it had when the delays were taken from the ``clk`` port.
+
+Up to this release the delays were taken from the ``clk`` port, so the unit's own insertion delay counted
+against the hold check of every input. ``cw_out_buffer`` has flops at 107 to 231 ps from ``clk`` at the slow
+corner, and its hold repair ran out of buffers on the FIFO write data, each bit going to all 128 entries, and
+on ``rst_n``. With the leaf as reference, the placed unit after clock-tree synthesis has no failing hold
+endpoint at the slow corner and 5 at the fast corner, all between its own flops.
+
+Hold is repaired with 10 ps to spare (``HOLD_SLACK_MARGIN``). Repaired to zero, the RAM data inputs of the
+first layout of ``cw_survivor`` ended at -4.7 ps at the fast corner once the routed wires were extracted, and
+the first layout of ``cw_out_buffer`` at -0.4 ps on the loop of a counter bit. The margin is kept small
+because ASAP7 has no enable flop, so an enabled flop feeds itself through a multiplexer, and that loop sits a
+few ps above zero at the fast corner. In the routed ``cw_out_buffer`` 572 FIFO flops were within 2 ps. With
+20 ps the repair needed two buffers on each of them and ran out of buffers. ``cw_coef_ram`` keeps 20 ps.
+``cw_survivor`` gets 5 ps, because the 256 data inputs of its RAM macro, whose library hold time is 50 ps,
+start about 26 ps short after clock-tree synthesis, and at 20 ps the repair stopped after 1,504 buffers with
+the worst of them still at -30 ps.
 
 A unit places its RAM macros with ``scripts/pnr_macros.tcl``, at the lower left of the core and fixed, which
-leaves the macro placer nothing to do. The placer took ten minutes over the one macro of ``cw_survivor``.
+leaves the macro placer nothing to do (it took ten minutes over the one macro of ``cw_survivor``). Every pin of
+the RAM macros is on their left edge, so they are mirrored (``MY``) to turn the pins towards the cells. In the
+second layout of ``cw_survivor``, placed in ``R0``, the pins faced the core boundary and the nets to them ran
+around the macro.
 
 Units past about 40,000 cells are laid out at a reduced size by a top-level parameter
 (``LAYOUT_PARAMS_<unit>`` in the ``Makefile``). The sizes below are from the one-channel synthesis of
@@ -1277,23 +1303,23 @@ NAND2 equivalents as a module.
    * - ``cw_acs``
      - 32,356
      - full size
-     -
+     - stopped after global routing for lack of machine time
    * - ``cw_mf_bank``
      - 32,639
      - full size
-     -
+     - not reached
    * - ``cw_interp``
      - 15,003
      - full size
-     -
+     - not reached
    * - ``cw_freq_disc``
      - 14,709
      - full size
-     -
+     - not reached
    * - ``cw_agc``
      - 9,506
      - full size
-     -
+     - not reached
    * - ``cw_out_buffer``
      - 5,702
      - full size
@@ -1313,73 +1339,62 @@ NAND2 equivalents as a module.
    * - ``cw_ctrl``
      - about 58,000 with four channels (14,289 a channel of registers)
      - ``NUM_CHANNELS=1``
-     - past 40,000 cells. One channel keeps every register, the APB path and the interrupt logic.
+     - past 40,000 cells. One channel keeps every register, the APB path and the interrupt logic. Not reached.
    * - ``cw_branch_metric``
      - 84,858
      - not laid out
-     - past 40,000 cells with no size parameter, and its RTL was still changing
+     - past 40,000 cells, and no parameter makes it smaller
    * - ``cw_ingress``
      - 20,334
      - not laid out
-     - its RTL was still changing, so it was left for last and not reached
+     - not reached
    * - ``cw_freq_acq``
      - 14,893
      - not laid out
-     - its RTL was still changing, so it was left for last and not reached
+     - not reached
    * - ``cw_sync_loops``
      - 14,844
      - not laid out
-     - its RTL was still changing, so it was left for last and not reached
+     - not reached
    * - ``cw_acq_seq``
      - 10,197
      - not laid out
-     - its RTL was still changing, so it was left for last and not reached
+     - not reached
    * - ``cw_channel``
      - part of the 3,909 cells left in ``cw_demod``
      - not laid out
      - its RTL was still changing. Its own logic (core reset, clock gate, epoch end) has no top of its own.
 
-The layouts of this release, as ``make pnr-report`` prints them (slacks in ps, worst over the path groups, and
-recovery and removal worst over both corners):
+The layouts of this release, as ``make pnr-report`` prints them on the SDC and configuration of this release
+(slacks in ps, worst over the path groups, and recovery and removal worst over both corners):
 
-=========== ==== ===== ===== ====== ========== ============== === ======== ======= ======== ======= ======== ======= ========================
-unit        size cells flops macros area (um2) nets routed    DRC WC setup WC hold BC setup BC hold recovery removal result
-=========== ==== ===== ===== ====== ========== ============== === ======== ======= ======== ======= ======== ======= ========================
-cw_survivor full 8,345 892   1      2,585      8,711 of 8,711 0   +26.7    +25.9   +437.4   -10.0   +1237.2  +56.7   missed: hold BC -10.0 ps
-=========== ==== ===== ===== ====== ========== ============== === ======== ======= ======== ======= ======== ======= ========================
+============= ==== ===== ===== ====== ========== =========== === ======== ======= ======== ======= ======== ======= ======
+unit          size cells flops macros area (um2) nets routed DRC WC setup WC hold BC setup BC hold recovery removal result
+============= ==== ===== ===== ====== ========== =========== === ======== ======= ======== ======= ======== ======= ======
+cw_reset_sync full 12    2     0      2          17 of 17    0   +1265.2  +46.6   +1344.4  +15.4   +1397.0  +46.6   met
+cw_coef_ram   full 281   20    1      382        379 of 379  0   +503.2   +20.8   +655.8   +17.0   +1363.8  +51.2   met
+============= ==== ===== ===== ====== ========== =========== === ======== ======= ======== ======= ======== ======= ======
 
-``cw_survivor`` routes every net with no DRC violation and meets setup at both corners, but misses hold at the
-fast corner on the data inputs of its RAM macro. The worst path runs from ``staging_q[80]`` through two hold
-buffers to ``wd_in[80]`` of the macro, -10.0 ps against the macro's library hold time of 50 ps, and 13
-endpoints fail. The nets to the macro pins are long (16 fF on ``wd_in[80]``), and their extracted delay at the
-fast corner falls short of the estimate that the hold repair after clock-tree synthesis worked with. The first
-layout, with hold repaired to zero and the macro placed by the flow's macro placer, missed by 4.7 ps on 81
-endpoints. The worst setup path at the slow corner (+26.7 ps) crosses the unit from the input
-``acs_surv_start_tag[9]`` to the output ``surv_acs_start_ready`` and takes both port budgets, and its input
-carries hold buffers, so a larger hold margin for the whole unit would eat into it. We have not tried a larger
-margin or a macro orientation with the pins facing the cells.
+``cw_reset_sync`` and ``cw_coef_ram`` meet every target. The fixed core of ``cw_reset_sync`` (8.64 um square)
+gives its two flops room, and its report shows the port delays on the propagated clock. The input ``rst_n`` and
+the output ``rst_sync_n`` are timed from a clock network delay of 46.7 ps at the slow corner, that of the
+flop that serves as the leaf.
 
-Four units stopped before routing:
+The first layout of ``cw_out_buffer``, with hold repaired to zero, routes every net with no DRC violation and
+meets setup at both corners (+632.7 ps at the slow corner) and hold at the slow corner (+49.4 ps), but misses
+hold at the fast corner by 0.4 ps on one endpoint, the loop of ``outbuf_ctrl_drop_count[27]`` through its
+increment logic. Its second layout, with the 10 ps hold margin, and the layouts of ``cw_survivor`` and
+``cw_bit_out`` are not yet in the table.
 
-* ``cw_out_buffer`` (5,707 cells), ``cw_bit_out`` (3,329 cells in its own synthesis) and ``cw_coef_ram`` (159
-  cells and one RAM macro) stopped in clock-tree synthesis, where the hold repair reached its limit of buffers
-  (20 % of the instances) after 1,178 buffers, after 696 buffers for 593 endpoints and after 134 buffers for
-  71 endpoints. In ``cw_out_buffer`` we timed the placed unit after clock-tree synthesis, before any repair:
-  337 endpoints fail hold at the fast corner, and every one of them but one starts at an input. The FIFO write
-  data (``bitout_outbuf_entry``, 250 endpoints, each bit going to all 128 entries) and ``rst_n`` (65 removal
-  checks, worst -62.6 ps) are most of them. Their minimum input delay of 104 ps is less than the insertion delay
-  of the unit's own clock tree plus the uncertainty and the hold time. A trial with the port delays on a
-  virtual clock with a source latency of 100 ps (early) to 200 ps (late), outside the committed SDC, stopped
-  after 1,177 buffers as well. Raising the minimum input delays, or a hold repair allowed more buffers, is
-  needed before these units can be laid out.
-* ``cw_reset_sync`` (5 cells) stopped in detailed placement, which found no legal site for its two flops in the
-  tiny core that 40 % utilization gives it.
-
-``cw_acs``, ``cw_mf_bank``, ``cw_interp``, ``cw_agc``, ``cw_freq_disc`` and ``cw_ctrl`` were not laid out.
-On the 3 cores the layout could use on this shared machine, ``cw_survivor`` (about 8,000 cells) took 85
-minutes in its first run and 41 minutes from floorplan to sign-off in its second, so we expect a unit of 32,000
-cells to take several hours. ``cw_acs`` was started and stopped after global placement to make room for the
-second run of ``cw_survivor``. The units whose RTL was still changing are listed in the table of sizes above.
+Every unit that was laid out runs on 3 threads on a machine shared with other jobs, where it got about half a
+core for each thread. ``cw_out_buffer`` (5,400 cells) took 100 minutes from clock-tree synthesis to the end,
+86 of them in detailed routing. ``cw_acs`` (32,219 cells) reached the end of global routing after 100
+minutes and was stopped there, because its detailed routing would not have ended in the time left. Its placed
+and globally routed netlist, timed with the placement estimate of the wires, had no failing endpoint: setup
++530.9 ps at the slow corner and hold +0.1 ps at the fast corner, before detailed routing and the extraction
+that can take the last few ps of hold. These are not sign-off figures. The other units in the table of sizes
+marked "not reached" were not started, and ``cw_branch_metric`` is not laid out because it is past 40,000
+cells and has no parameter that makes it smaller.
 
 Gate-level simulation
 ---------------------
