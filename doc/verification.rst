@@ -1365,36 +1365,59 @@ NAND2 equivalents as a module.
      - not laid out
      - its RTL was still changing. Its own logic (core reset, clock gate, epoch end) has no top of its own.
 
-The layouts of this release, as ``make pnr-report`` prints them on the SDC and configuration of this release
-(slacks in ps, worst over the path groups, and recovery and removal worst over both corners):
+The layouts of this release, as ``make pnr-report`` prints them (slacks in ps, worst over the path groups,
+and recovery and removal worst over both corners). They are of the RTL of commit 71c5d09 with the SDC and
+configuration of this release, except that ``cw_out_buffer`` was laid out with hold repaired to zero, before
+the 10 ps margin.
 
-============= ==== ===== ===== ====== ========== =========== === ======== ======= ======== ======= ======== ======= ======
-unit          size cells flops macros area (um2) nets routed DRC WC setup WC hold BC setup BC hold recovery removal result
-============= ==== ===== ===== ====== ========== =========== === ======== ======= ======== ======= ======== ======= ======
-cw_reset_sync full 12    2     0      2          17 of 17    0   +1265.2  +46.6   +1344.4  +15.4   +1397.0  +46.6   met
-cw_coef_ram   full 281   20    1      382        379 of 379  0   +503.2   +20.8   +655.8   +17.0   +1363.8  +51.2   met
-============= ==== ===== ===== ====== ========== =========== === ======== ======= ======== ======= ======== ======= ======
+============= ==== ===== ===== ====== ========== ============== === ======== ======= ======== ======= ======== ======= =======================
+unit          size cells flops macros area (um2) nets routed    DRC WC setup WC hold BC setup BC hold recovery removal result
+============= ==== ===== ===== ====== ========== ============== === ======== ======= ======== ======= ======== ======= =======================
+cw_reset_sync full 12    2     0      2          17 of 17       0   +1265.2  +46.6   +1344.4  +15.4   +1397.0  +46.6   met
+cw_coef_ram   full 281   20    1      382        379 of 379     0   +503.2   +20.8   +655.8   +17.0   +1363.8  +51.2   met
+cw_out_buffer full 5,421 961   0      766        5,451 of 5,451 0   +632.7   +49.4   +1034.7  -0.4    +1232.6  +49.0   missed: hold BC -0.4 ps
+============= ==== ===== ===== ====== ========== ============== === ======== ======= ======== ======= ======== ======= =======================
 
 ``cw_reset_sync`` and ``cw_coef_ram`` meet every target. The fixed core of ``cw_reset_sync`` (8.64 um square)
 gives its two flops room, and its report shows the port delays on the propagated clock. The input ``rst_n`` and
 the output ``rst_sync_n`` are timed from a clock network delay of 46.7 ps at the slow corner, that of the
 flop that serves as the leaf.
 
-The first layout of ``cw_out_buffer``, with hold repaired to zero, routes every net with no DRC violation and
-meets setup at both corners (+632.7 ps at the slow corner) and hold at the slow corner (+49.4 ps), but misses
-hold at the fast corner by 0.4 ps on one endpoint, the loop of ``outbuf_ctrl_drop_count[27]`` through its
-increment logic. Its second layout, with the 10 ps hold margin, and the layouts of ``cw_survivor`` and
-``cw_bit_out`` are not yet in the table.
+``cw_out_buffer`` routes every net with no DRC violation and meets setup at both corners and hold at the slow
+corner, but misses hold at the fast corner by 0.4 ps on one endpoint, the loop of ``outbuf_ctrl_drop_count[27]``
+through its increment logic. It took 5 hold buffers after clock-tree synthesis and none after global routing,
+against the 1,178 at which the repair stopped with the port delays taken from ``clk``. Its second layout, with
+the 10 ps margin, was not started for lack of time.
 
-Every unit that was laid out runs on 3 threads on a machine shared with other jobs, where it got about half a
-core for each thread. ``cw_out_buffer`` (5,400 cells) took 100 minutes from clock-tree synthesis to the end,
-86 of them in detailed routing. ``cw_acs`` (32,219 cells) reached the end of global routing after 100
-minutes and was stopped there, because its detailed routing would not have ended in the time left. Its placed
-and globally routed netlist, timed with the placement estimate of the wires, had no failing endpoint: setup
-+530.9 ps at the slow corner and hold +0.1 ps at the fast corner, before detailed routing and the extraction
-that can take the last few ps of hold. These are not sign-off figures. The other units in the table of sizes
-marked "not reached" were not started, and ``cw_branch_metric`` is not laid out because it is past 40,000
-cells and has no parameter that makes it smaller.
+The second layouts of ``cw_survivor`` (RAM pins towards the cells, 5 ps hold margin) and ``cw_bit_out`` (10 ps
+hold margin) were still in detailed routing at the end of this release's time, so they have no sign-off figures.
+After clock-tree synthesis the hold repair of ``cw_survivor`` inserted 1,416 buffers for 625 endpoints, the 256
+RAM data inputs among them, and reached its 5 ps. The earlier layout of ``cw_survivor``, with the port delays
+taken from ``clk`` and the RAM pins towards the core boundary, missed hold at the fast corner by 10.0 ps on 13
+RAM data inputs. We timed the globally routed netlists in OpenROAD from ``5_1_grt.odb`` with
+``estimate_parasitics -placement`` and propagated clocks, in a session outside the make targets, and no endpoint
+failed:
+
+============= ======== ======= ======== =======
+unit          WC setup WC hold BC setup BC hold
+============= ======== ======= ======== =======
+cw_survivor   +33.7    +57.6   +430.0   +5.0
+cw_bit_out    +813.6   +55.2   +1109.6  +14.0
+cw_acs        +530.9   +50.4   +685.4   +0.1
+============= ======== ======= ======== =======
+
+These are not sign-off figures, because detailed routing and the extraction of the routed wires can take the
+last few ps of hold. The worst setup path of ``cw_survivor`` runs from the input ``acs_surv_start_tag[7]``
+to the output ``surv_acs_start_ready`` and takes both port budgets, and both of its ends carry the same
+clock network delay (230.9 ps), as the budgets from the leaf intend.
+
+Every unit that was laid out runs on 3 threads on a machine shared with other jobs, where the three threads
+together got about half a core. ``cw_out_buffer`` (5,400 cells) took 100 minutes from clock-tree synthesis to the
+end, 86 of them in detailed routing. ``cw_acs`` (32,219 cells) reached the end of global routing after 100
+minutes and was stopped there, because its detailed routing would not have ended in the time left. Its figures
+after global routing are in the table above. The other units in the table of sizes marked "not reached" were not
+started, and ``cw_branch_metric`` is not laid out because it is past 40,000 cells and has no parameter that makes
+it smaller.
 
 Gate-level simulation
 ---------------------
