@@ -55,8 +55,8 @@ export ADDER_MAP_FILE :=
 # Hold is repaired with 10 ps to spare. Repaired to zero after clock-tree synthesis, the RAM data inputs of
 # cw_survivor ended at -4.7 ps at the fast corner and a counter loop of cw_out_buffer at -0.4 ps once the
 # routed wires were extracted. The margin is kept small because an enabled flop feeds itself through a
-# multiplexer, and that loop sits a few ps above zero at the fast corner. At 20 ps the 896 FIFO flops of
-# cw_out_buffer took two buffers each and ran the repair out of buffers. In cw_survivor, with its RAM pins
+# multiplexer, and that loop sits a few ps above zero at the fast corner. At 20 ps the 936 endpoints of
+# cw_out_buffer in reach, 896 of them FIFO flops, ran the repair out of buffers. In cw_survivor, with its RAM pins
 # turned towards the cells, the 256 RAM data inputs start 26 ps short of the macro's hold time and took
 # 1,504 buffers at 20 ps before the repair stopped, so it gets 5 ps. cw_coef_ram keeps 20 ps.
 ifeq ($(DESIGN_NAME),cw_coef_ram)
