@@ -59,8 +59,8 @@ Missed targets
   +632.7 ps at WC and +1034.7 ps at BC, hold +49.4 ps at WC), but misses hold at the fast corner by 0.4 ps on one
   endpoint, the loop of ``outbuf_ctrl_drop_count[27]``, with hold repaired to zero. Its second layout, with the
   10 ps hold margin of this release, was not run. ``cw_survivor`` has no sign-off figures for this release,
-  because its second layout (RAM pins towards the cells, 5 ps hold margin) was still in detailed routing at the
-  end, and the same holds for ``cw_bit_out``. The best routed figures of ``cw_survivor`` remain those of its
+  because its layout with the RAM pins towards the cells and a 5 ps hold margin was still in detailed routing at
+  the end, and the same holds for ``cw_bit_out``. The best routed figures of ``cw_survivor`` remain those of its
   earlier layout, with the port delays taken from ``clk`` and the RAM pins towards the core boundary: every net
   routed, no DRC violation, setup +26.7 ps (WC), hold -10.0 ps (BC) on 13 RAM data inputs. ``cw_acs`` was stopped
   after global routing for lack of time, and ``cw_mf_bank``, ``cw_interp``, ``cw_freq_disc``, ``cw_agc``,

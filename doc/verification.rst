@@ -1267,21 +1267,21 @@ corner, and its hold repair ran out of buffers on the FIFO write data, each bit 
 on ``rst_n``. With the leaf as reference, the placed unit after clock-tree synthesis has no failing hold
 endpoint at the slow corner and 5 at the fast corner, all between its own flops.
 
-Hold is repaired with 10 ps to spare (``HOLD_SLACK_MARGIN``). Repaired to zero, the RAM data inputs of the
-first layout of ``cw_survivor`` ended at -4.7 ps at the fast corner once the routed wires were extracted, and
-the first layout of ``cw_out_buffer`` at -0.4 ps on the loop of a counter bit. The margin is kept small
-because ASAP7 has no enable flop, so an enabled flop feeds itself through a multiplexer, and that loop sits a
-few ps above zero at the fast corner. In the routed ``cw_out_buffer`` 572 FIFO flops were within 2 ps. With
-20 ps the repair needed two buffers on each of them and ran out of buffers. ``cw_coef_ram`` keeps 20 ps.
-``cw_survivor`` gets 5 ps, because the 256 data inputs of its RAM macro, whose library hold time is 50 ps,
-start about 26 ps short after clock-tree synthesis, and at 20 ps the repair stopped after 1,504 buffers with
-the worst of them still at -30 ps.
+Hold is repaired with 10 ps to spare (``HOLD_SLACK_MARGIN``). Repaired to zero, the RAM data inputs of the first
+layout of ``cw_survivor`` ended at -4.7 ps at the fast corner once the routed wires were extracted, and the first
+layout of ``cw_out_buffer`` at -0.4 ps on the loop of a counter bit. The margin is kept small because ASAP7 has
+no enable flop, so an enabled flop feeds itself through a multiplexer, and that loop sits a few ps above zero at
+the fast corner. In the routed ``cw_out_buffer`` 572 FIFO flops were within 2 ps. With 20 ps, 936 endpoints were
+within reach of the repair, 896 of them FIFO flops, and it stopped at its limit of 1,178 buffers. ``cw_coef_ram``
+keeps 20 ps. ``cw_survivor`` gets 5 ps, because the 256 data inputs of its RAM macro, whose library hold time is
+50 ps, start about 26 ps short after clock-tree synthesis, and at 20 ps the repair stopped after 1,504 buffers
+with the worst of them still at -30 ps.
 
 A unit places its RAM macros with ``scripts/pnr_macros.tcl``, at the lower left of the core and fixed, which
 leaves the macro placer nothing to do (it took ten minutes over the one macro of ``cw_survivor``). Every pin of
 the RAM macros is on their left edge, so they are mirrored (``MY``) to turn the pins towards the cells. In the
-second layout of ``cw_survivor``, placed in ``R0``, the pins faced the core boundary and the nets to them ran
-around the macro.
+earlier layout of ``cw_survivor`` that this script placed in ``R0``, the pins faced the core boundary and the
+nets to them ran around the macro.
 
 Units past about 40,000 cells are laid out at a reduced size by a top-level parameter
 (``LAYOUT_PARAMS_<unit>`` in the ``Makefile``). The sizes below are from the one-channel synthesis of
@@ -1389,14 +1389,14 @@ through its increment logic. It took 5 hold buffers after clock-tree synthesis a
 against the 1,178 at which the repair stopped with the port delays taken from ``clk``. Its second layout, with
 the 10 ps margin, was not started for lack of time.
 
-The second layouts of ``cw_survivor`` (RAM pins towards the cells, 5 ps hold margin) and ``cw_bit_out`` (10 ps
-hold margin) were still in detailed routing at the end of this release's time, so they have no sign-off figures.
-After clock-tree synthesis the hold repair of ``cw_survivor`` inserted 1,416 buffers for 625 endpoints, the 256
-RAM data inputs among them, and reached its 5 ps. The earlier layout of ``cw_survivor``, with the port delays
-taken from ``clk`` and the RAM pins towards the core boundary, missed hold at the fast corner by 10.0 ps on 13
-RAM data inputs. We timed the globally routed netlists in OpenROAD from ``5_1_grt.odb`` with
-``estimate_parasitics -placement`` and propagated clocks, in a session outside the make targets, and no endpoint
-failed:
+The layouts of ``cw_survivor`` (RAM pins towards the cells, 5 ps hold margin, after a first try at 20 ps had
+stopped in clock-tree synthesis) and ``cw_bit_out`` (10 ps hold margin) were still in detailed routing at the end
+of this release's time, so they have no sign-off figures. After clock-tree synthesis the hold repair of
+``cw_survivor`` inserted 1,416 buffers for 625 endpoints, the 256 RAM data inputs among them, and reached its 5
+ps. The earlier layout of ``cw_survivor``, with the port delays taken from ``clk`` and the RAM pins towards the
+core boundary, missed hold at the fast corner by 10.0 ps on 13 RAM data inputs. We timed the globally routed
+netlists in OpenROAD from ``5_1_grt.odb`` with ``estimate_parasitics -placement`` and propagated clocks, in a
+session outside the make targets, and no endpoint failed:
 
 ============= ======== ======= ======== =======
 unit          WC setup WC hold BC setup BC hold
