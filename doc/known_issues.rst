@@ -54,16 +54,16 @@ Missed targets
 * The 2-core CI time is not measured. On a clean clone with 8 cores, with a synthesis running beside it,
   ``.ci/run`` took 15 minutes (:doc:`verification`, "CI time"), and from the shard times we estimate 50 to 55
   minutes on 2 cores.
-* Layout at 480 MHz with no negative slack is shown for ``cw_reset_sync`` and ``cw_coef_ram`` only.
-  ``cw_out_buffer`` routes every net with no DRC violation and meets setup at both corners (best figures: setup
-  +632.7 ps at WC and +1034.7 ps at BC, hold +49.4 ps at WC), but misses hold at the fast corner by 0.4 ps on one
-  endpoint, the loop of ``outbuf_ctrl_drop_count[27]``, with hold repaired to zero. Its second layout, with the
-  10 ps hold margin of this release, was not run. ``cw_survivor`` has no sign-off figures for this release,
-  because its layout with the RAM pins towards the cells and a 5 ps hold margin was still in detailed routing at
-  the end, and the same holds for ``cw_bit_out``. The best routed figures of ``cw_survivor`` remain those of its
-  earlier layout, with the port delays taken from ``clk`` and the RAM pins towards the core boundary: every net
-  routed, no DRC violation, setup +26.7 ps (WC), hold -10.0 ps (BC) on 13 RAM data inputs. ``cw_acs`` was stopped
-  after global routing for lack of time, and ``cw_mf_bank``, ``cw_interp``, ``cw_freq_disc``, ``cw_agc``,
+* Layout at 480 MHz with no negative slack is shown for ``cw_reset_sync``, ``cw_coef_ram`` and ``cw_bit_out``
+  only. ``cw_out_buffer`` routes every net with no DRC violation and meets setup at both corners (best figures:
+  setup +632.7 ps at WC and +1034.7 ps at BC, hold +49.4 ps at WC), but misses hold at the fast corner by 0.4 ps
+  on one endpoint, the loop of ``outbuf_ctrl_drop_count[27]``, with hold repaired to zero. Its second layout,
+  with the 10 ps hold margin of this release, was not run. ``cw_survivor`` has no sign-off figures for this
+  release, because its layout with the RAM pins towards the cells and a 5 ps hold margin had passed detailed
+  routing but not yet its sign-off step at the end. The best routed figures of ``cw_survivor`` remain those of
+  its earlier layout, with the port delays taken from ``clk`` and the RAM pins towards the core boundary: every
+  net routed, no DRC violation, setup +26.7 ps (WC), hold -10.0 ps (BC) on 13 RAM data inputs. ``cw_acs`` was
+  stopped after global routing for lack of time, and ``cw_mf_bank``, ``cw_interp``, ``cw_freq_disc``, ``cw_agc``,
   ``cw_acq_seq``, ``cw_sync_loops``, ``cw_freq_acq``, ``cw_ingress`` and ``cw_ctrl`` were not reached.
   ``cw_branch_metric`` is not laid out, because it is past 40,000 cells and no parameter makes it smaller. See
   :doc:`verification` ("Layout").

@@ -1376,12 +1376,13 @@ unit          size cells flops macros area (um2) nets routed    DRC WC setup WC 
 cw_reset_sync full 12    2     0      2          17 of 17       0   +1265.2  +46.6   +1344.4  +15.4   +1397.0  +46.6   met
 cw_coef_ram   full 281   20    1      382        379 of 379     0   +503.2   +20.8   +655.8   +17.0   +1363.8  +51.2   met
 cw_out_buffer full 5,421 961   0      766        5,451 of 5,451 0   +632.7   +49.4   +1034.7  -0.4    +1232.6  +49.0   missed: hold BC -0.4 ps
+cw_bit_out    full 3,733 584   0      490        3,734 of 3,734 0   +818.3   +47.8   +1135.8  +13.2   +1373.0  +45.1   met
 ============= ==== ===== ===== ====== ========== ============== === ======== ======= ======== ======= ======== ======= =======================
 
-``cw_reset_sync`` and ``cw_coef_ram`` meet every target. The fixed core of ``cw_reset_sync`` (8.64 um square)
-gives its two flops room, and its report shows the port delays on the propagated clock. The input ``rst_n`` and
-the output ``rst_sync_n`` are timed from a clock network delay of 46.7 ps at the slow corner, that of the
-flop that serves as the leaf.
+``cw_reset_sync`` and ``cw_coef_ram`` meet every target, and ``cw_bit_out`` meets every target with a 10 ps hold
+margin. The fixed core of ``cw_reset_sync`` (8.64 um square) gives its two flops room, and its report shows the
+port delays on the propagated clock. The input ``rst_n`` and the output ``rst_sync_n`` are timed from a clock
+network delay of 46.7 ps at the slow corner, that of the flop that serves as the leaf.
 
 ``cw_out_buffer`` routes every net with no DRC violation and meets setup at both corners and hold at the slow
 corner, but misses hold at the fast corner by 0.4 ps on one endpoint, the loop of ``outbuf_ctrl_drop_count[27]``
@@ -1389,14 +1390,15 @@ through its increment logic. It took 5 hold buffers after clock-tree synthesis a
 against the 1,178 at which the repair stopped with the port delays taken from ``clk``. Its second layout, with
 the 10 ps margin, was not started for lack of time.
 
-The layouts of ``cw_survivor`` (RAM pins towards the cells, 5 ps hold margin, after a first try at 20 ps had
-stopped in clock-tree synthesis) and ``cw_bit_out`` (10 ps hold margin) were still in detailed routing at the end
-of this release's time, so they have no sign-off figures. After clock-tree synthesis the hold repair of
-``cw_survivor`` inserted 1,416 buffers for 625 endpoints, the 256 RAM data inputs among them, and reached its 5
-ps. The earlier layout of ``cw_survivor``, with the port delays taken from ``clk`` and the RAM pins towards the
-core boundary, missed hold at the fast corner by 10.0 ps on 13 RAM data inputs. We timed the globally routed
-netlists in OpenROAD from ``5_1_grt.odb`` with ``estimate_parasitics -placement`` and propagated clocks, in a
-session outside the make targets, and no endpoint failed:
+The layout of ``cw_survivor`` (RAM pins towards the cells, 5 ps hold margin, after a first try at 20 ps had
+stopped in clock-tree synthesis) had passed detailed routing but not yet its sign-off step at the end of this
+release's time, so it has no sign-off figures. After clock-tree synthesis the hold repair of ``cw_survivor``
+inserted 1,416 buffers for 625 endpoints, the 256 RAM data inputs among them, and reached its 5 ps. The earlier
+layout of ``cw_survivor``, with the port delays taken from ``clk`` and the RAM pins towards the core boundary,
+missed hold at the fast corner by 10.0 ps on 13 RAM data inputs. We timed the globally routed netlists
+(``cw_bit_out`` among them, for comparison with its routed figures) in OpenROAD from ``5_1_grt.odb`` with
+``estimate_parasitics -placement`` and propagated clocks, in a session outside the make targets, and no endpoint
+failed:
 
 ============= ======== ======= ======== =======
 unit          WC setup WC hold BC setup BC hold
