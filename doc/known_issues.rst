@@ -58,15 +58,14 @@ Missed targets
   only. ``cw_out_buffer`` routes every net with no DRC violation and meets setup at both corners (best figures:
   setup +632.7 ps at WC and +1034.7 ps at BC, hold +49.4 ps at WC), but misses hold at the fast corner by 0.4 ps
   on one endpoint, the loop of ``outbuf_ctrl_drop_count[27]``, with hold repaired to zero. Its second layout,
-  with the 10 ps hold margin of this release, was not run. ``cw_survivor`` has no sign-off figures for this
-  release, because its layout with the RAM pins towards the cells and a 5 ps hold margin had passed detailed
-  routing but not yet its sign-off step at the end. The best routed figures of ``cw_survivor`` remain those of
-  its earlier layout, with the port delays taken from ``clk`` and the RAM pins towards the core boundary: every
-  net routed, no DRC violation, setup +26.7 ps (WC), hold -10.0 ps (BC) on 13 RAM data inputs. ``cw_acs`` was
-  stopped after global routing for lack of time, and ``cw_mf_bank``, ``cw_interp``, ``cw_freq_disc``, ``cw_agc``,
-  ``cw_acq_seq``, ``cw_sync_loops``, ``cw_freq_acq``, ``cw_ingress`` and ``cw_ctrl`` were not reached.
-  ``cw_branch_metric`` is not laid out, because it is past 40,000 cells and no parameter makes it smaller. See
-  :doc:`verification` ("Layout").
+  with the 10 ps hold margin of this release, was not run. ``cw_survivor``, with the RAM pins towards the cells
+  and a 5 ps hold margin, routes every net with no DRC violation and meets setup (+36.5 ps at WC, +443.6 ps at
+  BC) and hold at WC (+49.1 ps), but misses hold at BC by 5.2 ps on 5 endpoints, the worst a RAM macro input from
+  ``write_pending_q``. Its earlier layout, with the port delays taken from ``clk``, missed by 10.0 ps on 13 RAM
+  data inputs. ``cw_acs`` was stopped after global routing for lack of time, and ``cw_mf_bank``, ``cw_interp``,
+  ``cw_freq_disc``, ``cw_agc``, ``cw_acq_seq``, ``cw_sync_loops``, ``cw_freq_acq``, ``cw_ingress`` and
+  ``cw_ctrl`` were not reached. ``cw_branch_metric`` is not laid out, because it is past 40,000 cells and no
+  parameter makes it smaller. See :doc:`verification` ("Layout").
 * ``make gls`` fails. On the netlist of the RTL before this release's fix, the one-channel netlist left reset
   with every control output known, but ``m_axis_tvalid`` went X twelve cycles after the channel's core reset
   was released, because the mode register of the branch-metric preparation had no reset (it is reset now).

@@ -1377,6 +1377,7 @@ cw_reset_sync full 12    2     0      2          17 of 17       0   +1265.2  +46
 cw_coef_ram   full 281   20    1      382        379 of 379     0   +503.2   +20.8   +655.8   +17.0   +1363.8  +51.2   met
 cw_out_buffer full 5,421 961   0      766        5,451 of 5,451 0   +632.7   +49.4   +1034.7  -0.4    +1232.6  +49.0   missed: hold BC -0.4 ps
 cw_bit_out    full 3,733 584   0      490        3,734 of 3,734 0   +818.3   +47.8   +1135.8  +13.2   +1373.0  +45.1   met
+cw_survivor   full 7,999 892   1      2,563      8,366 of 8,366 0   +36.5    +49.1   +443.6   -5.2    +1094.9  +49.1   missed: hold BC -5.2 ps
 ============= ==== ===== ===== ====== ========== ============== === ======== ======= ======== ======= ======== ======= =======================
 
 ``cw_reset_sync`` and ``cw_coef_ram`` meet every target, and ``cw_bit_out`` meets every target with a 10 ps hold
@@ -1391,14 +1392,15 @@ against the 1,178 at which the repair stopped with the port delays taken from ``
 the 10 ps margin, was not started for lack of time.
 
 The layout of ``cw_survivor`` (RAM pins towards the cells, 5 ps hold margin, after a first try at 20 ps had
-stopped in clock-tree synthesis) had passed detailed routing but not yet its sign-off step at the end of this
-release's time, so it has no sign-off figures. After clock-tree synthesis the hold repair of ``cw_survivor``
-inserted 1,416 buffers for 625 endpoints, the 256 RAM data inputs among them, and reached its 5 ps. The earlier
-layout of ``cw_survivor``, with the port delays taken from ``clk`` and the RAM pins towards the core boundary,
-missed hold at the fast corner by 10.0 ps on 13 RAM data inputs. We timed the globally routed netlists
-(``cw_bit_out`` among them, for comparison with its routed figures) in OpenROAD from ``5_1_grt.odb`` with
-``estimate_parasitics -placement`` and propagated clocks, in a session outside the make targets, and no endpoint
-failed:
+stopped in clock-tree synthesis) routes every net with no DRC violation and meets setup at both corners, but
+misses hold at the fast corner by 5.2 ps on 5 endpoints, the worst from ``write_pending_q`` through one hold
+buffer to the RAM macro against its library hold time of 50 ps. After clock-tree synthesis the hold repair of
+``cw_survivor`` inserted 1,416 buffers for 625 endpoints, the 256 RAM data inputs among them, and reached its 5
+ps. The earlier layout of ``cw_survivor``, with the port delays taken from ``clk`` and the RAM pins towards the
+core boundary, missed hold at the fast corner by 10.0 ps on 13 RAM data inputs. We timed the globally routed
+netlists (``cw_bit_out`` among them, for comparison with its routed figures) in OpenROAD from ``5_1_grt.odb``
+with ``estimate_parasitics -placement`` and propagated clocks, in a session outside the make targets, and no
+endpoint failed:
 
 ============= ======== ======= ======== =======
 unit          WC setup WC hold BC setup BC hold

@@ -134,7 +134,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,121,182 cells, 126,759 flops, 152,101 um2 with 8 RAM macros, worst setup slack +246 ps on data pins before placement, no failing path, on the carrier-phase RTL of commit 1ec6a2f (before the review fixes of the sequencer, the discriminator gating and the reset of the branch-metric mode register, which were synthesized per unit and in one channel) | `make synth` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | 267,694 cells, 28,443 flops, 35,876 um2 with 2 RAM macros, worst setup slack +257 ps on data pins before placement, no failing path, on this release's RTL with the carrier phase (before two later changes that keep the logic, the derived slope-rule flag and the single return of the turn's saturation) | `make synth TOP=cw_channel` |
 | Units changed after the full-design run (or in it), each alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement: `cw_branch_metric` +143 ps (79,253 cells, with the carrier-phase turn), `cw_sync_loops` +357 ps, `cw_acq_seq` +236 ps (with the slope rule), `cw_freq_acq` +661 ps, `cw_freq_disc` +524 ps (with the run flag and the clear), no failing path | `make synth TOP=cw_branch_metric` (and the other four) |
-| Layout of each unit alone, ASAP7, 480 MHz, slow (WC) and fast (BC) corners, every port with minimum and maximum delays from a leaf of the unit's clock tree, reset recovery and removal timed | every net routed, no DRC violation, no negative setup or hold slack | missed. Met by `cw_reset_sync`, `cw_coef_ram` and `cw_bit_out`. `cw_out_buffer` routes every net with no DRC violation and meets setup, but misses hold at the fast corner by 0.4 ps on one counter loop (hold repaired to zero, its second layout with the 10 ps margin not run). `cw_survivor` (RAM pins towards the cells) had not reached its sign-off step, with no failing endpoint after global routing. `cw_acs` was stopped after global routing for lack of time, and the other units were not reached. `cw_branch_metric` has no size parameter. All on the RTL of commit 71c5d09 (`doc/verification.rst`, "Layout") | `make pnr UNIT=cw_xxx`, then `make pnr-report` |
+| Layout of each unit alone, ASAP7, 480 MHz, slow (WC) and fast (BC) corners, every port with minimum and maximum delays from a leaf of the unit's clock tree, reset recovery and removal timed | every net routed, no DRC violation, no negative setup or hold slack | missed. Met by `cw_reset_sync`, `cw_coef_ram` and `cw_bit_out`. `cw_out_buffer` routes every net with no DRC violation and meets setup, but misses hold at the fast corner by 0.4 ps on one counter loop (hold repaired to zero, its second layout with the 10 ps margin not run). `cw_survivor` (RAM pins towards the cells) routes every net with no DRC violation and meets setup, but misses hold at the fast corner by 5.2 ps on 5 endpoints at its RAM macro. `cw_acs` was stopped after global routing for lack of time, and the other units were not reached. `cw_branch_metric` has no size parameter. All on the RTL of commit 71c5d09 (`doc/verification.rst`, "Layout") | `make pnr UNIT=cw_xxx`, then `make pnr-report` |
 | Gate-level test of the one-channel netlist (`NUM_CHANNELS=1`) in Icarus from X, `test_cw_demod[bit_identical_4000_symbols]` | every control output known after reset, bits identical to the model | missed: on the netlist before this release's fix, `m_axis_tvalid` went X twelve cycles after the core reset, from the unreset mode register of the branch-metric preparation (now reset), and with that patched `s_axis_tready` went X from an X `counter_kick` of the first loop correction. Not run again on the fixed RTL | `make gls` |
 | Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 36.0 mW, SOQPSK-MIL at 20 Mb/s 13.6 mW (37.6 %), OFF 0.139 mW (0.39 %), HOLD 0.116 mW (0.32 %), on this release's RTL with the carrier-phase turn and the discriminator running only in FREQ_ACQ (0.05 mW of the SOQPSK channel, against 0.52 mW when it ran in every state). The branch metrics take 25.1 mW of the ARTM channel and 2.3 mW of the SOQPSK channel, and the MF bank (4.5 mW) and interpolator (4.1 mW) most of the SOQPSK channel. Leakage (0.3 mW a channel, mostly the RAM macros) is not counted | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
 | Line and branch coverage of the RTL over the whole of `make test`, counted from the end of the first reset | 90 % of lines and of branches | lines 97.8 % (3,462 of 3,540), branches 99.5 % (1,199 of 1,205), with 74 lines and 9 branches of return-only function arms left out that Verilator cannot count. Their cover properties show 64 of the 66 arms reached, the two PCM/FM table-entry saturation arms not | `make coverage` (in `.ci/run` on a clean clone) |
