@@ -73,16 +73,18 @@ Missed targets
   LOCKED by symbol 729, but only 3 of 50 and 1 of 20 with a BER below 1 %, the rest on a false lock. The
   remaining miss is frequency acquisition (see "Weaknesses"). The RTL takes the same lock metric, and
   ``test_cw_demod[artm_lock_from_random_start]`` fails on it (see "Failing tests").
-* Layout at 480 MHz with no negative slack is not yet shown for any unit. ``cw_survivor`` routes every net
-  with no DRC violation and meets setup at both corners, but misses hold at the fast corner by 10.0 ps on 13
-  data inputs of its RAM macro, with hold repaired with 20 ps to spare (4.7 ps on 81 inputs when repaired to
-  zero). ``cw_out_buffer``, ``cw_bit_out`` and ``cw_coef_ram`` stop in clock-tree synthesis, where the hold repair runs out of
-  buffers. In ``cw_out_buffer`` all but one of the 337 failing hold endpoints start at an input, most of them
-  at the FIFO write data and ``rst_n``, whose minimum input delay (104 ps) is below the unit's own clock
-  insertion delay. ``cw_reset_sync`` stops in detailed placement for lack of room in its core.
-  ``cw_acs``, ``cw_mf_bank``, ``cw_interp``, ``cw_agc``, ``cw_freq_disc`` and ``cw_ctrl`` were
-  not laid out for lack of time, and the units whose RTL was changing were left out. See :doc:`verification`
-  ("Layout").
+* Layout at 480 MHz with no negative slack is shown for ``cw_reset_sync``, ``cw_coef_ram`` and ``cw_bit_out``
+  only. ``cw_out_buffer`` routes every net with no DRC violation and meets setup at both corners (best figures:
+  setup +632.7 ps at WC and +1034.7 ps at BC, hold +49.4 ps at WC), but misses hold at the fast corner by 0.4 ps
+  on one endpoint, the loop of ``outbuf_ctrl_drop_count[27]``, with hold repaired to zero. Its second layout,
+  with the 10 ps hold margin of this release, was not run. ``cw_survivor``, with the RAM pins towards the cells
+  and a 5 ps hold margin, routes every net with no DRC violation and meets setup (+36.5 ps at WC, +443.6 ps at
+  BC) and hold at WC (+49.1 ps), but misses hold at BC by 5.2 ps on 5 endpoints, the worst a RAM macro input from
+  ``write_pending_q``. Its earlier layout, with the port delays taken from ``clk``, missed by 10.0 ps on 13 RAM
+  data inputs. ``cw_acs`` was stopped after global routing for lack of time, and ``cw_mf_bank``, ``cw_interp``,
+  ``cw_freq_disc``, ``cw_agc``, ``cw_acq_seq``, ``cw_sync_loops``, ``cw_freq_acq``, ``cw_ingress`` and
+  ``cw_ctrl`` were not reached. ``cw_branch_metric`` is not laid out, because it is past 40,000 cells and no
+  parameter makes it smaller. See :doc:`verification` ("Layout").
 * The figure of ``make synth`` for the whole design (1,130,052 cells, worst slack +246 ps before placement) was
   measured on the RTL of commit 71c5d09, before the fixes found by reading the RTL (the AGC clamp, the APPLY
   in HOLD, the resets of control flops, the tap-window check), the restart key and the ARTM lock filter in
