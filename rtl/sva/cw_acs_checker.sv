@@ -220,10 +220,16 @@ module cw_acs_checker
   // parity 1 by two, and above any other phase by three after parity 0 and four after parity 1
   function automatic int unsigned artm_reach(logic parity, int unsigned from, int unsigned to);
     logic [2:0] turn;
+    int unsigned reach;
     turn = 3'(to / 4) - 3'(from / 4);
-    if (turn == 3'd0) return 1;
-    if (parity && (turn == 3'd4)) return 2;
-    return parity ? 4 : 3;
+    if (turn == 3'd0) begin
+      reach = 1;
+    end else if (parity && (turn == 3'd4)) begin
+      reach = 2;
+    end else begin
+      reach = parity ? 4 : 3;
+    end
+    return reach;
   endfunction
 
   always_comb begin
