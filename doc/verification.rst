@@ -165,6 +165,15 @@ cores and most of the memory busy. Every target passed in 57.5 minutes. With few
 formal run first (7.9 minutes with the set-up), then ``make coverage`` took 34.4 minutes on two shards (4.0
 minutes of prebuild) and ``make mutants-ci`` 15.2 minutes.
 
+The next release candidate (commit 1cd3137, 323 tests) took 29.3 minutes on a clean clone with 8 cores and
+nothing else running: ``make coverage`` 21.6 minutes, 321 tests passed and 2 expected failures, and ``make
+mutants-ci`` about 4 minutes with 52 rows killed and 2 waived. The tests had grown slower, because a new
+assertion of ``cw_acs_checker`` (``ArtmMetricShape``) compared all 992 pairs of ARTM states at every change of
+the written bank in every channel, whatever its mode. With that loop run only at the ARTM pass end that the
+assertion samples, ``test_cw_demod[bit_identical_4000_symbols]`` took 58 s against 103 s before, on the same
+idle machine. The whole of ``.ci/run`` was not run again after that change, and neither was the 2-core run, so
+the 2-core figure above belongs to commit 71c5d09.
+
 Test plan
 ---------
 

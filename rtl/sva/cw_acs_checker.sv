@@ -232,16 +232,20 @@ module cw_acs_checker
     return reach;
   endfunction
 
+  // The pair loop runs only where the assertion samples it, because a loop over every pair at every change
+  // of the bank slows each simulation of a channel to about half its speed
   always_comb begin
     artm_shaped = 1'b1;
-    for (int unsigned from = 0; from < CW_MAX_STATES; from++) begin
-      for (int unsigned to = 0; to < CW_MAX_STATES; to++) begin
-        if (from != to) begin
-          artm_shaped &= $signed(
-              written_metric[from] - written_metric[to]
-          ) <= $signed(
-              CW_PM_WIDTH'(artm_reach(parity_s9, from, to) * ARTM_BRANCH_RANGE)
-          );
+    if (valid_s9 && last_s9 && (mode_s9 == CW_MODE_ARTM)) begin
+      for (int unsigned from = 0; from < CW_MAX_STATES; from++) begin
+        for (int unsigned to = 0; to < CW_MAX_STATES; to++) begin
+          if (from != to) begin
+            artm_shaped &= $signed(
+                written_metric[from] - written_metric[to]
+            ) <= $signed(
+                CW_PM_WIDTH'(artm_reach(parity_s9, from, to) * ARTM_BRANCH_RANGE)
+            );
+          end
         end
       end
     end

@@ -62,10 +62,11 @@ process unless `SHARDS` is given. Every bench is compiled with `JOBS` jobs, so a
 and benches with the same build inputs share one build. The shards take the tests longest first from
 `dv/test_times.tsv`, and a run also fails when the shards collected different tests or a test ran on no shard.
 `make mutants-ci` runs one row per core. On 4 cores or more `.ci/run` runs lint, elab and formal beside
-`make coverage`. On a clean clone with 8 cores, on a machine that ran a synthesis beside it, the whole of
-`.ci/run` took 15 minutes, of which `make coverage` took 10. Restricted to two cores (`taskset -c 0,1`) on a
-clean clone of commit 71c5d09, while other work kept the remaining six cores busy, it took 58 minutes, of
-which `make coverage` took 34 and `make mutants-ci` 15.
+`make coverage`. On a clean clone of commit 71c5d09 with 8 cores the whole of `.ci/run` took 15 minutes, of
+which `make coverage` took 10, and restricted to two cores (`taskset -c 0,1`), while other work kept the
+remaining six cores busy, 58 minutes, of which `make coverage` took 34 and `make mutants-ci` 15. Commit
+1cd3137 took 29 minutes on 8 cores, slowed by an ACS assertion that has since been made cheap (a top-level
+test runs in 58 s against 103 s with it), and was not timed on two cores (`doc/verification.rst`, "CI time").
 
 | target | what it does |
 |---|---|
@@ -139,6 +140,6 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Layout of each unit alone, ASAP7, 480 MHz, slow (WC) and fast (BC) corners, every port with minimum and maximum delays from a leaf of the unit's clock tree, reset recovery and removal timed | every net routed, no DRC violation, no negative setup or hold slack | missed. Met by `cw_reset_sync`, `cw_coef_ram` and `cw_bit_out`. `cw_out_buffer` routes every net with no DRC violation and meets setup, but misses hold at the fast corner by 0.4 ps on one counter loop (hold repaired to zero, its second layout with the 10 ps margin not run). `cw_survivor` (RAM pins towards the cells) routes every net with no DRC violation and meets setup, but misses hold at the fast corner by 5.2 ps on 5 endpoints at its RAM macro. `cw_acs` was stopped after global routing for lack of time, and the other units were not reached. `cw_branch_metric` has no size parameter. All on the RTL of commit 71c5d09 (`doc/verification.rst`, "Layout") | `make pnr UNIT=cw_xxx`, then `make pnr-report` |
 | Gate-level tests of the one-channel netlist (`NUM_CHANNELS=1`): from X in Icarus, and `test_cw_demod[bit_identical_4000_symbols]` | every control output known after reset, bits identical to the model | met on the one-channel netlist of the RTL of commit 71c5d09 (282,882 cells, 31,904 flops, 2 RAM macros, synthesized in 29 minutes): from X in Icarus every control output is known through reset and bring-up (`bring_up_from_x`, 2,306 cycles in 130 s), and `bit_identical_4000_symbols` passes in Verilator (3,968 bits, 102,193 cycles). `make gls` passed end to end in 32 minutes: 3 for Icarus, then 6 of flattening, 11 of Verilator, 5 of gcc and 203 s of test. In a short frame from X, Icarus loses `s_axis_tready` at edge 2,094 to its own X pessimism in the matched-filter accumulator (expected failure, known issue) | `make gls` |
 | Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 36.0 mW, SOQPSK-MIL at 20 Mb/s 13.6 mW (37.6 %), OFF 0.139 mW (0.39 %), HOLD 0.116 mW (0.32 %), on a one-channel netlist with the logic of commit 71c5d09, the carrier-phase turn and the discriminator running only in FREQ_ACQ (not repeated after the later changes, which add resets, a register check and one shift) (0.05 mW of the SOQPSK channel, against 0.52 mW when it ran in every state). The branch metrics take 25.1 mW of the ARTM channel and 2.3 mW of the SOQPSK channel, and the MF bank (4.5 mW) and interpolator (4.1 mW) most of the SOQPSK channel. Leakage (0.3 mW a channel, mostly the RAM macros) is not counted | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
-| Line and branch coverage of the RTL over the whole of `make test`, counted from the end of the first reset | 90 % of lines and of branches | lines 97.8 % (3,462 of 3,540), branches 99.5 % (1,199 of 1,205), with 74 lines and 9 branches of return-only function arms left out that Verilator cannot count. Their cover properties show 64 of the 66 arms reached, the two PCM/FM table-entry saturation arms not | `make coverage` (in `.ci/run` on a clean clone) |
+| Line and branch coverage of the RTL over the whole of `make test`, counted from the end of the first reset | 90 % of lines and of branches | lines 97.8 % (3,520 of 3,598), branches 99.5 % (1,203 of 1,209), on commit 1cd3137, with 74 lines and 9 branches of return-only function arms left out that Verilator cannot count. Their cover properties show 64 of the 66 arms reached, the two PCM/FM table-entry saturation arms not | `make coverage` (in `.ci/run` on a clean clone) |
 
 Known issues, missed targets and features not yet built are listed in `doc/known_issues.rst`.
