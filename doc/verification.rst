@@ -1040,7 +1040,7 @@ samples per symbol.
      - 769
      - 1,779
 
-The last two rows are the design as it stands, measured by ``make acquisition VENV=/work/venv JOBS=2`` (534 s
+The last two rows are the design as it stands, measured by ``make acquisition JOBS=2`` (534 s
 and 278 s on a loaded machine) with the carrier phase of :doc:`numerics` ("Symbol-domain carrier phase"), the
 slope windows that start after the aid and ``L`` and the settings of :doc:`interface`. Every start locks on its
 first attempt except one SOQPSK-MIL start and three SOQPSK-TG starts, which lock on their second (worst 1,700
@@ -1142,7 +1142,7 @@ PCM/FM      8               7.5 dB    818         0 in 100,000    0.63, 0.57    
 =========== =============== ========= =========== =============== =================== ================== ==============
 
 The rows were measured with the symbol-domain carrier phase and the recommended settings of :doc:`interface`
-(acquisition ``Kp`` 0.2 and 0.15, the slope rule), by ``make acquisition VENV=/work/venv JOBS=1
+(acquisition ``Kp`` 0.2 and 0.15, the slope rule), by ``make acquisition JOBS=1
 ACQUISITION_FLAGS="--hold 100000"`` for SOQPSK (16 minutes on a loaded machine) and ``python -m
 cwmodel.acquisition --mode pcm_fm --hold 100000 --processes 2`` for PCM/FM. The SOQPSK rows come from the model
 of commit d7be0e2, with the final sequencer rule (slope windows that start after the aid and ``L``, the
