@@ -96,6 +96,17 @@ def test_loops_slope_after_aid(seed):
     )
 
 
+# ARTM and SOQPSK-MIL with lock_shift 15, so that the ARTM filters run at a shift of 16 in LOCKED
+def test_loops_slow_lock_filters():
+    run_simulation(
+        test_name="test_loops_slow_lock_filters",
+        testcase="slow_lock_filters",
+        seed=61,
+        parameters={},
+        settings={},
+    )
+
+
 # Model of the loops and the sequencer
 
 def sat(value, width):
@@ -568,6 +579,52 @@ def signed(handle):
     return handle.value.to_signed()
 
 
+def observed_event(dut):
+    return (
+        int(dut.event_count.value),
+        signed(dut.event_nco_frequency),
+        signed(dut.event_counter_step),
+        signed(dut.event_counter_kick),
+        signed(dut.event_fll_step),
+        int(dut.event_fll_enable.value),
+        int(dut.event_agc_subsample.value),
+        int(dut.event_flush.value),
+        int(dut.event_parity_flip.value),
+        int(dut.theta_count.value),
+        int(dut.theta_value.value),
+    )
+
+
+def sample_streams(dut, board):
+    """Locked flags, pulses and Eb/N0 reports of the cycle."""
+    if int(dut.surv_valid.value):
+        board.locked_seen.append(int(dut.surv_locked.value))
+    for name in ("lock_loss", "reacquire"):
+        if int(getattr(dut, f"ctrl_{name}").value):
+            board.pulses_seen.append((board.events_seen, name))
+    if int(dut.parity_flip.value):
+        board.pulses_seen.append((board.events_seen, "parity_flip"))
+    if int(dut.ctrl_ebn0_valid.value):
+        board.ebn0_seen.append(signed(dut.ctrl_ebn0))
+    assert int(dut.theta_valid.value) == int(dut.event_valid.value), "carrier phase apart from its event"
+
+
+def check_event_status(dut, board):
+    assert int(dut.ctrl_locked.value) == board.locked_expected[board.events_seen - 1]
+    assert int(dut.ctrl_parity.value) == board.parity_expected[board.events_seen - 1], (
+        f"symbol {board.events_seen - 1}: active parity offset {int(dut.ctrl_parity.value)}")
+
+
+async def start_clock(dut, rng):
+    """Reset settles before the first clock edge, because every flop starts random."""
+    dut.rst_n.value = 0
+    await Timer(1, unit="ns")
+    Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start()
+    for _ in range(rng.randint(2, 5)):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
 @cocotb.test()
 async def loops_random(dut):
     artm_only = bool(int(os.environ["CW_ARTM_ONLY"]))
@@ -593,13 +650,7 @@ async def loops_random(dut):
     drive_config(dut, config)
     dut.cfg_filler.value = rng.getrandbits(32)
     drive_symbol(dut, rng, False)
-    # Reset settles before the first clock edge, because every flop starts random
-    dut.rst_n.value = 0
-    await Timer(1, unit="ns")
-    Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start()
-    for _ in range(rng.randint(2, 5)):
-        await FallingEdge(dut.clk)
-    dut.rst_n.value = 1
+    await start_clock(dut, rng)
 
     timing = {"cycle": 0, "sent": deque(), "latency": [], "last_event": None, "spacing": []}
     state_counts = {name: 0 for name in (FREQ_ACQ, PHASE_ACQ, TRACK, LOCKED)}
@@ -609,40 +660,16 @@ async def loops_random(dut):
     async def cycle():
         """Sample the outputs of the cycle, then move to the next one."""
         nonlocal previous_state
-        if int(dut.surv_valid.value):
-            board.locked_seen.append(int(dut.surv_locked.value))
-        for name in ("lock_loss", "reacquire"):
-            if int(getattr(dut, f"ctrl_{name}").value):
-                board.pulses_seen.append((board.events_seen, name))
-        if int(dut.parity_flip.value):
-            board.pulses_seen.append((board.events_seen, "parity_flip"))
-        if int(dut.ctrl_ebn0_valid.value):
-            board.ebn0_seen.append(signed(dut.ctrl_ebn0))
-        assert int(dut.theta_valid.value) == int(dut.event_valid.value), "carrier phase apart from its event"
+        sample_streams(dut, board)
         if int(dut.event_valid.value):
-            observed = (
-                int(dut.event_count.value),
-                signed(dut.event_nco_frequency),
-                signed(dut.event_counter_step),
-                signed(dut.event_counter_kick),
-                signed(dut.event_fll_step),
-                int(dut.event_fll_enable.value),
-                int(dut.event_agc_subsample.value),
-                int(dut.event_flush.value),
-                int(dut.event_parity_flip.value),
-                int(dut.theta_count.value),
-                int(dut.theta_value.value),
-            )
             state = int(dut.ctrl_state.value)
-            board.event(observed, state)
+            board.event(observed_event(dut), state)
             if timing["sent"]:
                 timing["latency"].append(timing["cycle"] - timing["sent"].popleft())
             if timing["last_event"] is not None:
                 timing["spacing"].append(timing["cycle"] - timing["last_event"])
             timing["last_event"] = timing["cycle"]
-            assert int(dut.ctrl_locked.value) == board.locked_expected[board.events_seen - 1]
-            assert int(dut.ctrl_parity.value) == board.parity_expected[board.events_seen - 1], (
-                f"symbol {board.events_seen - 1}: active parity offset {int(dut.ctrl_parity.value)}")
+            check_event_status(dut, board)
             state_counts[state] += 1
             transitions.add((previous_state, state))
             previous_state = state
@@ -804,3 +831,111 @@ async def loops_random(dut):
         assert model.dwell_extended > 0
     if slope_on and freq_aid:
         assert model.slope_aid_steps > 0 and model.dwell_extension_spent > 0
+
+
+# Lock filters at lock_shift 15
+
+SLOW_LOCK_SHIFT = 15
+SLOW_HOLD_SYMBOLS = 300
+SLOW_LOCK_ON = 1500
+SLOW_LOCK_OFF = 1000
+
+
+def slow_filter_config(rng, mode):
+    config = random_config(rng)
+    config.update(mode=mode, freq_dwell=3, phase_dwell=400, freq_aid_dwell=0, track_dwell=20,
+                  lock_shift=SLOW_LOCK_SHIFT, lock_on=SLOW_LOCK_ON, lock_off=SLOW_LOCK_OFF, timing_limit=0,
+                  freq_disc_enable=0, phase_slope_limit=0)
+    return config
+
+
+def slow_filter_errors(rng, stage, mode):
+    """Lock filter inputs of a stage. A clean signal takes the metric past lock-on, a noisy hold has a mean
+    well above lock-off but single symbols far below it, and a fade takes the metric down to lock-off."""
+    top = DISTANCE_MAX if mode == MODE_ARTM else CORR_MAX
+    if stage == "acquire":
+        level, corr_q = top, rng.randint(-50, 50)
+    elif stage == "hold":
+        level, corr_q = rng.randint(0, top), rng.randint(-(CORR_MAX // 2), CORR_MAX // 2)
+    else:
+        level, corr_q = 0, rng.choice([CORR_MIN, CORR_MAX])
+    if mode == MODE_ARTM:
+        corr_i, distance = rng.randint(CORR_MIN, CORR_MAX), level
+    else:
+        corr_i, distance = rng.choice([-1, 1]) * level, rng.getrandbits(20)
+    return corr_i, corr_q, rng.randint(-(1 << 12), 1 << 12), distance
+
+
+@cocotb.test()
+async def slow_lock_filters(dut):
+    """Each round locks with lock_shift 15, holds LOCKED through noise that a filter of shift 0 would not ride
+    out, and fades until the lock is lost. The symbol of the loss depends on every bit of the shift."""
+    rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")))
+    model = LoopModel()
+    board = Scoreboard()
+    modes = (MODE_ARTM, 0)
+    config = slow_filter_config(rng, modes[0])
+    drive_config(dut, config)
+    dut.cfg_filler.value = rng.getrandbits(32)
+    drive_symbol(dut, rng, False)
+    await start_clock(dut, rng)
+
+    async def cycle():
+        sample_streams(dut, board)
+        if int(dut.event_valid.value):
+            board.event(observed_event(dut), int(dut.ctrl_state.value))
+            check_event_status(dut, board)
+        await FallingEdge(dut.clk)
+
+    count = rng.getrandbits(16)
+    epoch = rng.getrandbits(1)
+    fades = []
+    for round_index, mode in enumerate(modes):
+        if round_index:
+            config = slow_filter_config(rng, mode)
+            drive_config(dut, config)
+            epoch ^= 1
+        stage = "acquire"
+        held = 0
+        faded = 0
+        while stage != "done":
+            for _ in range(rng.randint(8, 20)):
+                drive_symbol(dut, rng, False)
+                await cycle()
+            corr_i, corr_q, timing_error, distance = slow_filter_errors(rng, stage, mode)
+            symbol = {"count": count, "epoch": epoch, "parity": rng.getrandbits(1), "corr_i": corr_i,
+                      "corr_q": corr_q, "timing_error": timing_error, "distance": distance}
+            state_before = model.state
+            result = model.symbol(symbol, config)
+            board.add(result)
+            drive_symbol(dut, rng, True, symbol)
+            await cycle()
+            count = (count + 1) & 0xFFFF
+
+            if stage == "acquire":
+                assert result["pulse"] is None, f"round {round_index}: {result['pulse']} before the lock"
+                if result["state_after"] == LOCKED:
+                    stage = "hold"
+            elif stage == "hold":
+                assert result["state_after"] == LOCKED, f"round {round_index}: the model lost the lock in the hold"
+                held += 1
+                if held == SLOW_HOLD_SYMBOLS:
+                    stage = "fade"
+            else:
+                faded += 1
+                if result["pulse"] is not None:
+                    assert state_before == LOCKED and result["pulse"] == "lock_loss"
+                    fades.append(faded)
+                    stage = "done"
+                assert faded < 2000, f"round {round_index}: no lock loss in the fade"
+
+    drive_symbol(dut, rng, False)
+    idle = 0
+    while board.expected or idle < 40:
+        before = board.events_seen
+        await cycle()
+        idle = 0 if board.events_seen != before else idle + 1
+        assert idle < WATCHDOG_CYCLES, f"no event for {WATCHDOG_CYCLES} cycles, {len(board.expected)} missing"
+    board.close_segment(complete=True)
+    dut._log.info("%d events; lock lost after fades of %s symbols (ARTM at shift %d in LOCKED, SOQPSK-MIL at %d)",
+                  board.totals["events"], fades, SLOW_LOCK_SHIFT + 1, SLOW_LOCK_SHIFT)
