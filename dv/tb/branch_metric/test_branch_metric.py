@@ -306,6 +306,42 @@ def random_pcmfm_registers(rng):
         rng.randrange(1 << 16))
 
 
+def extreme_pcmfm_registers(rng):
+    """Feed-forward taps and expected responses at the ends of their 16-bit fields, so that v saturates and
+    v * conj(Z[e]) leaves the 18 bits of w on both sides."""
+    def extreme():
+        return rng.choice((32767, -32768, 32767, -32768, rng.randint(-32768, 32767)))
+
+    return fixed_pcmfm.PcmfmRegisters(
+        np.array([extreme() for _ in range(7)]),
+        np.array([[extreme(), extreme()] for _ in range(8)]),
+        np.array([rng.choice((0, 65535, rng.randrange(1 << 16))) for _ in range(8)]),
+        rng.randrange(1 << 16))
+
+
+def clamped_entries(symbols):
+    """Entries w[e] that the model clamps to 18 bits, counted high and low over the PCM/FM symbols."""
+    counts = {"high": 0, "low": 0}
+    trellis = None
+    top = 1 << (fixed_pcmfm.HYPOTHESIS_WIDTH - 1)
+    for symbol in symbols:
+        if symbol.mode != PCMFM:
+            continue
+        registers = symbol.config["pcmfm_registers"]
+        if trellis is None:
+            trellis = fixed_pcmfm.PcmfmTrellis(registers)
+        trellis.registers = registers
+        y = np.array(symbol.record[0], dtype=np.int64)[None]
+        el = np.array(symbol.record[3], dtype=np.int64)[None]
+        v_i, v_q = (int(value) for value in trellis.step(y, el).feed_forward[0])
+        for z_i, z_q in registers.expected:
+            for entry in (v_i * int(z_i) + v_q * int(z_q), v_q * int(z_i) - v_i * int(z_q)):
+                entry = fixed_pcmfm.rsh(entry, fixed_pcmfm.EXPECTED_SHIFT)
+                counts["high"] += int(entry > top - 1)
+                counts["low"] += int(entry < -top)
+    return counts
+
+
 def build_symbols(rng, epochs, thetas=None):
     symbols = []
     artm = ArtmExpectation(rng)
@@ -627,6 +663,27 @@ async def pcmfm_records(dut):
 
 
 @cocotb.test()
+async def pcmfm_entry_saturation(dut):
+    """PCM/FM tables at full scale on full-scale records, so that table entries clamp at both ends of 18 bits,
+    with a table change without a flush and a flush inside an epoch."""
+    bench, rng = await start_bench(dut, 77)
+    epochs = [
+        Epoch(PCMFM, random_records(rng, 60, 32767), {"pcmfm_registers": extreme_pcmfm_registers(rng)},
+              flush_at=(31,)),
+        Epoch(PCMFM, random_records(rng, 60, 32767), {"pcmfm_registers": extreme_pcmfm_registers(rng)},
+              flush=False),
+        Epoch(PCMFM, random_records(rng, 40, 4000), {"pcmfm_registers": extreme_pcmfm_registers(rng)}),
+    ]
+    symbols = with_thetas(bench, rng, epochs)
+    clamped = clamped_entries(symbols)
+    assert clamped["high"] > 0 and clamped["low"] > 0, f"the model clamps entries {clamped}"
+    await bench.reset(symbols[0])
+    await bench.run(symbols, limit=100000)
+    dut._log.info("%d symbols, %d branch metrics and %d loop inputs checked, entries clamped by the model %s",
+                  len(symbols), bench.branches_checked, bench.loops_checked, clamped)
+
+
+@cocotb.test()
 async def soqpsk_records(dut):
     """Random SOQPSK-MIL and SOQPSK-TG records on random quarter-turn phases."""
     bench, rng = await start_bench(dut, 33)
@@ -718,7 +775,7 @@ async def first_records_after_reset(dut):
 # Pytest entry point
 
 def test_branch_metric():
-    testcases = ["artm_records", "pcmfm_records", "soqpsk_records", "preparation_cycles", "carrier_phase_waits",
+    testcases = ["artm_records", "pcmfm_records", "pcmfm_entry_saturation", "soqpsk_records", "preparation_cycles", "carrier_phase_waits",
                  "first_records_after_reset"]
     cw_runner.build_and_run("cw_branch_metric_harness", BUILD_ROOT / "branch_metric", Path(__file__).stem,
                             testcases, 31, file_lists=["rtl/cw_branch_metric.f"],
