@@ -5,7 +5,7 @@ import numpy as np
 
 import scoreboard
 import stimulus
-from cwmodel import fixed_channel, fixed_common
+from cwmodel import fixed_channel, fixed_common, fixed_settings
 from env import TopEnv, recorded
 
 SEED = int(os.environ.get("CW_TEST_SEED", "1"))
@@ -13,6 +13,12 @@ STOPPED_CYCLES = 20_000
 POLL_CYCLES = 2_000
 # Starts of apply_waits_through_hold
 ATTEMPTS = 12
+# Cycles from a symbol strobe to the APPLY and HOLD writes of apply_at_last_core_edge, one attempt each. A
+# symbol takes about 20 cycles (4 samples at the 5-cycle meter), and the writes take 6, so the window is swept
+# twice around the delay at which the next strobe meets the HOLD write.
+LAST_EDGE_DELAYS = [*range(8, 20), *range(8, 20)]
+HOLD_CYCLES = 300
+PCMFM_TABLES = ("pcmfm_feed_forward", "pcmfm_expected", "pcmfm_energy", "pcmfm_phase_step")
 
 
 def log(dut, message):
@@ -270,6 +276,131 @@ async def apply_waits_through_hold(dut):
     outcome = scoreboard.compare(beats, result, label=f"attempt {attempt}: ")
     scoreboard.check_count(outcome.matched, 0, result, label=f"attempt {attempt}: ")
     log(dut, f"attempt {attempt}: epoch at symbol {epoch_symbol}, {outcome.matched} bits identical")
+
+@cocotb.test()
+@recorded
+async def apply_at_last_core_edge(dut):
+    """APPLY and then HOLD with no cache load running, placed a swept number of cycles after a symbol strobe, so
+    that in some attempts the last core edge after the HOLD write has a symbol strobe. An APPLY that no strobe in
+    RUN took waits through HOLD and is taken by the first strobe after RUN. Every epoch is non-flushing, and every
+    bit follows the model."""
+    env = TopEnv(dut, SEED, gap_max=0)
+    config = stimulus.quick_lock_config()
+    signal = stimulus.soqpsk_signal(3000, SEED, ebn0_db=20, frequency_offset=0.001)
+    run = env.regs.CW_POWER_RUN
+    hold = env.regs.CW_POWER_HOLD
+    run_word = run << env.regs.CW_POWER_CHAN_SHIFT(env.channel)
+    hold_word = hold << env.regs.CW_POWER_CHAN_SHIFT(env.channel)
+    busy_mask = env.regs.CW_APPLY_BUSY_MASK
+    await env.start()
+    watch = env.bench.add(SymbolStrobes(dut, env.channel))
+    await env.bring_up(config, stimulus.coefficient_image())
+    env.source.send(signal.words)
+    await env.bench.wait_for(lambda: len(watch.strobes) > 50, 100_000, "50 symbols")
+
+    current = config
+    epochs = []
+    hits = []
+    for attempt, delay in enumerate(LAST_EDGE_DELAYS):
+        step = 1 if attempt % 2 == 0 else -1
+        changed = current.copy(phase_kp_trk_shift=current.phase_kp_trk_shift + step)
+        await env.write("PHASE_KP_TRK", gain_word(env, changed.phase_kp_trk_mant, changed.phase_kp_trk_shift))
+
+        # The writes start a fixed number of cycles after a strobe. A write takes effect at E - 1, so a strobe
+        # sampled at E or later sees it.
+        seen = len(watch.strobes)
+        await env.bench.wait_for(lambda: len(watch.strobes) > seen, 1000, "a symbol strobe")
+        await env.bench.cycles(delay)
+        apply = env.apb.post(True, env.address("APPLY"), busy_mask)
+        hold_write = env.apb.post(True, env.address("POWER"), hold_word)
+        await hold_write.done.wait()
+        assert not apply.error and not hold_write.error
+        await env.bench.cycles(HOLD_CYCLES // 2)
+        assert not env.regs.read_field("STATE", "CORE_CLOCK", await env.read("STATE")), "core clock runs in HOLD"
+        in_run = [index for index, (edge, power) in enumerate(watch.strobes)
+                  if edge >= apply.completion_edge and power == run]
+        in_hold = [(index, edge - hold_write.completion_edge) for index, (edge, power) in enumerate(watch.strobes)
+                   if edge >= apply.completion_edge and power == hold]
+        if not in_run and in_hold:
+            hits.append(delay)
+
+        # Taken by a strobe in RUN before the HOLD, or else waiting through the HOLD
+        expected = {"busy": 1, "pending": 0 if in_run else 1, "flushing": 0}
+        for _ in range(2):
+            seen_bits = await apply_bits(env)
+            assert seen_bits == expected, (
+                f"delay {delay}: APPLY {seen_bits} in HOLD, expected {expected} (APPLY at edge "
+                f"{apply.completion_edge}, HOLD at {hold_write.completion_edge}, strobes in RUN {in_run[:2]}, "
+                f"in HOLD {in_hold})")
+            await env.bench.cycles(HOLD_CYCLES // 2)
+        strobes_in_hold = len(watch.strobes)
+
+        await env.write("POWER", run_word)
+        epoch_symbol = await env.wait_epoch_done()
+        assert await env.read("STATUS") & env.regs.CW_STATUS_EPOCH_DONE_MASK, "BUSY fell without EPOCH_DONE"
+        await env.write("STATUS", env.regs.CW_STATUS_EPOCH_DONE_MASK)
+        taking = in_run[0] if in_run else strobes_in_hold
+        assert epoch_symbol == taking & 0xFFFF, (
+            f"delay {delay}: epoch at symbol {epoch_symbol}, the strobe that must take it is symbol {taking}")
+        epochs.append(fixed_channel.Epoch(epoch_symbol, changed))
+        current = changed
+        log(dut, f"delay {delay}: APPLY at edge {apply.completion_edge}, HOLD at {hold_write.completion_edge}, "
+                 f"strobes after the APPLY in RUN {in_run[:1]} and in HOLD {in_hold} (symbol, edge after the "
+                 f"HOLD write), epoch at symbol {epoch_symbol}")
+    assert hits, "no attempt had a symbol strobe at the last core edge in HOLD before any in RUN"
+
+    await env.run_until_quiet()
+    result = stimulus.model(env.source.accepted_words(), config, epochs)
+    outcome = scoreboard.compare(env.sink.beats, result)
+    scoreboard.check_count(outcome.matched, 0, result)
+    log(dut, f"strobe at the last core edge with the APPLY waiting at delays {hits}, {len(epochs)} epochs, "
+             f"{outcome.matched} bits identical")
+
+
+@cocotb.test()
+@recorded
+async def pcmfm_tables_apply_without_flush(dut):
+    """A waiting APPLY that changes only the PCM/FM tables reads FLUSHING 0, and the trellis runs on through the
+    epoch without a discontinuity."""
+    env = TopEnv(dut, SEED)
+    config = stimulus.pcmfm_config()
+    changed = config.copy(**fixed_settings.pcmfm_fields(0.71, short=True))
+    assert all(getattr(changed, name) != getattr(config, name) for name in PCMFM_TABLES)
+    assert not fixed_common.is_flushing_change(config, changed)
+    samples = stimulus.SAMPLES_PER_SYMBOL
+    signal = stimulus.pcmfm_signal(1300, SEED, ebn0_db=15, frequency_offset=0.002)
+    split = 900 * samples
+    await env.start()
+    await env.bring_up(config, stimulus.pcmfm_coefficient_image(short=True))
+
+    # The tables change with the input stopped, so the snapshot waits
+    env.source.send(signal.words[:split])
+    await env.bench.wait_for(lambda: env.source.done, 400_000, "the first part")
+    await env.bench.cycles(3000)
+    for register, value in env.regs.table_writes(changed):
+        if register.startswith("PCMFM"):
+            await env.write(register, value)
+    await env.write("APPLY", env.regs.CW_APPLY_BUSY_MASK)
+    waiting = {"busy": 1, "pending": 1, "flushing": 0}
+    for _ in range(3):
+        seen = await apply_bits(env)
+        assert seen == waiting, f"APPLY {seen} for a change of the PCM/FM tables alone, expected {waiting}"
+        await env.bench.cycles(POLL_CYCLES)
+
+    env.source.send(signal.words[split:])
+    await wait_busy_low(env)
+    assert await env.read("STATUS") & env.regs.CW_STATUS_EPOCH_DONE_MASK, "BUSY fell without EPOCH_DONE"
+    epoch_symbol = await env.read("EPOCH_SYMBOL")
+    await env.run_until_quiet()
+    result = stimulus.pcmfm_model(env.source.accepted_words(), config, [fixed_channel.Epoch(epoch_symbol, changed)])
+    outcome = scoreboard.compare(env.sink.beats, result)
+    scoreboard.check_count(outcome.matched, 0, result)
+    flagged = [index for index, beat in enumerate(env.sink.beats) if beat.discontinuity]
+    assert result.reacquisitions == 0 and result.lock_losses == 0, "the model flushes for a loss of lock"
+    assert flagged == [0], f"discontinuity flags at beats {flagged}"
+    log(dut, f"epoch at symbol {epoch_symbol}, FLUSHING 0 while it waited, {outcome.matched} bits identical, "
+             f"model lock at symbol {result.first_locked_symbol()}")
+
 
 def tap_words(env, counts, starts):
     fields = ("Y0", "Y1", "Y2", "EL")
