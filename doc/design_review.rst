@@ -835,11 +835,12 @@ requirements and the changed specification worked the cases below through it.
        the ARTM dwells were given nowhere in the specification, and no RTL test runs a shift above 5.
      - low
      - Rule kept. The text gives 58.9 to 61.6 degrees for SOQPSK and PCM/FM in tracking and the ARTM dwells
-       (600, 300, 128) in :doc:`interface`. The shift of 16 in the RTL is listed in :doc:`known_issues`.
+       (600, 300, 128) in :doc:`interface`.
      - ``dv/model/tests/test_sequencer.py::test_artm_lock_filter_is_one_step_slower_in_locked_only`` (shifts
-       5 and 16 in the model), ``dv/tb/loops/test_loops.py`` (shifts up to 5 in the RTL),
-       ``python -m cwmodel.lock_sweep --hold 100000`` (0 lock losses, least lock metric 0.44). A real ARTM loss
-       of lock in LOCKED is not yet covered.
+       5 and 16 in the model), ``dv/tb/loops/test_loops.py`` (shifts up to 5 in the RTL, and
+       ``test_loops_slow_lock_filters`` with ``lock_shift`` 15, so 16 for ARTM in LOCKED, through a hold and a
+       fade to a loss of lock), ``python -m cwmodel.lock_sweep --hold 100000`` (0 lock losses, least lock
+       metric 0.44). A real ARTM loss of lock in LOCKED, from a signal at the top level, is not yet covered.
 
 Found by proofs and gate-level simulation
 -----------------------------------------
@@ -909,8 +910,8 @@ failed on the RTL before it and passes after it, except for L5 and L6, which cha
      - medium
      - The interpolator sees the pending flag only while POWER is RUN. The channel checker asserts that every
        take reaching the control unit was decided in RUN (``TakeOnlyInRun``).
-     - ``test_top.py::test_cw_demod[apply_waits_through_hold]``, ``TakeOnlyInRun`` in every top-level
-       simulation. No test aims at the last core edge after a HOLD write without a load.
+     - ``test_top.py::test_cw_demod[apply_waits_through_hold]``, ``[apply_at_last_core_edge]`` (the last
+       core edge after a HOLD write without a load), ``TakeOnlyInRun`` in every top-level simulation.
    * - L3
      - Control flops without a reset: the closed-trellis bookkeeping, write address and traceback position of
        ``cw_survivor``, the active configuration, load positions and issue counters of ``cw_mf_bank``, the

@@ -150,20 +150,13 @@ Limits of this release
 Weaknesses
 ----------
 
-* No RTL test runs the ARTM lock filters at a shift above 5. In LOCKED the shift is ``lock_shift + 1``, up
-  to 16, and only the model test ``test_artm_lock_filter_is_one_step_slower_in_locked_only`` checks 16, so a
-  fault that dropped bit 4 of ``filter_shift`` in ``cw_acq_seq`` would pass every RTL test
-  (:doc:`design_review`, H1).
 * The integrator delay of SOQPSK-TG differs between the "Loop delays" table of :doc:`numerics` (``L'`` of
   6, from a window centre of 18 interpolants) and ``python -m cwmodel.phase_pull_in --margin``, which prints
   delays of 3 and 7 and gives 52.6 degrees in acquisition and 61.2 in tracking where the text gives 51.4 and
   61.6. Which centre is right has not been settled, so these two figures are good to about a degree.
 
-* No top-level test checks any more that a change of the PCM/FM tables alone leaves APPLY.FLUSHING at 0. The
-  waiting APPLY of ``test_cw_demod[apply_busy_after_input_stops]`` carries such a change beside a new
-  PARITY_OFFSET, which is a flushing field, so FLUSHING now reads 1 there. The unit test ``epoch_apply`` of
-  ``dv/tb/interp/test_interp.py`` still drives an epoch that changes the parity offset without a flush, which
-  the control unit no longer produces.
+* The unit test ``epoch_apply`` of ``dv/tb/interp/test_interp.py`` still drives an epoch that changes the
+  parity offset without a flush, which the control unit no longer produces.
 * The path-metric spread of ARTM has no completed proof. The ``artm`` task of ``cw_acs_spread.sby`` is not a
   default task, so ``make formal`` does not run it, because its induction step had not finished when the
   30-minute time-out stopped it (:doc:`verification`, "Formal proofs"). ARTM rests on the argument there and on
@@ -334,9 +327,6 @@ Weaknesses
   coverage`` lists them as misses (:doc:`verification`, "Coverage"). It cannot count an arm of a function
   whose only statement is a ``return`` at all. Those arms (74 lines and 9 branches) are left out of the
   figures and read from cover properties in ``rtl/sva/cw_*_cover.sv``.
-* No test reaches the saturation arms of ``saturate_entry`` in ``cw_branch_metric_pcmfm.sv``, which clamp a
-  PCM/FM table entry to 18 bits. Their cover properties read zero in ``make coverage``, so the clamp is
-  checked by review only.
 * The cover properties of the return-only arms repeat the arguments of each call site in the ``bind`` of their
   cover module, because the units are edited elsewhere and their functions cannot be restructured here. A
   change of a call site that keeps the number of arms leaves the cover checking the old condition, and

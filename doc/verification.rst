@@ -15,7 +15,7 @@ values, passes the seed to Verilator's random reset, and fails a test that repor
 Builds go to ``CW_BUILD_ROOT`` with ``CW_BUILD_JOBS`` compile jobs, which ``make test`` sets from ``BUILD``
 and ``JOBS``. A build is named by its inputs (top module, file lists, sources, parameters and build options),
 and every test with the same inputs shares it in ``build/benches/<top>_<hash>``. The first caller compiles
-it under a file lock, and the others then find Verilator's output and the objects up to date. So the six
+it under a file lock, and the others then find Verilator's output and the objects up to date. So the eleven
 ``test_loops`` runs share one build, the four ``test_output`` runs another, and every top-level test the
 model of ``cw_demod``. A test keeps its own folder for its results and coverage data. Each compile goes
 through ccache when it is installed (``build/ccache``).
@@ -203,7 +203,7 @@ else is tested at the top level.
      - every mode's pulse set, tap counts 0, 1 and 32, ARTM parity sets, cache reload at every epoch, APB against a cache load, a load frozen by a stopped clock, back-pressure, full-rate budget
      - APB wait bound (66 cycles at the RAM), cycles per record
    * - ``dv/tb/branch_metric/test_branch_metric.py``
-     - branch-metric unit alone with the testbench as ACS: every branch metric and loop input against ``fixed_artm`` and ``fixed_pcmfm`` over noisy and random records, both ARTM parities, a flush inside a trellis, an energy gain change without a flush, PCM/FM h = 0.7 and random tables, delay lines kept across an SOQPSK epoch, SOQPSK on random quarter turns
+     - branch-metric unit alone with the testbench as ACS: every branch metric and loop input against ``fixed_artm`` and ``fixed_pcmfm`` over noisy and random records, both ARTM parities, a flush inside a trellis, an energy gain change without a flush, PCM/FM h = 0.7 and random tables, delay lines kept across an SOQPSK epoch, SOQPSK on random quarter turns, and PCM/FM tables at the ends of their 16-bit fields on full-scale records (``pcmfm_entry_saturation``), where the model clamps 533 entry components at the top of 18 bits and 517 at the bottom
      - cycles per ARTM and PCM/FM record
    * - ``dv/tb/detector/test_detector.py``
      - branch metrics, ACS and traceback against an independent Viterbi (four SOQPSK states with the class floor), noise-free SOQPSK-MIL with the first-bit tie of a fresh trellis, depth epochs and flushes, reliabilities, loop inputs, back-pressure, 16-bit count wrap, survivor layouts for 2, 4 and 32 states, and in the survivor bench 14 flushes held back until the cycle in which the last step of a block traceback fires (``survivor_flush_on_last_step``)
@@ -212,7 +212,7 @@ else is tested at the top level.
      - ACS, survivor memory, bit output and output FIFO in PCM/FM and ARTM against the bit-exact models, with the testbench as branch-metric unit: every lookup, decision, margin, best state, predecessor and previous decision, traced symbol and output bit, flushes, depth and index epochs, an ARTM parity flip, back-pressure
      - cycles per pass (11 for PCM/FM, 39 for ARTM against 40), metric spread against the window, FIFO peak of an ARTM final traceback at line rate
    * - ``dv/tb/loops/test_loops.py``
-     - every loop event, sequencer transition, counter pulse, locked flag, active parity offset and Eb/N0 report against an independent implementation, ARTM parity retries (one seed with ARTM only), resets in traffic, losses on the timing limit alone in TRACK and in LOCKED (counted, at least one in LOCKED per seed) and the timing integrator cleared with them
+     - every loop event, sequencer transition, counter pulse, locked flag, active parity offset and Eb/N0 report against an independent implementation, ARTM parity retries (one seed with ARTM only), resets in traffic, losses on the timing limit alone in TRACK and in LOCKED (counted, at least one in LOCKED per seed) and the timing integrator cleared with them. ``test_loops_slow_lock_filters`` runs an ARTM and then an SOQPSK-MIL epoch with ``lock_shift`` 15 (a shift of 16 for ARTM in LOCKED), each through a lock, 300 noisy symbols in LOCKED and a fade that ends in a loss of lock (after 356 and 115 symbols of fade). On a copy of the RTL whose lock filters shift by bit 3 to 0 of ``filter_shift`` only, it fails at symbol 70, where the copy loses the lock and the model holds it, while ``test_loops[31]`` and ``test_loops_parity_retry`` pass
      - 
    * - ``dv/tb/freq_disc/test_freq_disc.py``
      - every step of the frequency discriminator against ``cwmodel.freq_disc``, on random full-scale
@@ -340,6 +340,21 @@ else is tested at the top level.
        the APPLY. Then BUSY and PENDING stay high while the clock runs out and for 2,000 cycles after it
        stopped, EPOCH_DONE stays clear, and back in RUN the epoch completes with every bit identical to the
        model with the epoch at EPOCH_SYMBOL
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[apply_at_last_core_edge]``
+     - SOQPSK-MIL from a source without gaps, no cache load. 24 attempts write APPLY and then HOLD 8 to 19
+       cycles after a symbol strobe (the window twice), each with a non-flushing change of a tracking gain. In
+       two of them the strobe comes at the last core edge, the completion edge of the HOLD write, with none in
+       RUN after the APPLY. In HOLD with the core clock stopped APPLY reads PENDING 0 when a strobe in RUN took
+       the snapshot and PENDING 1 otherwise. Back in RUN, EPOCH_SYMBOL is the symbol of that strobe or of the
+       first strobe after RUN, counted from the start, and every bit is identical to the model with the 24
+       epochs
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[pcmfm_tables_apply_without_flush]``
+     - PCM/FM at 4 samples per symbol. With the input stopped after 900 symbols, every PCM/FM table register
+       is rewritten with the tables of h = 0.71 and APPLY reads BUSY 1, PENDING 1 and FLUSHING 0 for 6,000
+       cycles. When the input resumes the epoch completes, every bit is identical to the model, and only the
+       first bit carries the discontinuity flag
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[apply_refuses_long_window]``
      - an APPLY with the early-late window from interpolant 15 with 32 taps (ending at 47) refused with
@@ -1781,9 +1796,15 @@ The figures below are from ``make coverage SHARDS=3 JOBS=2`` on this release, wi
 the first reset (94 runs, 276 tests passed and 5 expected failures, 42 minutes, the shards between 38 and 42
 minutes on a machine shared with other jobs). It covered 3,304 of the 3,365 lines and 1,127 of the 1,131
 branches (98.2 % and 99.6 %). With the 74 lines and 9 branches of return-only arms counted as misses the
-figures would be 96.1 % and 98.9 %. Of the 66 return-only arms 64 are reached. The two that no test reaches
-are the saturation arms of ``saturate_entry`` in ``cw_branch_metric_pcmfm.sv``, which clamp a PCM/FM table
+figures would be 96.1 % and 98.9 %. Of the 66 return-only arms 64 were reached. The two that no test reached
+were the saturation arms of ``saturate_entry`` in ``cw_branch_metric_pcmfm.sv``, which clamp a PCM/FM table
 entry to 18 bits. Every cover property of the checkers is hit.
+
+Since that run, ``pcmfm_entry_saturation`` of ``test_branch_metric.py`` reaches both arms. An instrumented run
+of that bench alone (``CW_COVERAGE=1`` with ``pytest dv/tb/branch_metric/test_branch_metric.py``) read 533
+hits of ``SaturateEntryHigh`` and 517 of ``SaturateEntryLow``, and the model clamps 533 entry components at
+the top and 517 at the bottom in that test.
+The figures above were not measured again.
 
 The CI run of the previous state (``.ci/run``, 8 cores, 6 shards), which counted from time zero and could not
 see the return-only arms, covered 3,303 of 3,306 lines and 1,128 of 1,130 branches (99.9 % and 99.8 %). The
