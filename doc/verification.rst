@@ -203,7 +203,7 @@ else is tested at the top level.
      - every mode's pulse set, tap counts 0, 1 and 32, ARTM parity sets, cache reload at every epoch, APB against a cache load, a load frozen by a stopped clock, back-pressure, full-rate budget
      - APB wait bound (66 cycles at the RAM), cycles per record
    * - ``dv/tb/branch_metric/test_branch_metric.py``
-     - branch-metric unit alone with the testbench as ACS: every branch metric and loop input against ``fixed_artm`` and ``fixed_pcmfm`` over noisy and random records, both ARTM parities, a flush inside a trellis, an energy gain change without a flush, PCM/FM h = 0.7 and random tables, delay lines kept across an SOQPSK epoch, SOQPSK on random quarter turns, and PCM/FM tables at the ends of their 16-bit fields on full-scale records (``pcmfm_entry_saturation``), where the model clamps 533 entry components at the top of 18 bits and 517 at the bottom
+     - branch-metric unit alone with the testbench as ACS: every branch metric and loop input against ``fixed_artm`` and ``fixed_pcmfm`` over noisy and random records, both ARTM parities, a flush inside a trellis, an energy gain change without a flush, PCM/FM h = 0.7 and random tables, delay lines kept across an SOQPSK epoch, SOQPSK on random quarter turns, and PCM/FM tables at the ends of their 16-bit fields on full-scale records (``pcmfm_entry_saturation``), where the model clamps 533 entry components at the top of 18 bits and 517 at the bottom. Copies of the RTL with the top clamp one lower or the bottom clamp left out fail it at its first symbol
      - cycles per ARTM and PCM/FM record
    * - ``dv/tb/detector/test_detector.py``
      - branch metrics, ACS and traceback against an independent Viterbi (four SOQPSK states with the class floor), noise-free SOQPSK-MIL with the first-bit tie of a fresh trellis, depth epochs and flushes, reliabilities, loop inputs, back-pressure, 16-bit count wrap, survivor layouts for 2, 4 and 32 states, and in the survivor bench 14 flushes held back until the cycle in which the last step of a block traceback fires (``survivor_flush_on_last_step``)
@@ -348,7 +348,9 @@ else is tested at the top level.
        RUN after the APPLY. In HOLD with the core clock stopped APPLY reads PENDING 0 when a strobe in RUN took
        the snapshot and PENDING 1 otherwise. Back in RUN, EPOCH_SYMBOL is the symbol of that strobe or of the
        first strobe after RUN, counted from the start, and every bit is identical to the model with the 24
-       epochs
+       epochs. On a copy of the RTL whose interpolator also sees the pending flag in HOLD, ``TakeOnlyInRun``
+       fails in this test, and without the channel checker the test fails on EPOCH_SYMBOL (350, where the
+       first strobe after RUN is symbol 351)
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[pcmfm_tables_apply_without_flush]``
      - PCM/FM at 4 samples per symbol. With the input stopped after 900 symbols, every PCM/FM table register

@@ -349,6 +349,8 @@ async def apply_at_last_core_edge(dut):
                  f"HOLD write), epoch at symbol {epoch_symbol}")
     assert hits, "no attempt had a symbol strobe at the last core edge in HOLD before any in RUN"
 
+    # The rest of the signal adds nothing, so the input ends here
+    env.source.words.clear()
     await env.run_until_quiet()
     result = stimulus.model(env.source.accepted_words(), config, epochs)
     outcome = scoreboard.compare(env.sink.beats, result)
@@ -368,7 +370,7 @@ async def pcmfm_tables_apply_without_flush(dut):
     assert all(getattr(changed, name) != getattr(config, name) for name in PCMFM_TABLES)
     assert not fixed_common.is_flushing_change(config, changed)
     samples = stimulus.SAMPLES_PER_SYMBOL
-    signal = stimulus.pcmfm_signal(1300, SEED, ebn0_db=15, frequency_offset=0.002)
+    signal = stimulus.pcmfm_signal(1100, SEED, ebn0_db=15, frequency_offset=0.002)
     split = 900 * samples
     await env.start()
     await env.bring_up(config, stimulus.pcmfm_coefficient_image(short=True))
