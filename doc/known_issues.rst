@@ -157,6 +157,12 @@ Weaknesses
 
 * The unit test ``epoch_apply`` of ``dv/tb/interp/test_interp.py`` still drives an epoch that changes the
   parity offset without a flush, which the control unit no longer produces.
+* ``test_cw_demod[apply_at_last_core_edge]`` finds the last core edge of HOLD through the symbol strobes of
+  ``SymbolStrobes``, which reads internal signals, and only one of its delays (14 cycles after a strobe) puts a
+  strobe on that edge. A change of the APB or meter timing that moves the edge out of the swept window of 8 to
+  19 cycles makes the test fail on its own check that some attempt hit the edge. With the pending flag no
+  longer gated by RUN (a fault applied to a copy), APPLY still read PENDING 1 in HOLD, and only the
+  EPOCH_SYMBOL check and ``TakeOnlyInRun`` caught it, so reading PENDING back does not show that fault.
 * The path-metric spread of ARTM has no completed proof. The ``artm`` task of ``cw_acs_spread.sby`` is not a
   default task, so ``make formal`` does not run it, because its induction step had not finished when the
   30-minute time-out stopped it (:doc:`verification`, "Formal proofs"). ARTM rests on the argument there and on
