@@ -91,6 +91,7 @@ module cw_acq_seq
   seq_config_t                             config_q;
   logic                                    configured_q;
   logic                                    epoch_q;
+  logic                                    config_artm;
   logic                                    epoch_switch;
   logic                                    restart;
   logic                                    restarted_q;
@@ -218,6 +219,8 @@ module cw_acq_seq
     end
   end
 
+  assign config_artm = config_q.restart_key.mode == CW_MODE_ARTM;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restarted_q <= 1'b0;
@@ -275,8 +278,7 @@ module cw_acq_seq
 
   // Lock filters. ARTM filters the ACS distance of the best state in place of |C_i|, because the
   // trellis finds an equally large C_i on the wrong parity or a slipped timing.
-  assign lock_input_s1 = (config_q.restart_key.mode == CW_MODE_ARTM) ?
-      MAGNITUDE_WIDTH'(distance_s1_q) : magnitude_i_s1_q;
+  assign lock_input_s1 = config_artm ? MAGNITUDE_WIDTH'(distance_s1_q) : magnitude_i_s1_q;
 
   always_ff @(posedge clk) begin
     if (symbol_s1_q) begin
@@ -288,7 +290,7 @@ module cw_acq_seq
   // A held ARTM lock filters over twice as many symbols, because d* dips with the data for a few hundred
   // symbols at a time. state_q is still the state of this symbol here.
   assign filter_shift = SHIFT_WIDTH'(config_q.lock_shift) +
-      SHIFT_WIDTH'((config_q.restart_key.mode == CW_MODE_ARTM) & (state_q == CW_SEQ_LOCKED));
+      SHIFT_WIDTH'(config_artm & (state_q == CW_SEQ_LOCKED));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -390,7 +392,7 @@ module cw_acq_seq
         if (lock_on && aid_done && slope_pass) begin
           state_next = CW_SEQ_TRACK;
         end else if (phase_dwell_done) begin
-          if ((config_q.restart_key.mode == CW_MODE_ARTM) && !retry_q) begin
+          if (config_artm && !retry_q) begin
             parity_flip = 1'b1;
           end else begin
             state_next = CW_SEQ_FREQ_ACQ;
