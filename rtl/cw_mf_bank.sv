@@ -57,8 +57,13 @@ module cw_mf_bank
   // interpolator has not booked, two interpolants at most
   localparam int unsigned ROOM_MARGIN = 2 * (CW_INFLIGHT_MAX - 2);
 
+  // Output entries, written and read in turn
+  localparam int unsigned OUT_ENTRIES = 2;
+  localparam int unsigned OUT_ENTRY_WIDTH = $clog2(OUT_ENTRIES);
+
   // Filters, and the coefficient slots of the modes with one set. ARTM takes slots 8 to 15.
   localparam logic [FILTER_WIDTH-1:0] FILTER_Y0 = 2'd0;
+  localparam logic [FILTER_WIDTH-1:0] FILTER_Y1 = 2'd1;
   localparam logic [FILTER_WIDTH-1:0] FILTER_Y2 = 2'd2;
   localparam logic [FILTER_WIDTH-1:0] FILTER_EL = 2'd3;
   localparam logic [SLOT_ADDR_WIDTH-1:0] SLOT_MIL_Y0 = 4'd0;
@@ -81,18 +86,18 @@ module cw_mf_bank
   } load_position_t;
 
   typedef struct packed {
-    logic                    first;
-    logic                    last;
-    logic [FILTER_WIDTH-1:0] filter;
-    logic                    entry;
-    logic                    commit;
-    logic [SHIFT_WIDTH-1:0]  shift;
+    logic                       first;
+    logic                       last;
+    logic [FILTER_WIDTH-1:0]    filter;
+    logic [OUT_ENTRY_WIDTH-1:0] entry;
+    logic                       commit;
+    logic [SHIFT_WIDTH-1:0]     shift;
   } beat_t;
 
   typedef struct packed {
-    logic [FILTER_WIDTH-1:0] filter;
-    logic                    entry;
-    logic                    commit;
+    logic [FILTER_WIDTH-1:0]    filter;
+    logic [OUT_ENTRY_WIDTH-1:0] entry;
+    logic                       commit;
   } result_t;
 
   typedef enum logic [1:0] {
@@ -226,7 +231,7 @@ module cw_mf_bank
   logic issue_odd_set_q;
   logic [FILTER_WIDTH-1:0] issue_filter_q;
   logic [WORD_WIDTH-1:0] issue_word_q;
-  logic issue_entry_q;
+  logic [OUT_ENTRY_WIDTH-1:0] issue_entry_q;
   logic beat_valid;
   logic beat_lane1;
   logic beat_last;
@@ -253,11 +258,11 @@ module cw_mf_bank
   cw_cplx16_t filter_output;
 
   // Output buffer
-  cw_mf_record_t out_entry_q[2];
-  logic [1:0] out_reserved_q;
-  logic [1:0] out_committed_q;
-  logic out_write_q;
-  logic out_read_q;
+  cw_mf_record_t out_entry_q[OUT_ENTRIES];
+  logic [OUT_ENTRIES-1:0] out_reserved_q;
+  logic [OUT_ENTRIES-1:0] out_committed_q;
+  logic [OUT_ENTRY_WIDTH-1:0] out_write_q;
+  logic [OUT_ENTRY_WIDTH-1:0] out_read_q;
   logic out_pop;
 
   // Pending configuration decode
@@ -541,7 +546,7 @@ module cw_mf_bank
       issue_odd_set_q <= 1'b0;
       issue_filter_q  <= '0;
       issue_word_q    <= '0;
-      issue_entry_q   <= 1'b0;
+      issue_entry_q   <= '0;
     end else if (record_start) begin
       issue_index_q <= head.index;
       issue_base_q <= head.slot;
@@ -672,23 +677,23 @@ module cw_mf_bank
     if (!rst_n) begin
       out_reserved_q <= '0;
       out_committed_q <= '0;
-      out_write_q <= 1'b0;
-      out_read_q <= 1'b0;
+      out_write_q <= '0;
+      out_read_q <= '0;
     end else begin
       if (record_start) begin
-        out_write_q <= !out_write_q;
+        out_write_q <= out_write_q + 1'b1;
       end
       if (out_pop) begin
-        out_read_q <= !out_read_q;
+        out_read_q <= out_read_q + 1'b1;
       end
-      for (int entry = 0; entry < 2; entry++) begin
-        if (out_pop && out_read_q == 1'(entry)) begin
+      for (int entry = 0; entry < OUT_ENTRIES; entry++) begin
+        if (out_pop && out_read_q == OUT_ENTRY_WIDTH'(entry)) begin
           out_reserved_q[entry]  <= 1'b0;
           out_committed_q[entry] <= 1'b0;
-        end else if (record_start && out_write_q == 1'(entry)) begin
+        end else if (record_start && out_write_q == OUT_ENTRY_WIDTH'(entry)) begin
           out_reserved_q[entry]  <= 1'b1;
           out_committed_q[entry] <= active_mask_q == '0;
-        end else if (valid_d_q && result_d_q.commit && result_d_q.entry == 1'(entry)) begin
+        end else if (valid_d_q && result_d_q.commit && result_d_q.entry == OUT_ENTRY_WIDTH'(entry)) begin
           out_committed_q[entry] <= 1'b1;
         end
       end
@@ -696,15 +701,15 @@ module cw_mf_bank
   end
 
   always_ff @(posedge clk) begin
-    for (int entry = 0; entry < 2; entry++) begin
-      if (record_start && out_write_q == 1'(entry)) begin
+    for (int entry = 0; entry < OUT_ENTRIES; entry++) begin
+      if (record_start && out_write_q == OUT_ENTRY_WIDTH'(entry)) begin
         out_entry_q[entry] <= '{tag: head.tag, y: '0, y_el: '0};
-      end else if (valid_d_q && result_d_q.entry == 1'(entry)) begin
+      end else if (valid_d_q && result_d_q.entry == OUT_ENTRY_WIDTH'(entry)) begin
         case (result_d_q.filter)
-          2'd0: out_entry_q[entry].y[0] <= filter_output;
-          2'd1: out_entry_q[entry].y[1] <= filter_output;
-          2'd2: out_entry_q[entry].y[2] <= filter_output;
-          default: out_entry_q[entry].y_el <= filter_output;
+          FILTER_Y0: out_entry_q[entry].y[FILTER_Y0] <= filter_output;
+          FILTER_Y1: out_entry_q[entry].y[FILTER_Y1] <= filter_output;
+          FILTER_Y2: out_entry_q[entry].y[FILTER_Y2] <= filter_output;
+          default:   out_entry_q[entry].y_el <= filter_output;
         endcase
       end
     end
