@@ -2,11 +2,9 @@
 // state st(n), and we then run the lock filters, the state machine with its dwell counter and the
 // Eb/N0 estimator for that symbol. The transition waits for the timing limit check of the symbol from
 // the loops, and in PHASE_ACQ also uses the phase step of the symbol, which we sum over windows of 64
-// symbols so that TRACK waits until the carrier phase stops moving. The windows start only once the
-// frequency aid and its integrator events are through, and a lock held back by the slope rule gets two
-// more windows before the dwell runs out. A reacquisition, a loss of lock or an ARTM parity flip clears
-// the lock filters and returns a flush to the loops for the event of the symbol, and the state after the
-// symbol decides the FLL and AGC flags of that event.
+// symbols so that TRACK waits until the carrier phase stops moving. A reacquisition, a loss of lock or
+// an ARTM parity flip clears the lock filters and returns a flush to the loops for the event of the
+// symbol, and the state after the symbol decides the FLL and AGC flags of that event.
 module cw_acq_seq
   import cw_pkg::*;
 #(
@@ -55,10 +53,12 @@ module cw_acq_seq
   localparam int unsigned MEAN_SUM_WIDTH = MAGNITUDE_WIDTH + WINDOW_COUNT_WIDTH;
   localparam int unsigned POWER_SUM_WIDTH = SQUARE_WIDTH + WINDOW_COUNT_WIDTH;
   localparam int unsigned EXPONENT_WIDTH = $clog2(SQUARE_WIDTH);
-  localparam int unsigned LOG_WIDTH = EXPONENT_WIDTH + 3;
+  localparam int unsigned FRACTION_WIDTH = 3;
+  localparam int unsigned LOG_WIDTH = EXPONENT_WIDTH + FRACTION_WIDTH;
   localparam int unsigned SLOPE_WIDTH = CW_NCO_WIDTH + CW_PHASE_SLOPE_LOG2;
   localparam int unsigned LIMIT_WIDTH = DWELL_WIDTH + 1;
-  localparam int unsigned SHIFT_WIDTH = 5;
+  localparam int unsigned LOCK_SHIFT_WIDTH = 4;
+  localparam int unsigned SHIFT_WIDTH = LOCK_SHIFT_WIDTH + 1;
   localparam logic [LIMIT_WIDTH-1:0] DWELL_EXTENSION = LIMIT_WIDTH'(1 << (CW_PHASE_SLOPE_LOG2 + 1));
 
   typedef struct packed {
@@ -67,7 +67,7 @@ module cw_acq_seq
     logic [DWELL_WIDTH-1:0]       phase_dwell;
     logic [DWELL_WIDTH-1:0]       freq_aid_dwell;
     logic [DWELL_WIDTH-1:0]       track_dwell;
-    logic [3:0]                   lock_shift;
+    logic [LOCK_SHIFT_WIDTH-1:0]  lock_shift;
     logic [CW_LOCK_WIDTH-1:0]     lock_on_threshold;
     logic [CW_LOCK_WIDTH-1:0]     lock_off_threshold;
     logic [WINDOW_LOG2_WIDTH-1:0] ebn0_window_log2;
@@ -76,14 +76,14 @@ module cw_acq_seq
   // log2 approximation: eight times the exponent, then the three bits below the leading one
   function automatic logic [LOG_WIDTH-1:0] log2_eighths(input logic [SQUARE_WIDTH-1:0] value);
     logic [EXPONENT_WIDTH-1:0] exponent;
-    logic [2:0] fraction;
+    logic [FRACTION_WIDTH-1:0] fraction;
     exponent = '0;
     for (int b = 1; b < SQUARE_WIDTH; b++) begin
       if (value[b]) begin
         exponent = EXPONENT_WIDTH'(b);
       end
     end
-    fraction = 3'({value, 3'b000} >> exponent);
+    fraction = FRACTION_WIDTH'({value, FRACTION_WIDTH'(0)} >> exponent);
     return {exponent, fraction};
   endfunction
 
@@ -311,11 +311,11 @@ module cw_acq_seq
     end
   end
 
+  // Slope window of PHASE_ACQ. The limit, its negation, the first window start and the extended phase
+  // dwell are taken at the epoch, so the checks at the transition are compares on registers.
   assign pending_loop_delay = cw_loop_delay(pending_config.restart_key.mode);
   assign pending_slope_start = LIMIT_WIDTH'(pending_config.freq_aid_dwell) + LIMIT_WIDTH'(pending_loop_delay);
 
-  // Slope window of PHASE_ACQ. The limit, its negation, the first window start and the extended phase
-  // dwell are taken at the epoch, so the checks at the transition are compares on registers.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slope_limit_q          <= '0;
@@ -591,7 +591,7 @@ module cw_acq_seq
   assign seq_ctrl_ebn0_valid    = ebn0_t6_q;
   assign seq_ctrl_ebn0          = ebn0_q;
 
-  // The sequencer reads only the epoch bit, the correlation and the lock distance of a symbol
+  // The sequencer reads only the epoch and parity bits, the correlation and the lock distance of a symbol
   logic unused_input;
   assign unused_input = ^{
           loops_seq_input.tag.sample_index,

@@ -241,19 +241,35 @@ module cw_mf_bank
   logic [CACHE_ADDR_WIDTH-1:0] beat_cache_address;
 
   // Multiply and accumulate
-  logic valid_r_q, valid_m_q, valid_p_q, valid_a_q, valid_d_q;
-  beat_t beat_r_q, beat_m_q, beat_p_q;
-  logic lane1_r_q, lane1_m_q;
-  result_t result_a_q, result_d_q;
+  logic valid_r_q;
+  logic valid_m_q;
+  logic valid_p_q;
+  logic valid_a_q;
+  logic valid_d_q;
+  beat_t beat_r_q;
+  beat_t beat_m_q;
+  beat_t beat_p_q;
+  logic lane1_r_q;
+  logic lane1_m_q;
+  result_t result_a_q;
+  result_t result_d_q;
   logic last_a_q;
-  logic [SHIFT_WIDTH-1:0] shift_a_q, shift_d_q;
-  cw_sample_t sample0_r_q, sample1_r_q;
-  logic signed [CW_TAP_WIDTH-1:0] coef0_r_q, coef1_r_q;
-  logic signed [PRODUCT_WIDTH-1:0] product_i0_m_q, product_q0_m_q;
-  logic signed [PRODUCT_WIDTH-1:0] product_i1_m_q, product_q1_m_q;
-  logic signed [PAIR_WIDTH-1:0] pair_i_p_q, pair_q_p_q;
-  logic signed [ACCUMULATOR_WIDTH-1:0] accumulator_i_a_q, accumulator_q_a_q;
-  logic signed [ACCUMULATOR_WIDTH-1:0] rounded_i_d_q, rounded_q_d_q;
+  logic [SHIFT_WIDTH-1:0] shift_a_q;
+  logic [SHIFT_WIDTH-1:0] shift_d_q;
+  cw_sample_t sample0_r_q;
+  cw_sample_t sample1_r_q;
+  logic signed [CW_TAP_WIDTH-1:0] coef0_r_q;
+  logic signed [CW_TAP_WIDTH-1:0] coef1_r_q;
+  logic signed [PRODUCT_WIDTH-1:0] product_i0_m_q;
+  logic signed [PRODUCT_WIDTH-1:0] product_q0_m_q;
+  logic signed [PRODUCT_WIDTH-1:0] product_i1_m_q;
+  logic signed [PRODUCT_WIDTH-1:0] product_q1_m_q;
+  logic signed [PAIR_WIDTH-1:0] pair_i_p_q;
+  logic signed [PAIR_WIDTH-1:0] pair_q_p_q;
+  logic signed [ACCUMULATOR_WIDTH-1:0] accumulator_i_a_q;
+  logic signed [ACCUMULATOR_WIDTH-1:0] accumulator_q_a_q;
+  logic signed [ACCUMULATOR_WIDTH-1:0] rounded_i_d_q;
+  logic signed [ACCUMULATOR_WIDTH-1:0] rounded_q_d_q;
   logic signed [ACCUMULATOR_WIDTH-1:0] round_constant;
   cw_cplx16_t filter_output;
 
