@@ -1,5 +1,6 @@
 """Probes of the ingress meter and the survivor memory of one channel: the cycle margin of each loop event
-against the release of its sample, and the cycles in which the survivor memory refuses the ACS."""
+against the release of its sample, the cycles in which the survivor memory refuses the ACS, and how far a new
+trellis runs ahead of the closed one."""
 
 from collections import deque
 
@@ -12,6 +13,15 @@ MARGIN_SHARE = 0.99
 
 SYMBOL_COUNT_SHIFT = 17
 SYMBOL_COUNT_MASK = 0xFFFF
+
+# Count fields of the pass tag (above parity, epoch and flush) and of a traced symbol (above state, decision,
+# margin, locked, trellis_first and mode)
+TAG_COUNT_SHIFT = 3
+TRACED_COUNT_SHIFT = 16
+
+# doc/architecture.rst, "Memories": a pass of the new trellis waits once its symbol count is this far past the
+# oldest symbol of the closed trellis still to be handed out
+SURVIVOR_LEAD_LIMIT = 64
 
 
 def channel_scope(dut, channel):
@@ -135,6 +145,66 @@ class SurvivorHolds:
         return (f"survivor refused the ACS for {self.flush_cycles} cycles on a flush "
                 f"{self.spans(self.flush_edges)[:6]} and {self.room_cycles} for room {self.spans(self.room_edges)[:6]} "
                 f"(first edge, cycles)")
+
+
+class SurvivorLead:
+    """For every pass that starts while a closed trellis still has symbols to hand out, how far its symbol
+    count is past the oldest of them. A pass is taken before a hand-out of the same edge, because the survivor
+    memory decides on its room from the state before that edge. Symbol counts are compared without their
+    wrap, so runs must stay below 65,536 symbols."""
+
+    def __init__(self, dut, channel):
+        scope = channel_scope(dut, channel)
+        self.valid = scope.acs_surv_start_valid
+        self.tag = scope.acs_surv_start_tag
+        self.ready = scope.u_survivor.surv_acs_start_ready
+        self.out_valid = scope.surv_bitout_valid
+        self.out_ready = scope.surv_bitout_ready
+        self.out_symbol = scope.surv_bitout_symbol
+        self.waiting = set()
+        self.trellis_start = None
+        self.leads = []
+        self.handed_out = {}
+
+    def drive(self, bench):
+        pass
+
+    def sample(self, bench, snapshot):
+        if int(self.valid.value) and int(self.ready.value):
+            tag = int(self.tag.value)
+            count = (tag >> TAG_COUNT_SHIFT) & SYMBOL_COUNT_MASK
+            if tag & 1:
+                self.trellis_start = count
+            closed = [symbol for symbol in self.waiting
+                      if self.trellis_start is not None and symbol < self.trellis_start]
+            if closed:
+                self.leads.append((snapshot.edge, count, min(closed)))
+            self.waiting.add(count)
+        if int(self.out_valid.value) and int(self.out_ready.value):
+            count = (int(self.out_symbol.value) >> TRACED_COUNT_SHIFT) & SYMBOL_COUNT_MASK
+            self.waiting.discard(count)
+            self.handed_out[count] = snapshot.edge
+
+    def quiet_edges(self, bench):
+        return 0
+
+    def skip(self, edges):
+        raise AssertionError("the survivor lead probe cannot follow skipped edges")
+
+    def closest(self):
+        """(edge, symbol, oldest symbol still to be handed out) of the pass with the largest lead."""
+        return max(self.leads, key=lambda lead: lead[1] - lead[2], default=None)
+
+    def summary(self):
+        closest = self.closest()
+        if closest is None:
+            return "no pass started beside a closed trellis"
+        edge, symbol, oldest = closest
+        later = [lead for lead in self.leads if lead[0] > edge]
+        following = f", the next pass at edge {later[0][0]} (symbol {later[0][1]})" if later else ""
+        return (f"{len(self.leads)} passes beside a closed trellis, the closest symbol {symbol} at edge {edge}, "
+                f"{symbol - oldest} past symbol {oldest}, which was handed out at edge "
+                f"{self.handed_out.get(oldest)}{following}")
 
 
 class SymbolWatch:

@@ -98,6 +98,7 @@ TESTS = [
     ("top_flush_tests", "depth_then_mode_change", 501),
     ("top_flush_tests", "depth_then_reacquisition", 502),
     ("top_flush_tests", "depth_then_parity_retry", 503),
+    ("top_flush_tests", "artm_block_end_then_mil", 504),
     ("top_margin_tests", "margin_soqpsk_mil_4_sps", 511),
     ("top_margin_tests", "margin_soqpsk_mil_8_sps", 512),
     ("top_margin_tests", "margin_soqpsk_tg_4_sps", 513),

@@ -5,11 +5,14 @@ import cocotb
 import stimulus
 from cwmodel import fixed_channel
 from env import TopEnv, recorded
-from meter_margin import MeterMargin, SurvivorHolds, SymbolWatch
+from meter_margin import SURVIVOR_LEAD_LIMIT, MeterMargin, SurvivorHolds, SurvivorLead, SymbolWatch
 from top_power_state_tests import REAL_TIME_PERIOD, discard_bursts, every_mode_image, flush_symbols, real_time_source
 
 SEED = int(os.environ.get("CW_TEST_SEED", "1"))
 SYMBOL_MASK = 0xFFFF
+
+# doc/numerics.rst, "Survivor memory and traceback"
+BLOCK_SYMBOLS = 8
 
 
 def log(dut, message):
@@ -167,3 +170,52 @@ async def depth_then_parity_retry(dut):
         "the model does not flush at the epoch and at the retry"
     assert flush.holds.longest_flush_wait() > 1, \
         "no flush waited for the trellis closed before it, so the case was not reached"
+
+
+# An ARTM trellis at depth 48 closed right after a block end by a change to SOQPSK-MIL
+
+
+@cocotb.test()
+@recorded
+async def artm_block_end_then_mil(dut):
+    flush = FlushBench(dut)
+    env = flush.env
+    lead = env.bench.add(SurvivorLead(dut, env.channel))
+    image = every_mode_image()
+    artm = stimulus.artm_quick_config()
+    mil = stimulus.quick_lock_config(traceback_depth=48)
+    depth = artm.traceback_depth
+    assert depth == 48, f"the ARTM settings have depth {depth}"
+    impairments = dict(ebn0_db=20, frequency_offset=0.0005, timing_offset=0.05)
+    artm_signal = stimulus.artm_signal(200, SEED, **impairments)
+
+    # The epoch follows a block end, so the closed trellis has D + 8 symbols left to hand out, and the ninth
+    # SOQPSK pass must wait while the oldest of them is still out. Near symbol 100 the ARTM passes still run
+    # back to back (39 cycles apart against 48 cycles of input), so SOQPSK symbols are waiting at the epoch
+    # and come in a burst.
+    planned = fixed_channel.run_channel(artm_signal.words, artm, image)
+    first = [symbol for symbol in flush_symbols(planned) if symbol < 100][-1]
+    switch = next(symbol for symbol in range(max(100, first + depth + BLOCK_SYMBOLS), 190)
+                  if (symbol - first) % BLOCK_SYMBOLS == 0)
+    cut = int(planned.trace.basepoints[switch])
+    words = artm_signal.words[:cut] + stimulus.soqpsk_signal(150, SEED + 1, **impairments).words
+    await env.start(artm, image)
+    flush.source.send(words)
+
+    epoch = fixed_channel.Epoch(await flush.apply_at(switch, env.regs.configuration_writes(mil)), mil)
+    log(dut, f"ARTM trellis from symbol {first}, SOQPSK-MIL from symbol {epoch.symbol}, input switched at "
+             f"sample {cut}")
+    result = await flush.finish(dut, lambda accepted: fixed_channel.run_channel(accepted, artm, image,
+                                                                                epochs=[epoch]))
+    log(dut, f"survivor lead: {lead.summary()}")
+
+    assert epoch.symbol == switch, "the epoch did not start at the aimed symbol"
+    assert switch in flush_symbols(result), "the model does not flush at the epoch"
+    closest = lead.closest()
+    assert closest is not None, "no pass of the new trellis started while the ARTM trellis was traced out"
+    edge, symbol, oldest = closest
+    assert symbol - oldest < SURVIVOR_LEAD_LIMIT, \
+        f"the pass of symbol {symbol} started at edge {edge} with symbol {oldest} still to be handed out"
+    assert flush.holds.room_cycles or symbol - oldest >= SURVIVOR_LEAD_LIMIT - 1, \
+        f"the new trellis came only {symbol - oldest} symbols past the oldest one still to be handed out, so " \
+        f"the test no longer probes the survivor limit of {SURVIVOR_LEAD_LIMIT}"
