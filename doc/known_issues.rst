@@ -348,12 +348,23 @@ Weaknesses
 * The mutant table was drawn once before any run but first committed after the first run, during which five
   rows were pointed at a narrower test and one row that did not build was replaced.
 * A flush still holds the ACS in two cases. A second flush waits until the trellis closed by the first one is
-  traced out (a due block and the final traceback, about 230 cycles for ARTM at ``D = 48``), and a pass of the
-  new trellis waits when the closed trellis left too few free words in the survivor RAM. ``test_detector.py``
-  reaches the second case (with that wait removed, ``ClosedWordsKept`` in ``cw_survivor_checker`` fails there),
-  but no top-level test from a real-time source does. The first case is reached at 80 Msample/s by
+  traced out (a due block and the final traceback, about 230 cycles for ARTM at ``D = 48``), and a pass of the new
+  trellis waits when the closed trellis left too few free words in the survivor RAM. ``test_detector.py`` reaches
+  the second case (with that wait removed, ``ClosedWordsKept`` in ``cw_survivor_checker`` fails there), but no
+  top-level test from a real-time source does, and none of the settings we probed gets there. The closest case is
+  ``test_cw_demod[artm_block_end_then_mil]``, an ARTM trellis at ``D = 48`` closed right after a block end by a
+  live change to SOQPSK-MIL at 4 samples per symbol. The closed trellis then has 56 symbols to hand out, so the
+  ninth SOQPSK pass must wait while the oldest of them is still out. In the run on the RTL of commit aed7b25 that
+  symbol left 157 cycles after the last ARTM pass started and 113 cycles after the first SOQPSK pass. The SOQPSK
+  passes came 12 to 19 cycles apart (15.7 on average), so the eighth started 7 cycles before it left, 63 symbols
+  past it and one below the limit of 64, and the ninth 12 cycles after it. The same stimulus with seeds 1, 2 and 3
+  gave the same edges within 2 cycles. Probe runs of the same test (not kept) came no closer: an ARTM trellis
+  closed one symbol after its block end, or two symbols before it, reached 61, and SOQPSK-TG and PCM/FM as the new
+  mode reached 61 and 60, because their bursts are shorter or absent (the PCM/FM passes came every 24 cycles).
+  Windows of 4 and of 2 taps for SOQPSK-MIL, outside the recommended settings, left every pass edge unchanged, so
+  the matched filters do not set the pace of the burst. A new ARTM trellis passes at most every 39 cycles. A closed
+  trellis of another mode than ARTM was not probed. The first case is reached at 80 Msample/s by
   ``test_cw_demod[depth_then_reacquisition]`` (a hold of 42 cycles in SOQPSK-MIL) and ``[depth_then_parity_retry]``
-  (35 cycles in ARTM) without a discarded sample. Two flushing APPLYs cannot come that close, because the
-  second APPLY waits for BUSY, which falls about ``D + 8`` symbols after the first epoch, so
-  ``[depth_then_mode_change]`` sees no such hold. The check runs in simulation only, because ``cw_survivor``
-  has no formal proof.
+  (35 cycles in ARTM) without a discarded sample. Two flushing APPLYs cannot come that close, because the second
+  APPLY waits for BUSY, which falls about ``D + 8`` symbols after the first epoch, so ``[depth_then_mode_change]``
+  sees no such hold. The check runs in simulation only, because ``cw_survivor`` has no formal proof.

@@ -481,6 +481,16 @@ else is tested at the top level.
        The survivor memory must hold the ACS on the retry flush (35 cycles in the run), no sample discarded,
        every bit against the model.
      - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[artm_block_end_then_mil]``
+     - ARTM at 8 samples per symbol and depth 48 from the same source, changed live to SOQPSK-MIL at 4 samples
+       per symbol at the symbol after a block end (104 with seed 504), where the input switches waveform. A
+       probe (``SurvivorLead`` in ``dv/tb/top/meter_margin.py``) takes every pass of the new trellis against the
+       oldest symbol of the closed one still to be handed out, from ``acs_surv_start_valid/tag``,
+       ``surv_acs_start_ready`` and ``surv_bitout_valid/ready/symbol`` of the channel. No pass may start 64 or
+       more symbols past it, and the closest must come within one symbol of that limit unless the survivor
+       memory held the ACS for room. No sample discarded, every bit against the model. The closest pass came 63
+       symbols past, so the hold for room is not reached (:doc:`known_issues`).
+     - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[margin_soqpsk_mil_4_sps]`` and the other five ``margin_`` tests
      - loop-delay margin of each mode at 80 Msample/s, read by a probe of the meter (``dv/tb/top/meter_margin.py``):
        for every loop event, the cycles from its entry into the meter's queue to the release of the sample that
@@ -1847,6 +1857,9 @@ by ``make coverage``.
    * - second flush held until the trellis closed by the first is traced out, from an 80 Msample/s source
      - ``test_top.py::test_cw_demod[depth_then_reacquisition]`` and ``[depth_then_parity_retry]`` (the longest
        wait must exceed one cycle)
+   * - pass of a new trellis held for room beside a closed trellis
+     - ``test_detector.py``. From an 80 Msample/s source not reached: ``test_top.py::test_cw_demod[artm_block_end_then_mil]``
+       comes within one symbol of the limit (:doc:`known_issues`)
    * - ARTM final traceback of 55 symbols (110 bits) with the sink at line rate
      - ``test_acs.py::artm_final_traceback_at_line_rate``
    * - APB access waiting on a cache load

@@ -114,7 +114,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | The same for PCM/FM h = 0.7 at 20 Msym/s (short windows) and at 8 samples per symbol | bit-identical over 4,000 symbols | every bit identical at each rate, with reliability and both flags | `make test` (`test_cw_demod[pcmfm_bit_identical_20_msym]`, `[pcmfm_bit_identical_low_rate]`) |
 | EBN0 register against the model, one test per mode | identical | identical in SOQPSK-MIL, SOQPSK-TG, ARTM (8 and 4 samples per symbol) and PCM/FM (both rates) | `make test` (the six bit-identical tests above) |
 | Four channels at once, one per mode, with APB traffic | every channel bit-identical | every channel bit-identical | `make test` (`test_cw_demod[four_channels_with_apb_traffic]`) |
-| Cycles per symbol at 80 Msample/s (a sample every 6 cycles) | 48 for ARTM at 8 samples per symbol, 24 for SOQPSK and PCM/FM at 4 | ARTM 48.0 with no INPUT_STALL (39.9 with back-to-back samples); PCM/FM 24.00 at the input and 23.87 at the output with no INPUT_STALL; SOQPSK-TG at 20 Msym/s takes every one of 4,038 samples of a real-time source; ARTM from the same source discards none of 11,632 samples through a parity retry, two flushing depth changes, a cache load and a gain epoch; a flushing depth change one or two symbols before a reacquisition (SOQPSK-MIL) or the ARTM parity retry, where the survivor memory holds the ACS for 42 and 35 cycles, and a depth change followed 60 symbols later by a change of mode discard no sample | `make test` (`[artm_throughput_line_rate]`, `[pcmfm_throughput]`, `[tg_real_time_source]`, `[artm_real_time_source_holds]`, `[depth_then_reacquisition]`, `[depth_then_parity_retry]`, `[depth_then_mode_change]`) |
+| Cycles per symbol at 80 Msample/s (a sample every 6 cycles) | 48 for ARTM at 8 samples per symbol, 24 for SOQPSK and PCM/FM at 4 | ARTM 48.0 with no INPUT_STALL (39.9 with back-to-back samples); PCM/FM 24.00 at the input and 23.87 at the output with no INPUT_STALL; SOQPSK-TG at 20 Msym/s takes every one of 4,038 samples of a real-time source; ARTM from the same source discards none of 11,632 samples through a parity retry, two flushing depth changes, a cache load and a gain epoch; a flushing depth change one or two symbols before a reacquisition (SOQPSK-MIL) or the ARTM parity retry, where the survivor memory holds the ACS for 42 and 35 cycles, a depth change followed 60 symbols later by a change of mode, and an ARTM trellis at depth 48 closed right after a block end by a change to SOQPSK-MIL, whose new trellis comes within one symbol of the survivor memory's limit of 64, discard no sample | `make test` (`[artm_throughput_line_rate]`, `[pcmfm_throughput]`, `[tg_real_time_source]`, `[artm_real_time_source_holds]`, `[depth_then_reacquisition]`, `[depth_then_parity_retry]`, `[depth_then_mode_change]`, `[artm_block_end_then_mil]`) |
 | Loop-delay margin at 80 Msample/s: the loop event in the meter's queue 12 cycles before its sample can go | 99 % of the symbols in every mode | met by SOQPSK-MIL and PCM/FM at 4 and 8 samples per symbol, ARTM at 8, and SOQPSK-TG at 4 with the short windows now that its loop delay is 10 symbols (100 % of 798 events, least 26 cycles) | `make test` (the six `margin_` tests, e.g. `test_cw_demod[margin_soqpsk_tg_4_sps]`) |
 | Path-metric spread, ARTM with records at full scale | below 2^21 | 179,191 in the model (8.5 % of 2^21), the RTL's assertion quiet | `make test` (`[artm_metric_spread_strong_input]`) |
 | Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, four starts per mode covering both offset and rate signs, bits against the model | within 3,000 symbols | SOQPSK-MIL and SOQPSK-TG all four within 3,000 symbols | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
