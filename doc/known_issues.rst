@@ -184,6 +184,10 @@ Weaknesses
   offset and a steady rate. A run with a rate error or with more holds (flushes, cache loads) could show more
   events below 12 cycles. SOQPSK-MIL keeps 89 cycles and more, so a change would have to eat most of that
   before a test fails.
+* Around an epoch the loop-delay margin falls below 12 cycles more often. In the 300 symbols of
+  ``test_cw_demod[artm_block_end_then_mil]``, 5 of 247 loop events were below 12 cycles (the least 1), all at
+  edges 6,946 to 7,094, while the last ARTM passes ran back to back before the change to SOQPSK-MIL. That test
+  does not check the margin, and the 99 % figure of the ``margin_`` tests is for steady operation.
 * The floating-point detector keeps one path class (:doc:`numerics`, "One symbol late") and can still start
   one symbol late on a clean signal with the loops open.
 * The first bit of a fresh SOQPSK trellis can be wrong on a clean signal. When the transmitter starts in sign
