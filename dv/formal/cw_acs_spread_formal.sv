@@ -541,7 +541,7 @@ module cw_acs_spread_formal
   // state
   function automatic logic pass_in_place(logic pass, int unsigned age);
     logic in_place;
-    int position;
+    int   position;
     in_place = 1'b1;
     for (int stage = 0; stage < Stages; stage++) begin
       position = int'(age) - 1 - stage;
@@ -677,9 +677,10 @@ module cw_acs_spread_formal
   end
 
   // PCM/FM and ARTM through the pipeline. Every value in flight is tied to the bank its pass reads, or
-  // to 0 in a fresh trellis: a predecessor metric equals its bank word, a candidate lies one branch
-  // metric above its predecessor, and every survivor written so far lies one branch metric above the
-  // largest metric of its predecessors. No pass writes that bank before the reading pass has ended.
+  // to 0 in a fresh trellis: a predecessor metric equals its bank word and a candidate lies one branch
+  // metric above its predecessor. In PCM/FM every survivor written so far lies one branch metric above
+  // the largest metric of its predecessors, and in ARTM each survivor is the select of its candidates.
+  // No pass writes that bank before the reading pass has ended.
   metric_t bank[2][CW_MAX_STATES];
 
   for (genvar b = 0; b < 2; b++) begin : gen_bank
@@ -701,9 +702,8 @@ module cw_acs_spread_formal
   endfunction
 
   // Not below any predecessor by more than the lowest branch metric, and not above the best of them by
-  // more than the highest. ARTM keeps the winning lane of every state, which names that predecessor.
-  function automatic logic survivor_kept(logic pass, metric_t metric, state_t state,
-                                         logic [CW_LANE_WIDTH-1:0] winner);
+  // more than the highest
+  function automatic logic survivor_kept(logic pass, metric_t metric, state_t state);
     logic low_kept, high_kept;
     difference_t d;
     low_kept  = 1'b1;
@@ -711,11 +711,7 @@ module cw_acs_spread_formal
     for (int lane = 0; lane < Lanes; lane++) begin
       d = relative(metric, source(pass, state, lane));
       low_kept &= d >= BranchLow;
-      if (FAMILY != ArtmFamily) begin
-        high_kept |= d <= BranchHigh;
-      end else if (winner == CW_LANE_WIDTH'(lane)) begin
-        high_kept = d <= BranchHigh;
-      end
+      high_kept |= d <= BranchHigh;
     end
     return low_kept && high_kept;
   endfunction
@@ -733,11 +729,45 @@ module cw_acs_spread_formal
     for (int low = 0; low < Lanes; low++) begin
       for (int high = low + 1; high < Lanes; high++) begin
         pair = low * (2 * CW_RADIX - low - 1) / 2 + high - low - 1;
-        compared &= (u_acs.above_s8[pair] == beats(u_acs.candidate_s8[low], u_acs.candidate_s8[high]))
-            && (u_acs.below_s8[pair] == beats(u_acs.candidate_s8[high], u_acs.candidate_s8[low]));
+        compared &= (u_acs.above_s8[pair] == beats(
+            u_acs.candidate_s8[low], u_acs.candidate_s8[high]
+        )) && (u_acs.below_s8[pair] == beats(
+            u_acs.candidate_s8[high], u_acs.candidate_s8[low]
+        ));
       end
     end
   end
+
+  // ARTM keeps the branch metrics of each state in flight, so every candidate and survivor is given
+  // exactly, from the bank its pass reads
+  logic [CW_RADIX-1:0][CW_BM_WIDTH-1:0] branch_s7, branch_s8, branch_s9;
+
+  always_ff @(posedge clk) begin
+    if (u_acs.valid_s6) branch_s7 <= bm_acs_branch;
+    if (u_acs.valid_s7) branch_s8 <= branch_s7;
+    if (u_acs.valid_s8) branch_s9 <= branch_s8;
+  end
+
+  function automatic metric_t candidate(logic pass, state_t state, int lane,
+                                        logic [CW_RADIX-1:0][CW_BM_WIDTH-1:0] branch);
+    return cw_acs_formal_pkg::add_branch(source(pass, state, lane), branch[lane]);
+  endfunction
+
+  function automatic logic tied(metric_t metric, logic pass, state_t state, int lane,
+                                logic [CW_RADIX-1:0][CW_BM_WIDTH-1:0] branch);
+    if (FAMILY == ArtmFamily) return metric == candidate(pass, state, lane, branch);
+    return one_branch(metric, source(pass, state, lane));
+  endfunction
+
+  // The survivor that the select of cw_acs_formal_pkg takes from the four candidates
+  function automatic metric_t selected(logic pass, state_t state,
+                                       logic [CW_RADIX-1:0][CW_BM_WIDTH-1:0] branch);
+    logic [CW_RADIX-1:0][CW_PM_WIDTH-1:0] candidates;
+    for (int lane = 0; lane < CW_RADIX; lane++) begin
+      candidates[lane] = candidate(pass, state, lane, branch);
+    end
+    return candidates[cw_acs_formal_pkg::select_lane(candidates)];
+  endfunction
 
   if (FAMILY != SoqpskFamily) begin : gen_tied
     always_ff @(posedge clk) begin
@@ -750,10 +780,10 @@ module cw_acs_spread_formal
             assert (u_acs.metric_s6[lane] == source(u_acs.pass_s6, u_acs.state_s6, lane));
           end
           if (u_acs.valid_s7) begin
-            assert (one_branch(u_acs.candidate_s7[lane], source(u_acs.pass_s7, u_acs.state_s7, lane)));
+            assert (tied(u_acs.candidate_s7[lane], u_acs.pass_s7, u_acs.state_s7, lane, branch_s7));
           end
           if (u_acs.valid_s8) begin
-            assert (one_branch(u_acs.candidate_s8[lane], source(u_acs.pass_s8, u_acs.state_s8, lane)));
+            assert (tied(u_acs.candidate_s8[lane], u_acs.pass_s8, u_acs.state_s8, lane, branch_s8));
           end
         end
         if (u_acs.valid_s8) begin
@@ -763,19 +793,24 @@ module cw_acs_spread_formal
           WrittenS9 :
           assert ((bank[!u_acs.pass_s9][u_acs.state_s9] == u_acs.metric_s9) && ((FAMILY != ArtmFamily)
               || (u_acs.decision_bank_q[!u_acs.pass_s9][u_acs.state_s9] == u_acs.decision_s9)));
-          SurvivorS9 :
-          assert (survivor_kept(u_acs.pass_s9, u_acs.metric_s9, u_acs.state_s9, u_acs.decision_s9));
-          for (int state = 0; state <= LastState; state++) begin
-            if (state_t'(state) <= u_acs.state_s9) begin
-              assert (survivor_kept(u_acs.pass_s9, bank[!u_acs.pass_s9][state], state_t'(state),
-                                    u_acs.decision_bank_q[!u_acs.pass_s9][state]));
+        end
+        if (u_acs.valid_s9 && (FAMILY == ArtmFamily)) begin
+          SelectedS9 :
+          assert (u_acs.metric_s9 == selected(u_acs.pass_s9, u_acs.state_s9, branch_s9));
+        end
+        if (FAMILY == PcmfmFamily) begin
+          if (u_acs.valid_s9) begin
+            SurvivorS9 : assert (survivor_kept(u_acs.pass_s9, u_acs.metric_s9, u_acs.state_s9));
+            for (int state = 0; state <= LastState; state++) begin
+              if (state_t'(state) <= u_acs.state_s9) begin
+                assert (survivor_kept(u_acs.pass_s9, bank[!u_acs.pass_s9][state], state_t'(state)));
+              end
             end
           end
-        end
-        if (acs_bm_decision_valid) begin
-          for (int state = 0; state <= LastState; state++) begin
-            assert (survivor_kept(u_acs.pass_s9, bank[!u_acs.pass_s9][state], state_t'(state),
-                                  u_acs.decision_bank_q[!u_acs.pass_s9][state]));
+          if (acs_bm_decision_valid) begin
+            for (int state = 0; state <= LastState; state++) begin
+              assert (survivor_kept(u_acs.pass_s9, bank[!u_acs.pass_s9][state], state_t'(state)));
+            end
           end
         end
       end
@@ -786,9 +821,9 @@ module cw_acs_spread_formal
   // keeps each pair within one range of z, and with that every state within two
   if (FAMILY == PcmfmFamily) begin : gen_pcmfm
     function automatic logic pairs_near(logic b);
-      return near(bank[b][0], bank[b][2], PcmfmRange) && near(bank[b][1], bank[b][3], PcmfmRange)
-          && near(bank[b][0], bank[b][1], SpreadLimit) && near(bank[b][0], bank[b][3], SpreadLimit)
-          && near(bank[b][2], bank[b][1], SpreadLimit) && near(bank[b][2], bank[b][3], SpreadLimit);
+      return near(bank[b][0], bank[b][2], PcmfmRange) && near(bank[b][1], bank[b][3], PcmfmRange) &&
+          near(bank[b][0], bank[b][1], SpreadLimit) && near(bank[b][0], bank[b][3], SpreadLimit) &&
+          near(bank[b][2], bank[b][1], SpreadLimit) && near(bank[b][2], bank[b][3], SpreadLimit);
     endfunction
 
     always_ff @(posedge clk) begin
@@ -802,162 +837,6 @@ module cw_acs_spread_formal
         for (int stage = 4; stage < Stages; stage++) begin
           if (reading_stage[stage]) begin
             assert (pairs_near(stage_pass[stage]));
-          end
-        end
-      end
-    end
-  end
-
-  // ARTM states with the same phase (state bits 4:2) share their predecessors, so a pass keeps them within
-  // one range of z of each other. After a pass of parity 1 (index 4/16) states of opposite phases lie
-  // within two ranges, because their predecessors pair up by phase. Every state lies at most 3 ranges
-  // below the best metric after a pass of parity 0 (index 5/16) and 4 after parity 1, and within one or,
-  // in the opposite phase after parity 1, two ranges of it in the phase of the best state. A pass of
-  // either parity that reads a bank of the other parity's shape writes a bank of its own shape.
-  if (FAMILY == ArtmFamily) begin : gen_artm
-    // Best metric and best state of each bank, kept from the decision of the pass that wrote it
-    metric_t kept_best_q[2];
-    state_t  kept_state_q[2];
-
-    always_ff @(posedge clk) begin
-      if (acs_bm_decision_valid) begin
-        kept_best_q[!u_acs.pass_s9]  <= u_acs.best_metric_q;
-        kept_state_q[!u_acs.pass_s9] <= acs_bm_decision_state;
-      end
-    end
-
-    function automatic logic [2:0] phase_of(int state);
-      return 3'(state / 4);
-    endfunction
-
-    // Same phase within one range, after parity 1 opposite phases within two, up to a state
-    function automatic logic phases_near(logic b, logic parity, state_t last);
-      logic kept;
-      difference_t d;
-      kept = 1'b1;
-      for (int to = 1; to < CW_MAX_STATES; to++) begin
-        for (int from = 0; from < to; from++) begin
-          d = relative(bank[b][from], bank[b][to]);
-          if (state_t'(to) <= last) begin
-            if (phase_of(from) == phase_of(to)) begin
-              kept &= (d <= ArtmRange) && (d >= -ArtmRange);
-            end else if (parity && (phase_of(from) == phase_of(to) + 3'd4)) begin
-              kept &= (d <= 2 * ArtmRange) && (d >= -2 * ArtmRange);
-            end
-          end
-        end
-      end
-      return kept;
-    endfunction
-
-    function automatic logic shaped(logic b, metric_t best, state_t best_state, logic parity);
-      logic kept;
-      difference_t d;
-      kept = (bank[b][best_state] == best) && phases_near(b, parity, state_t'(LastState));
-      for (int state = 0; state < CW_MAX_STATES; state++) begin
-        d = relative(bank[b][state], best);
-        kept &= (d <= 0) && (d >= -(parity ? 4 : 3) * ArtmRange);
-        if (phase_of(state) == best_state[4:2]) begin
-          kept &= d >= -ArtmRange;
-        end
-        if (parity && (phase_of(state) == best_state[4:2] + 3'd4)) begin
-          kept &= d >= -2 * ArtmRange;
-        end
-      end
-      return kept;
-    endfunction
-
-    // A survivor of a pass lies within the branch range above the best metric of the bank it read, less
-    // 2 ranges after a pass of parity 0 and 3 after parity 1, or within the branch range of 0 when fresh
-    function automatic logic near_base(metric_t metric, logic pass);
-      difference_t d;
-      int low;
-      d = u_acs.context_q[pass].fresh ? difference_t'(metric) : relative(metric, kept_best_q[pass]);
-      low = u_acs.context_q[pass].fresh ? BranchLow
-          : BranchLow - (u_acs.context_q[pass].parity ? 3 : 2) * ArtmRange;
-      return (d >= low) && (d <= BranchHigh);
-    endfunction
-
-    // The scan so far: every state before the one in stage 9 lies at or below the best metric, which is
-    // the metric of the best state
-    function automatic logic scanned(logic b, state_t last);
-      logic kept;
-      kept = (bank[b][acs_bm_decision_state] == u_acs.best_metric_q)
-          && (acs_bm_decision_state <= last);
-      for (int state = 0; state < CW_MAX_STATES; state++) begin
-        if (state_t'(state) <= last) begin
-          kept &= relative(bank[b][state], u_acs.best_metric_q) <= 0;
-        end
-      end
-      return kept;
-    endfunction
-
-    logic read_any;
-    logic read_pass;
-
-    always_comb begin
-      read_any  = 1'b0;
-      read_pass = 1'b0;
-      for (int stage = Stages - 1; stage >= 4; stage--) begin
-        if (reading_stage[stage]) begin
-          read_any  = 1'b1;
-          read_pass = stage_pass[stage];
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (started && rst_n) begin
-        if (read_any) begin
-          ReadShaped :
-          assert (shaped(
-              read_pass,
-              kept_best_q[read_pass],
-              kept_state_q[read_pass],
-              !u_acs.context_q[read_pass].parity
-          ));
-        end
-        if (settled) begin
-          SettledShaped :
-          assert (shaped(
-              !u_acs.pass_s9,
-              kept_best_q[!u_acs.pass_s9],
-              kept_state_q[!u_acs.pass_s9],
-              u_acs.context_q[u_acs.pass_s9].parity
-          ));
-        end
-        if (acs_bm_decision_valid) begin
-          BankShaped :
-          assert (shaped(
-              !u_acs.pass_s9,
-              u_acs.best_metric_q,
-              acs_bm_decision_state,
-              u_acs.context_q[u_acs.pass_s9].parity
-          ));
-        end
-        if (u_acs.valid_s9) begin
-          NearBaseS9 : assert (near_base(u_acs.metric_s9, u_acs.pass_s9));
-          WrittenNear :
-          assert (phases_near(!u_acs.pass_s9, u_acs.context_q[u_acs.pass_s9].parity, u_acs.state_s9));
-          if (u_acs.state_s9 != '0) begin
-            ScanS9 : assert (scanned(!u_acs.pass_s9, u_acs.state_s9 - 1'b1));
-          end
-          for (int state = 0; state < CW_MAX_STATES; state++) begin
-            if (state_t'(state) <= u_acs.state_s9) begin
-              assert (near_base(bank[!u_acs.pass_s9][state], u_acs.pass_s9));
-            end
-          end
-        end
-        if (acs_bm_decision_valid) begin
-          ScanDone : assert (scanned(!u_acs.pass_s9, state_t'(LastState)));
-          for (int state = 0; state < CW_MAX_STATES; state++) begin
-            assert (near_base(bank[!u_acs.pass_s9][state], u_acs.pass_s9));
-          end
-        end
-        for (int stage = 0; stage <= 4; stage++) begin
-          if (stage_valid[stage] && !u_acs.context_q[stage_pass[stage]].fresh) begin
-            assert (u_acs.context_q[stage_pass[stage]].parity
-                != u_acs.context_q[!stage_pass[stage]].parity);
           end
         end
       end

@@ -42,7 +42,12 @@ module cw_acs_checker
     input logic           [   CW_PM_WIDTH-1:0]                     best_metric_q,
     input cw_mode_e                                                start_mode,
     input logic                                                    parity_s9,
-    input logic           [ CW_MAX_STATES-1:0][   CW_PM_WIDTH-1:0] written_metric
+    input logic           [ CW_MAX_STATES-1:0][   CW_PM_WIDTH-1:0] written_metric,
+    input logic                                                    fresh_s9,
+    input logic                                                    valid_s7,
+    input logic                                                    valid_s8,
+    input logic           [      CW_RADIX-1:0][   CW_BM_WIDTH-1:0] bm_acs_branch,
+    input logic           [ CW_MAX_STATES-1:0][   CW_PM_WIDTH-1:0] read_metric
 );
 
   logic armed;
@@ -95,25 +100,34 @@ module cw_acs_checker
 
   // ARTM parity of the pass before, and the shape of the bank a pass has written
   localparam int unsigned ARTM_BRANCH_RANGE = 391398;
+  localparam int ARTM_BRANCH_LOW = -206038;
+  localparam int ARTM_BRANCH_HIGH = 185360;
 
-  logic                          previous_artm_q;
-  logic                          previous_parity_q;
-  logic                          artm_shaped;
+  logic                                    previous_artm_q;
+  logic                                    previous_parity_q;
+  logic                                    artm_shaped;
+
+  // ARTM branch metrics of the states in stages 7 to 9, and the survivor the numerics select in stage 9
+  logic [   CW_RADIX-1:0][CW_BM_WIDTH-1:0] branch_s7;
+  logic [   CW_RADIX-1:0][CW_BM_WIDTH-1:0] branch_s8;
+  logic [   CW_RADIX-1:0][CW_BM_WIDTH-1:0] branch_s9;
+  logic [CW_PM_WIDTH-1:0]                  artm_selected;
+  logic                                    artm_survivor_near;
 
   // Largest spread seen since reset, for the tests to report
-  logic        [  CW_PM_WIDTH:0] spread_max_q;
+  logic [  CW_PM_WIDTH:0]                  spread_max_q;
 
   // SOQPSK class and floor
-  logic                          class_kept;
-  logic                          floor_held;
-  logic        [CW_PM_WIDTH-1:0] floor_difference;
+  logic                                    class_kept;
+  logic                                    floor_held;
+  logic [CW_PM_WIDTH-1:0]                  floor_difference;
 
   // Start to best-state time of the two passes that can be in flight, and the pass length
-  logic        [  GAP_WIDTH-1:0] busy_q;
-  logic        [ TIME_WIDTH-1:0] now_q;
-  logic        [ TIME_WIDTH-1:0] start_time_q        [2];
-  logic                          start_write_q;
-  logic                          start_read_q;
+  logic [  GAP_WIDTH-1:0]                  busy_q;
+  logic [ TIME_WIDTH-1:0]                  now_q;
+  logic [ TIME_WIDTH-1:0]                  start_time_q       [2];
+  logic                                    start_write_q;
+  logic                                    start_read_q;
 
   assign offset = (!offset_seen_q || (acs_surv_start_tag.epoch != offset_epoch_q))
       ? parity_offset : offset_q;
@@ -237,15 +251,72 @@ module cw_acs_checker
   always_comb begin
     artm_shaped = 1'b1;
     if (valid_s9 && last_s9 && (mode_s9 == CW_MODE_ARTM)) begin
-      for (int unsigned from = 0; from < CW_MAX_STATES; from++) begin
+      for (int unsigned from = 0; from < CW_MAX_STATES; from ++) begin
         for (int unsigned to = 0; to < CW_MAX_STATES; to++) begin
+          // Two metrics half the range apart would pass a one-sided compare both ways
           if (from != to) begin
-            artm_shaped &= $signed(
-                written_metric[from] - written_metric[to]
-            ) <= $signed(
-                CW_PM_WIDTH'(artm_reach(parity_s9, from, to) * ARTM_BRANCH_RANGE)
-            );
+            artm_shaped &= ($signed(written_metric[from] - written_metric[to]) <= $signed(
+                            CW_PM_WIDTH'(artm_reach(parity_s9, from, to) * ARTM_BRANCH_RANGE))) &&
+                ($signed(written_metric[from] - written_metric[to]) >=
+                 -$signed(CW_PM_WIDTH'(artm_reach(parity_s9, from, to) * ARTM_BRANCH_RANGE)));
           end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s6) branch_s7 <= bm_acs_branch;
+    if (valid_s7) branch_s8 <= branch_s7;
+    if (valid_s8) branch_s9 <= branch_s8;
+  end
+
+  function automatic logic metric_beats(logic [CW_PM_WIDTH-1:0] a, logic [CW_PM_WIDTH-1:0] b);
+    logic [CW_PM_WIDTH-1:0] difference;
+    difference = a - b;
+    return !difference[CW_PM_WIDTH-1] && (difference != '0);
+  endfunction
+
+  // Select of the numerics from the bank read, ties to the lower lane and lane 0 when none wins. It
+  // runs only in the cycle it is sampled, as the pair loop does.
+  always_comb begin
+    logic [CW_RADIX-1:0][CW_PM_WIDTH-1:0] candidate;
+    logic [CW_RADIX-1:0] winner_onehot;
+    logic [CW_LANE_WIDTH-1:0] winner;
+    logic [CW_PM_WIDTH-1:0] difference;
+    candidate = '0;
+    difference = '0;
+    winner_onehot = '0;
+    winner = '0;
+    if (valid_s9 && (mode_s9 == CW_MODE_ARTM)) begin
+      for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
+        candidate[lane] = (fresh_s9 ? '0 : read_metric[
+                           predecessor(CW_MODE_ARTM, parity_s9, state_s9, CW_LANE_WIDTH'(lane))]) +
+            $unsigned(CW_PM_WIDTH'($signed(branch_s9[lane])));
+      end
+      for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
+        winner_onehot[lane] = 1'b1;
+        for (int unsigned other = 0; other < CW_RADIX; other++) begin
+          if (other < lane) winner_onehot[lane] &= metric_beats(candidate[lane], candidate[other]);
+          if (other > lane) winner_onehot[lane] &= !metric_beats(candidate[other], candidate[lane]);
+        end
+      end
+      for (int lane = CW_RADIX - 1; lane >= 0; lane--) begin
+        if (winner_onehot[lane]) winner = CW_LANE_WIDTH'(unsigned'(lane));
+      end
+    end
+    artm_selected = candidate[winner];
+
+    // Survivor against the predecessors, which a fresh trellis reads as 0
+    artm_survivor_near = 1'b1;
+    if (valid_s9 && (mode_s9 == CW_MODE_ARTM)) begin
+      for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
+        difference = metric_s9 -
+            (fresh_s9 ? '0 :
+             read_metric[predecessor(CW_MODE_ARTM, parity_s9, state_s9, CW_LANE_WIDTH'(lane))]);
+        artm_survivor_near &= $signed(difference) >= $signed(CW_PM_WIDTH'(ARTM_BRANCH_LOW));
+        if (CW_LANE_WIDTH'(lane) == winner) begin
+          artm_survivor_near &= $signed(difference) <= $signed(CW_PM_WIDTH'(ARTM_BRANCH_HIGH));
         end
       end
     end
@@ -357,6 +428,16 @@ module cw_acs_checker
   ArtmMetricShape :
   assert property (@(posedge clk) disable iff (!checks_on)
     valid_s9 && last_s9 && (mode_s9 == CW_MODE_ARTM) |-> artm_shaped);
+
+  // Every ARTM survivor is the candidate that the select of the numerics takes from the bank read
+  ArtmSurvivorSelected :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    valid_s9 && (mode_s9 == CW_MODE_ARTM) |-> metric_s9 == artm_selected);
+
+  // and lies no lower than any predecessor plus the lowest z, and no higher than its own plus the highest
+  ArtmSurvivorNear :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    valid_s9 && (mode_s9 == CW_MODE_ARTM) |-> artm_survivor_near);
 
   // Between passes, the bank the next pass reads keeps the bound of its mode, and the SOQPSK floor
   // sits CW_CLASS_FLOOR below the best of its metrics
@@ -472,5 +553,43 @@ bind cw_acs cw_acs_checker #(
       metric_bank_q[!pass_s9][2],
       metric_bank_q[!pass_s9][1],
       metric_bank_q[!pass_s9][0]
+    }),
+    .fresh_s9(context_q[pass_s9].fresh),
+    .valid_s7(valid_s7),
+    .valid_s8(valid_s8),
+    .bm_acs_branch(bm_acs_branch),
+    .read_metric({
+      metric_bank_q[pass_s9][31],
+      metric_bank_q[pass_s9][30],
+      metric_bank_q[pass_s9][29],
+      metric_bank_q[pass_s9][28],
+      metric_bank_q[pass_s9][27],
+      metric_bank_q[pass_s9][26],
+      metric_bank_q[pass_s9][25],
+      metric_bank_q[pass_s9][24],
+      metric_bank_q[pass_s9][23],
+      metric_bank_q[pass_s9][22],
+      metric_bank_q[pass_s9][21],
+      metric_bank_q[pass_s9][20],
+      metric_bank_q[pass_s9][19],
+      metric_bank_q[pass_s9][18],
+      metric_bank_q[pass_s9][17],
+      metric_bank_q[pass_s9][16],
+      metric_bank_q[pass_s9][15],
+      metric_bank_q[pass_s9][14],
+      metric_bank_q[pass_s9][13],
+      metric_bank_q[pass_s9][12],
+      metric_bank_q[pass_s9][11],
+      metric_bank_q[pass_s9][10],
+      metric_bank_q[pass_s9][9],
+      metric_bank_q[pass_s9][8],
+      metric_bank_q[pass_s9][7],
+      metric_bank_q[pass_s9][6],
+      metric_bank_q[pass_s9][5],
+      metric_bank_q[pass_s9][4],
+      metric_bank_q[pass_s9][3],
+      metric_bank_q[pass_s9][2],
+      metric_bank_q[pass_s9][1],
+      metric_bank_q[pass_s9][0]
     })
 );
