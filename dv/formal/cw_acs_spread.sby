@@ -11,7 +11,7 @@ artm default
 artm_select select narrow default
 artm_pair pair narrow default
 artm_select_full select default
-artm_pair_full pair
+artm_pair_full pair default
 artm_full
 
 [options]
