@@ -164,14 +164,13 @@ Weaknesses
   PARITY_OFFSET, which is a flushing field, so FLUSHING now reads 1 there. The unit test ``epoch_apply`` of
   ``dv/tb/interp/test_interp.py`` still drives an epoch that changes the parity offset without a flush, which
   the control unit no longer produces.
-* The path-metric spread of ARTM has no completed proof. The ``artm`` task of ``cw_acs_spread.sby`` is not a
-  default task, so ``make formal`` does not run it, because its induction step had not finished when the
-  30-minute time-out stopped it (:doc:`verification`, "Formal proofs"). ARTM rests on the argument there and on
-  ``ArtmMetricShape``, ``ArtmParityAlternates`` and ``MetricSpread`` in simulation. The PCM/FM spread is
-  proved at 7-bit path metrics and 3-bit branch metrics only, and the step to the full widths is an argument,
-  not a proof. The ARTM bound proved by the harness would be 4 ranges of ``z`` after a pass of parity 1, above
-  the 3 of :doc:`numerics`, whose argument looks three passes back. Every ARTM bound rests on the parity
-  alternating inside a trellis, which holds because every change of the parity flushes.
+* The PCM/FM spread is proved at 7-bit path metrics and 3-bit branch metrics only, and the step to the full
+  widths is an argument, not a proof (:doc:`verification`, "Formal proofs"). The ARTM spread is proved at the
+  full widths, with a bound of 4 ranges of ``z`` after a pass of parity 1, above the 3 of :doc:`numerics`,
+  whose argument looks three passes back. The ARTM proof is three tasks whose results are chained by an
+  induction over the passes of a trellis written out in :doc:`verification`, and no single proof holds the
+  chain. Every ARTM bound rests on the parity alternating inside a trellis, which holds because every change
+  of the parity flushes.
 * The SOQPSK losses against floating point at BER 1e-4 grew with this release's settings, from +0.05 dB to
   +0.18 dB for SOQPSK-MIL and from +0.03 dB to +0.16 dB for SOQPSK-TG (``make ber``, 1.0e6 bits a point). Both
   runs use the recommended tracking phase gain of 0.02, four times the former one, which acquisition needs

@@ -575,7 +575,10 @@ from reset that the solver has searched, and nothing is claimed beyond it.
 The times are wall-clock times of the longest task of each file in one ``make formal`` run at commit
 ``133e6e6`` on the shared 8-core machine at a load average of 15 to 24, which took 22 minutes 32 seconds in
 all (14 minutes 29 seconds of CPU). On that machine a wall time is up to three times that of an idle one. The
-tasks of one file run side by side.
+tasks of one file run side by side. The ARTM row comes from a run of ``cw_acs_spread.sby`` alone
+(``make formal FORMAL_SBY=dv/formal/cw_acs_spread.sby``) at commit ``35c1aad`` and a load average of 13 to 18,
+in which the whole file passed in 6 minutes 36 seconds (13 minutes 44 seconds of CPU), SOQPSK in 6 minutes 35
+seconds and PCM/FM in 1 minute 46 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -641,12 +644,14 @@ tasks of one file run side by side.
      - 7-bit metrics, 3-bit branch metrics over their whole range, k = 2 cycles
      - bitwuzla
      - 2 min 55 s (1 min 13 s of CPU)
-   * - ``cw_acs_spread.sby`` (``artm``, not run by ``make formal``)
-     - no proof: the harness states for ARTM the shape of every bank around its best metric, within 3 or 4
-       ranges of ``z`` by the parity of the pass that wrote it
-     - 7-bit metrics, 3-bit branch metrics, k = 2 cycles, not finished
+   * - ``cw_acs_spread.sby`` (``artm``, ``artm_select``, ``artm_pair``)
+     - ARTM: after every pass every path metric lies within 3 ranges of ``z`` of every other after parity 0
+       and within 4 after parity 1, in three parts. Every survivor is the select of its candidates from the
+       bank read, and two lemmas carry the shape of one bank to the next (see below)
+     - full widths, branch metrics held to the range of ``z``, k = 2 cycles for ``artm``, one step for the
+       lemmas, which hold no state
      - bitwuzla
-     - stopped at 30 min
+     - 5 min 37 s (``artm``), 52 s and 6 min 28 s (the lemmas), see below
 
 The output path is checked by following one symbol. The solver picks the symbol number, and the harness
 records what belongs to that symbol only: the decisions and margins given for each of its states, its locked
@@ -700,12 +705,11 @@ compares the followed symbol's values in its place instead. ``BlockFollowsPath``
 symbol from its tag, so it also covers ARTM, but no test changes ``PARITY_OFFSET`` in a non-flushing ARTM
 epoch, where the parity stops alternating inside a trellis.
 
-The path-metric spread of ``cw_acs`` is checked in ``cw_acs_spread.sby``, one task per mode family, with free
-branch metrics held to the range of ``z`` of each mode (:doc:`numerics`). The SOQPSK and PCM/FM tasks are
-complete proofs. The ARTM task (``artm``) is not a default task, because its induction step has not finished
-within the time of a proof, so ARTM has a harness and no proof. The harness fixes the mode family, because a
-change of mode is a flushing change and a fresh pass reads no metric. The SOQPSK task runs at the full widths
-(24-bit metrics). The PCM/FM and ARTM tasks read the package narrowed by
+The path-metric spread of ``cw_acs`` is checked in ``cw_acs_spread.sby``, one task per mode family and two
+lemmas for ARTM, with free branch metrics held to the range of ``z`` of each mode (:doc:`numerics`). Every
+task is a complete proof. The harness fixes the mode family, because a change of mode is a flushing change
+and a fresh pass reads no metric. The SOQPSK and ARTM tasks run at the full widths
+(24-bit metrics). The PCM/FM task reads the package narrowed by
 ``dv/formal/cw_acs_narrow.sed`` when the proof starts: 7-bit path metrics, 3-bit branch metrics, which may
 then take every value of the port (-4 to 3, a range of 7), and a 4-bit lock distance, which keeps the clamp
 of the lock distance a valid part-select of the metric. At the full widths the PCM/FM induction step had not
@@ -727,17 +731,18 @@ The bounds, in ranges of ``z``, are:
    * - PCM/FM
      - 2 ranges
      - 872,478
-   * - ARTM (not proved)
+   * - ARTM
      - 3 ranges after a pass of parity 0, 4 after a pass of parity 1
      - 1,174,194 and 1,565,592
 
 Every value at the full widths lies below the 2^21 of the numerics, and with one more range for the
 candidates of a state, below the 2^23 that the modular compare needs. The narrowed PCM/FM proof shows the
-argument in 7 bits, where 2 ranges plus one is 21, below 2^6 (and the ARTM harness would need 4 ranges plus
-one, 35). The PCM/FM and ARTM paths of ``cw_acs`` add and compare modulo 2^``CW_PM_WIDTH`` and hold no
-constant that depends on the width, so the induction goes through at any width where the bound plus one
-range stays below half the metric range. That step from 7 to 24 bits is this argument and has not been
-proved.
+argument in 7 bits, where 2 ranges plus one is 21, below 2^6. The PCM/FM path of ``cw_acs`` adds and compares
+modulo 2^``CW_PM_WIDTH`` and holds no constant that depends on the width, so the induction goes through at any
+width where the bound plus one range stays below half the metric range. That step from 7 to 24 bits is this
+argument and has not been proved. ARTM is proved at the full widths, and its three tasks also pass with the
+narrowed package, where 4 ranges plus one is 35, below 2^6 (``artm_narrow``, ``artm_select_narrow`` and
+``artm_pair_narrow``, not run by ``make formal``).
 
 For SOQPSK the argument is one pass long. When a pass reads its predecessors, every metric of the bank it
 reads lies within 2^19 below the best metric of the pass before, and the floor sits ``CW_CLASS_FLOOR`` below
@@ -750,49 +755,86 @@ each other from 0 to 3 with their own predecessors, the gap count follows the la
 non-fresh pass reads only a bank whose pass has finished its scan.
 
 PCM/FM and ARTM have no floor, so the harness ties every value in flight to the bank its pass reads (or to 0
-in a fresh trellis). A predecessor metric equals its bank word, a candidate lies one branch metric above its
-predecessor, and every survivor (``SurvivorS9``) lies no lower than the lowest ``z`` below any of its
-predecessors and no higher than the highest ``z`` above the best of them. The bookkeeping is stronger than
+in a fresh trellis). A predecessor metric equals its bank word, and a candidate lies one branch metric above
+its predecessor. In PCM/FM every survivor (``SurvivorS9``) lies no lower than the lowest ``z`` below any of its
+predecessors and no higher than the highest ``z`` above the best of them. In ARTM the harness carries the
+branch metrics of each state from stage 6 to stage 9, so a candidate equals its predecessor plus its own branch
+metric exactly, and every survivor is the one that the select of ``cw_acs_formal_pkg.sv`` takes from those
+four candidates (``SelectedS9``). The bookkeeping is stronger than
 for SOQPSK: two counters in the harness hold the cycles since the last pass start and between the last two
 starts, and every state of the last two passes must sit in the stage that its position gives
 (``YoungInPlace``, ``OlderInPlace``), with the gap count, the decision, the finished flag and the pass index
 of stage 9 following from them. With these, and with the compare results of stage 8 tied to its candidates
-(``CompareS8``), the PCM/FM induction closes over 2 cycles.
+(``CompareS8``), the PCM/FM and ARTM inductions close over 2 cycles. The same bookkeeping shows that a pass
+reads its bank only after the pass that wrote it has made its decision, and that no other pass writes the
+bank while it is read.
 
 In PCM/FM the states 0 and 2, and 1 and 3, share their predecessors, so after every pass each pair lies within
 one range of ``z``, and since the larger metrics of the two predecessor pairs then lie within one range of each
 other, every state lies within two ranges of every other (``PairsAtDecision``, ``SettledPairs``).
 
-In ARTM the states of one phase (state bits 4:2) share their four predecessors, so they lie within one range of
-each other after every pass. After a pass of parity 1 (index 4/16) the predecessors of two states of opposite
-phases pair up by phase, so those states lie within two ranges of each other. For example, state 0 (phase 0)
-takes its predecessors from phases 0 and 4, and state 16 (phase 4) from phases 4 and 0. Against the best metric
-of the bank, every state lies at most 3 ranges below it after a pass of parity 0 (index 5/16) and 4 after a
-pass of parity 1, and the states in the phase of the best state lie within one range of it, in the opposite
-phase after parity 1 within two. A pass of parity 1 that reads a bank of the parity-0 shape finds every
-predecessor at most 3 ranges below the best metric read, which gives 4. A pass of parity 0 that reads a bank of
-the parity-1 shape finds for every state a predecessor in the phase of the best state or the opposite one,
-because the four predecessor phases of index 5/16 together with their opposites cover all eight phases, which
-gives 3. The harness keeps the best metric and best state of each bank from the decision of the pass that wrote
-it, because the next pass's scan overwrites them while that pass still reads the bank. It checks the shape of
-the bank at the decision (``BankShaped``), between passes (``SettledShaped``) and while a pass reads it
-(``ReadShaped``), and it checks each survivor as it is written against the best metric read (``NearBaseS9``),
-against the states of its own and the opposite phase written before it (``WrittenNear``), and the scan against
-the states before it (``ScanS9``, ``ScanDone``).
+In ARTM the states of one phase (state bits 4:2) share their four predecessors. After a pass of parity 1
+(index 4/16) the predecessors of two states of opposite phases pair up by phase. For example, state 0 (phase 0)
+takes its predecessors from phases 0 and 4, and state 16 (phase 4) from phases 4 and 0. We call the shape of
+parity ``q`` a bound on every pair of states of a bank, in ranges of ``z`` and in both directions: one range
+for two states of one phase, two for opposite phases after a pass of parity 1, and otherwise 3 after a pass of
+parity 0 (index 5/16) and 4 after a pass of parity 1. ``ArtmMetricShape`` checks the same bound in simulation.
 
-Every one of these checks compares a state with one other value. A first ARTM harness kept a bound for each of
-the 496 pairs of states instead, and its induction step over 3 cycles had not finished after 18 minutes. The
-step from one bank to the next alone, for the pairs of the last state written, with the bank read and the
-survivors as free values, had not finished after 4 minutes with bitwuzla nor after 2 minutes with yices or
-boolector. The harness above, over 2 cycles, had not finished when the 30-minute time-out stopped it with
-bitwuzla, nor after 6 minutes with yices, on the loaded machine, and at 6-bit metrics and 2-bit branch metrics
-it had not finished after 27 minutes. Neither a counterexample nor a proof came
-out, so ARTM rests on the argument here and on the simulation checks below.
+The shape carries over from one bank to the next. States of one phase share their predecessors, so they end
+within one range after either parity. A pass of parity 1 reads a bank of the parity-0 shape, where any two
+states lie within 3 ranges, so any two survivors lie within 4. Two states of opposite phases take their
+predecessors from the same two phases, and predecessors of one phase lie within one range, which gives 2. A
+pass of parity 0 reads a bank of the parity-1 shape. The four predecessor phases of index 5/16 together with
+their opposites cover all eight phases, so for the predecessor that state ``t`` takes, every other state has a
+predecessor in the same or the opposite phase, at most 2 ranges lower, which gives 3.
 
-The numerics give ARTM 3 ranges, from every state reaching every other within three symbols. That argument
-looks three passes back, which no bank holds. The bound kept in one bank reaches 4 ranges after a pass of
-parity 1, so even a finished ARTM proof would show 4 ranges, and the 3 of the numerics rests on its own
-argument.
+An induction over both banks and the pass in flight did not finish (below), so the ARTM proof is split into
+three tasks whose results chain:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - task
+     - what it proves
+     - what it assumes
+   * - ``artm``
+     - every survivor that ``cw_acs`` writes is the select of its four candidates, each the metric of its
+       predecessor in the bank the pass reads (0 in a fresh trellis) plus the branch metric of that state and
+       lane, and that bank is complete before the pass reads it and unchanged while it does
+     - branch metrics in the range of ``z``, and the parity alternates inside a trellis
+   * - ``artm_select``
+     - if the four predecessors of a state lie within 4 ranges of each other, the survivor lies no lower than
+       any predecessor plus the lowest ``z`` and no higher than the predecessor of the winning lane plus the
+       highest ``z``
+     - branch metrics in the range of ``z``
+   * - ``artm_pair``
+     - for any two states and either parity ``q``, two survivors that keep those bounds around predecessors
+       with the shape of the other parity keep the shape of parity ``q`` between them
+     - nothing beyond its premise
+
+The chain runs over the passes of a trellis. A fresh trellis reads the zero bank, which has every shape.
+After that the parity alternates, so every pass reads a bank with the shape of the other parity. Any two
+predecessors of one state in that bank lie within 4 ranges, the widest reach of either shape, so ``artm``
+and ``artm_select`` give every survivor its bounds, and ``artm_pair`` gives the bank written the shape of its
+own parity. The lemmas hold no state, so a check of one step covers every input. ``artm_pair`` takes the two
+states as free inputs and covers all 496 pairs in one check, because its premise names only the predecessors
+of those two states. All three tasks run with the full package, where 4 ranges are 1,565,592.
+
+Before this split we tried three other forms, on the loaded machine with bitwuzla at 7-bit metrics and 3-bit
+branch metrics. A harness that kept the shape of every bank around its best metric at every stage of the
+pipeline had not finished its induction over 2 cycles when the 30-minute time-out stopped it, nor at 6-bit
+metrics and 2-bit branch metrics after 27 minutes. A model that applies a whole trellis step in one clock,
+with the pairwise shape as its invariant, had not finished its one-step induction after 12 minutes. The shape
+step as one check over a shared bank, with free survivors held to their bounds, had not finished after 7
+minutes for every pair nor after 15 minutes for the 118 pairs that hold a state of phase 0, and 31 pairs of
+state 0, each over its own free values, had not finished after 2 minutes. One pair of fixed states took about
+one second, and the free pair of ``artm_pair`` takes about 10 seconds at 7 bits.
+
+The bound after a pass of parity 1 is 4 ranges. The numerics give ARTM 3, from every state reaching every
+other within three symbols, an argument that looks three passes back, which no bank holds. The 3 ranges of
+the numerics rest on that argument, while 4 ranges (1,565,592 at the full widths) are proved and lie below
+the ``2^21`` of the numerics.
 
 The ARTM harness assumes that a non-fresh pass has the other parity than the pass before. Three symbols of
 parity 1 in a row step by 4 each time and reach from a phase only itself and the opposite one, so without the
@@ -803,16 +845,16 @@ the ACS in simulation.
 The end properties and the between-pass bounds are also concurrent assertions in ``cw_acs_checker.sv``:
 ``SoqpskMetricSpread`` and ``MetricSpread``, ``PcmfmMetricSpread``, ``PcmfmPairsNear``, ``SoqpskIdleSpread``,
 ``SoqpskIdleBest``, ``SoqpskIdleFloor``, ``PcmfmIdleSpread``, ``PcmfmIdlePairsNear``, and for ARTM
-``ArtmMetricShape`` (every pair of the 32 states at the end of each pass, with the ranges of the full widths)
-and ``ArtmParityAlternates``. The stage ties and the pipeline bookkeeping of the harness have no simulation
+``ArtmMetricShape`` (every pair of the 32 states at the end of each pass, with the ranges of the full widths,
+in both directions), ``ArtmSurvivorSelected`` (``SelectedS9``), ``ArtmSurvivorNear`` (the bounds of
+``artm_select``) and ``ArtmParityAlternates``. The stage ties and the pipeline bookkeeping of the harness have no simulation
 form, because they describe only the states that the design reaches from reset.
 
 The SOQPSK task closes by k-induction over 6 cycles with bitwuzla. With yices the same step had not finished
 after 5 minutes. Before the pipeline bounds were written, induction over up to 22 cycles failed on
 unreachable starts (a pass left without its last state, a pass started while the one before was in its first
 stages), and each of those became one of the bookkeeping assertions. The PCM/FM and ARTM tasks failed in the
-same way until the stage positions and the pass index of stage 9 were tied to the two counters. The ARTM task
-runs with ``sby -f dv/formal/cw_acs_spread.sby artm`` from the repository root.
+same way until the stage positions and the pass index of stage 9 were tied to the two counters.
 
 The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults over every channel unit and the control
 unit, 15 in control logic and 15 in the datapath, drawn once by ``scripts/draw_mutants.sh``. Every row is
