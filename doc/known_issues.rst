@@ -154,7 +154,6 @@ Weaknesses
   6, from a window centre of 18 interpolants) and ``python -m cwmodel.phase_pull_in --margin``, which prints
   delays of 3 and 7 and gives 52.6 degrees in acquisition and 61.2 in tracking where the text gives 51.4 and
   61.6. Which centre is right has not been settled, so these two figures are good to about a degree.
-
 * The unit test ``epoch_apply`` of ``dv/tb/interp/test_interp.py`` still drives an epoch that changes the
   parity offset without a flush, which the control unit no longer produces.
 * ``test_cw_demod[apply_at_last_core_edge]`` finds the last core edge of HOLD through the symbol strobes of
