@@ -251,7 +251,7 @@ module cw_acs_checker
   always_comb begin
     artm_shaped = 1'b1;
     if (valid_s9 && last_s9 && (mode_s9 == CW_MODE_ARTM)) begin
-      for (int unsigned from = 0; from < CW_MAX_STATES; from ++) begin
+      for (int unsigned from = 0; from < CW_MAX_STATES; from++) begin
         for (int unsigned to = 0; to < CW_MAX_STATES; to++) begin
           // Two metrics half the range apart would pass a one-sided compare both ways
           if (from != to) begin
