@@ -171,8 +171,13 @@ mutants-ci`` about 4 minutes with 52 rows killed and 2 waived. The tests had gro
 assertion of ``cw_acs_checker`` (``ArtmMetricShape``) compared all 992 pairs of ARTM states at every change of
 the written bank in every channel, whatever its mode. With that loop run only at the ARTM pass end that the
 assertion samples, ``test_cw_demod[bit_identical_4000_symbols]`` took 58 s against 103 s before, on the same
-idle machine. The whole of ``.ci/run`` was not run again after that change, and neither was the 2-core run, so
-the 2-core figure above belongs to commit 71c5d09.
+idle machine. Commit aed7b25, with that change, was run on a clean clone restricted to two cores with ``taskset -c 0,1 bash
+.ci/run``, while a full-design synthesis, five layouts and the simulations and proofs of other work kept the
+other six cores at a load average of 15 to 19. Every target passed in 77.2 minutes: 13.9 minutes of set-up,
+lint, elab and formal, then ``make coverage`` 44.5 minutes (two shards of 41.6 minutes, 321 tests passed and 2
+expected failures), and ``make mutants-ci`` 18.7 minutes, of which 7.6 went to the 18 baseline runs of the
+named tests. The same run of commit 71c5d09 took 57.5 minutes under a lighter load, so a good part of the
+difference is the load on the shared machine, which slows the two pinned cores through the memory they share.
 
 Test plan
 ---------
