@@ -176,8 +176,8 @@ idle machine. Commit aed7b25, with that change, was run on a clean clone restric
 other six cores at a load average of 15 to 19. Every target passed in 77.2 minutes: 13.9 minutes of set-up,
 lint, elab and formal, then ``make coverage`` 44.5 minutes (two shards of 41.6 minutes, 321 tests passed and 2
 expected failures), and ``make mutants-ci`` 18.7 minutes, of which 7.6 went to the 18 baseline runs of the
-named tests. The same run of commit 71c5d09 took 57.5 minutes under a lighter load, so a good part of the
-difference is the load on the shared machine, which slows the two pinned cores through the memory they share.
+named tests. The same run of commit 71c5d09 took 57.5 minutes under a lighter load. How much of the
+difference comes from the load was not measured, because no idle 2-core run was made.
 
 Test plan
 ---------
