@@ -164,6 +164,18 @@ Weaknesses
   PARITY_OFFSET, which is a flushing field, so FLUSHING now reads 1 there. The unit test ``epoch_apply`` of
   ``dv/tb/interp/test_interp.py`` still drives an epoch that changes the parity offset without a flush, which
   the control unit no longer produces.
+* The unbounded proof of the survivor hand-out (``cw_survivor.sby``) covers the 4-state modes at a traceback
+  depth of 16 with mode and depth held. ARTM, the other depths and depth or mode epochs rest on
+  ``cw_survivor_checker.sv`` in simulation. The three units together (``cw_output_path.sby``) are still
+  checked only to 18 cycles from reset, and the unbounded argument for the whole path is the composition of
+  ``cw_survivor.sby``, ``cw_bit_out_order.sby`` and ``cw_out_buffer.sby`` (:doc:`verification`, "Formal
+  proofs"). No cover trace of that proof reaches a hand-out by a block traceback, which lies about 50 cycles
+  from reset. Its harness also assumes symbol counts that start at 0 after reset and go up by one per start.
+* In a trellis longer than 65,536 symbols, a traceback that steps across symbol 0 of the trellis prefetches
+  the next older word under the number 65,535, while the step compares it with 8,191, so the word is read a
+  second time. This costs one RAM read and about two cycles once per 65,536 symbols and hands out the right
+  fields. It was found while writing the invariants of ``cw_survivor_formal.sv``, whose ``ReadNumber`` and
+  ``WordNumber`` compare word numbers in 13 bits for that reason.
 * The path-metric spread of ARTM has no completed proof. The ``artm`` task of ``cw_acs_spread.sby`` is not a
   default task, so ``make formal`` does not run it, because its induction step had not finished when the
   30-minute time-out stopped it (:doc:`verification`, "Formal proofs"). ARTM rests on the argument there and on
@@ -355,5 +367,6 @@ Weaknesses
   ``test_cw_demod[depth_then_reacquisition]`` (a hold of 42 cycles in SOQPSK-MIL) and ``[depth_then_parity_retry]``
   (35 cycles in ARTM) without a discarded sample. Two flushing APPLYs cannot come that close, because the
   second APPLY waits for BUSY, which falls about ``D + 8`` symbols after the first epoch, so
-  ``[depth_then_mode_change]`` sees no such hold. The check runs in simulation only, because ``cw_survivor``
-  has no formal proof.
+  ``[depth_then_mode_change]`` sees no such hold. The check runs in simulation only. ``cw_survivor.sby``
+  proves the hand-out of ``cw_survivor`` in the 4-state modes only, where the two trellises hold at most 18 of
+  the 64 words and the room check never binds.

@@ -614,6 +614,15 @@ tasks of one file run side by side.
      - full 63-entry stack, blocks of 1 to 63 symbols, every mode, k = 2 cycles
      - yices
      - 2 min 33 s
+   * - ``cw_survivor.sby``
+     - ``cw_survivor`` alone: blocks come newest first, each ends at the oldest symbol not yet handed out and
+       starts at most 62 symbols above it, so nothing is lost or repeated; the followed symbol is handed out
+       once, with a decision and margin it was given for that symbol, its own locked flag and trellis start,
+       and the traced path steps through the predecessors, through block and final tracebacks, flushes,
+       counts that wrap and output stalls
+     - traceback depth 16, 4-state modes, k = 1 cycle, 44 tasks
+     - yices
+     - 7 min 10 s (own run, see below)
    * - ``cw_output_path.sby``
      - ``cw_survivor``, ``cw_bit_out`` and ``cw_out_buffer`` together: the survivor hands out each symbol once,
        with a decision and margin it was given for that symbol, its own locked flag and trellis start, and
@@ -662,18 +671,61 @@ followed symbol sits in the stack and which bit the FIFO takes next. Together wi
 which proves that every bit written is delivered in order or counted as lost, this covers the path from the
 survivor hand-out to the port at every depth.
 
-The survivor memory itself is only checked to a bounded depth. Its bookkeeping (counts relative to the
-trellis start, the closed trellis, the ring of words and the locked flags by count) makes the solver time
-grow steeply once the first symbols can be handed out, at about 13 cycles from reset, with every engine we
-tried (yices, boolector, bitwuzla, ``abc bmc3``), and 18 cycles is what fits the time of ``make formal``. A run
-with ``bmc: depth 20`` outside ``make formal``, on the loaded machine at commit ``1ace4a9``, passed a bound of
-20 cycles after 21 minutes 11 seconds (12 minutes 13 seconds of CPU), with the checks of cycles 16 to 19 taking
-95, 220, 320 and 523 seconds, so the bound in ``make formal`` stays at 18. At
-18 cycles the survivor hands out symbols of trellises of one to three symbols through the final traceback
-at a flush, with output stalls, and the followed symbol reaches the FIFO after 14 cycles and the port after 16
-(the cover task lists the cases reached). A block traceback needs 24 decided
-symbols at ``D = 16`` and is not reached, nor is ARTM, whose 32 states per symbol make the depth longer
-still. ``cw_survivor_checker.sv`` runs the same checks in every detector and top-level test, where block
+``cw_output_path.sby`` checks the three units together, but only to a bounded depth. The bookkeeping of the
+survivor memory (counts relative to the trellis start, the closed trellis, the ring of words and the locked
+flags by count) makes the solver time grow steeply once the first symbols can be handed out, at about 13
+cycles from reset, with every engine we tried (yices, boolector, bitwuzla, ``abc bmc3``), and 18 cycles is
+what fits the time of ``make formal``. A run with ``bmc: depth 20`` outside ``make formal``, on the loaded
+machine at commit ``1ace4a9``, passed a bound of 20 cycles after 21 minutes 11 seconds (12 minutes 13 seconds
+of CPU), with the checks of cycles 16 to 19 taking 95, 220, 320 and 523 seconds, so the bound in ``make
+formal`` stays at 18. At 18 cycles the survivor hands out symbols of trellises of one to three symbols through
+the final traceback at a flush, with output stalls, and the followed symbol reaches the FIFO after 14 cycles
+and the port after 16 (the cover task lists the cases reached). A block traceback needs 24 decided symbols at
+``D = 16`` and is not reached there.
+
+``cw_survivor.sby`` closes that gap for the survivor's own hand-out, in the way ``cw_bit_out_order.sby`` does
+for the bit output. Its harness (``cw_survivor_formal.sv``) drives ``cw_survivor`` alone, with the same ACS
+model and one-word RAM as the bounded harness, free locked-flag timing and a free ``surv_bitout_ready``.
+Its order checks describe exactly the stream that ``cw_bit_out_order.sby`` assumes: blocks of 1 to 63
+symbols, newest first, contiguous in time. So the chain from the survivor memory to the port is covered by
+three unbounded proofs, each resting on the stream the one before it proves. The followed symbol is the first
+one numbered ``chosen`` after reset. Counts are 16 bits wide and wrap in a trellis longer than 65,536
+symbols, so the harness stops following the symbol when its number comes round again, by which time it has
+long been handed out. The order checks run on through the wrap.
+
+The induction rests on about 60 invariants that the harness states after its checks. They tie the
+bookkeeping to the model: the open and closed trellis counts and the base word of the next trellis, the
+window of at most 64 symbols from the oldest unreleased symbol to the newest started one, the position of a
+running traceback, the word being written, the entries of the output queue in hand-out order, the locked flag
+held in each slot, and every copy of the followed symbol's fields (the staging word, the one RAM word, the read
+data and the word the traceback holds). Checked all at once, the induction step did not finish in 20
+minutes with yices over two cycles nor in 16 minutes over one, and a bitwuzla run stopped after a few minutes
+had not finished either. Checked one property or small group at a time it takes seconds to about three
+minutes. So every task of the file keeps one group as assertions and turns all the other
+assertions into assumptions on the cycle before (``chformal -delay 1``). This is sound by induction over time:
+every property holds at reset, and if all of them held up to the cycle before, each task shows that its own
+group holds now. sby moves an assumption that only a flop delays back onto the current cycle (``chformal -early``
+in its preparation script), which would make the argument circular, so the tasks also add ``chformal -skip 1``,
+whose gate on the enable stops that. A small design with a false property, proved "correct" without the skip,
+showed the hazard.
+
+All 44 proof tasks and the cover task passed in 7 minutes 10 seconds of wall time (19 minutes 47 seconds of
+CPU) with ``TMPDIR=/tmp sby -j 3 -f dv/formal/cw_survivor.sby`` from the repository root at commit
+``1b0d250``, on the shared machine at a load average of 15 to 18. The slowest tasks are the four groups of
+16 locked-flag slots, ``other_not_locked`` and ``handed_locked``. The cover task took 4 minutes 27 seconds.
+``make formal`` runs the file with the default job count of sby, one job per core. Two faults planted in a
+copy of ``cw_survivor.sv``, a block traceback that hands out 9 symbols and a locked flag looked up by the
+offset in the trellis instead of the count, each make a task fail (``queue_next`` and ``queue_locked``), and
+only those two tasks were run on them.
+
+The proof covers the 4-state modes at ``D = 16``, the smallest depth the clamp in ``cw_survivor.sv`` allows.
+Mode and depth are held, so depth and mode epochs are not covered, and ARTM, with 32 states and one symbol per
+word, is not covered either. In the 4-state modes the open and the closed trellis together hold at most 18 of
+the 64 words, so the room check of a new trellis against the words of the closed one never binds, and ``ClosedWordsKept`` is not proved
+where it matters (ARTM). Symbol counts start at 0 after reset and go up by one per start, as the interpolator
+counts them. The cover task (20 cycles) reaches a hand-out of the followed symbol by the final traceback and one
+after an output stall. A hand-out by a block traceback lies beyond the reach of a cover run, about 50 cycles from
+reset. ``cw_survivor_checker.sv`` runs the same checks in every detector and top-level test, where block
 tracebacks, depth changes and ARTM are exercised.
 
 The harnesses use four abstractions. Clock gates are replaced by an open gate
@@ -690,7 +742,8 @@ in simulation). The control unit is modelled by its handshake: the pending set c
 a take, and no new set is applied before the first tag of the last epoch has left the interpolator.
 
 The simulation side of the new proofs is in the bound checkers: ``HandedOnce``, ``HandedOwnField``,
-``HandedLocked``, ``HandedTrellisFirst`` and ``BlockFollowsPath`` in ``cw_survivor_checker.sv``,
+``HandedLocked``, ``HandedTrellisFirst``, ``BlockFollowsPath``, ``CountsDescendInBlock``,
+``BlockEndsAtOldest`` and ``BlockStartsNearOldest`` in ``cw_survivor_checker.sv``,
 ``FollowedBitInPlace`` and ``WritesMatchPushes`` in ``cw_bit_out_checker.sv``, and ``TagBasepointRecent``,
 ``FlipOpensTrellis`` and ``IdleAfterGap`` beside ``ParityMatchesCount`` and ``TagCountInOrder`` in
 ``cw_interp_checker.sv``. A free-running LFSR picks the followed symbol there. The proof checks that rest on
@@ -698,7 +751,11 @@ the followed symbol being the only locked one (``OtherNotLocked``, ``WriteOtherN
 ``BeatOtherNotLocked`` and ``WriteLockedInPlace``) have no simulation form, because real locked flags are not markers, so simulation
 compares the followed symbol's values in its place instead. ``BlockFollowsPath`` uses the parity of each
 symbol from its tag, so it also covers ARTM, but no test changes ``PARITY_OFFSET`` in a non-flushing ARTM
-epoch, where the parity stops alternating inside a trellis.
+epoch, where the parity stops alternating inside a trellis. The invariants of ``cw_survivor_formal.sv`` and
+of ``cw_bit_out_order_formal.sv`` are proof aids on internal state and stay in the harnesses. So does
+``HandedMode`` of ``cw_survivor_formal.sv``, which only says that the mode the harness holds reaches the
+hand-out. In simulation the mode may change at a flush, and ``ModeLegal`` in ``cw_bit_out_checker.sv`` only
+checks that it is a legal code.
 
 The path-metric spread of ``cw_acs`` is checked in ``cw_acs_spread.sby``, one task per mode family, with free
 branch metrics held to the range of ``z`` of each mode (:doc:`numerics`). The SOQPSK and PCM/FM tasks are

@@ -2,7 +2,8 @@
 # one RAM word kept and open clock gates, run from the repository root. Checked together, the induction
 # step does not finish, so every task keeps one group of assertions and turns all the others into
 # assumptions on the cycle before. The skip keeps sby from moving those assumptions back onto the
-# checked cycle, which would make the argument circular.
+# checked cycle, which would make the argument circular. Every assertion of the harness must be named in
+# exactly one task, or it is only ever assumed.
 [tasks]
 model prove default
 open prove default
@@ -111,6 +112,7 @@ flag_held0: select -set keep c:g_flag?0?.FlagHeld c:g_flag?1?.FlagHeld c:g_flag?
 flag_held1: select -set keep c:g_flag?16?.FlagHeld c:g_flag?17?.FlagHeld c:g_flag?18?.FlagHeld c:g_flag?19?.FlagHeld c:g_flag?20?.FlagHeld c:g_flag?21?.FlagHeld c:g_flag?22?.FlagHeld c:g_flag?23?.FlagHeld c:g_flag?24?.FlagHeld c:g_flag?25?.FlagHeld c:g_flag?26?.FlagHeld c:g_flag?27?.FlagHeld c:g_flag?28?.FlagHeld c:g_flag?29?.FlagHeld c:g_flag?30?.FlagHeld c:g_flag?31?.FlagHeld
 flag_held2: select -set keep c:g_flag?32?.FlagHeld c:g_flag?33?.FlagHeld c:g_flag?34?.FlagHeld c:g_flag?35?.FlagHeld c:g_flag?36?.FlagHeld c:g_flag?37?.FlagHeld c:g_flag?38?.FlagHeld c:g_flag?39?.FlagHeld c:g_flag?40?.FlagHeld c:g_flag?41?.FlagHeld c:g_flag?42?.FlagHeld c:g_flag?43?.FlagHeld c:g_flag?44?.FlagHeld c:g_flag?45?.FlagHeld c:g_flag?46?.FlagHeld c:g_flag?47?.FlagHeld
 flag_held3: select -set keep c:g_flag?48?.FlagHeld c:g_flag?49?.FlagHeld c:g_flag?50?.FlagHeld c:g_flag?51?.FlagHeld c:g_flag?52?.FlagHeld c:g_flag?53?.FlagHeld c:g_flag?54?.FlagHeld c:g_flag?55?.FlagHeld c:g_flag?56?.FlagHeld c:g_flag?57?.FlagHeld c:g_flag?58?.FlagHeld c:g_flag?59?.FlagHeld c:g_flag?60?.FlagHeld c:g_flag?61?.FlagHeld c:g_flag?62?.FlagHeld c:g_flag?63?.FlagHeld
+prove: select -assert-any @keep
 prove: chformal -assert -delay 1 c:* @keep %d
 prove: chformal -assert -skip 1 c:* @keep %d
 prove: chformal -assert -assert2assume c:* @keep %d

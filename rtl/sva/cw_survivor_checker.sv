@@ -270,6 +270,17 @@ module cw_survivor_checker
     transfer && surv_bitout_block_last && handed_q && !surv_bitout_symbol.trellis_first
         |-> surv_bitout_symbol.count == previous_first_q + 1'b1);
 
+  // A block ends exactly at the oldest symbol not yet handed out and starts at most 62 symbols above it
+  BlockEndsAtOldest :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    transfer && handed_q && surv_bitout_symbol.count == previous_first_q + 1'b1
+        |-> surv_bitout_block_last);
+
+  BlockStartsNearOldest :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    transfer && !in_block_q && handed_q
+        |-> (surv_bitout_symbol.count - previous_first_q - 1'b1) < CW_SYMBOL_WIDTH'(63));
+
   TrellisFirstEndsBlock :
   assert property (@(posedge clk) disable iff (!checks_on)
     surv_bitout_valid && surv_bitout_symbol.trellis_first |-> surv_bitout_block_last);
