@@ -622,7 +622,7 @@ tasks of one file run side by side.
        counts that wrap and output stalls
      - traceback depth 16, 4-state modes, k = 1 cycle, 44 tasks
      - yices
-     - 7 min 10 s (own run, see below)
+     - 8 min 18 s (own run, see below)
    * - ``cw_output_path.sby``
      - ``cw_survivor``, ``cw_bit_out`` and ``cw_out_buffer`` together: the survivor hands out each symbol once,
        with a decision and margin it was given for that symbol, its own locked flag and trellis start, and
@@ -709,10 +709,12 @@ in its preparation script), which would make the argument circular, so the tasks
 whose gate on the enable stops that. A small design with a false property, proved "correct" without the skip,
 showed the hazard.
 
-All 44 proof tasks and the cover task passed in 7 minutes 10 seconds of wall time (19 minutes 47 seconds of
+All 44 proof tasks and the cover task passed in 8 minutes 18 seconds of wall time (22 minutes 5 seconds of
 CPU) with ``TMPDIR=/tmp sby -j 3 -f dv/formal/cw_survivor.sby`` from the repository root at commit
-``1b0d250``, on the shared machine at a load average of 15 to 18. The slowest tasks are the four groups of
-16 locked-flag slots, ``other_not_locked`` and ``handed_locked``. The cover task took 4 minutes 27 seconds.
+``4f3135e``, on the shared machine at a load average of 13 to 15. An earlier run of the same proof, without
+the check that every task names its group (commit ``1b0d250``), took 7 minutes 10 seconds at a load average of
+15 to 18. The slowest tasks are the four groups of 16 locked-flag slots, ``other_not_locked``,
+``handed_locked`` and the cover task (7 minutes 27 seconds).
 ``make formal`` runs the file with the default job count of sby, one job per core. Two faults planted in a
 copy of ``cw_survivor.sv``, a block traceback that hands out 9 symbols and a locked flag looked up by the
 offset in the trellis instead of the count, each make a task fail (``queue_next`` and ``queue_locked``), and
