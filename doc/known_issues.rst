@@ -169,6 +169,18 @@ Weaknesses
   induction over the passes of a trellis written out in :doc:`verification`, and no single proof holds the
   chain. Every ARTM bound rests on the parity alternating inside a trellis, which holds because every change
   of the parity flushes.
+* The unbounded proof of the survivor hand-out (``cw_survivor.sby``) covers the 4-state modes at a traceback
+  depth of 16 with mode and depth held. ARTM, the other depths and depth or mode epochs rest on
+  ``cw_survivor_checker.sv`` in simulation. The three units together (``cw_output_path.sby``) are still
+  checked only to 18 cycles from reset, and the unbounded argument for the whole path is the composition of
+  ``cw_survivor.sby``, ``cw_bit_out_order.sby`` and ``cw_out_buffer.sby`` (:doc:`verification`, "Formal
+  proofs"). No cover trace of that proof reaches a hand-out by a block traceback, which lies about 50 cycles
+  from reset. Its harness also assumes symbol counts that start at 0 after reset and go up by one per start.
+* In a trellis longer than 65,536 symbols, a traceback that steps across symbol 0 of the trellis prefetches
+  the next older word under the number 65,535, while the step compares it with 8,191, so the word is read a
+  second time. This costs one RAM read and about two cycles once per 65,536 symbols and hands out the right
+  fields. It was found while writing the invariants of ``cw_survivor_formal.sv``, whose ``ReadNumber`` and
+  ``WordNumber`` compare word numbers in 13 bits for that reason.
 * The SOQPSK losses against floating point at BER 1e-4 grew with this release's settings, from +0.05 dB to
   +0.18 dB for SOQPSK-MIL and from +0.03 dB to +0.16 dB for SOQPSK-TG (``make ber``, 1.0e6 bits a point). Both
   runs use the recommended tracking phase gain of 0.02, four times the former one, which acquisition needs
@@ -363,6 +375,8 @@ Weaknesses
   the matched filters do not set the pace of the burst. A new ARTM trellis passes at most every 39 cycles. A closed
   trellis of another mode than ARTM was not probed. The first case is reached at 80 Msample/s by
   ``test_cw_demod[depth_then_reacquisition]`` (a hold of 42 cycles in SOQPSK-MIL) and ``[depth_then_parity_retry]``
-  (35 cycles in ARTM) without a discarded sample. Two flushing APPLYs cannot come that close, because the second
-  APPLY waits for BUSY, which falls about ``D + 8`` symbols after the first epoch, so ``[depth_then_mode_change]``
-  sees no such hold. The check runs in simulation only, because ``cw_survivor`` has no formal proof.
+  (35 cycles in ARTM) without a discarded sample. Two flushing APPLYs cannot come that close, because the
+  second APPLY waits for BUSY, which falls about ``D + 8`` symbols after the first epoch, so
+  ``[depth_then_mode_change]`` sees no such hold. The check runs in simulation only. ``cw_survivor.sby``
+  proves the hand-out of ``cw_survivor`` in the 4-state modes only, where the two trellises hold at most 18 of
+  the 64 words and the room check never binds.
