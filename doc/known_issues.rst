@@ -91,6 +91,11 @@ Missed targets
   LOCKED. The units those changes touch were synthesized alone on the final RTL (see the README), and
   ``cw_channel`` and ``cw_demod`` were not synthesized again. ``make power`` was not repeated either, so its
   figures belong to the RTL before these changes.
+* CI time on two cores well under 90 minutes. The last 2-core run of ``.ci/run`` (commit aed7b25, ``taskset -c
+  0,1`` with the other six cores busy) took 77 minutes. The survivor hand-out proof and the three-part ARTM
+  spread proof added after it take about 40 minutes of CPU in ``make formal``, about 20 minutes of wall time on
+  two cores, so a 2-core run of this release is estimated near 95 minutes under the same load. It was not
+  measured, and neither was a 2-core run on an idle machine (:doc:`verification`, "CI time").
 * Every mutant row killed. Row m035 (``cw_branch_metric_decision.sv``, the owner check on the multiplier
   results) survives its test because it is equivalent. With the mutant, the correlation and timing registers
   of the loop inputs also take results of the preparation, but never between the two results of a decision

@@ -62,11 +62,11 @@ process unless `SHARDS` is given. Every bench is compiled with `JOBS` jobs, so a
 and benches with the same build inputs share one build. The shards take the tests longest first from
 `dv/test_times.tsv`, and a run also fails when the shards collected different tests or a test ran on no shard.
 `make mutants-ci` runs one row per core. On 4 cores or more `.ci/run` runs lint, elab and formal beside
-`make coverage`. On a clean clone of commit 71c5d09 with 8 cores the whole of `.ci/run` took 15 minutes, of
-which `make coverage` took 10, and restricted to two cores (`taskset -c 0,1`), while other work kept the
-remaining six cores busy, 58 minutes, of which `make coverage` took 34 and `make mutants-ci` 15. Commit
-1cd3137 took 29 minutes on 8 cores, slowed by an ACS assertion that has since been made cheap (a top-level
-test runs in 58 s against 103 s with it), and was not timed on two cores (`doc/verification.rst`, "CI time").
+`make coverage`. Commit 1cd3137 took 29 minutes on 8 cores on a clean clone, slowed by an ACS assertion that has
+since been made cheap. Commit aed7b25, restricted to two cores (`taskset -c 0,1`) while other work kept the
+remaining six cores busy, took 77 minutes, of which `make coverage` took 45 and `make mutants-ci` 19. The
+survivor and ARTM spread proofs added after it take about 40 minutes of CPU more in `make formal`, so a 2-core
+run of this release is estimated near 95 minutes under that load and was not measured (`doc/verification.rst`, "CI time").
 
 | target | what it does |
 |---|---|
