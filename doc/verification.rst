@@ -177,9 +177,9 @@ other six cores at a load average of 15 to 19. Every target passed in 77.2 minut
 lint, elab and formal, then ``make coverage`` 44.5 minutes (two shards of 41.6 minutes, 321 tests passed and 2
 expected failures), and ``make mutants-ci`` 18.7 minutes, of which 7.6 went to the 18 baseline runs of the
 named tests. The same run of commit 71c5d09 took 57.5 minutes under a lighter load. How much of the
-difference comes from the load was not measured, because no idle 2-core run was made. The survivor hand-out proof (``cw_survivor.sby``) and the three ARTM tasks of ``cw_acs_spread.sby``, added
-after that run, took 9.1 and 11.1 minutes of wall time in a ``make formal`` on six shared cores, where the
-whole target took 28 minutes, and about 40 minutes of CPU between them. On two cores that is about 20 more
+difference comes from the load was not measured, because no idle 2-core run was made. The survivor hand-out proof (``cw_survivor.sby``) and the three ARTM tasks of ``cw_acs_spread.sby`` were
+added after that run. In a ``make formal`` on six shared cores, which took 28 minutes in all, the survivor file
+took 9.1 minutes and the spread file with its new tasks 11.1, and the new tasks take about 40 minutes of CPU. On two cores that is about 20 more
 minutes, so a 2-core run of this release is estimated near 95 minutes under the same load. It was not run.
 
 Test plan
