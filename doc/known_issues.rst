@@ -85,12 +85,10 @@ Missed targets
   ``cw_freq_disc``, ``cw_agc``, ``cw_acq_seq``, ``cw_sync_loops``, ``cw_freq_acq``, ``cw_ingress`` and
   ``cw_ctrl`` were not reached. ``cw_branch_metric`` is not laid out, because it is past 40,000 cells and no
   parameter makes it smaller. See :doc:`verification` ("Layout").
-* The figure of ``make synth`` for the whole design (1,130,052 cells, worst slack +246 ps before placement) was
-  measured on the RTL of commit 71c5d09, before the fixes found by reading the RTL (the AGC clamp, the APPLY
-  in HOLD, the resets of control flops, the tap-window check), the restart key and the ARTM lock filter in
-  LOCKED. The units those changes touch were synthesized alone on the final RTL (see the README), and
-  ``cw_channel`` and ``cw_demod`` were not synthesized again. ``make power`` was not repeated either, so its
-  figures belong to the RTL before these changes.
+* ``make power`` and the netlist of ``make gls`` belong to the RTL of commit 71c5d09, before the fixes found by
+  reading the RTL (the AGC clamp, the APPLY in HOLD, the resets of control flops, the tap-window check), the
+  restart key and the ARTM lock filter in LOCKED. Neither was repeated on the final RTL for lack of machine
+  time. ``make synth`` of the whole design was repeated, on the RTL of commit aed7b25 (see the README).
 * CI time on two cores well under 90 minutes. The last 2-core run of ``.ci/run`` (commit aed7b25, ``taskset -c
   0,1`` with the other six cores busy) took 77 minutes. The survivor hand-out proof and the three-part ARTM
   spread proof added after it take about 40 minutes of CPU in ``make formal``, about 20 minutes of wall time on

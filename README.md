@@ -134,7 +134,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | PCM/FM lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, bit-exact model | within 3,000 symbols | 52 of 52 random starts at 4 samples per symbol (worst 818 symbols, median 754) and 24 of 24 at 8 (worst 808) | `python -m cwmodel.lock_fixed --starts 52` (`--sps 8 --starts 24` for the second) |
 | Mutants | every row killed, at most two waived | 52 of 54 rows killed, m035 and m053 waived as equivalent (m035 proved by `dv/formal/cw_branch_metric_decision.sby`, m053 by reasoning on the reset, `dv/mutants/waivers.tsv`). m057 left the table with its line (`doc/verification.rst`, "Mutants") | `make mutants-ci` |
 | Formal proofs | complete | 10 of 10 proof files pass: output FIFO, RAM wrapper, control registers, a branch-metric property, block reversal of the bit output and the index parity of the interpolator tags by k-induction, the survivor hand-out by k-induction in the 4-state modes at traceback depth 16, the SOQPSK and ARTM path-metric spread at the full widths (ARTM in three parts, a k-induction and two stateless lemmas), the PCM/FM spread by k-induction at 7-bit metrics, the survivor-to-port path of the three units together bounded to 18 cycles | `make formal` |
-| Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,130,052 cells, 127,379 flops, 153,144 um2 with 8 RAM macros, worst setup slack +246 ps on data pins before placement, no failing path, on the RTL of commit 71c5d09 (2 hours 12 minutes on a shared machine). The changes after it (the fixes found by reading the RTL, the restart key and the ARTM lock filter in LOCKED) were synthesized unit by unit, see below | `make synth` |
+| Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,125,254 cells, 127,347 flops, 152,891 um2 with 8 RAM macros, worst setup slack +246 ps on data pins before placement, no failing path, on the RTL of commit aed7b25 (3 hours 4 minutes on a shared machine). The later changes to `cw_acq_seq` and `cw_mf_bank` only name signals and constants, and an equivalence check of each against its former version (Yosys `equiv_induct`, run outside the repository, with the clock gate of `cw_mf_bank` taken as a wire) found every register and output the same | `make synth` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | `cw_demod` with `NUM_CHANNELS=1` (one channel and its registers) on the RTL of commit 71c5d09: 282,882 cells, 31,904 flops, 38,290 um2 with 2 RAM macros, worst setup slack +266 ps before placement, no failing path. `cw_channel` alone, on the RTL before the last changes of the sequencer: 267,694 cells, 28,443 flops, +257 ps | `make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1"` (run by `make gls`), `make synth TOP=cw_channel` |
 | Units changed after the full-design run, each alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement on the RTL of commit 12c2958 (the fixes found by reading the RTL, the restart key and the ARTM lock filter in LOCKED): `cw_acq_seq` +202 ps (11,878 cells), `cw_agc` +469 ps (9,357), `cw_freq_disc` +382 ps (13,744), `cw_ctrl` +713 ps (62,861, four channels of registers), `cw_mf_bank` +141 ps (32,132), `cw_survivor` +160 ps (6,713 and one RAM macro), `cw_interp` +503 ps (14,624), `cw_acs` +623 ps (32,312), no failing path. From the earlier run, unchanged since: `cw_branch_metric` +143 ps (79,253 cells), `cw_sync_loops` +357 ps, `cw_freq_acq` +661 ps | `make synth TOP=cw_acq_seq` (and the others) |
 | Layout of each unit alone, ASAP7, 480 MHz, slow (WC) and fast (BC) corners, every port with minimum and maximum delays from a leaf of the unit's clock tree, reset recovery and removal timed | every net routed, no DRC violation, no negative setup or hold slack | missed. Met by `cw_reset_sync`, `cw_coef_ram` and `cw_bit_out`. `cw_out_buffer` routes every net with no DRC violation and meets setup, but misses hold at the fast corner by 0.4 ps on one counter loop (hold repaired to zero, its second layout with the 10 ps margin not run). `cw_survivor` (RAM pins towards the cells) routes every net with no DRC violation and meets setup, but misses hold at the fast corner by 5.2 ps on 5 endpoints at its RAM macro. `cw_acs` was stopped after global routing for lack of time, and the other units were not reached. `cw_branch_metric` has no size parameter. All on the RTL of commit 71c5d09 (`doc/verification.rst`, "Layout") | `make pnr UNIT=cw_xxx`, then `make pnr-report` |
