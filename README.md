@@ -62,8 +62,8 @@ process unless `SHARDS` is given. Every bench is compiled with `JOBS` jobs, so a
 and benches with the same build inputs share one build. The shards take the tests longest first from
 `dv/test_times.tsv`, and a run also fails when the shards collected different tests or a test ran on no shard.
 `make mutants-ci` runs one row per core. On 4 cores or more `.ci/run` runs lint, elab and formal beside
-`make coverage`. On a clean clone of commit bcf27d2 (this release's RTL and tests) with 8 cores, while four
-layouts kept the machine at a load average of about 20, the whole of `.ci/run` took 35 minutes, of which `make
+`make coverage`. On a clean clone of commit bcf27d2 (this release's RTL and tests) with 8 cores, while
+layouts and a synthesis kept the machine at a load average of about 20, the whole of `.ci/run` took 35 minutes, of which `make
 coverage` took 26 and `make mutants-ci` 9. Commit aed7b25, restricted to two cores (`taskset -c 0,1`) while other work kept the
 remaining six cores busy, took 77 minutes, of which `make coverage` took 45 and `make mutants-ci` 19. The
 survivor and ARTM spread proofs added after it take about 40 minutes of CPU more in `make formal`, so a 2-core
