@@ -183,7 +183,7 @@ took 9.1 minutes and the spread file with its new tasks 11.1, and the new tasks 
 minutes, so a 2-core run of this release is estimated near 95 minutes under the same load. It was not run.
 
 ``.ci/run`` on a clean clone of commit bcf27d2, the release candidate with those proofs and 327 tests, with 8
-cores while four layouts and a full-design synthesis kept the machine at a load average of 18 to 20, passed
+cores while six layouts and a full-design synthesis kept the machine at a load average of 18 to 20, passed
 every target in 35.2 minutes: ``make coverage`` 25.5 minutes (6 shards, 325 tests passed and 2 expected
 failures, lines 97.8 % and branches 99.5 %) with lint, elab and formal beside it (10 of 10 proof files), and
 ``make mutants-ci`` 8.8 minutes (52 rows killed, 2 waived). The 8-core time on an idle machine was not
