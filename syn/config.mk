@@ -67,6 +67,14 @@ else
 export HOLD_SLACK_MARGIN ?= 10
 endif
 
+# The register banks of cw_ctrl copy about a thousand bits from one gated clock tree to another, and their
+# hold repair needs more buffers than the resizer allows by default (scripts/pnr_buffer_limit.tcl)
+ifeq ($(DESIGN_NAME),cw_ctrl)
+export CW_BUFFER_PERCENT = 40
+export PRE_CTS_TCL = $(CW_ROOT)/scripts/pnr_buffer_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(CW_ROOT)/scripts/pnr_buffer_limit.tcl
+endif
+
 # The two flops of the reset synchronizer get a fixed core of 8.64 um square (32 rows), because a core sized
 # by utilization is narrower than a row with its tap cells and leaves detailed placement no legal site
 ifeq ($(DESIGN_NAME),cw_reset_sync)
