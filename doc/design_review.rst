@@ -118,9 +118,8 @@ First review
      - medium
      - Layout runs unit by unit from one configuration and SDC, and the full design is synthesized and timed.
      - ``make synth`` of the full design (no negative slack before placement) and ``make pnr UNIT=cw_xxx`` with
-       ``make pnr-report``. ``cw_survivor`` is routed with no DRC violation but misses hold at the fast corner,
-       three more units stop in clock-tree synthesis and the rest were not laid out (:doc:`verification`,
-       "Layout"), so ``make pnr`` is covered in part.
+       ``make pnr-report``. Seven units meet every target, ``cw_survivor`` misses hold by 3.5 ps, and the others are not finished or missed
+       (:doc:`verification`, "Layout"), so ``make pnr`` is covered in part.
 
 Second review
 -------------

@@ -73,18 +73,16 @@ Missed targets
   LOCKED by symbol 729, but only 3 of 50 and 1 of 20 with a BER below 1 %, the rest on a false lock. The
   remaining miss is frequency acquisition (see "Weaknesses"). The RTL takes the same lock metric, and
   ``test_cw_demod[artm_lock_from_random_start]`` fails on it (see "Failing tests").
-* Layout at 480 MHz with no negative slack is shown for ``cw_reset_sync``, ``cw_coef_ram`` and ``cw_bit_out``
-  only. ``cw_out_buffer`` routes every net with no DRC violation and meets setup at both corners (best figures:
-  setup +632.7 ps at WC and +1034.7 ps at BC, hold +49.4 ps at WC), but misses hold at the fast corner by 0.4 ps
-  on one endpoint, the loop of ``outbuf_ctrl_drop_count[27]``, with hold repaired to zero. Its second layout,
-  with the 10 ps hold margin of this release, was not run. ``cw_survivor``, with the RAM pins towards the cells
-  and a 5 ps hold margin, routes every net with no DRC violation and meets setup (+36.5 ps at WC, +443.6 ps at
-  BC) and hold at WC (+49.1 ps), but misses hold at BC by 5.2 ps on 5 endpoints, the worst a RAM macro input from
-  ``write_pending_q``. Its earlier layout, with the port delays taken from ``clk``, missed by 10.0 ps on 13 RAM
-  data inputs. ``cw_acs`` was stopped after global routing for lack of time, and ``cw_mf_bank``, ``cw_interp``,
-  ``cw_freq_disc``, ``cw_agc``, ``cw_acq_seq``, ``cw_sync_loops``, ``cw_freq_acq``, ``cw_ingress`` and
-  ``cw_ctrl`` were not reached. ``cw_branch_metric`` is not laid out, because it is past 40,000 cells and no
-  parameter makes it smaller. See :doc:`verification` ("Layout").
+* Layout at 480 MHz with no negative slack is shown for ``cw_reset_sync``, ``cw_coef_ram``, ``cw_bit_out``,
+  ``cw_out_buffer``, ``cw_acq_seq``, ``cw_interp`` and ``cw_freq_acq`` only. ``cw_survivor`` routes every net
+  with no DRC violation and meets setup (+72.9 ps at WC, +455.0 ps at BC), but misses hold at the fast corner
+  by 3.5 ps on 17 endpoints with its 5 ps hold margin, on its third layout (the earlier two missed by 5.2 and
+  10.0 ps at the RAM macro). Its failing endpoints were not traced. ``cw_acs`` and ``cw_mf_bank`` were stopped
+  in detailed routing by the out-of-memory killer of the shared machine, ``cw_ctrl`` (at ``NUM_CHANNELS=1``,
+  after its hold repair reached +10 ps with a raised buffer limit) and ``cw_freq_disc`` were still in detailed
+  routing when the layouts of this release were stopped, ``cw_branch_metric`` (full size, past 40,000 cells with no size parameter)
+  was stopped after global placement, and ``cw_agc``, ``cw_sync_loops`` and ``cw_ingress`` were not
+  reached. See :doc:`verification` ("Layout").
 * ``make power`` and the netlist of ``make gls`` belong to the RTL of commit 71c5d09, before the fixes found by
   reading the RTL (the AGC clamp, the APPLY in HOLD, the resets of control flops, the tap-window check), the
   restart key and the ARTM lock filter in LOCKED. Neither was repeated on the final RTL for lack of machine

@@ -1598,8 +1598,8 @@ nets to them ran around the macro.
 
 Units past about 40,000 cells are laid out at a reduced size by a top-level parameter
 (``LAYOUT_PARAMS_<unit>`` in the ``Makefile``). The sizes below are from the one-channel synthesis of
-``make gls`` (``make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1"``), which keeps every unit above about 1,000
-NAND2 equivalents as a module.
+``make gls`` (``make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1"``) of commit 71c5d09, which keeps every unit
+above about 1,000 NAND2 equivalents as a module.
 
 .. list-table::
    :header-rows: 1
@@ -1608,112 +1608,138 @@ NAND2 equivalents as a module.
    * - unit
      - cells, one-channel synthesis
      - laid out at
-     - note
+     - result
    * - ``cw_survivor``
-     - 6,711 and one RAM macro
+     - 6,830 and one RAM macro
      - full size
-     -
+     - missed. Every net routed with no DRC violation and setup met at both corners, but hold at the fast corner
+       missed by 3.5 ps on 17 endpoints (its third layout, the first of the RTL with resets on its control
+       flops)
    * - ``cw_acs``
-     - 32,356
+     - 32,407
      - full size
-     - stopped after global routing for lack of machine time
+     - not finished. Its detailed routing was stopped by the out-of-memory killer of the machine after 79
+       minutes, at 6.3 GB, while five other layouts and the CI run shared its 23 GB. After global routing it met
+       setup and hold at both corners in the earlier release (below)
    * - ``cw_mf_bank``
-     - 32,639
+     - 32,567
+     - full size
+     - not finished. Its detailed routing was stopped by the out-of-memory killer in its first pass, at 7.9 GB
+   * - ``cw_ingress``
+     - 17,951
+     - full size
+     - not reached
+   * - ``cw_sync_loops``
+     - 15,257
      - full size
      - not reached
    * - ``cw_interp``
      - 15,003
      - full size
+     - met
+   * - ``cw_freq_acq``
+     - 12,800
+     - full size
+     - met
+   * - ``cw_acq_seq``
+     - 11,603
+     - full size
+     - met
+   * - ``cw_agc``
+     - 9,406
+     - full size
      - not reached
    * - ``cw_freq_disc``
-     - 14,709
+     - 8,518 and the vectoring CORDIC (6,996)
      - full size
-     - not reached
-   * - ``cw_agc``
-     - 9,506
-     - full size
-     - not reached
+     - not finished. Started last and stopped in detailed routing (second pass, about 1,300
+       violations left)
    * - ``cw_out_buffer``
      - 5,702
      - full size
-     -
+     - met, with the 10 ps hold margin (its first layout, repaired to zero, missed hold by 0.4 ps)
    * - ``cw_bit_out``
      - 3,329 in its own synthesis
      - full size
-     - flattened into its parent by the one-channel synthesis
+     - met. Flattened into its parent by the one-channel synthesis
    * - ``cw_coef_ram``
      - 159 and one RAM macro in its own synthesis
      - full size
-     - flattened into its parent by the one-channel synthesis
+     - met. Flattened into its parent by the one-channel synthesis
    * - ``cw_reset_sync``
      - 5 (2 flops)
      - full size
-     - the only logic of ``cw_demod`` outside its units
+     - met. The only logic of ``cw_demod`` outside its units
    * - ``cw_ctrl``
-     - about 58,000 with four channels (14,289 a channel of registers)
+     - about 58,000 with four channels (14,766 a channel of registers)
      - ``NUM_CHANNELS=1``
-     - past 40,000 cells. One channel keeps every register, the APB path and the interrupt logic. Not reached.
+     - not finished. Hold repaired to +10 ps with a raised buffer limit (below), then stopped in detailed
+       routing (second pass, about 1,200 violations left)
    * - ``cw_branch_metric``
      - 84,858
-     - not laid out
-     - past 40,000 cells, and no parameter makes it smaller
-   * - ``cw_ingress``
-     - 20,334
-     - not laid out
-     - not reached
-   * - ``cw_freq_acq``
-     - 14,893
-     - not laid out
-     - not reached
-   * - ``cw_sync_loops``
-     - 14,844
-     - not laid out
-     - not reached
-   * - ``cw_acq_seq``
-     - 10,197
-     - not laid out
-     - not reached
+     - full size
+     - not finished. Past 40,000 cells with no parameter that makes it smaller, so it was started at full size
+       and stopped after global placement (43 minutes), because its routing would not have ended in the time
+       left
    * - ``cw_channel``
-     - part of the 3,909 cells left in ``cw_demod``
+     - part of the 3,916 cells left in ``cw_demod``
      - not laid out
-     - its RTL was still changing. Its own logic (core reset, clock gate, epoch end) has no top of its own.
+     - its own logic (core reset, clock gate, epoch end) has no top of its own
 
-The layouts of this release, as ``make pnr-report`` prints them (slacks in ps, worst over the path groups,
-and recovery and removal worst over both corners). They are of the RTL of commit 71c5d09 with the SDC and
-configuration of this release, except that ``cw_out_buffer`` was laid out with hold repaired to zero, before
-the 10 ps margin.
+The layouts finished so far, as ``make pnr-report`` prints them (slacks in ps, worst over the path groups,
+and recovery and removal worst over both corners). ``cw_acq_seq``, ``cw_out_buffer``, ``cw_interp``, ``cw_freq_acq``
+and ``cw_survivor`` are of the RTL of commit aed7b25. The later changes to ``cw_acq_seq`` only name a signal and widths (see the
+README). ``cw_reset_sync``, ``cw_coef_ram`` and ``cw_bit_out`` are of commit 71c5d09, and their RTL has not
+changed since.
+
+============= ==== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= =======================
+unit          size cells  flops macros area (um2) nets routed      DRC WC setup WC hold BC setup BC hold recovery removal result
+============= ==== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= =======================
+cw_reset_sync full 12     2     0      2          17 of 17         0   +1265.2  +46.6   +1344.4  +15.4   +1397.0  +46.6   met
+cw_coef_ram   full 281    20    1      382        379 of 379       0   +503.2   +20.8   +655.8   +17.0   +1363.8  +51.2   met
+cw_bit_out    full 3,733  584   0      490        3,734 of 3,734   0   +818.3   +47.8   +1135.8  +13.2   +1373.0  +45.1   met
+cw_out_buffer full 6,336  961   0      833        6,366 of 6,366   0   +636.0   +49.2   +1040.7  +6.0    +1238.9  +48.8   met
+cw_acq_seq    full 12,327 953   0      1,570      13,108 of 13,108 0   +104.4   +44.8   +803.3   +6.8    +971.4   +44.8   met
+cw_interp     full 15,296 1,182 0      1,992      15,683 of 15,683 0   +254.6   +56.5   +1158.6  +5.7    +1056.6  +52.4   met
+cw_freq_acq   full 14,897 1,200 0      1,899      15,210 of 15,210 0   +256.2   +57.4   +1003.2  +5.6    +1112.7  +55.1   met
+cw_survivor   full 7,727  892   1      2,540      8,206 of 8,206   0   +72.9    +55.3   +455.0   -3.5    +1097.7  +60.9   missed: hold BC -3.5 ps
+============= ==== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= =======================
+
+Every unit in the table but ``cw_survivor`` meets every target: every net routed, no DRC violation, and no negative setup, hold,
+recovery or removal slack at either corner. The fixed core of ``cw_reset_sync`` (8.64 um square) gives its two
+flops room, and its report shows the port delays on the propagated clock. The input ``rst_n`` and the output
+``rst_sync_n`` are timed from a clock network delay of 46.7 ps at the slow corner, that of the flop that serves
+as the leaf. ``cw_out_buffer``, whose first layout with hold repaired to zero missed hold at the fast corner by
+0.4 ps on the loop of a counter bit, meets hold there by 6.0 ps with the 10 ps margin.
+
+The register banks of ``cw_ctrl`` copy about a thousand bits at a time from one gated clock tree to another
+(shadow to staged to pending). After clock-tree synthesis the trees of the three banks differ by up to 34 ps,
+and with the 50 ps of clock uncertainty every bit of a copy, a path of one or two gates, fails hold at the fast
+corner (3,012 endpoints, the worst at -24.3 ps). The repair stopped the flow when it reached the resizer's
+default limit of buffers (20 % of the instances, 4,298 buffers) at a worst slack of +0.3 ps against the 10 ps
+margin. ``scripts/pnr_buffer_limit.tcl`` raises that limit to 40 % for ``cw_ctrl`` in the steps that repair
+hold, and the repair then reached +10.0 ps with 5,814 buffers. A clock-tree synthesis with ``-balance_levels``,
+tried outside the flow, brought the difference between the trees to 18 ps but left as many endpoints failing.
+
+``cw_survivor`` misses hold at the fast corner by 3.5 ps on 17 endpoints, after a hold repair to its 5 ps
+margin. The endpoints were not traced. Its earlier layout, of the RTL of commit 71c5d09 (before the resets on
+its control flops), missed in the same way:
 
 ============= ==== ===== ===== ====== ========== ============== === ======== ======= ======== ======= ======== ======= =======================
 unit          size cells flops macros area (um2) nets routed    DRC WC setup WC hold BC setup BC hold recovery removal result
 ============= ==== ===== ===== ====== ========== ============== === ======== ======= ======== ======= ======== ======= =======================
-cw_reset_sync full 12    2     0      2          17 of 17       0   +1265.2  +46.6   +1344.4  +15.4   +1397.0  +46.6   met
-cw_coef_ram   full 281   20    1      382        379 of 379     0   +503.2   +20.8   +655.8   +17.0   +1363.8  +51.2   met
-cw_out_buffer full 5,421 961   0      766        5,451 of 5,451 0   +632.7   +49.4   +1034.7  -0.4    +1232.6  +49.0   missed: hold BC -0.4 ps
-cw_bit_out    full 3,733 584   0      490        3,734 of 3,734 0   +818.3   +47.8   +1135.8  +13.2   +1373.0  +45.1   met
 cw_survivor   full 7,999 892   1      2,563      8,366 of 8,366 0   +36.5    +49.1   +443.6   -5.2    +1094.9  +49.1   missed: hold BC -5.2 ps
 ============= ==== ===== ===== ====== ========== ============== === ======== ======= ======== ======= ======== ======= =======================
-
-``cw_reset_sync`` and ``cw_coef_ram`` meet every target, and ``cw_bit_out`` meets every target with a 10 ps hold
-margin. The fixed core of ``cw_reset_sync`` (8.64 um square) gives its two flops room, and its report shows the
-port delays on the propagated clock. The input ``rst_n`` and the output ``rst_sync_n`` are timed from a clock
-network delay of 46.7 ps at the slow corner, that of the flop that serves as the leaf.
-
-``cw_out_buffer`` routes every net with no DRC violation and meets setup at both corners and hold at the slow
-corner, but misses hold at the fast corner by 0.4 ps on one endpoint, the loop of ``outbuf_ctrl_drop_count[27]``
-through its increment logic. It took 5 hold buffers after clock-tree synthesis and none after global routing,
-against the 1,178 at which the repair stopped with the port delays taken from ``clk``. Its second layout, with
-the 10 ps margin, was not started for lack of time.
 
 The layout of ``cw_survivor`` (RAM pins towards the cells, 5 ps hold margin, after a first try at 20 ps had
 stopped in clock-tree synthesis) routes every net with no DRC violation and meets setup at both corners, but
 misses hold at the fast corner by 5.2 ps on 5 endpoints, the worst from ``write_pending_q`` through one hold
-buffer to the RAM macro against its library hold time of 50 ps. After clock-tree synthesis the hold repair of
-``cw_survivor`` inserted 1,416 buffers for 625 endpoints, the 256 RAM data inputs among them, and reached its 5
-ps. The earlier layout of ``cw_survivor``, with the port delays taken from ``clk`` and the RAM pins towards the
-core boundary, missed hold at the fast corner by 10.0 ps on 13 RAM data inputs. We timed the globally routed
-netlists (``cw_bit_out`` among them, for comparison with its routed figures) in OpenROAD from ``5_1_grt.odb``
-with ``estimate_parasitics -placement`` and propagated clocks, in a session outside the make targets, and no
-endpoint failed:
+buffer to the RAM macro against its library hold time of 50 ps. After clock-tree synthesis the hold repair
+inserted 1,416 buffers for 625 endpoints, the 256 RAM data inputs among them, and reached its 5 ps. The layout
+before it, with the port delays taken from ``clk`` and the RAM pins towards the core boundary, missed hold at
+the fast corner by 10.0 ps on 13 RAM data inputs. We timed the globally routed netlists of that release in
+OpenROAD from ``5_1_grt.odb`` with ``estimate_parasitics -placement`` and propagated clocks, in a session outside
+the make targets, and no endpoint failed:
 
 ============= ======== ======= ======== =======
 unit          WC setup WC hold BC setup BC hold
@@ -1724,17 +1750,13 @@ cw_acs        +530.9   +50.4   +685.4   +0.1
 ============= ======== ======= ======== =======
 
 These are not sign-off figures, because detailed routing and the extraction of the routed wires can take the
-last few ps of hold. The worst setup path of ``cw_survivor`` runs from the input ``acs_surv_start_tag[7]``
-to the output ``surv_acs_start_ready`` and takes both port budgets, and both of its ends carry the same
-clock network delay (230.9 ps), as the budgets from the leaf intend.
+last few ps of hold.
 
-Every unit that was laid out runs on 3 threads on a machine shared with other jobs, where the three threads
-together got about half a core. ``cw_out_buffer`` (5,400 cells) took 100 minutes from clock-tree synthesis to the
-end, 86 of them in detailed routing. ``cw_acs`` (32,219 cells) reached the end of global routing after 100
-minutes and was stopped there, because its detailed routing would not have ended in the time left. Its figures
-after global routing are in the table above. The other units in the table of sizes marked "not reached" were not
-started, and ``cw_branch_metric`` is not laid out because it is past 40,000 cells and has no parameter that makes
-it smaller.
+Every layout of this release ran with 2 threads on the shared 8-core machine, with up to six layouts, a
+full-design synthesis and the CI run at once, at load averages of 10 to 20. ``cw_acq_seq`` (12,300 cells)
+took 2 hours 34 minutes from synthesis to the end, and ``cw_interp`` (15,300) 2 hours 17 minutes, most of it
+in detailed routing. Two detailed routings (``cw_acs`` and ``cw_mf_bank``) were stopped by the out-of-memory
+killer, which took the largest process each time the layouts and the CI builds together passed 23 GB.
 
 Gate-level simulation
 ---------------------
