@@ -36,9 +36,9 @@ module cw_acs_spread_formal
   localparam int PcmfmBranchLow = (PortLow > -250887) ? PortLow : -250887;
   localparam int PcmfmBranchHigh = (PortHigh < 185352) ? PortHigh : 185352;
   localparam int PcmfmRange = PcmfmBranchHigh - PcmfmBranchLow;
-  localparam int ArtmBranchLow = (PortLow > -206038) ? PortLow : -206038;
-  localparam int ArtmBranchHigh = (PortHigh < 185360) ? PortHigh : 185360;
-  localparam int ArtmRange = ArtmBranchHigh - ArtmBranchLow;
+  localparam int ArtmBranchLow = cw_acs_formal_pkg::ARTM_BRANCH_LOW;
+  localparam int ArtmBranchHigh = cw_acs_formal_pkg::ARTM_BRANCH_HIGH;
+  localparam int ArtmRange = cw_acs_formal_pkg::ARTM_RANGE;
 
   localparam int BranchLow = (FAMILY == SoqpskFamily) ? SoqpskBranchLow
       : (FAMILY == PcmfmFamily) ? PcmfmBranchLow : ArtmBranchLow;
