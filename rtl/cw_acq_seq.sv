@@ -189,11 +189,7 @@ module cw_acq_seq
 
   // Configuration epochs
   assign pending_config = '{
-          restart_key: '{
-              mode: ctrl_chan_pending_cfg.mode,
-              counter_step: ctrl_chan_pending_cfg.counter_step,
-              counter_reciprocal: ctrl_chan_pending_cfg.counter_reciprocal
-          },
+          restart_key: cw_restart_key(ctrl_chan_pending_cfg),
           freq_dwell: ctrl_chan_pending_cfg.freq_dwell,
           phase_dwell: ctrl_chan_pending_cfg.phase_dwell,
           freq_aid_dwell: ctrl_chan_pending_cfg.freq_aid_dwell,

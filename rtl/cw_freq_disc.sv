@@ -210,11 +210,7 @@ module cw_freq_disc
   assign symbol_cfg = epoch_switch ? pending_disc_cfg : active_cfg_q;
 
   // Restart of the sequencer
-  assign pending_restart_key = '{
-          mode: ctrl_chan_pending_cfg.mode,
-          counter_step: ctrl_chan_pending_cfg.counter_step,
-          counter_reciprocal: ctrl_chan_pending_cfg.counter_reciprocal
-      };
+  assign pending_restart_key = cw_restart_key(ctrl_chan_pending_cfg);
   assign restart = epoch_switch && configured_q && (pending_restart_key != restart_key_q);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -127,6 +127,21 @@ package cw_pkg;
   localparam int unsigned CW_THETA_DELAY      = 3;
   localparam int unsigned CW_PHASE_SLOPE_LOG2 = 6;
 
+  // ARTM acquisition: timing and parity estimate, cells and per-survivor phase
+  localparam int unsigned CW_ARTM_EST_WIDTH         = 16;
+  localparam int unsigned CW_ARTM_EST_SQUARE_SHIFT  = 14;
+  localparam int unsigned CW_ARTM_EST_SUM_WIDTH     = 26;
+  localparam int unsigned CW_ARTM_EST_LENGTH_WIDTH  = 4;
+  localparam int unsigned CW_ARTM_CELLS             = 3;
+  localparam int unsigned CW_CELL_WIDTH             = 2;
+  localparam int unsigned CW_SLIP_WIDTH             = 2;
+  localparam int unsigned CW_PSP_STEP_WIDTH         = 12;
+  localparam int unsigned CW_PSP_RATE_WIDTH         = 5;
+  localparam int unsigned CW_PSP_GEAR_WIDTH         = 4;
+  localparam int unsigned CW_PSP_SLOPE_LOG2         = 8;
+  localparam int unsigned CW_PSP_SLOPE_SUM_WIDTH    = 24;
+  localparam int unsigned CW_PSP_DWELL_EXTENSION    = 512;
+
   // Complex sample after ingress, AGC, derotator and interpolator
   typedef struct packed {
     logic signed [CW_SAMPLE_WIDTH-1:0] q;
@@ -174,12 +189,15 @@ package cw_pkg;
     cw_cplx20_t                     correlation;
     logic signed [CW_CORR_WIDTH-1:0] timing_error;
     logic [CW_LOCK_WIDTH-1:0]        best_distance;
+    logic signed [CW_PSP_STEP_WIDTH-1:0] psp_step;
   } cw_loop_input_t;
 
   // Carrier phase Theta(n) after symbol n, from the loops to the branch metrics
   typedef struct packed {
     logic [CW_SYMBOL_WIDTH-1:0] count;
     logic [CW_THETA_WIDTH-1:0]  value;
+    logic                       psp_on;
+    logic [CW_PSP_RATE_WIDTH-1:0] psp_rate;
   } cw_theta_t;
 
   // Loop corrections of one symbol, applied at a sample index
@@ -193,6 +211,7 @@ package cw_pkg;
     logic                            agc_subsample;
     logic                            flush;
     logic                            parity_flip;
+    logic [CW_SLIP_WIDTH-1:0]        slip;
   } cw_loop_correction_t;
 
   // Event riding on the released sample at its application index
@@ -235,6 +254,18 @@ package cw_pkg;
     logic                             bit_value;
   } cw_out_entry_t;
 
+  // Decision of the ARTM timing and parity estimate and the cell in use, read in ARTM_EST_RESULT
+  typedef struct packed {
+    logic [CW_CELL_WIDTH-1:0] cell_index;
+    logic                     runner_up_flip;
+    logic [CW_SLIP_WIDTH-1:0] runner_up_slip;
+    logic                     flip;
+    logic [CW_SLIP_WIDTH-1:0] slip;
+  } cw_artm_est_result_t;
+
+  // Squared phase steps of one symbol at the four window phases, from the estimate to the sequencer
+  typedef logic [3:0][CW_ARTM_EST_WIDTH-1:0] cw_artm_est_steps_t;
+
   // Channel status into the register bank, events qualified with the core clock enable
   typedef struct packed {
     logic                             core_in_reset;
@@ -255,6 +286,7 @@ package cw_pkg;
     logic                             lock_loss;
     logic                             reacquire;
     logic [CW_COUNTER32_WIDTH-1:0]    drop_count;
+    cw_artm_est_result_t              artm_est_result;
   } cw_chan_status_t;
 
   // Channel configuration, one copy per epoch
@@ -326,6 +358,14 @@ package cw_pkg;
     logic [CW_GAIN_SHIFT_WIDTH-1:0]            freq_disc_shift;
     // TRACK entry: limit on the carrier-phase movement over one slope window
     logic [CW_THETA_WIDTH-1:0]                 phase_slope_limit;
+    // ARTM acquisition: estimate length, cells, per-survivor phase rate and gear
+    logic                                      artm_acq_enable;
+    logic [CW_ARTM_EST_LENGTH_WIDTH-1:0]       artm_est_length_log2;
+    logic [CW_PSP_RATE_WIDTH-1:0]              psp_shift;
+    logic [CW_PSP_GEAR_WIDTH-1:0]              psp_gear_shift;
+    logic [15:0]                               cell_dwell;
+    logic [15:0]                               psp_gear_time;
+    logic [CW_LOCK_WIDTH-1:0]                  cell_threshold;
   } cw_chan_cfg_t;
 
   // The fields whose change in a new epoch restarts acquisition
@@ -333,7 +373,17 @@ package cw_pkg;
     cw_mode_e                       mode;
     logic [CW_COUNTER_WIDTH-1:0]    counter_step;
     logic [CW_RECIPROCAL_WIDTH-1:0] counter_reciprocal;
+    logic                           artm_acq_enable;
   } cw_restart_key_t;
+
+  function automatic cw_restart_key_t cw_restart_key(cw_chan_cfg_t chan_cfg);
+    return '{
+        mode: chan_cfg.mode,
+        counter_step: chan_cfg.counter_step,
+        counter_reciprocal: chan_cfg.counter_reciprocal,
+        artm_acq_enable: chan_cfg.artm_acq_enable
+    };
+  endfunction
 
   // The frequency discriminator runs in a SOQPSK epoch with its enable set
   function automatic logic cw_freq_disc_runs(cw_mode_e mode, logic enable);

@@ -644,11 +644,12 @@ module cw_sync_loops
           fll_enable: fll_enable_q,
           agc_subsample: agc_subsample_q,
           flush: flush_q,
-          parity_flip: parity_flip_q
+          parity_flip: parity_flip_q,
+          slip: '0
       };
 
   assign loops_bm_theta_valid = event_valid_q;
-  assign loops_bm_theta = '{count: symbol_q.tag.count, value: theta_q};
+  assign loops_bm_theta = '{count: symbol_q.tag.count, value: theta_q, psp_on: 1'b0, psp_rate: '0};
 
   // Only the gain fields and the timing limit of the configuration are read here
   logic unused_config;
