@@ -205,7 +205,8 @@ measures that turn at each of the four interpolant phases, because the timing is
 uses the phase whose turn has been the quietest. It works on angles from a vectoring CORDIC and has no
 multiplier.
 
-The stage runs for symbol ``m`` when the epoch of symbol ``m`` has mode SOQPSK-MIL or SOQPSK-TG with
+In an ARTM epoch with ``artm_acq_enable = 1`` the same CORDIC serves "ARTM timing and parity estimate"
+instead. The stage runs for symbol ``m`` when the epoch of symbol ``m`` has mode SOQPSK-MIL or SOQPSK-TG with
 ``freq_disc_enable = 1`` and the FLL run flag (see "FLL") is set at NCO sample ``s(m)``, the basepoint of the
 on-time interpolant of symbol ``m``. The flag at sample ``j`` is the ``fll_enable`` of the latest event applied
 at ``A <= j``, and 1 before the first, so it is set exactly while the sequencer state in effect at the
@@ -368,6 +369,17 @@ For example, with ``parity_offset = 0``, a flip event of symbol 208 applied at `
 209 and 210 emitted at basepoints 848 and 852, symbol 209 has parity 1 and symbol 210 has parity 1 as well,
 with the flush flag. From there on ``o = 1``.
 
+**Slip.** An event whose field ``slip`` is ``s > 0`` makes the interpolator discard the first ``s``
+interpolants that it decides at a basepoint at or after the event's application index. They are not counted,
+so the phase and the symbol count go on from the next interpolant as if those had never been decided, and the
+symbol strobe moves ``s`` quarter symbols later while the count stays with the records. The flush flag and the
+toggled flip bit of the same event go on the first symbol emitted after the discards. The counter runs as
+always, so a discard may fall on either interpolant of a basepoint that gives two. Only the entry of an ARTM
+cell carries a slip, and it always carries a flush (see "ARTM cells"). For example, a slip of 2 whose first
+interpolant at or after the application index would have been phase 3 of symbol 411 discards that one and
+phase 0 of symbol 412. The next interpolant, which would have been phase 1 of symbol 412, becomes the on-time
+interpolant of symbol 412 with the flush flag.
+
 Matched-filter bank
 -------------------
 
@@ -513,7 +525,9 @@ correlation of the symbol before, whatever the state of that symbol, and 0 for s
 kept across epochs and flushes. With ``|C|`` the decided correlation amplitude, ``e_f`` is about
 ``|C|^2 * 2 * pi * f / 2^14`` for a residual ``f`` in cycles per symbol.
 
-``I_phase``, the timing step and ``I_timing`` are an event of symbol ``n + L``. ``I_phase`` goes to the NCO
+``I_phase``, the timing step and ``I_timing`` are an event of symbol ``n + L``.
+In an ARTM epoch with ``artm_acq_enable = 1`` both loops follow "ARTM cells" in FREQ_ACQ and PHASE_ACQ.
+ ``I_phase`` goes to the NCO
 (``I_phase(j)``), the timing step and ``I_timing`` to the interpolator counter (``K_b`` and ``I_timing(b)``).
 The proportional phase step ``P(n)`` never reaches the sample-rate units. It goes into the carrier phase
 ``Theta`` of the next section, which turns the records three symbols later.
@@ -553,8 +567,8 @@ higher.
 
 ``Theta(-1) = 0`` at the channel start. Once the sequencer has finished symbol ``n``:
 
-1. if symbol ``n`` makes the sequencer enter FREQ_ACQ (a reacquisition or a loss of lock),
-   ``Theta(n) = 0``,
+1. if symbol ``n`` makes the sequencer enter FREQ_ACQ (a reacquisition or a loss of lock) or an ARTM cell
+   (see "ARTM cells"), ``Theta(n) = 0``,
 2. otherwise, if ``st(n)`` is PHASE_ACQ, TRACK or LOCKED, ``Theta(n) = wrap_32(Theta(n - 1) + P(n))``,
 3. otherwise ``Theta(n) = Theta(n - 1)``.
 
@@ -566,6 +580,9 @@ the symbol sequence itself and not on the 16-bit count. Its cosine and sine come
 ``R = 0``, which the table reads as half a step (0.18 degrees) with a gain of 16383/16384, like the NCO at
 phase 0. For example, ``y = (1000, 1000)`` gives ``yr = (1003, 997)`` with ``R = 0``, so an implementation
 must not bypass the turn there.
+
+The gear of the per-survivor phase (see "ARTM cells") travels with ``Theta(n)`` and acts on the same record
+``n + 3``.
 
 Where the turn acts
 ~~~~~~~~~~~~~~~~~~~
@@ -694,7 +711,9 @@ The sequencer is updated once per symbol after the loops, in this order:
    ============== ========================================================== ====================
 
    ``t`` is 0 after a transition or a parity flip and counts up otherwise (saturating at 2^16 - 1). The
-   state before symbol 0 is FREQ_ACQ. With ``freq_aid_dwell = 0`` the aid never runs and PHASE_ACQ goes to
+   state before symbol 0 is FREQ_ACQ.
+   In an ARTM epoch with ``artm_acq_enable = 1`` the PHASE_ACQ rows are replaced by those of "ARTM cells",
+   and FREQ_ACQ also runs the sums and the decision of "ARTM timing and parity estimate". With ``freq_aid_dwell = 0`` the aid never runs and PHASE_ACQ goes to
    TRACK on the lock metric and the slope rule. ARTM means that the epoch of symbol ``n`` has ``mode`` ARTM,
    and ``r`` is the retry flag described below. ``X`` is 128 (``2^(CW_PHASE_SLOPE_LOG2 + 1)``) when
    ``M > lock_on_threshold`` and 0 otherwise, and the sum is compared exactly (17 bits).
@@ -902,99 +921,146 @@ one starts at ``m_e`` on the new parity from fresh metrics with ``tau`` at 0. So
 ``o`` of the latest symbol in STATE.PARITY, and ``f`` is STATE.PARITY xor PARITY_OFFSET once the epoch has
 started.
 
-ARTM frequency and parity estimator
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+ARTM timing and parity estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This estimator was designed to take the place of the cross-product FLL in ARTM FREQ_ACQ and to name the index
-parity and a usable timing phase before PHASE_ACQ starts. It is defined here bit for bit and modelled in
-``cwmodel.artm_estimator``, but it is not built. The self-noise of the matched-filter records leaves no usable
-spectral line (see "Fitness" below), so we do not recommend it.
+An ARTM epoch with ``artm_acq_enable = 1`` finds the symbol timing and the index parity before its trellis
+runs, from the signal alone. The phase of the signal turns over one symbol interval mostly with the symbol
+whose middle third lies in that interval, because the 3RC phase pulse weighs the three symbols it spans by
+0.098, 0.305 and 0.098. A 5/16 symbol therefore gives the turn about 1.3 times the mean square of a 4/16
+symbol. We square the turn over one symbol at each of the four interpolant phases and sum it per phase and tag
+parity. The phase whose two parity sums differ the most is the on-time one, and the sign of the difference
+names the parity of the 4/16 symbols. The squared turn needs no carrier phase and no decision, and a carrier
+offset adds the same mean to every turn, so the estimate runs during FREQ_ACQ while the FLL pulls in. The
+stage reuses the vectoring CORDIC of "Frequency discriminator" and has no multiplier apart from the square.
 
-**Principle.** For the principal PAM component the pseudo-symbol of symbol ``n`` is ``b0(n) = exp(j*theta(n))``,
-so it steps by ``exp(j*pi*h_n*alpha_n)`` from symbol ``n - 1``. On a symbol of index 4/16 the step is an odd
-multiple of pi/4, and with a residual carrier of ``f`` cycles per symbol the fourth power of
-``b0(n) conj(b0(n - 1))`` is ``-exp(j*8*pi*f)`` whatever the data. On a symbol of index 5/16 it takes four
-equally likely values that sum to zero. A sum of the fourth power over the even and over the odd symbols
-therefore names the 4/16 parity (the larger sum) and gives ``f`` from its angle, without ambiguity for
-``|f|`` below 1/8 of the symbol rate. The estimator uses the record ``y0`` in place of ``b0``.
+**Run condition.** The stage runs for symbol ``m`` when the epoch of symbol ``m`` has mode ARTM with
+``artm_acq_enable = 1`` and the FLL run flag is set at ``s(m)``, exactly as in "Frequency discriminator" with
+this epoch in place of a SOQPSK one. A running symbol gives the stage its four interpolants ``k = 4m`` to
+``4m + 3``, and every flop loads only for them. The input ``x(k)`` is the interpolant as it enters the
+matched-filter bank, 12 bits per component.
 
-**Records.** For symbol ``n`` and interpolant phase ``p`` (0 to 3)
+**Angle.** ``a(k)`` is the angle of ``x(k)`` itself in 2^-16 turn, from the CORDIC of "Frequency
+discriminator". ARTM has no boxcar. The boxcar delays the angle by 1.5 interpolants, which leaves the peak
+halfway between two phases and lowers the contrast (see :doc:`verification`, "ARTM timing and parity
+estimate").
 
-``y0_p(n) = sat_16(rsh(sum_(i=0)^15 x(4n + p + i) * c[i], mf_shift))``
+**Symbol energy.** The stage keeps the angle of the latest interpolant of each phase in ``h[p]``. At interpolant
+``k = 4m + p`` with ``h[p]`` valid,
 
-with ``c`` the ``y0`` pulse of the parity in the tag of symbol ``n`` (slot 8 or 12), so ``y0_0`` is the record
-that the bank computes anyway. The ARTM records take 2 * (16 + 12 + 8 + 16) = 104 products per symbol, and
-the bank has 184 per symbol at 10 Msym/s, which leaves room for two more phases (64 products) and not for
-three. The on-time phase is therefore filtered on every symbol, and the two late phases rotate over blocks of
-32 symbols, counted from the first symbol of the sum: block ``b`` filters the phases (1, 2), (2, 3) or (3, 1)
-for ``b mod 3`` = 0, 1 or 2. The record of symbol ``n`` is then complete with interpolant ``4n + 18``, which
-``L = 8`` covers.
+* ``Delta_p(m - 1) = wrap_16(a(k) - h[p])``, read as signed,
+* ``e_p(m - 1) = min((Delta_p(m - 1)^2) >> 14, 2^16 - 1)``, unsigned 16 bits,
 
-**Fourth power.** With ``u = y0_p(n)`` and ``v = y0_p(n - 1)``, for a phase filtered at both symbols:
+and then ``h[p] = a(k)``. So ``e_p(n)`` is the square of the turn from interpolant ``4n + p`` to ``4n + 4 + p``.
+It belongs to symbol ``n``, carries the tag parity ``q(n)`` of symbol ``n`` and is complete with interpolant
+``4n + 7``, which the ARTM record (complete with interpolant ``4n + 15``) always covers, so the loops find it
+when they take the record of symbol ``n``. The square saturates only at a turn of exactly a half turn. A symbol
+without energies (the first after a clear, or one whose successor did not run the stage) adds nothing.
 
-* ``P_i = u_i v_i + u_q v_q`` and ``P_q = u_q v_i - u_i v_q``, exact in 33 bits,
-* ``a = sat_16(rsh(P, 13))`` per component (``CW_ARTM_EST_PRODUCT_SHIFT``),
-* ``b_i = sat_16(rsh(a_i^2 - a_q^2, 14))`` and ``b_q = sat_16(rsh(2 a_i a_q, 14))``
-  (``CW_ARTM_EST_SQUARE_SHIFT``),
-* ``Q`` from ``b`` by the same rule as ``b`` from ``a``.
+**Clear.** ``h`` is cleared (marked invalid) by the clear rule of "Frequency discriminator": at the first
+interpolant of a running symbol ``m`` when symbol ``m - 1`` did not run the stage or ``m`` starts an epoch
+that restarts the sequencer.
 
-At the AGC level ``|y0|`` is about 11,300, so ``|a|``, ``|b|`` and ``|Q|`` sit near 2^14 and saturate only on
-noise peaks. The step needs ten real products per phase and symbol, 30 per symbol, which one 16 by 16
-multiplier of its own serves at 48 cycles per symbol.
+**Sums.** ``A[p][q]`` (``p`` the phase, ``q`` the tag parity) are eight 26-bit unsigned saturating
+accumulators in the sequencer. At a FREQ_ACQ symbol ``n`` they are cleared first when ``t = 0`` or
+``t = freq_dwell - 2^k``, with ``k = artm_est_length_log2``, and then ``e_p(n)`` is added to ``A[p][q(n)]`` when
+``t >= freq_dwell - 2^k``. When ``freq_dwell`` is ``2^k`` or less, the sums cover the whole of FREQ_ACQ.
 
-**Sums.** ``S[p, q]`` (``p`` the phase, ``q`` the tag parity of symbol ``n``) adds ``Q`` over the last
-``N = 2^k`` symbols of FREQ_ACQ, those with ``t >= freq_dwell - N``, each component in a 26-bit saturating
-accumulator. The sums start at 0 with the first of these symbols. A phase that was not filtered at the symbol
-before gives no product, so every block boundary drops one product of the phase that joins.
+**Decision.** At the symbol ``n`` that leaves FREQ_ACQ (``t + 1 >= freq_dwell``), after its energies are in,
+with ``D_p = A[p][0] - A[p][1]`` (signed 27 bits):
 
-**Decision.** At the symbol that leaves FREQ_ACQ (``t + 1 >= freq_dwell``), with
-``|S| = max(|S_i|, |S_q|) + (min(|S_i|, |S_q|) >> 1)``, the estimator picks the pair ``(p*, q*)`` of the largest
-``|S|``, the lowest phase and then parity 0 on a tie. Both components of ``-S[p*, q*]`` are shifted right
-(``>>>``) by ``max(0, w - 13)``, where ``w`` is the bit length of the larger component magnitude, which brings
-them into 14 bits, and the vectoring CORDIC of "Frequency discriminator" gives their angle ``theta``, read as a
-signed 16-bit value. ``theta`` is ``4 f`` in turns, so
-``f = theta / 2^18`` cycles per symbol.
+* ``p*`` is the phase of the largest ``|D_p|``, the lowest ``p`` on a tie,
+* ``p2`` is the phase of the largest ``|D_p|`` among the other three, the lowest ``p`` on a tie,
+* ``f* = 1`` when ``D_p* <= 0`` and 0 otherwise, and ``f2`` likewise from ``D_p2``.
 
-**Hand-off.** The loop correction of that symbol (an event of symbol ``n + L``) carries
+The window of tag ``n`` at phase ``p*`` runs from the on-time interpolant of symbol ``n`` after the slip to
+that of ``n + 1`` and carries the middle third of symbol ``n - 1``. A positive ``D`` means that the windows of
+tag parity 0 hold the 5/16 symbols, so the 4/16 symbols already sit on tag parity 0 and no flip is needed.
+``cw_pkg`` names the two constants of this mapping ``CW_ARTM_EST_SLIP_OFFSET = 0`` (the slip is ``p*``) and
+``CW_ARTM_EST_FLIP_SENSE = 1``. The decision goes to ARTM_EST_RESULT and into the entry of the first cell below.
 
-* the frequency step ``fll_step = g(theta, artm_est_mant, artm_est_shift)``, applied to ``F_fll`` as in
-  "FLL". Software writes ``artm_est_mant * 2^(16 - artm_est_shift) = 2^14 / S`` for ``S`` samples per symbol,
-  128 and 11 at 4 samples per symbol and 128 and 12 at 8 (``cwmodel.artm_estimator.step_register``),
-* an interpolant slip of ``p*``: the interpolator discards the first ``p*`` interpolants it decides at a
-  basepoint at or after ``A(n + L)`` and does not count them. The symbol strobe then moves ``p*`` quarter
-  symbols later and the symbol count stays with the records, so ``y0_p*(m)`` becomes the on-time record of
-  symbol ``m``. We slip later and never earlier, so the parity found for count ``m`` is the parity of count
-  ``m`` after the step,
-* a parity flip with its flush when ``q* = 1``, so the 4/16 symbols carry tag parity 0 from the first symbol of
-  the new trellis on.
+The peak of the contrast is flat within 1/8 symbol, so the data decides between the nearest phase and its
+neighbour about as often as the noise does. At 12 dB and with sums of 512 symbols the parity comes out right in
+every start, while ``p*`` lies within 1/8 symbol of the symbol start in about two starts in three and ``p2`` in
+most of the rest (:doc:`verification`). The cells below therefore try ``p2`` before the other parity.
 
-PHASE_ACQ then starts with ``r = 0``, so the parity retry stays as the fallback. While the sum runs, the
-cross-product update of the FLL is 0 and the timing loop neither steps nor integrates, because every phase must
-keep its place against the symbols for ``p*`` to mean anything. The slip settles the review case of a start 0.7
-symbol late: the estimator finds the 4/16 symbols on the even tags at phase 3, the slip moves the strobe 0.75
-symbol later, and the timing loop then corrects 0.05 symbol, where without the slip it would pull back 0.3
-symbol onto the odd tags.
+ARTM cells
+~~~~~~~~~~
 
-The estimator would need these registers:
+In an ARTM epoch with ``artm_acq_enable = 1``, PHASE_ACQ runs as a sequence of at most three cells ``c = 0, 1,
+2``, each on its own timing and parity. A cell is entered by a loop correction that carries an interpolant slip
+of ``s`` quarter symbols (field ``slip``, 0 to 3, see "Interpolator"), a parity flip bit and always a flush, as
+an event of symbol ``n + L`` like every correction:
 
-=================== ===== ========== ===========================================================
-register            width reset      content
-=================== ===== ========== ===========================================================
-ARTM_EST            5     0x00       bit 0 ENABLE, bits 4:1 LENGTH_LOG2 (``k``, 8 to 10)
-ARTM_EST_GAIN       13    0x0000     bits 7:0 MANT, bits 12:8 SHIFT (``artm_est_mant``, ``artm_est_shift``)
-ARTM_EST_RESULT     19    0x00000    bits 15:0 ANGLE (``theta``), bits 17:16 PHASE (``p*``), bit 18 PARITY
-                                     (``q*``) of the latest decision, read only
-=================== ===== ========== ===========================================================
+====== ================================== ===================== ======================================
+cell   entered                            ``s``                 parity flip
+====== ================================== ===================== ======================================
+0      at the symbol that leaves FREQ_ACQ ``p*``                ``f*``
+1      when cell 0 fails                  ``(p2 - p*) mod 4``   ``f2 xor f* xor (p2 < p*)``
+2      when cell 1 fails                  ``(p* - p2) mod 4``   ``f* xor f2 xor (p2 < p*)``
+====== ================================== ===================== ======================================
 
-**Fitness.** The estimator rests on ``y0`` standing in for ``b0``, and it does not. The 4T pulse overlaps its
-neighbours, so ``y0(n)`` correlates with ``b0(n)`` at 0.76 of its rms and with ``b0(n - 1)`` and ``b0(n + 1)`` at
-0.23 each, and the 3T and 2T components add data-dependent terms on top. The fourth power of a product
-turns the difference of two such phase errors by four times its size, so the line at ``-exp(j*8*pi*f)`` drowns
-in the data even without noise. On random starts the estimate is no better than a guess (:doc:`verification`, "ARTM frequency and
-parity estimator"). A zero-forcing filter on ``y0`` lifts the line, but not far enough for the 3,000-symbol
-target. We therefore keep the cross-product FLL and the parity retry in ARTM. A serial search over carrier
-bins, each tried with the lock metric, was measured as the fallback and is not fast enough with the present
-phase loop either (:doc:`verification`).
+Cell 1 is the runner-up phase with its own parity, and cell 2 the timing of cell 0 with the other parity. Slips
+only ever discard interpolants, so the total slip since FREQ_ACQ is ``4j + p`` for the phase ``p`` in use, and
+the symbol labelled ``m`` is then symbol ``m + j`` of the grid on which the sums were taken. Its parity needs the
+flip of the estimate plus ``j mod 2``. Cell 1 has ``j = 1`` exactly when ``p2 < p*``, and cell 2 always ends with
+``j = 1``, which the table folds in. For example, with ``p* = 3``, ``f* = 0``, ``p2 = 0`` and ``f2 = 0``, cell 0
+slips 3, cell 1 slips 1 and flips (the runner-up lies a whole symbol on), and cell 2 slips 3 and flips again.
+
+The symbol ``n`` that enters a cell sets ``t = 0``, the cell index ``c`` and ``passed = 0``, clears ``L_i``,
+``L_q``, ``I_phase`` and the fine-phase slope sums, and sets ``Theta(n) = 0`` (its ``P(n)`` is 0 anyway).
+``I_timing`` and the FLL frequency are kept. The flush of the entry clears the path metrics and the fine phases
+of the trellis. Entering PHASE_ACQ from FREQ_ACQ is the entry of cell 0.
+
+At every PHASE_ACQ symbol ``n`` of such an epoch, after the lock filters, the sequencer takes the first row that
+applies:
+
+======================================================================== ==============================
+condition                                                                action
+======================================================================== ==============================
+``passed = 0``, ``t + 1 >= cell_dwell``, ``M > cell_threshold``          ``passed = 1``, stay
+``passed = 0``, ``t + 1 >= cell_dwell``, ``c < 2``                       enter cell ``c + 1``
+``passed = 0``, ``t + 1 >= cell_dwell``, ``c = 2``                       FREQ_ACQ (reacquire)
+``passed = 1``, ``M > lock_on_threshold``, fine-phase slope rule holds   TRACK
+``passed = 1``, ``t + 1 >= phase_dwell + X``                             FREQ_ACQ (reacquire)
+otherwise                                                                stay
+======================================================================== ==============================
+
+Here ``X`` is 512 while ``M > lock_on_threshold`` and 0 otherwise, and ``passed`` is the value before symbol
+``n``, except that the first row sets it for the rows of the same symbol. A reacquisition counts and flushes as
+in "Acquisition sequencer". The parity retry never acts in such an epoch, and ``r`` stays 0. ``cell_dwell`` must
+be at least 1, and ``phase_dwell`` larger than ``cell_dwell``.
+
+**Loops in a cell.** The timing loop neither steps nor integrates in FREQ_ACQ, where the estimate needs every
+phase to keep its place against the symbols, nor in PHASE_ACQ while ``passed = 0``, so a wrong cell drags no
+timing. It runs with the acquisition gains in PHASE_ACQ once ``passed = 1``, and as usual in TRACK and LOCKED.
+The phase loop takes no proportional step in PHASE_ACQ, ``P(n) = 0``, and its integrator takes the fine-phase
+step of the best survivor (see "Per-survivor phase"),
+``I_phase = sat_32(I_phase + g(psp_step(n), phase_kf_acq_mant, phase_kf_acq_shift))``, with no ``ki`` term and
+no frequency aid. In TRACK and LOCKED both loops run as in "Synchronization loops".
+
+**Fine-phase slope rule.** TRACK needs the NCO to carry the carrier, which the fine phases otherwise follow
+whatever the NCO does. At every PHASE_ACQ symbol ``n``:
+
+* if ``passed = 0`` or ``t < psp_gear_time + L``, ``Sp``, ``w`` and ``slope_ok`` are cleared,
+* otherwise, if ``w = 255``, ``slope_ok = (|Sp + psp_step(n)| <= phase_slope_limit)`` and ``Sp`` and ``w``
+  are cleared,
+* otherwise ``Sp = Sp + psp_step(n)`` and ``w = w + 1``.
+
+``Sp`` is signed 24 bits and exact, ``w`` 8 bits, and the magnitude is compared unsigned with the 32-bit
+``phase_slope_limit``, which here counts 2^-16 turn per 256 symbols. A limit of 0 turns the rule off. The sums
+are also cleared at a cell entry. A residual carrier of ``f`` cycles per symbol gives ``|Sp|`` near
+``256 * f * 2^16``, so for example a limit of 5,033 lets TRACK start below 0.03 % of the symbol rate.
+
+**Gear.** Once the sequencer has finished symbol ``n``, it sends the gear of record ``n + 3`` with ``Theta(n)``
+(see "Symbol-domain carrier phase"). ``psp_on`` is 1 when the epoch is ARTM with ``artm_acq_enable = 1`` and
+symbol ``n + 1`` will run in PHASE_ACQ, and
+``psp_rate = min(31, psp_shift + (t' >= psp_gear_time ? psp_gear_shift : 0))`` with ``t'`` the time in state
+of symbol ``n + 1``. The first three records after the channel start have ``psp_on = 0``. So the fine phases
+move only in PHASE_ACQ of such an epoch, with a rate that gears down after ``psp_gear_time`` symbols of a cell,
+and hold still everywhere else.
+
+ARTM_EST_RESULT shows the latest decision and the cell of the latest symbol (0 outside PHASE_ACQ).
 
 Acquisition pull-in
 -------------------
@@ -1555,6 +1621,48 @@ retry or an epoch that changes ``parity_offset``) flushes, so the parity alterna
 survivor memory therefore keeps only the parity of the first symbol of each trellis and adds the symbol's offset
 from it.
 
+Per-survivor phase
+~~~~~~~~~~~~~~~~~~
+
+With ``artm_acq_enable = 1`` every state keeps a fine carrier phase in its 16-bit feedback phase ``theta``
+(2^-16 turn), which then takes any value and not only 0 and 2^15. The candidate's hypothesis is turned by the
+predecessor's own phase, and the winner's phase error moves the phase of the ending state. The update is inside
+the trellis and the next symbol uses it, so the carrier is tracked with no loop delay at all. A path that takes a
+pi/8 turn tracks the carrier with the same lag as the right one, so the turn gains it nothing.
+
+Candidate ``c`` of ending state ``E = 4 phi + u``, with the predecessor ``S`` of "Trellis", uses
+
+* the angle ``A_c = wrap_16(theta(S) + 2^12 * (phi_S + k' c))``, which is ``2^12 * Th`` when ``theta(S)`` is 0 or
+  2^15,
+* ``cos`` and ``sin`` of ``A_c`` from the NCO sine table, exactly as the PCM/FM lanes read it for a 16-bit phase
+  (see "Branch metrics and trellis, PCM/FM"), in place of ``cr[2 Th]`` and ``sr[2 Th]``,
+* ``z_c = rsh(G_i[c, u] * cos + G_q[c, u] * sin, 14) - Ebias[c, u]`` as before,
+* the phase error ``e_c = rsh(G_q[c, u] * cos - G_i[c, u] * sin, 14)``,
+* the step ``step_c = clamp(rsh(e_c, psp_rate), -2^11, 2^11 - 1)`` when the record's ``psp_on`` is 1, and 0
+  otherwise (``psp_on`` and ``psp_rate`` are the gear of "ARTM cells").
+
+Compare, tie rule, decision and margin use the metrics alone, as before. The winner gives
+``theta'(E) = wrap_16(A_c* - 2^12 * phi + step_c*)`` and ``psp_step(E) = step_c*``. With a step of 0 and
+``theta(S)`` in {0, 2^15} this is ``2^15 * (Th* >> 3)`` of "Trellis", so the same datapath serves both. A fresh
+trellis starts with every ``theta`` at 0. With ``artm_acq_enable = 0`` the rotations keep the exact tables
+``cr`` and ``sr`` with ``Th = A_c >> 12``, every step is 0, and nothing differs from "Trellis".
+
+The step scales the phase error by the amplitude of ``G``, which the AGC holds, so ``psp_rate`` sets the loop
+gain with a shift and no divide. With ``|G|`` the decided correlation amplitude at the AGC level the gain is
+``mu = 2 pi |G| / 2^16 * 2^-psp_rate`` radians of phase per radian of error. The clamp at pi/16 keeps a noise
+spike from turning a survivor by more than the trellis resolves.
+
+The theta written in the pass of symbol ``n`` is read by the pass of symbol ``n + 1``, exactly as the path
+metric. The loop input of symbol ``n`` carries ``psp_step(E*)`` of the best state of pass ``n`` (0 for the
+first symbol of a trellis), which the phase-loop integrator and the fine-phase slope rule of "ARTM cells" take.
+
+**Hand-over to TRACK.** When the sequencer enters TRACK at symbol ``n``, record ``n + 3`` is the first with
+``psp_on = 0``, so the fine phases freeze. Every survivor keeps turning by its own ``theta``, and the surviving
+paths share the best path's value once they merge. The tracking loop then works on ``C_q`` measured after that
+turn, through ``Theta``. No phase moves between ``theta`` and ``Theta``, so no step is left unfolded at the
+hand-over. A later flush clears every ``theta``, which turns the records by at most pi/16 once the trellis has
+absorbed the multiples of pi/8, and the tracking loop pulls that in.
+
 Loop inputs
 ~~~~~~~~~~~
 
@@ -1565,6 +1673,12 @@ decision of ``S*`` at symbol ``n - 1``, ``Th' = phi_S* + 8 t(S*)`` as read by th
 
 * ``C = rot(G[c', u'], 2 Th')``,
 * ``e_t = rot_i(y_el, tau + k * (2u' - 3) + 2 Th')``.
+
+With ``artm_acq_enable = 1`` both turn by the full phase of ``S*``, ``Phi* = wrap_16(2^12 * phi_S* + theta(S*))``
+as read by the pass of symbol ``n``, with cosine and sine from the NCO sine table as in "Per-survivor phase":
+``C`` is ``G[c', u']`` turned by ``Phi*`` and ``e_t`` the real part of ``y_el`` turned by
+``wrap_16(2^11 * (tau + k * (2u' - 3)) + Phi*)``, each component formed as in ``rot`` with the table's values in
+place of ``cr`` and ``sr``. The loop input also carries ``psp_step(E*)``.
 
 The first symbol of a trellis gives ``C = 0`` and ``e_t = 0``. The loop input carries the tag of symbol ``n``
 and its zero-delay ``E*`` and ``c*``, and its event is still one of symbol ``n + L``, so the ARTM loops see one

@@ -2026,11 +2026,90 @@ by ``make coverage``.
    * - APB access waiting on a cache load
      - ``test_mf_bank.py``
 
-ARTM frequency and parity estimator
------------------------------------
+ARTM timing and parity estimate
+-------------------------------
 
-The estimator of :doc:`numerics` ("ARTM frequency and parity estimator") was measured in its bit-exact model
-before anything was built. ``dv/model/tests/test_artm_estimator.py`` checks the model on records made of the
+The estimate of :doc:`numerics` ("ARTM timing and parity estimate") was measured in its bit-exact model
+(``cwmodel.artm_timing_estimate``) before its RTL was written. ``dv/model/tests/test_artm_timing_estimate.py``
+checks directed energies, the decision and its ties, the saturation and the timing of the energies, and six
+noise-free and six noisy seeded starts across both timing signs and both parity offsets.
+
+**Contrast.** The ratio of the sum over the 5/16 windows to that over the 4/16 windows, against the offset of
+the window phase from the symbol start, averaged over 200 starts at 12 dB with sums of 1,024 symbols:
+
+============ ====== ====== ====== ====== ====== ====== ====== ====== ======
+offset       -1/2   -3/8   -1/4   -1/8   0      +1/8   +1/4   +3/8   +1/2
+============ ====== ====== ====== ====== ====== ====== ====== ====== ======
+4 sps        1.03   1.11   1.22   1.30   1.31   1.29   1.20   1.12   1.01
+8 sps        1.04   1.13   1.21   1.30   1.31   1.29   1.21   1.11   1.04
+4 sps, box   0.81   0.84   0.92   1.00   1.10   1.19   1.25   1.28   1.24
+============ ====== ====== ====== ====== ====== ====== ====== ====== ======
+
+The peak is flat within 1/8 symbol, so the choice between the nearest phase and its neighbour is decided by
+the data more than by the noise. Without noise (``--no-noise``) the timing is within 1/8 on 74 % to 77 % of
+the starts at 512 and 1,024 symbols, against 63 % to 69 % at 12 dB.
+
+**Measured choice.** ``python -m cwmodel.artm_timing_estimate --bit-exact`` runs the class of
+``cwmodel.artm_timing_estimate`` over 200 starts per rate at Eb/N0 = 12 dB, with a random carrier phase, a
+timing offset uniform over -1 to +1 symbol, a carrier offset uniform over +-2 % of the symbol rate and +-100 ppm.
+The front end is the bit-exact DC remover, AGC, NCO and interpolator of the channel model with the FLL and the
+timing loop held still. The sum ends 64 + 1,024 symbols after the start, and the outcome is judged at its last
+symbol, where the slip is applied. "Right" means that the slip leaves the on-time interpolant within 1/8 symbol
+of a symbol start and that the 4/16 symbols land on tag parity 0 after the flip.
+
+====== ======= ======== ========= ========= ======== ============ ========= =========
+rate   ``2^k`` right    parity    timing    late /   runner-up    within    within
+               (1/8)    right     1/8       early    when best    3/16      1/4
+                                                     is wrong
+====== ======= ======== ========= ========= ======== ============ ========= =========
+4 sps  128     0.45     0.975     0.45      0.40 /   0.59         0.60      0.73
+                                            0.51
+4 sps  256     0.52     0.985     0.52      0.53 /   0.76         0.70      0.84
+                                            0.51
+4 sps  512     0.665    1.000     0.665     0.66 /   0.90         0.83      0.945
+                                            0.68
+4 sps  1024    0.69     1.000     0.69      0.68 /   0.95         0.885     0.98
+                                            0.70
+8 sps  128     0.415    0.97      0.415     0.43 /   0.53         0.585     0.745
+                                            0.41
+8 sps  256     0.50     0.995     0.50      0.46 /   0.73         0.71      0.87
+                                            0.54
+8 sps  512     0.625    1.000     0.625     0.64 /   0.88         0.84      0.96
+                                            0.61
+8 sps  1024    0.685    1.000     0.685     0.64 /   0.92         0.875     0.98
+                                            0.73
+====== ======= ======== ========= ========= ======== ============ ========= =========
+
+"Late / early" splits the starts by the sign of the timing offset (late is a delayed signal). The last two
+columns count the starts whose slip lands within 3/16 and 1/4 symbol with the right parity. The floating-point
+study (the same command without ``--bit-exact``) gives the same rates within one start in 200. With the NCO
+moving towards the carrier at a time constant of 256 symbols during the sum (``--fll-time-constant 256``) the
+rates change by at most one start in 200, so the FLL may run during FREQ_ACQ. The boxcar angle
+(``source boxcar`` in the same output) puts the right parity on only 67 % to 87 % of the starts and the timing
+within 1/8 on at most 11 %.
+
+The symbol-rate error moves the timing by 0.05 symbol over half of a 1,024-symbol sum at 100 ppm, and the
+estimate stands for the middle of the sum. With ``--ppm 0`` the rate within 1/8 at 1,024 symbols rises to
+0.76 at 4 sps and 0.82 at 8 sps, and it stays at 0.65 to 0.68 at 512 symbols. So at 100 ppm the longer sum
+buys little.
+
+We chose sums of 512 symbols (``artm_est_length_log2 = 9``) with ``freq_dwell = 600``, so the sum takes the
+last 512 symbols of FREQ_ACQ. Both rates named the parity on all 200 starts, and the slip landed within 1/4
+symbol on 95 % to 96 % of them. A sum of 1,024 symbols gains 3 to 6 points of timing within 1/8 and needs a
+``freq_dwell`` of about 1,100, which the 3,000-symbol lock target can hardly spare. At 256 symbols the parity is
+wrong on 1 to 3 starts in 200.
+
+Superseded ARTM frequency and parity estimator
+----------------------------------------------
+
+An earlier specification planned a frequency and parity estimator for ARTM FREQ_ACQ from the fourth power of
+``y0(n) conj(y0(n - 1))``. On a symbol of index 4/16 the principal pseudo-symbol steps by an odd multiple of
+pi/4, so that fourth power would be ``-exp(j*8*pi*f)`` whatever the data, and its sum over the even and over the
+odd symbols would name the parity and the carrier. It was measured in its bit-exact model
+(``cwmodel.artm_estimator``) before anything was built, found to have no usable line, and dropped. The
+measurements below are the reason, and "ARTM timing and parity estimate" of :doc:`numerics` took its place.
+
+``dv/model/tests/test_artm_estimator.py`` checks the model on records made of the
 principal pseudo-symbols alone, where it finds the parity and a carrier of 0.1 % to 1.9 % of the symbol rate
 within 0.002 %, and the step register of 4 and 8 samples per symbol.
 
