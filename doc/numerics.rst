@@ -961,17 +961,18 @@ without energies (the first after a clear, or one whose successor did not run th
 interpolant of a running symbol ``m`` when symbol ``m - 1`` did not run the stage or ``m`` starts an epoch
 that restarts the sequencer.
 
-**Sums.** ``A[p][q]`` (``p`` the phase, ``q`` the tag parity) are eight 26-bit unsigned saturating
-accumulators in the sequencer. At a FREQ_ACQ symbol ``n`` they are cleared first when ``t = 0`` or
+**Sums.** ``A[p][q]`` (``p`` the phase, ``q`` the tag parity) are eight 32-bit unsigned saturating
+accumulators in the sequencer, wide enough that no ``k`` of the 4-bit field saturates them. At a FREQ_ACQ symbol ``n`` they are cleared first when ``t = 0`` or
 ``t = freq_dwell - 2^k``, with ``k = artm_est_length_log2``, and then ``e_p(n)`` is added to ``A[p][q(n)]`` when
 ``t >= freq_dwell - 2^k``. When ``freq_dwell`` is ``2^k`` or less, the sums cover the whole of FREQ_ACQ.
 
 **Decision.** At the symbol ``n`` that leaves FREQ_ACQ (``t + 1 >= freq_dwell``), after its energies are in,
-with ``D_p = A[p][0] - A[p][1]`` (signed 27 bits):
+with ``D_p = A[p][0] - A[p][1]`` (signed 33 bits):
 
 * ``p*`` is the phase of the largest ``|D_p|``, the lowest ``p`` on a tie,
 * ``p2`` is the phase of the largest ``|D_p|`` among the other three, the lowest ``p`` on a tie,
-* ``f* = 1`` when ``D_p* <= 0`` and 0 otherwise, and ``f2`` likewise from ``D_p2``.
+* ``p3`` is the phase of the largest ``|D_p|`` among the remaining two, the lower ``p`` on a tie,
+* ``f* = 1`` when ``D_p* <= 0`` and 0 otherwise, and ``f2`` and ``f3`` likewise from ``D_p2`` and ``D_p3``.
 
 The window of tag ``n`` at phase ``p*`` runs from the on-time interpolant of symbol ``n`` after the slip to
 that of ``n + 1`` and carries the middle third of symbol ``n - 1``. A positive ``D`` means that the windows of
@@ -982,13 +983,14 @@ tag parity 0 hold the 5/16 symbols, so the 4/16 symbols already sit on tag parit
 The peak of the contrast is flat within 1/8 symbol, so the data decides between the nearest phase and its
 neighbour about as often as the noise does. At 12 dB and with sums of 512 symbols the parity comes out right in
 every start, while ``p*`` lies within 1/8 symbol of the symbol start in about two starts in three and ``p2`` in
-most of the rest (:doc:`verification`). The cells below therefore try ``p2`` before the other parity.
+most of the rest (:doc:`verification`). The cells below therefore try ``p2`` and ``p3`` before the other
+parity.
 
 ARTM cells
 ~~~~~~~~~~
 
-In an ARTM epoch with ``artm_acq_enable = 1``, PHASE_ACQ runs as a sequence of at most three cells ``c = 0, 1,
-2``, each on its own timing and parity. A cell is entered by a loop correction that carries an interpolant slip
+In an ARTM epoch with ``artm_acq_enable = 1``, PHASE_ACQ runs as a sequence of at most four cells ``c = 0`` to
+3, each on its own timing and parity. A cell is entered by a loop correction that carries an interpolant slip
 of ``s`` quarter symbols (field ``slip``, 0 to 3, see "Interpolator"), a parity flip bit and always a flush, as
 an event of symbol ``n + L`` like every correction:
 
@@ -997,37 +999,39 @@ cell   entered                            ``s``                 parity flip
 ====== ================================== ===================== ======================================
 0      at the symbol that leaves FREQ_ACQ ``p*``                ``f*``
 1      when cell 0 fails                  ``(p2 - p*) mod 4``   ``f2 xor f* xor (p2 < p*)``
-2      when cell 1 fails                  ``(p* - p2) mod 4``   ``f* xor f2 xor (p2 < p*)``
+2      when cell 1 fails                  ``(p3 - p2) mod 4``   ``f3 xor f2 xor (p3 < p2)``
+3      when cell 2 fails                  ``(p* - p3) mod 4``   ``f* xor f3 xor 1 xor (p* < p3)``
 ====== ================================== ===================== ======================================
 
-Cell 1 is the runner-up phase with its own parity, and cell 2 the timing of cell 0 with the other parity. Slips
-only ever discard interpolants, so the total slip since FREQ_ACQ is ``4j + p`` for the phase ``p`` in use, and
-the symbol labelled ``m`` is then symbol ``m + j`` of the grid on which the sums were taken. Its parity needs the
-flip of the estimate plus ``j mod 2``. Cell 1 has ``j = 1`` exactly when ``p2 < p*``, and cell 2 always ends with
-``j = 1``, which the table folds in. For example, with ``p* = 3``, ``f* = 0``, ``p2 = 0`` and ``f2 = 0``, cell 0
-slips 3, cell 1 slips 1 and flips (the runner-up lies a whole symbol on), and cell 2 slips 3 and flips again.
+Cells 1 and 2 are the runner-up and the third phase with their own parities, and cell 3 the timing of cell 0
+with the other parity. Slips only ever discard interpolants, so the total slip since FREQ_ACQ is ``4j + p`` for
+the phase ``p`` in use, and the symbol labelled ``m`` is then symbol ``m + j`` of the grid on which the sums were
+taken. Its parity needs the flip of the estimate plus ``j mod 2``, and each row of the table flips by the
+difference between the totals of two cells. For example, with ``p* = 3``, ``f* = 0``, ``p2 = 0`` and ``f2 = 0``,
+cell 0 slips 3, and cell 1 slips 1 and flips, because the runner-up phase now lies a whole symbol on.
 
 The symbol ``n`` that enters a cell sets ``t = 0``, the cell index ``c`` and ``passed = 0``, clears ``L_i``,
-``L_q``, ``I_phase`` and the fine-phase slope sums, and sets ``Theta(n) = 0`` (its ``P(n)`` is 0 anyway).
+``L_q``, ``I_phase``, ``geared``, ``slope_ok`` and the fine-phase slope sums, and sets ``Theta(n) = 0`` (its ``P(n)`` is 0 anyway).
 ``I_timing`` and the FLL frequency are kept. The flush of the entry clears the path metrics and the fine phases
 of the trellis. Entering PHASE_ACQ from FREQ_ACQ is the entry of cell 0.
 
-At every PHASE_ACQ symbol ``n`` of such an epoch, after the lock filters, the sequencer takes the first row that
-applies:
+At every PHASE_ACQ symbol ``n`` of such an epoch the sequencer updates the lock filters, then the fine-phase
+slope rule below with ``passed`` as it stood before symbol ``n``, and then takes the first row that applies, so
+at most one row acts:
 
 ======================================================================== ==============================
 condition                                                                action
 ======================================================================== ==============================
 ``passed = 0``, ``t + 1 >= cell_dwell``, ``M > cell_threshold``          ``passed = 1``, stay
-``passed = 0``, ``t + 1 >= cell_dwell``, ``c < 2``                       enter cell ``c + 1``
-``passed = 0``, ``t + 1 >= cell_dwell``, ``c = 2``                       FREQ_ACQ (reacquire)
-``passed = 1``, ``M > lock_on_threshold``, fine-phase slope rule holds   TRACK
+``passed = 0``, ``t + 1 >= cell_dwell``, ``c < 3``                       enter cell ``c + 1``
+``passed = 0``, ``t + 1 >= cell_dwell``, ``c = 3``                       FREQ_ACQ (reacquire)
+``passed = 1``, ``M > lock_on_threshold``, ``slope_ok = 1``              TRACK
 ``passed = 1``, ``t + 1 >= phase_dwell + X``                             FREQ_ACQ (reacquire)
 otherwise                                                                stay
 ======================================================================== ==============================
 
-Here ``X`` is 512 while ``M > lock_on_threshold`` and 0 otherwise, and ``passed`` is the value before symbol
-``n``, except that the first row sets it for the rows of the same symbol. A reacquisition counts and flushes as
+Here ``X`` is 512 while ``M > lock_on_threshold`` and 0 otherwise. TRACK therefore never starts on the symbol
+that sets ``passed``. A reacquisition counts and flushes as
 in "Acquisition sequencer". The parity retry never acts in such an epoch, and ``r`` stays 0. ``cell_dwell`` must
 be at least 1, and ``phase_dwell`` larger than ``cell_dwell``.
 
@@ -1039,28 +1043,35 @@ step of the best survivor (see "Per-survivor phase"),
 ``I_phase = sat_32(I_phase + g(psp_step(n), phase_kf_acq_mant, phase_kf_acq_shift))``, with no ``ki`` term and
 no frequency aid. In TRACK and LOCKED both loops run as in "Synchronization loops".
 
-**Fine-phase slope rule.** TRACK needs the NCO to carry the carrier, which the fine phases otherwise follow
-whatever the NCO does. At every PHASE_ACQ symbol ``n``:
+**Fine-phase slope rule and gear.** TRACK needs the NCO to carry the carrier, which the fine phases otherwise
+follow whatever the NCO does. The sequencer sums the best state's fine-phase steps over windows of 256 symbols.
+A window that passes in the fast gear gears the fine phases down, and TRACK waits for a window that passes in
+the slow gear. Gearing down on a passing window, and not at a fixed time, keeps a slow gear from meeting a
+carrier that the NCO has not yet taken over, where the trellis would carry the residual in pi/8 turns that
+neither the steps nor the integrator see. At every PHASE_ACQ symbol ``n``:
 
-* if ``passed = 0`` or ``t < psp_gear_time + L``, ``Sp``, ``w`` and ``slope_ok`` are cleared,
-* otherwise, if ``w = 255``, ``slope_ok = (|Sp + psp_step(n)| <= phase_slope_limit)`` and ``Sp`` and ``w``
-  are cleared,
+* if ``passed = 0`` or ``t < psp_gear_time``, ``Sp``, ``w``, ``geared`` and ``slope_ok`` are cleared,
+* otherwise, if ``w = 255``, the window ends: when ``|Sp + psp_step(n)| <= phase_slope_limit``, ``slope_ok = 1``
+  if ``geared = 1`` and ``geared = 1`` otherwise, and ``Sp`` and ``w`` are cleared either way,
 * otherwise ``Sp = Sp + psp_step(n)`` and ``w = w + 1``.
 
 ``Sp`` is signed 24 bits and exact, ``w`` 8 bits, and the magnitude is compared unsigned with the 32-bit
-``phase_slope_limit``, which here counts 2^-16 turn per 256 symbols. A limit of 0 turns the rule off. The sums
-are also cleared at a cell entry. A residual carrier of ``f`` cycles per symbol gives ``|Sp|`` near
-``256 * f * 2^16``, so for example a limit of 5,033 lets TRACK start below 0.03 % of the symbol rate.
+``phase_slope_limit``, which here counts 2^-16 turn per 256 symbols. The rule is always on in such an epoch, so a
+limit of 0 passes only a window whose steps sum to exactly 0. A residual carrier of ``f`` cycles per symbol gives
+``|Sp|`` near ``256 * f * 2^16``, so for example a limit of 5,033 lets TRACK start below 0.03 % of the symbol
+rate. ``phase_dwell`` must leave room for two windows after ``psp_gear_time``.
 
 **Gear.** Once the sequencer has finished symbol ``n``, it sends the gear of record ``n + 3`` with ``Theta(n)``
-(see "Symbol-domain carrier phase"). ``psp_on`` is 1 when the epoch is ARTM with ``artm_acq_enable = 1`` and
-symbol ``n + 1`` will run in PHASE_ACQ, and
-``psp_rate = min(31, psp_shift + (t' >= psp_gear_time ? psp_gear_shift : 0))`` with ``t'`` the time in state
-of symbol ``n + 1``. The first three records after the channel start have ``psp_on = 0``. So the fine phases
-move only in PHASE_ACQ of such an epoch, with a rate that gears down after ``psp_gear_time`` symbols of a cell,
-and hold still everywhere else.
+(see "Symbol-domain carrier phase"), from the fields of the epoch of symbol ``n``. ``psp_on`` is 1 when that
+epoch is ARTM with ``artm_acq_enable = 1`` and symbol ``n + 1`` will run in PHASE_ACQ, and
+``psp_rate = min(31, psp_shift + (geared ? psp_gear_shift : 0))`` with ``geared`` as it stands after symbol
+``n``. The first three records after the channel start and after a restarting epoch have ``psp_on = 0``, and the
+trellis takes a step only on a record whose own epoch is ARTM with ``artm_acq_enable = 1``. So the fine phases
+move only in PHASE_ACQ of such an epoch and hold still everywhere else. A slip, flip or flush in flight is
+applied in whatever epoch its event lands, like every flip and flush.
 
-ARTM_EST_RESULT shows the latest decision and the cell of the latest symbol (0 outside PHASE_ACQ).
+ARTM_EST_RESULT shows the latest decision with ``p2`` and ``p3`` and the cell of the latest symbol (0 outside
+PHASE_ACQ).
 
 Acquisition pull-in
 -------------------
