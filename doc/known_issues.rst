@@ -97,7 +97,11 @@ Missed targets
   of the loop inputs also take results of the preparation, but never between the two results of a decision
   and the loop input formed from them. ``dv/formal/cw_branch_metric_decision.sby`` proves this by k-induction
   (``make formal``), with SymbiYosys rather than eqy or mcy, so the row is waived in
-  ``dv/mutants/waivers.tsv``, the first of the two waivers allowed. Rows m013 and m015 left the table because
+  ``dv/mutants/waivers.tsv``, the first of the two waivers allowed. Row m053 (``cw_branch_metric.sv``, the reset
+  value of ``epoch_q``) is the second. ``configured_q`` forces the first record after a reset to write
+  ``epoch_q`` before ``adopt`` reads it, and ``dv/formal/cw_branch_metric_m053.sby`` proves by k-induction that
+  ``adopt`` is the same with the mutant. Both harnesses model the mutated register beside the unit rather
+  than compile a mutated copy. Rows m013 and m015 left the table because
   their lines of the former ``cw_branch_metric.sv`` are gone. Row m002 (the warm-up compare of the ingress
   meter) left it too, because the loop delay now depends on the mode and that line is gone.
 

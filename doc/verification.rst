@@ -653,6 +653,13 @@ seconds and PCM/FM in 1 minute 46 seconds.
      - k = 12 cycles
      - yices
      - 52 s
+   * - ``cw_branch_metric_m053.sby``
+     - after any reset sequence, ``adopt`` of ``cw_branch_metric`` is the same when ``epoch_q`` resets to 1
+       (mutant m053), and ``adopt`` is the only reader of ``epoch_q``
+     - whole unit, free inputs, k = 2 cycles
+     - yices
+     - 1 min 3 s (own run of ``make formal FORMAL_SBY=dv/formal/cw_branch_metric_m053.sby``, the proof
+       11 s and the cover task 1 min 3 s)
    * - ``cw_bit_out_order.sby``
      - every bit that ``cw_bit_out`` writes into the output FIFO is the next one in time order, with the
        reliability, locked flag and discontinuity of its own symbol, so no bit is lost, repeated or moved
@@ -968,8 +975,9 @@ limit in LOCKED and the compare with the negated limit), and ``test_loops[31]`` 
 Rows m052 to m059 were drawn by ``scripts/draw_mutants.sh`` across the branch-metric, loop, sequencer and
 discriminator units after the symbol-domain carrier phase went in, two per unit. In their first run m053 (the
 reset value of the branch metrics' ``epoch_q``) and m057 (the reset value of the sequencer's flag for a nonzero
-slope limit) survived. m053 is waived as equivalent (``dv/mutants/waivers.tsv``), because ``configured_q`` forces
-the adoption that writes ``epoch_q`` before it is read. The flag of m057 only repeated ``slope_limit_q != 0``
+slope limit) survived. m053 is waived as equivalent (``dv/mutants/waivers.tsv``). ``configured_q`` forces the
+adoption that writes ``epoch_q`` before ``adopt`` can read it, and ``dv/formal/cw_branch_metric_m053.sby`` proves
+this by k-induction (see "Formal proofs"). The reset stays, because ``epoch_q`` is control state. The flag of m057 only repeated ``slope_limit_q != 0``
 of the same epoch, so the sequencer now derives it from the limit register and the flop is gone, and with its
 line the row left the table. eqy proved 330 of the 331 partitions of ``cw_acq_seq`` equal for m057 and could
 not decide the partition of the flag on its own.

@@ -133,8 +133,8 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Branch-metric unit alone, records back to back, testbench as ACS | 48 cycles per ARTM symbol, 24 per SOQPSK and PCM/FM symbol | ARTM 37 cycles per record (preparation 32 to 33 with the carrier-phase turn), SOQPSK 12 (preparation 11), PCM/FM 21 (preparation 18 to 20) | `make test` (`test_branch_metric.py`, `preparation_cycles`) |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7, whole bit-exact channel (short 20 Msym/s windows), loops in tracking from the first symbol and closed from acquisition | within 0.25 dB | with the symbol-domain carrier phase (model of commit d7be0e2), loops in tracking: -0.06 dB (7.61 and 7.54 dB, reduced run of 2.0e5 bits a point). From acquisition (counted from symbol 5,000 of 10,000, 1.0e5 bits a point): no crossing, because the fixed model counts no error at 8.0 dB, so the step fails its check. Its points lie -0.06 dB (7.0 dB) and +0.12 dB (7.5 dB) from the float curve, which reaches BER 1e-4 at 7.42 dB, and no frame reacquired. The run of 1.0e6 bits a point in tracking was last made with the phase step in the NCO and the former tracking phase gain of 0.01 (-0.14 dB) | `make ber` (its PCM/FM channel runs), the reduced one with `BER_FLAGS="--bits 200000"` |
 | PCM/FM lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, bit-exact model | within 3,000 symbols | 52 of 52 random starts at 4 samples per symbol (worst 818 symbols, median 754) and 24 of 24 at 8 (worst 808) | `python -m cwmodel.lock_fixed --starts 52` (`--sps 8 --starts 24` for the second) |
-| Mutants | every row killed, at most two waived | 52 of 54 rows killed, m035 and m053 waived as equivalent (m035 proved by `dv/formal/cw_branch_metric_decision.sby`, m053 by reasoning on the reset, `dv/mutants/waivers.tsv`). m057 left the table with its line (`doc/verification.rst`, "Mutants") | `make mutants-ci` |
-| Formal proofs | complete | 10 of 10 proof files pass: output FIFO, RAM wrapper, control registers, a branch-metric property, block reversal of the bit output and the index parity of the interpolator tags by k-induction, the survivor hand-out by k-induction in the 4-state modes at traceback depth 16, the SOQPSK and ARTM path-metric spread at the full widths (ARTM in three parts, a k-induction and two stateless lemmas), the PCM/FM spread by k-induction at 7-bit metrics, the survivor-to-port path of the three units together bounded to 18 cycles | `make formal` |
+| Mutants | every row killed, at most two waived | 52 of 54 rows killed, m035 and m053 waived as equivalent, each proved by k-induction (`dv/formal/cw_branch_metric_decision.sby` and `dv/formal/cw_branch_metric_m053.sby`, `dv/mutants/waivers.tsv`). m057 left the table with its line (`doc/verification.rst`, "Mutants") | `make mutants-ci` |
+| Formal proofs | complete | 11 proof files. 10 of 10 passed in the last full run, and the m053 proof, added after it, passed alone: output FIFO, RAM wrapper, control registers, a branch-metric property and the equivalence of mutant m053, block reversal of the bit output and the index parity of the interpolator tags by k-induction, the survivor hand-out by k-induction in the 4-state modes at traceback depth 16, the SOQPSK and ARTM path-metric spread at the full widths (ARTM in three parts, a k-induction and two stateless lemmas), the PCM/FM spread by k-induction at 7-bit metrics, the survivor-to-port path of the three units together bounded to 18 cycles | `make formal` |
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,125,254 cells, 127,347 flops, 152,891 um2 with 8 RAM macros, worst setup slack +246 ps on data pins before placement, no failing path, on the RTL of commit aed7b25 (3 hours 4 minutes on a shared machine). The later changes to `cw_acq_seq` and `cw_mf_bank` only name signals and constants, and an equivalence check of each against its former version (Yosys `equiv_induct`, run outside the repository, with the clock gate of `cw_mf_bank` taken as a wire) found every register and output the same | `make synth` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | `cw_demod` with `NUM_CHANNELS=1` (one channel and its registers) on the RTL of commit 71c5d09: 282,882 cells, 31,904 flops, 38,290 um2 with 2 RAM macros, worst setup slack +266 ps before placement, no failing path. `cw_channel` alone, on the RTL before the last changes of the sequencer: 267,694 cells, 28,443 flops, +257 ps | `make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1"` (run by `make gls`), `make synth TOP=cw_channel` |
 | Units alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement on the RTL of commit 12c2958 (the fixes found by reading the RTL, the restart key and the ARTM lock filter in LOCKED): `cw_acq_seq` +202 ps (11,878 cells), `cw_agc` +469 ps (9,357), `cw_freq_disc` +382 ps (13,744), `cw_ctrl` +713 ps (62,861, four channels of registers), `cw_mf_bank` +141 ps (32,132), `cw_survivor` +160 ps (6,713 and one RAM macro), `cw_interp` +503 ps (14,624), `cw_acs` +623 ps (32,312), no failing path. From the earlier run, unchanged since: `cw_branch_metric` +143 ps (79,253 cells), `cw_sync_loops` +357 ps, `cw_freq_acq` +661 ps | `make synth TOP=cw_acq_seq` (and the others) |
