@@ -1690,7 +1690,7 @@ the gain is ``mu = 2 pi |G| / 2^16 * 2^-psp_rate`` radians of phase per radian o
 
 The theta written in the pass of symbol ``n`` is read by the pass of symbol ``n + 1``, exactly as the path
 metric, and so is the decision ``c_S``. The loop input of symbol ``n`` carries the change of the best state's
-fine phase over the pass, ``psp_step(n) = wrap_s12(theta'(E*_n) - theta'(E*_(n-1)))``, 0 for the first symbol of
+fine phase over the pass, ``psp_step(n) = theta'(E*_n) - theta'(E*_(n-1))`` wrapped to 12 bits and read as signed, 0 for the first symbol of
 a trellis, which the phase-loop integrator and the fine-phase slope rule of "ARTM cells" take. The step into the
 best state would not do, because the best state moves between survivors and its phase is carried by the
 selection more than by its own steps.
@@ -1717,7 +1717,7 @@ With ``artm_acq_enable = 1`` both turn by the full phase of ``S*``, ``Phi* = wra
 as read by the pass of symbol ``n``, with cosine and sine from the NCO sine table as in "Per-survivor phase":
 ``C`` is ``G[c', u']`` turned by ``Phi*`` and ``e_t`` the real part of ``y_el`` turned by
 ``wrap_16(2^11 * (tau + k * (2u' - 3)) + Phi*)``, each component formed as in ``rot`` with the table's values in
-place of ``cr`` and ``sr``. The loop input also carries ``psp_step(E*)``.
+place of ``cr`` and ``sr``. The loop input also carries ``psp_step(n)`` of "Per-survivor phase".
 
 The first symbol of a trellis gives ``C = 0`` and ``e_t = 0``. The loop input carries the tag of symbol ``n``
 and its zero-delay ``E*`` and ``c*``, and its event is still one of symbol ``n + L``, so the ARTM loops see one
