@@ -2,7 +2,8 @@
 // interpolant count and both fractional intervals of a basepoint are ready when the sample two places
 // later completes the four-sample window and issues them into the cubic Farrow datapath. I and Q share
 // that datapath as two beats, so two interpolants take four of the five cycles a sample is given, and
-// symbol tags and reports are decided at issue.
+// symbol tags and reports are decided at issue. An event with a slip drops the next few interpolants
+// before they reach the Farrow datapath, so they are neither counted nor seen downstream.
 module cw_interp
   import cw_pkg::*;
 #(
@@ -56,11 +57,12 @@ module cw_interp
   localparam logic signed [SCALE_WIDTH-1:0] ONE_SIXTH = 16'sd10923;
 
   typedef struct packed {
-    logic [1:0]             count;
-    logic [CW_MU_WIDTH-1:0] mu_first;
-    logic [CW_MU_WIDTH-1:0] mu_second;
-    logic                   flush;
-    logic                   parity_flip;
+    logic [1:0]               count;
+    logic [CW_MU_WIDTH-1:0]   mu_first;
+    logic [CW_MU_WIDTH-1:0]   mu_second;
+    logic                     flush;
+    logic                     parity_flip;
+    logic [CW_SLIP_WIDTH-1:0] slip;
   } basepoint_t;
 
   typedef struct packed {
@@ -80,6 +82,7 @@ module cw_interp
   logic signed    [                  CW_COUNTER_WIDTH-1:0] kick_q;
   logic                                                    flush_request_q;
   logic                                                    flip_request_q;
+  logic           [                     CW_SLIP_WIDTH-1:0] slip_request_q;
 
   // Counter pipeline
   logic signed    [                         SUM_WIDTH-1:0] step_sum_q;
@@ -104,6 +107,13 @@ module cw_interp
   basepoint_t                                              newer_q;
   logic                                                    older_valid_q;
   logic                                                    newer_valid_q;
+
+  // Interpolants still to be dropped for a slip, and those dropped from the older basepoint
+  logic                                                    decided_q;
+  logic           [                     CW_SLIP_WIDTH-1:0] slip_left_q;
+  logic           [                     CW_SLIP_WIDTH-1:0] slip_wanted;
+  logic           [                                   1:0] discard;
+  logic           [                                   1:0] discard_q;
 
   // Sample window x(b-1) .. x(b+2)
   cw_sample_t                                              window_q            [            4];
@@ -231,6 +241,15 @@ module cw_interp
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_request_q <= '0;
+    end else if (freq_interp_valid) begin
+      slip_request_q <= freq_interp_record.feedback.correction_valid ?
+          freq_interp_record.feedback.correction.slip : '0;
+    end
+  end
+
   // Step and fractional interval
 
   assign product_upper = CW_COUNTER_WIDTH'(product_high_q) +
@@ -290,8 +309,30 @@ module cw_interp
           mu_first: mu_first_q,
           mu_second: mu_second_q,
           flush: flush_request_q,
-          parity_flip: flip_request_q
+          parity_flip: flip_request_q,
+          slip: slip_request_q
       };
+    end
+  end
+
+  // Slip
+  // Stage 3 makes a basepoint the older one at least two cycles before its first beat, so its drops are
+  // worked out in the cycle between. A slip that comes while drops are left raises them to its own count.
+
+  assign slip_wanted = (older_q.slip > slip_left_q) ? older_q.slip : slip_left_q;
+  assign discard = (CW_SLIP_WIDTH'(older_q.count) < slip_wanted) ? older_q.count : 2'(slip_wanted);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decided_q   <= 1'b0;
+      slip_left_q <= '0;
+      discard_q   <= '0;
+    end else begin
+      decided_q <= stage_q[3];
+      if (decided_q) begin
+        slip_left_q <= slip_wanted - CW_SLIP_WIDTH'(discard);
+        discard_q   <= discard;
+      end
     end
   end
 
@@ -299,8 +340,8 @@ module cw_interp
   // The older basepoint is read through beat 3, which is also the cycle in which stage 3 of the
   // new arrival replaces it. That holds because arrivals are at least five cycles apart.
 
-  assign first_active = older_q.count != 2'd0;
-  assign second_active = older_q.count == 2'd2;
+  assign first_active = (older_q.count != 2'd0) && (discard_q == 2'd0);
+  assign second_active = (older_q.count == 2'd2) && (discard_q != 2'd2);
   assign interpolant_strobe = (beat_q[0] & first_active) | (beat_q[2] & second_active);
   assign symbol_strobe = interpolant_strobe & (phase_q == 2'd0);
   assign beat_valid = ((beat_q[0] | beat_q[1]) & first_active) |
@@ -549,7 +590,8 @@ module cw_interp
   end
 
   // Interpolants decided but not yet handed to the MF bank
-  // Each arrival books two for its own basepoint until stage 3 knows the real count.
+  // Each arrival books two for its own basepoint until stage 3 knows the real count, and drops are
+  // returned in the cycle after.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -557,7 +599,7 @@ module cw_interp
     end else begin
       pending_q <= pending_q + (freq_interp_valid ? PENDING_WIDTH'(2) : '0) -
           (stage_q[3] ? PENDING_WIDTH'(2'd2 - interpolant_count) : '0) -
-          PENDING_WIDTH'(interp_mf_valid);
+          (decided_q ? PENDING_WIDTH'(discard) : '0) - PENDING_WIDTH'(interp_mf_valid);
     end
   end
 

@@ -11,6 +11,7 @@ module cw_interp_checker
     input logic                                   freq_interp_correction_valid,
     input logic                                   freq_interp_flip,
     input logic                                   freq_interp_flush,
+    input logic            [   CW_SLIP_WIDTH-1:0] freq_interp_slip,
     input logic                                   parity_offset,
     input logic                                   ctrl_chan_apply_pending,
     input logic                                   interp_ingress_taken,
@@ -24,6 +25,10 @@ module cw_interp_checker
     input logic                                   older_valid_q,
     input logic                                   counter_update,
     input logic            [CW_COUNTER_WIDTH-1:0] step_q,
+    input logic            [                 1:0] interpolant_count,
+    input logic                                   issue_first,
+    input logic                                   issue_last,
+    input logic                                   interpolant_strobe,
     input logic            [                 1:0] tag_count_q,
     input logic                                   tag_push,
     input logic                                   tag_pop,
@@ -230,6 +235,111 @@ module cw_interp_checker
   FlipComesWithFlush :
   assert property (@(posedge clk) disable iff (!checks_on) flip_event |-> freq_interp_flush);
 
+  // Slips. A reference of the drops is kept per basepoint from the events and the decided counts, and
+  // every basepoint must issue exactly the interpolants it keeps.
+  logic slip_event;
+  logic [CW_SLIP_WIDTH-1:0] arrival_slip_q;
+  logic [CW_SLIP_WIDTH-1:0] drops_left_q;
+  logic [CW_SLIP_WIDTH-1:0] drops_wanted;
+  logic [1:0] drops;
+  logic [1:0] kept_newer_q;
+  logic [1:0] kept_older_q;
+  logic [1:0] issued_q;
+  logic [1:0] issued;
+  logic [CW_INDEX_WIDTH-1:0] slip_index_q;
+  logic slip_open_q;
+  logic slip_tag;
+  logic [15:0] issued_total_q;
+  logic [15:0] delivered_total_q;
+
+  assign slip_event = freq_interp_valid && freq_interp_correction_valid && (freq_interp_slip != '0);
+  assign drops_wanted = (arrival_slip_q > drops_left_q) ? arrival_slip_q : drops_left_q;
+  assign drops = (CW_SLIP_WIDTH'(interpolant_count) < drops_wanted) ? interpolant_count : 2'(drops_wanted);
+  assign issued = issued_q + 2'(interpolant_strobe);
+  assign slip_tag = tag_out && slip_open_q && $signed(
+      CW_INDEX_WIDTH'(interp_mf_interpolant.tag.sample_index - slip_index_q)
+  ) >= 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_slip_q <= '0;
+      drops_left_q <= '0;
+      kept_newer_q <= '0;
+      kept_older_q <= '0;
+      issued_q <= '0;
+      slip_index_q <= '0;
+      slip_open_q <= 1'b0;
+      issued_total_q <= '0;
+      delivered_total_q <= '0;
+    end else begin
+      if (freq_interp_valid) begin
+        arrival_slip_q <= freq_interp_correction_valid ? freq_interp_slip : '0;
+      end
+      if (counter_update) begin
+        drops_left_q <= drops_wanted - CW_SLIP_WIDTH'(drops);
+        kept_newer_q <= interpolant_count - drops;
+        kept_older_q <= kept_newer_q;
+      end
+      if (issue_first) begin
+        issued_q <= 2'(interpolant_strobe);
+      end else if (interpolant_strobe) begin
+        issued_q <= issued;
+      end
+      if (slip_event) begin
+        slip_open_q  <= 1'b1;
+        slip_index_q <= freq_interp_index;
+      end else if (slip_tag) begin
+        slip_open_q <= 1'b0;
+      end
+      issued_total_q <= issued_total_q + 16'(interpolant_strobe);
+      delivered_total_q <= delivered_total_q + 16'(interp_mf_valid);
+    end
+  end
+
+  SlipComesWithFlush :
+  assert property (@(posedge clk) disable iff (!checks_on) slip_event |-> freq_interp_flush);
+
+  // The older basepoint is the one issued, and the counter replaces it in the last beat
+  IssuedMatchesKept :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    issue_last |-> (issue_first ? 2'(interpolant_strobe) : issued) == kept_older_q);
+
+  DropsNeverReachBank :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    gap_q == 5'(IDLE_GAP) |-> delivered_total_q == issued_total_q);
+
+  // The first symbol at or after a slip's index opens a trellis, with the parity of its count
+  SlipTagFlushed :
+  assert property (@(posedge clk) disable iff (!checks_on) slip_tag |-> interp_mf_interpolant.tag.flush);
+
+  SlipKeepsParity :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    slip_tag |-> interp_mf_interpolant.tag.parity == (interp_mf_interpolant.tag.count[0] ^ epoch_offset ^ tag_flip));
+
+  SlipKeepsCount :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    slip_tag |-> interp_mf_interpolant.tag.count == tag_count_expected_q);
+
+  SlipOne :
+  cover property (@(posedge clk) disable iff (!checks_on) slip_event && freq_interp_slip == 2'd1);
+
+  SlipTwo :
+  cover property (@(posedge clk) disable iff (!checks_on) slip_event && freq_interp_slip == 2'd2);
+
+  SlipThree :
+  cover property (@(posedge clk) disable iff (!checks_on) slip_event && freq_interp_slip == 2'd3);
+
+  SlipWithFlip :
+  cover property (@(posedge clk) disable iff (!checks_on) slip_event && freq_interp_flip);
+
+  SlipOverSlip :
+  cover property (@(posedge clk) disable iff (!checks_on)
+    counter_update && arrival_slip_q != '0 && drops_left_q != '0);
+
+  SlipAcrossBasepoints :
+  cover property (@(posedge clk) disable iff (!checks_on)
+    counter_update && drops_left_q != '0 && drops != '0);
+
   TagCountInOrder :
   assert property (@(posedge clk) disable iff (!checks_on)
     interp_mf_valid && interp_mf_interpolant.phase == 2'd0 |->
@@ -263,6 +373,7 @@ bind cw_interp cw_interp_checker #(
     .freq_interp_correction_valid     (freq_interp_record.feedback.correction_valid),
     .freq_interp_flip                 (freq_interp_record.feedback.correction.parity_flip),
     .freq_interp_flush                (freq_interp_record.feedback.correction.flush),
+    .freq_interp_slip                 (freq_interp_record.feedback.correction.slip),
     .parity_offset                    (ctrl_chan_pending_cfg.parity_offset),
     .ctrl_chan_apply_pending          (ctrl_chan_apply_pending),
     .interp_ingress_taken             (interp_ingress_taken),
@@ -276,6 +387,10 @@ bind cw_interp cw_interp_checker #(
     .older_valid_q                    (older_valid_q),
     .counter_update                   (stage_q[3]),
     .step_q                           (step_q),
+    .interpolant_count                (interpolant_count),
+    .issue_first                      (beat_q[0]),
+    .issue_last                       (beat_q[3]),
+    .interpolant_strobe               (interpolant_strobe),
     .tag_count_q                      (tag_count_q),
     .tag_push                         (tag_push),
     .tag_pop                          (tag_pop),

@@ -49,7 +49,8 @@ SAMPLE_RECORD = Packed(
     ("q", 12), ("i", 12), ("index", 16), ("correction_valid", 1), ("count", 16),
     ("nco_frequency", 32), ("counter_step", 32), ("counter_kick", 32),
     ("fll_step", 32),
-    ("fll_enable", 1), ("agc_subsample", 1), ("flush", 1), ("parity_flip", 1), ("epoch_switch", 1),
+    ("fll_enable", 1), ("agc_subsample", 1), ("flush", 1), ("parity_flip", 1), ("slip", 2),
+    ("epoch_switch", 1),
 )
 INTERPOLANT = Packed(
     ("q", 12), ("i", 12), ("phase", 2), ("sample_index", 16), ("count", 16), ("parity", 1),
@@ -68,7 +69,8 @@ CHAN_CFG = Packed(
     ("phase_dwell", 16), ("freq_aid_dwell", 16), ("track_dwell", 16), ("lock_shift", 4),
     ("lock_on_threshold", 20), ("lock_off_threshold", 20), ("ebn0_window_log2", 4),
     ("timing_limit", 31), ("freq_disc_enable", 1), ("freq_disc_mant", 8), ("freq_disc_shift", 5),
-    ("phase_slope_limit", 32),
+    ("phase_slope_limit", 32), ("artm_acq_enable", 1), ("artm_est_length_log2", 4), ("psp_shift", 5),
+    ("psp_gear_shift", 4), ("cell_dwell", 16), ("psp_gear_time", 16), ("cell_threshold", 20),
 )
 
 
@@ -112,6 +114,9 @@ class InterpolatorModel:
         self.saturations = 0
         self.basepoints = []
         self.tail_counts = []
+        self.drops_left = 0
+        self.dropped = 0
+        self.drop_basepoints = []
 
     def run(self, samples, events, switches, takes, take_fields=None):
         """The epoch's parity offset holds from its first symbol, the other fields from its switch."""
@@ -131,6 +136,7 @@ class InterpolatorModel:
                 kick = signed(event["kick"] & 0xFFFFFFFF, 32)
                 self.flush_pending |= event["flush"]
                 self.flip ^= event.get("parity_flip", 0)
+                self.drops_left = max(self.drops_left, event.get("slip", 0))
             width = step + self.integrator + kick
             self.clamps[0] += width < (1 << 29)
             self.clamps[1] += width > (3 << 30)
@@ -149,9 +155,18 @@ class InterpolatorModel:
                 self.doubles += 1
                 self.double_basepoints.append(base)
 
-            # The last two basepoints are decided but wait for samples that never come
+            # A slip drops the first interpolants decided from its basepoint on, and nothing counts them
+            drops = min(self.drops_left, len(positions))
+            self.drops_left -= drops
+            if drops:
+                self.dropped += drops
+                self.drop_basepoints.append(base)
+            positions = positions[drops:]
+
+            # The last two basepoints are decided but wait for samples that never come. The drops of the
+            # newest one are returned to the pending count only once it settles.
             if base >= len(samples) - 2:
-                self.tail_counts.append(len(positions))
+                self.tail_counts.append(len(positions) + (drops if base == len(samples) - 1 else 0))
                 continue
 
             for position in positions:
@@ -293,7 +308,7 @@ class Bench:
                     counter_step=event["timing"], counter_kick=event["kick"],
                     fll_step=(index * 0x9E3779B1) & 0xFFFFFFFF,
                     fll_enable=self.rng.getrandbits(1), agc_subsample=self.rng.getrandbits(1),
-                    flush=event["flush"], parity_flip=event.get("parity_flip", 0),
+                    flush=event["flush"], parity_flip=event.get("parity_flip", 0), slip=event.get("slip", 0),
                     epoch_switch=int(switch),
                 )
                 sent += 1
@@ -528,6 +543,72 @@ async def parity_flip(dut):
     assert len(flips) > 20
 
 
+async def slip_case(dut, seed, samples_per_symbol, samples, spacing, close_chance):
+    """Flushes, parity flips and slips of 1 to 3 interpolants on loop events, some events only a few
+    samples apart, so that a slip arrives while drops of the one before are left."""
+    rng = random.Random(seed)
+    step = round(ONE * 4 / samples_per_symbol)
+    fields = (step, reciprocal_of(step), 1)
+    data = tone_samples(rng, samples, samples_per_symbol)
+    planned = {}
+    index = 30
+    while index < samples - 30:
+        kind = rng.choice(["slip", "slip", "slip_flip", "flip", "flush", "quiet"])
+        planned[index] = {
+            "correction_valid": 1,
+            "timing": rng.randint(-ONE // 500, ONE // 500),
+            "kick": rng.randint(-ONE // 50, ONE // 50),
+            "flush": int(kind != "quiet"),
+            "parity_flip": int(kind in ("flip", "slip_flip")),
+            "slip": rng.randint(1, 3) if kind.startswith("slip") else 0,
+        }
+        index += rng.randint(2, 4) if rng.random() < close_chance else rng.randint(spacing // 2, spacing)
+
+    def event_for(index):
+        return planned.get(index, quiet_event(index))
+
+    applies = [(samples // 3, False, (step, reciprocal_of(step), 0))]
+    bench = Bench(dut, seed + 1)
+    await bench.start()
+    await bench.reset()
+    events, switches, takes, _ = await bench.run(data, event_for, gaps([0, 1, 4]), fields, applies)
+    model = InterpolatorModel(fields)
+    interpolants, reports = model.run(data, events, switches, takes, bench.take_fields)
+    bench.check(interpolants, reports)
+    pending = int(dut.interp_mf_pending.value)
+    assert pending == sum(model.tail_counts), f"{pending} pending, model {model.tail_counts}"
+
+    # Independent of the model: the first symbol at or after a slip's index carries the flush flag, and
+    # the counts and phases run on without a gap
+    tags = [got for got in bench.interpolants if got["phase"] == 0]
+    slips = sorted(index for index, event in planned.items() if event["slip"])
+    for index in slips:
+        first = next((tag for tag in tags if tag["sample_index"] >= index), None)
+        if first is not None:
+            assert first["flush"], f"slip at {index}: symbol {first['count']} has no flush flag"
+    assert [tag["count"] for tag in tags] == list(range(len(tags)))
+    assert [got["phase"] for got in bench.interpolants] == [k % 4 for k in range(len(bench.interpolants))]
+    sizes = {planned[index]["slip"] for index in slips}
+    assert sizes == {1, 2, 3}, f"slip sizes {sizes}"
+    dut._log.info("%d slips, %d interpolants dropped at %d basepoints, %d double underflows", len(slips),
+                  model.dropped, len(model.drop_basepoints), model.doubles)
+    return model
+
+
+@cocotb.test()
+async def slips_four_samples_per_symbol(dut):
+    """Slips at about 4 samples per symbol, with double underflows, so a drop can take both interpolants of
+    a basepoint or only its first."""
+    model = await slip_case(dut, 111, 4 * 0.999, 5000, 60, 0.2)
+    assert model.doubles > 3
+
+
+@cocotb.test()
+async def slips_eight_samples_per_symbol(dut):
+    """Slips at 8 samples per symbol, where the drops of one slip spread over several basepoints."""
+    await slip_case(dut, 112, 8.0, 9000, 120, 0.3)
+
+
 @cocotb.test()
 async def saturation_and_mu_clamp(dut):
     """Alternating full-scale samples overshoot the cubic, and a reciprocal 20 % too large makes
@@ -584,6 +665,8 @@ TESTCASES = [
     "parity_flip",
     "saturation_and_mu_clamp",
     "reset_in_traffic",
+    "slips_four_samples_per_symbol",
+    "slips_eight_samples_per_symbol",
 ]
 
 
