@@ -87,6 +87,10 @@ module cw_channel
   logic loops_disc_request;
   logic [CW_SYMBOL_WIDTH-1:0] loops_disc_count;
   logic signed [CW_NCO_WIDTH-1:0] disc_loops_step;
+  // The sequencer reads the estimate once its ARTM acquisition takes it
+  /* verilator lint_off UNUSEDSIGNAL */
+  cw_artm_est_steps_t disc_loops_est_steps;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Detector
   logic bm_acs_valid;
@@ -318,7 +322,8 @@ module cw_channel
       .interp_mf_interpolant(interp_mf_interpolant),
       .loops_disc_request   (loops_disc_request),
       .loops_disc_count     (loops_disc_count),
-      .disc_loops_step      (disc_loops_step)
+      .disc_loops_step      (disc_loops_step),
+      .disc_loops_est_steps (disc_loops_est_steps)
   );
 
   // Always on, outside the core reset

@@ -1,10 +1,12 @@
-// Frequency discriminator of SOQPSK acquisition. Each interpolant is summed with the three before it, a
-// vectoring CORDIC takes the angle of that sum, and four times its turn since the same interpolant phase one
-// symbol earlier is kept per phase. At the end of a symbol we take the turn of the phase whose filtered turn
-// has been quietest, fold it, scale it by the FREQ_DISC gain and park the step in a table indexed by symbol
-// count, where the loops ask for it. A symbol runs the stage when its epoch enables it and the FLL run flag
-// is set at its basepoint, and nothing in the datapath loads for any other symbol. The stage clears its
-// boxcar, angles and quality filters when it starts or the sequencer restarts, and gives 0 until refilled.
+// Frequency discriminator of SOQPSK acquisition and sample side of the ARTM timing and parity estimate.
+// Each interpolant is summed with the three before it, a vectoring CORDIC takes the angle of that sum, and
+// its turn since the same interpolant phase one symbol earlier is kept per phase. In SOQPSK we take four
+// times the turn of the quietest phase, fold it, scale it by the FREQ_DISC gain and park the step in a table
+// indexed by symbol count, where the loops ask for it. In an ARTM epoch with the acquisition enabled we square
+// the turn of every phase instead and park the four values of the symbol one earlier in the same table.
+// A symbol runs the stage when its epoch enables it and the FLL run flag is set at its basepoint, and
+// nothing in the datapath loads for any other symbol. The stage clears its boxcar, angles and quality filters
+// when it starts or the sequencer restarts, and gives 0 until refilled.
 module cw_freq_disc
   import cw_pkg::*;
 #(
@@ -31,10 +33,14 @@ module cw_freq_disc
     input cw_interpolant_t interp_mf_interpolant,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input  logic                              loops_disc_request,
-    input  logic        [CW_SYMBOL_WIDTH-1:0] loops_disc_count,
-    output logic signed [   CW_NCO_WIDTH-1:0] disc_loops_step
+    input  logic                                     loops_disc_request,
+    input  logic               [CW_SYMBOL_WIDTH-1:0] loops_disc_count,
+    output logic signed        [   CW_NCO_WIDTH-1:0] disc_loops_step,
+    output cw_artm_est_steps_t                       disc_loops_est_steps
 );
+
+  // Angle of the estimate: 1 takes the boxcar sum of the discriminator, 0 the interpolant itself
+  localparam bit ESTIMATE_ON_BOXCAR = 1'b1;
 
   localparam int unsigned PHASES = 4;
   localparam int unsigned PREFILTER_WIDTH = CW_SAMPLE_WIDTH + $clog2(CW_FREQ_DISC_TAPS);
@@ -48,11 +54,15 @@ module cw_freq_disc
   localparam int unsigned TABLE_INDEX_WIDTH = $clog2(STEP_TABLE_DEPTH);
   localparam int unsigned FLAG_CHANGES = 2;
   localparam int unsigned FILL_SYMBOLS = 2;
+  localparam int unsigned SQUARE_WIDTH = 2 * TURN_WIDTH;
+  localparam int unsigned ENERGY_WIDTH = SQUARE_WIDTH - CW_ARTM_EST_SQUARE_SHIFT;
+  localparam int unsigned TAG_WIDTH = 4;
 
   localparam logic signed [TURN_WIDTH:0] FOLD_LIMIT = (TURN_WIDTH + 1)'(1 << (TURN_WIDTH - 2));
   localparam logic signed [TURN_WIDTH:0] HALF_TURN = (TURN_WIDTH + 1)'(1 << (TURN_WIDTH - 1));
   localparam logic signed [CW_NCO_WIDTH-1:0] STEP_MAX = {1'b0, {(CW_NCO_WIDTH - 1) {1'b1}}};
   localparam logic signed [CW_NCO_WIDTH-1:0] STEP_MIN = {1'b1, {(CW_NCO_WIDTH - 1) {1'b0}}};
+  localparam logic [CW_ARTM_EST_WIDTH-1:0] ENERGY_MAX = '1;
 
   // round(2^16 * atan(2^-i) / (2 * pi)), i = 0 in the low word
   localparam logic [CW_FREQ_DISC_ITERATIONS-1:0][ANGLE_WIDTH-1:0] ARCTANGENT = {
@@ -74,6 +84,7 @@ module cw_freq_disc
 
   typedef struct packed {
     logic                           run;
+    logic                           estimate;
     logic [CW_GAIN_MANT_WIDTH-1:0]  mant;
     logic [CW_GAIN_SHIFT_WIDTH-1:0] shift;
   } disc_cfg_t;
@@ -87,6 +98,10 @@ module cw_freq_disc
   if (SYMBOL_QUEUE_DEPTH != (1 << QUEUE_POINTER_WIDTH) || STEP_TABLE_DEPTH != (1 << TABLE_INDEX_WIDTH))
   begin : g_bad_depth
     $error("the symbol queue and the step table need a power-of-two depth");
+  end
+
+  if (CW_NCO_WIDTH != 2 * CW_ARTM_EST_WIDTH || TURN_WIDTH != CW_ARTM_EST_WIDTH) begin : g_bad_entry
+    $error("a table entry holds one step or four squared turns");
   end
 
   function automatic logic signed [CW_NCO_WIDTH-1:0] saturate_step(
@@ -107,6 +122,7 @@ module cw_freq_disc
   logic epoch_q;
   disc_cfg_t active_cfg_q;
   logic pending_run;
+  logic pending_estimate;
   disc_cfg_t pending_disc_cfg;
   disc_cfg_t symbol_cfg;
   logic symbol_start;
@@ -127,9 +143,14 @@ module cw_freq_disc
   logic run_at_basepoint;
   logic symbol_run;
   logic symbol_run_q;
+  logic symbol_estimate;
+  logic symbol_estimate_q;
   logic symbol_clear;
 
   // Prefilter
+  logic boxcar_take;
+  logic boxcar_clear;
+  logic boxcar_used;
   cw_sample_t [CW_FREQ_DISC_TAPS-2:0] history_q;
   logic signed [PREFILTER_WIDTH-1:0] prefilter_i;
   logic signed [PREFILTER_WIDTH-1:0] prefilter_q;
@@ -137,6 +158,7 @@ module cw_freq_disc
   logic signed [PREFILTER_WIDTH-1:0] prefilter_q_p1;
   logic [1:0] phase_p1;
   logic clear_p1;
+  logic estimate_p1;
   logic valid_p1;
 
   // CORDIC
@@ -144,11 +166,15 @@ module cw_freq_disc
   logic [ANGLE_WIDTH-1:0] cordic_angle;
   logic [1:0] cordic_phase;
   logic cordic_clear;
-  logic [2:0] cordic_tag;
+  logic cordic_estimate;
+  logic [TAG_WIDTH-1:0] cordic_tag;
+  logic cordic_disc;
+  logic cordic_est;
 
   // Turn per phase
   logic [PHASES-1:0][ANGLE_WIDTH-1:0] angle_history_q;
   logic [ANGLE_WIDTH-1:0] angle_reference;
+  logic signed [TURN_WIDTH-1:0] angle_turn;
   logic signed [TURN_WIDTH-1:0] turn;
   logic signed [TURN_WIDTH-1:0] turn_t1;
   logic [QUALITY_WIDTH-1:0] magnitude_t1;
@@ -176,6 +202,25 @@ module cw_freq_disc
   logic signed [TURN_WIDTH-1:0] value_d1;
   logic valid_d1;
 
+  // Squared turns of the estimate
+  logic signed [TURN_WIDTH-1:0] angle_turn_e1;
+  logic [1:0] phase_e1;
+  logic clear_e1;
+  logic valid_e1;
+  logic fresh_q;
+  logic estimate_done;
+  logic signed [SQUARE_WIDTH-1:0] square_e2;
+  logic [1:0] phase_e2;
+  logic [CW_SYMBOL_WIDTH-1:0] count_e2;
+  logic keep_e2;
+  logic valid_e2;
+  logic [ENERGY_WIDTH-1:0] energy_wide;
+  logic [CW_ARTM_EST_WIDTH-1:0] energy;
+  logic [2:0][CW_ARTM_EST_WIDTH-1:0] energies_q;
+  logic estimate_write;
+  cw_artm_est_steps_t estimate_record;
+  logic [TABLE_INDEX_WIDTH-1:0] estimate_index;
+
   // Symbol queue
   symbol_entry_t queue_q[SYMBOL_QUEUE_DEPTH];
   logic [QUEUE_POINTER_WIDTH-1:0] queue_write_q;
@@ -190,16 +235,24 @@ module cw_freq_disc
   logic [CW_SYMBOL_WIDTH-1:0] count_g1;
   logic valid_g1;
   logic signed [SCALED_WIDTH-1:0] scaled;
-  logic signed [CW_NCO_WIDTH-1:0] step_table_q[STEP_TABLE_DEPTH];
+  logic signed [CW_NCO_WIDTH-1:0] step_value;
+  cw_artm_est_steps_t table_q[STEP_TABLE_DEPTH];
   logic [STEP_TABLE_DEPTH-1:0] step_known_q;
+  logic [STEP_TABLE_DEPTH-1:0] estimate_known_q;
   logic [TABLE_INDEX_WIDTH-1:0] start_index;
+  logic [TABLE_INDEX_WIDTH-1:0] previous_index;
+  logic [TABLE_INDEX_WIDTH-1:0] read_index;
+  logic estimate_follows;
 
   // Configuration of the epoch, taken with the first interpolant of its first symbol
-  assign pending_run = cw_freq_disc_runs(
+  assign pending_estimate = (ctrl_chan_pending_cfg.mode == CW_MODE_ARTM) &&
+      ctrl_chan_pending_cfg.artm_acq_enable;
+  assign pending_run = pending_estimate || cw_freq_disc_runs(
       ctrl_chan_pending_cfg.mode, ctrl_chan_pending_cfg.freq_disc_enable
   );
   assign pending_disc_cfg = '{
           run: pending_run,
+          estimate: pending_estimate,
           mant: ctrl_chan_pending_cfg.freq_disc_mant,
           shift: ctrl_chan_pending_cfg.freq_disc_shift
       };
@@ -274,22 +327,29 @@ module cw_freq_disc
   // Every change not yet in effect at the basepoint flips the flag back
   assign run_at_basepoint = fll_run_q ^ (^change_after);
   assign symbol_run = symbol_start ? (symbol_cfg.run && run_at_basepoint) : symbol_run_q;
+  assign symbol_estimate = symbol_start ? symbol_cfg.estimate : symbol_estimate_q;
   assign symbol_clear = symbol_start && symbol_run && (!symbol_run_q || restart);
   assign take = interp_mf_valid && symbol_run;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      symbol_run_q <= 1'b0;
+      symbol_run_q      <= 1'b0;
+      symbol_estimate_q <= 1'b0;
     end else if (symbol_start) begin
-      symbol_run_q <= symbol_run;
+      symbol_run_q      <= symbol_run;
+      symbol_estimate_q <= symbol_estimate;
     end
   end
 
   // Boxcar over the interpolant and the last three taken, empty at a clear
+  assign boxcar_used  = ESTIMATE_ON_BOXCAR || !symbol_estimate;
+  assign boxcar_take  = take && boxcar_used;
+  assign boxcar_clear = symbol_clear && boxcar_used;
+
   always_comb begin
     prefilter_i = PREFILTER_WIDTH'(interp_mf_interpolant.sample.i);
     prefilter_q = PREFILTER_WIDTH'(interp_mf_interpolant.sample.q);
-    if (!symbol_clear) begin
+    if (boxcar_used && !symbol_clear) begin
       for (int tap = 0; tap < CW_FREQ_DISC_TAPS - 1; tap++) begin
         prefilter_i = prefilter_i + PREFILTER_WIDTH'(history_q[tap].i);
         prefilter_q = prefilter_q + PREFILTER_WIDTH'(history_q[tap].q);
@@ -300,9 +360,9 @@ module cw_freq_disc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history_q <= '0;
-    end else if (symbol_clear) begin
+    end else if (boxcar_clear) begin
       history_q <= {{(CW_FREQ_DISC_TAPS - 2) {cw_sample_t'('0)}}, interp_mf_interpolant.sample};
-    end else if (take) begin
+    end else if (boxcar_take) begin
       history_q <= {history_q[CW_FREQ_DISC_TAPS-3:0], interp_mf_interpolant.sample};
     end
   end
@@ -313,6 +373,7 @@ module cw_freq_disc
       prefilter_q_p1 <= prefilter_q;
       phase_p1       <= interp_mf_interpolant.phase;
       clear_p1       <= symbol_clear;
+      estimate_p1    <= symbol_estimate;
     end
   end
 
@@ -331,7 +392,7 @@ module cw_freq_disc
       .WORK_WIDTH (CW_FREQ_DISC_CORDIC_WIDTH),
       .ANGLE_WIDTH(ANGLE_WIDTH),
       .ITERATIONS (CW_FREQ_DISC_ITERATIONS),
-      .TAG_WIDTH  (3),
+      .TAG_WIDTH  (TAG_WIDTH),
       .ARCTANGENT (ARCTANGENT)
   ) u_cordic (
       .clk      (clk),
@@ -339,18 +400,21 @@ module cw_freq_disc
       .in_valid (valid_p1),
       .in_x     (prefilter_i_p1),
       .in_y     (prefilter_q_p1),
-      .in_tag   ({clear_p1, phase_p1}),
+      .in_tag   ({estimate_p1, clear_p1, phase_p1}),
       .out_valid(cordic_valid),
       .out_angle(cordic_angle),
       .out_tag  (cordic_tag)
   );
 
-  assign {cordic_clear, cordic_phase} = cordic_tag;
+  assign {cordic_estimate, cordic_clear, cordic_phase} = cordic_tag;
+  assign cordic_disc = cordic_valid && !cordic_estimate;
+  assign cordic_est = cordic_valid && cordic_estimate;
 
-  // Four times the turn against the same phase one symbol earlier, wrapped. A clear empties the angles
-  // with the first interpolant after it, which travels with the clear through the CORDIC.
+  // Turn against the same phase one symbol earlier, wrapped, and four times that for SOQPSK. A clear
+  // empties the angles with the first interpolant after it, which travels with the clear through the CORDIC.
   assign angle_reference = cordic_clear ? '0 : angle_history_q[cordic_phase];
-  assign turn = TURN_WIDTH'(cordic_angle - angle_reference) <<< 2;
+  assign angle_turn = TURN_WIDTH'(cordic_angle - angle_reference);
+  assign turn = angle_turn <<< 2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,7 +428,7 @@ module cw_freq_disc
   end
 
   always_ff @(posedge clk) begin
-    if (cordic_valid) begin
+    if (cordic_disc) begin
       turn_t1      <= turn;
       magnitude_t1 <= turn[TURN_WIDTH-1] ? QUALITY_WIDTH'(-turn) : QUALITY_WIDTH'(turn);
       phase_t1     <= cordic_phase;
@@ -475,7 +539,7 @@ module cw_freq_disc
       valid_d1 <= 1'b0;
       valid_g1 <= 1'b0;
     end else begin
-      valid_t1 <= cordic_valid;
+      valid_t1 <= cordic_disc;
       valid_t2 <= symbol_done;
       valid_c1 <= valid_t2;
       valid_d1 <= valid_c1;
@@ -502,7 +566,7 @@ module cw_freq_disc
       if (take && symbol_start) begin
         queue_write_q <= queue_write_q + 1'b1;
       end
-      if (symbol_done) begin
+      if (symbol_done || estimate_done) begin
         queue_read_q <= queue_read_q + 1'b1;
       end
     end
@@ -530,23 +594,89 @@ module cw_freq_disc
   end
 
   assign scaled = (SCALED_WIDTH'(product_g1) <<< 16) >>> shift_g1;
+  assign step_value = saturate_step(scaled);
 
-  // The loops read a step several symbols after it is written
+  // Squared turn per phase, e = min(d^2 >> 14, 65535). The multiply has a stage of its own.
   always_ff @(posedge clk) begin
-    if (valid_g1) begin
-      step_table_q[count_g1[TABLE_INDEX_WIDTH-1:0]] <= saturate_step(scaled);
+    if (cordic_est) begin
+      angle_turn_e1 <= angle_turn;
+      phase_e1      <= cordic_phase;
+      clear_e1      <= cordic_clear;
+    end
+  end
+
+  assign estimate_done = valid_e1 && (phase_e1 == 2'(PHASES - 1));
+
+  // The turns of a symbol right after a clear are against nothing, so the symbol before it gets no values
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= 1'b0;
+    end else if (valid_e1 && (phase_e1 == 2'd0)) begin
+      fresh_q <= clear_e1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_e1) begin
+      square_e2 <= angle_turn_e1 * angle_turn_e1;
+      phase_e2  <= phase_e1;
+    end
+    if (estimate_done) begin
+      count_e2 <= queue_q[queue_read_q].count - 1'b1;
+      keep_e2  <= !fresh_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_e1 <= 1'b0;
+      valid_e2 <= 1'b0;
+    end else begin
+      valid_e1 <= cordic_est;
+      valid_e2 <= valid_e1;
+    end
+  end
+
+  assign energy_wide = ENERGY_WIDTH'(square_e2 >>> CW_ARTM_EST_SQUARE_SHIFT);
+  assign energy = (energy_wide > ENERGY_WIDTH'(ENERGY_MAX)) ? ENERGY_MAX : CW_ARTM_EST_WIDTH'(energy_wide);
+
+  always_ff @(posedge clk) begin
+    if (valid_e2 && (phase_e2 != 2'(PHASES - 1))) begin
+      energies_q[phase_e2] <= energy;
+    end
+  end
+
+  assign estimate_write  = valid_e2 && (phase_e2 == 2'(PHASES - 1)) && keep_e2;
+  assign estimate_record = {energy, energies_q};
+  assign estimate_index  = count_e2[TABLE_INDEX_WIDTH-1:0];
+
+  // The loops read an entry several symbols after it is written. A SOQPSK step fills the low half of its
+  // entry and the four squared turns of an ARTM symbol the whole entry. The two never write one entry.
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < STEP_TABLE_DEPTH; entry++) begin
+      if (valid_g1 && (count_g1[TABLE_INDEX_WIDTH-1:0] == TABLE_INDEX_WIDTH'(entry))) begin
+        table_q[entry][1:0] <= step_value;
+      end else if (estimate_write && (estimate_index == TABLE_INDEX_WIDTH'(entry))) begin
+        table_q[entry][1:0] <= estimate_record[1:0];
+      end
+      if (estimate_write && (estimate_index == TABLE_INDEX_WIDTH'(entry))) begin
+        table_q[entry][3:2] <= estimate_record[3:2];
+      end
     end
   end
 
   // A symbol that did not run the stage reads 0. Its entry is marked on its first interpolant, which loads
-  // one bit per symbol only while marked entries remain.
+  // a bit only while marked entries remain. The estimate of the symbol before is marked there as well
+  // unless this symbol completes it.
   assign start_index = interp_mf_interpolant.tag.count[TABLE_INDEX_WIDTH-1:0];
+  assign previous_index = start_index - 1'b1;
+  assign estimate_follows = symbol_run && symbol_estimate && !symbol_clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_known_q <= '0;
     end else begin
-      if (symbol_start && !symbol_run && step_known_q[start_index]) begin
+      if (symbol_start && !(symbol_run && !symbol_estimate) && step_known_q[start_index]) begin
         step_known_q[start_index] <= 1'b0;
       end
       if (valid_g1) begin
@@ -555,10 +685,28 @@ module cw_freq_disc
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      estimate_known_q <= '0;
+    end else begin
+      if (symbol_start && !estimate_follows && estimate_known_q[previous_index]) begin
+        estimate_known_q[previous_index] <= 1'b0;
+      end
+      if (symbol_start && !(symbol_run && symbol_estimate) && estimate_known_q[start_index]) begin
+        estimate_known_q[start_index] <= 1'b0;
+      end
+      if (estimate_write) begin
+        estimate_known_q[estimate_index] <= 1'b1;
+      end
+    end
+  end
+
+  assign read_index = loops_disc_count[TABLE_INDEX_WIDTH-1:0];
+
   always_ff @(posedge clk) begin
     if (loops_disc_request) begin
-      disc_loops_step <= step_known_q[loops_disc_count[TABLE_INDEX_WIDTH-1:0]] ?
-          step_table_q[loops_disc_count[TABLE_INDEX_WIDTH-1:0]] : '0;
+      disc_loops_step <= step_known_q[read_index] ? $signed(table_q[read_index][1:0]) : '0;
+      disc_loops_est_steps <= estimate_known_q[read_index] ? table_q[read_index] : '0;
     end
   end
 
@@ -566,6 +714,7 @@ module cw_freq_disc
   logic unused_count;
   assign unused_count = ^{
           count_g1[CW_SYMBOL_WIDTH-1:TABLE_INDEX_WIDTH],
+          count_e2[CW_SYMBOL_WIDTH-1:TABLE_INDEX_WIDTH],
           interp_mf_interpolant.tag.count[CW_SYMBOL_WIDTH-1:TABLE_INDEX_WIDTH],
           loops_disc_count[CW_SYMBOL_WIDTH-1:TABLE_INDEX_WIDTH]
       };
