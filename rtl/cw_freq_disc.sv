@@ -40,7 +40,7 @@ module cw_freq_disc
 );
 
   // Angle of the estimate: 1 takes the boxcar sum of the discriminator, 0 the interpolant itself
-  localparam bit ESTIMATE_ON_BOXCAR = 1'b1;
+  localparam bit ESTIMATE_ON_BOXCAR = 1'b0;
 
   localparam int unsigned PHASES = 4;
   localparam int unsigned PREFILTER_WIDTH = CW_SAMPLE_WIDTH + $clog2(CW_FREQ_DISC_TAPS);

@@ -33,6 +33,7 @@ module cw_freq_disc_checker
     input logic take,
     input logic symbol_start,
     input logic symbol_clear,
+    input logic boxcar_clear,
     input logic restart,
     input logic fll_change,
     input logic [1:0] change_free,
@@ -161,7 +162,7 @@ module cw_freq_disc_checker
   assert property (@(posedge clk) symbol_clear == (symbol_start && take && (!previous_run_q || restart)));
 
   ClearEmptiesBoxcar :
-  assert property (@(posedge clk) symbol_clear |=> history_q[CW_FREQ_DISC_TAPS-2:1] == '0);
+  assert property (@(posedge clk) boxcar_clear |=> history_q[CW_FREQ_DISC_TAPS-2:1] == '0);
 
   ClearEmptiesAngles :
   assert property (@(posedge clk) cordic_valid && cordic_clear |->
@@ -340,6 +341,7 @@ bind cw_freq_disc cw_freq_disc_checker #(
     .take                   (take),
     .symbol_start           (symbol_start),
     .symbol_clear           (symbol_clear),
+    .boxcar_clear           (boxcar_clear),
     .restart                (restart),
     .fll_change             (fll_change),
     .change_free            (change_free),
