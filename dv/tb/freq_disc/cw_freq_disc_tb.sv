@@ -1,4 +1,4 @@
-// Test harness: frequency discriminator with flat ports, each step read back as it is written
+// Test harness: frequency discriminator with flat ports, each step and estimate read back as it is written
 module cw_freq_disc_tb
   import cw_pkg::*;
 (
@@ -7,6 +7,7 @@ module cw_freq_disc_tb
 
     input logic [      CW_MODE_WIDTH-1:0] cfg_mode,
     input logic                           cfg_enable,
+    input logic                           cfg_artm_acq_enable,
     input logic [ CW_GAIN_MANT_WIDTH-1:0] cfg_mant,
     input logic [CW_GAIN_SHIFT_WIDTH-1:0] cfg_shift,
     input logic [                   31:0] cfg_filler,
@@ -34,8 +35,12 @@ module cw_freq_disc_tb
     output logic                              step_valid,
     output logic        [CW_SYMBOL_WIDTH-1:0] step_count,
     output logic signed [   CW_NCO_WIDTH-1:0] step,
+    output logic                              estimate_valid,
+    output logic        [CW_SYMBOL_WIDTH-1:0] estimate_count,
+    output cw_artm_est_steps_t                estimate,
     output logic                              read_valid,
-    output logic        [CW_SYMBOL_WIDTH-1:0] read_step_count
+    output logic        [CW_SYMBOL_WIDTH-1:0] read_step_count,
+    output logic                              writes_met
 );
 
   cw_chan_cfg_t pending_cfg;
@@ -43,8 +48,13 @@ module cw_freq_disc_tb
   cw_interpolant_t interpolant;
   logic [CW_SYMBOL_WIDTH-1:0] loops_disc_count;
   logic signed [CW_NCO_WIDTH-1:0] disc_loops_step;
+  cw_artm_est_steps_t disc_loops_est_steps;
   logic [1:0] written_q;
   logic [1:0][CW_SYMBOL_WIDTH-1:0] written_count_q;
+  logic [1:0] estimate_written_q;
+  logic [1:0][CW_SYMBOL_WIDTH-1:0] estimate_written_count_q;
+  logic own_read;
+  logic writes_met_q;
   logic read_valid_q;
   logic [CW_SYMBOL_WIDTH-1:0] read_count_q;
 
@@ -53,6 +63,7 @@ module cw_freq_disc_tb
     pending_cfg = cw_chan_cfg_t'({($bits(cw_chan_cfg_t) + 31) / 32{cfg_filler}});
     pending_cfg.mode = cw_mode_e'(cfg_mode);
     pending_cfg.freq_disc_enable = cfg_enable;
+    pending_cfg.artm_acq_enable = cfg_artm_acq_enable;
     pending_cfg.freq_disc_mant = cfg_mant;
     pending_cfg.freq_disc_shift = cfg_shift;
     pending_cfg.counter_step = cfg_counter_step;
@@ -86,31 +97,41 @@ module cw_freq_disc_tb
       .freq_disc_record     (sample_record),
       .interp_mf_valid      (in_valid),
       .interp_mf_interpolant(interpolant),
-      .loops_disc_request   (written_q[0] | read_request),
+      .loops_disc_request   (own_read | read_request),
       .loops_disc_count     (loops_disc_count),
-      .disc_loops_step      (disc_loops_step)
+      .disc_loops_step      (disc_loops_step),
+      .disc_loops_est_steps (disc_loops_est_steps)
   );
 
-  // The table entry of a new step is asked for on the cycle after its write and seen one cycle later
+  // The table entry of a new step or estimate is asked for on the cycle after its write and seen one
+  // cycle later. Steps and estimates are written in different modes, so their reads never meet.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_q <= '0;
+      estimate_written_q <= '0;
+      writes_met_q <= 1'b0;
     end else begin
       written_q <= {written_q[0], u_freq_disc.valid_g1};
+      estimate_written_q <= {estimate_written_q[0] & !written_q[0], u_freq_disc.estimate_write};
+      writes_met_q <= writes_met_q | (written_q[0] & estimate_written_q[0]);
     end
   end
 
   always_ff @(posedge clk) begin
     written_count_q[0] <= u_freq_disc.count_g1;
     written_count_q[1] <= written_count_q[0];
+    estimate_written_count_q[0] <= u_freq_disc.count_e2;
+    estimate_written_count_q[1] <= estimate_written_count_q[0];
   end
 
-  // Other reads come from the bench, when no new step is being read back
+  assign own_read = written_q[0] | estimate_written_q[0];
+
+  // Other reads come from the bench, when no new entry is being read back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
     end else begin
-      read_valid_q <= read_request & !written_q[0];
+      read_valid_q <= read_request & !own_read;
     end
   end
 
@@ -118,7 +139,12 @@ module cw_freq_disc_tb
     read_count_q <= read_count;
   end
 
-  assign loops_disc_count = written_q[0] ? written_count_q[0] : read_count;
+  assign loops_disc_count = written_q[0] ? written_count_q[0] :
+      estimate_written_q[0] ? estimate_written_count_q[0] : read_count;
+  assign estimate_valid = estimate_written_q[1];
+  assign estimate_count = estimate_written_count_q[1];
+  assign estimate = disc_loops_est_steps;
+  assign writes_met = writes_met_q;
   assign read_valid = read_valid_q;
   assign read_step_count = read_count_q;
   assign step_valid = written_q[1];
