@@ -212,7 +212,7 @@ else is tested at the top level.
      - ingress, AGC and NCO chained against an independent implementation: DC removal, gain updates and clamps (crossed limits among them, where the maximum wins), subsampling, FLL pull-in, discriminator steps beside the FLL and in saturation, phase steps, meter spacing, in-flight bound, holds for late events and for room, the loop delay of each mode and its changes at epochs, index wrap
      - 
    * - ``dv/tb/interp/test_interp.py``
-     - every interpolant, phase and tag at 4 samples per symbol +100 ppm (two underflows in one sample), 8 samples per symbol -100 ppm (a symbol longer than 8 samples), 5.3 samples per symbol, counter events, epochs, ARTM parity flips against plain flushes and an epoch that changes the parity offset, reset
+     - every interpolant, phase and tag at 4 samples per symbol +100 ppm (two underflows in one sample), 8 samples per symbol -100 ppm (a symbol longer than 8 samples), 5.3 samples per symbol, counter events, epochs, ARTM parity flips against plain flushes and an epoch that changes the parity offset, reset, and interpolant slips of 1 to 3 with and without a flip at 4 and 8 samples per symbol, some arriving while drops of the one before are left (``slips_*``)
      - two underflows in one sample, none in a symbol
    * - ``dv/tb/mf_bank/test_mf_bank.py``
      - every mode's pulse set, tap counts 0, 1 and 32, ARTM parity sets, cache reload at every epoch, APB against a cache load, a load frozen by a stopped clock, back-pressure, full-rate budget
@@ -235,7 +235,10 @@ else is tested at the top level.
        up to 1/8 cycle per symbol, and across short epochs in every mode with the enable on and off. The
        interpolants come at the spacings of the interpolator (two in one sample two cycles apart), the pending
        set changes while the last interpolants of the old epoch pass, and steps are read back from the table
-       some symbols later
+       some symbols later. The ARTM timing estimate (``artm_estimate_*``) is checked the same way against
+       ``cwmodel.artm_timing_estimate``: every set of four squared turns as it is written and when read back,
+       in ARTM epochs with the acquisition enabled among epochs of every other kind, on full-scale random and
+       CPM-like interpolants, across restarts and FLL flag changes, and with half-turn steps that saturate
      - 
    * - ``dv/tb/output/test_output.py``
      - bit order, drops, discontinuity, counter clear during drops, saturation, channel reset with a stalled sink, no clock edges while idle
@@ -620,7 +623,9 @@ all (14 minutes 29 seconds of CPU). On that machine a wall time is up to three t
 tasks of one file run side by side. The ARTM row comes from a run of ``cw_acs_spread.sby`` alone
 (``make formal FORMAL_SBY=dv/formal/cw_acs_spread.sby``) at commit ``35c1aad`` and a load average of 13 to 18,
 in which the whole file passed in 6 minutes 36 seconds (13 minutes 44 seconds of CPU), SOQPSK in 6 minutes 35
-seconds and PCM/FM in 1 minute 46 seconds.
+seconds and PCM/FM in 1 minute 46 seconds. ``cw_interp_parity.sby`` was run alone again after the interpolant
+slip was added, with the slip of every event free (``make formal FORMAL_SBY=dv/formal/cw_interp_parity.sby``),
+and passed in 51 seconds of wall time on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -678,8 +683,9 @@ seconds and PCM/FM in 1 minute 46 seconds.
      - 3 min 55 s
    * - ``cw_interp_parity.sby``
      - the tag of every on-time interpolant carries the parity ``count + o(m)`` (:doc:`numerics`), with the
-       epoch's offset and the flip bit at its basepoint, through parity flips, flushes and epochs that change
-       the offset; the first symbol under a new flip bit carries the flush flag; symbols are counted in order
+       epoch's offset and the flip bit at its basepoint, through parity flips, flushes, interpolant slips and
+       epochs that change the offset; the first symbol under a new flip bit carries the flush flag; symbols are
+       counted in order
      - low 4 bits of counts and indexes, k = 44 cycles
      - yices
      - 3 min 0 s
