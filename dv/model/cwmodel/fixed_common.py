@@ -38,6 +38,17 @@ THETA_WIDTH = 32
 THETA_DELAY = 3
 PHASE_SLOPE_LOG2 = 6
 
+# ARTM acquisition: timing and parity estimate, cells and per-survivor phase
+ARTM_EST_WIDTH = 16
+ARTM_EST_SQUARE_SHIFT = 14
+ARTM_EST_SUM_WIDTH = 26
+ARTM_CELLS = 3
+PSP_STEP_WIDTH = 12
+PSP_RATE_MAX = 31
+PSP_SLOPE_LOG2 = 8
+PSP_SLOPE_SUM_WIDTH = 24
+PSP_DWELL_EXTENSION = 512
+
 COUNTER_ONE = 1 << 31
 COUNTER_STEP_MIN = 1 << 29
 COUNTER_STEP_MAX = 3 << 30
@@ -60,6 +71,11 @@ LOOP_DELAY_MAX = max(LOOP_DELAYS.values())
 
 def loop_delay(mode):
     return LOOP_DELAYS[mode]
+
+
+def artm_psp(config):
+    """An ARTM epoch with the timing and parity estimate, the cells and per-survivor phase."""
+    return config.mode == MODE_ARTM and bool(config.artm_acq_enable)
 
 
 # cw_seq_state_e
@@ -201,6 +217,13 @@ class ChannelConfig:
     freq_disc_mant: int = 0
     freq_disc_shift: int = 0
     phase_slope_limit: int = 0
+    artm_acq_enable: int = 0
+    artm_est_length_log2: int = 0
+    psp_shift: int = 0
+    psp_gear_shift: int = 0
+    cell_dwell: int = 0
+    psp_gear_time: int = 0
+    cell_threshold: int = 0
 
     @classmethod
     def from_dict(cls, values):
@@ -232,8 +255,8 @@ def _copy_list(values):
 
 
 FLUSHING_FIELDS = ("mode", "counter_step", "counter_reciprocal", "tap_count", "tap_start", "mf_shift",
-                   "traceback_depth", "parity_offset")
-RESTART_FIELDS = ("mode", "counter_step", "counter_reciprocal")
+                   "traceback_depth", "parity_offset", "artm_acq_enable")
+RESTART_FIELDS = ("mode", "counter_step", "counter_reciprocal", "artm_acq_enable")
 
 
 def as_config(config):
