@@ -9,9 +9,10 @@ from functools import lru_cache
 import numpy as np
 
 from . import artm, channel, pulses, waveforms
-from .fixed_common import PM_WIDTH
+from .fixed_common import PHASE_WIDTH, PM_WIDTH, PSP_STEP_WIDTH
 from .fixed_pcmfm import (
     AGC_AMPLITUDE,
+    cos_sin,
     HYPOTHESIS_WIDTH,
     ROTATION_SHIFT,
     TracedSymbols,
@@ -36,7 +37,10 @@ WEIGHT_SHIFT = 12
 ENERGY_SHIFT = 12
 GAIN_SHIFT = 4
 ENERGY_GAIN_LIMIT = 0xFFFF
-TOP_BIT = 1 << 15
+PHASE_UNIT = 1 << 12
+TILT_UNIT = 1 << 11
+STEP_MAX = (1 << (PSP_STEP_WIDTH - 1)) - 1
+STEP_MIN = -(1 << (PSP_STEP_WIDTH - 1))
 
 # Rotation by exp(-j pi a / 16) with Q1.14 constants
 ROTATION_COS = pulses.round_half_away(16384 * np.cos(np.pi * np.arange(TILT_MODULUS) / 16))
@@ -52,6 +56,20 @@ def rotate(xi, xq, index):
     c = ROTATION_COS[index]
     s = ROTATION_SIN[index]
     return rsh(xi * c + xq * s, ROTATION_SHIFT), rsh(xq * c - xi * s, ROTATION_SHIFT)
+
+
+def rotation_trig(angle, sine_table):
+    """cos and sin of a 16-bit angle: the NCO sine table, or cr and sr of the pi/16 grid from angle[15:11]."""
+    angle = np.asarray(angle, dtype=np.int64)
+    if sine_table:
+        return cos_sin(angle)
+    index = angle >> 11
+    return ROTATION_COS[index], ROTATION_SIN[index]
+
+
+def shift_round(x, shift):
+    """rsh with a shift per element, 0 included."""
+    return (x + ((1 << shift) >> 1)) >> shift
 
 
 # Fixed constants
@@ -143,6 +161,7 @@ class ArtmStep:
     branch: np.ndarray
     tilt: int
     best_distance: np.ndarray = None
+    psp_step: np.ndarray = None
 
 
 class ArtmTrellis:
@@ -180,28 +199,36 @@ class ArtmTrellis:
         energy = rsh(self.energy_gain * energy_constants()[parity], GAIN_SHIFT + ENERGY_SHIFT)
         return np.stack([gi, gq], axis=-1), energy
 
-    def step(self, records, parity, margin_shift=0):
-        """records (batch, 4, 2) holds y0, y1, y2 and y_el of one symbol."""
+    def step(self, records, parity, margin_shift=0, sine_table=False, psp_on=0, psp_rate=0):
+        """records (batch, 4, 2) holds y0, y1, y2 and y_el of one symbol. sine_table is artm_acq_enable of the
+        record's epoch, and psp_on and psp_rate its gear (scalars or one per channel of the batch)."""
         k = 4 + parity
         before = 5 - parity
         table, energy = self.hypotheses(records, parity)
 
-        # branch metrics on the full tilted phase
+        # branch metrics on the predecessor's full phase
         source = PREDECESSORS[parity]
         candidate = UNITS[None, :]
         data = (np.arange(NUM_STATES) & 3)[:, None]
-        top = self.phase[:, source] >> 15
-        full = ((source >> 2)[None] + 8 * top + before * candidate[None]) % 16
+        angle = wrap(self.phase[:, source] + PHASE_UNIT * ((source >> 2) + before * candidate)[None], PHASE_WIDTH)
+        cos, sin = rotation_trig(angle, sine_table)
         gi = table[:, candidate, data, 0]
         gq = table[:, candidate, data, 1]
-        real = rsh(gi * ROTATION_COS[2 * full] + gq * ROTATION_SIN[2 * full], ROTATION_SHIFT)
+        real = rsh(gi * cos + gq * sin, ROTATION_SHIFT)
         branch = real - energy[candidate, data][None]
+
+        # fine-phase step of every candidate
+        on = np.asarray(psp_on, dtype=np.int64).reshape(-1, 1, 1) != 0
+        rate = np.asarray(psp_rate, dtype=np.int64).reshape(-1, 1, 1)
+        imaginary = rsh(gq * cos - gi * sin, ROTATION_SHIFT)
+        step = np.where(on, np.clip(shift_round(imaginary, rate), STEP_MIN, STEP_MAX), 0)
 
         # add, compare, select
         candidates = wrap(self.metric[:, source] + branch, PM_WIDTH)
         winner, metric, distance = select(candidates)
-        chosen = np.take_along_axis(full, winner[..., None], axis=2)[..., 0]
-        phase = (chosen >> 3) * TOP_BIT
+        chosen = np.take_along_axis(angle, winner[..., None], axis=2)[..., 0]
+        chosen_step = np.take_along_axis(step, winner[..., None], axis=2)[..., 0]
+        phase = wrap(chosen - PHASE_UNIT * (np.arange(NUM_STATES) >> 2)[None] + chosen_step, PHASE_WIDTH)
         margins = margin_code(distance, margin_shift)
 
         # zero-delay decision
@@ -214,21 +241,25 @@ class ArtmTrellis:
         # error characteristics, while u[n-1] is settled one symbol later.
         correlation = np.zeros((self.batch, 2), dtype=np.int64)
         timing_error = np.zeros(self.batch, dtype=np.int64)
+        psp_step = np.zeros(self.batch, dtype=np.int64)
         if self.previous is not None:
             old_table, old_records, old_tilt, old_parity, old_winner = self.previous
             state = source[best, decision]
             units = state & 3
             old_decision = old_winner[index, state]
-            angle = (state >> 2) + 8 * (self.phase[index, state] >> 15)
+            full = wrap(PHASE_UNIT * (state >> 2) + self.phase[index, state], PHASE_WIDTH)
             g = old_table[index, old_decision, units]
-            ci, cq = rotate(g[:, 0], g[:, 1], 2 * angle)
-            correlation = np.stack([ci, cq], axis=-1)
+            cos_c, sin_c = rotation_trig(full, sine_table)
+            correlation = np.stack([rsh(g[:, 0] * cos_c + g[:, 1] * sin_c, ROTATION_SHIFT),
+                                    rsh(g[:, 1] * cos_c - g[:, 0] * sin_c, ROTATION_SHIFT)], axis=-1)
             early_late = old_records[:, 3]
-            index_el = old_tilt + (4 + old_parity) * (2 * units - 3) + 2 * angle
-            timing_error, _ = rotate(early_late[:, 0], early_late[:, 1], index_el)
+            angle_el = wrap(TILT_UNIT * (old_tilt + (4 + old_parity) * (2 * units - 3)) + full, PHASE_WIDTH)
+            cos_t, sin_t = rotation_trig(angle_el, sine_table)
+            timing_error = rsh(early_late[:, 0] * cos_t + early_late[:, 1] * sin_t, ROTATION_SHIFT)
+            psp_step = chosen_step[index, best]
 
         result = ArtmStep(winner, margins, best, decision, correlation, timing_error, table, energy, branch,
-                          self.tilt, distance[index, best])
+                          self.tilt, distance[index, best], psp_step)
         self.previous = (table, records, self.tilt, parity, winner)
         self.metric = metric
         self.phase = phase

@@ -33,6 +33,7 @@ from .fixed_detector import (
     Survivor,
     SyncLoops,
     mf_record,
+    psp_gear,
     pulse_taps,
     turn_record,
     window_end,
@@ -58,6 +59,7 @@ class TrellisStep:
     timing_error: int
     metric_spread: int = None
     best_distance: int = 0
+    psp_step: int = 0
 
 
 class SoqpskUnit:
@@ -67,7 +69,7 @@ class SoqpskUnit:
     def flush(self):
         self.trellis = SoqpskTrellis()
 
-    def step(self, record, config, tag, turn=0):
+    def step(self, record, config, tag, turn=0, gear=(0, 0)):
         y0, y1, _, y_el = turn_record(record, turn)
         return self.trellis.step(y0, y1, y_el, config.margin_shift)
 
@@ -90,7 +92,7 @@ class PcmfmUnit:
     def flush(self):
         self.trellis.flush()
 
-    def step(self, record, config, tag, turn=0):
+    def step(self, record, config, tag, turn=0, gear=(0, 0)):
         fields = (tuple(config.pcmfm_feed_forward), tuple(tuple(z) for z in config.pcmfm_expected),
                   tuple(config.pcmfm_energy), config.pcmfm_phase_step)
         if fields != self.fields:
@@ -122,16 +124,16 @@ class ArtmUnit:
     def flush(self):
         self.trellis.flush()
 
-    def step(self, record, config, tag, turn=0):
+    def step(self, record, config, tag, turn=0, gear=(0, 0)):
         self.trellis.energy_gain = int(config.artm_energy_gain)
         out = self.trellis.step(np.array([turn_record(record, turn)], dtype=np.int64), tag.parity,
-                                config.margin_shift)
+                                config.margin_shift, bool(config.artm_acq_enable), gear[0], gear[1])
         metric = self.trellis.metric[0]
         relative = [wrap_signed(int(value) - int(metric[0]), PM_WIDTH) for value in metric]
         return TrellisStep(tuple(int(d) for d in out.decisions[0]), tuple(int(m) for m in out.margins[0]),
                            int(out.best_state[0]), int(out.decision[0]),
                            (int(out.correlation[0, 0]), int(out.correlation[0, 1])), int(out.timing_error[0]),
-                           max(relative) - min(relative), int(out.best_distance[0]))
+                           max(relative) - min(relative), int(out.best_distance[0]), int(out.psp_step[0]))
 
     @staticmethod
     def predecessor(state, decision, parity=0):
@@ -541,7 +543,7 @@ class FixedChannel:
             self.survivor = Survivor(n, config.traceback_depth, self.trellis.predecessor)
 
         turn = self.carrier_phase.turn()
-        acs = self.trellis.step(record, config, tag, turn)
+        acs = self.trellis.step(record, config, tag, turn, self.carrier_phase.gear())
         state = self.sequencer.state
         locked = int(state == SEQ_LOCKED)
         self.survivor.store(acs.decisions, acs.margins, locked, acs.best_state, tag.parity)
@@ -553,14 +555,16 @@ class FixedChannel:
             fll_step = frequency_step(disc.value, config)
 
         # loops, then the sequencer
+        psp_step = getattr(acs, "psp_step", 0)
         phase_step, timing_step = self.loops.update(state, self.sequencer.time_in_state, acs.correlation,
-                                                    acs.timing_error, config)
+                                                    acs.timing_error, config, psp_step, self.sequencer.passed)
         outcome, lock_metric = self.sequencer.update(acs.correlation, config, getattr(acs, "best_distance", 0),
                                                      self.loops.timing_integrator, phase_step)
         entered_freq_acq = self.sequencer.state == SEQ_FREQ_ACQ and state != SEQ_FREQ_ACQ
         if entered_freq_acq:
             self._enter_freq_acq()
-        theta = self.carrier_phase.update(state, phase_step, entered_freq_acq)
+        gear = psp_gear(config, self.sequencer.state, self.sequencer.time_in_state)
+        theta = self.carrier_phase.update(state, phase_step, entered_freq_acq, gear)
 
         next_state = self.sequencer.state
         correction = LoopCorrection(

@@ -16,12 +16,14 @@ from .fixed_common import (
     PHASE_SLOPE_LOG2,
     PHASE_WIDTH,
     PM_WIDTH,
+    PSP_RATE_MAX,
     SEQ_FREQ_ACQ,
     SEQ_LOCKED,
     SEQ_PHASE_ACQ,
     SEQ_TRACK,
     THETA_DELAY,
     THETA_WIDTH,
+    artm_psp,
     loop_delay,
     nco_cos_sin,
     rsh,
@@ -83,24 +85,28 @@ def turn_record(record, turn):
 
 
 class CarrierPhase:
-    """Theta(n) after each finished symbol, and the turn R(m) = Theta(m - 3) of the next record."""
+    """Theta(n) after each finished symbol, and the turn R(m) = Theta(m - 3) of the next record. The gear of
+    per-survivor phase travels with Theta."""
 
     def __init__(self):
         self.value = 0
-        self.history = [0] * THETA_DELAY
+        self.history = [(0, 0, 0)] * THETA_DELAY
 
     def turn(self):
-        return self.history[0]
+        return self.history[0][0]
+
+    def gear(self):
+        return self.history[0][1:]
 
     def clear(self):
         self.value = 0
 
-    def update(self, state, step, entered_freq_acq):
+    def update(self, state, step, entered_freq_acq, gear=(0, 0)):
         if entered_freq_acq:
             self.value = 0
         elif state != SEQ_FREQ_ACQ:
             self.value = wrap(self.value + step, THETA_WIDTH)
-        self.history = self.history[1:] + [self.value]
+        self.history = self.history[1:] + [(self.value, int(gear[0]), int(gear[1]))]
         return self.value
 
 
@@ -219,6 +225,14 @@ class SoqpskTrellis:
 # Loops and sequencer
 
 
+def psp_gear(config, next_state, next_time):
+    """(psp_on, psp_rate) of record n + 3 from the state and the time in state that symbol n + 1 will have."""
+    if not (artm_psp(config) and next_state == SEQ_PHASE_ACQ):
+        return 0, 0
+    extra = config.psp_gear_shift if next_time >= config.psp_gear_time else 0
+    return 1, min(PSP_RATE_MAX, config.psp_shift + extra)
+
+
 def loop_gain(error, mantissa, shift):
     return sat(((error * mantissa) << 16) >> shift, 32)
 
@@ -260,20 +274,27 @@ class SyncLoops:
         self.timing_integrator = 0
         self.previous_correlation = (0, 0)
 
-    def update(self, state, time_in_state, correlation, timing_error, config):
+    def update(self, state, time_in_state, correlation, timing_error, config, psp_step=0, passed=True):
+        """One symbol. In ARTM-PSP psp_step is the best state's fine-phase step and passed the cell flag as it
+        stands before the symbol."""
         tracking = state in (SEQ_TRACK, SEQ_LOCKED)
         correlation_q = correlation[1]
         previous = self.previous_correlation
         self.previous_correlation = tuple(correlation)
         phase_step = 0
+        psp = artm_psp(config)
 
         # frequency aid
-        if state == SEQ_PHASE_ACQ and time_in_state < config.freq_aid_dwell:
+        if state == SEQ_PHASE_ACQ and time_in_state < config.freq_aid_dwell and not psp:
             aid = loop_gain(frequency_error(correlation, previous), config.phase_kf_acq_mant,
                             config.phase_kf_acq_shift)
             self.phase_integrator = sat(self.phase_integrator + aid, 32)
 
-        if state != SEQ_FREQ_ACQ:
+        # In ARTM-PSP acquisition the best state's fine-phase step drives the integrator alone
+        if psp and state == SEQ_PHASE_ACQ:
+            step = loop_gain(psp_step, config.phase_kf_acq_mant, config.phase_kf_acq_shift)
+            self.phase_integrator = sat(self.phase_integrator + step, 32)
+        elif state != SEQ_FREQ_ACQ:
             if tracking:
                 kp = (config.phase_kp_trk_mant, config.phase_kp_trk_shift)
                 ki = (config.phase_ki_trk_mant, config.phase_ki_trk_shift)
@@ -283,6 +304,9 @@ class SyncLoops:
             phase_step = loop_gain(correlation_q, *kp)
             self.phase_integrator = sat(self.phase_integrator + loop_gain(correlation_q, *ki), 32)
 
+        # The ARTM-PSP timing loop waits for a cell that has passed
+        if psp and (state == SEQ_FREQ_ACQ or (state == SEQ_PHASE_ACQ and not passed)):
+            return phase_step, 0
         if tracking:
             kp = (config.timing_kp_trk_mant, config.timing_kp_trk_shift)
             ki = (config.timing_ki_trk_mant, config.timing_ki_trk_shift)
@@ -307,6 +331,7 @@ class Sequencer:
         self.slope_sum = 0
         self.slope_count = 0
         self.slope_ok = False
+        self.passed = False
         self.ebn0_sum = 0
         self.ebn0_square_sum = 0
         self.ebn0_count = 0
