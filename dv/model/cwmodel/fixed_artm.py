@@ -9,7 +9,7 @@ from functools import lru_cache
 import numpy as np
 
 from . import artm, channel, pulses, waveforms
-from .fixed_common import PHASE_WIDTH, PM_WIDTH, PSP_STEP_WIDTH
+from .fixed_common import PHASE_WIDTH, PM_WIDTH, PSP_STEP_WIDTH, wrap_signed
 from .fixed_pcmfm import (
     AGC_AMPLITUDE,
     cos_sin,
@@ -96,6 +96,49 @@ def energy_constants():
     return table
 
 
+# Imaginary part that the tail of symbol n adds to the one-late hypothesis of symbol n - 1 on the right path,
+# dI_p[u', u] in signed Q4.12 of G_e, from measure_psp_bias(). Rows u' = 0..3, columns u = 0..3.
+PSP_BIAS_CONSTANTS = (
+    ((-5294, 5486, 21613, 32006), (-12583, -2366, 13141, 22888), (-22888, -13141, 2366, 12583),
+     (-32006, -21613, -5486, 5294)),
+    ((4087, 12876, 23898, 32410), (-5003, 3068, 13222, 20757), (-20757, -13222, -3068, 5003),
+     (-32410, -23898, -12876, -4087)),
+)
+
+
+def measure_psp_bias(symbols=32768, seed=11):
+    """dI_p[u', u]: mean imaginary part of the one-late correlation of a clean, synchronized signal per parity
+    and symbol pair, made antisymmetric (dI_p[3 - u', 3 - u] = -dI_p[u', u]) and scaled to G_e."""
+    rng = np.random.default_rng(seed)
+    bits = rng.integers(0, 2, 2 * symbols).astype(np.int8)
+    wave = waveforms.transmit(waveforms.ARTM_CPM, bits, 4)
+    settings = artm_settings()
+    records = records_from_interpolants(quantize(wave.samples[None], settings.amplitude), settings, symbols)
+    trellis = ArtmTrellis(settings.energy_gain)
+    imaginary = np.zeros(symbols)
+    for n in range(symbols):
+        imaginary[n] = trellis.step(records[:, n], n & 1, 0, True).correlation[0, 1]
+    units = (np.asarray(wave.symbols) + 3) // 2
+    sums = np.zeros((2, 4, 4))
+    counts = np.zeros((2, 4, 4))
+    for n in range(64, symbols - 8):
+        key = ((n - 1) & 1, units[n - 1], units[n])
+        sums[key] += imaginary[n]
+        counts[key] += 1
+    mean = sums / counts
+    mean = (mean - mean[:, ::-1, ::-1]) / 2
+    return pulses.round_half_away(mean * 2**16 / settings.energy_gain).astype(np.int64)
+
+
+@lru_cache(maxsize=None)
+def psp_bias(energy_gain):
+    """Ibias_p[u', u] = rsh(G_e * dI_p[u', u], 16) as (parity, u', u)."""
+    constants = np.array(PSP_BIAS_CONSTANTS, dtype=np.int64)
+    table = rsh(int(energy_gain) * constants, 16)
+    table.setflags(write=False)
+    return table
+
+
 # Registers and MF settings
 
 
@@ -175,6 +218,7 @@ class ArtmTrellis:
         self.phase = np.zeros((self.batch, NUM_STATES), dtype=np.int64)
         self.tilt = 0
         self.previous = None
+        self.best_phase = np.zeros(self.batch, dtype=np.int64)
 
     def hypotheses(self, records, parity):
         """G[c, u] as (batch, c, u, component) and the energy term Ebias[c, u]."""
@@ -205,6 +249,7 @@ class ArtmTrellis:
         k = 4 + parity
         before = 5 - parity
         table, energy = self.hypotheses(records, parity)
+        index = np.arange(self.batch)
 
         # branch metrics on the predecessor's full phase
         source = PREDECESSORS[parity]
@@ -217,11 +262,14 @@ class ArtmTrellis:
         real = rsh(gi * cos + gq * sin, ROTATION_SHIFT)
         branch = real - energy[candidate, data][None]
 
-        # fine-phase step of every candidate
-        on = np.asarray(psp_on, dtype=np.int64).reshape(-1, 1, 1) != 0
-        rate = np.asarray(psp_rate, dtype=np.int64).reshape(-1, 1, 1)
-        imaginary = rsh(gq * cos - gi * sin, ROTATION_SHIFT)
-        step = np.where(on, np.clip(shift_round(imaginary, rate), STEP_MIN, STEP_MAX), 0)
+        # fine-phase step: the phase error of each predecessor's own symbol, one symbol late, less the part that
+        # the candidate's symbol adds to it
+        step = np.zeros_like(branch)
+        if self.previous is not None and np.any(psp_on):
+            error = self.late_errors(parity)
+            on = np.asarray(psp_on, dtype=np.int64).reshape(-1, 1, 1) != 0
+            rate = np.asarray(psp_rate, dtype=np.int64).reshape(-1, 1, 1)
+            step = np.where(on, np.clip(shift_round(error, rate), STEP_MIN, STEP_MAX), 0)
 
         # add, compare, select
         candidates = wrap(self.metric[:, source] + branch, PM_WIDTH)
@@ -233,7 +281,6 @@ class ArtmTrellis:
 
         # zero-delay decision
         best = best_state(metric)
-        index = np.arange(self.batch)
         decision = winner[index, best]
 
         # The loop inputs are those of the previous symbol at the predecessor of the best state. The
@@ -241,7 +288,7 @@ class ArtmTrellis:
         # error characteristics, while u[n-1] is settled one symbol later.
         correlation = np.zeros((self.batch, 2), dtype=np.int64)
         timing_error = np.zeros(self.batch, dtype=np.int64)
-        psp_step = np.zeros(self.batch, dtype=np.int64)
+        fine_step = np.zeros(self.batch, dtype=np.int64)
         if self.previous is not None:
             old_table, old_records, old_tilt, old_parity, old_winner = self.previous
             state = source[best, decision]
@@ -256,15 +303,32 @@ class ArtmTrellis:
             angle_el = wrap(TILT_UNIT * (old_tilt + (4 + old_parity) * (2 * units - 3)) + full, PHASE_WIDTH)
             cos_t, sin_t = rotation_trig(angle_el, sine_table)
             timing_error = rsh(early_late[:, 0] * cos_t + early_late[:, 1] * sin_t, ROTATION_SHIFT)
-            psp_step = chosen_step[index, best]
+            fine_step = wrap_signed(phase[index, best] - self.best_phase, PSP_STEP_WIDTH)
 
         result = ArtmStep(winner, margins, best, decision, correlation, timing_error, table, energy, branch,
-                          self.tilt, distance[index, best], psp_step)
+                          self.tilt, distance[index, best], fine_step)
         self.previous = (table, records, self.tilt, parity, winner)
         self.metric = metric
         self.phase = phase
+        self.best_phase = phase[index, best]
         self.tilt = (self.tilt - 3 * k) % TILT_MODULUS
         return result
+
+    def late_errors(self, parity):
+        """Phase error e(S, u) per predecessor S and candidate symbol u, (batch, 32, 4) by ending state and
+        candidate. Each predecessor's hypothesis of symbol n - 1 is turned by its own full phase, and the
+        imaginary part that the tail of symbol n adds is taken off with the constant of (parity, u[n-1], u[n])."""
+        old_table, _, _, old_parity, old_winner = self.previous
+        index = np.arange(self.batch)[:, None]
+        states = np.arange(NUM_STATES)
+        g = old_table[index, old_winner, (states & 3)[None]]
+        full = wrap(PHASE_UNIT * (states >> 2)[None] + self.phase, PHASE_WIDTH)
+        cos, sin = cos_sin(full)
+        imaginary = rsh(g[..., 1] * cos - g[..., 0] * sin, ROTATION_SHIFT)
+        bias = psp_bias(self.energy_gain)[old_parity]
+        source = PREDECESSORS[parity]
+        units = (np.arange(NUM_STATES) & 3)[:, None]
+        return imaginary[:, source] - bias[(source & 3), units][None]
 
 
 def artm_predecessor_of(parities):
