@@ -46,13 +46,23 @@ package cw_branch_metric_pkg;
     logic [CW_BM_ENTRIES-1:0][CW_BM_BIAS_WIDTH-1:0] bias;
   } cw_bm_table_write_t;
 
+  // Fine-phase gear of a record, which travels with the carrier phase three symbols ahead of it
+  typedef struct packed {
+    logic                         psp_on;
+    logic [CW_PSP_RATE_WIDTH-1:0] psp_rate;
+  } cw_bm_gear_t;
+
   // One prepared symbol. The entries and biases are indexed by the lookup hypothesis (SOQPSK alpha -1,
   // 0, +1 in entries 0 to 2, PCM/FM e, ARTM 4 c + u), and early_late is the record the loop input of this
   // symbol reads (y_el(m - 5) in PCM/FM). PCM/FM adds turn, which is R[31:16] of the record, to every
-  // phase of its lanes and loop inputs.
+  // phase of its lanes and loop inputs, and turn is 0 in every other mode. fine is set on an ARTM record
+  // of an epoch with artm_acq_enable, whose rotations read the NCO table, and only such a record keeps
+  // the fine-phase gear it came with.
   typedef struct packed {
     cw_symbol_tag_t                                 tag;
     cw_mode_e                                       mode;
+    logic                                           fine;
+    cw_bm_gear_t                                    gear;
     logic [CW_BM_TILT_WIDTH-1:0]                    tilt;
     logic [CW_PHASE_WIDTH-1:0]                      phase_step;
     logic [CW_PHASE_WIDTH-1:0]                      turn;

@@ -44,22 +44,31 @@ package cw_trellis_pkg;
     return (mode == CW_MODE_ARTM) || (lane < CW_LANE_WIDTH'(2));
   endfunction
 
-  // Cycles from a branch lookup to its branch metric, the same in every mode
+  // Cycles from a branch lookup to its branch metric, the same in every mode, and to the fine-phase
+  // step of the candidate, which the ACS adds one stage after the branch metric
   localparam int unsigned CW_BRANCH_LATENCY = 4;
+  localparam int unsigned CW_STEP_LATENCY = CW_BRANCH_LATENCY + 1;
+
+  // An ARTM phase state is 2^12 units of the feedback phase (pi/8), so the top four bits count them
+  localparam int unsigned CW_ARTM_PHASE_SHIFT = 12;
+  localparam int unsigned CW_ARTM_FULL_WIDTH = CW_PHASE_WIDTH - CW_ARTM_PHASE_SHIFT;
 
   // ARTM index of the symbol before, k' = 5 - p in sixteenths
   function automatic logic [2:0] artm_previous_index(logic parity);
     return parity ? 3'd4 : 3'd5;
   endfunction
 
-  // Full tilted phase Th of an ARTM candidate in eighths of a turn, from its predecessor's phase, the
-  // feedback bit t of that predecessor and the candidate's step k' c
-  function automatic logic [3:0] artm_full_phase(logic parity, logic [2:0] predecessor_phase,
-                                                 logic feedback_bit,
-                                                 logic [CW_LANE_WIDTH-1:0] lane);
-    logic [3:0] step;
-    step = 4'(artm_previous_index(parity) * lane);
-    return {feedback_bit, predecessor_phase} + step;
+  // Rotation angle A_c = wrap_16(theta(S) + 2^12 (phi_S + k' c)) of an ARTM candidate, from its
+  // predecessor's phase state and feedback phase and the candidate's step k' c
+  function automatic logic [CW_PHASE_WIDTH-1:0] artm_angle(
+      logic parity, logic [2:0] predecessor_phase, logic [CW_PHASE_WIDTH-1:0] feedback,
+      logic [CW_LANE_WIDTH-1:0] lane);
+    logic [CW_ARTM_FULL_WIDTH-1:0] step;
+    step = CW_ARTM_FULL_WIDTH'(artm_previous_index(parity) * lane) +
+        CW_ARTM_FULL_WIDTH'(predecessor_phase);
+    return {
+      feedback[CW_PHASE_WIDTH-1:CW_ARTM_PHASE_SHIFT] + step, feedback[CW_ARTM_PHASE_SHIFT-1:0]
+    };
   endfunction
 
   // PCM/FM keeps the last two data bits (E = 2 a[n] + a[n-1]) and lane c is a[n-2]. ARTM keeps the
@@ -117,7 +126,8 @@ package cw_trellis_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Feedback phase step in 2^-16 turn for SOQPSK. PCM/FM steps by its configured phase step, and ARTM
-  // keeps only the bit t, so both are handled in the ACS.
+  // takes its new phase from the rotation angle and the fine-phase step, so both are handled in the
+  // ACS.
   function automatic logic [CW_PHASE_WIDTH-1:0] phase_step(cw_mode_e mode, logic state_bit,
                                                            logic [CW_LANE_WIDTH-1:0] lane);
     logic [CW_PHASE_WIDTH-1:0] step;
