@@ -4,9 +4,11 @@
 // next pass may start seven cycles after the last state entered, which makes a pass 11 cycles long
 // for the 4 states of SOQPSK and PCM/FM and 39 for ARTM. In SOQPSK we lift every predecessor metric
 // to the class floor below the best metric of the symbol before, so the class that does not fit the
-// signal stays close enough to take over. After the last state we hand the best state, its winner,
-// its predecessor, that predecessor's previous decision and the ARTM lock distance to the
-// branch-metric unit and the survivor.
+// signal stays close enough to take over. An ARTM state keeps any 16-bit fine phase, which the lanes
+// rotate by and which the winner's fine-phase step moves one cycle after its branch metric. After the
+// last state we hand the best state, its winner, its predecessor, that predecessor's previous
+// decision, the ARTM lock distance and the best state's fine-phase step to the branch-metric unit and
+// the survivor.
 module cw_acs
   import cw_pkg::*;
   import cw_trellis_pkg::*;
@@ -28,6 +30,7 @@ module cw_acs
     output logic [CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] acs_bm_lookup_hypothesis,
     output logic [CW_RADIX-1:0][     CW_PHASE_WIDTH-1:0] acs_bm_lookup_phase,
     input  logic [CW_RADIX-1:0][        CW_BM_WIDTH-1:0] bm_acs_branch,
+    input  logic [CW_RADIX-1:0][  CW_PSP_STEP_WIDTH-1:0] bm_acs_step,
 
     output logic                           acs_bm_decision_valid,
     output logic                           acs_bm_decision_slot,
@@ -38,6 +41,7 @@ module cw_acs
     output logic [     CW_STATE_WIDTH-1:0] acs_bm_decision_predecessor,
     output logic [      CW_LANE_WIDTH-1:0] acs_bm_decision_previous,
     output logic [      CW_LOCK_WIDTH-1:0] acs_bm_decision_distance,
+    output logic [  CW_PSP_STEP_WIDTH-1:0] acs_bm_decision_step,
 
     output logic                                 acs_surv_start_valid,
     output cw_symbol_tag_t                       acs_surv_start_tag,
@@ -54,7 +58,6 @@ module cw_acs
   localparam int unsigned WRITE_DISTANCE = CW_BRANCH_LATENCY + 3;
   localparam int unsigned GAP_WIDTH = $clog2(CW_MAX_STATES + WRITE_DISTANCE);
   localparam int unsigned PAIRS = CW_RADIX * (CW_RADIX - 1) / 2;
-  localparam int unsigned ARTM_PHASE_WIDTH = 4;
 
   typedef struct packed {
     cw_mode_e                  mode;
@@ -69,6 +72,7 @@ module cw_acs
   typedef logic [CW_PHASE_WIDTH-1:0] phase_t;
   typedef logic [CW_STATE_WIDTH-1:0] state_t;
   typedef logic [CW_LANE_WIDTH-1:0] lane_t;
+  typedef logic [CW_PSP_STEP_WIDTH-1:0] step_t;
 
   function automatic int unsigned pair_index(int unsigned low, int unsigned high);
     return low * (2 * CW_RADIX - low - 1) / 2 + high - low - 1;
@@ -132,6 +136,8 @@ module cw_acs
   state_t [CW_RADIX-1:0] predecessor_s1, predecessor_s2, predecessor_s3, predecessor_s4;
   logic [CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] hypothesis_s1, hypothesis_s2;
   phase_t [CW_RADIX-1:0] step_s1, step_s2;
+  step_t [CW_RADIX-1:0] fine_step_s7, fine_step_s8;
+  step_t fine_step_s9;
   phase_t [CW_RADIX-1:0] phase_record;
   phase_t [CW_RADIX-1:0] phase_s2;
   phase_t [CW_RADIX-1:0]
@@ -287,8 +293,8 @@ module cw_acs
     end
   end
 
-  // Predecessor phase read. ARTM looks up with its full phase Th in bits 15:12, every other mode
-  // with the phase record itself.
+  // Predecessor phase read. ARTM looks up with the rotation angle A_c, every other mode with the phase
+  // record itself.
   always_comb begin
     for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
       phase_record[lane] = context_q[pass_s1].fresh ?
@@ -310,15 +316,12 @@ module cw_acs
         hypothesis_s2[lane]  <= hypothesis_s1[lane];
         step_s2[lane]        <= step_s1[lane];
         if (context_q[pass_s1].mode == CW_MODE_ARTM) begin
-          phase_s2[lane] <= {
-            artm_full_phase(
-                context_q[pass_s1].parity,
-                predecessor_s1[lane][CW_STATE_WIDTH-1-:3],
-                phase_record[lane][CW_PHASE_WIDTH-1],
-                lane_t'(lane)
-            ),
-            (CW_PHASE_WIDTH - ARTM_PHASE_WIDTH)'(0)
-          };
+          phase_s2[lane] <= artm_angle(
+              context_q[pass_s1].parity,
+              predecessor_s1[lane][CW_STATE_WIDTH-1-:3],
+              phase_record[lane],
+              lane_t'(lane)
+          );
         end else begin
           phase_s2[lane] <= phase_record[lane];
         end
@@ -332,7 +335,7 @@ module cw_acs
   assign acs_bm_lookup_hypothesis = hypothesis_s2;
   assign acs_bm_lookup_phase = phase_s2;
 
-  // New phase of every candidate, for ARTM 2^15 (Th >> 3)
+  // New phase of every candidate before its fine-phase step, for ARTM A_c - 2^12 phi
   always_ff @(posedge clk) begin
     if (valid_s2) begin
       pass_s3       <= pass_s2;
@@ -344,7 +347,11 @@ module cw_acs
       if (valid_s2 && lane_valid_s2[lane]) begin
         predecessor_s3[lane] <= predecessor_s2[lane];
         if (context_q[pass_s2].mode == CW_MODE_ARTM) begin
-          new_phase_s3[lane] <= {phase_s2[lane][CW_PHASE_WIDTH-1], (CW_PHASE_WIDTH - 1)'(0)};
+          new_phase_s3[lane] <= {
+            phase_s2[lane][CW_PHASE_WIDTH-1:CW_ARTM_PHASE_SHIFT] -
+                CW_ARTM_FULL_WIDTH'(state_s2[CW_STATE_WIDTH-1-:3]),
+            phase_s2[lane][CW_ARTM_PHASE_SHIFT-1:0]
+          };
         end else begin
           new_phase_s3[lane] <= phase_s2[lane] + step_s2[lane];
         end
@@ -437,7 +444,14 @@ module cw_acs
     end
   end
 
-  // Compare, every pair
+  // Fine-phase steps, one cycle after the branch metrics. Only ARTM has them.
+  always_comb begin
+    for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
+      fine_step_s7[lane] = (context_q[pass_s7].mode == CW_MODE_ARTM) ? bm_acs_step[lane] : '0;
+    end
+  end
+
+  // Compare, every pair, and the fine-phase step
   always_ff @(posedge clk) begin
     if (valid_s7) begin
       pass_s8       <= pass_s7;
@@ -453,8 +467,11 @@ module cw_acs
     end
     for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
       if (valid_s7 && lane_valid_s7[lane]) begin
-        new_phase_s8[lane] <= new_phase_s7[lane];
+        new_phase_s8[lane] <= new_phase_s7[lane] + phase_t'($signed(fine_step_s7[lane]));
         candidate_s8[lane] <= candidate_s7[lane];
+      end
+      if (valid_s7 && lane_valid_s7[lane] && (context_q[pass_s7].mode == CW_MODE_ARTM)) begin
+        fine_step_s8[lane] <= fine_step_s7[lane];
       end
     end
   end
@@ -527,6 +544,9 @@ module cw_acs
       runner_metric_s9 <= candidate_s8[runner];
       decision_s9      <= winner;
     end
+    if (valid_s8 && (context_q[pass_s8].mode == CW_MODE_ARTM)) begin
+      fine_step_s9 <= fine_step_s8[winner];
+    end
   end
 
   // Margin
@@ -582,6 +602,7 @@ module cw_acs
       acs_bm_decision_previous <= context_q[pass_s9].fresh ? '0
           : decision_bank_q[pass_s9][scan_predecessor];
       acs_bm_decision_distance <= margin_clamped;
+      acs_bm_decision_step <= fine_step_s9;
     end
   end
 

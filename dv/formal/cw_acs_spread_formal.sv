@@ -16,6 +16,8 @@ module cw_acs_spread_formal
     input logic                                                 bm_acs_slot,
     input cw_symbol_tag_t                                       bm_acs_tag,
     input logic           [      CW_RADIX-1:0][CW_BM_WIDTH-1:0] bm_acs_branch,
+    // The fine-phase steps move no metric, so they are left free
+    input logic           [      CW_RADIX-1:0][CW_PSP_STEP_WIDTH-1:0] bm_acs_step,
     input logic                                                 surv_acs_start_ready
 );
 
@@ -73,6 +75,7 @@ module cw_acs_spread_formal
   logic           [     CW_STATE_WIDTH-1:0]                          acs_bm_decision_predecessor;
   logic           [      CW_LANE_WIDTH-1:0]                          acs_bm_decision_previous;
   logic           [      CW_LOCK_WIDTH-1:0]                          acs_bm_decision_distance;
+  logic           [  CW_PSP_STEP_WIDTH-1:0]                          acs_bm_decision_step;
   logic                                                              acs_surv_start_valid;
   cw_symbol_tag_t                                                    acs_surv_start_tag;
   logic                                                              acs_surv_decision_valid;
@@ -109,6 +112,7 @@ module cw_acs_spread_formal
       .acs_bm_lookup_hypothesis   (acs_bm_lookup_hypothesis),
       .acs_bm_lookup_phase        (acs_bm_lookup_phase),
       .bm_acs_branch              (bm_acs_branch),
+      .bm_acs_step                (bm_acs_step),
       .acs_bm_decision_valid      (acs_bm_decision_valid),
       .acs_bm_decision_slot       (acs_bm_decision_slot),
       .acs_bm_decision_state      (acs_bm_decision_state),
@@ -118,6 +122,7 @@ module cw_acs_spread_formal
       .acs_bm_decision_predecessor(acs_bm_decision_predecessor),
       .acs_bm_decision_previous   (acs_bm_decision_previous),
       .acs_bm_decision_distance   (acs_bm_decision_distance),
+      .acs_bm_decision_step       (acs_bm_decision_step),
       .acs_surv_start_valid       (acs_surv_start_valid),
       .acs_surv_start_tag         (acs_surv_start_tag),
       .surv_acs_start_ready       (surv_acs_start_ready),
