@@ -1,8 +1,10 @@
 // Loop inputs after every pass. SOQPSK rotates its decided hypothesis by quarter turns, PCM/FM and ARTM
 // run two jobs on the shared multipliers, the decided correlation and then the timing error. PCM/FM adds
 // the carrier phase of its record to both phases. ARTM reads the table of the symbol before, which we
-// copy when its own pass ends, because its slot may be refilled before the next decision. Every mode
-// leaves here the same number of cycles after its decision.
+// copy when its own pass ends, because its slot may be refilled before the next decision. ARTM with its
+// acquisition on rotates by the full 16-bit angle of the predecessor from the NCO table, like PCM/FM,
+// and passes the best state's fine-phase step on. Every mode leaves here the same number of cycles
+// after its decision.
 module cw_branch_metric_decision
   import cw_pkg::*;
   import cw_trellis_pkg::*;
@@ -23,6 +25,7 @@ module cw_branch_metric_decision
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        [      CW_LANE_WIDTH-1:0] acs_bm_decision_previous,
     input logic        [      CW_LOCK_WIDTH-1:0] acs_bm_decision_distance,
+    input logic        [  CW_PSP_STEP_WIDTH-1:0] acs_bm_decision_step,
 
     output logic       decision_job_valid,
     output cw_bm_job_t decision_job,
@@ -70,46 +73,49 @@ module cw_branch_metric_decision
     return CW_CORR_WIDTH'(sum >>> CW_BM_ROTATION_SHIFT);
   endfunction
 
-  decide_kind_e                          kind;
-  cw_bm_entry_t                          quarter_entry;
-  logic           [                 1:0] quarter;
-  logic           [                 1:0] early_late_quarter;
-  logic           [                 1:0] ones;
-  logic           [  CW_PHASE_WIDTH-1:0] timing_phase;
-  logic           [                 3:0] previous_index;
-  logic           [CW_BM_TILT_WIDTH-1:0] artm_angle;
-  logic           [CW_BM_TILT_WIDTH-1:0] artm_timing_index;
+  decide_kind_e                           kind;
+  cw_bm_entry_t                           quarter_entry;
+  logic           [                  1:0] quarter;
+  logic           [                  1:0] early_late_quarter;
+  logic           [                  1:0] ones;
+  logic           [   CW_PHASE_WIDTH-1:0] timing_phase;
+  logic           [                  3:0] previous_index;
+  logic           [ CW_BM_TILT_WIDTH-1:0] artm_index;
+  logic           [ CW_BM_TILT_WIDTH-1:0] artm_timing_index;
+  logic           [   CW_PHASE_WIDTH-1:0] artm_phase;
 
   // Table of the symbol before, ARTM only
-  cw_bm_entry_t   [   CW_BM_ENTRIES-1:0] previous_entry_q;
-  cw_cplx16_t                            previous_early_late_q;
-  logic           [CW_BM_TILT_WIDTH-1:0] previous_tilt_q;
-  logic                                  previous_parity_q;
+  cw_bm_entry_t   [    CW_BM_ENTRIES-1:0] previous_entry_q;
+  cw_cplx16_t                             previous_early_late_q;
+  logic           [ CW_BM_TILT_WIDTH-1:0] previous_tilt_q;
+  logic                                   previous_parity_q;
 
   // Decision, held until its loop input leaves
-  logic           [      OUTPUT_DELAY:1] valid_q;
-  decide_kind_e                          kind_q;
-  logic                                  first_q;
-  cw_symbol_tag_t                        tag_q;
-  logic           [  CW_STATE_WIDTH-1:0] state_q;
-  logic           [   CW_LANE_WIDTH-1:0] decision_q;
-  cw_cplx20_t                            quarter_correlation_q;
-  logic signed    [   CW_CORR_WIDTH-1:0] quarter_timing_q;
-  cw_bm_entry_t                          value_q;
-  cw_cplx16_t                            early_late_q;
-  logic           [  CW_PHASE_WIDTH-1:0] phase_q;
-  logic           [  CW_PHASE_WIDTH-1:0] timing_phase_q;
-  logic           [CW_BM_TILT_WIDTH-1:0] artm_angle_q;
-  logic           [CW_BM_TILT_WIDTH-1:0] artm_timing_q;
-  logic           [   CW_LOCK_WIDTH-1:0] distance_q;
+  logic           [       OUTPUT_DELAY:1] valid_q;
+  decide_kind_e                           kind_q;
+  logic                                   first_q;
+  cw_symbol_tag_t                         tag_q;
+  logic           [   CW_STATE_WIDTH-1:0] state_q;
+  logic           [    CW_LANE_WIDTH-1:0] decision_q;
+  cw_cplx20_t                             quarter_correlation_q;
+  logic signed    [    CW_CORR_WIDTH-1:0] quarter_timing_q;
+  cw_bm_entry_t                           value_q;
+  cw_cplx16_t                             early_late_q;
+  logic           [   CW_PHASE_WIDTH-1:0] phase_q;
+  logic           [   CW_PHASE_WIDTH-1:0] timing_phase_q;
+  logic           [ CW_BM_TILT_WIDTH-1:0] artm_index_q;
+  logic           [ CW_BM_TILT_WIDTH-1:0] artm_timing_q;
+  logic           [    CW_LOCK_WIDTH-1:0] distance_q;
+  logic                                   fine_q;
+  logic           [CW_PSP_STEP_WIDTH-1:0] psp_step_q;
 
   // Jobs and results
-  logic                                  job_phase_timing;
-  cw_bm_trig_t                           pcmfm_trig;
-  cw_bm_trig_t                           artm_trig;
-  cw_bm_trig_t                           job_trig;
-  cw_cplx20_t                            correlation_q;
-  logic signed    [   CW_CORR_WIDTH-1:0] timing_q;
+  logic                                   job_phase_timing;
+  cw_bm_trig_t                            pcmfm_trig;
+  cw_bm_trig_t                            artm_trig;
+  cw_bm_trig_t                            job_trig;
+  cw_cplx20_t                             correlation_q;
+  logic signed    [    CW_CORR_WIDTH-1:0] timing_q;
 
   always_comb begin
     case (slot_decision_slot.mode)
@@ -140,11 +146,16 @@ module cw_branch_metric_decision
     endcase
   end
 
-  // ARTM, one symbol late: 2 Th' and tau + k (2 u' - 3) + 2 Th' of the symbol before
+  // ARTM, one symbol late: the angle Phi* = 2^12 phi_S* + theta(S*), and tau + k (2 u' - 3) of the
+  // symbol before in pi/16 added to it. Without the acquisition theta is 0 or 2^15, so the rotation
+  // index 2 Th' is bits 15:11 of the angle.
   assign previous_index = {acs_bm_decision_previous, acs_bm_decision_predecessor[1:0]};
-  assign artm_angle = {
-    acs_bm_decision_phase[CW_PHASE_WIDTH-1], acs_bm_decision_predecessor[4:2], 1'b0
+  assign artm_phase = {
+    acs_bm_decision_phase[CW_PHASE_WIDTH-1:CW_ARTM_PHASE_SHIFT] +
+        CW_ARTM_FULL_WIDTH'(acs_bm_decision_predecessor[CW_STATE_WIDTH-1-:3]),
+    acs_bm_decision_phase[CW_ARTM_PHASE_SHIFT-1:0]
   };
+  assign artm_index = artm_phase[CW_PHASE_WIDTH-1-:CW_BM_TILT_WIDTH];
 
   always_comb begin
     logic [CW_BM_TILT_WIDTH-1:0] step;
@@ -180,6 +191,7 @@ module cw_branch_metric_decision
   always_ff @(posedge clk) begin
     if (acs_bm_decision_valid) begin
       kind_q     <= kind;
+      fine_q     <= slot_decision_slot.fine;
       first_q    <= slot_decision_slot.tag.flush;
       tag_q      <= slot_decision_slot.tag;
       state_q    <= acs_bm_decision_state;
@@ -205,11 +217,18 @@ module cw_branch_metric_decision
       timing_phase_q <= timing_phase + slot_decision_slot.turn;
     end
     if (acs_bm_decision_valid && (kind == DECIDE_ARTM)) begin
-      value_q       <= previous_entry_q[previous_index];
-      early_late_q  <= previous_early_late_q;
-      artm_angle_q  <= artm_angle;
-      artm_timing_q <= artm_timing_index + artm_angle;
-      distance_q    <= acs_bm_decision_distance;
+      value_q      <= previous_entry_q[previous_index];
+      early_late_q <= previous_early_late_q;
+      distance_q   <= acs_bm_decision_distance;
+      psp_step_q   <= acs_bm_decision_step;
+    end
+    if (acs_bm_decision_valid && (kind == DECIDE_ARTM) && !slot_decision_slot.fine) begin
+      artm_index_q  <= artm_index;
+      artm_timing_q <= artm_timing_index + artm_index;
+    end
+    if (acs_bm_decision_valid && (kind == DECIDE_ARTM) && slot_decision_slot.fine) begin
+      phase_q        <= artm_phase;
+      timing_phase_q <= artm_phase + {artm_timing_index, (CW_PHASE_WIDTH - CW_BM_TILT_WIDTH)'(0)};
     end
   end
 
@@ -223,8 +242,8 @@ module cw_branch_metric_decision
       .sine_trig (pcmfm_trig)
   );
 
-  assign artm_trig = cw_bm_rotation(job_phase_timing ? artm_timing_q : artm_angle_q);
-  assign job_trig  = (kind_q == DECIDE_ARTM) ? artm_trig : pcmfm_trig;
+  assign artm_trig = cw_bm_rotation(job_phase_timing ? artm_timing_q : artm_index_q);
+  assign job_trig  = ((kind_q == DECIDE_ARTM) && !fine_q) ? artm_trig : pcmfm_trig;
 
   always_comb begin
     decision_job       = '0;
@@ -265,6 +284,7 @@ module cw_branch_metric_decision
       bm_loops_input.best_state    <= state_q;
       bm_loops_input.decision      <= decision_q;
       bm_loops_input.best_distance <= (kind_q == DECIDE_ARTM) ? distance_q : '0;
+      bm_loops_input.psp_step      <= ((kind_q == DECIDE_ARTM) && !first_q) ? psp_step_q : '0;
       case (kind_q)
         DECIDE_QUARTER: begin
           bm_loops_input.correlation  <= quarter_correlation_q;

@@ -15,6 +15,7 @@ module cw_branch_metric_decision_formal
     input logic        [     CW_STATE_WIDTH-1:0] acs_bm_decision_predecessor,
     input logic        [      CW_LANE_WIDTH-1:0] acs_bm_decision_previous,
     input logic        [      CW_LOCK_WIDTH-1:0] acs_bm_decision_distance,
+    input logic        [  CW_PSP_STEP_WIDTH-1:0] acs_bm_decision_step,
     input cw_bm_slot_t                           slot_decision_slot,
 
     // Preparation jobs of any mode, each waiting while the loop inputs use the multipliers
@@ -46,6 +47,7 @@ module cw_branch_metric_decision_formal
       .acs_bm_decision_predecessor(acs_bm_decision_predecessor),
       .acs_bm_decision_previous   (acs_bm_decision_previous),
       .acs_bm_decision_distance   (acs_bm_decision_distance),
+      .acs_bm_decision_step       (acs_bm_decision_step),
       .slot_decision_slot         (slot_decision_slot),
       .decision_job_valid         (decision_job_valid),
       .decision_job               (decision_job),
