@@ -3,7 +3,8 @@
 // record is first turned by the carrier phase from the loops, and PCM/FM keeps that phase for its lanes.
 // The turn, the preparation of every mode and the loop inputs after a pass share four general
 // multipliers, and the loop inputs take them first. During the pass four lanes rotate the looked-up
-// hypotheses by the predecessor phases.
+// hypotheses by the predecessor phases. The fine-phase gear from the loops rides with the carrier phase
+// in its queue, so record n + 3 takes the gear sent with Theta(n) exactly as it takes Theta(n).
 module cw_branch_metric
   import cw_pkg::*;
   import cw_trellis_pkg::*;
@@ -21,7 +22,7 @@ module cw_branch_metric
     input  cw_mf_record_t mf_bm_record,
 
     input logic      loops_bm_theta_valid,
-    // The count is for the checker, and the turn reads only R[31:16]
+    // The count is for the checker, and the turn reads only R[31:16] and the gear
     /* verilator lint_off UNUSEDSIGNAL */
     input cw_theta_t loops_bm_theta,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -36,6 +37,7 @@ module cw_branch_metric
     input  logic [CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] acs_bm_lookup_hypothesis,
     input  logic [CW_RADIX-1:0][     CW_PHASE_WIDTH-1:0] acs_bm_lookup_phase,
     output logic [CW_RADIX-1:0][        CW_BM_WIDTH-1:0] bm_acs_branch,
+    output logic [CW_RADIX-1:0][  CW_PSP_STEP_WIDTH-1:0] bm_acs_step,
 
     input logic                           acs_bm_decision_valid,
     input logic                           acs_bm_decision_slot,
@@ -46,6 +48,7 @@ module cw_branch_metric
     input logic [     CW_STATE_WIDTH-1:0] acs_bm_decision_predecessor,
     input logic [      CW_LANE_WIDTH-1:0] acs_bm_decision_previous,
     input logic [      CW_LOCK_WIDTH-1:0] acs_bm_decision_distance,
+    input logic [  CW_PSP_STEP_WIDTH-1:0] acs_bm_decision_step,
 
     output logic           bm_loops_valid,
     output cw_loop_input_t bm_loops_input
@@ -111,8 +114,10 @@ module cw_branch_metric
   logic                                       configured_q;
   logic                                       epoch_q;
   cw_mode_e                                   mode_q;
+  logic                                       acq_enable_q;
   logic                                       adopt;
   cw_mode_e                                   take_mode;
+  logic                                       take_acq_enable;
 
   // Preparation
   logic                                       prep_busy_q;
@@ -120,6 +125,7 @@ module cw_branch_metric
   logic                                       prep_done;
   cw_mf_record_t                              work_q;
   cw_mode_e                                   work_mode_q;
+  logic                                       work_fine_q;
   logic                                       work_adopt_q;
   logic                                       turn_take;
   logic                                       artm_take;
@@ -131,6 +137,7 @@ module cw_branch_metric
 
   // Carrier-phase queue and turn
   logic               [   CW_PHASE_WIDTH-1:0] theta_q            [ THETA_DEPTH];
+  cw_bm_gear_t                                gear_q             [ THETA_DEPTH];
   logic               [THETA_INDEX_WIDTH-1:0] theta_write_q;
   logic               [THETA_INDEX_WIDTH-1:0] theta_read_q;
   logic               [  THETA_INDEX_WIDTH:0] theta_count_q;
@@ -138,6 +145,7 @@ module cw_branch_metric
   logic                                       theta_pop;
   logic                                       turn_ready;
   logic               [   CW_PHASE_WIDTH-1:0] turn_phase_q;
+  cw_bm_gear_t                                work_gear_q;
   logic                                       turn_issue_q;
   logic               [  TURN_STEP_WIDTH-1:0] turn_step_q;
   logic               [  TURN_STEP_WIDTH-1:0] turn_last_q;
@@ -221,6 +229,7 @@ module cw_branch_metric
   assign prep_take = (buffer_count_q != '0) && !prep_busy_q && !slot_full_q[fill_slot_q] && turn_ready;
   assign adopt = !configured_q || (head.tag.epoch != epoch_q);
   assign take_mode = adopt ? ctrl_chan_pending_cfg.mode : mode_q;
+  assign take_acq_enable = adopt ? ctrl_chan_pending_cfg.artm_acq_enable : acq_enable_q;
   assign turn_take = prep_take && ((take_mode == CW_MODE_ARTM) || is_soqpsk(take_mode));
   assign pcmfm_take = prep_take && (take_mode == CW_MODE_PCMFM);
   assign artm_take = turn_done_q && (work_mode_q == CW_MODE_ARTM);
@@ -231,10 +240,12 @@ module cw_branch_metric
       configured_q <= 1'b0;
       epoch_q      <= 1'b0;
       mode_q       <= CW_MODE_SOQPSK_MIL;
+      acq_enable_q <= 1'b0;
     end else if (prep_take && adopt) begin
       configured_q <= 1'b1;
       epoch_q      <= head.tag.epoch;
       mode_q       <= ctrl_chan_pending_cfg.mode;
+      acq_enable_q <= ctrl_chan_pending_cfg.artm_acq_enable;
     end
   end
 
@@ -262,9 +273,11 @@ module cw_branch_metric
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       work_mode_q  <= CW_MODE_SOQPSK_MIL;
+      work_fine_q  <= 1'b0;
       work_adopt_q <= 1'b0;
     end else if (prep_take) begin
       work_mode_q  <= take_mode;
+      work_fine_q  <= (take_mode == CW_MODE_ARTM) && take_acq_enable;
       work_adopt_q <= adopt;
     end
   end
@@ -283,7 +296,8 @@ module cw_branch_metric
     end
   end
 
-  // Carrier-phase queue, one entry per symbol from the loops, of which the turn reads R[31:16]
+  // Carrier-phase queue, one entry per symbol from the loops, of which the turn reads R[31:16] and the
+  // lanes the gear
   assign theta_pop  = prep_take && (started_q == STARTED_WIDTH'(CW_THETA_DELAY));
   assign turn_ready = (started_q != STARTED_WIDTH'(CW_THETA_DELAY)) || (theta_count_q != '0);
 
@@ -311,14 +325,18 @@ module cw_branch_metric
   always_ff @(posedge clk) begin
     if (loops_bm_theta_valid) begin
       theta_q[theta_write_q] <= loops_bm_theta.value[CW_THETA_WIDTH-1-:CW_PHASE_WIDTH];
+      gear_q[theta_write_q]  <= '{psp_on: loops_bm_theta.psp_on, psp_rate: loops_bm_theta.psp_rate};
     end
   end
 
-  // R is 0 for the first three records after reset
+  // R is 0 and the fine phase off for the first three records after reset. A record outside ARTM with
+  // its acquisition on drops the gear, which the loops may have sent before they saw its epoch.
   always_ff @(posedge clk) begin
     if (prep_take) begin
       turn_phase_q <= theta_pop ? theta_q[theta_read_q] : '0;
-      turn_last_q  <= (take_mode == CW_MODE_ARTM) ? TURN_LAST_ARTM : TURN_LAST_SOQPSK;
+      work_gear_q <= (theta_pop && (take_mode == CW_MODE_ARTM) && take_acq_enable) ?
+          gear_q[theta_read_q] : '0;
+      turn_last_q <= (take_mode == CW_MODE_ARTM) ? TURN_LAST_ARTM : TURN_LAST_SOQPSK;
     end
   end
 
@@ -520,9 +538,11 @@ module cw_branch_metric
     if (prep_done) begin
       slot_q[fill_slot_q].tag <= work_q.tag;
       slot_q[fill_slot_q].mode <= work_mode_q;
+      slot_q[fill_slot_q].fine <= work_fine_q;
+      slot_q[fill_slot_q].gear <= work_gear_q;
       slot_q[fill_slot_q].tilt <= artm_tilt;
       slot_q[fill_slot_q].phase_step <= pcmfm_phase_step;
-      slot_q[fill_slot_q].turn <= turn_phase_q;
+      slot_q[fill_slot_q].turn <= (work_mode_q == CW_MODE_PCMFM) ? turn_phase_q : '0;
       slot_q[fill_slot_q].early_late <=
           (work_mode_q == CW_MODE_PCMFM) ? pcmfm_early_late : work_q.y_el;
     end
@@ -545,15 +565,19 @@ module cw_branch_metric
     assign lookup_index[lane] = entry_index(lookup_mode, acs_bm_lookup_hypothesis[lane]);
 
     cw_branch_metric_lane u_lane (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .lookup_lane_valid(acs_bm_lookup_valid),
-        .lookup_lane_mode (lookup_mode),
-        .lookup_lane_entry(slot_q[acs_bm_lookup_slot].entry[lookup_index[lane]]),
-        .lookup_lane_bias (slot_q[acs_bm_lookup_slot].bias[lookup_index[lane]]),
-        .lookup_lane_phase(acs_bm_lookup_phase[lane]),
-        .lookup_lane_turn (lookup_turn),
-        .lane_acs_branch  (bm_acs_branch[lane])
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .lookup_lane_valid   (acs_bm_lookup_valid),
+        .lookup_lane_mode    (lookup_mode),
+        .lookup_lane_fine    (slot_q[acs_bm_lookup_slot].fine),
+        .lookup_lane_psp_on  (slot_q[acs_bm_lookup_slot].gear.psp_on),
+        .lookup_lane_psp_rate(slot_q[acs_bm_lookup_slot].gear.psp_rate),
+        .lookup_lane_entry   (slot_q[acs_bm_lookup_slot].entry[lookup_index[lane]]),
+        .lookup_lane_bias    (slot_q[acs_bm_lookup_slot].bias[lookup_index[lane]]),
+        .lookup_lane_phase   (acs_bm_lookup_phase[lane]),
+        .lookup_lane_turn    (lookup_turn),
+        .lane_acs_branch     (bm_acs_branch[lane]),
+        .lane_acs_step       (bm_acs_step[lane])
     );
   end
 
@@ -569,6 +593,7 @@ module cw_branch_metric
       .acs_bm_decision_predecessor(acs_bm_decision_predecessor),
       .acs_bm_decision_previous   (acs_bm_decision_previous),
       .acs_bm_decision_distance   (acs_bm_decision_distance),
+      .acs_bm_decision_step       (acs_bm_decision_step),
       .slot_decision_slot         (slot_q[acs_bm_decision_slot]),
       .decision_job_valid         (decision_job_valid),
       .decision_job               (decision_job),

@@ -98,6 +98,7 @@ module cw_channel
   logic [CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] acs_bm_lookup_hypothesis;
   logic [CW_RADIX-1:0][CW_PHASE_WIDTH-1:0] acs_bm_lookup_phase;
   logic [CW_RADIX-1:0][CW_BM_WIDTH-1:0] bm_acs_branch;
+  logic [CW_RADIX-1:0][CW_PSP_STEP_WIDTH-1:0] bm_acs_step;
   logic acs_bm_decision_valid;
   logic acs_bm_decision_slot;
   logic [CW_STATE_WIDTH-1:0] acs_bm_decision_state;
@@ -107,6 +108,7 @@ module cw_channel
   logic [CW_STATE_WIDTH-1:0] acs_bm_decision_predecessor;
   logic [CW_LANE_WIDTH-1:0] acs_bm_decision_previous;
   logic [CW_LOCK_WIDTH-1:0] acs_bm_decision_distance;
+  logic [CW_PSP_STEP_WIDTH-1:0] acs_bm_decision_step;
   logic acs_surv_start_valid;
   cw_symbol_tag_t acs_surv_start_tag;
   logic surv_acs_start_ready;
@@ -356,6 +358,7 @@ module cw_channel
       .acs_bm_lookup_hypothesis   (acs_bm_lookup_hypothesis),
       .acs_bm_lookup_phase        (acs_bm_lookup_phase),
       .bm_acs_branch              (bm_acs_branch),
+      .bm_acs_step                (bm_acs_step),
       .acs_bm_decision_valid      (acs_bm_decision_valid),
       .acs_bm_decision_slot       (acs_bm_decision_slot),
       .acs_bm_decision_state      (acs_bm_decision_state),
@@ -365,6 +368,7 @@ module cw_channel
       .acs_bm_decision_predecessor(acs_bm_decision_predecessor),
       .acs_bm_decision_previous   (acs_bm_decision_previous),
       .acs_bm_decision_distance   (acs_bm_decision_distance),
+      .acs_bm_decision_step       (acs_bm_decision_step),
       .bm_loops_valid             (bm_loops_valid),
       .bm_loops_input             (bm_loops_input),
       .loops_bm_theta_valid       (loops_bm_theta_valid),
@@ -384,6 +388,7 @@ module cw_channel
       .acs_bm_lookup_hypothesis   (acs_bm_lookup_hypothesis),
       .acs_bm_lookup_phase        (acs_bm_lookup_phase),
       .bm_acs_branch              (bm_acs_branch),
+      .bm_acs_step                (bm_acs_step),
       .acs_bm_decision_valid      (acs_bm_decision_valid),
       .acs_bm_decision_slot       (acs_bm_decision_slot),
       .acs_bm_decision_state      (acs_bm_decision_state),
@@ -393,6 +398,7 @@ module cw_channel
       .acs_bm_decision_predecessor(acs_bm_decision_predecessor),
       .acs_bm_decision_previous   (acs_bm_decision_previous),
       .acs_bm_decision_distance   (acs_bm_decision_distance),
+      .acs_bm_decision_step       (acs_bm_decision_step),
       .acs_surv_start_valid       (acs_surv_start_valid),
       .acs_surv_start_tag         (acs_surv_start_tag),
       .surv_acs_start_ready       (surv_acs_start_ready),
