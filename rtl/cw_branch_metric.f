@@ -13,6 +13,7 @@ rtl/cw_branch_metric.sv
 // sva
 rtl/sva/cw_checker_arm.sv
 rtl/sva/cw_branch_metric_checker.sv
+rtl/sva/cw_branch_metric_lane_checker.sv
 rtl/sva/cw_branch_metric_cover.sv
 rtl/sva/cw_branch_metric_artm_cover.sv
 rtl/sva/cw_branch_metric_decision_cover.sv

@@ -9,6 +9,7 @@ rtl/sva/cw_coef_ram_checker.sv
 rtl/sva/cw_mf_bank_checker.sv
 rtl/sva/cw_freq_disc_checker.sv
 rtl/sva/cw_branch_metric_checker.sv
+rtl/sva/cw_branch_metric_lane_checker.sv
 rtl/sva/cw_acs_checker.sv
 rtl/sva/cw_survivor_checker.sv
 rtl/sva/cw_sync_loops_checker.sv

@@ -47,6 +47,13 @@ module cw_acs_checker
     input logic                                                    valid_s7,
     input logic                                                    valid_s8,
     input logic           [      CW_RADIX-1:0][   CW_BM_WIDTH-1:0] bm_acs_branch,
+    input logic                                                    valid_s2,
+    input cw_mode_e                                                mode_s2,
+    input logic                                                    fresh_s2,
+    input logic                                                    parity_s2,
+    input logic           [      CW_RADIX-1:0][CW_STATE_WIDTH-1:0] predecessor_s2,
+    input logic           [      CW_RADIX-1:0][CW_PHASE_WIDTH-1:0] acs_bm_lookup_phase,
+    input logic           [CW_PHASE_WIDTH-1:0]                     acs_bm_decision_phase,
     input logic           [ CW_MAX_STATES-1:0][   CW_PM_WIDTH-1:0] read_metric
 );
 
@@ -117,17 +124,29 @@ module cw_acs_checker
   // Largest spread seen since reset, for the tests to report
   logic [  CW_PM_WIDTH:0]                  spread_max_q;
 
+  // Rotation angles of a fresh ARTM trellis, every feedback phase 0
+  logic                                    artm_fresh_angles;
+
+  always_comb begin
+    artm_fresh_angles = 1'b1;
+    for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
+      artm_fresh_angles &= acs_bm_lookup_phase[lane] == {
+        CW_ARTM_FULL_WIDTH'(predecessor_s2[lane][CW_STATE_WIDTH-1-:3]) +
+            CW_ARTM_FULL_WIDTH'(artm_previous_index(parity_s2) * lane), CW_ARTM_PHASE_SHIFT'(0)};
+    end
+  end
+
   // SOQPSK class and floor
-  logic                                    class_kept;
-  logic                                    floor_held;
-  logic [CW_PM_WIDTH-1:0]                  floor_difference;
+  logic                   class_kept;
+  logic                   floor_held;
+  logic [CW_PM_WIDTH-1:0] floor_difference;
 
   // Start to best-state time of the two passes that can be in flight, and the pass length
-  logic [  GAP_WIDTH-1:0]                  busy_q;
-  logic [ TIME_WIDTH-1:0]                  now_q;
-  logic [ TIME_WIDTH-1:0]                  start_time_q       [2];
-  logic                                    start_write_q;
-  logic                                    start_read_q;
+  logic [  GAP_WIDTH-1:0] busy_q;
+  logic [ TIME_WIDTH-1:0] now_q;
+  logic [ TIME_WIDTH-1:0] start_time_q     [2];
+  logic                   start_write_q;
+  logic                   start_read_q;
 
   assign offset = (!offset_seen_q || (acs_surv_start_tag.epoch != offset_epoch_q))
       ? parity_offset : offset_q;
@@ -251,7 +270,7 @@ module cw_acs_checker
   always_comb begin
     artm_shaped = 1'b1;
     if (valid_s9 && last_s9 && (mode_s9 == CW_MODE_ARTM)) begin
-      for (int unsigned from = 0; from < CW_MAX_STATES; from++) begin
+      for (int unsigned from = 0; from < CW_MAX_STATES; from ++) begin
         for (int unsigned to = 0; to < CW_MAX_STATES; to++) begin
           // Two metrics half the range apart would pass a one-sided compare both ways
           if (from != to) begin
@@ -439,6 +458,16 @@ module cw_acs_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     valid_s9 && (mode_s9 == CW_MODE_ARTM) |-> artm_survivor_near);
 
+  // Every feedback phase of a fresh ARTM trellis is 0, so each angle is the predecessor's phase state and
+  // the candidate's step, and the best state's predecessor hands on phase 0
+  ArtmFreshPhaseZero :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    valid_s2 && (mode_s2 == CW_MODE_ARTM) && fresh_s2 |-> artm_fresh_angles);
+
+  ArtmFreshBestPhaseZero :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    acs_bm_decision_valid && (mode_s9 == CW_MODE_ARTM) && fresh_s9 |-> acs_bm_decision_phase == '0);
+
   // Between passes, the bank the next pass reads keeps the bound of its mode, and the SOQPSK floor
   // sits CW_CLASS_FLOOR below the best of its metrics
   SoqpskIdleSpread :
@@ -558,6 +587,13 @@ bind cw_acs cw_acs_checker #(
     .valid_s7(valid_s7),
     .valid_s8(valid_s8),
     .bm_acs_branch(bm_acs_branch),
+    .valid_s2(valid_s2),
+    .mode_s2(context_q[pass_s2].mode),
+    .fresh_s2(context_q[pass_s2].fresh),
+    .parity_s2(context_q[pass_s2].parity),
+    .predecessor_s2(predecessor_s2),
+    .acs_bm_lookup_phase(acs_bm_lookup_phase),
+    .acs_bm_decision_phase(acs_bm_decision_phase),
     .read_metric({
       metric_bank_q[pass_s9][31],
       metric_bank_q[pass_s9][30],

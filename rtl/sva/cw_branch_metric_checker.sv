@@ -5,41 +5,52 @@ module cw_branch_metric_checker
 #(
     parameter int unsigned LOOPS_SPACING = 6
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 mf_bm_valid,
-    input logic                                 mf_bm_ready,
-    input cw_mf_record_t                        mf_bm_record,
-    input logic          [                 1:0] buffer_count_q,
-    input logic                                 bm_acs_valid,
-    input logic                                 acs_bm_start,
-    input logic                                 acs_bm_lookup_valid,
-    input logic                                 acs_bm_lookup_slot,
-    input logic                                 acs_bm_decision_valid,
-    input logic                                 acs_bm_decision_slot,
-    input cw_mode_e                             decision_mode,
-    input logic                                 result_valid,
-    input cw_bm_owner_e                         result_owner,
-    input logic          [CW_BM_STEP_WIDTH-1:0] result_step,
-    input logic          [                 1:0] slot_full_q,
-    input logic          [                 1:0] slot_busy_q,
-    input logic                                 prep_take,
-    input logic                                 prep_done,
-    input logic                                 prep_busy_q,
-    input logic                                 fill_slot_q,
-    input logic                                 pass_slot_q,
-    input logic                                 artm_take,
-    input logic          [                 4:0] artm_tilt,
-    input logic                                 artm_flush,
-    input logic          [ CW_SYMBOL_WIDTH-1:0] head_count,
-    input logic                                 loops_bm_theta_valid,
-    input logic          [ CW_SYMBOL_WIDTH-1:0] loops_bm_theta_count,
-    input logic                                 theta_pop,
-    input logic          [                 2:0] theta_count_q,
-    input logic                                 turn_issue_q,
-    input logic                                 turn_done_q,
-    input logic                                 bm_loops_valid,
-    input logic          [ CW_SYMBOL_WIDTH-1:0] loops_count
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  mf_bm_valid,
+    input logic                                  mf_bm_ready,
+    input cw_mf_record_t                         mf_bm_record,
+    input logic          [                  1:0] buffer_count_q,
+    input logic                                  bm_acs_valid,
+    input logic                                  acs_bm_start,
+    input logic                                  acs_bm_lookup_valid,
+    input logic                                  acs_bm_lookup_slot,
+    input logic                                  acs_bm_decision_valid,
+    input logic                                  acs_bm_decision_slot,
+    input cw_mode_e                              decision_mode,
+    input logic                                  result_valid,
+    input cw_bm_owner_e                          result_owner,
+    input logic          [ CW_BM_STEP_WIDTH-1:0] result_step,
+    input logic          [                  1:0] slot_full_q,
+    input logic          [                  1:0] slot_busy_q,
+    input logic                                  prep_take,
+    input logic                                  prep_done,
+    input logic                                  prep_busy_q,
+    input logic                                  fill_slot_q,
+    input logic                                  pass_slot_q,
+    input logic                                  artm_take,
+    input logic          [                  4:0] artm_tilt,
+    input logic                                  artm_flush,
+    input logic          [  CW_SYMBOL_WIDTH-1:0] head_count,
+    input logic                                  take_psp_epoch,
+    input logic                                  loops_bm_theta_valid,
+    input logic          [  CW_SYMBOL_WIDTH-1:0] loops_bm_theta_count,
+    input cw_bm_gear_t                           loops_bm_theta_gear,
+    input cw_bm_gear_t                           popped_gear,
+    input cw_bm_gear_t                           work_gear_q,
+    input logic                                  work_fine_q,
+    input cw_mode_e                              work_mode_q,
+    input cw_mode_e                              lookup_mode,
+    input logic                                  lookup_fine,
+    input logic                                  lookup_psp_on,
+    input logic                                  decision_psp_on,
+    input logic          [CW_PSP_STEP_WIDTH-1:0] loops_psp_step,
+    input logic                                  theta_pop,
+    input logic          [                  2:0] theta_count_q,
+    input logic                                  turn_issue_q,
+    input logic                                  turn_done_q,
+    input logic                                  bm_loops_valid,
+    input logic          [  CW_SYMBOL_WIDTH-1:0] loops_count
 );
 
   logic armed;
@@ -114,12 +125,16 @@ module cw_branch_metric_checker
   localparam int unsigned THETA_DEPTH = 4;
   localparam int unsigned MIRROR_DEPTH = 8;
   localparam int unsigned COUNTER_WIDTH = 32;
+  localparam int unsigned LOOPS_LATENCY = 7;
 
-  logic [CW_SYMBOL_WIDTH-1:0] mirror_q       [MIRROR_DEPTH];
-  logic [                2:0] mirror_write_q;
-  logic [                2:0] mirror_read_q;
-  logic [  COUNTER_WIDTH-1:0] records_q;
-  logic [  COUNTER_WIDTH-1:0] pops_q;
+  logic        [CW_SYMBOL_WIDTH-1:0] mirror_q        [MIRROR_DEPTH];
+  cw_bm_gear_t                       mirror_gear_q   [MIRROR_DEPTH];
+  cw_bm_gear_t                       expected_gear_q;
+  logic                              decision_psp;
+  logic        [                2:0] mirror_write_q;
+  logic        [                2:0] mirror_read_q;
+  logic        [  COUNTER_WIDTH-1:0] records_q;
+  logic        [  COUNTER_WIDTH-1:0] pops_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,9 +158,21 @@ module cw_branch_metric_checker
 
   always_ff @(posedge clk) begin
     if (loops_bm_theta_valid) begin
-      mirror_q[mirror_write_q] <= loops_bm_theta_count;
+      mirror_q[mirror_write_q]      <= loops_bm_theta_count;
+      mirror_gear_q[mirror_write_q] <= loops_bm_theta_gear;
     end
   end
+
+  // Gear that the record in preparation came with, off for the first three records
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_gear_q <= '0;
+    end else if (prep_take) begin
+      expected_gear_q <= theta_pop ? mirror_gear_q[mirror_read_q] : '0;
+    end
+  end
+
+  assign decision_psp = acs_bm_decision_valid && decision_psp_on;
 
   ThetaQueueNoOverflow :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -168,6 +195,39 @@ module cw_branch_metric_checker
   ThetaPopSymbol :
   assert property (@(posedge clk) disable iff (!checks_on)
     theta_pop |-> mirror_q[mirror_read_q] == head_count - CW_SYMBOL_WIDTH'(CW_THETA_DELAY));
+
+  // The gear sent with Theta(n) reaches record n + 3 exactly as Theta(n) does, and only an ARTM record of
+  // an epoch with the acquisition on keeps it
+  GearWithTheta :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    theta_pop |-> popped_gear == mirror_gear_q[mirror_read_q]);
+
+  GearOfRecordPlusThree :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    prep_done |-> work_gear_q == (work_fine_q ? expected_gear_q : '0));
+
+  FineOnlyArtm :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    prep_done && work_fine_q |-> work_mode_q == CW_MODE_ARTM);
+
+  PspOnlyArtmAcquisition :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    acs_bm_lookup_valid && lookup_psp_on |-> (lookup_mode == CW_MODE_ARTM) && lookup_fine);
+
+  // The fine-phase step of a loop input, which leaves seven cycles after its decision, is 0 unless its
+  // record ran the fine phase
+  LoopStepZeroWithoutPsp :
+  assert property (@(posedge clk) disable iff (!checks_on) bm_loops_valid && !$past(
+      decision_psp, LOOPS_LATENCY
+  ) |-> loops_psp_step == '0);
+
+  PspRecord :
+  cover property (@(posedge clk) disable iff (!checks_on) prep_done && work_gear_q.psp_on);
+
+  // A gear that the loops sent before they saw a new epoch is dropped
+  GearDropped :
+  cover property (@(posedge clk) disable iff (!checks_on)
+    theta_pop && popped_gear.psp_on && !take_psp_epoch);
 
   // One record is turned at a time, and the mode waits for it
   TurnWhileBusy :
@@ -224,8 +284,19 @@ bind cw_branch_metric cw_branch_metric_checker u_cw_branch_metric_checker (
     .artm_tilt            (artm_tilt),
     .artm_flush           (work_q.tag.flush),
     .head_count           (head.tag.count),
+    .take_psp_epoch       ((take_mode == CW_MODE_ARTM) && take_acq_enable),
     .loops_bm_theta_valid (loops_bm_theta_valid),
     .loops_bm_theta_count (loops_bm_theta.count),
+    .loops_bm_theta_gear  ('{psp_on: loops_bm_theta.psp_on, psp_rate: loops_bm_theta.psp_rate}),
+    .popped_gear          (gear_q[theta_read_q]),
+    .work_gear_q          (work_gear_q),
+    .work_fine_q          (work_fine_q),
+    .work_mode_q          (work_mode_q),
+    .lookup_mode          (slot_q[acs_bm_lookup_slot].mode),
+    .lookup_fine          (slot_q[acs_bm_lookup_slot].fine),
+    .lookup_psp_on        (slot_q[acs_bm_lookup_slot].gear.psp_on),
+    .decision_psp_on      (slot_q[acs_bm_decision_slot].gear.psp_on),
+    .loops_psp_step       (bm_loops_input.psp_step),
     .theta_pop            (theta_pop),
     .theta_count_q        (theta_count_q),
     .turn_issue_q         (turn_issue_q),
