@@ -8,6 +8,7 @@ module cw_branch_metric_harness
 
     input logic [                    CW_MODE_WIDTH-1:0] cfg_mode,
     input logic [               CW_ARTM_GAIN_WIDTH-1:0] cfg_artm_energy_gain,
+    input logic                                         cfg_artm_acq_enable,
     input logic [       CW_PCMFM_TAPS*CW_TAP_WIDTH-1:0] cfg_pcmfm_feed_forward,
     input logic [CW_PCMFM_HYPOTHESES*2*CW_MF_WIDTH-1:0] cfg_pcmfm_expected,
     input logic [  CW_PCMFM_HYPOTHESES*CW_MF_WIDTH-1:0] cfg_pcmfm_energy,
@@ -29,9 +30,11 @@ module cw_branch_metric_harness
     input  logic [    CW_MF_WIDTH-1:0] mf_el_i,
     input  logic [    CW_MF_WIDTH-1:0] mf_el_q,
 
-    input logic                       theta_valid,
-    input logic [CW_SYMBOL_WIDTH-1:0] theta_count,
-    input logic [ CW_THETA_WIDTH-1:0] theta_value,
+    input logic                         theta_valid,
+    input logic [  CW_SYMBOL_WIDTH-1:0] theta_count,
+    input logic [   CW_THETA_WIDTH-1:0] theta_value,
+    input logic                         theta_psp_on,
+    input logic [CW_PSP_RATE_WIDTH-1:0] theta_psp_rate,
 
     output logic                       acs_valid,
     output logic                       acs_slot,
@@ -43,6 +46,7 @@ module cw_branch_metric_harness
     input  logic [CW_RADIX*CW_HYPOTHESIS_WIDTH-1:0] lookup_hypothesis,
     input  logic [     CW_RADIX*CW_PHASE_WIDTH-1:0] lookup_phase,
     output logic [        CW_RADIX*CW_BM_WIDTH-1:0] branch,
+    output logic [  CW_RADIX*CW_PSP_STEP_WIDTH-1:0] step,
 
     input logic                           decision_valid,
     input logic                           decision_slot,
@@ -53,15 +57,17 @@ module cw_branch_metric_harness
     input logic [     CW_STATE_WIDTH-1:0] decision_predecessor,
     input logic [      CW_LANE_WIDTH-1:0] decision_previous,
     input logic [      CW_LOCK_WIDTH-1:0] decision_distance,
+    input logic [  CW_PSP_STEP_WIDTH-1:0] decision_step,
 
-    output logic                       loops_valid,
-    output logic [CW_SYMBOL_WIDTH-1:0] loops_count,
-    output logic [ CW_STATE_WIDTH-1:0] loops_best_state,
-    output logic [                1:0] loops_decision,
-    output logic [  CW_CORR_WIDTH-1:0] loops_correlation_i,
-    output logic [  CW_CORR_WIDTH-1:0] loops_correlation_q,
-    output logic [  CW_CORR_WIDTH-1:0] loops_timing_error,
-    output logic [  CW_LOCK_WIDTH-1:0] loops_best_distance
+    output logic                         loops_valid,
+    output logic [  CW_SYMBOL_WIDTH-1:0] loops_count,
+    output logic [   CW_STATE_WIDTH-1:0] loops_best_state,
+    output logic [                  1:0] loops_decision,
+    output logic [    CW_CORR_WIDTH-1:0] loops_correlation_i,
+    output logic [    CW_CORR_WIDTH-1:0] loops_correlation_q,
+    output logic [    CW_CORR_WIDTH-1:0] loops_timing_error,
+    output logic [    CW_LOCK_WIDTH-1:0] loops_best_distance,
+    output logic [CW_PSP_STEP_WIDTH-1:0] loops_psp_step
 );
 
   cw_chan_cfg_t                                           ctrl_chan_pending_cfg;
@@ -71,12 +77,14 @@ module cw_branch_metric_harness
   logic           [CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] acs_bm_lookup_hypothesis;
   logic           [CW_RADIX-1:0][     CW_PHASE_WIDTH-1:0] acs_bm_lookup_phase;
   logic           [CW_RADIX-1:0][        CW_BM_WIDTH-1:0] bm_acs_branch;
+  logic           [CW_RADIX-1:0][  CW_PSP_STEP_WIDTH-1:0] bm_acs_step;
   cw_theta_t                                              loops_bm_theta;
 
   always_comb begin
     ctrl_chan_pending_cfg                    = '0;
     ctrl_chan_pending_cfg.mode               = cw_mode_e'(cfg_mode);
     ctrl_chan_pending_cfg.artm_energy_gain   = cfg_artm_energy_gain;
+    ctrl_chan_pending_cfg.artm_acq_enable    = cfg_artm_acq_enable;
     ctrl_chan_pending_cfg.pcmfm_feed_forward = cfg_pcmfm_feed_forward;
     ctrl_chan_pending_cfg.pcmfm_expected     = cfg_pcmfm_expected;
     ctrl_chan_pending_cfg.pcmfm_energy       = cfg_pcmfm_energy;
@@ -99,12 +107,18 @@ module cw_branch_metric_harness
           y_el: '{q: mf_el_q, i: mf_el_i}
       };
 
-  assign loops_bm_theta = '{count: theta_count, value: theta_value};
+  assign loops_bm_theta = '{
+          count: theta_count,
+          value: theta_value,
+          psp_on: theta_psp_on,
+          psp_rate: theta_psp_rate
+      };
 
   assign acs_count = bm_acs_tag.count;
   assign acs_bm_lookup_hypothesis = lookup_hypothesis;
   assign acs_bm_lookup_phase = lookup_phase;
   assign branch = bm_acs_branch;
+  assign step = bm_acs_step;
 
   assign loops_count = bm_loops_input.tag.count;
   assign loops_best_state = bm_loops_input.best_state;
@@ -113,6 +127,7 @@ module cw_branch_metric_harness
   assign loops_correlation_q = bm_loops_input.correlation.q;
   assign loops_timing_error = bm_loops_input.timing_error;
   assign loops_best_distance = bm_loops_input.best_distance;
+  assign loops_psp_step = bm_loops_input.psp_step;
 
   cw_branch_metric u_branch_metric (
       .clk                        (clk),
@@ -132,6 +147,7 @@ module cw_branch_metric_harness
       .acs_bm_lookup_hypothesis   (acs_bm_lookup_hypothesis),
       .acs_bm_lookup_phase        (acs_bm_lookup_phase),
       .bm_acs_branch              (bm_acs_branch),
+      .bm_acs_step                (bm_acs_step),
       .acs_bm_decision_valid      (decision_valid),
       .acs_bm_decision_slot       (decision_slot),
       .acs_bm_decision_state      (decision_state),
@@ -141,6 +157,7 @@ module cw_branch_metric_harness
       .acs_bm_decision_predecessor(decision_predecessor),
       .acs_bm_decision_previous   (decision_previous),
       .acs_bm_decision_distance   (decision_distance),
+      .acs_bm_decision_step       (decision_step),
       .bm_loops_valid             (loops_valid),
       .bm_loops_input             (bm_loops_input)
   );

@@ -402,6 +402,7 @@ class Bench:
         config = symbol.config
         dut.cfg_mode.value = symbol.mode
         dut.cfg_artm_energy_gain.value = config.get("artm_energy_gain", 0)
+        dut.cfg_artm_acq_enable.value = 0
         registers = config.get("pcmfm_registers")
         if registers is None:
             for name in ("feed_forward", "expected", "energy", "phase_step"):
@@ -446,6 +447,9 @@ class Bench:
         await RisingEdge(dut.clk)
         dut.mf_valid.value = 0
         dut.theta_valid.value = 0
+        dut.theta_psp_on.value = 0
+        dut.theta_psp_rate.value = 0
+        dut.decision_step.value = 0
         self.idle_acs()
         self.set_config(first_symbol)
         dut.rst_n.value = 0

@@ -26,6 +26,7 @@ module cw_acs_harness
     output logic [CW_RADIX*CW_HYPOTHESIS_WIDTH-1:0] lookup_hypothesis,
     output logic [     CW_RADIX*CW_PHASE_WIDTH-1:0] lookup_phase,
     input  logic [        CW_RADIX*CW_BM_WIDTH-1:0] branch,
+    input  logic [  CW_RADIX*CW_PSP_STEP_WIDTH-1:0] step,
 
     output logic                           decision_valid,
     output logic                           decision_slot,
@@ -36,6 +37,7 @@ module cw_acs_harness
     output logic [     CW_STATE_WIDTH-1:0] decision_predecessor,
     output logic [      CW_LANE_WIDTH-1:0] decision_previous,
     output logic [      CW_LOCK_WIDTH-1:0] decision_distance,
+    output logic [  CW_PSP_STEP_WIDTH-1:0] decision_step,
 
     output logic                       state_valid,
     output logic [ CW_STATE_WIDTH-1:0] state_index,
@@ -69,6 +71,7 @@ module cw_acs_harness
   logic              [CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] acs_bm_lookup_hypothesis;
   logic              [CW_RADIX-1:0][     CW_PHASE_WIDTH-1:0] acs_bm_lookup_phase;
   logic              [CW_RADIX-1:0][        CW_BM_WIDTH-1:0] bm_acs_branch;
+  logic              [CW_RADIX-1:0][  CW_PSP_STEP_WIDTH-1:0] bm_acs_step;
   logic                                                      acs_surv_start_valid;
   cw_symbol_tag_t                                            acs_surv_start_tag;
   logic                                                      surv_acs_start_ready;
@@ -100,6 +103,7 @@ module cw_acs_harness
   assign lookup_hypothesis = acs_bm_lookup_hypothesis;
   assign lookup_phase = acs_bm_lookup_phase;
   assign bm_acs_branch = branch;
+  assign bm_acs_step = step;
 
   // Traced symbols
   assign traced_valid = surv_bitout_valid && surv_bitout_ready;
@@ -124,6 +128,7 @@ module cw_acs_harness
       .acs_bm_lookup_hypothesis   (acs_bm_lookup_hypothesis),
       .acs_bm_lookup_phase        (acs_bm_lookup_phase),
       .bm_acs_branch              (bm_acs_branch),
+      .bm_acs_step                (bm_acs_step),
       .acs_bm_decision_valid      (decision_valid),
       .acs_bm_decision_slot       (decision_slot),
       .acs_bm_decision_state      (decision_state),
@@ -133,6 +138,7 @@ module cw_acs_harness
       .acs_bm_decision_predecessor(decision_predecessor),
       .acs_bm_decision_previous   (decision_previous),
       .acs_bm_decision_distance   (decision_distance),
+      .acs_bm_decision_step       (decision_step),
       .acs_surv_start_valid       (acs_surv_start_valid),
       .acs_surv_start_tag         (acs_surv_start_tag),
       .surv_acs_start_ready       (surv_acs_start_ready),

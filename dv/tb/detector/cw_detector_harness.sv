@@ -10,6 +10,7 @@ module cw_detector_harness
     input logic [CW_DEPTH_WIDTH-1:0] cfg_traceback_depth,
     input logic [               3:0] cfg_margin_shift,
     input logic                      cfg_parity_offset,
+    input logic                      cfg_artm_acq_enable,
 
     input  logic                       mf_valid,
     output logic                       mf_ready,
@@ -27,25 +28,28 @@ module cw_detector_harness
     input  logic [    CW_MF_WIDTH-1:0] mf_el_i,
     input  logic [    CW_MF_WIDTH-1:0] mf_el_q,
 
-    output logic                       loops_valid,
-    output logic [ CW_INDEX_WIDTH-1:0] loops_sample_index,
-    output logic [CW_SYMBOL_WIDTH-1:0] loops_count,
-    output logic                       loops_parity,
-    output logic                       loops_epoch,
-    output logic                       loops_flush,
-    output logic [ CW_STATE_WIDTH-1:0] loops_best_state,
-    output logic [                1:0] loops_decision,
-    output logic [  CW_CORR_WIDTH-1:0] loops_correlation_i,
-    output logic [  CW_CORR_WIDTH-1:0] loops_correlation_q,
-    output logic [  CW_CORR_WIDTH-1:0] loops_timing_error,
-    output logic [  CW_LOCK_WIDTH-1:0] loops_best_distance,
+    output logic                         loops_valid,
+    output logic [   CW_INDEX_WIDTH-1:0] loops_sample_index,
+    output logic [  CW_SYMBOL_WIDTH-1:0] loops_count,
+    output logic                         loops_parity,
+    output logic                         loops_epoch,
+    output logic                         loops_flush,
+    output logic [   CW_STATE_WIDTH-1:0] loops_best_state,
+    output logic [                  1:0] loops_decision,
+    output logic [    CW_CORR_WIDTH-1:0] loops_correlation_i,
+    output logic [    CW_CORR_WIDTH-1:0] loops_correlation_q,
+    output logic [    CW_CORR_WIDTH-1:0] loops_timing_error,
+    output logic [    CW_LOCK_WIDTH-1:0] loops_best_distance,
+    output logic [CW_PSP_STEP_WIDTH-1:0] loops_psp_step,
 
     input logic seq_valid,
     input logic seq_locked,
 
-    input logic                       theta_valid,
-    input logic [CW_SYMBOL_WIDTH-1:0] theta_count,
-    input logic [ CW_THETA_WIDTH-1:0] theta_value,
+    input logic                         theta_valid,
+    input logic [  CW_SYMBOL_WIDTH-1:0] theta_count,
+    input logic [   CW_THETA_WIDTH-1:0] theta_value,
+    input logic                         theta_psp_on,
+    input logic [CW_PSP_RATE_WIDTH-1:0] theta_psp_rate,
 
     output logic                       bitout_valid,
     input  logic                       bitout_ready,
@@ -74,6 +78,7 @@ module cw_detector_harness
   logic              [           CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] acs_bm_lookup_hypothesis;
   logic              [           CW_RADIX-1:0][     CW_PHASE_WIDTH-1:0] acs_bm_lookup_phase;
   logic              [           CW_RADIX-1:0][        CW_BM_WIDTH-1:0] bm_acs_branch;
+  logic              [           CW_RADIX-1:0][  CW_PSP_STEP_WIDTH-1:0] bm_acs_step;
   logic                                                                 acs_bm_decision_valid;
   logic                                                                 acs_bm_decision_slot;
   logic              [     CW_STATE_WIDTH-1:0]                          acs_bm_decision_state;
@@ -83,6 +88,7 @@ module cw_detector_harness
   logic              [     CW_STATE_WIDTH-1:0]                          acs_bm_decision_predecessor;
   logic              [      CW_LANE_WIDTH-1:0]                          acs_bm_decision_previous;
   logic              [      CW_LOCK_WIDTH-1:0]                          acs_bm_decision_distance;
+  logic              [  CW_PSP_STEP_WIDTH-1:0]                          acs_bm_decision_step;
   logic                                                                 acs_surv_start_valid;
   cw_symbol_tag_t                                                       acs_surv_start_tag;
   logic                                                                 surv_acs_start_ready;
@@ -100,6 +106,7 @@ module cw_detector_harness
     ctrl_chan_pending_cfg.traceback_depth = cfg_traceback_depth;
     ctrl_chan_pending_cfg.margin_shift    = cfg_margin_shift;
     ctrl_chan_pending_cfg.parity_offset   = cfg_parity_offset;
+    ctrl_chan_pending_cfg.artm_acq_enable = cfg_artm_acq_enable;
   end
 
   assign mf_bm_record = '{
@@ -118,7 +125,12 @@ module cw_detector_harness
           y_el: '{q: mf_el_q, i: mf_el_i}
       };
 
-  assign loops_bm_theta = '{count: theta_count, value: theta_value};
+  assign loops_bm_theta = '{
+          count: theta_count,
+          value: theta_value,
+          psp_on: theta_psp_on,
+          psp_rate: theta_psp_rate
+      };
 
   // Loop input
   assign loops_sample_index = bm_loops_input.tag.sample_index;
@@ -132,6 +144,7 @@ module cw_detector_harness
   assign loops_correlation_q = bm_loops_input.correlation.q;
   assign loops_timing_error = bm_loops_input.timing_error;
   assign loops_best_distance = bm_loops_input.best_distance;
+  assign loops_psp_step = bm_loops_input.psp_step;
 
   // Traced symbols
   assign bitout_count = surv_bitout_symbol.count;
@@ -160,6 +173,7 @@ module cw_detector_harness
       .acs_bm_lookup_hypothesis   (acs_bm_lookup_hypothesis),
       .acs_bm_lookup_phase        (acs_bm_lookup_phase),
       .bm_acs_branch              (bm_acs_branch),
+      .bm_acs_step                (bm_acs_step),
       .acs_bm_decision_valid      (acs_bm_decision_valid),
       .acs_bm_decision_slot       (acs_bm_decision_slot),
       .acs_bm_decision_state      (acs_bm_decision_state),
@@ -169,6 +183,7 @@ module cw_detector_harness
       .acs_bm_decision_predecessor(acs_bm_decision_predecessor),
       .acs_bm_decision_previous   (acs_bm_decision_previous),
       .acs_bm_decision_distance   (acs_bm_decision_distance),
+      .acs_bm_decision_step       (acs_bm_decision_step),
       .bm_loops_valid             (loops_valid),
       .bm_loops_input             (bm_loops_input)
   );
@@ -186,6 +201,7 @@ module cw_detector_harness
       .acs_bm_lookup_hypothesis   (acs_bm_lookup_hypothesis),
       .acs_bm_lookup_phase        (acs_bm_lookup_phase),
       .bm_acs_branch              (bm_acs_branch),
+      .bm_acs_step                (bm_acs_step),
       .acs_bm_decision_valid      (acs_bm_decision_valid),
       .acs_bm_decision_slot       (acs_bm_decision_slot),
       .acs_bm_decision_state      (acs_bm_decision_state),
@@ -195,6 +211,7 @@ module cw_detector_harness
       .acs_bm_decision_predecessor(acs_bm_decision_predecessor),
       .acs_bm_decision_previous   (acs_bm_decision_previous),
       .acs_bm_decision_distance   (acs_bm_decision_distance),
+      .acs_bm_decision_step       (acs_bm_decision_step),
       .acs_surv_start_valid       (acs_surv_start_valid),
       .acs_surv_start_tag         (acs_surv_start_tag),
       .surv_acs_start_ready       (surv_acs_start_ready),

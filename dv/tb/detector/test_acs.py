@@ -286,6 +286,7 @@ class Bench:
         for name in ("bm_valid", "seq_valid", "seq_locked", "m_axis_tready"):
             getattr(dut, name).value = 0
         dut.branch.value = 0
+        dut.step.value = 0
         dut.rst_n.value = 0
         for _ in range(4):
             await RisingEdge(dut.clk)

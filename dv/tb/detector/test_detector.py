@@ -380,6 +380,7 @@ class Bench:
         self.dut.cfg_traceback_depth.value = symbol.depth
         self.dut.cfg_margin_shift.value = symbol.margin_shift
         self.dut.cfg_parity_offset.value = symbol.parity_offset
+        self.dut.cfg_artm_acq_enable.value = 0
 
     def drive_record(self, symbol):
         dut = self.dut
@@ -400,6 +401,8 @@ class Bench:
         dut.seq_valid.value = 0
         dut.seq_locked.value = 0
         dut.theta_valid.value = 0
+        dut.theta_psp_on.value = 0
+        dut.theta_psp_rate.value = 0
         dut.bitout_ready.value = 0
 
     async def reset(self, first_symbol, cycles=4):
