@@ -27,9 +27,12 @@ from cwmodel import channel, fixed_artm, fixed_pcmfm, waveforms  # noqa: E402
 PCMFM, ARTM = 2, 3
 LANES = 4
 BRANCH_LATENCY = 4
+STEP_LATENCY = 5
 HYPOTHESIS_BITS = 7
 PHASE_BITS = 16
 BRANCH_BITS = 20
+STEP_BITS = 12
+STATE_PHASE = 1 << 12
 PM_BITS = 24
 LOCK_DISTANCE_MAX = (1 << 20) - 1
 SPS = 4
@@ -61,6 +64,8 @@ class Segment:
     new_epoch: bool = True
     flip: bool = False
     index: float = 0.7
+    acquisition: bool = False
+    gear: float = 0.0
 
 
 @dataclass
@@ -73,6 +78,9 @@ class Symbol:
     margin_shift: int
     phase_step: int
     record: object
+    fine: int = 0
+    psp_on: int = 0
+    psp_rate: int = 0
 
 
 @dataclass
@@ -89,6 +97,9 @@ class Expected:
     table: object
     energy: object
     branch: object
+    angles: object = None
+    steps: object = None
+    step: int = 0
 
 
 def noisy_interpolants(mode, bits, ebn0_db, amplitude, rng, index=None):
@@ -98,8 +109,17 @@ def noisy_interpolants(mode, bits, ebn0_db, amplitude, rng, index=None):
     return fixed_pcmfm.quantize(noisy[None], amplitude)
 
 
+def random_gear(rng, on_rate):
+    """psp_on and psp_rate of one record, the rate mostly in the working range and now and then anywhere."""
+    if rng.random() >= on_rate:
+        return 0, int(rng.integers(0, 32))
+    rate = int(rng.integers(0, 32)) if rng.random() < 0.15 else int(rng.integers(0, 9))
+    return 1, rate
+
+
 def artm_symbols(segments, seed, ebn0_db=8.0):
-    """ARTM records for the segments, with the pulses of each symbol's own parity."""
+    """ARTM records for the segments, with the pulses of each symbol's own parity, and a random gear on the
+    segments with the acquisition on."""
     rng = np.random.default_rng(seed)
     count = sum(segment.length for segment in segments)
     settings = fixed_artm.artm_settings(fixed_pcmfm.signal_amplitude(ebn0_db, 2, SPS))
@@ -117,8 +137,9 @@ def artm_symbols(segments, seed, ebn0_db=8.0):
             offset ^= 1
         for k in range(segment.length):
             parity = (n + offset) & 1
+            psp_on, psp_rate = random_gear(rng, segment.gear) if segment.acquisition else (0, 0)
             symbols.append(Symbol(n, parity, epoch, int(k == 0), segment.depth, segment.margin_shift, 0,
-                                  by_parity[parity ^ (n & 1)][n]))
+                                  by_parity[parity ^ (n & 1)][n], int(segment.acquisition), psp_on, psp_rate))
             n += 1
     return symbols, settings.energy_gain
 
@@ -152,6 +173,21 @@ def metric_spread(metric):
     return max(relative) - min(relative)
 
 
+def artm_candidates(theta, table, parity, fine, psp_on, psp_rate):
+    """Rotation angle A_c and fine-phase step of every candidate as (state, lane), from the feedback phases
+    the pass reads and the hypothesis table of the model, with the model's rotation and rounding."""
+    source = fixed_artm.PREDECESSORS[parity]
+    lanes = np.arange(LANES)[None, :]
+    data = (np.arange(32) & 3)[:, None]
+    angles = (theta[source] + STATE_PHASE * ((source >> 2) + (5 - parity) * lanes)) & 0xFFFF
+    cos, sin = fixed_artm.rotation_trig(angles, bool(fine))
+    gi = table[lanes, data, 0]
+    gq = table[lanes, data, 1]
+    imaginary = fixed_pcmfm.rsh(gq * cos - gi * sin, 14)
+    steps = np.clip(fixed_artm.shift_round(imaginary, psp_rate), fixed_artm.STEP_MIN, fixed_artm.STEP_MAX)
+    return angles, steps * int(psp_on != 0)
+
+
 def artm_expected(symbols, energy_gain):
     trellis = fixed_artm.ArtmTrellis(energy_gain)
     expected = []
@@ -162,16 +198,21 @@ def artm_expected(symbols, energy_gain):
             trellis.flush()
             last_winners = None
         phase = trellis.phase[0].copy()
-        result = trellis.step(symbol.record[None], symbol.parity, symbol.margin_shift)
+        result = trellis.step(symbol.record[None], symbol.parity, symbol.margin_shift, sine_table=bool(symbol.fine),
+                              psp_on=symbol.psp_on, psp_rate=symbol.psp_rate)
         best = int(result.best_state[0])
         decision = int(result.decision[0])
         source = int(fixed_artm.PREDECESSORS[symbol.parity][best, decision])
         previous = 0 if last_winners is None else int(last_winners[source])
+        angles, steps = artm_candidates(phase, result.hypotheses[0], symbol.parity, symbol.fine, symbol.psp_on,
+                                        symbol.psp_rate)
+        new_phase = (angles[best, decision] - STATE_PHASE * (best >> 2) + int(steps[best, decision])) & 0xFFFF
+        assert new_phase == int(trellis.phase[0, best]), "candidate angle and step against the model's phase"
         expected.append(Expected(
             [int(v) for v in result.decisions[0]], [int(v) for v in result.margins[0]], best, decision,
             (decision << 2) | (best & 3), source, int(phase[source]), previous,
             min(int(result.best_distance[0]), LOCK_DISTANCE_MAX), result.hypotheses[0], result.energy,
-            result.branch[0]))
+            result.branch[0], angles, steps, int(steps[best, decision])))
         last_winners = result.decisions[0].copy()
         spread = max(spread, metric_spread(trellis.metric[0]))
     return expected, spread
@@ -237,12 +278,11 @@ def traced_expected(mode, symbols, expected, locked):
 
 # Branch metrics as the branch-metric unit computes them
 
-def artm_branch(entry, hypothesis, phase):
+def artm_branch(entry, hypothesis, phase, fine=0):
     c, u = (hypothesis >> 2) & 3, hypothesis & 3
-    index = 2 * ((phase >> 12) & 15)
+    cos, sin = fixed_artm.rotation_trig(np.array([phase]), bool(fine))
     g = entry.table[c, u]
-    real = fixed_pcmfm.rsh(int(g[0]) * int(fixed_artm.ROTATION_COS[index])
-                           + int(g[1]) * int(fixed_artm.ROTATION_SIN[index]), 14)
+    real = fixed_pcmfm.rsh(int(g[0]) * int(cos[0]) + int(g[1]) * int(sin[0]), 14)
     return real - int(entry.energy[c, u])
 
 
@@ -279,6 +319,8 @@ class Bench:
         self.fifo_max = 0
         self.starts = []
         self.distance_max = 0
+        self.steps_driven = 0
+        self.steps_nonzero = 0
 
     async def reset(self):
         dut = self.dut
@@ -312,7 +354,11 @@ class Bench:
         dut = self.dut
         rng = self.rng
         symbols, expected = run.symbols, run.expected
-        branch_of = artm_branch if run.mode == ARTM else pcmfm_branch
+        def branch_of(entry, hypothesis, phase, symbol):
+            if run.mode == ARTM:
+                return artm_branch(entry, hypothesis, phase, symbol.fine)
+            return pcmfm_branch(entry, hypothesis, phase)
+
         states = 32 if run.mode == ARTM else 4
         lanes = 4 if run.mode == ARTM else 2
         lookups = [0, 0]
@@ -325,6 +371,7 @@ class Bench:
         gap = 0
         last_fill = -10**9
         branch_due = {}
+        step_due = {}
         in_pass = deque()
         state_next = 0
         decided = 0
@@ -342,6 +389,7 @@ class Bench:
 
             # Branch metrics of the lookup four cycles back, noise on every other cycle
             dut.branch.value = branch_due.pop(self.cycle, rng.getrandbits(LANES * BRANCH_BITS))
+            dut.step.value = step_due.pop(self.cycle, 0)
 
             # Slot fill, paced at symbol_cycles when set
             if gap > 0:
@@ -387,11 +435,12 @@ class Bench:
                 hypotheses = int(dut.lookup_hypothesis.value)
                 phases = int(dut.lookup_phase.value)
                 packed = 0
+                packed_steps = 0
                 for lane in range(LANES):
                     hypothesis = (hypotheses >> (HYPOTHESIS_BITS * lane)) & 0x7F
                     phase = (phases >> (PHASE_BITS * lane)) & 0xFFFF
                     if lane < lanes:
-                        value = branch_of(expected[n], hypothesis, phase)
+                        value = branch_of(expected[n], hypothesis, phase, symbols[n])
                         want = int(expected[n].branch[state, lane])
                         assert value == want, (
                             f"symbol {n} state {state} lane {lane}: lookup {hypothesis:#x} at phase {phase:#06x} "
@@ -399,7 +448,16 @@ class Bench:
                     else:
                         value = rng.getrandbits(BRANCH_BITS)
                     packed |= wrap(value, BRANCH_BITS) << (BRANCH_BITS * lane)
+                    if run.mode == ARTM:
+                        angle = int(expected[n].angles[state, lane])
+                        assert phase == angle, (
+                            f"symbol {n} state {state} lane {lane}: rotation angle {phase:#06x}, model {angle:#06x}")
+                        step = int(expected[n].steps[state, lane])
+                        packed_steps |= wrap(step, STEP_BITS) << (STEP_BITS * lane)
+                        self.steps_driven += 1
+                        self.steps_nonzero += int(step != 0)
                 branch_due[self.cycle + BRANCH_LATENCY] = packed
+                step_due[self.cycle + STEP_LATENCY] = packed_steps
 
             if int(dut.state_valid.value):
                 n = in_pass[0]
@@ -427,6 +485,8 @@ class Bench:
                     assert previous == e.previous, f"symbol {n}: previous {previous}, expected {e.previous}"
                     distance = int(dut.decision_distance.value)
                     assert distance == e.distance, f"symbol {n}: lock distance {distance}, expected {e.distance}"
+                    step = to_signed(int(dut.decision_step.value), STEP_BITS)
+                    assert step == e.step, f"symbol {n}: step of the best state {step}, expected {e.step}"
                     self.distance_max = max(self.distance_max, distance)
                 slots[slot] = None
                 busy[slot] = False
@@ -551,6 +611,29 @@ async def artm_ties(dut):
 
 
 @cocotb.test()
+async def artm_fine_phase(dut):
+    """ARTM with the acquisition on and a random gear, passes back to back, through flushes, an epoch with the
+    acquisition off between two with it on, and a parity flip: every rotation angle, branch metric, feedback
+    phase of the best path and step against the model."""
+    rng = random.Random(71)
+    bench = await start(dut, 71, gap_max=0, ready=stall_ready(rng))
+    segments = [Segment(120, 48, 0, acquisition=True, gear=0.8), Segment(50, 48, 0, new_epoch=False,
+                                                                        acquisition=True, gear=0.5),
+                Segment(60, 24, 1), Segment(90, 32, 0, flip=True, acquisition=True, gear=1.0),
+                Segment(1, 16, 0, acquisition=True)]
+    symbols, gain = artm_symbols(segments, 71)
+    expected, spread = artm_expected(symbols, gain)
+    run = prepare(ARTM, symbols, expected, spread, bench.locked)
+    await bench.run(run, limit=200000)
+    moved = sum(1 for e in expected for value in np.asarray(e.angles).ravel() if value & 0xFFF)
+    dut._log.info("%d symbols, %d steps driven, %d of them not 0, %d rotation angles off the pi/8 grid, "
+                  "%d cycles per pass", len(symbols), bench.steps_driven, bench.steps_nonzero, moved,
+                  bench.pass_cycles())
+    assert bench.steps_nonzero > 1000 and moved > 1000, "the fine phases hardly moved"
+    assert bench.pass_cycles() <= ARTM_PASS_BUDGET, f"ARTM pass of {bench.pass_cycles()} cycles"
+
+
+@cocotb.test()
 async def pcmfm_against_model(dut):
     """PCM/FM through a flush, a depth change and an index change, with output back-pressure."""
     rng = random.Random(41)
@@ -598,7 +681,8 @@ def merged_file_list(build_dir, harness):
 
 def test_acs():
     build_dir = BUILD_ROOT / "detector" / "acs"
-    testcases = ["artm_against_model", "artm_ties", "pcmfm_against_model", "artm_final_traceback_at_line_rate"]
+    testcases = ["artm_against_model", "artm_ties", "artm_fine_phase", "pcmfm_against_model",
+                 "artm_final_traceback_at_line_rate"]
     cw_runner.build_and_run("cw_acs_harness", build_dir, Path(__file__).stem, testcases, 29,
                             file_lists=[merged_file_list(build_dir, "dv/tb/detector/cw_acs_harness.sv")],
                             expected_count=len(testcases))
