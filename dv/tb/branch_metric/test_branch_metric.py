@@ -20,7 +20,10 @@ CLOCK_PERIOD_NS = 2
 MIL, TG, PCMFM, ARTM = 0, 1, 2, 3
 RADIX = 4
 BRANCH_LATENCY = 4
+STEP_LATENCY = 5
 BM_BITS = 20
+STEP_BITS = 12
+STATE_PHASE = 1 << 12
 CORR_BITS = 20
 QUARTER_TURN = 1 << 14
 ALPHA_CODES = {-1: 3, 0: 0, 1: 1}
@@ -83,6 +86,21 @@ def turn_of(thetas, count):
     return 0 if count < THETA_DELAY else thetas[count - THETA_DELAY]
 
 
+# Fine-phase gear. The gear sent with Theta(n) belongs to record n + 3, which keeps it only when it is an
+# ARTM record of an epoch with the acquisition on.
+
+def random_gears(rng, count, on_rate=0.7):
+    gears = []
+    for _ in range(count):
+        rate = rng.randrange(32) if rng.random() < 0.15 else rng.randrange(9)
+        gears.append((int(rng.random() < on_rate), rate))
+    return gears
+
+
+def gear_of(gears, count):
+    return (0, 0) if count < THETA_DELAY or not gears else gears[count - THETA_DELAY]
+
+
 # Expected values of every symbol
 
 @dataclass
@@ -90,6 +108,7 @@ class Lookup:
     hypotheses: list
     phases: list
     branches: list
+    steps: list = field(default_factory=lambda: [0] * RADIX)
 
 
 @dataclass
@@ -102,6 +121,7 @@ class Symbol:
     record: list
     config: dict
     theta: int = 0
+    gear: tuple = (0, 0)
     lookups: list = field(default_factory=list)
     decision: dict = field(default_factory=dict)
     loop: tuple = ()
@@ -140,7 +160,22 @@ def expect_soqpsk(symbol, rng):
     timing = derotate(record[3], wrap(theta + alpha * QUARTER_TURN, 16))[0]
     symbol.decision = dict(state=state, decision=lane, hypothesis=ALPHA_CODES[alpha], phase=theta,
                            predecessor=state ^ lane, previous=0, distance=rng.getrandbits(20))
-    symbol.loop = (symbol.count, state, lane, correlation[0], correlation[1], timing, 0)
+    symbol.loop = (symbol.count, state, lane, correlation[0], correlation[1], timing, 0, 0)
+
+
+def artm_candidates(theta, table, parity, fine, psp_on, psp_rate):
+    """Rotation angle A_c and fine-phase step of every candidate as (state, lane), from the feedback phases
+    the pass reads and the hypothesis table of the model, with the model's rotation and rounding."""
+    source = fixed_artm.PREDECESSORS[parity]
+    lanes = np.arange(RADIX)[None, :]
+    data = (np.arange(32) & 3)[:, None]
+    angles = (theta[source] + STATE_PHASE * ((source >> 2) + (5 - parity) * lanes)) & 0xFFFF
+    cos, sin = fixed_artm.rotation_trig(angles, bool(fine))
+    gi = table[lanes, data, 0]
+    gq = table[lanes, data, 1]
+    imaginary = fixed_pcmfm.rsh(gq * cos - gi * sin, 14)
+    steps = np.clip(fixed_artm.shift_round(imaginary, psp_rate), fixed_artm.STEP_MIN, fixed_artm.STEP_MAX)
+    return angles, steps * int(psp_on != 0)
 
 
 class ArtmExpectation:
@@ -150,35 +185,41 @@ class ArtmExpectation:
         self.rng = rng
 
     def add(self, symbol):
+        """With the acquisition on, a record that does not start a trellis finds a random feedback phase in
+        every state, as if the passes before had moved them."""
         trellis = self.trellis
         trellis.energy_gain = symbol.config["artm_energy_gain"]
+        fine = symbol.config.get("artm_acq_enable", 0)
+        psp_on, psp_rate = symbol.gear if fine else (0, 0)
         if symbol.flush:
             trellis.flush()
             self.winners = None
+        elif fine and self.rng.random() < symbol.config.get("random_bank", 0.0):
+            trellis.phase[0] = [self.rng.randrange(1 << 16) for _ in range(32)]
         parity = symbol.parity
         source = fixed_artm.PREDECESSORS[parity]
         before = trellis.phase[0].copy()
         record = [turn(pair, symbol.theta) for pair in symbol.record]
-        result = trellis.step(np.array(record, dtype=np.int64)[None], parity)
+        result = trellis.step(np.array(record, dtype=np.int64)[None], parity, sine_table=bool(fine),
+                              psp_on=psp_on, psp_rate=psp_rate)
+        angles, steps = artm_candidates(before, result.hypotheses[0], parity, fine, psp_on, psp_rate)
         for state in range(32):
-            phases = []
-            for lane in range(RADIX):
-                predecessor = source[state, lane]
-                top = int(before[predecessor]) >> 15
-                full = ((predecessor >> 2) + 8 * top + (5 - parity) * lane) % 16
-                phases.append(full << 12)
-            symbol.lookups.append(Lookup([(lane << 2) | (state & 3) for lane in range(RADIX)], phases,
-                                         [int(result.branch[0, state, lane]) for lane in range(RADIX)]))
+            symbol.lookups.append(Lookup([(lane << 2) | (state & 3) for lane in range(RADIX)],
+                                         [int(angles[state, lane]) for lane in range(RADIX)],
+                                         [int(result.branch[0, state, lane]) for lane in range(RADIX)],
+                                         [int(steps[state, lane]) for lane in range(RADIX)]))
         best = int(result.best_state[0])
         lane = int(result.decision[0])
         predecessor = int(source[best, lane])
+        new_phase = (int(angles[best, lane]) - STATE_PHASE * (best >> 2) + int(steps[best, lane])) & 0xFFFF
+        assert new_phase == int(trellis.phase[0, best]), "candidate angle and step against the model's phase"
         previous = 0 if self.winners is None else int(self.winners[predecessor])
         distance = self.rng.getrandbits(20)
         symbol.decision = dict(state=best, decision=lane, hypothesis=(lane << 2) | (best & 3),
                                phase=int(before[predecessor]), predecessor=predecessor, previous=previous,
-                               distance=distance)
+                               distance=distance, step=int(steps[best, lane]))
         symbol.loop = (symbol.count, best, lane, int(result.correlation[0, 0]), int(result.correlation[0, 1]),
-                       int(result.timing_error[0]), distance)
+                       int(result.timing_error[0]), distance, int(result.psp_step[0]))
         self.winners = result.decisions[0].copy()
 
 
@@ -244,7 +285,7 @@ class PcmfmExpectation:
         symbol.decision = dict(state=best, decision=lane, hypothesis=entry, phase=self.phase[predecessor],
                                predecessor=predecessor, previous=self.rng.randrange(2),
                                distance=self.rng.getrandbits(20))
-        symbol.loop = (symbol.count, best, lane, correlation[0], correlation[1], timing, 0)
+        symbol.loop = (symbol.count, best, lane, correlation[0], correlation[1], timing, 0, 0)
         self.metric = metric
         self.phase = phase
         self.early_late = [tuple(symbol.record[3])] + self.early_late[:-1]
@@ -342,7 +383,7 @@ def clamped_entries(symbols):
     return counts
 
 
-def build_symbols(rng, epochs, thetas=None):
+def build_symbols(rng, epochs, thetas=None, gears=None):
     symbols = []
     artm = ArtmExpectation(rng)
     pcmfm = PcmfmExpectation(rng)
@@ -355,7 +396,7 @@ def build_symbols(rng, epochs, thetas=None):
             flush = int(count == 0 or (position == 0 and epoch.flush) or position in epoch.flush_at)
             symbol = Symbol(count=wrap(count, 16), parity=(count + epoch.parity_offset) & 1, epoch=epoch_bit,
                             flush=flush, mode=epoch.mode, record=record, config=epoch.config,
-                            theta=turn_of(thetas, count) if thetas else 0)
+                            theta=turn_of(thetas, count) if thetas else 0, gear=gear_of(gears, count))
             if epoch.mode == ARTM:
                 artm.add(symbol)
             elif epoch.mode == PCMFM:
@@ -390,8 +431,11 @@ class Bench:
         self.theta_delay = theta_delay
         self.slow_theta = slow_theta
         self.thetas = []
+        self.gears = []
         self.cycle = 0
         self.branches_checked = 0
+        self.steps_checked = 0
+        self.steps_nonzero = 0
         self.loops_checked = 0
         self.theta_waits = 0
         self.accepted = []
@@ -402,7 +446,7 @@ class Bench:
         config = symbol.config
         dut.cfg_mode.value = symbol.mode
         dut.cfg_artm_energy_gain.value = config.get("artm_energy_gain", 0)
-        dut.cfg_artm_acq_enable.value = 0
+        dut.cfg_artm_acq_enable.value = config.get("artm_acq_enable", 0)
         registers = config.get("pcmfm_registers")
         if registers is None:
             for name in ("feed_forward", "expected", "energy", "phase_step"):
@@ -467,6 +511,7 @@ class Bench:
         for state, lookup in enumerate(symbol.lookups):
             events[cycle].append(("lookup", slot, lookup))
             events[cycle + BRANCH_LATENCY].append(("branch", symbol.count, state, lookup.branches))
+            events[cycle + STEP_LATENCY].append(("step", symbol.count, state, lookup.steps))
             cycle += 1
         last = cycle - 1
         events[last + DECISION_OFFSET].append(("decision", slot, symbol.decision))
@@ -490,6 +535,7 @@ class Bench:
             dut.decision_predecessor.value = payload["predecessor"]
             dut.decision_previous.value = payload["previous"]
             dut.decision_distance.value = payload["distance"]
+            dut.decision_step.value = wrap(payload.get("step", 0), STEP_BITS)
 
     def check_branches(self, count, state, expected):
         word = int(self.dut.branch.value)
@@ -499,6 +545,14 @@ class Bench:
             got = to_signed(word >> (BM_BITS * lane), BM_BITS)
             assert got == value, f"symbol {count} state {state} lane {lane}: branch {got}, expected {value}"
             self.branches_checked += 1
+
+    def check_steps(self, count, state, expected):
+        word = int(self.dut.step.value)
+        for lane, value in enumerate(expected):
+            got = to_signed(word >> (STEP_BITS * lane), STEP_BITS)
+            assert got == value, f"symbol {count} state {state} lane {lane}: step {got}, expected {value}"
+            self.steps_checked += 1
+            self.steps_nonzero += int(value != 0)
 
     def watch_preparation(self, state):
         """Cycles from taking a record to its full slot, per mode."""
@@ -555,7 +609,7 @@ class Bench:
                 passes += 1
                 start_pending = None
             for action in events.get(self.cycle, []):
-                if action[0] != "branch":
+                if action[0] not in ("branch", "step"):
                     self.apply(action)
 
             # Loops side, Theta(n) in symbol order once the loop input of n is out
@@ -565,12 +619,17 @@ class Bench:
                 dut.theta_valid.value = 1
                 dut.theta_count.value = wrap(count, 16)
                 dut.theta_value.value = self.thetas[count]
+                psp_on, psp_rate = self.gears[count] if self.gears else (0, 0)
+                dut.theta_psp_on.value = psp_on
+                dut.theta_psp_rate.value = psp_rate
 
             await ReadOnly()
 
             for action in events.pop(self.cycle, []):
                 if action[0] == "branch":
                     self.check_branches(*action[1:])
+                elif action[0] == "step":
+                    self.check_steps(*action[1:])
             self.watch_preparation(prep)
             self.watch_theta_wait()
 
@@ -590,7 +649,8 @@ class Bench:
             if int(dut.loops_valid.value):
                 got = (value_of(dut.loops_count), value_of(dut.loops_best_state), value_of(dut.loops_decision),
                        value_of(dut.loops_correlation_i, CORR_BITS), value_of(dut.loops_correlation_q, CORR_BITS),
-                       value_of(dut.loops_timing_error, CORR_BITS), value_of(dut.loops_best_distance))
+                       value_of(dut.loops_timing_error, CORR_BITS), value_of(dut.loops_best_distance),
+                       value_of(dut.loops_psp_step, STEP_BITS))
                 expected = symbols[loops].loop
                 assert got == expected, f"loop input {loops}: got {got}, expected {expected}"
                 last_due = max(last_due + 1, self.theta_due(self.cycle))
@@ -612,10 +672,13 @@ async def start_bench(dut, seed, **options):
     return Bench(dut, rng, **options), rng
 
 
-def with_thetas(bench, rng, epochs):
-    """Symbols of the epochs on a random carrier phase per symbol, which the bench sends as the loops."""
-    bench.thetas = random_thetas(rng, sum(len(epoch.records) for epoch in epochs))
-    return build_symbols(rng, epochs, bench.thetas)
+def with_thetas(bench, rng, epochs, gears=False):
+    """Symbols of the epochs on a random carrier phase per symbol, which the bench sends as the loops, and
+    with gears a random fine-phase gear sent with each."""
+    count = sum(len(epoch.records) for epoch in epochs)
+    bench.thetas = random_thetas(rng, count)
+    bench.gears = random_gears(rng, count) if gears else []
+    return build_symbols(rng, epochs, bench.thetas, bench.gears)
 
 
 def soqpsk_config():
@@ -643,6 +706,39 @@ async def artm_records(dut):
     bench.report(dut._log)
     dut._log.info("%d symbols, %d branch metrics and %d loop inputs checked", len(symbols),
                   bench.branches_checked, bench.loops_checked)
+
+
+@cocotb.test()
+async def artm_fine_phase_records(dut):
+    """ARTM with the acquisition on: random gears sent with the carrier phase, random feedback phases in
+    every state, records and passes back to back, flushes, an epoch with the acquisition off and others in
+    other modes, which drop the gears they find. Every branch metric, step and loop input against the model."""
+    bench, rng = await start_bench(dut, 88, gap_max=0, pass_gap_max=0)
+    noisy, gain = artm_noisy_records(15, 150)
+    fine = {"artm_energy_gain": gain, "artm_acq_enable": 1, "random_bank": 0.6}
+    epochs = [
+        Epoch(ARTM, noisy, fine, flush_at=(40, 41, 97)),
+        Epoch(ARTM, random_records(rng, 40, 12000), {"artm_energy_gain": gain}),
+        Epoch(ARTM, random_records(rng, 70, 32767), dict(fine, artm_energy_gain=rng.randrange(1 << 16)),
+              parity_offset=1),
+        Epoch(PCMFM, random_records(rng, 20, 20000), {"pcmfm_registers": random_pcmfm_registers(rng)}),
+        Epoch(MIL, random_records(rng, 20, 8000), soqpsk_config()),
+        Epoch(ARTM, random_records(rng, 60, 4000), dict(fine, random_bank=0.0)),
+    ]
+    symbols = with_thetas(bench, rng, epochs, gears=True)
+    await bench.reset(symbols[0])
+    await bench.run(symbols, limit=100000)
+    bench.report(dut._log)
+    on = sum(1 for symbol in symbols if symbol.gear[0] and symbol.config.get("artm_acq_enable"))
+    dut._log.info("%d symbols, %d with the fine phase on, %d branch metrics, %d steps (%d not 0) and %d loop "
+                  "inputs checked", len(symbols), on, bench.branches_checked, bench.steps_checked,
+                  bench.steps_nonzero, bench.loops_checked)
+    assert bench.steps_nonzero > 5000, f"only {bench.steps_nonzero} steps not 0"
+    start = 20
+    window = [cycle for cycle, _ in bench.accepted[start:start + 100]]
+    rate = (window[-1] - window[0]) / (len(window) - 1)
+    dut._log.info("ARTM with the fine phase: %.2f cycles per record at full speed", rate)
+    assert rate <= 48, f"{rate:.2f} cycles per record"
 
 
 @cocotb.test()
@@ -779,7 +875,7 @@ async def first_records_after_reset(dut):
 # Pytest entry point
 
 def test_branch_metric():
-    testcases = ["artm_records", "pcmfm_records", "pcmfm_entry_saturation", "soqpsk_records", "preparation_cycles", "carrier_phase_waits",
+    testcases = ["artm_records", "artm_fine_phase_records", "pcmfm_records", "pcmfm_entry_saturation", "soqpsk_records", "preparation_cycles", "carrier_phase_waits",
                  "first_records_after_reset"]
     cw_runner.build_and_run("cw_branch_metric_harness", BUILD_ROOT / "branch_metric", Path(__file__).stem,
                             testcases, 31, file_lists=["rtl/cw_branch_metric.f"],
