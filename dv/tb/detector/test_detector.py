@@ -129,6 +129,7 @@ class Symbol:
     depth: int
     margin_shift: int
     parity_offset: int
+    acquisition: int = 0
 
 
 class Trellis:
@@ -188,9 +189,9 @@ class DetectorModel:
         self.pcmfm = fixed_pcmfm.PcmfmTrellis(fixed_pcmfm.PcmfmRegisters(
             np.zeros(7, dtype=np.int64), np.zeros((8, 2), dtype=np.int64), np.zeros(8, dtype=np.int64), 0))
 
-    def step(self, symbol, theta):
+    def step(self, symbol, theta, gear=(0, 0)):
         if symbol.mode in (PCMFM, ARTM):
-            self.step_model(symbol, theta)
+            self.step_model(symbol, theta, gear)
             return
         n = state_count(symbol.mode)
         if symbol.flush or self.metrics is None:
@@ -233,20 +234,24 @@ class DetectorModel:
         correlation = derotate(table[alpha], theta)
         timing = derotate(turn(symbol.el, turn_value), wrap(theta + alpha * QUARTER_TURN, PHASE_BITS))[0]
         self.loops.append((symbol.sample_index, symbol.count, symbol.parity, symbol.epoch,
-                           symbol.flush, best_state, lane, correlation[0], correlation[1], timing, 0))
+                           symbol.flush, best_state, lane, correlation[0], correlation[1], timing, 0, 0))
         self.metrics, self.phases = metrics, phases
         self.best_metric = best[0]
         self.survivor.add(symbol, decisions, margins, best_state)
 
-    def step_model(self, symbol, theta):
-        """PCM/FM keeps its delay lines across trellises and epochs, as the unit does until reset."""
+    def step_model(self, symbol, theta, gear):
+        """PCM/FM keeps its delay lines across trellises and epochs, as the unit does until reset. An ARTM
+        record of an epoch with the acquisition on runs the fine phase with the gear sent with Theta(n - 3),
+        and every other record drops that gear."""
         self.metrics = None
+        psp_on, psp_rate = gear if (symbol.mode == ARTM and symbol.acquisition) else (0, 0)
         if symbol.mode == ARTM:
             if symbol.flush:
                 self.artm.flush()
             records = np.array([turn(pair, theta) for pair in (symbol.y0, symbol.y1, symbol.y2, symbol.el)],
                                dtype=np.int64)[None]
-            result = self.artm.step(records, symbol.parity, symbol.margin_shift)
+            result = self.artm.step(records, symbol.parity, symbol.margin_shift,
+                                    sine_table=bool(symbol.acquisition), psp_on=psp_on, psp_rate=psp_rate)
         else:
             if symbol.flush:
                 self.pcmfm.flush()
@@ -256,7 +261,8 @@ class DetectorModel:
         self.loops.append((symbol.sample_index, symbol.count, symbol.parity, symbol.epoch, symbol.flush,
                            best_state, int(result.decision[0]), int(result.correlation[0, 0]),
                            int(result.correlation[0, 1]), int(result.timing_error[0]),
-                           min(int(result.best_distance[0]), LOCK_DISTANCE_MAX) if symbol.mode == ARTM else 0))
+                           min(int(result.best_distance[0]), LOCK_DISTANCE_MAX) if symbol.mode == ARTM else 0,
+                           int(result.psp_step[0]) if symbol.mode == ARTM else 0))
         self.survivor.add(symbol, [int(d) for d in result.decisions[0]], [int(m) for m in result.margins[0]],
                           best_state)
 
@@ -278,6 +284,7 @@ class Epoch:
     parity_offset: int
     flush: bool = True
     flush_rate: float = 0.0
+    acquisition: int = 0
 
 
 def make_symbols(rng, epochs, records=None):
@@ -300,7 +307,8 @@ def make_symbols(rng, epochs, records=None):
                 count=wrap(count, 16), parity=(count + epoch.parity_offset) & 1, epoch=epoch_bit,
                 flush=int(flush), sample_index=wrap(4 * count + rng.randint(0, 3), 16),
                 y0=y0, y1=y1, y2=y2, el=el, mode=epoch.mode, depth=epoch.depth,
-                margin_shift=epoch.margin_shift, parity_offset=epoch.parity_offset))
+                margin_shift=epoch.margin_shift, parity_offset=epoch.parity_offset,
+                acquisition=epoch.acquisition))
             count += 1
     return symbols
 
@@ -358,10 +366,11 @@ def value_of(signal, bits=None):
 
 class Bench:
     def __init__(self, dut, rng, locked, gap_max=3, ready_rate=0.8, stall_rate=0.0,
-                 seq_delay_max=20, random_theta=True):
+                 seq_delay_max=20, random_theta=True, gear_rate=0.0):
         self.dut = dut
         self.rng = rng
         self.random_theta = random_theta
+        self.gear_rate = gear_rate
         self.locked = locked
         self.gap_max = gap_max
         self.ready_rate = ready_rate
@@ -380,7 +389,7 @@ class Bench:
         self.dut.cfg_traceback_depth.value = symbol.depth
         self.dut.cfg_margin_shift.value = symbol.margin_shift
         self.dut.cfg_parity_offset.value = symbol.parity_offset
-        self.dut.cfg_artm_acq_enable.value = 0
+        self.dut.cfg_artm_acq_enable.value = symbol.acquisition
 
     def drive_record(self, symbol):
         dut = self.dut
@@ -428,8 +437,10 @@ class Bench:
         rng = self.rng
         model = DetectorModel(self.locked)
         thetas = [rng.getrandbits(32) if self.random_theta else 0 for _ in symbols]
+        gears = [self.random_gear() for _ in symbols]
         for index, symbol in enumerate(symbols):
-            model.step(symbol, thetas[index - THETA_DELAY] if index >= THETA_DELAY else 0)
+            model.step(symbol, thetas[index - THETA_DELAY] if index >= THETA_DELAY else 0,
+                       gears[index - THETA_DELAY] if index >= THETA_DELAY else (0, 0))
 
         index = 0
         presenting = False
@@ -473,6 +484,7 @@ class Bench:
                 dut.theta_valid.value = 1
                 dut.theta_count.value = count
                 dut.theta_value.value = thetas[position]
+                dut.theta_psp_on.value, dut.theta_psp_rate.value = gears[position]
             else:
                 dut.seq_valid.value = 0
                 dut.theta_valid.value = 0
@@ -507,7 +519,7 @@ class Bench:
                        value_of(dut.loops_flush), value_of(dut.loops_best_state),
                        value_of(dut.loops_decision), value_of(dut.loops_correlation_i, 20),
                        value_of(dut.loops_correlation_q, 20), value_of(dut.loops_timing_error, 20),
-                       value_of(dut.loops_best_distance))
+                       value_of(dut.loops_best_distance), value_of(dut.loops_psp_step, 12))
                 assert loops_received < len(model.loops), f"extra loop input {got}"
                 expected = model.loops[loops_received]
                 assert got == expected, (
@@ -537,6 +549,14 @@ class Bench:
             quiet = quiet + 1 if done else 0
             if quiet > 300:
                 return model, traced_received
+
+    def random_gear(self):
+        """psp_on and psp_rate sent with one Theta, the rate mostly in the working range."""
+        rng = self.rng
+        if not self.gear_rate:
+            return (0, 0)
+        rate = rng.randrange(32) if rng.random() < 0.15 else rng.randrange(9)
+        return (int(rng.random() < self.gear_rate), rate)
 
     def watch_traceback(self):
         """Length in cycles and kind of every traceback job."""
@@ -734,6 +754,44 @@ async def steady_throughput(dut):
         dut._log.info("mode %d: block traceback %d to %d cycles, final %s", mode, min(blocks),
                       max(blocks), finals)
         assert max(blocks) <= BLOCK * short_symbol, f"mode {mode} traceback {max(blocks)} cycles"
+
+
+@cocotb.test()
+async def artm_fine_phase(dut):
+    """ARTM with the acquisition on and a random gear with every carrier phase, among ARTM epochs with it off
+    and the other modes, flushes inside epochs, then records back to back: every loop input with its
+    fine-phase step and every traced symbol against the model, and the cycles per symbol."""
+    bench, rng = await start_bench(dut, 707, gap_max=3, ready_rate=0.8, gear_rate=0.7)
+    epochs = [
+        Epoch(120, ARTM, 48, 0, 0, flush_rate=0.02, acquisition=1),
+        Epoch(60, ARTM, 24, 1, 1),
+        Epoch(90, ARTM, 32, 0, 1, acquisition=1),
+        Epoch(40, PCMFM, 16, 0, 0),
+        Epoch(30, TG, 16, 4, 0),
+        Epoch(100, ARTM, 40, 2, 0, acquisition=1),
+    ]
+    symbols = make_symbols(rng, epochs)
+    symbols = flush_tail(rng, symbols, Epoch(1, MIL, 16, 0, 0))
+    await bench.reset(symbols[0])
+    model, traced = await bench.run(symbols, limit=300000)
+    steps = sum(1 for entry in model.loops if entry[-1] != 0)
+    dut._log.info("%d symbols, %d traced, %d loop inputs with a fine-phase step not 0", len(symbols), traced,
+                  steps)
+    assert steps > 100, f"only {steps} loop inputs with a step"
+
+    bench.gap_max = 0
+    bench.ready_rate = 1.0
+    bench.seq_delay_max = 4
+    epochs = [Epoch(200, ARTM, 48, 0, 0, acquisition=1)]
+    symbols = make_symbols(rng, epochs)
+    symbols = flush_tail(rng, symbols, Epoch(1, MIL, 16, 0, 0))
+    bench.accepted = []
+    await bench.reset(symbols[0])
+    await bench.run(symbols, limit=100000)
+    window = bench.accepted[100:200]
+    cycles = (window[-1] - window[0]) / (len(window) - 1)
+    dut._log.info("ARTM with the fine phase, depth 48: %.2f cycles per symbol", cycles)
+    assert cycles <= 46, f"ARTM with the fine phase takes {cycles:.2f} cycles"
 
 
 # Survivor memory alone, with random decisions for every trellis shape
@@ -990,7 +1048,7 @@ def test_detector():
     run_bench("detector", "cw_detector_harness", "dv/tb/detector/cw_detector_harness.sv",
               ["soqpsk_random_records", "soqpsk_mil_noise_free", "pcmfm_artm_shapes",
                "output_stall_backpressure", "reset_in_traffic", "trellis_edges",
-               "long_trellis", "steady_throughput"], 17)
+               "long_trellis", "steady_throughput", "artm_fine_phase"], 17)
 
 
 def test_survivor():
