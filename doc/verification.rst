@@ -218,13 +218,13 @@ else is tested at the top level.
      - every mode's pulse set, tap counts 0, 1 and 32, ARTM parity sets, cache reload at every epoch, APB against a cache load, a load frozen by a stopped clock, back-pressure, full-rate budget
      - APB wait bound (66 cycles at the RAM), cycles per record
    * - ``dv/tb/branch_metric/test_branch_metric.py``
-     - branch-metric unit alone with the testbench as ACS: every branch metric and loop input against ``fixed_artm`` and ``fixed_pcmfm`` over noisy and random records, both ARTM parities, a flush inside a trellis, an energy gain change without a flush, PCM/FM h = 0.7 and random tables, delay lines kept across an SOQPSK epoch, SOQPSK on random quarter turns, and PCM/FM tables at the ends of their 16-bit fields on full-scale records (``pcmfm_entry_saturation``), where the model clamps 533 entry components at the top of 18 bits and 517 at the bottom. Copies of the RTL with the top clamp one lower or the bottom clamp left out fail it at its first symbol
+     - branch-metric unit alone with the testbench as ACS: every branch metric and loop input against ``fixed_artm`` and ``fixed_pcmfm`` over noisy and random records, both ARTM parities, a flush inside a trellis, an energy gain change without a flush, PCM/FM h = 0.7 and random tables, delay lines kept across an SOQPSK epoch, SOQPSK on random quarter turns, and PCM/FM tables at the ends of their 16-bit fields on full-scale records (``pcmfm_entry_saturation``), where the model clamps 533 entry components at the top of 18 bits and 517 at the bottom. Copies of the RTL with the top clamp one lower or the bottom clamp left out fail it at its first symbol. ``artm_fine_phase_records`` runs ARTM with the acquisition on: a random gear sent with every carrier phase, random feedback phases in every state, records and passes back to back, flushes, and epochs in other modes and in ARTM with the acquisition off that drop their gears. It checks every branch metric, every fine-phase step of every lane and every loop input with its step. A copy of the lane that adds the two products of the imaginary part instead of subtracting them fails it at its fourth symbol
      - cycles per ARTM and PCM/FM record
    * - ``dv/tb/detector/test_detector.py``
-     - branch metrics, ACS and traceback against an independent Viterbi (four SOQPSK states with the class floor), noise-free SOQPSK-MIL with the first-bit tie of a fresh trellis, depth epochs and flushes, reliabilities, loop inputs, back-pressure, 16-bit count wrap, survivor layouts for 2, 4 and 32 states, and in the survivor bench 14 flushes held back until the cycle in which the last step of a block traceback fires (``survivor_flush_on_last_step``)
+     - branch metrics, ACS and traceback against an independent Viterbi (four SOQPSK states with the class floor), noise-free SOQPSK-MIL with the first-bit tie of a fresh trellis, depth epochs and flushes, reliabilities, loop inputs, back-pressure, 16-bit count wrap, survivor layouts for 2, 4 and 32 states, and in the survivor bench 14 flushes held back until the cycle in which the last step of a block traceback fires (``survivor_flush_on_last_step``). ``artm_fine_phase`` runs ARTM epochs with the acquisition on and a random gear with every carrier phase among other epochs, every loop input with its fine-phase step and every traced symbol against ``fixed_artm``, and then 200 such records back to back
      - cycles per symbol
    * - ``dv/tb/detector/test_acs.py``
-     - ACS, survivor memory, bit output and output FIFO in PCM/FM and ARTM against the bit-exact models, with the testbench as branch-metric unit: every lookup, decision, margin, best state, predecessor and previous decision, traced symbol and output bit, flushes, depth and index epochs, an ARTM parity flip, back-pressure
+     - ACS, survivor memory, bit output and output FIFO in PCM/FM and ARTM against the bit-exact models, with the testbench as branch-metric unit: every lookup, decision, margin, best state, predecessor and previous decision, traced symbol and output bit, flushes, depth and index epochs, an ARTM parity flip, back-pressure. ``artm_fine_phase`` drives the fine-phase step of every lookup from the model with a random gear and passes back to back, and checks every rotation angle, the feedback phase of every best path and the step of every best state. A copy of the ACS that leaves the step out of the new phase fails it at its second symbol
      - cycles per pass (11 for PCM/FM, 39 for ARTM against 40), metric spread against the window, FIFO peak of an ARTM final traceback at line rate
    * - ``dv/tb/loops/test_loops.py``
      - every loop event, sequencer transition, counter pulse, locked flag, active parity offset and Eb/N0 report against an independent implementation, ARTM parity retries (one seed with ARTM only), resets in traffic, losses on the timing limit alone in TRACK and in LOCKED (counted, at least one in LOCKED per seed) and the timing integrator cleared with them. ``test_loops_slow_lock_filters`` runs an ARTM and then an SOQPSK-MIL epoch with ``lock_shift`` 15 (a shift of 16 for ARTM in LOCKED), each through a lock, 300 noisy symbols in LOCKED and a fade that ends in a loss of lock (after 356 and 115 symbols of fade). On a copy of the RTL whose lock filters shift by bit 3 to 0 of ``filter_shift`` only, it fails at symbol 70, where the copy loses the lock and the model holds it, while ``test_loops[31]`` and ``test_loops_parity_retry`` pass
