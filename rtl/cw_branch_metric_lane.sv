@@ -1,11 +1,10 @@
 // One lane of the pass: the looked-up hypothesis rotated by the predecessor phase, less its bias. ARTM
-// and PCM/FM take cos and sin from their tables in the lookup cycle and multiply in the next, SOQPSK
-// rotates by whole quarter turns without a multiplier and is delayed to the same latency. PCM/FM adds
-// the carrier phase of the record to the predecessor phase first, and ARTM with its acquisition on
-// reads the NCO table at the full rotation angle. On an ARTM record with the fine phase running, two
-// more products give the imaginary part of the rotation, which leaves one cycle after the branch
-// metric as the candidate's fine-phase step. Each lane has its own copy of the tables, because every
-// lane reads a different phase in every cycle of a pass.
+// and PCM/FM take cos and sin from their tables in the lookup cycle and multiply in the next (PCM/FM
+// adds the record's carrier phase first, ARTM with its acquisition on reads the NCO table at the full
+// angle), and SOQPSK rotates by quarter turns and is delayed to the same latency. On an ARTM record
+// with the fine phase running, two more products give the imaginary part, which leaves one cycle after
+// the branch metric as the fine-phase step. Each lane has its own tables, because every lane reads a
+// different phase in every cycle of a pass.
 module cw_branch_metric_lane
   import cw_pkg::*;
   import cw_trellis_pkg::*;
@@ -31,6 +30,7 @@ module cw_branch_metric_lane
   localparam int unsigned PRODUCT_WIDTH = CW_HYP_WIDTH + CW_BM_TRIG_WIDTH;
   localparam int unsigned SUM_WIDTH = PRODUCT_WIDTH + 1;
   localparam int unsigned SHIFTED_WIDTH = CW_BM_WIDTH + 1;
+  // Clamp limits of t = (2 e) >>> rate, whose step (t + 1) >>> 1 leaves the 12 bits beyond them
   localparam logic signed [SHIFTED_WIDTH-1:0] STEP_HIGH = SHIFTED_WIDTH'((1 << CW_PSP_STEP_WIDTH) - 1);
   localparam logic signed [SHIFTED_WIDTH-1:0] STEP_LOW = -SHIFTED_WIDTH'((1 << CW_PSP_STEP_WIDTH) + 1);
 
