@@ -5,10 +5,11 @@
 // for the 4 states of SOQPSK and PCM/FM and 39 for ARTM. In SOQPSK we lift every predecessor metric
 // to the class floor below the best metric of the symbol before, so the class that does not fit the
 // signal stays close enough to take over. An ARTM state keeps any 16-bit fine phase, which the lanes
-// rotate by and which the winner's fine-phase step moves one cycle after its branch metric. After the
-// last state we hand the best state, its winner, its predecessor, that predecessor's previous
-// decision, the ARTM lock distance and the best state's fine-phase step to the branch-metric unit and
-// the survivor.
+// rotate by and which the winner's fine-phase step moves one cycle after its branch metric. The lanes
+// take the phase error of each predecessor on its own decision of the pass before, which we read
+// back from the decision bank with its phase. After the last state we hand the best state, its winner,
+// its predecessor, that predecessor's previous decision, the ARTM lock distance and the change of the
+// best state's fine phase over the pass to the branch-metric unit and the survivor.
 module cw_acs
   import cw_pkg::*;
   import cw_trellis_pkg::*;
@@ -29,6 +30,9 @@ module cw_acs
     output logic                                         acs_bm_lookup_slot,
     output logic [CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] acs_bm_lookup_hypothesis,
     output logic [CW_RADIX-1:0][     CW_PHASE_WIDTH-1:0] acs_bm_lookup_phase,
+    output logic                                         acs_bm_lookup_fresh,
+    output logic [CW_RADIX-1:0][      CW_LANE_WIDTH-1:0] acs_bm_lookup_previous,
+    output logic [CW_RADIX-1:0][     CW_PHASE_WIDTH-1:0] acs_bm_lookup_full_phase,
     input  logic [CW_RADIX-1:0][        CW_BM_WIDTH-1:0] bm_acs_branch,
     input  logic [CW_RADIX-1:0][  CW_PSP_STEP_WIDTH-1:0] bm_acs_step,
 
@@ -136,10 +140,12 @@ module cw_acs
   state_t [CW_RADIX-1:0] predecessor_s1, predecessor_s2, predecessor_s3, predecessor_s4;
   logic [CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] hypothesis_s1, hypothesis_s2;
   phase_t [CW_RADIX-1:0] step_s1, step_s2;
-  step_t [CW_RADIX-1:0] fine_step_s7, fine_step_s8;
-  step_t fine_step_s9;
+  step_t [CW_RADIX-1:0] fine_step_s7;
+  phase_t new_phase_s9;
   phase_t [CW_RADIX-1:0] phase_record;
   phase_t [CW_RADIX-1:0] phase_s2;
+  lane_t [CW_RADIX-1:0] previous_s2;
+  phase_t [CW_RADIX-1:0] full_phase_s2;
   phase_t [CW_RADIX-1:0]
       new_phase_s3, new_phase_s4, new_phase_s5, new_phase_s6, new_phase_s7, new_phase_s8;
   metric_t [CW_RADIX-1:0] metric_s5, metric_s6;
@@ -148,7 +154,7 @@ module cw_acs
   metric_t metric_s9, runner_metric_s9;
   lane_t decision_s9;
 
-  // State records. The decisions are kept for the ARTM loop input only.
+  // State records. The decisions are kept for the ARTM phase errors and loop input only.
   metric_t metric_bank_q[BANKS][CW_MAX_STATES];
   phase_t phase_bank_q[BANKS][CW_MAX_STATES];
   lane_t decision_bank_q[BANKS][CW_MAX_STATES];
@@ -165,6 +171,14 @@ module cw_acs
   logic best_replace;
   metric_t best_metric_q;
   state_t scan_predecessor;
+
+  // Fine phase of the best state, this pass and the one before
+  phase_t best_phase_q;
+  phase_t previous_best_phase_q;
+  // The change is wrapped to the step width
+  /* verilator lint_off UNUSEDSIGNAL */
+  phase_t best_change;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Class floor
   metric_t floor_q;
@@ -293,8 +307,9 @@ module cw_acs
     end
   end
 
-  // Predecessor phase read. ARTM looks up with the rotation angle A_c, every other mode with the phase
-  // record itself.
+  // Predecessor phase and decision read. ARTM looks up with the rotation angle A_c, every other mode
+  // with the phase record itself. ARTM also sends each predecessor's full phase and its decision of the
+  // pass before for its phase error.
   always_comb begin
     for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
       phase_record[lane] = context_q[pass_s1].fresh ?
@@ -326,6 +341,15 @@ module cw_acs
           phase_s2[lane] <= phase_record[lane];
         end
       end
+      if (valid_s1 && lane_valid_s1[lane] && (context_q[pass_s1].mode == CW_MODE_ARTM)) begin
+        previous_s2[lane] <= context_q[pass_s1].fresh ? '0
+            : decision_bank_q[pass_s1][predecessor_s1[lane]];
+        full_phase_s2[lane] <= {
+          phase_record[lane][CW_PHASE_WIDTH-1:CW_ARTM_PHASE_SHIFT] +
+              CW_ARTM_FULL_WIDTH'(predecessor_s1[lane][CW_STATE_WIDTH-1-:3]),
+          phase_record[lane][CW_ARTM_PHASE_SHIFT-1:0]
+        };
+      end
     end
   end
 
@@ -334,6 +358,9 @@ module cw_acs
   assign acs_bm_lookup_slot = context_q[pass_s2].slot;
   assign acs_bm_lookup_hypothesis = hypothesis_s2;
   assign acs_bm_lookup_phase = phase_s2;
+  assign acs_bm_lookup_fresh = context_q[pass_s2].fresh;
+  assign acs_bm_lookup_previous = previous_s2;
+  assign acs_bm_lookup_full_phase = full_phase_s2;
 
   // New phase of every candidate before its fine-phase step, for ARTM A_c - 2^12 phi
   always_ff @(posedge clk) begin
@@ -470,9 +497,6 @@ module cw_acs
         new_phase_s8[lane] <= new_phase_s7[lane] + phase_t'($signed(fine_step_s7[lane]));
         candidate_s8[lane] <= candidate_s7[lane];
       end
-      if (valid_s7 && lane_valid_s7[lane] && (context_q[pass_s7].mode == CW_MODE_ARTM)) begin
-        fine_step_s8[lane] <= fine_step_s7[lane];
-      end
     end
   end
 
@@ -545,7 +569,7 @@ module cw_acs
       decision_s9      <= winner;
     end
     if (valid_s8 && (context_q[pass_s8].mode == CW_MODE_ARTM)) begin
-      fine_step_s9 <= fine_step_s8[winner];
+      new_phase_s9 <= new_phase_s8[winner];
     end
   end
 
@@ -602,9 +626,21 @@ module cw_acs
       acs_bm_decision_previous <= context_q[pass_s9].fresh ? '0
           : decision_bank_q[pass_s9][scan_predecessor];
       acs_bm_decision_distance <= margin_clamped;
-      acs_bm_decision_step <= fine_step_s9;
+      best_phase_q <= new_phase_s9;
     end
   end
+
+  // Fine-phase change of the best state, read by the loop input with the decision. The phase of the
+  // best state before is kept across passes and is not read after a fresh start.
+  always_ff @(posedge clk) begin
+    if (acs_bm_decision_valid && (context_q[pass_s9].mode == CW_MODE_ARTM)) begin
+      previous_best_phase_q <= best_phase_q;
+    end
+  end
+
+  assign best_change = best_phase_q - previous_best_phase_q;
+  assign acs_bm_decision_step = ((context_q[pass_s9].mode == CW_MODE_ARTM) &&
+      !context_q[pass_s9].fresh) ? best_change[CW_PSP_STEP_WIDTH-1:0] : '0;
 
   always_ff @(posedge clk) begin
     if (valid_s9 && last_s9) begin

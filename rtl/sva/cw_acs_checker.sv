@@ -54,6 +54,9 @@ module cw_acs_checker
     input logic           [      CW_RADIX-1:0][CW_STATE_WIDTH-1:0] predecessor_s2,
     input logic           [      CW_RADIX-1:0][CW_PHASE_WIDTH-1:0] acs_bm_lookup_phase,
     input logic           [CW_PHASE_WIDTH-1:0]                     acs_bm_decision_phase,
+    input logic           [CW_PSP_STEP_WIDTH-1:0]                  acs_bm_decision_step,
+    input logic                                                    acs_bm_lookup_fresh,
+    input logic           [      CW_RADIX-1:0][CW_PHASE_WIDTH-1:0] acs_bm_lookup_full_phase,
     input logic           [ CW_MAX_STATES-1:0][   CW_PM_WIDTH-1:0] read_metric
 );
 
@@ -133,6 +136,17 @@ module cw_acs_checker
       artm_fresh_angles &= acs_bm_lookup_phase[lane] == {
         CW_ARTM_FULL_WIDTH'(predecessor_s2[lane][CW_STATE_WIDTH-1-:3]) +
             CW_ARTM_FULL_WIDTH'(artm_previous_index(parity_s2) * lane), CW_ARTM_PHASE_SHIFT'(0)};
+    end
+  end
+
+  // Each ARTM angle is the predecessor's full phase turned by the candidate's step
+  logic artm_full_phases;
+
+  always_comb begin
+    artm_full_phases = 1'b1;
+    for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
+      artm_full_phases &= acs_bm_lookup_phase[lane] == acs_bm_lookup_full_phase[lane] + {
+        CW_ARTM_FULL_WIDTH'(artm_previous_index(parity_s2) * lane), CW_ARTM_PHASE_SHIFT'(0)};
     end
   end
 
@@ -468,6 +482,23 @@ module cw_acs_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     acs_bm_decision_valid && (mode_s9 == CW_MODE_ARTM) && fresh_s9 |-> acs_bm_decision_phase == '0);
 
+  ArtmFullPhase :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    valid_s2 && (mode_s2 == CW_MODE_ARTM) |-> artm_full_phases && (acs_bm_lookup_fresh == fresh_s2));
+
+  // The loop input's fine-phase change is 0 outside ARTM and on the first pass of a trellis
+  StepZeroOutsideArtm :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    acs_bm_decision_valid && (mode_s9 != CW_MODE_ARTM) |-> acs_bm_decision_step == '0);
+
+  ArtmFreshStepZero :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    acs_bm_decision_valid && fresh_s9 |-> acs_bm_decision_step == '0);
+
+  ArtmBestPhaseMoved :
+  cover property (@(posedge clk) disable iff (!checks_on)
+    acs_bm_decision_valid && (mode_s9 == CW_MODE_ARTM) && (acs_bm_decision_step != '0));
+
   // Between passes, the bank the next pass reads keeps the bound of its mode, and the SOQPSK floor
   // sits CW_CLASS_FLOOR below the best of its metrics
   SoqpskIdleSpread :
@@ -594,6 +625,9 @@ bind cw_acs cw_acs_checker #(
     .predecessor_s2(predecessor_s2),
     .acs_bm_lookup_phase(acs_bm_lookup_phase),
     .acs_bm_decision_phase(acs_bm_decision_phase),
+    .acs_bm_decision_step(acs_bm_decision_step),
+    .acs_bm_lookup_fresh(acs_bm_lookup_fresh),
+    .acs_bm_lookup_full_phase(acs_bm_lookup_full_phase),
     .read_metric({
       metric_bank_q[pass_s9][31],
       metric_bank_q[pass_s9][30],

@@ -100,6 +100,9 @@ class Expected:
     angles: object = None
     steps: object = None
     step: int = 0
+    full_phases: object = None
+    previous_lanes: object = None
+    fresh: int = 0
 
 
 def noisy_interpolants(mode, bits, ebn0_db, amplitude, rng, index=None):
@@ -173,19 +176,18 @@ def metric_spread(metric):
     return max(relative) - min(relative)
 
 
-def artm_candidates(theta, table, parity, fine, psp_on, psp_rate):
-    """Rotation angle A_c and fine-phase step of every candidate as (state, lane), from the feedback phases
-    the pass reads and the hypothesis table of the model, with the model's rotation and rounding."""
+def artm_candidates(theta, errors, parity, psp_on, psp_rate):
+    """Rotation angle A_c, predecessor's full phase and fine-phase step of every candidate as (state, lane),
+    from the feedback phases the pass reads and the model's one-late phase errors (None on the first pass of
+    a trellis), with the model's rounding."""
     source = fixed_artm.PREDECESSORS[parity]
     lanes = np.arange(LANES)[None, :]
-    data = (np.arange(32) & 3)[:, None]
-    angles = (theta[source] + STATE_PHASE * ((source >> 2) + (5 - parity) * lanes)) & 0xFFFF
-    cos, sin = fixed_artm.rotation_trig(angles, bool(fine))
-    gi = table[lanes, data, 0]
-    gq = table[lanes, data, 1]
-    imaginary = fixed_pcmfm.rsh(gq * cos - gi * sin, 14)
-    steps = np.clip(fixed_artm.shift_round(imaginary, psp_rate), fixed_artm.STEP_MIN, fixed_artm.STEP_MAX)
-    return angles, steps * int(psp_on != 0)
+    full = (theta[source] + STATE_PHASE * (source >> 2)) & 0xFFFF
+    angles = (full + STATE_PHASE * (5 - parity) * lanes) & 0xFFFF
+    if errors is None or not psp_on:
+        return angles, full, np.zeros_like(angles)
+    steps = np.clip(fixed_artm.shift_round(errors, psp_rate), fixed_artm.STEP_MIN, fixed_artm.STEP_MAX)
+    return angles, full, steps
 
 
 def artm_expected(symbols, energy_gain):
@@ -198,21 +200,26 @@ def artm_expected(symbols, energy_gain):
             trellis.flush()
             last_winners = None
         phase = trellis.phase[0].copy()
+        fresh = trellis.previous is None
+        errors = None if fresh else trellis.late_errors(symbol.parity)[0]
+        source_all = fixed_artm.PREDECESSORS[symbol.parity]
+        previous_lanes = (np.zeros_like(source_all) if last_winners is None
+                          else np.asarray(last_winners)[source_all])
         result = trellis.step(symbol.record[None], symbol.parity, symbol.margin_shift, sine_table=bool(symbol.fine),
                               psp_on=symbol.psp_on, psp_rate=symbol.psp_rate)
         best = int(result.best_state[0])
         decision = int(result.decision[0])
         source = int(fixed_artm.PREDECESSORS[symbol.parity][best, decision])
         previous = 0 if last_winners is None else int(last_winners[source])
-        angles, steps = artm_candidates(phase, result.hypotheses[0], symbol.parity, symbol.fine, symbol.psp_on,
-                                        symbol.psp_rate)
+        angles, full_phases, steps = artm_candidates(phase, errors, symbol.parity, symbol.psp_on,
+                                                     symbol.psp_rate)
         new_phase = (angles[best, decision] - STATE_PHASE * (best >> 2) + int(steps[best, decision])) & 0xFFFF
         assert new_phase == int(trellis.phase[0, best]), "candidate angle and step against the model's phase"
         expected.append(Expected(
             [int(v) for v in result.decisions[0]], [int(v) for v in result.margins[0]], best, decision,
             (decision << 2) | (best & 3), source, int(phase[source]), previous,
             min(int(result.best_distance[0]), LOCK_DISTANCE_MAX), result.hypotheses[0], result.energy,
-            result.branch[0], angles, steps, int(steps[best, decision])))
+            result.branch[0], angles, steps, int(result.psp_step[0]), full_phases, previous_lanes, int(fresh)))
         last_winners = result.decisions[0].copy()
         spread = max(spread, metric_spread(trellis.metric[0]))
     return expected, spread
@@ -452,6 +459,16 @@ class Bench:
                         angle = int(expected[n].angles[state, lane])
                         assert phase == angle, (
                             f"symbol {n} state {state} lane {lane}: rotation angle {phase:#06x}, model {angle:#06x}")
+                        full = (int(dut.lookup_full_phase.value) >> (PHASE_BITS * lane)) & 0xFFFF
+                        want_full = int(expected[n].full_phases[state, lane])
+                        assert full == want_full, (
+                            f"symbol {n} state {state} lane {lane}: full phase {full:#06x}, model {want_full:#06x}")
+                        before = (int(dut.lookup_previous.value) >> (2 * lane)) & 3
+                        want_before = int(expected[n].previous_lanes[state, lane])
+                        assert before == want_before, (
+                            f"symbol {n} state {state} lane {lane}: decision before {before}, model {want_before}")
+                        fresh = int(dut.lookup_fresh.value)
+                        assert fresh == expected[n].fresh, f"symbol {n}: fresh {fresh}, model {expected[n].fresh}"
                         step = int(expected[n].steps[state, lane])
                         packed_steps |= wrap(step, STEP_BITS) << (STEP_BITS * lane)
                         self.steps_driven += 1
@@ -486,7 +503,7 @@ class Bench:
                     distance = int(dut.decision_distance.value)
                     assert distance == e.distance, f"symbol {n}: lock distance {distance}, expected {e.distance}"
                     step = to_signed(int(dut.decision_step.value), STEP_BITS)
-                    assert step == e.step, f"symbol {n}: step of the best state {step}, expected {e.step}"
+                    assert step == e.step, f"symbol {n}: fine-phase change of the best state {step}, expected {e.step}"
                     self.distance_max = max(self.distance_max, distance)
                 slots[slot] = None
                 busy[slot] = False
