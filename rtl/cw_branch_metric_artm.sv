@@ -1,7 +1,9 @@
 // ARTM hypothesis table of one symbol on the shared multipliers. We rotate y2 by the tilt first, then
 // y0 and y1 by the tilt and the candidate phase steps, and then the energy terms, so that the weighted
 // y2 products of the last eight jobs can be summed straight into the table. Each weight job also gives
-// the mirrored entry (3 - c, 3 - u), whose weight is the conjugate.
+// the mirrored entry (3 - c, 3 - u), whose weight is the conjugate. The energy jobs carry the tail
+// terms of the phase errors on their two idle multipliers, and each one also gives its mirrored, negated
+// entry.
 module cw_branch_metric_artm
   import cw_pkg::*;
   import cw_branch_metric_pkg::*;
@@ -97,6 +99,8 @@ module cw_branch_metric_artm
   logic           [                   1:0] energy_pair;
   logic           [  CW_BM_BIAS_WIDTH-1:0] energy_even;
   logic           [  CW_BM_BIAS_WIDTH-1:0] energy_odd;
+  logic signed    [  CW_BM_BIAS_WIDTH-1:0] tail_even;
+  logic signed    [  CW_BM_BIAS_WIDTH-1:0] tail_odd;
 
   // Results
   logic                                    result_mine;
@@ -114,6 +118,17 @@ module cw_branch_metric_artm
   logic           [  CW_BM_BIAS_WIDTH-1:0] energy_odd_bias;
   logic           [                   1:0] result_unit;
   logic           [                   1:0] result_pair;
+  logic           [ CW_BM_ENTRY_WIDTH-1:0] tail_index;
+  logic           [ CW_BM_ENTRY_WIDTH-1:0] tail_odd_index;
+  // Twice each product plus its rounding constant, whose top bits are read only up to the bias width
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed    [   CW_BM_SUM_WIDTH-1:0] energy_even_sum;
+  logic signed    [   CW_BM_SUM_WIDTH-1:0] energy_odd_sum;
+  logic signed    [   CW_BM_SUM_WIDTH-1:0] tail_even_sum;
+  logic signed    [   CW_BM_SUM_WIDTH-1:0] tail_odd_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed    [  CW_BM_BIAS_WIDTH-1:0] tail_even_bias;
+  logic signed    [  CW_BM_BIAS_WIDTH-1:0] tail_odd_bias;
 
   // Tilt, zero at every flush, and the record of the symbol
   assign take_tilt = prep_artm_record.tag.flush ? '0 : tilt_q;
@@ -186,6 +201,8 @@ module cw_branch_metric_artm
   assign energy_pair = 2'(step_q - CW_BM_STEP_WIDTH'(STEP_ENERGY));
   assign energy_even = cw_bm_artm_energy({parity_q, energy_pair, 1'b0});
   assign energy_odd = cw_bm_artm_energy({parity_q, energy_pair, 1'b1});
+  assign tail_even = cw_bm_artm_psp_bias({parity_q, energy_pair, 1'b0});
+  assign tail_odd = cw_bm_artm_psp_bias({parity_q, energy_pair, 1'b1});
 
   assign artm_job_valid = issuing_q;
 
@@ -206,9 +223,13 @@ module cw_branch_metric_artm
     end else if (step_q >= CW_BM_STEP_WIDTH'(STEP_ENERGY)) begin
       artm_job.shift = CW_BM_SHIFT_WIDTH'(ENERGY_SHIFT);
       artm_job.a[0]  = CW_BM_A_WIDTH'(energy_even);
+      artm_job.a[1]  = CW_BM_A_WIDTH'(tail_even);
       artm_job.a[2]  = CW_BM_A_WIDTH'(energy_odd);
+      artm_job.a[3]  = CW_BM_A_WIDTH'(tail_odd);
       artm_job.b[0]  = CW_BM_B_WIDTH'(gain_q);
+      artm_job.b[1]  = CW_BM_B_WIDTH'(gain_q);
       artm_job.b[2]  = CW_BM_B_WIDTH'(gain_q);
+      artm_job.b[3]  = CW_BM_B_WIDTH'(gain_q);
     end else begin
       artm_job.shift = CW_BM_SHIFT_WIDTH'(CW_BM_ROTATION_SHIFT);
       artm_job.a[0]  = CW_BM_A_WIDTH'(rotate_value.i);
@@ -266,8 +287,30 @@ module cw_branch_metric_artm
   assign result_pair = 2'(result_step - CW_BM_STEP_WIDTH'(STEP_ENERGY));
   assign energy_index = {1'b0, result_pair, 1'b0};
   assign energy_odd_index = {1'b0, result_pair, 1'b1};
-  assign energy_even_bias = CW_BM_BIAS_WIDTH'(multiply_result.total[0][ENERGY_SHIFT+:CW_BM_BIAS_WIDTH]);
-  assign energy_odd_bias = CW_BM_BIAS_WIDTH'(multiply_result.total[3][ENERGY_SHIFT+:CW_BM_BIAS_WIDTH]);
+
+  // Energy and tail products of a job from its pair sums p0 + p1, p2 - p3, p0 - p1 and p2 + p3. The
+  // sums carry the rounding constant once each, so the two that are added keep it twice and the two
+  // that are subtracted get it back twice before the shift by one more bit.
+  assign energy_even_sum = multiply_result.total[0] + multiply_result.total[2];
+  assign energy_odd_sum = multiply_result.total[3] + multiply_result.total[1];
+  assign tail_even_sum = multiply_result.total[0] - multiply_result.total[2] +
+      CW_BM_SUM_WIDTH'(1 << ENERGY_SHIFT);
+  assign tail_odd_sum = multiply_result.total[3] - multiply_result.total[1] +
+      CW_BM_SUM_WIDTH'(1 << ENERGY_SHIFT);
+  assign energy_even_bias = energy_even_sum[ENERGY_SHIFT+1+:CW_BM_BIAS_WIDTH];
+  assign energy_odd_bias = energy_odd_sum[ENERGY_SHIFT+1+:CW_BM_BIAS_WIDTH];
+  assign tail_even_bias = tail_even_sum[ENERGY_SHIFT+1+:CW_BM_BIAS_WIDTH];
+  assign tail_odd_bias = tail_odd_sum[ENERGY_SHIFT+1+:CW_BM_BIAS_WIDTH];
+  assign tail_index = {1'b0, result_pair, 1'b0};
+  assign tail_odd_index = {1'b0, result_pair, 1'b1};
+
+  // The mirrored tail term is rsh(-x, 16), which is -rsh(x, 16) except on an exact half, where it is
+  // one more
+  function automatic logic [CW_BM_BIAS_WIDTH-1:0] tail_mirror(
+      logic [ENERGY_SHIFT+CW_BM_BIAS_WIDTH:0] sum);
+    return CW_BM_BIAS_WIDTH'(-$signed(sum[ENERGY_SHIFT+1+:CW_BM_BIAS_WIDTH])) +
+        CW_BM_BIAS_WIDTH'(sum[ENERGY_SHIFT:0] == '0);
+  endfunction
 
   always_comb begin
     artm_table_write = '0;
@@ -287,6 +330,14 @@ module cw_branch_metric_artm
       artm_table_write.bias[~energy_index]           = energy_even_bias;
       artm_table_write.bias[energy_odd_index]        = energy_odd_bias;
       artm_table_write.bias[~energy_odd_index]       = energy_odd_bias;
+      artm_table_write.psp_bias_write[tail_index]    = 1'b1;
+      artm_table_write.psp_bias_write[~tail_index]   = 1'b1;
+      artm_table_write.psp_bias_write[tail_odd_index]  = 1'b1;
+      artm_table_write.psp_bias_write[~tail_odd_index] = 1'b1;
+      artm_table_write.psp_bias[tail_index]          = tail_even_bias;
+      artm_table_write.psp_bias[~tail_index]         = tail_mirror(tail_even_sum[ENERGY_SHIFT+CW_BM_BIAS_WIDTH:0]);
+      artm_table_write.psp_bias[tail_odd_index]      = tail_odd_bias;
+      artm_table_write.psp_bias[~tail_odd_index]     = tail_mirror(tail_odd_sum[ENERGY_SHIFT+CW_BM_BIAS_WIDTH:0]);
     end
   end
 
