@@ -2,8 +2,9 @@
 // and PCM/FM take cos and sin from their tables in the lookup cycle and multiply in the next (PCM/FM
 // adds the record's carrier phase first, ARTM with its acquisition on reads the NCO table at the full
 // angle), and SOQPSK rotates by quarter turns and is delayed to the same latency. On an ARTM record
-// with the fine phase running, two more products give the imaginary part, which leaves one cycle after
-// the branch metric as the fine-phase step. Each lane has its own tables, because every lane reads a
+// with the fine phase running, two more products turn the predecessor's decided hypothesis of the
+// symbol before by its full phase, and the imaginary part less the tail term leaves one cycle after the
+// branch metric as the fine-phase step. Each lane has its own tables, because every lane reads a
 // different phase in every cycle of a pass.
 module cw_branch_metric_lane
   import cw_pkg::*;
@@ -22,6 +23,10 @@ module cw_branch_metric_lane
     input logic         [ CW_BM_BIAS_WIDTH-1:0] lookup_lane_bias,
     input logic         [   CW_PHASE_WIDTH-1:0] lookup_lane_phase,
     input logic         [   CW_PHASE_WIDTH-1:0] lookup_lane_turn,
+    input logic                                 lookup_lane_fresh,
+    input cw_bm_entry_t                         lookup_lane_error_entry,
+    input logic         [ CW_BM_BIAS_WIDTH-1:0] lookup_lane_error_bias,
+    input logic         [   CW_PHASE_WIDTH-1:0] lookup_lane_error_phase,
 
     output logic [      CW_BM_WIDTH-1:0] lane_acs_branch,
     output logic [CW_PSP_STEP_WIDTH-1:0] lane_acs_step
@@ -45,6 +50,7 @@ module cw_branch_metric_lane
   cw_bm_trig_t                          artm_trig;
   logic         [   CW_PHASE_WIDTH-1:0] sine_phase;
   cw_bm_trig_t                          sine_trig;
+  cw_bm_trig_t                          error_trig;
   logic signed  [      CW_BM_WIDTH-1:0] quarter;
 
   logic         [  CW_STEP_LATENCY-1:1] valid_q;
@@ -75,6 +81,8 @@ module cw_branch_metric_lane
   logic         [CW_PSP_RATE_WIDTH-1:0] rate_s3;
   cw_bm_entry_t                         error_operand_s1;
   cw_bm_trig_t                          error_trig_s1;
+  logic         [ CW_BM_BIAS_WIDTH-1:0] error_bias_s1;
+  logic signed  [        SUM_WIDTH-1:0] error_offset_s2;
   logic signed  [    PRODUCT_WIDTH-1:0] error_cos_s2;
   logic signed  [    PRODUCT_WIDTH-1:0] error_sin_s2;
   logic signed  [      CW_BM_WIDTH-1:0] error_s3;
@@ -99,13 +107,19 @@ module cw_branch_metric_lane
     endcase
   end
 
-  assign lookup_psp = lookup_lane_valid && lookup_lane_psp_on && (lookup_lane_mode == CW_MODE_ARTM);
+  assign lookup_psp = lookup_lane_valid && lookup_lane_psp_on && !lookup_lane_fresh &&
+      (lookup_lane_mode == CW_MODE_ARTM);
   assign artm_trig = cw_bm_rotation(lookup_lane_phase[CW_PHASE_WIDTH-1-:CW_BM_TILT_WIDTH]);
   assign sine_phase = lookup_lane_phase + lookup_lane_turn;
 
   cw_branch_metric_sine u_sine (
       .sine_phase(sine_phase),
       .sine_trig (sine_trig)
+  );
+
+  cw_branch_metric_sine u_error_sine (
+      .sine_phase(lookup_lane_error_phase),
+      .sine_trig (error_trig)
   );
 
   always_comb begin
@@ -141,8 +155,9 @@ module cw_branch_metric_lane
     end
     if (lookup_psp) begin
       rate_s1          <= lookup_lane_psp_rate;
-      error_operand_s1 <= lookup_lane_entry;
-      error_trig_s1    <= lookup_lane_fine ? sine_trig : artm_trig;
+      error_operand_s1 <= lookup_lane_error_entry;
+      error_trig_s1    <= error_trig;
+      error_bias_s1    <= lookup_lane_error_bias;
     end
   end
 
@@ -163,14 +178,16 @@ module cw_branch_metric_lane
       rate_s2      <= rate_s1;
       error_cos_s2 <= PRODUCT_WIDTH'(error_operand_s1.q * error_trig_s1.cos);
       error_sin_s2 <= PRODUCT_WIDTH'(error_operand_s1.i * error_trig_s1.sin);
+      error_offset_s2 <= SUM_WIDTH'(1 << (CW_BM_ROTATION_SHIFT - 1)) -
+          (SUM_WIDTH'($signed(error_bias_s1)) <<< CW_BM_ROTATION_SHIFT);
     end
   end
 
-  // Sum and round
+  // Sum and round. The tail term is an integer after the shift, so it is taken off with the rounding
+  // constant, and the error needs no stage of its own.
   assign rotated_sum = SUM_WIDTH'(product_cos_s2) + SUM_WIDTH'(product_sin_s2) +
       SUM_WIDTH'(1 << (CW_BM_ROTATION_SHIFT - 1));
-  assign error_sum = SUM_WIDTH'(error_cos_s2) - SUM_WIDTH'(error_sin_s2) +
-      SUM_WIDTH'(1 << (CW_BM_ROTATION_SHIFT - 1));
+  assign error_sum = SUM_WIDTH'(error_cos_s2) - SUM_WIDTH'(error_sin_s2) + error_offset_s2;
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
@@ -189,7 +206,7 @@ module cw_branch_metric_lane
     end
   end
 
-  // Bias, and the imaginary part shifted by the rate with one fraction bit kept for the rounding
+  // Bias, and the phase error shifted by the rate with one fraction bit kept for the rounding
   assign error_doubled = {error_s3, 1'b0};
 
   always_ff @(posedge clk) begin

@@ -10,9 +10,11 @@ module cw_branch_metric_lane_checker
     input cw_mode_e                             lookup_lane_mode,
     input logic                                 lookup_lane_fine,
     input logic                                 lookup_lane_psp_on,
+    input logic                                 lookup_lane_fresh,
     input logic         [CW_PSP_STEP_WIDTH-1:0] lane_acs_step,
     input cw_bm_entry_t                         error_operand_s1,
     input cw_bm_trig_t                          error_trig_s1,
+    input logic         [ CW_BM_BIAS_WIDTH-1:0] error_bias_s1,
     input logic                                 step_valid,
     input logic                                 step_psp,
     input logic                                 step_clamped_high,
@@ -35,7 +37,8 @@ module cw_branch_metric_lane_checker
   logic [CW_STEP_LATENCY-1:0] valid_line_q;
   logic [CW_STEP_LATENCY-1:0] psp_line_q;
 
-  assign psp_lookup = lookup_lane_valid && lookup_lane_psp_on && (lookup_lane_mode == CW_MODE_ARTM);
+  assign psp_lookup = lookup_lane_valid && lookup_lane_psp_on && !lookup_lane_fresh &&
+      (lookup_lane_mode == CW_MODE_ARTM);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -52,7 +55,7 @@ module cw_branch_metric_lane_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     lookup_lane_valid && lookup_lane_psp_on |-> (lookup_lane_mode == CW_MODE_ARTM) && lookup_lane_fine);
 
-  // Every step of a lookup without the fine phase is 0
+  // Every step of a lookup without the fine phase, or in the first pass of a trellis, is 0
   StepZeroWithoutPsp :
   assert property (@(posedge clk) disable iff (!checks_on)
     valid_line_q[CW_STEP_LATENCY-1] && !psp_line_q[CW_STEP_LATENCY-1] |-> lane_acs_step == '0);
@@ -65,11 +68,15 @@ module cw_branch_metric_lane_checker
   // The two products of the step keep their operands while the fine phase is off
   ErrorOperandsHeld :
   assert property (@(posedge clk) disable iff (!checks_on) !psp_lookup |=> $stable(
-      {error_operand_s1, error_trig_s1}
+      {error_operand_s1, error_trig_s1, error_bias_s1}
   ));
 
   PspLookup :
   cover property (@(posedge clk) disable iff (!checks_on) psp_lookup);
+
+  PspFreshLookup :
+  cover property (@(posedge clk) disable iff (!checks_on)
+    lookup_lane_valid && lookup_lane_psp_on && lookup_lane_fresh);
 
   StepClampedHigh :
   cover property (@(posedge clk) disable iff (!checks_on) step_clamped_high);
@@ -86,9 +93,11 @@ bind cw_branch_metric_lane cw_branch_metric_lane_checker u_cw_branch_metric_lane
     .lookup_lane_mode(lookup_lane_mode),
     .lookup_lane_fine(lookup_lane_fine),
     .lookup_lane_psp_on(lookup_lane_psp_on),
+    .lookup_lane_fresh(lookup_lane_fresh),
     .lane_acs_step(lane_acs_step),
     .error_operand_s1(error_operand_s1),
     .error_trig_s1(error_trig_s1),
+    .error_bias_s1(error_bias_s1),
     .step_valid(valid_q[CW_STEP_LATENCY-1]),
     .step_psp(psp_q[CW_STEP_LATENCY-1]),
     .step_clamped_high (valid_q[CW_STEP_LATENCY-1] && psp_q[CW_STEP_LATENCY-1] && (shifted_s4 >= STEP_HIGH)),
