@@ -4,7 +4,9 @@
 // The turn, the preparation of every mode and the loop inputs after a pass share four general
 // multipliers, and the loop inputs take them first. During the pass four lanes rotate the looked-up
 // hypotheses by the predecessor phases. The fine-phase gear from the loops rides with the carrier phase
-// in its queue, so record n + 3 takes the gear sent with Theta(n) exactly as it takes Theta(n).
+// in its queue, so record n + 3 takes the gear sent with Theta(n) exactly as it takes Theta(n). The ARTM
+// table and tail terms of a symbol are copied when its pass ends, because the phase errors of the next
+// pass and its loop input read them after the slot may have been refilled.
 module cw_branch_metric
   import cw_pkg::*;
   import cw_trellis_pkg::*;
@@ -36,6 +38,9 @@ module cw_branch_metric
     input  logic                                         acs_bm_lookup_slot,
     input  logic [CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] acs_bm_lookup_hypothesis,
     input  logic [CW_RADIX-1:0][     CW_PHASE_WIDTH-1:0] acs_bm_lookup_phase,
+    input  logic                                         acs_bm_lookup_fresh,
+    input  logic [CW_RADIX-1:0][      CW_LANE_WIDTH-1:0] acs_bm_lookup_previous,
+    input  logic [CW_RADIX-1:0][     CW_PHASE_WIDTH-1:0] acs_bm_lookup_full_phase,
     output logic [CW_RADIX-1:0][        CW_BM_WIDTH-1:0] bm_acs_branch,
     output logic [CW_RADIX-1:0][  CW_PSP_STEP_WIDTH-1:0] bm_acs_step,
 
@@ -194,6 +199,13 @@ module cw_branch_metric
   cw_mode_e                                   lookup_mode;
   logic               [   CW_PHASE_WIDTH-1:0] lookup_turn;
   logic               [CW_BM_ENTRY_WIDTH-1:0] lookup_index       [    CW_RADIX];
+  logic               [CW_BM_ENTRY_WIDTH-1:0] error_index        [    CW_RADIX];
+  logic               [CW_BM_ENTRY_WIDTH-1:0] error_bias_index   [    CW_RADIX];
+
+  // Record of the symbol before
+  logic                                       previous_take;
+  cw_bm_previous_t                            previous_q;
+  cw_bm_previous_t                            previous_view;
 
   // Input buffer, closed until the first cycle after reset
   assign mf_bm_ready = awake_q && (buffer_count_q != 2'(BUFFER_DEPTH));
@@ -553,8 +565,29 @@ module cw_branch_metric
       if (table_write.bias_write[entry]) begin
         slot_q[fill_slot_q].bias[entry] <= table_write.bias[entry];
       end
+      if (table_write.psp_bias_write[entry]) begin
+        slot_q[fill_slot_q].psp_bias[entry] <= table_write.psp_bias[entry];
+      end
     end
   end
+
+  // Record of the symbol before. The first lookup of a pass that follows straight on comes in the cycle
+  // in which the pass before ends, so it reads the ending slot past the copy.
+  assign previous_take = acs_bm_decision_valid && (slot_q[acs_bm_decision_slot].mode == CW_MODE_ARTM);
+
+  always_ff @(posedge clk) begin
+    if (previous_take) begin
+      previous_q <= '{
+          entry: slot_q[acs_bm_decision_slot].entry,
+          psp_bias: slot_q[acs_bm_decision_slot].psp_bias
+      };
+    end
+  end
+
+  assign previous_view = previous_take ? '{
+      entry: slot_q[acs_bm_decision_slot].entry,
+      psp_bias: slot_q[acs_bm_decision_slot].psp_bias
+  } : previous_q;
 
   // Lanes. Every lookup of a pass comes after its start and before the next, so the turn is read from
   // the slot of the latest start, which keeps the late lookup slot out of the phase sum of the lanes.
@@ -563,6 +596,10 @@ module cw_branch_metric
 
   for (genvar lane = 0; lane < CW_RADIX; lane++) begin : g_lane
     assign lookup_index[lane] = entry_index(lookup_mode, acs_bm_lookup_hypothesis[lane]);
+    assign error_index[lane] = {acs_bm_lookup_previous[lane], CW_LANE_WIDTH'(lane)};
+    assign error_bias_index[lane] = {
+      CW_LANE_WIDTH'(lane), acs_bm_lookup_hypothesis[lane][CW_LANE_WIDTH-1:0]
+    };
 
     cw_branch_metric_lane u_lane (
         .clk                 (clk),
@@ -576,6 +613,10 @@ module cw_branch_metric
         .lookup_lane_bias    (slot_q[acs_bm_lookup_slot].bias[lookup_index[lane]]),
         .lookup_lane_phase   (acs_bm_lookup_phase[lane]),
         .lookup_lane_turn    (lookup_turn),
+        .lookup_lane_fresh   (acs_bm_lookup_fresh),
+        .lookup_lane_error_entry(previous_view.entry[error_index[lane]]),
+        .lookup_lane_error_bias(previous_view.psp_bias[error_bias_index[lane]]),
+        .lookup_lane_error_phase(acs_bm_lookup_full_phase[lane]),
         .lane_acs_branch     (bm_acs_branch[lane]),
         .lane_acs_step       (bm_acs_step[lane])
     );
@@ -595,6 +636,7 @@ module cw_branch_metric
       .acs_bm_decision_distance   (acs_bm_decision_distance),
       .acs_bm_decision_step       (acs_bm_decision_step),
       .slot_decision_slot         (slot_q[acs_bm_decision_slot]),
+      .previous_decision_entry    (previous_q.entry),
       .decision_job_valid         (decision_job_valid),
       .decision_job               (decision_job),
       .multiply_result_valid      (result_valid),

@@ -1,9 +1,9 @@
 // Loop inputs after every pass. SOQPSK rotates its decided hypothesis by quarter turns, PCM/FM and ARTM
 // run two jobs on the shared multipliers, the decided correlation and then the timing error. PCM/FM adds
-// the carrier phase of its record to both phases. ARTM reads the table of the symbol before, which we
-// copy when its own pass ends, because its slot may be refilled before the next decision. ARTM with its
-// acquisition on rotates by the full 16-bit angle of the predecessor from the NCO table, like PCM/FM,
-// and passes the best state's fine-phase step on. Every mode leaves here the same number of cycles
+// the carrier phase of its record to both phases. ARTM reads the table of the symbol before, which the
+// unit copies when its own pass ends, because its slot may be refilled before the next decision. ARTM
+// with its acquisition on rotates by the full 16-bit angle of the predecessor from the NCO table, like
+// PCM/FM, and passes the change of the best state's fine phase on. Every mode leaves here the same number of cycles
 // after its decision.
 module cw_branch_metric_decision
   import cw_pkg::*;
@@ -22,6 +22,7 @@ module cw_branch_metric_decision
     input logic        [     CW_PHASE_WIDTH-1:0] acs_bm_decision_phase,
     input logic        [     CW_STATE_WIDTH-1:0] acs_bm_decision_predecessor,
     input cw_bm_slot_t                           slot_decision_slot,
+    input cw_bm_entry_t [   CW_BM_ENTRIES-1:0]   previous_decision_entry,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        [      CW_LANE_WIDTH-1:0] acs_bm_decision_previous,
     input logic        [      CW_LOCK_WIDTH-1:0] acs_bm_decision_distance,
@@ -84,8 +85,7 @@ module cw_branch_metric_decision
   logic           [ CW_BM_TILT_WIDTH-1:0] artm_timing_index;
   logic           [   CW_PHASE_WIDTH-1:0] artm_phase;
 
-  // Table of the symbol before, ARTM only
-  cw_bm_entry_t   [    CW_BM_ENTRIES-1:0] previous_entry_q;
+  // Record of the symbol before, ARTM only
   cw_cplx16_t                             previous_early_late_q;
   logic           [ CW_BM_TILT_WIDTH-1:0] previous_tilt_q;
   logic                                   previous_parity_q;
@@ -170,7 +170,6 @@ module cw_branch_metric_decision
 
   always_ff @(posedge clk) begin
     if (acs_bm_decision_valid && (kind == DECIDE_ARTM)) begin
-      previous_entry_q      <= slot_decision_slot.entry;
       previous_early_late_q <= slot_decision_slot.early_late;
       previous_tilt_q       <= slot_decision_slot.tilt;
       previous_parity_q     <= slot_decision_slot.tag.parity;
@@ -217,7 +216,7 @@ module cw_branch_metric_decision
       timing_phase_q <= timing_phase + slot_decision_slot.turn;
     end
     if (acs_bm_decision_valid && (kind == DECIDE_ARTM)) begin
-      value_q      <= previous_entry_q[previous_index];
+      value_q      <= previous_decision_entry[previous_index];
       early_late_q <= previous_early_late_q;
       distance_q   <= acs_bm_decision_distance;
       psp_step_q   <= acs_bm_decision_step;

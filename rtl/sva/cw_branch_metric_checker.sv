@@ -43,7 +43,9 @@ module cw_branch_metric_checker
     input cw_mode_e                              lookup_mode,
     input logic                                  lookup_fine,
     input logic                                  lookup_psp_on,
-    input logic                                  decision_psp_on,
+    input logic                                  decision_fine,
+    input logic                                  decision_flush,
+    input logic                                  previous_take,
     input logic          [CW_PSP_STEP_WIDTH-1:0] loops_psp_step,
     input logic                                  theta_pop,
     input logic          [                  2:0] theta_count_q,
@@ -172,7 +174,7 @@ module cw_branch_metric_checker
     end
   end
 
-  assign decision_psp = acs_bm_decision_valid && decision_psp_on;
+  assign decision_psp = acs_bm_decision_valid && decision_fine && !decision_flush;
 
   ThetaQueueNoOverflow :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -214,8 +216,9 @@ module cw_branch_metric_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     acs_bm_lookup_valid && lookup_psp_on |-> (lookup_mode == CW_MODE_ARTM) && lookup_fine);
 
-  // The fine-phase step of a loop input, which leaves seven cycles after its decision, is 0 unless its
-  // record ran the fine phase
+  // The fine-phase change of a loop input, which leaves seven cycles after its decision, is 0 on the
+  // first pass of a trellis and on every record without the fine phase, whose phases are multiples of
+  // pi/8
   LoopStepZeroWithoutPsp :
   assert property (@(posedge clk) disable iff (!checks_on) bm_loops_valid && !$past(
       decision_psp, LOOPS_LATENCY
@@ -223,6 +226,11 @@ module cw_branch_metric_checker
 
   PspRecord :
   cover property (@(posedge clk) disable iff (!checks_on) prep_done && work_gear_q.psp_on);
+
+  // The first lookup of a pass that follows straight on reads the record before past its copy
+  PreviousBypassed :
+  cover property (@(posedge clk) disable iff (!checks_on)
+    acs_bm_lookup_valid && previous_take && lookup_psp_on);
 
   // A gear that the loops sent before they saw a new epoch is dropped
   GearDropped :
@@ -295,7 +303,9 @@ bind cw_branch_metric cw_branch_metric_checker u_cw_branch_metric_checker (
     .lookup_mode          (slot_q[acs_bm_lookup_slot].mode),
     .lookup_fine          (slot_q[acs_bm_lookup_slot].fine),
     .lookup_psp_on        (slot_q[acs_bm_lookup_slot].gear.psp_on),
-    .decision_psp_on      (slot_q[acs_bm_decision_slot].gear.psp_on),
+    .decision_fine        (slot_q[acs_bm_decision_slot].fine),
+    .decision_flush       (slot_q[acs_bm_decision_slot].tag.flush),
+    .previous_take        (previous_take),
     .loops_psp_step       (bm_loops_input.psp_step),
     .theta_pop            (theta_pop),
     .theta_count_q        (theta_count_q),

@@ -109,6 +109,9 @@ class Lookup:
     phases: list
     branches: list
     steps: list = field(default_factory=lambda: [0] * RADIX)
+    previous: list = field(default_factory=lambda: [0] * RADIX)
+    full_phases: list = field(default_factory=lambda: [0] * RADIX)
+    fresh: int = 0
 
 
 @dataclass
@@ -163,19 +166,18 @@ def expect_soqpsk(symbol, rng):
     symbol.loop = (symbol.count, state, lane, correlation[0], correlation[1], timing, 0, 0)
 
 
-def artm_candidates(theta, table, parity, fine, psp_on, psp_rate):
-    """Rotation angle A_c and fine-phase step of every candidate as (state, lane), from the feedback phases
-    the pass reads and the hypothesis table of the model, with the model's rotation and rounding."""
+def artm_candidates(theta, errors, parity, psp_on, psp_rate):
+    """Rotation angle A_c, predecessor's full phase and fine-phase step of every candidate as (state, lane),
+    from the feedback phases the pass reads and the model's one-late phase errors (None on the first pass of
+    a trellis), with the model's rounding."""
     source = fixed_artm.PREDECESSORS[parity]
     lanes = np.arange(RADIX)[None, :]
-    data = (np.arange(32) & 3)[:, None]
-    angles = (theta[source] + STATE_PHASE * ((source >> 2) + (5 - parity) * lanes)) & 0xFFFF
-    cos, sin = fixed_artm.rotation_trig(angles, bool(fine))
-    gi = table[lanes, data, 0]
-    gq = table[lanes, data, 1]
-    imaginary = fixed_pcmfm.rsh(gq * cos - gi * sin, 14)
-    steps = np.clip(fixed_artm.shift_round(imaginary, psp_rate), fixed_artm.STEP_MIN, fixed_artm.STEP_MAX)
-    return angles, steps * int(psp_on != 0)
+    full = (theta[source] + STATE_PHASE * (source >> 2)) & 0xFFFF
+    angles = (full + STATE_PHASE * (5 - parity) * lanes) & 0xFFFF
+    if errors is None or not psp_on:
+        return angles, full, np.zeros_like(angles)
+    steps = np.clip(fixed_artm.shift_round(errors, psp_rate), fixed_artm.STEP_MIN, fixed_artm.STEP_MAX)
+    return angles, full, steps
 
 
 class ArtmExpectation:
@@ -199,15 +201,20 @@ class ArtmExpectation:
         parity = symbol.parity
         source = fixed_artm.PREDECESSORS[parity]
         before = trellis.phase[0].copy()
+        fresh = trellis.previous is None
+        errors = None if fresh else trellis.late_errors(parity)[0]
+        decided = np.zeros_like(source) if self.winners is None else np.asarray(self.winners)[source]
         record = [turn(pair, symbol.theta) for pair in symbol.record]
         result = trellis.step(np.array(record, dtype=np.int64)[None], parity, sine_table=bool(fine),
                               psp_on=psp_on, psp_rate=psp_rate)
-        angles, steps = artm_candidates(before, result.hypotheses[0], parity, fine, psp_on, psp_rate)
+        angles, full, steps = artm_candidates(before, errors, parity, psp_on, psp_rate)
         for state in range(32):
             symbol.lookups.append(Lookup([(lane << 2) | (state & 3) for lane in range(RADIX)],
                                          [int(angles[state, lane]) for lane in range(RADIX)],
                                          [int(result.branch[0, state, lane]) for lane in range(RADIX)],
-                                         [int(steps[state, lane]) for lane in range(RADIX)]))
+                                         [int(steps[state, lane]) for lane in range(RADIX)],
+                                         [int(decided[state, lane]) for lane in range(RADIX)],
+                                         [int(full[state, lane]) for lane in range(RADIX)], int(fresh)))
         best = int(result.best_state[0])
         lane = int(result.decision[0])
         predecessor = int(source[best, lane])
@@ -217,7 +224,7 @@ class ArtmExpectation:
         distance = self.rng.getrandbits(20)
         symbol.decision = dict(state=best, decision=lane, hypothesis=(lane << 2) | (best & 3),
                                phase=int(before[predecessor]), predecessor=predecessor, previous=previous,
-                               distance=distance, step=int(steps[best, lane]))
+                               distance=distance, step=int(result.psp_step[0]))
         symbol.loop = (symbol.count, best, lane, int(result.correlation[0, 0]), int(result.correlation[0, 1]),
                        int(result.timing_error[0]), distance, int(result.psp_step[0]))
         self.winners = result.decisions[0].copy()
@@ -473,6 +480,9 @@ class Bench:
         dut = self.dut
         dut.acs_start.value = 0
         dut.lookup_valid.value = 0
+        dut.lookup_fresh.value = 0
+        dut.lookup_previous.value = 0
+        dut.lookup_full_phase.value = 0
         dut.decision_valid.value = 0
 
     def theta_due(self, now):
@@ -525,6 +535,9 @@ class Bench:
             dut.lookup_slot.value = slot
             dut.lookup_hypothesis.value = pack(payload.hypotheses, 7)
             dut.lookup_phase.value = pack(payload.phases, 16)
+            dut.lookup_fresh.value = payload.fresh
+            dut.lookup_previous.value = pack(payload.previous, 2)
+            dut.lookup_full_phase.value = pack(payload.full_phases, 16)
         else:
             dut.decision_valid.value = 1
             dut.decision_slot.value = slot
