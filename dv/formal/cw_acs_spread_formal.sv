@@ -66,6 +66,9 @@ module cw_acs_spread_formal
   logic                                                              acs_bm_lookup_slot;
   logic           [           CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] acs_bm_lookup_hypothesis;
   logic           [           CW_RADIX-1:0][     CW_PHASE_WIDTH-1:0] acs_bm_lookup_phase;
+  logic acs_bm_lookup_fresh;
+  logic [CW_RADIX-1:0][CW_LANE_WIDTH-1:0] acs_bm_lookup_previous;
+  logic [CW_RADIX-1:0][CW_PHASE_WIDTH-1:0] acs_bm_lookup_full_phase;
   logic                                                              acs_bm_decision_valid;
   logic                                                              acs_bm_decision_slot;
   logic           [     CW_STATE_WIDTH-1:0]                          acs_bm_decision_state;
@@ -111,6 +114,9 @@ module cw_acs_spread_formal
       .acs_bm_lookup_slot         (acs_bm_lookup_slot),
       .acs_bm_lookup_hypothesis   (acs_bm_lookup_hypothesis),
       .acs_bm_lookup_phase        (acs_bm_lookup_phase),
+      .acs_bm_lookup_fresh        (acs_bm_lookup_fresh),
+      .acs_bm_lookup_previous     (acs_bm_lookup_previous),
+      .acs_bm_lookup_full_phase   (acs_bm_lookup_full_phase),
       .bm_acs_branch              (bm_acs_branch),
       .bm_acs_step                (bm_acs_step),
       .acs_bm_decision_valid      (acs_bm_decision_valid),

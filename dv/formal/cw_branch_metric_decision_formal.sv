@@ -17,6 +17,7 @@ module cw_branch_metric_decision_formal
     input logic        [      CW_LOCK_WIDTH-1:0] acs_bm_decision_distance,
     input logic        [  CW_PSP_STEP_WIDTH-1:0] acs_bm_decision_step,
     input cw_bm_slot_t                           slot_decision_slot,
+    input cw_bm_entry_t [   CW_BM_ENTRIES-1:0]   previous_decision_entry,
 
     // Preparation jobs of any mode, each waiting while the loop inputs use the multipliers
     input logic       prep_job_valid,
@@ -49,6 +50,7 @@ module cw_branch_metric_decision_formal
       .acs_bm_decision_distance   (acs_bm_decision_distance),
       .acs_bm_decision_step       (acs_bm_decision_step),
       .slot_decision_slot         (slot_decision_slot),
+      .previous_decision_entry    (previous_decision_entry),
       .decision_job_valid         (decision_job_valid),
       .decision_job               (decision_job),
       .multiply_result_valid      (result_valid),
