@@ -101,7 +101,11 @@ module cw_channel
   logic acs_bm_lookup_slot;
   logic [CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] acs_bm_lookup_hypothesis;
   logic [CW_RADIX-1:0][CW_PHASE_WIDTH-1:0] acs_bm_lookup_phase;
+  logic acs_bm_lookup_fresh;
+  logic [CW_RADIX-1:0][CW_LANE_WIDTH-1:0] acs_bm_lookup_previous;
+  logic [CW_RADIX-1:0][CW_PHASE_WIDTH-1:0] acs_bm_lookup_full_phase;
   logic [CW_RADIX-1:0][CW_BM_WIDTH-1:0] bm_acs_branch;
+  logic [CW_RADIX-1:0][CW_PSP_STEP_WIDTH-1:0] bm_acs_step;
   logic acs_bm_decision_valid;
   logic acs_bm_decision_slot;
   logic [CW_STATE_WIDTH-1:0] acs_bm_decision_state;
@@ -111,6 +115,7 @@ module cw_channel
   logic [CW_STATE_WIDTH-1:0] acs_bm_decision_predecessor;
   logic [CW_LANE_WIDTH-1:0] acs_bm_decision_previous;
   logic [CW_LOCK_WIDTH-1:0] acs_bm_decision_distance;
+  logic [CW_PSP_STEP_WIDTH-1:0] acs_bm_decision_step;
   logic acs_surv_start_valid;
   cw_symbol_tag_t acs_surv_start_tag;
   logic surv_acs_start_ready;
@@ -360,7 +365,11 @@ module cw_channel
       .acs_bm_lookup_slot         (acs_bm_lookup_slot),
       .acs_bm_lookup_hypothesis   (acs_bm_lookup_hypothesis),
       .acs_bm_lookup_phase        (acs_bm_lookup_phase),
+      .acs_bm_lookup_fresh        (acs_bm_lookup_fresh),
+      .acs_bm_lookup_previous     (acs_bm_lookup_previous),
+      .acs_bm_lookup_full_phase   (acs_bm_lookup_full_phase),
       .bm_acs_branch              (bm_acs_branch),
+      .bm_acs_step                (bm_acs_step),
       .acs_bm_decision_valid      (acs_bm_decision_valid),
       .acs_bm_decision_slot       (acs_bm_decision_slot),
       .acs_bm_decision_state      (acs_bm_decision_state),
@@ -370,6 +379,7 @@ module cw_channel
       .acs_bm_decision_predecessor(acs_bm_decision_predecessor),
       .acs_bm_decision_previous   (acs_bm_decision_previous),
       .acs_bm_decision_distance   (acs_bm_decision_distance),
+      .acs_bm_decision_step       (acs_bm_decision_step),
       .bm_loops_valid             (bm_loops_valid),
       .bm_loops_input             (bm_loops_input),
       .loops_bm_theta_valid       (loops_bm_theta_valid),
@@ -388,7 +398,11 @@ module cw_channel
       .acs_bm_lookup_slot         (acs_bm_lookup_slot),
       .acs_bm_lookup_hypothesis   (acs_bm_lookup_hypothesis),
       .acs_bm_lookup_phase        (acs_bm_lookup_phase),
+      .acs_bm_lookup_fresh        (acs_bm_lookup_fresh),
+      .acs_bm_lookup_previous     (acs_bm_lookup_previous),
+      .acs_bm_lookup_full_phase   (acs_bm_lookup_full_phase),
       .bm_acs_branch              (bm_acs_branch),
+      .bm_acs_step                (bm_acs_step),
       .acs_bm_decision_valid      (acs_bm_decision_valid),
       .acs_bm_decision_slot       (acs_bm_decision_slot),
       .acs_bm_decision_state      (acs_bm_decision_state),
@@ -398,6 +412,7 @@ module cw_channel
       .acs_bm_decision_predecessor(acs_bm_decision_predecessor),
       .acs_bm_decision_previous   (acs_bm_decision_previous),
       .acs_bm_decision_distance   (acs_bm_decision_distance),
+      .acs_bm_decision_step       (acs_bm_decision_step),
       .acs_surv_start_valid       (acs_surv_start_valid),
       .acs_surv_start_tag         (acs_surv_start_tag),
       .surv_acs_start_ready       (surv_acs_start_ready),
