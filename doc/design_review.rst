@@ -944,3 +944,151 @@ failed on the RTL before it and passes after it, except for L5 and L6, which cha
      - low
      - Named constants in the unit.
      - ``test_mf_bank.py``, unchanged.
+
+Review of the ARTM acquisition
+------------------------------
+
+The ARTM acquisition went through three reviews. Two reviewers who had only the requirements and the plan worked
+cases through two forms of the plan: a first form with non-data-aided timing, FLL gears and a search over parity
+and carrier bins (rows W1 to W5), and the per-survivor form that replaced it (rows X1 to X5). A third reviewer,
+with only the requirements and the changed specification, worked cases through the specification of "ARTM timing
+and parity estimate", "ARTM cells" and "Per-survivor phase" (rows Y1 to Y7). That review ran beside the first
+RTL, not before it, and its fixes went into the specification, the model and the RTL before they were joined.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - W1
+     - A start at +2 % at 8 samples per symbol. The error of any frequency estimate from the data is bounded below
+       by the random walk of the data phase, 0.32 / sqrt(N) cycles per symbol, or 1.2 % rms after 700 symbols, so
+       about 29 % of starts fall outside a span of +-1.25 %, and a search over the whole span with bins of 0.5 %
+       needs 3,600 symbols.
+     - high
+     - No frequency estimate or bin search is relied on. The per-survivor phase takes the whole +-2 % in the
+       trellis, and the change of the best state's fine phase drives the NCO integrator.
+     - ``make lock-artm`` over 200 starts per rate with offsets drawn over the whole +-2 %;
+       ``test_top.py::test_cw_demod[artm_lock_from_random_start]`` (+2 % and -2 % at 8 samples per symbol) and
+       ``[artm_late_starts_4_sps]`` (+2 % and -2 % at 4).
+   * - W2
+     - A residual of 0.2 % from the centre of a bin. A score over 96 symbols scatters by about 0.08 against a gap
+       of 0.16 to the wrong parity, so the best of ten cells is right in only 52 % to 61 % of starts.
+     - high
+     - Nothing is ranked by the lock metric. PHASE_ACQ starts on the estimated timing and parity, and a cell is
+       judged once, after ``cell_dwell`` symbols, against ``cell_threshold``, whose value comes from the lock
+       metric of right and wrong cells in the model.
+     - The lock-metric levels of ``make lock-artm`` (its last lines) and its worst lock time.
+   * - W3
+     - A start 0.45 symbol late. The timing derivative of ``|y0|^2`` has a self-noise near 1.1 symbol rms per
+       symbol, so a loop quiet enough for 1/8 symbol needs 950 symbols from 0.45.
+     - high
+     - That derivative is not used. The timing comes from the contrast of the squared turns at four window
+       phases and is applied as an interpolant slip, and the timing loop waits until the cell has passed.
+     - ``test_top.py::test_cw_demod[artm_late_starts_4_sps]`` (0.45 symbol late at +2 %).
+   * - W4
+     - The search picks the right cell, the step into it clears the loops and the lock filters, PHASE_ACQ pulls
+       in again, and the dwell ends before the lock metric has risen, so the retry flips to the worse parity.
+     - high
+     - Each cell is entered once and locks in place, with no re-entry and no flip that keeps loop state.
+     - ``make lock-artm`` worst lock time; ``[artm_wrong_estimate_later_cell]``.
+   * - W5
+     - The wrong parity is picked. From PHASE_ACQ the decision-directed timing drags 0.3 to 0.4 symbol and the
+       phase loop drags the NCO, and the retry keeps both, so the right parity starts near the false timing.
+     - medium
+     - Each cell entry clears ``I_phase``, ``Theta`` and the fine phases, and the timing loop waits for
+       ``passed``, so a wrong cell drags nothing.
+     - ``[artm_wrong_estimate_later_cell]`` (cell 0 forced onto the wrong parity, a later cell locks within 3,000
+       symbols).
+   * - X1
+     - A +2 % start on the right cell. The fine phases carry the offset, so the lock metric passes after about 200
+       symbols while the NCO is still 0.3 % to 0.6 % off, five to ten times the tracking lock-in, and TRACK slips
+       pi/8 every 10 to 20 symbols.
+     - high
+     - The fine-phase slope rule is always on in such an epoch, over windows of 256 symbols of the best state's
+       fine-phase change, and TRACK needs both the lock metric and a passing window in the slow gear.
+     - ``make lock-artm`` (the NCO error at TRACK entry of every start, and the BER after lock); the +2 % starts of
+       ``[artm_lock_from_random_start]``.
+   * - X2
+     - A half-symbol timing step through the counter. The step is clamped to 0.25 to 1.5 interpolants per
+       sample, so one event moves the grid at most 1/8 symbol later or 3/16 earlier at 4 samples per symbol.
+     - high
+     - The timing moves by a slip of whole interpolants, always later, at the first basepoint at or after the
+       event's application index, with the parity named for the count after the slip.
+     - ``test_interp.py`` (slips of 1, 2 and 3, on a flip, against the bench model);
+       ``[artm_late_starts_4_sps]`` bit for bit through the slip.
+   * - X3
+     - Two timing cells leave a residual of up to 0.25 symbol, outside the linear range of the timing error,
+       where the lock metric stays below a middle threshold that is safe against the wrong parity.
+     - high
+     - The estimate names the timing on a quarter-symbol grid, and the cells try the runner-up and the third
+       phase before the other parity.
+     - The choice rates of :doc:`verification` ("ARTM timing and parity estimate");
+       ``[artm_late_starts_4_sps]`` (0.25 symbol late at -2 %).
+   * - X4
+     - One pair of accumulators names the wrong parity in 22 % to 35 % of starts near half a symbol, because the
+       contrast falls to 1.00 there.
+     - medium
+     - Eight accumulators, four window phases by two parities, and a squarer. Over 200 starts per rate at 12 dB
+       the parity came out right in every start with sums of 512 symbols.
+     - ``test_artm_timing_estimate.py``; the study of :doc:`verification`; ``test_freq_disc.py`` (the sample side
+       against the model).
+   * - X5
+     - The plan moved the best fine phase into ``Theta`` at TRACK entry. The sequencer decides TRACK well after
+       the pass ends, and ``Theta`` turns records only three symbols on, so two fine-phase steps go unfolded.
+     - medium
+     - No phase is moved. The gear of the records from TRACK entry on is off, so the fine phases freeze, and the
+       tracking loop works on the error measured after them.
+     - The hand-over check of ``[artm_lock_from_random_start]`` (no bit error around TRACK entry).
+   * - Y1
+     - Cells 0, 1 (other parity) and 2 (runner-up): the parity is right in every start, while neither ``p*`` nor
+       ``p2`` is within 1/8 symbol in 3 % to 5 % of starts. Their cell 2 fails too, and the reacquisition that
+       follows cannot lock within 3,000 symbols.
+     - high
+     - Four cells, by measured chance: ``p*``, ``p2``, ``p3`` and the other parity at the timing of cell 0.
+     - ``make lock-artm`` (the cell that locked, per start); ``[artm_wrong_estimate_later_cell]``.
+   * - Y2
+     - A gear-down at a fixed time with the NCO still 0.5 % off. The slow gear lags by more than pi/8, the trellis
+       carries the carrier in pi/8 turns, the steps sum to almost nothing, and the slope rule passes with the NCO
+       far off.
+     - high
+     - The gear comes down only after a passing window in the fast gear, and TRACK waits for a passing window
+       in the slow gear.
+     - ``make lock-artm`` (NCO error at TRACK entry); ``test_loops.py`` ARTM acquisition cases.
+   * - Y3
+     - A restarting epoch (ARTM_ACQ.ENABLE 1 to 0) in PHASE_ACQ. The gear of the first three records of the
+       new epoch was made by the old one, so a step lands in a trellis without the fine phase and leaves its
+       phases off the pi/8 grid for good.
+     - medium
+     - The trellis takes a step only on a record whose own epoch is ARTM with the acquisition on, and the first
+       three records after a restart have no gear.
+     - The branch-metric checker (step 0 without the fine phase); ``[artm_acq_epochs_live]``.
+   * - Y4
+     - PHASE_SLOPE_LIMIT 0 turned the rule off, so an ARTM cell that passed entered TRACK with the NCO off.
+     - medium
+     - In such an epoch the rule is always on, and a limit of 0 passes only a window whose steps sum to 0.
+       :doc:`interface` gives the recommended ARTM values.
+     - ``test_loops.py`` ARTM acquisition cases.
+   * - Y5
+     - The estimate is scored at its last symbol, but at 100 ppm the cells are judged up to 750 symbols later with
+       the timing loop still, so a runner-up 0.1 symbol off drifts to the edge of the linear range.
+     - medium
+     - No change of rule. ``make lock-artm`` draws +100 and -100 ppm and reports the cell that locked.
+     - ``make lock-artm``.
+   * - Y6
+     - EST_LENGTH_LOG2 of 13 or more saturated the 26-bit sums, so every ``D_p`` went to 0 and the decision was
+       fixed whatever the signal.
+     - low
+     - The sums are 32 bits, which no value of the 4-bit field saturates.
+     - ``test_artm_timing_estimate.py`` (saturation).
+   * - Y7
+     - The order of the slope update and the judge within one symbol was open, so model and RTL could enter
+       TRACK one symbol apart.
+     - low
+     - The order is stated: lock filters, the slope rule with ``passed`` from before the symbol, then the first
+       row of the table that applies, so TRACK never starts on the judge symbol.
+     - ``test_loops.py`` ARTM acquisition cases (every symbol against the model).
