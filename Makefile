@@ -274,13 +274,12 @@ formal:
 	test -z "$$failed" || { echo "formal: failed:$$failed, logs in $(BUILD)/formal"; exit 1; }
 
 # BER of the bit-exact models against the float detectors, outside CI (the SOQPSK channel runs take about
-# 17 minutes on 3 processes, the PCM/FM channel run about 45 minutes on 2, the ARTM channel runs about 20 and
-# 7 minutes of CPU a point at 8 and 4 samples per symbol)
+# 17 minutes on 3 processes, the PCM/FM channel run about 45 minutes on 2 and about an hour on 2 from
+# acquisition, the ARTM channel runs about 20 and 7 minutes of CPU a point at 8 and 4 samples per symbol)
 BER_FLAGS ?= --bits 1000000
 # The SOQPSK and PCM/FM channels also run from acquisition with the recommended settings, counting after 5,000
-# symbols. The PCM/FM run from acquisition counts fewer bits to stay near 10 minutes on 2 processes.
+# symbols
 BER_ACQUIRE_FLAGS ?= --frame-symbols 10000 --settle 5000
-BER_PCMFM_ACQUIRE_BITS ?= 100000
 
 ber:
 	@test -x $(PYTHON) || { echo "ber: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
@@ -292,19 +291,27 @@ ber:
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode artm --sps 8
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode artm --sps 4
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) $(BER_ACQUIRE_FLAGS) --mode pcm_fm \
-	  --acquire --bits $(BER_PCMFM_ACQUIRE_BITS) --processes 2 --float-ebn0 8.5
+	  --acquire --processes 2 --float-ebn0 8.5
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.fixed_pcmfm $(BER_FLAGS)
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.fixed_artm $(BER_FLAGS)
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) $(BER_ACQUIRE_FLAGS) \
 	  --mode soqpsk_mil soqpsk_tg --acquire
 
-# Lock times of the bit-exact model over random starts, outside CI (3 to 10 minutes a mode on 2 processes)
+# Lock times of the bit-exact model over random starts, outside CI (3 to 10 minutes a mode on 2 processes).
+# Starts alternate between 4 and 8 samples per symbol, so PCM/FM at h = 0.7 takes 400 to get 200 at each rate,
+# and h = 0.55 and 0.9 take 50 each.
 ACQUISITION_FLAGS ?= --starts 200
+ACQUISITION_PCMFM_FLAGS ?= --starts 400
+ACQUISITION_INDEX_FLAGS ?= --starts 50
 
 acquisition:
 	@test -x $(PYTHON) || { echo "acquisition: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.acquisition $(ACQUISITION_FLAGS) --processes $(JOBS) \
 	  --mode soqpsk_mil soqpsk_tg
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.acquisition $(ACQUISITION_PCMFM_FLAGS) --processes $(JOBS) \
+	  --mode pcm_fm
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.acquisition $(ACQUISITION_INDEX_FLAGS) --processes $(JOBS) \
+	  --mode pcm_fm_h0.55 pcm_fm_h0.9
 
 # EBN0 readings of the bit-exact model in tracking from 6 to 15 dB, every mode, outside CI (8 minutes on 2 idle
 # cores)

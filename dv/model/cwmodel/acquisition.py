@@ -2,6 +2,7 @@
 
 import argparse
 import multiprocessing
+import sys
 import time
 from dataclasses import dataclass
 from typing import Callable
@@ -30,6 +31,7 @@ class Mode:
     settings: Callable  # samples_per_symbol -> ChannelConfig
     image: Callable  # samples_per_symbol -> coefficient RAM image
     scale: Callable  # samples_per_symbol -> decided correlation amplitude
+    index: float | None = None  # PCM/FM modulation index of the signal and of the tables
 
 
 def _soqpsk(mode):
@@ -50,8 +52,11 @@ def _soqpsk_scale(mode):
     return scale
 
 
-def _pcmfm_settings(samples_per_symbol):
-    return fixed_settings.pcmfm_config(samples_per_symbol=samples_per_symbol)
+def _pcmfm_settings(index):
+    def settings(samples_per_symbol):
+        return fixed_settings.pcmfm_config(index, samples_per_symbol)
+
+    return settings
 
 
 # The short windows go with 4 samples per symbol, as in pcmfm_config
@@ -59,9 +64,19 @@ def _pcmfm_image(samples_per_symbol):
     return fixed_settings.pcmfm_coefficient_image(samples_per_symbol <= 4)
 
 
-def _pcmfm_scale(samples_per_symbol):
-    return fixed_settings.pcmfm_scales(short=samples_per_symbol <= 4)["correlation"]
+def _pcmfm_scale(index):
+    def scale(samples_per_symbol):
+        return fixed_settings.pcmfm_scales(index, short=samples_per_symbol <= 4)["correlation"]
 
+    return scale
+
+
+def _pcmfm(index):
+    return Mode(waveforms.PCM_FM, _pcmfm_settings(index), _pcmfm_image, _pcmfm_scale(index), index)
+
+
+# PCM/FM at an index far from 0.7, each with the tables of its own index
+PCMFM_CORNER_INDICES = (0.55, 0.9)
 
 # A mode joins once the channel model runs it
 MODES = {
@@ -69,8 +84,8 @@ MODES = {
                                _soqpsk_scale(fixed_common.MODE_SOQPSK_MIL)),
     waveforms.SOQPSK_TG: Mode(waveforms.SOQPSK_TG, _soqpsk(fixed_common.MODE_SOQPSK_TG), _soqpsk_image,
                               _soqpsk_scale(fixed_common.MODE_SOQPSK_TG)),
-    waveforms.PCM_FM: Mode(waveforms.PCM_FM, _pcmfm_settings, _pcmfm_image, _pcmfm_scale),
-}
+    waveforms.PCM_FM: _pcmfm(waveforms.PCM_FM_NOMINAL_INDEX),
+} | {f"{waveforms.PCM_FM}_h{index}": _pcmfm(index) for index in PCMFM_CORNER_INDICES}
 
 
 @dataclass
@@ -113,7 +128,7 @@ def draw_start(index, seed):
 def received_words(mode, start, num_symbols, ebn0_db, seed):
     rng = np.random.default_rng([seed, start.index, 1])
     bits = rng.integers(0, 2, num_symbols).astype(np.int8)
-    sent = waveforms.transmit(MODES[mode].waveform, bits, 16)
+    sent = waveforms.transmit(MODES[mode].waveform, bits, 16, index=MODES[mode].index)
     config = channel.ChannelConfig(carrier_phase=start.carrier_phase, frequency_offset=start.frequency_offset,
                                    timing_offset=start.timing_offset, rate_error_ppm=start.rate_error_ppm,
                                    ebn0_db=ebn0_db, output_sps=start.samples_per_symbol, adc_peak=None)
@@ -373,6 +388,7 @@ def main(argv=None):
         hold(args.mode, args.hold, args.seed, args.processes)
         return
 
+    failures = []
     for mode in args.mode:
         began = time.perf_counter()
         settings = aid_settings if args.settings == "aid" else None
@@ -383,7 +399,15 @@ def main(argv=None):
             text = "\n".join(line for line in text.splitlines() if "lock:" not in line and "lock at" not in line)
         print(text)
         print(f"{mode}: {args.starts} starts at {args.ebn0} dB in {time.perf_counter() - began:.0f} s", flush=True)
+        missed = sum(1 for o in outcomes if not (o.true_lock and o.lock_symbol <= LOCK_TARGET))
+        if missed:
+            failures.append(f"{mode}: {missed} of {len(outcomes)} starts without a true lock within {LOCK_TARGET} "
+                            f"symbols")
+
+    for failure in failures:
+        print(f"FAIL: {failure}")
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())
