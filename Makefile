@@ -297,9 +297,9 @@ ber:
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) $(BER_ACQUIRE_FLAGS) \
 	  --mode soqpsk_mil soqpsk_tg --acquire
 
-# Lock times of the bit-exact model over random starts, outside CI (3 to 10 minutes a mode on 2 processes).
-# Starts alternate between 4 and 8 samples per symbol, so PCM/FM at h = 0.7 takes 400 to get 200 at each rate,
-# and h = 0.55 and 0.9 take 50 each.
+# Lock times of the bit-exact model over random starts, outside CI (3 to 10 minutes a mode on 2 processes, and
+# about 15 for the 400 PCM/FM starts on a loaded machine). Starts alternate between 4 and 8 samples per symbol,
+# so PCM/FM at h = 0.7 takes 400 to get 200 at each rate, and h = 0.55 and 0.9 take 50 each.
 ACQUISITION_FLAGS ?= --starts 200
 ACQUISITION_PCMFM_FLAGS ?= --starts 400
 ACQUISITION_INDEX_FLAGS ?= --starts 50

@@ -48,14 +48,6 @@ Missed targets
   were not traced. SOQPSK-MIL is at +0.11 dB in the same run
   (:doc:`verification`). With the phase step in the NCO, on 1.0e5 bits a point, it was +0.38 dB, from frames
   that locked only after symbol 5,000.
-* BER 1e-4 of the PCM/FM channel from acquisition. The ``--acquire`` PCM/FM step of ``make ber`` (1.0e5 bits a
-  point) fails its check on the model with the symbol-domain carrier phase, because the fixed channel counts no
-  error at 8.0 dB, so its points do not bracket BER 1e-4 on a log scale and the run gives no crossing. Its
-  points lie -0.06 dB (7.0 dB) and +0.12 dB (7.5 dB) from the float curve, with 12 errors or fewer a point, and
-  no frame reacquired or lost its lock (:doc:`verification`). A run of more bits a point was not made. Because
-  ``make`` stops at the first failing step, ``make ber`` does not reach the steps after it. The SOQPSK run from
-  acquisition was made on its own, and the detector-level ``fixed_pcmfm`` and ``fixed_artm`` steps were not run
-  again on this design.
 * ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm. With the lock
   metric of :doc:`numerics` ("ARTM lock metric") and the settings of ``fixed_settings.artm_config`` (FLL gain
   1/4096 per sample, ``freq_dwell`` 600, ``phase_dwell`` 300, thresholds 0.5 and 0.38), ``make lock-artm`` locks
@@ -308,13 +300,20 @@ Weaknesses
   start values until the first clock edge in reset, where silicon holds them by the level. With the seed 205
   channel 0 showed ``m_axis_tvalid`` high before that edge, so ``test_cw_demod[artm_flush_at_depth_48]`` uses
   the seed 215.
+* PCM/FM acquisition leans on the phase loop with the frequency aid. The cross-product FLL ends FREQ_ACQ with
+  the carrier 1.5 % rms off at h = 0.7 (worst 5.65 %) in ``make acquisition``, because the mean instantaneous
+  frequency of PCM/FM carries the data. Every PCM/FM start of that run locks in time, but at h = 0.55 one of 50
+  starts locked only on its second attempt (symbol 1,704), after the phase loop had carried the NCO from
+  2.6 % to about 5 % off in its first PHASE_ACQ (:doc:`verification`, "Acquisition in the model"). An attempt
+  takes 950 symbols before the sequencer retries, so a start that fails twice still locks near symbol 2,650,
+  and one that fails three times misses 3,000 symbols.
 * The PCM/FM hold at the Eb/N0 of BER 1e-4 (7.5 dB) rests on one start per rate with two draws of data and noise.
   With the recommended settings both acquired and then held their lock for 100,000 symbols at 4 and at 8 samples
   per symbol (:doc:`verification`), on an earlier model than the SOQPSK hold, and was not run again. With the
   phase step in the NCO, the 21 frames at 7.5 dB of the run from acquisition of ``make ber`` needed 18
   reacquisitions before their first locks, the latest at symbol 4,817. With the symbol-domain carrier phase no
-  frame of that run reacquired, but the frames have no carrier offset, so acquisition at 7.5 dB from an offset
-  rests on the two hold starts alone. The PCM/FM channel run of ``make ber`` from LOCKED with the
+  frame of the same step on 1.0e6 bits a point (203 frames a point) reacquired, but the frames have no carrier
+  offset, so acquisition at 7.5 dB from an offset rests on the two hold starts alone. The PCM/FM channel run of ``make ber`` from LOCKED with the
   recommended tracking phase gain of 0.02 was made on 2.0e5 bits a point only (-0.06 dB with the phase step and
   again with the carrier phase, against -0.14 dB with the former gain on 1.0e6).
 * Not every run of ``make ber`` was repeated on the model with the symbol-domain carrier phase (commit

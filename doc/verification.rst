@@ -78,7 +78,8 @@ Make targets
        SOQPSK and PCM/FM channels also from acquisition
      - no
    * - ``make acquisition``
-     - lock times of the bit-exact model over 200 random starts per mode
+     - lock times of the bit-exact model over random starts, 200 per SOQPSK mode, 200 per rate for PCM/FM
+       and 50 each at PCM/FM indexes 0.55 and 0.9
      - no
    * - ``make lock-artm``
      - ARTM lock time and BER after lock over random starts of the bit-exact channel, and the lock metric on
@@ -1051,15 +1052,16 @@ Acquisition in the model
 ------------------------
 
 The top-level lock tests run only a few starts, so the lock rate is measured in the bit-exact model with
-``make acquisition`` (``cwmodel.acquisition``). Each mode gets 200 starts at Eb/N0 = 12 dB, half at 4 and half
-at 8 samples per symbol, with random carrier phase and timing, a carrier offset drawn uniformly within +-2 % of
+``make acquisition`` (``cwmodel.acquisition``). Each SOQPSK mode gets 200 starts at Eb/N0 = 12 dB, half at 4
+and half at 8 samples per symbol, PCM/FM at h = 0.7 gets 400 (200 at each rate) and PCM/FM at h = 0.55 and
+h = 0.9 get 50 each, all with random carrier phase and timing, a carrier offset drawn uniformly within +-2 % of
 the symbol rate and a rate error of +100 or -100 ppm. The first four starts take +2 % and -2 % at both rates. A
 start counts when the sequencer reaches LOCKED within 3,000 symbols and the lock is a true one: the channel
 stays in LOCKED for the next 1,000 symbols, and at the end of them the NCO frequency is within 0.1 % of the
 symbol rate of the carrier offset and the timing integrator within 300 ppm of the rate error. A declared lock
 that fails this check is reported as a false lock. Its lock time is the first symbol in LOCKED. A mode joins
 the sweep with one entry in ``cwmodel.acquisition.MODES`` once the channel model runs it. With 2 processes
-(``JOBS``) a mode takes 3 to 5 minutes.
+(``JOBS``) a SOQPSK mode takes 3 to 5 minutes. The target fails when any start, random or fixed, misses.
 
 Every run also reports the carrier error at the end of each FREQ_ACQ, over all starts and at each rate,
 read from the NCO frequency at the sample where the last correction of that state reaches it, and four fixed
@@ -1300,7 +1302,8 @@ end are the NCO frequency against the carrier offset, in percent of the symbol r
 against the +100 ppm of the source. The largest ``|I_timing|`` is in ppm of ``counter_step``. The former
 PCM/FM rows gave the integrator itself in this column (+54 and +42 ppm).
 
-The PCM/FM rows come from ``python -m cwmodel.acquisition --mode pcm_fm --hold 100000``, because ``make acquisition`` runs the SOQPSK modes only, and
+The PCM/FM rows come from ``python -m cwmodel.acquisition --mode pcm_fm --hold 100000``, because
+``ACQUISITION_FLAGS`` reaches only the SOQPSK step of ``make acquisition``, and
 7.5 dB is the Eb/N0 of BER 1e-4 of the PCM/FM channel in ``make ber``. Before the symbol-domain carrier
 phase, another draw of data and noise (``--seed 2``, not run again since) gave the same result, with first locks at symbols 792 and 1,864, no lock loss and a least ``M``
 of 0.53 and 0.54 at 4 and 8 samples per symbol. The model test
@@ -1308,12 +1311,40 @@ of 0.53 and 0.54 at 4 and 8 samples per symbol. The model test
 per symbol (a shorter signal, so other data and noise) and fails on a lock loss or a first lock after symbol
 3,000. With the former PCM/FM settings it fails, because its first lock comes at symbol 7,494.
 
-PCM/FM lock at 12 dB from random starts (``python -m cwmodel.lock_fixed --starts 52``, 2 % carrier offset and
-100 ppm in turn with both signs) locked 52 of 52 starts at 4 samples per symbol, median 754 and worst 818
-symbols, with no bit error after lock (80 s), with the slope windows that start after the aid and ``L``.
-Before that change the same run gave a median of 679 and a worst of 1,336, and ``--sps 8 --starts 24`` locked
-24 of 24 (median 679, worst 808), which was not run again. With the phase step in the NCO the figures were a
-median of 773 and a worst of 950 at 4 samples per symbol and a worst of 1,009 at 8.
+PCM/FM runs in the same sweep with its recommended settings (:doc:`interface`), the short windows at 4
+samples per symbol and the full ones at 8. At h = 0.55 and h = 0.9 the channel gets the tables that
+``cwmodel.pcmfm.design_tables`` gives for the signal's own index (``fixed_settings.pcmfm_config``), since a
+PCM/FM index far from 0.7 is a corner case of the requirements. The table gives the PCM/FM steps of ``make
+acquisition`` (``python -m cwmodel.acquisition --starts 400 --mode pcm_fm``, then ``--starts 50 --mode
+pcm_fm_h0.55 pcm_fm_h0.9``) on the model of commit 02e6720, each on one process of a loaded machine (1,864 s
+for h = 0.7, 165 s and 290 s for the others).
+
+======== ================================================== ======= =======
+index    locked within 3,000 symbols (4 and 8 samples per   median  worst
+         symbol)
+======== ================================================== ======= =======
+0.7      400 of 400 (200 and 200), declared 400             754     829
+0.55     50 of 50 (25 and 25), declared 50                  754     1,704
+0.9      50 of 50 (25 and 25), declared 50                  754     831
+======== ================================================== ======= =======
+
+Every declared lock is a true one, and all twelve fixed starts (four per index) lock at symbol 754.
+Every start locks on its first attempt except start 42 at h = 0.55 (4 samples per symbol, +1.78 %), which
+we traced with a probe script that repeats ``cwmodel.acquisition.run_start`` with the trace kept. Its first
+FREQ_ACQ ended with the carrier 2.6 % off, and in PHASE_ACQ the phase loop with the frequency aid carried the
+NCO further away, to about 5 % off, while ``M`` stayed near 0.15. The phase dwell ran out at symbol 950. The
+second FREQ_ACQ ended 1.9 % off, the phase loop pulled that in within 150 symbols, and the start reached
+LOCKED at symbol 1,704 and held it, with the carrier within 0.001 % and the timing integrator at -89 ppm
+against the -100 ppm of the source at the end of the check. The retry is the sequencer's normal path, so
+no setting was changed for it.
+
+The carrier error at the end of the first FREQ_ACQ is 1.5 % rms at h = 0.7 (median 0.94 %, worst 5.65 %),
+1.1 % at h = 0.55 and 1.7 % at h = 0.9, far more than in SOQPSK. The cross-product FLL settles on the mean
+instantaneous frequency, which in PCM/FM carries the data (+-h/2 cycles per symbol), and the phase loop with
+the frequency aid pulls in what it leaves. Before this sweep the PCM/FM lock figure came from ``python -m
+cwmodel.lock_fixed --starts 52`` (2 % and 100 ppm in turn with both signs), which locked 52 of 52 starts at
+4 samples per symbol (median 754, worst 818) and, before the slope windows waited for the aid and ``L``,
+24 of 24 at 8 (worst 808).
 
 ARTM acquisition misses its target (:doc:`known_issues`), so the ARTM hold starts from a channel that finds its
 lock with the phase loop alone. ``python -m cwmodel.lock_sweep --hold 100000`` runs the recommended ARTM settings
@@ -1403,31 +1434,35 @@ The first 41 frames of each point (``--bits 200000``, 1,012 s) gave +0.15 dB and
 settings before this release SOQPSK-MIL was at +0.14 dB and SOQPSK-TG not bracketed, and with the phase step
 in the NCO +0.06 dB and +0.38 dB on 1.0e5 bits a point.
 
-The PCM/FM channel runs from acquisition in the same frames, on 100,000 bits a point
-(``BER_PCMFM_ACQUIRE_BITS``), and each frame is scored at the best offset within +-2 symbols as in the run
-from LOCKED. The lock column counts the lock losses and reacquisitions of all 21 frames. The table gives the
-step of ``make ber`` on the model of commit d7be0e2, with the symbol-domain carrier phase (``python -m
-cwmodel.ber_fixed --bits 1000000 --frame-symbols 10000 --settle 5000 --mode pcm_fm --acquire --bits 100000
---processes 2 --float-ebn0 8.5``, 1,170 s on 2 processes of a loaded machine), beside the run with the phase
-step in the NCO.
+The PCM/FM channel runs from acquisition in the same frames, on the bits of ``BER_FLAGS``, and each frame is
+scored at the best offset within +-2 symbols as in the run from LOCKED. The table gives the step of ``make
+ber`` on 1.0e6 bits a point (203 frames, ``python -m cwmodel.ber_fixed --bits 1000000 --frame-symbols 10000
+--settle 5000 --mode pcm_fm --acquire --processes 2 --float-ebn0 8.5``) on the model of commit 02e6720, beside
+the former run of 1.0e5 bits a point on the model of commit d7be0e2 and the run with the phase step in the
+NCO. The lock column counts the lock losses and reacquisitions of all frames of a point. The step ran in two
+parts on a loaded machine, the 7.0 dB point as above (1,900 s of CPU) and then ``--ebn0 7.5 8.0
+--float-ebn0 8.5 --processes 3`` (3,061 s wall). A frame draws its data and noise from the seed, the point
+and the frame number alone, so the two parts give exactly the frames of the single step, and its check
+(``cwmodel.ber_fixed.evaluate``) passes on their tallies taken together.
 
-============ ============= ============= ========== ============= =========
-Eb/N0        float BER     fixed BER     lock       fixed BER,    lock,
-                                                    phase step    phase step
-============ ============= ============= ========== ============= =========
-7.0 dB       4.1e-4        3.3e-4        0          1.1e-3        35
-7.5 dB       7.7e-5        1.2e-4        0          9.6e-5        18
-8.0 dB       9.6e-5        0             0          0             15
-8.5 dB       0             (float only)
-============ ============= ============= ========== ============= =========
+============ ============= ============= ====== ============= ============= =========
+Eb/N0        float BER     fixed BER     lock   fixed BER,    fixed BER,    lock,
+                                                1.0e5 bits    phase step    phase step
+============ ============= ============= ====== ============= ============= =========
+7.0 dB       3.03e-4       2.58e-4       0      3.3e-4        1.1e-3        35
+7.5 dB       1.02e-4       9.98e-5       0      1.2e-4        9.6e-5        18
+8.0 dB       4.09e-5       2.79e-5       0      0             0             15
+8.5 dB       1.20e-5       (float only)
+============ ============= ============= ====== ============= ============= =========
 
-With the carrier phase no frame reacquired or lost its lock, where the phase step in the NCO needed 18
-reacquisitions before the first locks at 7.5 dB (traced by a probe script, the latest first lock at symbol
-4,817). The step now fails its check. The fixed model counts no error at 8.0 dB, so BER 1e-4 is not bracketed
-on a log scale by its points, and the run reports no crossing. Against the float curve the fixed points lie
-at -0.06 dB (7.0 dB) and +0.12 dB (7.5 dB), within the 0.25 dB target, and the float detector reaches BER
-1e-4 at 7.42 dB. With 12 errors or fewer a point the curves are good to a few tenths of a dB only. With the
-phase step in the NCO the same step gave 7.49 dB against 7.42 dB (+0.07 dB).
+The fixed channel reaches BER 1e-4 at 7.50 dB and the float detector at 7.51 dB, so the loss from acquisition
+is -0.01 dB, within the 0.25 dB target. No frame reacquired, lost its lock, slipped or had ``M`` below the
+lock-off threshold in its counted symbols. Both crossings fall next to the 7.5 dB point, where the detectors
+count 100 and 102 errors, so each is good to about 0.05 dB. The former run of 1.0e5 bits a point failed
+its check, because the fixed channel counted no error at 8.0 dB and its points did not bracket BER 1e-4 on a
+log scale. With the phase step in the NCO the same step gave 7.49 dB against 7.42 dB (+0.07 dB), and its
+frames needed 18 reacquisitions before the first locks at 7.5 dB (traced by a probe script, the latest first
+lock at symbol 4,817).
 
 The run from LOCKED was measured again on the model of commit d7be0e2 with the carrier phase, on a reduced
 count, ``make ber BER_FLAGS="--bits 200000"`` (its PCM/FM channel step, ``python -m cwmodel.ber_fixed --bits
