@@ -1440,10 +1440,10 @@ ber`` on 1.0e6 bits a point (203 frames, ``python -m cwmodel.ber_fixed --bits 10
 --settle 5000 --mode pcm_fm --acquire --processes 2 --float-ebn0 8.5``) on the model of commit 02e6720, beside
 the former run of 1.0e5 bits a point on the model of commit d7be0e2 and the run with the phase step in the
 NCO. The lock column counts the lock losses and reacquisitions of all frames of a point. The step ran in two
-parts on a loaded machine, the 7.0 dB point as above (1,900 s of CPU) and then ``--ebn0 7.5 8.0
---float-ebn0 8.5 --processes 3`` (3,061 s wall). A frame draws its data and noise from the seed, the point
-and the frame number alone, so the two parts give exactly the frames of the single step, and its check
-(``cwmodel.ber_fixed.evaluate``) passes on their tallies taken together.
+parts on a loaded machine, the command above stopped once its 7.0 dB point was done (1,900 s of CPU), and
+then the same with ``--ebn0 7.5 8.0 --float-ebn0 8.5 --processes 3`` (3,061 s wall). A frame draws its data
+and noise from the seed, the point and the frame number alone, so the two parts give exactly the frames of
+the single step, and its check (``cwmodel.ber_fixed.evaluate``) passes on their tallies taken together.
 
 ============ ============= ============= ====== ============= ============= =========
 Eb/N0        float BER     fixed BER     lock   fixed BER,    fixed BER,    lock,
