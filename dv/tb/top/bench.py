@@ -16,9 +16,17 @@ def lane(word, channel, width):
     return (word >> (channel * width)) & ((1 << width) - 1)
 
 
+# Checking a value bit by bit through cocotb's Logic objects took most of the bench's time per cycle, so a
+# value of only 0s and 1s is read from its string and anything else takes the slow path
+RESOLVED_BITS = frozenset("01")
+
+
 def control_value(handle, edge):
     """Value of a control output, which must be 0 or 1 in every bit (a gate-level netlist starts at X)."""
     value = handle.value
+    bits = str(value)
+    if RESOLVED_BITS.issuperset(bits):
+        return int(bits, 2)
     if not value.is_resolvable:
         raise AssertionError(f"{handle._name} is {value} at edge {edge}, X or Z on a control output")
     return int(value)
@@ -27,6 +35,9 @@ def control_value(handle, edge):
 def data_value(handle, unknown):
     """Value of a data output with X and Z read as 0, the bits that were neither 0 nor 1 kept in unknown."""
     value = handle.value
+    bits = str(value)
+    if RESOLVED_BITS.issuperset(bits):
+        return int(bits, 2)
     if value.is_resolvable:
         return int(value)
     unknown[handle._name] = int(value.binstr.translate(str.maketrans("01xXzZuUwW-", "00111111111")), 2)
