@@ -29,9 +29,14 @@ MAKE_VARIABLES = []
 # where the coverage points are registered) at gcc's default -O0. At -Os gcc takes over 15 minutes on each of
 # the larger channel files of the top level, against about 1.5 minutes at -O1, and at -O1 it takes over 6
 # minutes on the largest start-up file of the top level, against 10 s at -O0.
+#
+# Plain builds compile the model at -O2 instead of Verilator's -Os. The top-level model then took 11 s more
+# to compile and its bench ran about a tenth faster.
 if COVERAGE:
     VERILATOR_OPTIONS += ["--coverage-line", "--coverage-user"]
     MAKE_VARIABLES += ["OPT_FAST=-O1"]
+else:
+    MAKE_VARIABLES += ["OPT_FAST=-O2"]
 
 
 def coverage_file(test_dir, testcase, seed):
