@@ -86,10 +86,12 @@ copy_tree() {
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
 }
 
-# Runs one test in a copy with the given build root; prints passed, failed, time-out or error
+# Runs one test in a copy with the given build root, with any extra environment after the log; prints passed,
+# failed, time-out or error
 run_test() {
   local tree=$1 build_root=$2 test_id=$3 log=$4 status=0
-  (cd "$tree" && CW_BUILD_ROOT="$build_root" PYTHONPATH="$tree/dv/model" \
+  shift 4
+  (cd "$tree" && env "$@" CW_BUILD_ROOT="$build_root" PYTHONPATH="$tree/dv/model" \
     timeout --kill-after=30 "$time_limit" "$python" -m pytest -p no:cacheprovider -q "$test_id") \
     > "$log" 2>&1 || status=$?
   if ((status == 0)); then
@@ -138,7 +140,8 @@ run_row() {
     NEW=$new awk -v target="$line" 'NR == target { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
       "$tree/$file" > "$tree/$file.mutant"
     mv "$tree/$file.mutant" "$tree/$file"
-    case $(run_test "$tree" "$tree/build" "$test_id" "$tree/pytest.log") in
+    # A bench that runs several cocotb tests stops at the first failure, which already kills the mutant
+    case $(run_test "$tree" "$tree/build" "$test_id" "$tree/pytest.log" COCOTB_MAX_FAILURES=1) in
       failed) status=killed ;;
       passed) status=survived ;;
       time-out) status="time-out" ;;
