@@ -58,7 +58,8 @@ cover: mode cover
 cover: depth 20
 
 [engines]
-smtbmc yices
+# bitwuzla closes the same induction steps in about a third of the CPU time of yices
+smtbmc bitwuzla
 
 [script]
 read_slang --top cw_survivor_formal cw_pkg.sv cw_trellis_pkg.sv cw_formal_clock_gate.sv cw_formal_sram_1p.sv cw_survivor.sv cw_survivor_formal.sv
