@@ -189,6 +189,115 @@ failures, lines 97.8 % and branches 99.5 %) with lint, elab and formal beside it
 ``make mutants-ci`` 8.8 minutes (52 rows killed, 2 waived). The 8-core time on an idle machine was not
 measured for this commit.
 
+Commit 8b1c08f, with the survivor and spread proofs and before the new ARTM tests, was measured item by item
+rather than in a whole ``.ci/run``, because the development machine was busy with layouts, syntheses and the
+simulations of other work at a load average of 14 to 16 on 8 cores. A wall time there says little, so every
+figure below is CPU time (user plus system from ``/usr/bin/time``) of a run pinned with ``taskset`` to one or
+two cores that it shared with other runs. Builds ran with one compile job (``CW_BUILD_JOBS=1``) and without
+ccache, which that machine does not have and ``.ci/run`` installs. Two runs of the same test at different times
+took 53 and 77 s of CPU, so a single figure is good to about a third. Every before and after pair of a change
+therefore ran at the same time on the same cores.
+
+.. list-table:: CPU time of single items, commit 8b1c08f
+   :header-rows: 1
+   :widths: 52 48
+
+   * - item and command
+     - CPU
+   * - top-level model, plain build: ``test_top.build()`` in Python, ``CW_COVERAGE=0``
+     - 170 s at Verilator's ``-Os``, 181 s at ``-O2``
+   * - top-level model, coverage build: the same with ``CW_COVERAGE=1`` (``-O1``)
+     - 266 s
+   * - ``test_cw_demod[bit_identical_4000_symbols]`` on the coverage build, ``python -m pytest``
+       with ``CW_COVERAGE=1``
+     - 58.3 s (49.0 s after the port read below)
+   * - ``test_cw_demod[artm_bit_identical_8_sps]``, the same way
+     - 100.5 s (85.7 s after)
+   * - ``test_cw_demod[tg_lock_from_random_start]``, the same way, after the port read
+     - 57.6 s
+   * - ``cw_survivor.sby``, 45 tasks on yices: ``make formal FORMAL_SBY=dv/formal/cw_survivor.sby`` on one
+       core, stopped by ``FORMAL_TIMEOUT`` after 37 tasks, the other 8 run with ``sby -j 1 ... <tasks>``
+     - 694 s for the 37 tasks and 494 s for the other 8
+   * - ``cw_survivor.sby``, the same 45 tasks on bitwuzla, ``sby -j 1``
+     - 387 s, all 45 passed
+   * - the same after the change, ``make formal FORMAL_SBY=dv/formal/cw_survivor.sby`` on two shared cores
+     - 356 s in 8.1 minutes, all 45 passed
+   * - ``cw_acs_spread.sby`` tasks one by one, ``sby -j 1 -f dv/formal/cw_acs_spread.sby <task>``
+     - soqpsk 229 s, artm 185 s, artm_select 13 s, artm_pair 225 s, pcmfm 37 s
+   * - ``make lint`` and ``make elab``, each command of the two recipes run on its own
+     - 35 s for all six
+   * - mutant row m033 (``test_acs``) with its baseline run, ``scripts/run_mutants.sh -j 1 m033``
+     - 96.8 s (92.8 s after the stop at the first failure below)
+
+The Python model behind a top-level test is a small share of it. The expected values of the 4,000-symbol
+SOQPSK run took 0.8 s and those of the ARTM runs 6.4 s (4 samples per symbol) and 6.8 s (8), each computed
+once per test. So no model results are cached. The profile of ``bit_identical_4000_symbols`` (cocotb's
+``COCOTB_ENABLE_PROFILING``) showed most of the bench's Python time in reading the eight output ports at each
+cycle, where cocotb built one ``Logic`` object per bit to find out that the value held no X or Z.
+
+.. list-table:: Changes, each measured before and after in a paired run
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - change
+     - before and after
+     - projected saving in ``.ci/run``
+   * - ``dv/tb/top/bench.py`` reads a port value of only 0s and 1s from its string and leaves any other
+       value to the old check, so the same values are accepted and the same X and Z are refused
+     - 58.3 to 49.0 s and 100.5 to 85.7 s for the two tests above, 15 to 16 %. The read itself went
+       from 102 to 15 µs a cycle in a loop of the two functions alone.
+     - about 12 minutes of CPU: 15 % of the top-level tests, which are 81 % of the test time of ``make
+       coverage`` (50.2 minutes of CPU in the last whole run that was timed), of the new ARTM tests and of
+       the top-level mutant rows
+   * - ``cw_survivor.sby`` runs on bitwuzla instead of yices, same tasks, properties and depth
+     - 1,188 s to 387 s
+     - about 13 minutes of CPU
+   * - plain builds (``make test``, ``make mutants``) compile at ``-O2`` (``cw_runner.py``), coverage builds
+       stay at ``-O1``
+     - ``bit_identical_4000_symbols`` 44.3 to 40.1 s, the build 170 to 181 s
+     - about 2 minutes of CPU in ``make mutants-ci``
+   * - a mutant row's bench stops at the first failing cocotb test (``COCOTB_MAX_FAILURES=1``), which
+       already kills the row. The baseline runs keep every test.
+     - m033: 96.8 to 92.8 s, two of the four tests of ``test_acs`` left out
+     - not projected, because the benches with the most tests did not run at this commit (below)
+
+The checks are unchanged. Every test runs as before with the same seeds, the 4,000-symbol runs stay at 4,000
+symbols, every proof keeps its task, property, engine mode and depth, and every mutant row runs. ``-O2`` and the
+solver change the speed only, and bitwuzla passed all 45 survivor tasks. Other solvers were slower on the slowest
+tasks. Boolector took 166 s on the survivor task ``window`` against 14 s on bitwuzla, and yices had not finished
+the spread tasks ``artm`` and ``artm_pair`` after 190 s and 422 s of CPU, against 185 s and 225 s on bitwuzla, so
+the spread file stays on bitwuzla.
+
+The last 2-core run (commit aed7b25) took 77.2 minutes. This release adds about 27 minutes of proof CPU
+(the survivor file on yices and the three ARTM tasks of the spread file, as measured above) and about 25 minutes
+of CPU in new ARTM top-level tests, which would put a 2-core run near 103 minutes under the same load. The
+changes take about 27 minutes of CPU off, so we expect a 2-core ``.ci/run`` of this release near 90
+minutes under that load. This is an estimate from single items. No 2-core ``.ci/run`` was made for it, and the
+figures of a loaded machine spread by a third, so the estimate is good to about 10 minutes either way.
+
+Two items need no change. ccache could not be measured here, but mutant m028 (``cw_ctrl.sv``) changes one of the
+49 files that Verilator writes for the top level, and a copy of the repository at another path gives the same 49
+files. So in CI a mutant row of the top level recompiles one file and links, and a build shared between rows
+would gain little more. The shard split needs no change, because the longest test
+(``artm_lock_from_random_start``) is 14 % of the test time and both shards of the last 2-core run took 41.6
+minutes.
+
+Verilator's ``--public-flat-rw``, which the cocotb runner always passes, keeps every signal of the model visible
+and keeps Verilator from optimizing it away. A coverage build with only the signals of ``cw_demod`` itself public
+(a configuration file with ``public_flat_rw -module "cw_demod" -var "*"``) ran ``bit_identical_4000_symbols`` in
+28.6 s of CPU against 49.0 s, and the test passed. It is not taken, for three reasons. The top-level tests read
+internal signals of the meter, the survivor memory, the interpolator, the clock gates and the branch-metric
+flops, which would each have to be listed. The random initial values then go to other variables, so the random
+start of every test changes. And that run wrote 2,718 coverage points against 2,751, so the coverage figure would
+change too. It is the largest saving left.
+
+At commit 8b1c08f ``make lint`` (an unused part of ``chan_cfg`` in ``cw_restart_key``) and ``make elab`` (12
+undriven nets, ``chan_ctrl_status`` and ``bm_loops_input`` among them) fail, the benches of
+``test_detector.py``, ``test_branch_metric.py`` and ``test_loops.py`` do not build (their theta record lacks
+the new ``psp_`` fields), and ``test_front.py`` fails. So ``test_detector`` (7 mutant rows) and
+``test_front`` (6 rows) could not be timed, and the stop at the first failure was measured on ``test_acs``
+only.
+
 Test plan
 ---------
 
@@ -673,8 +782,8 @@ seconds and PCM/FM in 1 minute 46 seconds.
        and the traced path steps through the predecessors, through block and final tracebacks, flushes,
        counts that wrap and output stalls
      - traceback depth 16, 4-state modes, k = 1 cycle, 44 tasks
-     - yices
-     - 8 min 18 s (own run, see below)
+     - bitwuzla
+     - 8 min 6 s on 2 cores (see below)
    * - ``cw_output_path.sby``
      - ``cw_survivor``, ``cw_bit_out`` and ``cw_out_buffer`` together: the survivor hands out each symbol once,
        with a decision and margin it was given for that symbol, its own locked flag and trellis start, and
@@ -769,10 +878,11 @@ CPU) with ``TMPDIR=/tmp sby -j 3 -f dv/formal/cw_survivor.sby`` from the reposit
 the check that every task names its group (commit ``1b0d250``), took 7 minutes 10 seconds at a load average of
 15 to 18. The slowest tasks are the four groups of 16 locked-flag slots, ``other_not_locked``,
 ``handed_locked`` and the cover task (7 minutes 27 seconds).
-``make formal`` runs the file with the default job count of sby, one job per core. Two faults planted in a
+The file now runs on bitwuzla, which passed every task in 356 s of CPU against 1,188 s on yices (see "CI
+time"). ``make formal`` runs the file with the default job count of sby, one job per core. Two faults planted in a
 copy of ``cw_survivor.sv``, a block traceback that hands out 9 symbols and a locked flag looked up by the
 offset in the trellis instead of the count, each make a task fail (``queue_next`` and ``queue_locked``), and
-only those two tasks were run on them.
+only those two tasks were run on them, on yices.
 
 The proof covers the 4-state modes at ``D = 16``, the smallest depth the clamp in ``cw_survivor.sv`` allows.
 Mode and depth are held, so depth and mode epochs are not covered, and ARTM, with 32 states and one symbol per
