@@ -118,6 +118,7 @@ module cw_front_tb
   assign loop_event.agc_subsample = event_agc_subsample;
   assign loop_event.flush = event_flush;
   assign loop_event.parity_flip = event_parity_flip;
+  assign loop_event.slip = '0;
 
   cw_ingress u_ingress (
       .clk                          (clk),

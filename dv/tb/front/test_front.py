@@ -223,6 +223,7 @@ def pack_feedback(event):
         (int(correction.agc_subsample), 1),
         (int(correction.flush), 1),
         (int(correction.parity_flip), 1),
+        (0, 2),
     ):
         value = (value << width) | wrap(field_value, width)
     return (value << 1) | int(event.epoch_switch)
