@@ -274,7 +274,7 @@ fourth power, and the loop integrates it.
 **Clear.** The stage clears ``h``, ``q`` and the three interpolants of the prefilter to 0 at the first
 interpolant of symbol ``m`` when symbol ``m`` runs the stage and either symbol ``m - 1`` did not (this includes
 ``m = 0``) or ``m`` is the first symbol of an epoch that restarts the sequencer (a change of ``mode``,
-``counter_step`` or ``counter_reciprocal`` against the epoch before, see :ref:`epochs`). The first two symbols
+``counter_step``, ``counter_reciprocal`` or ``artm_acq_enable`` against the epoch before, see :ref:`epochs`). The first two symbols
 after a clear fill the prefilter and ``h``. For these two ``D = 0``, and ``q`` stays 0. ``q`` is updated from
 the third symbol on, whose turns are the first against a full prefilter at both ends, and that symbol picks
 ``p* = 0``.
@@ -769,7 +769,8 @@ in FREQ_ACQ and PHASE_ACQ, and after the clear above it is 0 there. In the 400 s
 "Acquisition pull-in" no PHASE_ACQ symbol had a nonzero ``I_timing``. A check in PHASE_ACQ could therefore only
 fire on a value kept through a restart, and TRACK catches that one at its first symbol anyway.
 
-A flushing epoch that changes ``mode``, ``counter_step`` or ``counter_reciprocal`` restarts the sequencer
+A flushing epoch that changes ``mode``, ``counter_step``, ``counter_reciprocal`` or ``artm_acq_enable``
+restarts the sequencer
 before the first symbol of the epoch: that symbol runs in FREQ_ACQ with ``t = 0``, the lock filters,
 ``I_phase``, ``Theta`` (see "Symbol-domain carrier phase") and the retry flag ``r`` are cleared, and ``I_timing`` and the flip bit ``f`` are kept. A restart
 counts in no counter and adds no flush beyond the epoch's own. We keep ``I_timing`` because a restart follows
@@ -1752,7 +1753,9 @@ symbol strobe the interpolator toggles the epoch bit and tags that symbol ``m_e`
 the snapshot into the pending set. The sample-rate units adopt
 the new values at ``A(m_e)`` (the NCO, AGC and DC remover from that sample, the counter from that basepoint),
 and every symbol-rate unit adopts them with the record of symbol ``m_e``. A change of ``mode``,
-``counter_step``, ``counter_reciprocal``, ``tap_count``, ``tap_start``, ``mf_shift``, ``traceback_depth`` or
-``parity_offset`` is a flushing change, so symbol ``m_e`` also carries the flush flag, and a change of mode or
-rate restarts the sequencer in FREQ_ACQ. The symbol count at which the last epoch started is readable, so a test can place the epoch in the
+``counter_step``, ``counter_reciprocal``, ``tap_count``, ``tap_start``, ``mf_shift``, ``traceback_depth``,
+``parity_offset`` or ``artm_acq_enable`` is a flushing change, so symbol ``m_e`` also carries the flush flag, and a
+change of mode, rate or ``artm_acq_enable`` restarts the sequencer in FREQ_ACQ. ``artm_acq_enable`` restarts in
+every mode, because one field of the restart key serves them all, so a SOQPSK epoch that only toggles it restarts
+too. The symbol count at which the last epoch started is readable, so a test can place the epoch in the
 model exactly.
