@@ -304,9 +304,12 @@ are in :doc:`numerics` ("Acquisition pull-in"). We recommend no TIMING_LIMIT for
 at 0), because their timing jitter in a held lock has not been measured.
 
 The acquisition phase gains give ``Kp`` = 0.2 per symbol in SOQPSK and 0.15 in PCM/FM, with the integrator
-at ``Kp / 25`` in SOQPSK and ``Kp / 50`` in PCM/FM (:doc:`numerics`, "Symbol-domain carrier phase").
-PHASE_SLOPE_LIMIT is 0.1 % of the symbol rate over the 64-symbol window (``0.001 * 64 * 2^32``), so TRACK
-waits until the proportional path carries less than that. ARTM takes ``Kp`` = 0.06 with the integrator at
+at ``Kp / 25`` in SOQPSK-MIL and ``Kp / 50`` in SOQPSK-TG and PCM/FM (:doc:`numerics`, "Symbol-domain carrier
+phase"). PHASE_SLOPE_LIMIT is 0.1 % of the symbol rate over the 64-symbol window (``0.001 * 64 * 2^32``), so
+TRACK waits until the proportional path carries less than that, and 0.05 % in SOQPSK-TG. The tracking phase
+gain is ``Kp`` = 0.02 with the integrator at ``Kp^2 / 2`` (a damping of 1/sqrt(2)), except in SOQPSK-TG, which
+tracks at 0.01 with less loop noise in its bit errors and therefore needs the quieter acquisition integrator
+and the lower slope limit (:doc:`numerics`, "Acquisition pull-in", "Tracking gain"). ARTM takes ``Kp`` = 0.06 with the integrator at
 ``Kp / 50`` (PHASE_KP_ACQ 160, 12 and PHASE_KI_ACQ 205, 21 at 8 samples per symbol, 205, 20 at 4) from
 ``cwmodel.fixed_settings.artm_config``, and PHASE_SLOPE_LIMIT stays 0 there. The ARTM phase detector is noisy
 even on a clean signal, and with a limit of 0.06 % or 0.016 % of the symbol rate the rule kept a lock on the
@@ -328,10 +331,10 @@ FREQ_AID_DWELL        0             0             0             0             25
 PHASE_DWELL           500           500           500           500           650           650
 TRACK_DWELL           128           128           128           128           128           128
 PHASE_KP_ACQ          184, 10       184, 10       192, 11       192, 11       213, 10       216, 10
-PHASE_KI_ACQ          236, 17       236, 18       246, 18       246, 19       136, 17       138, 18
+PHASE_KI_ACQ          236, 17       236, 18       246, 19       246, 20       136, 17       138, 18
 PHASE_KF_ACQ          0, 0          0, 0          0, 0          0, 0          185, 14       190, 15
-PHASE_KP_TRK          148, 13       148, 13       154, 14       154, 14       227, 13       230, 13
-PHASE_KI_TRK          189, 22       189, 23       197, 23       197, 24       145, 21       147, 22
+PHASE_KP_TRK          148, 13       148, 13       154, 15       154, 15       227, 13       230, 13
+PHASE_KI_TRK          189, 22       189, 23       197, 25       197, 26       145, 21       147, 22
 TIMING_KP_ACQ         147, 8        147, 8        228, 9        228, 9        231, 10       221, 10
 TIMING_KI_ACQ         0, 0          0, 0          0, 0          0, 0          0, 0          0, 0
 TIMING_KP_TRK         147, 10       147, 10       228, 11       228, 11       231, 12       221, 12
@@ -341,7 +344,7 @@ LOCK_ON_THRESHOLD     6372          6372          13345         13345         37
 LOCK_OFF_THRESHOLD    5793          5793          11121         11121         3011          2971
 FREQ_DISC             246, 18, 1    246, 19, 1    246, 18, 1    246, 19, 1    0, 0, 0       0, 0, 0
 TIMING_LIMIT          1503239       751619        644245        322123        0             0
-PHASE_SLOPE_LIMIT     274877907     274877907     274877907     274877907     274877907     274877907
+PHASE_SLOPE_LIMIT     274877907     274877907     137438953     137438953     274877907     274877907
 ===================== ============= ============= ============= ============= ============= =============
 
 Channel control and status

@@ -526,7 +526,8 @@ a delay of about ``L`` symbols, so its proportional gain must stay below about 0
 sees ``D`` of 3 symbols (4 in ARTM) in its proportional path and the path through the NCO only in its
 integrator (see "Symbol-domain carrier phase"), which allows ``Kp`` up to about 0.2 per symbol. The gain
 registers reset to 0 (loops open), and software writes gains that keep the phase ``Kp`` near 0.2 per symbol
-in acquisition in SOQPSK, 0.15 in PCM/FM and 0.06 in ARTM, and near 0.02 in tracking. Where the
+in acquisition in SOQPSK, 0.15 in PCM/FM and 0.06 in ARTM, and near 0.02 in tracking (0.01 in SOQPSK-TG).
+Where the
 frequency aid is used, ``phase_kf_acq`` gives about 0.015 per symbol of frequency correction.
 
 The register values map to loop gains as follows, with ``g = mant * 2^(16 - shift)``:
@@ -642,7 +643,8 @@ and for a small ``Ki`` its phase margin is about ``90 degrees - Kp * D * 57.3 de
 ``Kp = 0.26`` with ``D = 3`` and at 0.2 with ``D = 4``. In PHASE_ACQ a residual carrier of ``f`` cycles per
 symbol first holds a phase error of ``2*pi*f / Kp``, and ``Theta`` turns by ``f`` per symbol until the
 integrator has taken the frequency over, after about ``Kp / Ki`` symbols. The recommended gains of
-:doc:`interface` set ``Kp / Ki`` to 25 in SOQPSK and 50 in PCM/FM and ARTM in acquisition, and their margins
+:doc:`interface` set ``Kp / Ki`` to 25 in SOQPSK-MIL and 50 in SOQPSK-TG, PCM/FM and ARTM in acquisition, and
+their margins
 are in "Acquisition pull-in".
 
 Starts, flushes and epochs
@@ -1067,14 +1069,15 @@ With ``Ki = Kp / 25`` the SOQPSK ranges at 12 dB were 2.0 %, 2.5 % and 1.0 % for
 0.2 and 0.25, and 1.0 %, 1.5 % and 2.5 % for SOQPSK-TG. ``Kp / 100`` gave 1.0 % to 1.5 %, because the
 integrator then takes the frequency over too late for the dwell. Four starts an offset resolve the edge only
 coarsely, and a single start near the edge moves a range by a step, which explains the dips in the table. We
-take ``Kp = 0.2`` with ``Ki = Kp / 25`` for SOQPSK (margins 55.9 and 51.4 degrees), ``Kp = 0.15`` with
+take ``Kp = 0.2`` for SOQPSK, with ``Ki = Kp / 25`` in SOQPSK-MIL (55.9 degrees) and ``Kp / 50`` in SOQPSK-TG
+(57.9 degrees, see "Tracking gain" for the reason), ``Kp = 0.15`` with
 ``Kp / 50`` for PCM/FM, where the aid stays on (69.3 degrees), and ``Kp = 0.06`` with ``Kp / 50`` for ARTM (58.6
 degrees). For ARTM the pull-in alone favoured 0.08 to 0.12, but the two top-level cases of the parity retry
 (a right-parity lock with the FLL frozen at 0.1 %, ``test_cw_demod[artm_wrong_parity_start]`` and
 ``[artm_real_time_source_holds]``) failed in the model with 0.08 and 0.1, where the retry ran out of dwell,
 and with 0.04 and ``Kp / 25``. At 0.06 both lock. ``Kp = 0.1`` with ``Kp / 25`` would leave ARTM 46.2
 degrees. The tracking gains keep
-58.9 to 61.6 degrees in SOQPSK and PCM/FM, and 71.9 in ARTM (``Kp = 0.02`` at a damping of 1, see "ARTM phase loop" below). The
+58.9 to 60.6 degrees in SOQPSK-MIL and PCM/FM, 63.4 in SOQPSK-TG (``Kp = 0.01``), and 71.9 in ARTM (``Kp = 0.02`` at a damping of 1, see "ARTM phase loop" below). The
 margins come from ``python -m cwmodel.phase_pull_in --margin``, which evaluates the
 loop of "Symbol-domain carrier phase" with the delays ``L'`` of the table there. Pull-in through the integrator beyond the lock-in range is slow against
 the dwell, because the beat note averages the detector almost to zero.
@@ -1088,13 +1091,39 @@ on its second attempt.
 
 **Tracking gain.** Before the slope rule, TRACK started as soon as ``M`` was above the threshold, while the
 carrier could still be off by up to about 0.3 %. Now TRACK waits until the proportional path carries less than
-``phase_slope_limit`` (0.1 % of the symbol rate in the recommended settings), and the tracking loop holds what
-is left. Its lock-in range
-``Kp / 8`` must exceed it, which needs ``Kp = 0.02`` in tracking. With 0.01 (a lock-in range of 0.125 %) the
+``phase_slope_limit`` (0.1 % of the symbol rate in the recommended settings, 0.05 % in SOQPSK-TG), and the
+tracking loop holds what is left. Its lock-in range
+``Kp / 8`` must exceed it, which needs ``Kp = 0.02`` in tracking at 0.1 %. With 0.01 (a lock-in range of 0.125 %) the
 phase slipped in the first hundred symbols of TRACK, the phase error biased ``e_t`` (see "Synchronization
 loops"), and the timing integrator ran the symbol clock 500 to 2,400 ppm fast. ``M`` stayed between 0.3 and
 0.5 in that state, so LOCKED was reached and often held. A tracking gain of 0.02 made this false lock rarer
 but did not remove it.
+
+The tracking gain also sets the loop noise that the bit errors pay for. We traced the SOQPSK-TG frames of the
+``--acquire`` run of ``make ber`` (``--trace``), which lost 0.32 dB at a tracking gain of 0.02. Every frame
+locked by symbol 2,785, 91 to 98 of the 102 frames a point on the first attempt, with the carrier within
+0.27 % at the start of the held TRACK, ``|I_timing|`` at most 131 ppm in the counted symbols and the carrier
+phase within 0.15 of a quarter turn over them (no quarter turn). The same frames taken straight to LOCKED gave the
+same bit errors in all but three frames a point (96 and 96, 68 and 70, 34 and 36 at 9.0, 9.5 and 10.0 dB), so
+acquisition cost nothing, and the loss was that of tracking on these frames. At 9.5 dB the float detector made
+46 errors. The bit-exact channel with both loops open (the carrier and timing exact) made 46 as well, and
+the float detector on the 12-tap windows 44, so neither the fixed-point detector nor the windows lose. The
+loops closed in tracking made 68 errors at the gains of 0.02 (phase) and 0.005 (timing), 62 with a timing gain
+of 0.0025, 56 with a phase gain of 0.01 and 54 with both. At 0.005 two of the 102 frames slipped, with about
+2,400 errors each. These counts come from a probe script that replaces the gains of
+``cwmodel.ber_fixed.channel_config``.
+
+SOQPSK-TG therefore tracks at ``Kp = 0.01``. That gain alone cost acquisition. TRACK begins with the NCO
+frequency that the acquisition integrator last held, and at ``Kp / 25`` its noise left the NCO up to 0.1 % off
+within the first 16 symbols of TRACK, whatever the slope rule had measured over the window before. At 0.01
+the tracking loop then let the phase error grow to 20 to 25 degrees, and ``M`` fell below the lock-off
+threshold 30 to 60 symbols into LOCKED. ``make acquisition`` then found a true lock in 182 of its 200
+SOQPSK-TG starts. Every miss lost its first lock within the check, and the one that we traced (start 12, with
+a probe script around ``cwmodel.acquisition``) lost it this way, as did start 101, the one miss at a tracking
+gain of 0.015. An acquisition integrator at ``Kp / 50``,
+which halves that noise, brought it to 199, and with ``phase_slope_limit`` at 0.05 % (137,438,953) to 200,
+while the slope limit alone gave 184 and a tracking gain of 0.015 gave 199. The lock-in range of 0.125 % is
+then 2.5 times the limit.
 
 ARTM needs a smaller limit. Its trellis absorbs the carrier in steps of ``pi/8``, so its detector saturates
 near ``+-pi/16`` and the tracking lock-in range is about ``Kp / 32``, or 0.0625 % of the symbol rate at the

@@ -5,14 +5,15 @@ import math
 import multiprocessing
 import sys
 import time
-from dataclasses import dataclass, fields, replace
+from dataclasses import dataclass, field, fields, replace
 from functools import lru_cache
 
 import numpy as np
 
 from . import artm, channel, fixed_channel, fixed_settings, float_detector, pcmfm, pulses, waveforms
 from .ber import ebn0_at
-from .fixed_common import MODE_ARTM, MODE_PCMFM, MODE_SOQPSK_MIL, MODE_SOQPSK_TG
+from .fixed_common import (MODE_ARTM, MODE_PCMFM, MODE_SOQPSK_MIL, MODE_SOQPSK_TG, SEQ_LOCKED, SEQ_TRACK,
+                           THETA_WIDTH)
 
 MODE_CODES = {waveforms.SOQPSK_MIL: MODE_SOQPSK_MIL, waveforms.SOQPSK_TG: MODE_SOQPSK_TG,
               waveforms.PCM_FM: MODE_PCMFM, waveforms.ARTM_CPM: MODE_ARTM}
@@ -88,6 +89,7 @@ class Tally:
     adc_clips: int = 0
     agc_saturations: int = 0
     seconds: float = 0.0
+    traces: list = field(default_factory=list)
 
     def add(self, other):
         for item in fields(self):
@@ -181,7 +183,7 @@ def frame_rng(seed, point, frame):
 # One frame
 
 
-def run_frame(point, frame, layout=FrameLayout(), seed=1, adc_peak=ADC_PEAK):
+def run_frame(point, frame, layout=FrameLayout(), seed=1, adc_peak=ADC_PEAK, trace=False):
     """Errors of both detectors over the counted symbols of one frame.
 
     Every bit of the model output carries its symbol, and with ideal timing at the input the interpolator
@@ -245,6 +247,10 @@ def run_frame(point, frame, layout=FrameLayout(), seed=1, adc_peak=ADC_PEAK):
                   for slip in slips}
         slip = min(slips, key=lambda slip: (errors[slip], abs(slip)))
         tally.fixed_errors = errors[slip]
+        if trace:
+            sent = bits[counted.start + width * slip : counted.stop + width * slip]
+            tally.traces = [frame_trace(point, frame, result, config, layout, output, sent, slip,
+                                        tally.float_errors)]
         tally.slipped_frames = int(slip != 0)
         tally.lock_events = result.lock_losses + result.reacquisitions + result.parity_flips
 
@@ -257,21 +263,92 @@ def run_frame(point, frame, layout=FrameLayout(), seed=1, adc_peak=ADC_PEAK):
     return tally
 
 
+def signed(value, width=THETA_WIDTH):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def frame_trace(point, frame, result, config, layout, output, sent, slip, float_errors):
+    """Loop state of one frame of the bit-exact channel, for --trace.
+
+    The carrier is read as the NCO frequency plus the turn of Theta over the 64 symbols before a symbol, in
+    percent of the symbol rate, and the carrier phase as the NCO phase plus the turn R of the record, in turns.
+    Both are 0 on the frames of this script. I_timing is in ppm of counter_step, and the timing is the place of
+    the on-time interpolant in symbols from the start of its symbol, less the slip."""
+    trace = result.trace
+    sps = point.samples_per_symbol
+    states = np.array(trace.states)
+    first, last = layout.settle, layout.symbols - layout.tail
+
+    # entry of the lock that runs to the end of the frame
+    held = np.isin(states, (SEQ_TRACK, SEQ_LOCKED))
+    outside = np.flatnonzero(~held[:last])
+    entry = int(outside[-1]) + 1 if outside.size else 0
+    locked = np.flatnonzero(states == SEQ_LOCKED)
+    first_lock = int(locked[0]) if locked.size else None
+
+    def carrier(n):
+        frequency = signed(trace.nco_frequency[trace.basepoints[n]]) / 2**32 * sps
+        turn = signed(trace.theta[n - 1] - trace.theta[max(n - 65, 0)]) / 2**32 / min(64, max(n - 1, 1))
+        return 100 * frequency, 100 * turn
+
+    def phase(n):
+        return (trace.nco_phase[trace.basepoints[n]] + trace.record_turn[n]) % 2**32 / 2**32
+
+    timing_integrator = np.array([event.timing_integrator for event in trace.events]) / config.counter_step * 1e6
+    counted_timing = timing_integrator[first:last]
+    carrier_phase = np.unwrap(2 * np.pi * np.array([phase(n) for n in range(first, last)])) / (2 * np.pi)
+    position = np.array([(trace.basepoints[n] + trace.interpolant_mu[4 * n] / 2**16) / sps - n - slip
+                         for n in range(first, last)])
+
+    # errors in bursts at least 32 symbols apart
+    wrong = np.flatnonzero(output != sent)
+    bursts = 0 if wrong.size == 0 else 1 + int(np.count_nonzero(np.diff(wrong) > 32))
+    nco_entry, theta_entry = carrier(entry) if entry > 0 else (math.nan, math.nan)
+    nco_end, theta_end = carrier(last - 1)
+    return dict(
+        mode=point.mode, ebn0=point.ebn0_db, frame=frame, float_errors=float_errors, fixed_errors=int(wrong.size),
+        bursts=bursts, slip=slip, first_lock=first_lock, entry=entry,
+        attempts=result.lock_losses + result.reacquisitions + 1,
+        carrier_entry=nco_entry + theta_entry, nco_entry=nco_entry, theta_entry=theta_entry,
+        carrier_end=nco_end + theta_end, fll=signed(result.fll_frequency) / 2**32 * sps * 100,
+        timing_entry=float(timing_integrator[entry]), timing_mean=float(counted_timing.mean()),
+        timing_peak=float(np.abs(counted_timing).max()),
+        phase=float(carrier_phase[0] % 1), quarter_turns=float((carrier_phase.max() - carrier_phase.min()) * 4),
+        timing=float(position.mean()), timing_rms=float(position.std()),
+    )
+
+
+def format_trace(t):
+    lock = "never" if t["first_lock"] is None else f"{t['first_lock']}"
+    return (f"trace {t['mode']} {t['ebn0']:.2f} dB frame {t['frame']}: errors {t['float_errors']} float, "
+            f"{t['fixed_errors']} fixed in {t['bursts']} bursts, slip {t['slip']:+d}, first lock {lock}, "
+            f"held from {t['entry']} (attempt {t['attempts']}), carrier at TRACK {t['carrier_entry']:+.3f} % "
+            f"(NCO {t['nco_entry']:+.3f}, Theta {t['theta_entry']:+.3f}), at the end {t['carrier_end']:+.4f} %, "
+            f"F_fll {t['fll']:+.3f} %, I_timing at TRACK {t['timing_entry']:+.0f} ppm, counted mean "
+            f"{t['timing_mean']:+.0f} peak {t['timing_peak']:.0f} ppm, phase {t['phase']:.3f} turn, span "
+            f"{t['quarter_turns']:.2f} quarter turns, timing {t['timing']:+.3f} rms {t['timing_rms']:.3f} symbol")
+
+
 def _run_job(job):
-    point, frame, layout, seed, adc_peak = job
-    return point, run_frame(point, frame, layout, seed, adc_peak)
+    point, frame, layout, seed, adc_peak, trace = job
+    return point, run_frame(point, frame, layout, seed, adc_peak, trace)
 
 
 def measure(points, bits, layout=FrameLayout(), seed=1, adc_peak=ADC_PEAK, processes=MAX_PROCESSES,
-            report=None):
+            report=None, trace=None, first_frame=0):
     """Tally per point over whole frames, at least `bits` counted bits each. report(point, tally) is called
-    as each point completes."""
+    as each point completes, and trace(record) for every frame of a fixed point if given."""
     frames = {point: math.ceil(bits / (BITS_PER_SYMBOL.get(point.mode, 1) * layout.counted)) for point in points}
-    jobs = [(point, frame, layout, seed, adc_peak) for point in points for frame in range(frames[point])]
+    jobs = [(point, frame, layout, seed, adc_peak, trace is not None) for point in points
+            for frame in range(first_frame, first_frame + frames[point])]
     tallies = {point: Tally() for point in points}
 
     def collect(results):
         for point, tally in results:
+            if trace is not None:
+                for record in tally.traces:
+                    trace(record)
             tallies[point].add(tally)
             if report is not None and tallies[point].frames == frames[point]:
                 report(point, tallies[point])
@@ -369,6 +446,9 @@ def main(argv=None):
     parser.add_argument("--table-index", type=float, help="PCM/FM index of the tables (default --index)")
     parser.add_argument("--acquire", action="store_true",
                         help="acquire with the recommended sequencer settings instead of starting in LOCKED")
+    parser.add_argument("--trace", action="store_true",
+                        help="print the lock, the loops and the errors of every frame of the fixed channel")
+    parser.add_argument("--first-frame", type=int, default=0, help="number of the first frame of every point")
     args = parser.parse_args(argv)
     args.mode = [MODE_NAMES[name] for name in args.mode]
     table_index = args.index if args.table_index is None else args.table_index
@@ -393,7 +473,11 @@ def main(argv=None):
     def report(point, tally):
         print(format_row(point, tally, []), flush=True)
 
-    tallies = measure(points, int(args.bits), layout, args.seed, args.adc_peak, args.processes, report)
+    def trace(record):
+        print(format_trace(record), flush=True)
+
+    tallies = measure(points, int(args.bits), layout, args.seed, args.adc_peak, args.processes, report,
+                      trace if args.trace else None, args.first_frame)
 
     print()
     print(HEADER)

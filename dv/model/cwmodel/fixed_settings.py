@@ -58,8 +58,8 @@ FREQ_DISC_GAIN = 0.0
 
 # SOQPSK acquisition. The frequency discriminator pulls the carrier in during FREQ_ACQ in place of the
 # cross-product FLL, which wanders by about 1% of the symbol rate on SOQPSK data, and the frequency aid stays
-# off because it can settle away from the carrier. The tracking phase loop runs at 0.02 to hold the few tenths
-# of a percent that FREQ_ACQ leaves. LOCK_OFF sits well above the 0.3 a held lock would need, so that a lock
+# off because it can settle away from the carrier. The tracking phase loop of SOQPSK-MIL runs at 0.02 to hold
+# what PHASE_ACQ leaves. LOCK_OFF sits well above the 0.3 a held lock would need, so that a lock
 # whose phase slips and whose symbol clock runs fast (M between 0.3 and 0.55) drops back to FREQ_ACQ, while a
 # held lock near BER 1e-4 stays above 0.57. At 8 samples per symbol the FLL gain per sample is halved to keep
 # its time constant at 256 symbols where the FLL runs. A held lock at BER 1e-4 kept |I_timing| below 261 ppm
@@ -70,7 +70,8 @@ FREQ_DISC_GAIN = 0.0
 #
 # The carrier phase Theta turns the records three symbols after the proportional step, so the phase loop
 # acquires at 0.2 with 51 to 56 degrees of margin and pulls in 2 % of the symbol rate on its own
-# (cwmodel.phase_pull_in). TRACK waits until the proportional path carries less than 0.1 % of the symbol rate.
+# (cwmodel.phase_pull_in). TRACK waits until the proportional path carries less than 0.1 % of the symbol rate
+# (0.05 % in SOQPSK-TG).
 SOQPSK_ACQUISITION = dict(FREQ_DISC_GAIN=0.015, FREQ_AID_GAIN=0.0, FREQ_AID_DWELL=0, FREQ_DWELL=500,
                           PHASE_DWELL=500, PHASE_KP_ACQ=0.2, PHASE_TAKEOVER_ACQ=25, PHASE_SLOPE=0.001,
                           PHASE_KP_TRK=0.02, TIMING_LIMIT_PPM=300)
@@ -80,9 +81,16 @@ DISCRIMINATOR_ACQUISITION = SOQPSK_ACQUISITION
 AID_ACQUISITION = dict(FREQ_AID_GAIN=0.015, FREQ_AID_DWELL=300, FREQ_DWELL=300, PHASE_DWELL=700,
                        PHASE_KP_ACQ=0.04, PHASE_TAKEOVER_ACQ=25, PHASE_SLOPE=0.0, PHASE_KP_TRK=0.02,
                        TIMING_LIMIT_PPM=300)
+
+# SOQPSK-TG tracks at 0.01. With the loops open the TG channel makes the bit errors of the float detector, and
+# at 0.02 the loop noise added half as many again at 9.5 dB, which 0.01 halves. TRACK then starts from the
+# frequency that the noisy acquisition integrator last held (up to 0.1 % off at Kp / 25), and at 0.01 that
+# swung the phase by 20 to 25 degrees and dropped M below LOCK_OFF. So TG acquires at Kp / 50, and TRACK waits
+# for a proportional path below 0.05 %, well inside the 0.125 % lock-in range of the tracking loop.
 SOQPSK_BY_MODE = {
     MODE_SOQPSK_MIL: dict(LOCK_ON=0.55, LOCK_OFF=0.5, TIMING_LIMIT_PPM=700),
-    MODE_SOQPSK_TG: dict(LOCK_ON=0.6, LOCK_OFF=0.5),
+    MODE_SOQPSK_TG: dict(LOCK_ON=0.6, LOCK_OFF=0.5, PHASE_KP_TRK=0.01, PHASE_TAKEOVER_ACQ=50,
+                         PHASE_SLOPE=0.0005),
 }
 SOQPSK_BY_RATE = {
     (MODE_SOQPSK_MIL, 8): dict(FLL_GAIN=1 / 2048),
