@@ -39,15 +39,6 @@ Missed targets
   noise of the fourth power and the self-noise of the boxcar (:doc:`numerics`, "Acquisition pull-in"). With
   the symbol-domain carrier phase the acquisition phase loop pulls in about 2 % on its own, so this residual no
   longer costs a lock in ``make acquisition``.
-* BER with the loops closed from acquisition near BER 1e-4, SOQPSK-TG. In the ``--acquire`` run of ``make ber``
-  with the recommended settings and the symbol-domain carrier phase (reduced to 5.0e5 bits a point, 102 frames)
-  the fixed SOQPSK-TG channel reaches BER 1e-4 at 9.75 dB against 9.43 dB for the float detector, +0.32 dB.
-  No frame had its lock metric fall below the lock-off threshold in the counted symbols, and with at most 96
-  errors a point no frame can have spent many counted symbols unlocked. The fixed BER stays about 0.3 dB to
-  the right of the float curve at 9.5 and 10.0 dB, about twice the loss of the run in tracking. The frames
-  were not traced. SOQPSK-MIL is at +0.11 dB in the same run
-  (:doc:`verification`). With the phase step in the NCO, on 1.0e5 bits a point, it was +0.38 dB, from frames
-  that locked only after symbol 5,000.
 * BER 1e-4 of the PCM/FM channel from acquisition. The ``--acquire`` PCM/FM step of ``make ber`` (1.0e5 bits a
   point) fails its check on the model with the symbol-domain carrier phase, because the fixed channel counts no
   error at 8.0 dB, so its points do not bracket BER 1e-4 on a log scale and the run gives no crossing. Its
@@ -319,11 +310,12 @@ Weaknesses
   again with the carrier phase, against -0.14 dB with the former gain on 1.0e6).
 * Not every run of ``make ber`` was repeated on the model with the symbol-domain carrier phase (commit
   d7be0e2) at its full count. The PCM/FM channel in tracking ran on 2.0e5 bits a point and ARTM at 4 samples per
-  symbol on 3.0e5, the SOQPSK runs from acquisition on 5.0e5. The SOQPSK-MIL run at 5.3 samples per symbol
+  symbol on 3.0e5, the SOQPSK-MIL run from acquisition on 5.0e5. The SOQPSK-MIL run at 5.3 samples per symbol
   and the detector-level ``fixed_pcmfm`` and ``fixed_artm`` runs were not repeated on that commit.
 * The pull-in ranges that chose the acquisition phase gains rest on four starts an offset (six for the ARTM
   check of the integrator gain), so each range is good to one step of its grid only. PHASE_SLOPE_LIMIT was set
-  to 0.1 % of the symbol rate by the rule of :doc:`numerics` and not swept, and it is off in ARTM, where its
+  to 0.1 % of the symbol rate by the rule of :doc:`numerics` and not swept, except that 0.05 % was tried with the
+  SOQPSK-TG tracking gain of 0.01 and kept there, and it is off in ARTM, where its
   window sum is too noisy (:doc:`interface`). The hold runs
   at the Eb/N0 of BER 1e-4 and ``make acquisition`` locked with it in every run, but the window sum carries the
   phase noise of the proportional path, so at lower Eb/N0 TRACK can wait a window or more by chance.

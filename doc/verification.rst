@@ -1375,33 +1375,45 @@ soon after LOCKED begins, with the NCO within 0.02 % and no step of pi/8, and se
 ``make ber`` also runs the SOQPSK channel from acquisition (``--acquire``), with the recommended settings, in
 frames of 10,000 symbols of which the first 5,000 are not counted, beside the usual run that starts in
 LOCKED. The frames have no carrier offset and no rate error. Because the timing loop can settle a few symbols
-away during acquisition, each frame is scored at the best offset within +-64 symbols. The table gives the
-reduced run ``python -m cwmodel.ber_fixed --bits 500000 --processes 2 --frame-symbols 10000 --settle 5000
---mode soqpsk_mil soqpsk_tg --acquire`` (102 frames a point), which is the ``--acquire`` step of ``make ber
-BER_FLAGS="--bits 500000 --processes 2"``, on the model of commit d7be0e2 with the symbol-domain carrier
-phase. It took 2,552 s on a loaded machine. The lock column counts the lock losses and reacquisitions of all
-frames, and no frame had ``M`` below the lock-off threshold in its counted symbols. The last column is the
-run with the phase step in the NCO, on 1.0e5 bits a point. The BER of the usual run is in the README.
+away during acquisition, each frame is scored at the best offset within +-64 symbols. ``--trace`` adds a line
+a frame with the first lock, the attempt whose lock holds to the end, the carrier and ``I_timing`` at the
+start of its TRACK, the largest ``|I_timing|`` and the spread of the carrier phase over the counted symbols,
+and the bit errors of both detectors. The lock column counts the lock losses and reacquisitions of all frames,
+and no frame had ``M`` below the lock-off threshold in its counted symbols.
+
+SOQPSK-TG was run on 1.0e6 bits a point (203 frames) with the SOQPSK-TG tracking gain of 0.01, ``python -m
+cwmodel.ber_fixed --bits 1000000 --processes 3 --frame-symbols 10000 --settle 5000 --mode soqpsk_tg
+--acquire --trace`` (1,036 s), which gives the same SOQPSK-TG frames as the step of ``make ber``. It passes,
++0.14 dB (9.47 and 9.61 dB). SOQPSK-MIL is the reduced run of 5.0e5 bits a point (102 frames) on the model of
+commit d7be0e2, ``python -m cwmodel.ber_fixed --bits 500000 --processes 2 --frame-symbols 10000 --settle 5000
+--mode soqpsk_mil soqpsk_tg --acquire``, whose settings did not change. The last column is that reduced run for
+SOQPSK-TG with the former tracking gain of 0.02.
 
 =========== ========= ============= ============= ======== ===================
 mode        Eb/N0     float BER     fixed BER     lock     fixed BER,
-                                                           phase step
+                                                           tracking gain 0.02
 =========== ========= ============= ============= ======== ===================
-SOQPSK-MIL  8.5 dB    1.75e-4       2.1e-4        7        2.9e-4
-SOQPSK-MIL  9.0 dB    9.5e-5        1.23e-4       5        7.7e-5
-SOQPSK-MIL  9.5 dB    4.0e-5        2.8e-5        4        3.9e-5
-SOQPSK-TG   9.0 dB    1.67e-4       1.91e-4       11       6.0e-2
-SOQPSK-TG   9.5 dB    9.1e-5        1.39e-4       7        7.0e-3
-SOQPSK-TG   10.0 dB   4.8e-5        7.2e-5        5        1.9e-5
+SOQPSK-MIL  8.5 dB    1.75e-4       2.1e-4        7
+SOQPSK-MIL  9.0 dB    9.5e-5        1.23e-4       5
+SOQPSK-MIL  9.5 dB    4.0e-5        2.8e-5        4
+SOQPSK-TG   9.0 dB    1.86e-4       2.02e-4       25       1.91e-4
+SOQPSK-TG   9.5 dB    9.6e-5        1.24e-4       14       1.39e-4
+SOQPSK-TG   10.0 dB   4.0e-5        4.5e-5        16       7.2e-5
 =========== ========= ============= ============= ======== ===================
 
-SOQPSK-MIL passes the 0.25 dB check from acquisition, +0.11 dB (8.96 and 9.07 dB). SOQPSK-TG misses it,
-+0.32 dB (9.43 and 9.75 dB). The frames that locked after symbol 5,000 with the phase step in the NCO (fixed
-BER 6.0e-2 at 9.0 dB) are gone, and the fixed curve now runs parallel to the float one, about 0.3 dB to its
-right at 9.5 and 10.0 dB, where the SOQPSK-TG run in tracking loses 0.15 dB. The frames were not traced.
-The first 41 frames of each point (``--bits 200000``, 1,012 s) gave +0.15 dB and +0.26 dB. With the aid
-settings before this release SOQPSK-MIL was at +0.14 dB and SOQPSK-TG not bracketed, and with the phase step
-in the NCO +0.06 dB and +0.38 dB on 1.0e5 bits a point.
+SOQPSK-MIL passes the 0.25 dB check from acquisition, +0.11 dB (8.96 and 9.07 dB). SOQPSK-TG had missed it at
+the tracking gain of 0.02, +0.32 dB (9.43 and 9.75 dB on 5.0e5 bits a point), about twice its loss in the run
+that starts in LOCKED. The traced frames showed that acquisition was not the cause (:doc:`numerics`,
+"Tracking gain"). Every frame had locked by symbol 2,785, with the carrier within 0.27 % at the start of the
+TRACK that held and no quarter turn in the counted symbols, and the same frames taken straight to LOCKED made
+the same bit errors in all but three frames a point. On those frames the tracking loops lost 0.3 dB, where the
+run of ``make ber`` in tracking, on other frames, measured 0.15 dB. With both loops open the bit-exact channel
+made exactly the 46 errors of the float detector at 9.5 dB, so the loss was the loop noise, most of it from
+the phase loop. At a tracking gain of 0.01 the first 102 frames of each point make 94, 54 and 30 errors at
+9.0, 9.5 and 10.0 dB, against 96, 70 and 36 before, and the float detector 84, 46 and 24. In the run of
+1.0e6 bits every frame locked by symbol 3,086 and held from symbol 2,958 at the latest, 560 of the 609
+frames on the first attempt, with the carrier within 0.18 % at the start of TRACK and ``|I_timing|`` at most
+140 ppm in the counted symbols.
 
 The PCM/FM channel runs from acquisition in the same frames, on 100,000 bits a point
 (``BER_PCMFM_ACQUIRE_BITS``), and each frame is scored at the best offset within +-2 symbols as in the run
