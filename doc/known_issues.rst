@@ -180,7 +180,9 @@ Weaknesses
   the 0.25 dB target, with less margin than before. With the symbol-domain carrier phase they did not grow
   further. On the model of commit d7be0e2 they are +0.17 dB for SOQPSK-MIL and +0.15 dB for SOQPSK-TG, with
   its loop delay of 10 symbols (``python -m cwmodel.ber_fixed --bits 1000000 --mode soqpsk_mil``, and the same
-  with ``soqpsk_tg``, the frames of the two-mode step of ``make ber``). The PCM/FM channel figure of ``make ber`` was measured again
+  with ``soqpsk_tg``, the frames of the two-mode step of ``make ber``). Most of the loss is loop noise
+  (:doc:`numerics`, "Tracking gain"), so SOQPSK-TG now tracks at 0.01 and loses +0.08 dB in the same run.
+  SOQPSK-MIL keeps 0.02 and was not tried at 0.01. The PCM/FM channel figure of ``make ber`` was measured again
   with its loop delay of 12 symbols (-0.14 dB, against -0.15 dB with 8).
 * The ``margin_`` tests read the loop-delay margin on one seed and 800 symbols per mode, at 0.1 % carrier
   offset and a steady rate. A run with a rate error or with more holds (flushes, cache loads) could show more

@@ -1182,7 +1182,7 @@ SOQPSK-MIL and 0.470 for SOQPSK-TG, with peaks of 0.519 and 0.559, whatever the 
 
 **What still limits.** With the discriminator, the four-state trellis, the symbol-domain carrier phase and the
 settings of :doc:`interface`, ``make acquisition`` finds a true lock in 200 of 200 starts of both SOQPSK modes
-(worst 1,700 symbols for SOQPSK-MIL and 1,779 for SOQPSK-TG), against 200 and 192 with the phase step in the
+(worst 1,700 symbols for SOQPSK-MIL and 1,830 for SOQPSK-TG with its tracking gain of 0.01), against 200 and 192 with the phase step in the
 NCO. The former SOQPSK-TG misses timed out with the carrier between 0.3 % and 1.9 % off at the end of FREQ_ACQ,
 which the phase loop now pulls in. ARTM is not served by the stage (:doc:`design_review`, F4).
 

@@ -1180,12 +1180,17 @@ samples per symbol.
    * - recommended (symbol-domain carrier phase, acquisition ``Kp`` 0.2, slope rule), true locks (declared)
      - SOQPSK-TG
      - 200 of 200 (100 and 100), declared 200
-     - 769
-     - 1,779
+     - 830
+     - 1,830
 
 The last two rows are the design as it stands, measured by ``make acquisition JOBS=2`` (534 s
 and 278 s on a loaded machine) with the carrier phase of :doc:`numerics` ("Symbol-domain carrier phase"), the
-slope windows that start after the aid and ``L`` and the settings of :doc:`interface`. Every start locks on its
+slope windows that start after the aid and ``L`` and the settings of :doc:`interface`. The SOQPSK-TG row was
+measured again with its tracking gain of 0.01, its acquisition integrator at ``Kp / 50`` and its slope limit
+of 0.05 % (``python -m cwmodel.acquisition --mode soqpsk_tg --processes 3``, the SOQPSK-TG part of ``make
+acquisition``, 144 s), where the 200 starts ran 203 FREQ_ACQ states and the four fixed starts locked at
+symbols 702 to 856. With the former tracking gain of 0.02 it gave a median of 769 and a worst of 1,779 symbols, and
+the rest of this paragraph describes that run. Every start locks on its
 first attempt except one SOQPSK-MIL start and three SOQPSK-TG starts, which lock on their second (worst 1,700
 and 1,779 symbols). Before the slope windows waited for ``L`` the same run gave medians of 756 and 770 and a
 SOQPSK-MIL worst of 1,692. The carrier error at the end of the first FREQ_ACQ is 0.27 % rms for
@@ -1278,8 +1283,8 @@ mode        samples/symbol  Eb/N0     first lock  lock losses     M in LOCKED, m
 =========== =============== ========= =========== =============== =================== ================== ==============
 SOQPSK-MIL  4               9.0 dB    700         0 in 100,000    0.69, 0.63          +0.004 %, +76 ppm  244 ppm
 SOQPSK-MIL  8               9.0 dB    783         0 in 100,000    0.69, 0.60          +0.003 %, +78 ppm  251 ppm
-SOQPSK-TG   4               9.4 dB    853         0 in 100,000    0.69, 0.63          -0.002 %, -3 ppm   224 ppm
-SOQPSK-TG   8               9.4 dB    1,088       0 in 100,000    0.69, 0.65          -0.002 %, -4 ppm   222 ppm
+SOQPSK-TG   4               9.4 dB    1,865       0 in 100,000    0.69, 0.60          -0.001 %, -3 ppm   221 ppm
+SOQPSK-TG   8               9.4 dB    1,150       0 in 100,000    0.69, 0.60          -0.001 %, -5 ppm   220 ppm
 PCM/FM      4               7.5 dB    818         0 in 100,000    0.63, 0.57          +0.001 %, -48 ppm  181 ppm
 PCM/FM      8               7.5 dB    818         0 in 100,000    0.63, 0.57          -0.000 %, -59 ppm  181 ppm
 =========== =============== ========= =========== =============== =================== ================== ==============
@@ -1290,7 +1295,10 @@ ACQUISITION_FLAGS="--hold 100000"`` for SOQPSK (16 minutes on a loaded machine) 
 cwmodel.acquisition --mode pcm_fm --hold 100000 --processes 2`` for PCM/FM. The SOQPSK rows come from the model
 of commit d7be0e2, with the final sequencer rule (slope windows that start after the aid and ``L``, the
 extension of a held lock, the derived slope flag), the discriminator gated by the FLL run flag and the
-SOQPSK-TG loop delay of 10 symbols. The PCM/FM rows come from an earlier model, with the slope windows that
+SOQPSK-TG loop delay of 10 symbols. The SOQPSK-TG rows were run again with its tracking gain of 0.01 (``python
+-m cwmodel.acquisition --mode soqpsk_tg --hold 100000 --processes 2``), where the start at 4 samples per
+symbol locks on its second attempt. With the gain of 0.02 they had locked at 853 and 1,088 with a least ``M``
+of 0.63 and 0.65 and ``|I_timing|`` up to 224 and 222 ppm. The PCM/FM rows come from an earlier model, with the slope windows that
 start after the aid and ``L``, and were not run again. Before the sequencer rule the SOQPSK
 first locks were 692, 794, 1,793 (on a second attempt) and 982, with a least ``M`` of 0.56, 0.61, 0.64 and
 0.65, and the PCM/FM first locks 730 and 720 with a least ``M`` of 0.51 and 0.53. With the phase step in the
@@ -1515,9 +1523,10 @@ table of ranges are in :doc:`numerics` ("Acquisition pull-in"). The figures ther
   ``--takeover 50`` (7 s each).
 
 PCM/FM with ``Ki = Kp / 25`` pulled in 3.0 % at 12 dB against 4.0 % with ``Kp / 50``, and ARTM 0 against
-0.25 % (three starts a sign). At these gains the recommended margins are 55.9 degrees (SOQPSK-MIL), 51.4
-(SOQPSK-TG), 69.3 (PCM/FM) and 58.6 (ARTM) in acquisition, and 58.9 to 61.6 in tracking (71.9 for the ARTM
-tracking gain of 0.02 at a damping of 1), with the integrator
+0.25 % (three starts a sign). At these gains the recommended margins are 55.9 degrees (SOQPSK-MIL), 57.9
+(SOQPSK-TG, with ``Kp / 50``, 51.4 with the former ``Kp / 25``), 69.3 (PCM/FM) and 58.6 (ARTM) in acquisition,
+and 58.9 to 60.6 in tracking (63.4 for the SOQPSK-TG tracking gain of 0.01, 71.9 for the ARTM tracking gain of
+0.02 at a damping of 1), with the integrator
 delays of :doc:`numerics` ("Loop delays"), which ``dv/model/tests/test_phase_pull_in.py`` checks against 45
 degrees. An earlier count of the integrator delay as ``L + 3`` gave 60.1, 62.5, 70.6 and 60.6. The grid has four starts an offset, so a
 range is good to one step of the grid.

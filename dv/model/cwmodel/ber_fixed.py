@@ -336,12 +336,12 @@ def _run_job(job):
 
 
 def measure(points, bits, layout=FrameLayout(), seed=1, adc_peak=ADC_PEAK, processes=MAX_PROCESSES,
-            report=None, trace=None, first_frame=0):
+            report=None, trace=None):
     """Tally per point over whole frames, at least `bits` counted bits each. report(point, tally) is called
     as each point completes, and trace(record) for every frame of a fixed point if given."""
     frames = {point: math.ceil(bits / (BITS_PER_SYMBOL.get(point.mode, 1) * layout.counted)) for point in points}
     jobs = [(point, frame, layout, seed, adc_peak, trace is not None) for point in points
-            for frame in range(first_frame, first_frame + frames[point])]
+            for frame in range(frames[point])]
     tallies = {point: Tally() for point in points}
 
     def collect(results):
@@ -448,7 +448,6 @@ def main(argv=None):
                         help="acquire with the recommended sequencer settings instead of starting in LOCKED")
     parser.add_argument("--trace", action="store_true",
                         help="print the lock, the loops and the errors of every frame of the fixed channel")
-    parser.add_argument("--first-frame", type=int, default=0, help="number of the first frame of every point")
     args = parser.parse_args(argv)
     args.mode = [MODE_NAMES[name] for name in args.mode]
     table_index = args.index if args.table_index is None else args.table_index
@@ -477,7 +476,7 @@ def main(argv=None):
         print(format_trace(record), flush=True)
 
     tallies = measure(points, int(args.bits), layout, args.seed, args.adc_peak, args.processes, report,
-                      trace if args.trace else None, args.first_frame)
+                      trace if args.trace else None)
 
     print()
     print(HEADER)

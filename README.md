@@ -121,12 +121,12 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, four starts per mode covering both offset and rate signs, bits against the model | within 3,000 symbols | SOQPSK-MIL and SOQPSK-TG all four within 3,000 symbols | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
 | The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols in every start | true locks with the recommended settings (symbol-domain carrier phase, slope rule, frequency discriminator, four-state trellis, timing limit): SOQPSK-MIL 200 of 200 (median 764, worst 1,020 symbols), SOQPSK-TG 200 of 200 (median 830, worst 1,830) with its tracking phase gain of 0.01, the acquisition integrator at `Kp / 50` and the slope limit of 0.05 % (the SOQPSK-TG part run alone, `python -m cwmodel.acquisition --mode soqpsk_tg --processes 3`) | `make acquisition` |
 | Phase-loop pull-in with the FLL and the discriminator off, SOQPSK-MIL and PCM/FM from +2 % and -2 % at 12 dB, bits against the model | lock within 3,000 symbols | all four runs lock | `make test` (`test_cw_demod[mil_pull_in_without_fll]`, `[pcmfm_pull_in_without_fll]`) |
-| SOQPSK lock held at the Eb/N0 of BER 1e-4 (9.0 dB SOQPSK-MIL, 9.4 dB SOQPSK-TG), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | locked at 4 and 8 samples per symbol in both modes, 0 lock losses in each run (first locks at symbols 700 and 783 for SOQPSK-MIL, 853 and 1,088 for SOQPSK-TG, least lock metric 0.63 and 0.60, and 0.63 and 0.65, against a lock-off threshold of 0.5, largest timing integrator 251 and 224 ppm), on the model of commit d7be0e2 with the final sequencer rule, the discriminator gating and the SOQPSK-TG delay of 10 | `make acquisition ACQUISITION_FLAGS="--hold 100000"` |
+| SOQPSK lock held at the Eb/N0 of BER 1e-4 (9.0 dB SOQPSK-MIL, 9.4 dB SOQPSK-TG), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | locked at 4 and 8 samples per symbol in both modes, 0 lock losses in each run (first locks at symbols 700 and 783 for SOQPSK-MIL, 1,865 and 1,150 for SOQPSK-TG, least lock metric 0.63 and 0.60, and 0.60 and 0.60, against a lock-off threshold of 0.5, largest timing integrator 251 and 221 ppm), on the model of commit d7be0e2 with the final sequencer rule, the discriminator gating and the SOQPSK-TG delay of 10, and for SOQPSK-TG again with its tracking gain of 0.01 (`python -m cwmodel.acquisition --mode soqpsk_tg --hold 100000 --processes 2`) | `make acquisition ACQUISITION_FLAGS="--hold 100000"` |
 | PCM/FM and ARTM lock held at the Eb/N0 of BER 1e-4 (7.5 dB PCM/FM, 10.0 dB ARTM), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | PCM/FM acquired and held at 4 and 8 samples per symbol, 0 lock losses (least lock metric 0.57 against 0.4). ARTM, started on the right parity and timing with the FLL frozen and a carrier offset of 0.1 % that the phase loop pulls in, held its lock at 4 and 8 samples per symbol in three draws of data and noise, and also without an offset and at 0.2 %, 0 lock losses in 10 runs (least lock metric 0.44 against a lock-off threshold of 0.38), with the ARTM tracking gain of 0.02 at a damping of 1 and the ARTM lock filter twice as long in LOCKED (model at 7015224). The former settings lost the lock on dips of the lock metric in two of three draws without an offset | `python -m cwmodel.acquisition --mode pcm_fm --hold 100000`, `python -m cwmodel.lock_sweep --hold 100000` (also with `--first-seed 1001`, `--first-seed 1002`, `--offset 0`, `--offset 0.2 --first-seed 1001`) |
 | ARTM CPM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, BER after lock below 1 %, bit-exact model with the lock metric on the ACS distance | within 3,000 symbols | 6 of 50 starts at 8 samples per symbol (worst 2,470 symbols) and 2 of 20 at 4 (worst 2,130), missed (with the former ARTM tracking gain of 0.01, not repeated with 0.02). The top-level test locks none of its four starts within 3,000 symbols (expected failure) | `make lock-artm`, `make test` (`[artm_lock_from_random_start]`) |
 | EBN0 reading against the true Eb/N0 from 6 to 15 dB, loops in tracking, bit-exact model, 256-symbol windows | none set | a table per mode in `doc/numerics.rst`, or one offset of 4.3 dB (SOQPSK-MIL), 4.7 dB (SOQPSK-TG), 2.5 dB (PCM/FM) and 1.9 dB (ARTM). Worst single window through the table 1.2, 1.8, 1.5 and 3.6 dB, seed means within 0.6 dB (ARTM 0.9 dB). ARTM readings move by only 0.2 to 0.4 dB per dB above 11 dB, and its runs lost lock 7 times, so only 113 of its 300 windows count. Model of commit d7be0e2 with the carrier phase | `make ebn0` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.17 dB (9.03 and 9.20 dB, 1.0e6 bits a point) with the symbol-domain carrier phase, again on the model of commit d7be0e2 (+0.18 dB before the carrier phase) | `make ber` (its SOQPSK tracking run, `python -m cwmodel.ber_fixed --bits 1000000 --mode soqpsk_mil soqpsk_tg`) |
-| Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.15 dB (9.36 and 9.51 dB, 1.0e6 bits a point) on the model of commit d7be0e2, with the carrier phase and the loop delay of 10 symbols (+0.16 dB with a delay of 9, and before the carrier phase) | the same run (`--mode soqpsk_tg` alone gives the same frames) |
+| Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.08 dB (9.36 and 9.44 dB, 1.0e6 bits a point) with the SOQPSK-TG tracking phase gain of 0.01. With the former gain of 0.02 it was +0.15 dB on the model of commit d7be0e2 (+0.16 dB with a loop delay of 9, and before the carrier phase) | the same run (`--mode soqpsk_tg` alone gives the same frames, `python -m cwmodel.ber_fixed --bits 1000000 --processes 2 --mode soqpsk_tg`) |
 | The same for SOQPSK-MIL and SOQPSK-TG with the loops closed from acquisition (recommended settings, counted from symbol 5,000 of 10,000) | within 0.25 dB | SOQPSK-TG +0.14 dB (9.47 and 9.61 dB, 1.0e6 bits a point) with its tracking phase gain of 0.01, where the gain of 0.02 had given +0.32 dB on 5.0e5 bits a point, a loss of the tracking loops and not of acquisition (`doc/verification.rst`). SOQPSK-MIL +0.11 dB (8.96 and 9.07 dB, reduced run of 5.0e5 bits a point, model of commit d7be0e2, settings unchanged since) | `make ber` (its `--acquire` SOQPSK step), for SOQPSK-TG `python -m cwmodel.ber_fixed --bits 1000000 --processes 3 --frame-symbols 10000 --settle 5000 --mode soqpsk_tg --acquire`, for SOQPSK-MIL the same with `--bits 500000 --mode soqpsk_mil soqpsk_tg` |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7 and ARTM CPM (detector models) | within 0.25 dB | -0.003 dB and -0.001 dB (4.0e6 and 3.0e6 bits a point) | `make ber` (its detector-level PCM/FM and ARTM runs) |
 | Fixed point against floating point at BER 1e-4, ARTM CPM at 10 Msym/s, whole bit-exact channel, loops in tracking from the first symbol | within 0.25 dB | +0.00 dB at 8 samples per symbol (9.81 and 9.81 dB, 1.0e6 bits a point), +0.07 dB at 4 (9.97 and 10.04 dB, reduced run of 3.0e5 bits a point), on the model of commit d7be0e2 with the carrier phase and the former ARTM tracking gain of 0.01 (not repeated with 0.02 and the slower lock filter in LOCKED). In the counted symbols the lock metric stayed above the lock-off threshold of 0.38 in every frame at 10.0 and 10.5 dB, and fell below it in 2 of 102 frames at 9.5 dB. Not run from acquisition | `make ber` (its ARTM channel runs, `python -m cwmodel.ber_fixed --bits 1000000 --mode artm --sps 8`), the 4 samples per symbol run with `--bits 300000` |
