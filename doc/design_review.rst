@@ -803,7 +803,8 @@ and V4 is not in the RTL yet.
        follows.
      - medium
      - Built. TRACK waits for a 64-symbol window in which the proportional steps add up to no more than
-       PHASE_SLOPE_LIMIT (0.1 % of the symbol rate in SOQPSK and PCM/FM), with the fixes of T3 and T5.
+       PHASE_SLOPE_LIMIT (0.1 % of the symbol rate in SOQPSK-MIL and PCM/FM, 0.05 % in SOQPSK-TG, which now
+       tracks at 0.01), with the fixes of T3 and T5.
      - ``test_top.py::test_cw_demod[track_entry_held_by_slope_rule]``, ``[mil_pull_in_without_fll]`` (the
        phase loop alone from +-2 %), ``test_loops.py::test_loops_phase_slope`` and
        ``test_loops_slope_after_aid``.

@@ -39,6 +39,14 @@ Missed targets
   noise of the fourth power and the self-noise of the boxcar (:doc:`numerics`, "Acquisition pull-in"). With
   the symbol-domain carrier phase the acquisition phase loop pulls in about 2 % on its own, so this residual no
   longer costs a lock in ``make acquisition``.
+* SOQPSK-TG acquisition with its tracking gain of 0.01 has less room at the start of TRACK. The gain alone
+  found a true lock in 182 of the 200 starts of ``make acquisition``, because the tracking loop let the
+  frequency error left by the acquisition integrator swing the phase until ``M`` fell below the lock-off
+  threshold. The 200 of 200 of the recommended settings rest on the acquisition integrator at ``Kp / 50`` and
+  the slope limit of 0.05 % together (199 with the integrator alone). The median lock moved from symbol 769
+  to 830, and in the hold run at 9.4 dB the start at 4 samples per symbol locked on its second attempt (symbol
+  1,865, against 853 at the gain of 0.02). SOQPSK-MIL keeps its tracking gain of 0.02 and was not tried at
+  0.01 (:doc:`numerics`, "Tracking gain").
 * BER 1e-4 of the PCM/FM channel from acquisition. The ``--acquire`` PCM/FM step of ``make ber`` (1.0e5 bits a
   point) fails its check on the model with the symbol-domain carrier phase, because the fixed channel counts no
   error at 8.0 dB, so its points do not bracket BER 1e-4 on a log scale and the run gives no crossing. Its

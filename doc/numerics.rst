@@ -1123,7 +1123,8 @@ a probe script around ``cwmodel.acquisition``) lost it this way, as did start 10
 gain of 0.015. An acquisition integrator at ``Kp / 50``,
 which halves that noise, brought it to 199, and with ``phase_slope_limit`` at 0.05 % (137,438,953) to 200,
 while the slope limit alone gave 184 and a tracking gain of 0.015 gave 199. The lock-in range of 0.125 % is
-then 2.5 times the limit.
+then 2.5 times the limit. With these settings the ``--acquire`` step of ``make ber`` gives +0.14 dB for
+SOQPSK-TG on 1.0e6 bits a point and the run in tracking +0.08 dB (:doc:`verification`).
 
 ARTM needs a smaller limit. Its trellis absorbs the carrier in steps of ``pi/8``, so its detector saturates
 near ``+-pi/16`` and the tracking lock-in range is about ``Kp / 32``, or 0.0625 % of the symbol rate at the

@@ -1415,13 +1415,16 @@ that starts in LOCKED. The traced frames showed that acquisition was not the cau
 "Tracking gain"). Every frame had locked by symbol 2,785, with the carrier within 0.27 % at the start of the
 TRACK that held and no quarter turn in the counted symbols, and the same frames taken straight to LOCKED made
 the same bit errors in all but three frames a point. On those frames the tracking loops lost 0.3 dB, where the
-run of ``make ber`` in tracking, on other frames, measured 0.15 dB. With both loops open the bit-exact channel
+run of ``make ber`` in tracking, on other frames, measured 0.15 dB at the same gain (0.08 dB at 0.01). With both loops open the bit-exact channel
 made exactly the 46 errors of the float detector at 9.5 dB, so the loss was the loop noise, most of it from
 the phase loop. At a tracking gain of 0.01 the first 102 frames of each point make 94, 54 and 30 errors at
 9.0, 9.5 and 10.0 dB, against 96, 70 and 36 before, and the float detector 84, 46 and 24. In the run of
 1.0e6 bits every frame locked by symbol 3,086 and held from symbol 2,958 at the latest, 560 of the 609
 frames on the first attempt, with the carrier within 0.18 % at the start of TRACK and ``|I_timing|`` at most
-140 ppm in the counted symbols.
+140 ppm in the counted symbols. The top-level SOQPSK-TG tests take the new settings through
+``stimulus.channel_config``, and all eight passed with them (``make test VENV=/work/venv TESTS=dv/tb/top
+SHARDS=1 JOBS=1 PREBUILD_JOBS=1 PYTEST_FLAGS="-k tg_"``, 408 s), as did the model tests of the channel, the
+sequencer, the discriminator, the phase pull-in and ``ber_fixed``.
 
 The PCM/FM channel runs from acquisition in the same frames, on 100,000 bits a point
 (``BER_PCMFM_ACQUIRE_BITS``), and each frame is scored at the best offset within +-2 symbols as in the run
