@@ -1392,39 +1392,39 @@ and no frame had ``M`` below the lock-off threshold in its counted symbols.
 SOQPSK-TG was run on 1.0e6 bits a point (203 frames) with the SOQPSK-TG tracking gain of 0.01, ``python -m
 cwmodel.ber_fixed --bits 1000000 --processes 3 --frame-symbols 10000 --settle 5000 --mode soqpsk_tg
 --acquire --trace`` (1,036 s), which gives the same SOQPSK-TG frames as the step of ``make ber``. It passes,
-+0.14 dB (9.47 and 9.61 dB). SOQPSK-MIL is the reduced run of 5.0e5 bits a point (102 frames) on the model of
-commit d7be0e2, ``python -m cwmodel.ber_fixed --bits 500000 --processes 2 --frame-symbols 10000 --settle 5000
---mode soqpsk_mil soqpsk_tg --acquire``, whose settings did not change. The last column is that reduced run for
-SOQPSK-TG with the former tracking gain of 0.02.
++0.14 dB (9.47 and 9.61 dB). SOQPSK-MIL was run the same way with ``--mode soqpsk_mil`` (701 s) and passes
+at +0.11 dB (8.90 and 9.01 dB). The last column is the reduced run of 5.0e5 bits a point (102 frames) on the
+model of commit d7be0e2 with the former SOQPSK-TG tracking gain of 0.02, ``python -m cwmodel.ber_fixed --bits
+500000 --processes 2 --frame-symbols 10000 --settle 5000 --mode soqpsk_mil soqpsk_tg --acquire``, which gave
+SOQPSK-MIL +0.11 dB as well (8.96 and 9.07 dB).
 
 =========== ========= ============= ============= ======== ===================
-mode        Eb/N0     float BER     fixed BER     lock     fixed BER,
-                                                           tracking gain 0.02
+mode        Eb/N0     float BER     fixed BER     lock     fixed BER, 5.0e5
+                                                           bits, TG gain 0.02
 =========== ========= ============= ============= ======== ===================
-SOQPSK-MIL  8.5 dB    1.75e-4       2.1e-4        7
-SOQPSK-MIL  9.0 dB    9.5e-5        1.23e-4       5
-SOQPSK-MIL  9.5 dB    4.0e-5        2.8e-5        4
+SOQPSK-MIL  8.5 dB    2.14e-4       2.75e-4       14       2.1e-4
+SOQPSK-MIL  9.0 dB    8.2e-5        1.02e-4       11       1.23e-4
+SOQPSK-MIL  9.5 dB    4.0e-5        3.4e-5        8        2.8e-5
 SOQPSK-TG   9.0 dB    1.86e-4       2.02e-4       25       1.91e-4
 SOQPSK-TG   9.5 dB    9.6e-5        1.24e-4       14       1.39e-4
 SOQPSK-TG   10.0 dB   4.0e-5        4.5e-5        16       7.2e-5
 =========== ========= ============= ============= ======== ===================
 
-SOQPSK-MIL passes the 0.25 dB check from acquisition, +0.11 dB (8.96 and 9.07 dB). SOQPSK-TG had missed it at
-the tracking gain of 0.02, +0.32 dB (9.43 and 9.75 dB on 5.0e5 bits a point), about twice its loss in the run
-that starts in LOCKED. The traced frames showed that acquisition was not the cause (:doc:`numerics`,
-"Tracking gain"). Every frame had locked by symbol 2,785, with the carrier within 0.27 % at the start of the
-TRACK that held and no quarter turn in the counted symbols, and the same frames taken straight to LOCKED made
-the same bit errors in all but three frames a point. On those frames the tracking loops lost 0.3 dB, where the
-run of ``make ber`` in tracking, on other frames, measured 0.15 dB at the same gain (0.08 dB at 0.01). With both loops open the bit-exact channel
-made exactly the 46 errors of the float detector at 9.5 dB, so the loss was the loop noise, most of it from
-the phase loop. At a tracking gain of 0.01 the first 102 frames of each point make 94, 54 and 30 errors at
-9.0, 9.5 and 10.0 dB, against 96, 70 and 36 before, and the float detector 84, 46 and 24. In the run of
-1.0e6 bits every frame locked by symbol 3,086 and held from symbol 2,958 at the latest, 560 of the 609
-frames on the first attempt, with the carrier within 0.18 % at the start of TRACK and ``|I_timing|`` at most
-140 ppm in the counted symbols. The top-level SOQPSK-TG tests take the new settings through
-``stimulus.channel_config``, and all eight passed with them (``make test VENV=/work/venv TESTS=dv/tb/top
-SHARDS=1 JOBS=1 PREBUILD_JOBS=1 PYTEST_FLAGS="-k tg_"``, 408 s), as did the model tests of the channel, the
-sequencer, the discriminator, the phase pull-in and ``ber_fixed``.
+SOQPSK-TG had missed the 0.25 dB check at the tracking gain of 0.02, +0.32 dB (9.43 and 9.75 dB on 5.0e5 bits a
+point), about twice its loss in the run that starts in LOCKED. The traced frames showed that acquisition was not
+the cause (:doc:`numerics`, "Tracking gain"). Every frame had locked by symbol 2,785, with the carrier within
+0.27 % at the start of the TRACK that held and no quarter turn in the counted symbols, and the same frames taken
+straight to LOCKED made the same bit errors in all but three frames a point. On those frames the tracking loops
+lost 0.3 dB, where the run of ``make ber`` in tracking, on other frames, measured 0.15 dB at the same gain
+(0.08 dB at 0.01). With both loops open the bit-exact channel made exactly the 46 errors of the float detector at
+9.5 dB, so the loss was the loop noise, most of it from the phase loop. At a tracking gain of 0.01 the first 102
+frames of each point make 94, 54 and 30 errors at 9.0, 9.5 and 10.0 dB, against 96, 70 and 36 before, and the
+float detector 84, 46 and 24. In the run of 1.0e6 bits every frame locked by symbol 3,086 and held from symbol
+2,958 at the latest, 560 of the 609 frames on the first attempt, with the carrier within 0.18 % at the start of
+TRACK and ``|I_timing|`` at most 140 ppm in the counted symbols. The top-level SOQPSK-TG tests take the new
+settings through ``stimulus.channel_config``, and all eight passed with them (``make test TESTS=dv/tb/top SHARDS=1
+JOBS=1 PREBUILD_JOBS=1 PYTEST_FLAGS="-k tg_"``, 408 s), as did the model tests of the channel, the sequencer, the
+discriminator, the phase pull-in and ``ber_fixed``.
 
 The PCM/FM channel runs from acquisition in the same frames, on 100,000 bits a point
 (``BER_PCMFM_ACQUIRE_BITS``), and each frame is scored at the best offset within +-2 symbols as in the run

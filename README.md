@@ -127,7 +127,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | EBN0 reading against the true Eb/N0 from 6 to 15 dB, loops in tracking, bit-exact model, 256-symbol windows | none set | a table per mode in `doc/numerics.rst`, or one offset of 4.3 dB (SOQPSK-MIL), 4.7 dB (SOQPSK-TG), 2.5 dB (PCM/FM) and 1.9 dB (ARTM). Worst single window through the table 1.2, 1.8, 1.5 and 3.6 dB, seed means within 0.6 dB (ARTM 0.9 dB). ARTM readings move by only 0.2 to 0.4 dB per dB above 11 dB, and its runs lost lock 7 times, so only 113 of its 300 windows count. Model of commit d7be0e2 with the carrier phase | `make ebn0` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.17 dB (9.03 and 9.20 dB, 1.0e6 bits a point) with the symbol-domain carrier phase, again on the model of commit d7be0e2 (+0.18 dB before the carrier phase) | `make ber` (its SOQPSK tracking run, `python -m cwmodel.ber_fixed --bits 1000000 --mode soqpsk_mil soqpsk_tg`) |
 | Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.08 dB (9.36 and 9.44 dB, 1.0e6 bits a point) with the SOQPSK-TG tracking phase gain of 0.01. With the former gain of 0.02 it was +0.15 dB on the model of commit d7be0e2 (+0.16 dB with a loop delay of 9, and before the carrier phase) | the same run (`--mode soqpsk_tg` alone gives the same frames, `python -m cwmodel.ber_fixed --bits 1000000 --processes 2 --mode soqpsk_tg`) |
-| The same for SOQPSK-MIL and SOQPSK-TG with the loops closed from acquisition (recommended settings, counted from symbol 5,000 of 10,000) | within 0.25 dB | SOQPSK-TG +0.14 dB (9.47 and 9.61 dB, 1.0e6 bits a point) with its tracking phase gain of 0.01, where the gain of 0.02 had given +0.32 dB on 5.0e5 bits a point, a loss of the tracking loops and not of acquisition (`doc/verification.rst`). SOQPSK-MIL +0.11 dB (8.96 and 9.07 dB, reduced run of 5.0e5 bits a point, model of commit d7be0e2, settings unchanged since) | `make ber` (its `--acquire` SOQPSK step), for SOQPSK-TG `python -m cwmodel.ber_fixed --bits 1000000 --processes 3 --frame-symbols 10000 --settle 5000 --mode soqpsk_tg --acquire`, for SOQPSK-MIL the same with `--bits 500000 --mode soqpsk_mil soqpsk_tg` |
+| The same for SOQPSK-MIL and SOQPSK-TG with the loops closed from acquisition (recommended settings, counted from symbol 5,000 of 10,000) | within 0.25 dB | SOQPSK-TG +0.14 dB (9.47 and 9.61 dB, 1.0e6 bits a point) with its tracking phase gain of 0.01, where the gain of 0.02 had given +0.32 dB on 5.0e5 bits a point, a loss of the tracking loops and not of acquisition (`doc/verification.rst`). SOQPSK-MIL +0.11 dB (8.90 and 9.01 dB, 1.0e6 bits a point) | `make ber` (its `--acquire` SOQPSK step), run one mode at a time: `python -m cwmodel.ber_fixed --bits 1000000 --processes 3 --frame-symbols 10000 --settle 5000 --mode soqpsk_tg --acquire`, and the same with `--mode soqpsk_mil` |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7 and ARTM CPM (detector models) | within 0.25 dB | -0.003 dB and -0.001 dB (4.0e6 and 3.0e6 bits a point) | `make ber` (its detector-level PCM/FM and ARTM runs) |
 | Fixed point against floating point at BER 1e-4, ARTM CPM at 10 Msym/s, whole bit-exact channel, loops in tracking from the first symbol | within 0.25 dB | +0.00 dB at 8 samples per symbol (9.81 and 9.81 dB, 1.0e6 bits a point), +0.07 dB at 4 (9.97 and 10.04 dB, reduced run of 3.0e5 bits a point), on the model of commit d7be0e2 with the carrier phase and the former ARTM tracking gain of 0.01 (not repeated with 0.02 and the slower lock filter in LOCKED). In the counted symbols the lock metric stayed above the lock-off threshold of 0.38 in every frame at 10.0 and 10.5 dB, and fell below it in 2 of 102 frames at 9.5 dB. Not run from acquisition | `make ber` (its ARTM channel runs, `python -m cwmodel.ber_fixed --bits 1000000 --mode artm --sps 8`), the 4 samples per symbol run with `--bits 300000` |
 | Branch-metric unit alone, records back to back, testbench as ACS | 48 cycles per ARTM symbol, 24 per SOQPSK and PCM/FM symbol | ARTM 37 cycles per record (preparation 32 to 33 with the carrier-phase turn), SOQPSK 12 (preparation 11), PCM/FM 21 (preparation 18 to 20) | `make test` (`test_branch_metric.py`, `preparation_cycles`) |
