@@ -1109,7 +1109,8 @@ acquisition cost nothing, and the loss was that of tracking on these frames. At 
 46 errors. The bit-exact channel with both loops open (the carrier and timing exact) made 46 as well, and
 the float detector on the 12-tap windows 44, so neither the fixed-point detector nor the windows lose. The
 loops closed in tracking made 68 errors at the gains of 0.02 (phase) and 0.005 (timing), 62 with a timing gain
-of 0.0025, 56 with a phase gain of 0.01 and 54 with both. At 0.005 two of the 102 frames slipped, with about
+of 0.0025, 56 with a phase gain of 0.01 and 54 with both. At a phase gain of 0.005 two of the 102 frames
+slipped, with about
 2,400 errors each. These counts come from a probe script that replaces the gains of
 ``cwmodel.ber_fixed.channel_config``.
 
