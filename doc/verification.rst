@@ -1424,7 +1424,10 @@ float detector 84, 46 and 24. In the run of 1.0e6 bits every frame locked by sym
 TRACK and ``|I_timing|`` at most 140 ppm in the counted symbols. The top-level SOQPSK-TG tests take the new
 settings through ``stimulus.channel_config``, and all eight passed with them (``make test TESTS=dv/tb/top SHARDS=1
 JOBS=1 PREBUILD_JOBS=1 PYTEST_FLAGS="-k tg_"``, 408 s), as did the model tests of the channel, the sequencer, the
-discriminator, the phase pull-in and ``ber_fixed``.
+discriminator, the phase pull-in and ``ber_fixed``. The four other top-level tests that run a SOQPSK-TG channel
+with these settings passed as well (``PYTEST_FLAGS="-k 'two_underflows or four_channels or power_states_beside
+or mode_and_depth'"``, ``SHARDS=2``). The power run of ``make power``, which holds a SOQPSK-TG channel, was not
+repeated.
 
 The PCM/FM channel runs from acquisition in the same frames, on 100,000 bits a point
 (``BER_PCMFM_ACQUIRE_BITS``), and each frame is scored at the best offset within +-2 symbols as in the run
