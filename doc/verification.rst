@@ -1306,12 +1306,17 @@ samples per symbol.
    * - recommended (symbol-domain carrier phase, acquisition ``Kp`` 0.2, slope rule), true locks (declared)
      - SOQPSK-TG
      - 200 of 200 (100 and 100), declared 200
-     - 769
-     - 1,779
+     - 830
+     - 1,830
 
 The last two rows are the design as it stands, measured by ``make acquisition JOBS=2`` (534 s
 and 278 s on a loaded machine) with the carrier phase of :doc:`numerics` ("Symbol-domain carrier phase"), the
-slope windows that start after the aid and ``L`` and the settings of :doc:`interface`. Every start locks on its
+slope windows that start after the aid and ``L`` and the settings of :doc:`interface`. The SOQPSK-TG row was
+measured again with its tracking gain of 0.01, its acquisition integrator at ``Kp / 50`` and its slope limit
+of 0.05 % (``python -m cwmodel.acquisition --mode soqpsk_tg --processes 3``, the SOQPSK-TG part of ``make
+acquisition``, 144 s), where the 200 starts ran 203 FREQ_ACQ states and the four fixed starts locked at
+symbols 702 to 856. With the former tracking gain of 0.02 it gave a median of 769 and a worst of 1,779 symbols, and
+the rest of this paragraph describes that run. Every start locks on its
 first attempt except one SOQPSK-MIL start and three SOQPSK-TG starts, which lock on their second (worst 1,700
 and 1,779 symbols). Before the slope windows waited for ``L`` the same run gave medians of 756 and 770 and a
 SOQPSK-MIL worst of 1,692. The carrier error at the end of the first FREQ_ACQ is 0.27 % rms for
@@ -1404,8 +1409,8 @@ mode        samples/symbol  Eb/N0     first lock  lock losses     M in LOCKED, m
 =========== =============== ========= =========== =============== =================== ================== ==============
 SOQPSK-MIL  4               9.0 dB    700         0 in 100,000    0.69, 0.63          +0.004 %, +76 ppm  244 ppm
 SOQPSK-MIL  8               9.0 dB    783         0 in 100,000    0.69, 0.60          +0.003 %, +78 ppm  251 ppm
-SOQPSK-TG   4               9.4 dB    853         0 in 100,000    0.69, 0.63          -0.002 %, -3 ppm   224 ppm
-SOQPSK-TG   8               9.4 dB    1,088       0 in 100,000    0.69, 0.65          -0.002 %, -4 ppm   222 ppm
+SOQPSK-TG   4               9.4 dB    1,865       0 in 100,000    0.69, 0.60          -0.001 %, -3 ppm   221 ppm
+SOQPSK-TG   8               9.4 dB    1,150       0 in 100,000    0.69, 0.60          -0.001 %, -5 ppm   220 ppm
 PCM/FM      4               7.5 dB    818         0 in 100,000    0.63, 0.57          +0.001 %, -48 ppm  181 ppm
 PCM/FM      8               7.5 dB    818         0 in 100,000    0.63, 0.57          -0.000 %, -59 ppm  181 ppm
 =========== =============== ========= =========== =============== =================== ================== ==============
@@ -1416,7 +1421,10 @@ ACQUISITION_FLAGS="--hold 100000"`` for SOQPSK (16 minutes on a loaded machine) 
 cwmodel.acquisition --mode pcm_fm --hold 100000 --processes 2`` for PCM/FM. The SOQPSK rows come from the model
 of commit d7be0e2, with the final sequencer rule (slope windows that start after the aid and ``L``, the
 extension of a held lock, the derived slope flag), the discriminator gated by the FLL run flag and the
-SOQPSK-TG loop delay of 10 symbols. The PCM/FM rows come from an earlier model, with the slope windows that
+SOQPSK-TG loop delay of 10 symbols. The SOQPSK-TG rows were run again with its tracking gain of 0.01 (``python
+-m cwmodel.acquisition --mode soqpsk_tg --hold 100000 --processes 2``), where the start at 4 samples per
+symbol locks on its second attempt. With the gain of 0.02 they had locked at 853 and 1,088 with a least ``M``
+of 0.63 and 0.65 and ``|I_timing|`` up to 224 and 222 ppm. The PCM/FM rows come from an earlier model, with the slope windows that
 start after the aid and ``L``, and were not run again. Before the sequencer rule the SOQPSK
 first locks were 692, 794, 1,793 (on a second attempt) and 982, with a least ``M`` of 0.56, 0.61, 0.64 and
 0.65, and the PCM/FM first locks 730 and 720 with a least ``M`` of 0.51 and 0.53. With the phase step in the
@@ -1530,33 +1538,51 @@ soon after LOCKED begins, with the NCO within 0.02 % and no step of pi/8, and se
 ``make ber`` also runs the SOQPSK channel from acquisition (``--acquire``), with the recommended settings, in
 frames of 10,000 symbols of which the first 5,000 are not counted, beside the usual run that starts in
 LOCKED. The frames have no carrier offset and no rate error. Because the timing loop can settle a few symbols
-away during acquisition, each frame is scored at the best offset within +-64 symbols. The table gives the
-reduced run ``python -m cwmodel.ber_fixed --bits 500000 --processes 2 --frame-symbols 10000 --settle 5000
---mode soqpsk_mil soqpsk_tg --acquire`` (102 frames a point), which is the ``--acquire`` step of ``make ber
-BER_FLAGS="--bits 500000 --processes 2"``, on the model of commit d7be0e2 with the symbol-domain carrier
-phase. It took 2,552 s on a loaded machine. The lock column counts the lock losses and reacquisitions of all
-frames, and no frame had ``M`` below the lock-off threshold in its counted symbols. The last column is the
-run with the phase step in the NCO, on 1.0e5 bits a point. The BER of the usual run is in the README.
+away during acquisition, each frame is scored at the best offset within +-64 symbols. ``--trace`` adds a line
+a frame with the first lock, the attempt whose lock holds to the end, the carrier and ``I_timing`` at the
+start of its TRACK, the largest ``|I_timing|`` and the spread of the carrier phase over the counted symbols,
+and the bit errors of both detectors. The lock column counts the lock losses and reacquisitions of all frames,
+and no frame had ``M`` below the lock-off threshold in its counted symbols.
+
+SOQPSK-TG was run on 1.0e6 bits a point (203 frames) with the SOQPSK-TG tracking gain of 0.01, ``python -m
+cwmodel.ber_fixed --bits 1000000 --processes 3 --frame-symbols 10000 --settle 5000 --mode soqpsk_tg
+--acquire --trace`` (1,036 s), which gives the same SOQPSK-TG frames as the step of ``make ber``. It passes,
++0.14 dB (9.47 and 9.61 dB). SOQPSK-MIL was run the same way with ``--mode soqpsk_mil`` (701 s) and passes
+at +0.11 dB (8.90 and 9.01 dB). The last column is the reduced run of 5.0e5 bits a point (102 frames) on the
+model of commit d7be0e2 with the former SOQPSK-TG tracking gain of 0.02, ``python -m cwmodel.ber_fixed --bits
+500000 --processes 2 --frame-symbols 10000 --settle 5000 --mode soqpsk_mil soqpsk_tg --acquire``, which gave
+SOQPSK-MIL +0.11 dB as well (8.96 and 9.07 dB).
 
 =========== ========= ============= ============= ======== ===================
-mode        Eb/N0     float BER     fixed BER     lock     fixed BER,
-                                                           phase step
+mode        Eb/N0     float BER     fixed BER     lock     fixed BER, 5.0e5
+                                                           bits, TG gain 0.02
 =========== ========= ============= ============= ======== ===================
-SOQPSK-MIL  8.5 dB    1.75e-4       2.1e-4        7        2.9e-4
-SOQPSK-MIL  9.0 dB    9.5e-5        1.23e-4       5        7.7e-5
-SOQPSK-MIL  9.5 dB    4.0e-5        2.8e-5        4        3.9e-5
-SOQPSK-TG   9.0 dB    1.67e-4       1.91e-4       11       6.0e-2
-SOQPSK-TG   9.5 dB    9.1e-5        1.39e-4       7        7.0e-3
-SOQPSK-TG   10.0 dB   4.8e-5        7.2e-5        5        1.9e-5
+SOQPSK-MIL  8.5 dB    2.14e-4       2.75e-4       14       2.1e-4
+SOQPSK-MIL  9.0 dB    8.2e-5        1.02e-4       11       1.23e-4
+SOQPSK-MIL  9.5 dB    4.0e-5        3.4e-5        8        2.8e-5
+SOQPSK-TG   9.0 dB    1.86e-4       2.02e-4       25       1.91e-4
+SOQPSK-TG   9.5 dB    9.6e-5        1.24e-4       14       1.39e-4
+SOQPSK-TG   10.0 dB   4.0e-5        4.5e-5        16       7.2e-5
 =========== ========= ============= ============= ======== ===================
 
-SOQPSK-MIL passes the 0.25 dB check from acquisition, +0.11 dB (8.96 and 9.07 dB). SOQPSK-TG misses it,
-+0.32 dB (9.43 and 9.75 dB). The frames that locked after symbol 5,000 with the phase step in the NCO (fixed
-BER 6.0e-2 at 9.0 dB) are gone, and the fixed curve now runs parallel to the float one, about 0.3 dB to its
-right at 9.5 and 10.0 dB, where the SOQPSK-TG run in tracking loses 0.15 dB. The frames were not traced.
-The first 41 frames of each point (``--bits 200000``, 1,012 s) gave +0.15 dB and +0.26 dB. With the aid
-settings before this release SOQPSK-MIL was at +0.14 dB and SOQPSK-TG not bracketed, and with the phase step
-in the NCO +0.06 dB and +0.38 dB on 1.0e5 bits a point.
+SOQPSK-TG had missed the 0.25 dB check at the tracking gain of 0.02, +0.32 dB (9.43 and 9.75 dB on 5.0e5 bits a
+point), about twice its loss in the run that starts in LOCKED. The traced frames showed that acquisition was not
+the cause (:doc:`numerics`, "Tracking gain"). Every frame had locked by symbol 2,785, with the carrier within
+0.27 % at the start of the TRACK that held and no quarter turn in the counted symbols, and the same frames taken
+straight to LOCKED made the same bit errors in all but three frames a point. On those frames the tracking loops
+lost 0.3 dB, where the run of ``make ber`` in tracking, on other frames, measured 0.15 dB at the same gain
+(0.08 dB at 0.01). With both loops open the bit-exact channel made exactly the 46 errors of the float detector at
+9.5 dB, so the loss was the loop noise, most of it from the phase loop. At a tracking gain of 0.01 the first 102
+frames of each point make 94, 54 and 30 errors at 9.0, 9.5 and 10.0 dB, against 96, 70 and 36 before, and the
+float detector 84, 46 and 24. In the run of 1.0e6 bits every frame locked by symbol 3,086 and held from symbol
+2,958 at the latest, 560 of the 609 frames on the first attempt, with the carrier within 0.18 % at the start of
+TRACK and ``|I_timing|`` at most 140 ppm in the counted symbols. The top-level SOQPSK-TG tests take the new
+settings through ``stimulus.channel_config``, and all eight passed with them (``make test TESTS=dv/tb/top SHARDS=1
+JOBS=1 PREBUILD_JOBS=1 PYTEST_FLAGS="-k tg_"``, 408 s), as did the model tests of the channel, the sequencer, the
+discriminator, the phase pull-in and ``ber_fixed``. The four other top-level tests that run a SOQPSK-TG channel
+with these settings passed as well (``PYTEST_FLAGS="-k 'two_underflows or four_channels or power_states_beside
+or mode_and_depth'"``, ``SHARDS=2``). The power run of ``make power``, which holds a SOQPSK-TG channel, was not
+repeated.
 
 The PCM/FM channel runs from acquisition in the same frames, on the bits of ``BER_FLAGS``, and each frame is
 scored at the best offset within +-2 symbols as in the run from LOCKED. The table gives the step of ``make
@@ -1662,9 +1688,10 @@ table of ranges are in :doc:`numerics` ("Acquisition pull-in"). The figures ther
   ``--takeover 50`` (7 s each).
 
 PCM/FM with ``Ki = Kp / 25`` pulled in 3.0 % at 12 dB against 4.0 % with ``Kp / 50``, and ARTM 0 against
-0.25 % (three starts a sign). At these gains the recommended margins are 55.9 degrees (SOQPSK-MIL), 51.4
-(SOQPSK-TG), 69.3 (PCM/FM) and 58.6 (ARTM) in acquisition, and 58.9 to 61.6 in tracking (71.9 for the ARTM
-tracking gain of 0.02 at a damping of 1), with the integrator
+0.25 % (three starts a sign). At these gains the recommended margins are 55.9 degrees (SOQPSK-MIL), 57.9
+(SOQPSK-TG, with ``Kp / 50``, 51.4 with the former ``Kp / 25``), 69.3 (PCM/FM) and 58.6 (ARTM) in acquisition,
+and 58.9 to 60.6 in tracking (63.4 for the SOQPSK-TG tracking gain of 0.01, 71.9 for the ARTM tracking gain of
+0.02 at a damping of 1), with the integrator
 delays of :doc:`numerics` ("Loop delays"), which ``dv/model/tests/test_phase_pull_in.py`` checks against 45
 degrees. An earlier count of the integrator delay as ``L + 3`` gave 60.1, 62.5, 70.6 and 60.6. The grid has four starts an offset, so a
 range is good to one step of the grid.
