@@ -9,7 +9,7 @@ from functools import lru_cache
 import numpy as np
 
 from . import artm, channel, pulses, waveforms
-from .fixed_common import PHASE_WIDTH, PM_WIDTH, PSP_STEP_WIDTH, wrap_signed
+from .fixed_common import PHASE_WIDTH, PM_WIDTH, PSP_STEP_WIDTH
 from .fixed_pcmfm import (
     AGC_AMPLITUDE,
     cos_sin,
@@ -28,6 +28,7 @@ from .fixed_pcmfm import (
     signal_amplitude,
     traceback,
     wrap,
+    wrap_signed,
 )
 
 NUM_STATES = 32
@@ -299,6 +300,9 @@ class ArtmTrellis:
             cos_c, sin_c = rotation_trig(full, sine_table)
             correlation = np.stack([rsh(g[:, 0] * cos_c + g[:, 1] * sin_c, ROTATION_SHIFT),
                                     rsh(g[:, 1] * cos_c - g[:, 0] * sin_c, ROTATION_SHIFT)], axis=-1)
+            if sine_table:
+                # the tail of symbol n, as in the fine-phase error
+                correlation[:, 1] -= psp_bias(self.energy_gain)[old_parity][units, best & 3]
             early_late = old_records[:, 3]
             angle_el = wrap(TILT_UNIT * (old_tilt + (4 + old_parity) * (2 * units - 3)) + full, PHASE_WIDTH)
             cos_t, sin_t = rotation_trig(angle_el, sine_table)

@@ -16,6 +16,7 @@ from .fixed_common import (
     SEQ_TRACK,
     SYMBOL_WIDTH,
     INDEX_WIDTH,
+    artm_psp,
     as_config,
     as_sample_pairs,
     is_flushing_change,
@@ -126,8 +127,9 @@ class ArtmUnit:
 
     def step(self, record, config, tag, turn=0, gear=(0, 0)):
         self.trellis.energy_gain = int(config.artm_energy_gain)
+        enable = bool(config.artm_acq_enable)
         out = self.trellis.step(np.array([turn_record(record, turn)], dtype=np.int64), tag.parity,
-                                config.margin_shift, bool(config.artm_acq_enable), gear[0], gear[1])
+                                config.margin_shift, enable, gear[0] if enable else 0, gear[1])
         metric = self.trellis.metric[0]
         relative = [wrap_signed(int(value) - int(metric[0]), PM_WIDTH) for value in metric]
         return TrellisStep(tuple(int(d) for d in out.decisions[0]), tuple(int(m) for m in out.margins[0]),
@@ -195,6 +197,10 @@ class Trace:
     record_turn: list = field(default_factory=list)
     theta: list = field(default_factory=list)
     slope_ok: list = field(default_factory=list)
+    cells: list = field(default_factory=list)
+    estimate: list = field(default_factory=list)
+    gears: list = field(default_factory=list)
+    discarded: list = field(default_factory=list)
     decisions: list = field(default_factory=list)
     metric_spread: list = field(default_factory=list)
     states: list = field(default_factory=list)
@@ -236,6 +242,8 @@ class ChannelResult:
     epoch_starts: list
     parity_flips: int = 0
     parity_offset: int = 0
+    cell_entries: int = 0
+    estimate: tuple = None
 
     @property
     def bit_values(self):
@@ -276,7 +284,9 @@ class FixedChannel:
     """Runs sample by sample in release order. Loop events, sequencer changes and epoch switches ride on the
     sample at their application index, as in the meter."""
 
-    def __init__(self, config, coefficients, epochs=(), trace=True):
+    def __init__(self, config, coefficients, epochs=(), trace=True, forced_plan=None):
+        """forced_plan, a fixed_detector.CellPlan, takes the place of every decision of the ARTM-PSP estimate, so
+        a run can start on a chosen cell."""
         config = as_config(config)
         self.epochs = sorted((Epoch(e.symbol, as_config(e.config), e.coefficients) for e in epochs),
                              key=lambda e: e.symbol)
@@ -319,10 +329,16 @@ class FixedChannel:
         self.loops = SyncLoops()
         self.carrier_phase = CarrierPhase()
         self.sequencer = Sequencer()
+        self.sequencer.forced_plan = forced_plan
         self.discriminator = FrequencyDiscriminator()
         self.discriminator_run = False
         self.fll_run_recent = [True] * 4
         self.discriminator_values = {}
+        self.estimate_stage = None
+        self.estimate_run = False
+        self.estimate_values = {}
+        self.estimate_window = []
+        self.pending_discards = 0
         self.bits = []
         self.epoch_starts = []
 
@@ -386,6 +402,8 @@ class FixedChannel:
                     self.pending_flush = True
                 if correction.parity_flip:
                     self.pending_flip = True
+                if correction.slip:
+                    self.pending_discards = correction.slip
 
         step, mus = self.counter.step(self.interp_config, kick)
         if self.keep_trace:
@@ -395,6 +413,11 @@ class FixedChannel:
         a, c0, c1, c2 = self.window
         for mu in mus:
             value = (farrow(a[0], c0[0], c1[0], c2[0], mu), farrow(a[1], c0[1], c1[1], c2[1], mu))
+            if self.pending_discards:
+                self.pending_discards -= 1
+                if self.keep_trace:
+                    self.trace.discarded.append((b, mu))
+                continue
             self._interpolant(b, mu, value)
 
     def _interpolant(self, b, mu, value):
@@ -409,6 +432,8 @@ class FixedChannel:
         if k % 4 == 0:
             self._symbol_strobe(k // 4, b)
             self._discriminator_symbol(k // 4, b)
+        if self.estimate_run:
+            self._estimate_interpolant(k, value)
         if self.discriminator_run:
             out = self.discriminator.interpolant(k, value)
             if out is not None:
@@ -428,6 +453,26 @@ class FixedChannel:
         if runs and (not self.discriminator_run or restart):
             self.discriminator.clear()
         self.discriminator_run = runs
+
+        # the ARTM-PSP timing and parity estimate runs under the same rule
+        runs = artm_psp(config) and bool(self.fll_run_recent[b % 4])
+        if runs and (not self.estimate_run or restart):
+            if self.estimate_stage is None:
+                from .artm_timing_estimate import ArtmTimingEstimate
+
+                self.estimate_stage = ArtmTimingEstimate()
+            self.estimate_stage.clear()
+        self.estimate_run = runs
+        self.estimate_window = []
+
+    def _estimate_interpolant(self, k, value):
+        self.estimate_window.append(tuple(value))
+        if k % 4 != 3:
+            return
+        m = k // 4
+        out = self.estimate_stage.interpolants(self.estimate_window, self.tags[m].parity)
+        if out is not None:
+            self.estimate_values[m - 1] = out[1]
 
     def _symbol_strobe(self, m, b):
         flush = m == 0
@@ -508,8 +553,11 @@ class FixedChannel:
 
     def _record_length(self, m):
         length = window_end(self._pulses(m))
-        if stage_runs(self.symbol_configs[self.symbol_epoch[m]][1]):
+        config = self.symbol_configs[self.symbol_epoch[m]][1]
+        if stage_runs(config):
             return max(length, 4)
+        if artm_psp(config):
+            return max(length, 8)
         return length
 
     def _records_ready(self, k):
@@ -528,6 +576,7 @@ class FixedChannel:
             if is_restart_change(self.symbol_configs[self.symbol_epoch[n] - 1][1], config):
                 self._enter_freq_acq(keep_timing=True)
                 self.sequencer.restart()
+                self.carrier_phase.history = [(value, 0, 0) for value, _, _ in self.carrier_phase.history]
 
         taps = self._pulses(n)
         if max(len(t) for _, t in taps) > MAX_TAPS or window_end(taps) > TAP_WINDOW_MAX:
@@ -553,18 +602,26 @@ class FixedChannel:
         disc = self.discriminator_values.pop(n, None)
         if state == SEQ_FREQ_ACQ and stage_runs(config) and disc is not None:
             fll_step = frequency_step(disc.value, config)
+        energies = self.estimate_values.pop(n, None)
 
         # loops, then the sequencer
         psp_step = getattr(acs, "psp_step", 0)
+        cell = self.sequencer.cell_index(config)
         phase_step, timing_step = self.loops.update(state, self.sequencer.time_in_state, acs.correlation,
-                                                    acs.timing_error, config, psp_step, self.sequencer.passed)
+                                                    acs.timing_error, config, psp_step, self.sequencer.passed,
+                                                    self.sequencer.geared)
         outcome, lock_metric = self.sequencer.update(acs.correlation, config, getattr(acs, "best_distance", 0),
-                                                     self.loops.timing_integrator, phase_step)
+                                                     self.loops.timing_integrator, phase_step, psp_step, energies,
+                                                     tag.parity)
         entered_freq_acq = self.sequencer.state == SEQ_FREQ_ACQ and state != SEQ_FREQ_ACQ
+        entered_cell = outcome == "cell"
         if entered_freq_acq:
             self._enter_freq_acq()
-        gear = psp_gear(config, self.sequencer.state, self.sequencer.time_in_state)
-        theta = self.carrier_phase.update(state, phase_step, entered_freq_acq, gear)
+        if entered_cell:
+            self.loops.phase_integrator = 0
+        gear = psp_gear(config, self.sequencer.state, self.sequencer.geared)
+        theta = self.carrier_phase.update(state, phase_step, entered_freq_acq or entered_cell, gear)
+        slip, flip = self.sequencer.entry if entered_cell else (0, 0)
 
         next_state = self.sequencer.state
         correction = LoopCorrection(
@@ -576,8 +633,9 @@ class FixedChannel:
             fll_enable=next_state == SEQ_FREQ_ACQ,
             agc_subsample=next_state in (SEQ_TRACK, SEQ_LOCKED),
             flush=outcome is not None,
-            parity_flip=outcome == "parity_flip",
+            parity_flip=outcome == "parity_flip" or bool(flip),
             fll_step=fll_step,
+            slip=slip,
         )
         late = self.late_events.pop(n, None)
         if late is not None:
@@ -593,6 +651,9 @@ class FixedChannel:
             trace.record_turn.append(turn)
             trace.theta.append(theta)
             trace.slope_ok.append(self.sequencer.slope_ok)
+            trace.cells.append(cell)
+            trace.estimate.append(self.sequencer.estimate.status() if self.sequencer.estimate else None)
+            trace.gears.append(gear)
             trace.decisions.append(acs)
             trace.metric_spread.append(getattr(acs, "metric_spread", None))
             trace.states.append(state)
@@ -641,12 +702,14 @@ class FixedChannel:
             state=self.sequencer.state,
             epoch_starts=list(self.epoch_starts),
             parity_flips=self.sequencer.parity_flips,
+            cell_entries=self.sequencer.cell_entries,
+            estimate=self.sequencer.estimate.status() if self.sequencer.estimate else None,
             parity_offset=(self.tags[-1].parity - len(self.tags) + 1) & 1 if self.tags else 0,
         )
 
 
-def run_channel(samples, config, coefficients, epochs=(), trace=True):
+def run_channel(samples, config, coefficients, epochs=(), trace=True, forced_plan=None):
     """Model one channel over the released samples."""
-    channel = FixedChannel(config, coefficients, epochs, trace)
+    channel = FixedChannel(config, coefficients, epochs, trace, forced_plan)
     channel.feed(samples)
     return channel.result()

@@ -41,8 +41,8 @@ PHASE_SLOPE_LOG2 = 6
 # ARTM acquisition: timing and parity estimate, cells and per-survivor phase
 ARTM_EST_WIDTH = 16
 ARTM_EST_SQUARE_SHIFT = 14
-ARTM_EST_SUM_WIDTH = 26
-ARTM_CELLS = 3
+ARTM_EST_SUM_WIDTH = 32
+ARTM_CELLS = 4
 PSP_STEP_WIDTH = 12
 PSP_RATE_MAX = 31
 PSP_SLOPE_LOG2 = 8

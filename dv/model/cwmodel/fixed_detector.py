@@ -16,7 +16,12 @@ from .fixed_common import (
     PHASE_SLOPE_LOG2,
     PHASE_WIDTH,
     PM_WIDTH,
+    ARTM_CELLS,
+    ARTM_EST_SUM_WIDTH,
+    PSP_DWELL_EXTENSION,
     PSP_RATE_MAX,
+    PSP_SLOPE_LOG2,
+    PSP_SLOPE_SUM_WIDTH,
     SEQ_FREQ_ACQ,
     SEQ_LOCKED,
     SEQ_PHASE_ACQ,
@@ -33,6 +38,8 @@ from .fixed_common import (
     wrap_signed,
 )
 
+ARTM_EST_PHASES = 4
+ARTM_EST_SUM_MAX = (1 << ARTM_EST_SUM_WIDTH) - 1
 INV_SQRT2 = 23170
 QUARTER_TURN = 1 << 14
 LOCK_DISTANCE_MAX = (1 << 20) - 1
@@ -102,6 +109,7 @@ class CarrierPhase:
         self.value = 0
 
     def update(self, state, step, entered_freq_acq, gear=(0, 0)):
+        """entered_freq_acq also stands for the entry of an ARTM-PSP cell, which clears Theta(n) as well."""
         if entered_freq_acq:
             self.value = 0
         elif state != SEQ_FREQ_ACQ:
@@ -225,12 +233,46 @@ class SoqpskTrellis:
 # Loops and sequencer
 
 
-def psp_gear(config, next_state, next_time):
-    """(psp_on, psp_rate) of record n + 3 from the state and the time in state that symbol n + 1 will have."""
+def psp_gear(config, next_state, geared):
+    """(psp_on, psp_rate) of record n + 3 from the state of symbol n + 1 and the gear after symbol n."""
     if not (artm_psp(config) and next_state == SEQ_PHASE_ACQ):
         return 0, 0
-    extra = config.psp_gear_shift if next_time >= config.psp_gear_time else 0
-    return 1, min(PSP_RATE_MAX, config.psp_shift + extra)
+    return 1, min(PSP_RATE_MAX, config.psp_shift + (config.psp_gear_shift if geared else 0))
+
+
+@dataclass
+class CellPlan:
+    """Slips and flips of the four window phases, best first, from the estimate at the end of FREQ_ACQ."""
+
+    slips: tuple
+    flips: tuple
+    decision: object
+
+    def entry(self, cell):
+        """(slip, flip) of the event that enters a cell, relative to the cell before it."""
+        s, f = self.slips, self.flips
+        if cell == 0:
+            return s[0], f[0]
+        if cell == 3:
+            return (s[0] - s[2]) % 4, f[0] ^ f[2] ^ 1 ^ int(s[0] < s[2])
+        return (s[cell] - s[cell - 1]) % 4, f[cell] ^ f[cell - 1] ^ int(s[cell] < s[cell - 1])
+
+    def status(self):
+        """ARTM_EST_RESULT fields: slip, flip, runner-up slip and flip, third slip and flip."""
+        return (self.slips[0], self.flips[0], self.slips[1], self.flips[1], self.slips[2], self.flips[2])
+
+
+def decide_cells(sums):
+    """The estimate's decision: the window phases in order of |D_p|, the lowest phase first on a tie."""
+    # imported here because the estimate module also holds its study, which imports the channel
+    from . import artm_timing_estimate
+
+    decision = artm_timing_estimate.decide(sums)
+    differences = decision.differences
+    order = sorted(range(ARTM_EST_PHASES), key=lambda p: (-abs(differences[p]), p))
+    slips = tuple((p + artm_timing_estimate.ARTM_EST_SLIP_OFFSET) % ARTM_EST_PHASES for p in order[:3])
+    flips = tuple(artm_timing_estimate.flip_of(differences[p]) for p in order[:3])
+    return CellPlan(slips, flips, decision)
 
 
 def loop_gain(error, mantissa, shift):
@@ -251,6 +293,7 @@ class LoopCorrection:
     flush: bool
     parity_flip: bool = False
     fll_step: int = 0
+    slip: int = 0
 
 
 def frequency_error(correlation, previous):
@@ -274,9 +317,10 @@ class SyncLoops:
         self.timing_integrator = 0
         self.previous_correlation = (0, 0)
 
-    def update(self, state, time_in_state, correlation, timing_error, config, psp_step=0, passed=True):
-        """One symbol. In ARTM-PSP psp_step is the best state's fine-phase step and passed the cell flag as it
-        stands before the symbol."""
+    def update(self, state, time_in_state, correlation, timing_error, config, psp_step=0, passed=True,
+               geared=False):
+        """One symbol. In ARTM-PSP psp_step is the best state's fine-phase step, and passed and geared the cell
+        flags as they stand before the symbol."""
         tracking = state in (SEQ_TRACK, SEQ_LOCKED)
         correlation_q = correlation[1]
         previous = self.previous_correlation
@@ -292,7 +336,8 @@ class SyncLoops:
 
         # In ARTM-PSP acquisition the best state's fine-phase step drives the integrator alone
         if psp and state == SEQ_PHASE_ACQ:
-            step = loop_gain(psp_step, config.phase_kf_acq_mant, config.phase_kf_acq_shift)
+            shift = min(31, config.phase_kf_acq_shift + (config.psp_gear_shift if geared else 0))
+            step = loop_gain(psp_step, config.phase_kf_acq_mant, shift)
             self.phase_integrator = sat(self.phase_integrator + step, 32)
         elif state != SEQ_FREQ_ACQ:
             if tracking:
@@ -332,6 +377,12 @@ class Sequencer:
         self.slope_count = 0
         self.slope_ok = False
         self.passed = False
+        self.cell = 0
+        self.geared = False
+        self.estimate_sums = [[0, 0] for _ in range(ARTM_EST_PHASES)]
+        self.estimate = None
+        self.forced_plan = None
+        self.cell_entries = 0
         self.ebn0_sum = 0
         self.ebn0_square_sum = 0
         self.ebn0_count = 0
@@ -346,16 +397,22 @@ class Sequencer:
         self.slope_sum = 0
         self.slope_count = 0
         self.slope_ok = False
+        self.passed = False
+        self.cell = 0
+        self.geared = False
 
     def restart_estimator(self):
         self.ebn0_sum = 0
         self.ebn0_square_sum = 0
         self.ebn0_count = 0
 
-    def update(self, correlation, config, distance=0, timing_integrator=0, phase_step=0):
+    def update(self, correlation, config, distance=0, timing_integrator=0, phase_step=0, psp_step=0, energies=None,
+               parity=0):
         """One symbol. Returns 'reacquire', 'loss', 'parity_flip' or None. distance is the ACS margin of the
         best state, which replaces |C_i| in ARTM, timing_integrator is I_timing after this symbol's update, and
-        phase_step is its proportional phase step P(n)."""
+        phase_step is its proportional phase step P(n). In ARTM-PSP psp_step is the fine-phase step of the loop
+        input, energies the estimate's e_p(n) (None when it has none) and parity the tag parity, and the outcome
+        can also be 'cell' (the entry of the next cell, with self.entry holding its slip and flip)."""
         ci, cq = abs(correlation[0]), abs(correlation[1])
         if config.mode == MODE_ARTM:
             ci = min(distance, LOCK_DISTANCE_MAX)
@@ -366,6 +423,8 @@ class Sequencer:
         self.lock_q = self.lock_q + ((cq - self.lock_q) >> shift)
         margin = self.lock_i - self.lock_q
         self._estimate(correlation[0], config)
+        if artm_psp(config):
+            return self._update_psp(config, margin, timing_integrator, psp_step, energies, parity), margin
 
         state = self.state
         dwell = self.time_in_state + 1
@@ -436,6 +495,112 @@ class Sequencer:
             self.lock_i = 0
             self.lock_q = 0
         return outcome, margin
+
+    # ARTM-PSP: timing and parity estimate in FREQ_ACQ, cells in PHASE_ACQ
+
+    def _update_psp(self, config, margin, timing_integrator, psp_step, energies, parity):
+        state = self.state
+        t = self.time_in_state
+        dwell = t + 1
+        timing_off = config.timing_limit != 0 and abs(timing_integrator) > config.timing_limit
+        locking = margin > config.lock_on_threshold
+        self.entry = None
+        outcome = None
+        next_state = state
+
+        if state == SEQ_FREQ_ACQ:
+            self._accumulate(config, t, energies, parity)
+            if dwell >= config.freq_dwell:
+                self.estimate = self.forced_plan or decide_cells(self.estimate_sums)
+                self._enter_cell(0)
+                return "cell"
+        elif state == SEQ_PHASE_ACQ:
+            self._slope_psp(config, psp_step, margin > config.lock_on_threshold)
+            if not self.passed and (margin > config.cell_threshold or dwell >= config.cell_dwell):
+                if margin > config.cell_threshold:
+                    self.passed = True
+                elif self.cell < ARTM_CELLS - 1:
+                    self._enter_cell(self.cell + 1)
+                    return "cell"
+                else:
+                    next_state = SEQ_FREQ_ACQ
+                    outcome = "reacquire"
+            elif self.passed and locking and self.slope_ok:
+                next_state = SEQ_TRACK
+            elif self.passed and dwell >= config.phase_dwell + (PSP_DWELL_EXTENSION if locking else 0):
+                next_state = SEQ_FREQ_ACQ
+                outcome = "reacquire"
+        elif state in (SEQ_TRACK, SEQ_LOCKED):
+            if margin < config.lock_off_threshold or timing_off:
+                next_state = SEQ_FREQ_ACQ
+                outcome = "loss"
+            elif state == SEQ_TRACK and dwell >= config.track_dwell:
+                next_state = SEQ_LOCKED
+
+        if next_state != state:
+            self.state = next_state
+            self.time_in_state = 0
+            self.passed = False
+            self.cell = 0
+            self._clear_slope()
+        else:
+            self.time_in_state = min(dwell, DWELL_MAX)
+        if outcome == "loss":
+            self.lock_losses += 1
+        elif outcome == "reacquire":
+            self.reacquisitions += 1
+        if outcome:
+            self.lock_i = 0
+            self.lock_q = 0
+        return outcome
+
+    def _accumulate(self, config, t, energies, parity):
+        length = 1 << config.artm_est_length_log2
+        first = max(0, config.freq_dwell - length)
+        if t == 0 or t == first:
+            self.estimate_sums = [[0, 0] for _ in range(ARTM_EST_PHASES)]
+        if t >= first and energies is not None:
+            for p, value in enumerate(energies):
+                self.estimate_sums[p][parity] = min(self.estimate_sums[p][parity] + value, ARTM_EST_SUM_MAX)
+
+    def _enter_cell(self, cell):
+        slip, flip = self.estimate.entry(cell)
+        self.entry = (slip, flip)
+        self.state = SEQ_PHASE_ACQ
+        self.cell = cell
+        self.time_in_state = 0
+        self.passed = False
+        self.lock_i = 0
+        self.lock_q = 0
+        self.cell_entries += 1
+        self._clear_slope()
+
+    def _clear_slope(self):
+        self.slope_sum = 0
+        self.slope_count = 0
+        self.slope_ok = False
+        self.geared = False
+
+    def _slope_psp(self, config, psp_step, locking):
+        """Fast-gear window, then slow-gear windows, each passing only while M is above lock_on_threshold.
+        psp_step is the loop input's fine-phase step."""
+        if not self.passed or self.time_in_state < config.psp_gear_time:
+            self._clear_slope()
+            return
+        if self.slope_count < (1 << PSP_SLOPE_LOG2) - 1:
+            self.slope_sum = wrap_signed(self.slope_sum + psp_step, PSP_SLOPE_SUM_WIDTH)
+            self.slope_count += 1
+            return
+        held = abs(self.slope_sum + psp_step) <= config.phase_slope_limit and locking
+        if self.geared:
+            self.slope_ok = held
+        else:
+            self.geared = held
+        self.slope_sum = 0
+        self.slope_count = 0
+
+    def cell_index(self, config):
+        return self.cell if artm_psp(config) and self.state == SEQ_PHASE_ACQ else 0
 
     def _estimate(self, correlation_i, config):
         self.ebn0_sum += abs(correlation_i)

@@ -450,8 +450,48 @@ def artm_scales(amplitude=AGC_AMPLITUDE):
     }
 
 
-def artm_config(samples_per_symbol=8, adc_peak=ADC_PEAK, **overrides):
-    """Register values for an ARTM CPM channel with both loops closed."""
+# ARTM acquisition with the timing and parity estimate, cells and per-survivor phase (artm_acq_enable = 1)
+ARTM_PSP = dict(FREQ_DWELL=600, EST_LENGTH_LOG2=9, CELL_DWELL=350, CELL_THRESHOLD=0.66, PSP_SHIFT=2,
+                PSP_GEAR_SHIFT=2, PSP_GEAR_TIME=0, PSP_KF=1 / 32, PSP_SLOPE=0.0003, PHASE_DWELL=1200)
+
+
+def psp_slope_limit(carrier):
+    """PHASE_SLOPE_LIMIT of ARTM-PSP for a carrier in symbol rates: its turn over 256 symbols in 2^-16 turn."""
+    return int(round(carrier * 256 * 2**16))
+
+
+def artm_config(samples_per_symbol=8, adc_peak=ADC_PEAK, artm_acq_enable=1, **overrides):
+    """Register values for an ARTM CPM channel with both loops closed. artm_acq_enable = 0 gives the former
+    acquisition (cross-product FLL, parity retry, phase loop) with its settings."""
+    if not artm_acq_enable:
+        return _artm_config_former(samples_per_symbol, adc_peak, **overrides)
+    scales = artm_scales()
+    correlation = scales["correlation"]
+    psp = ARTM_PSP
+    kf = gain_code(psp["PSP_KF"], samples_per_symbol)
+    values = dict(
+        artm_acq_enable=1,
+        artm_est_length_log2=psp["EST_LENGTH_LOG2"],
+        freq_dwell=psp["FREQ_DWELL"],
+        cell_dwell=psp["CELL_DWELL"],
+        cell_threshold=int(round(psp["CELL_THRESHOLD"] * correlation)),
+        psp_shift=psp["PSP_SHIFT"],
+        psp_gear_shift=psp["PSP_GEAR_SHIFT"],
+        psp_gear_time=psp["PSP_GEAR_TIME"],
+        phase_kf_acq_mant=kf[0],
+        phase_kf_acq_shift=kf[1],
+        phase_kp_acq_mant=0,
+        phase_kp_acq_shift=0,
+        phase_ki_acq_mant=0,
+        phase_ki_acq_shift=0,
+        phase_slope_limit=psp_slope_limit(psp["PSP_SLOPE"]),
+        phase_dwell=psp["PHASE_DWELL"],
+    )
+    values.update(overrides)
+    return _artm_config_former(samples_per_symbol, adc_peak, **values)
+
+
+def _artm_config_former(samples_per_symbol=8, adc_peak=ADC_PEAK, **overrides):
     scales = artm_scales()
     correlation = scales["correlation"]
     sps = samples_per_symbol

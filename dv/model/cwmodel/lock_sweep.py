@@ -49,15 +49,41 @@ def artm_signal(num_symbols, seed, samples_per_symbol=8, ebn0_db=None, frequency
     return ReceivedSignal(bits, words, samples_per_symbol, impairments)
 
 
+def start_draw(seed, samples_per_symbol):
+    """Carrier offset (symbol rates) and clock error (ppm) of a start, uniform over +-2 % and +-100 ppm."""
+    rng = np.random.default_rng([seed, samples_per_symbol, 24])
+    return float(rng.uniform(-0.02, 0.02)), float(rng.uniform(-100.0, 100.0))
+
+
 def artm_trial(arguments):
     seed, sign, samples_per_symbol, num_symbols, ebn0_db, overrides = arguments
-    signal = artm_signal(num_symbols, seed, samples_per_symbol, ebn0_db, frequency_offset=0.02 * sign,
-                         rate_error_ppm=100 * sign)
+    if sign == 0:
+        frequency_offset, rate_error_ppm = start_draw(seed, samples_per_symbol)
+    else:
+        frequency_offset, rate_error_ppm = 0.02 * sign, 100.0 * sign
+    signal = artm_signal(num_symbols, seed, samples_per_symbol, ebn0_db, frequency_offset=frequency_offset,
+                         rate_error_ppm=rate_error_ppm)
     config = fixed_settings.artm_config(samples_per_symbol, **overrides)
     image = fixed_settings.artm_coefficient_image()
     result = fixed_channel.run_channel(signal.words, config, image, trace=True)
     lock = result.first_locked_symbol()
-    return seed, sign, lock, result.reacquisitions, result.lock_losses, error_rate_after(result, signal.bits, lock)
+    return dict(seed=seed, offset=frequency_offset, ppm=rate_error_ppm, lock=lock,
+                reacquisitions=result.reacquisitions, losses=result.lock_losses,
+                rate=error_rate_after(result, signal.bits, lock), track=track_entry(result, signal, config),
+                cells=result.cell_entries, estimate=result.estimate, timing=signal.impairments["timing_offset"])
+
+
+def track_entry(result, signal, config, sample_rate_offset=0.0):
+    """(symbol, NCO error in symbol rates, cell) at each entry into TRACK."""
+    states = np.asarray(result.trace.states)
+    entries = np.flatnonzero((states[1:] == fixed_common.SEQ_TRACK) & (states[:-1] != fixed_common.SEQ_TRACK)) + 1
+    sps = signal.samples_per_symbol
+    out = []
+    for n in entries:
+        sample = min(result.trace.basepoints[n], len(result.trace.nco_frequency) - 1)
+        nco = result.trace.nco_frequency[sample] * sps / 2**32
+        out.append((int(n), float(nco - signal.impairments["frequency_offset"]), int(result.trace.cells[n - 1])))
+    return out
 
 
 def error_rate_after(result, sent, symbol, guard=100, slip=6):
@@ -78,9 +104,11 @@ def error_rate_after(result, sent, symbol, guard=100, slip=6):
     return best
 
 
-def sweep(seeds, samples_per_symbol=8, num_symbols=3200, ebn0_db=12.0, processes=2, overrides=None):
-    jobs = [(seed, 1 if seed % 2 == 0 else -1, samples_per_symbol, num_symbols, ebn0_db, overrides or {})
-            for seed in seeds]
+def sweep(seeds, samples_per_symbol=8, num_symbols=3200, ebn0_db=12.0, processes=2, overrides=None, corners=False):
+    """Starts over the seeds. With corners the offsets are +-2 % and +-100 ppm by the seed's parity, otherwise
+    drawn over the whole range."""
+    jobs = [(seed, (1 if seed % 2 == 0 else -1) if corners else 0, samples_per_symbol, num_symbols, ebn0_db,
+             overrides or {}) for seed in seeds]
     with ProcessPoolExecutor(max_workers=processes) as pool:
         return list(pool.map(artm_trial, jobs))
 
@@ -151,8 +179,8 @@ def hold(num_symbols, seed, ebn0_db, processes, frequency_offset=HOLD_FREQUENCY_
 
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python -m cwmodel.lock_sweep",
-                                     description="ARTM CPM lock time over random phase and timing, +-2 % carrier "
-                                                 "offset and +-100 ppm")
+                                     description="ARTM CPM lock time over random phase and timing, carrier offset "
+                                                 "within +-2 % and clock within +-100 ppm")
     parser.add_argument("--starts", type=int, default=50)
     parser.add_argument("--first-seed", type=int, default=1000)
     parser.add_argument("--sps", type=int, default=8)
@@ -161,6 +189,11 @@ def main(argv=None):
     parser.add_argument("--processes", type=int, default=2)
     parser.add_argument("--target", type=int, default=3000)
     parser.add_argument("--ber-limit", type=float, default=0.01)
+    parser.add_argument("--lock-in", type=float, default=0.03,
+                        help="NCO error at TRACK entry, in percent of the symbol rate, counted as outside lock-in")
+    parser.add_argument("--corners", action="store_true", help="offsets +-2 %% and +-100 ppm by seed parity")
+    parser.add_argument("--set", nargs="*", default=[], metavar="FIELD=VALUE",
+                        help="configuration overrides, for example cell_dwell=300")
     parser.add_argument("--levels", action="store_true", help="print the lock metric on right and false trellises")
     parser.add_argument("--hold", type=int, metavar="SYMBOLS",
                         help="instead, count lock losses over this many symbols at the Eb/N0 of HOLD_EBN0")
@@ -177,19 +210,33 @@ def main(argv=None):
             print(f"{name}: M {level:.2f} of the decided correlation (|C_i| - |C_q| {former:.2f}), BER {rate:.3f}")
         return 0
 
+    overrides = {}
+    for item in args.set:
+        name, value = item.split("=")
+        overrides[name] = int(value)
     start = time.time()
     results = sweep(range(args.first_seed, args.first_seed + args.starts), args.sps, args.symbols, args.ebn0,
-                    args.processes)
-    for seed, sign, lock, reacquisitions, losses, rate in results:
-        print(f"seed {seed} offset {'+' if sign > 0 else '-'}: lock {lock} reacquisitions {reacquisitions} "
-              f"losses {losses} BER after lock {rate}", flush=True)
-    times = [lock for _, _, lock, _, _, _ in results if lock is not None]
+                    args.processes, overrides, args.corners)
+    limit = args.lock_in / 100
+    for r in results:
+        track = " ".join(f"{n}:{error * 100:+.4f}%:c{cell}" for n, error, cell in r["track"])
+        rate = "None" if r["rate"] is None else f"{r['rate']:.4f}"
+        print(f"seed {r['seed']} offset {r['offset'] * 100:+.3f} % {r['ppm']:+.0f} ppm timing {r['timing']:.2f}: "
+              f"lock {r['lock']} BER after lock {rate} cells {r['cells']} reacquisitions {r['reacquisitions']} "
+              f"losses {r['losses']} estimate {r['estimate']} TRACK {track}", flush=True)
+    times = [r["lock"] for r in results if r["lock"] is not None]
     within = [lock for lock in times if lock <= args.target]
-    correct = [lock for _, _, lock, _, _, rate in results
-               if lock is not None and lock <= args.target and rate is not None and rate < args.ber_limit]
+    true = [r for r in results if r["lock"] is not None and r["lock"] <= args.target and r["rate"] is not None
+            and r["rate"] < args.ber_limit]
+    false = [r for r in results if r["lock"] is not None and (r["rate"] is None or r["rate"] >= args.ber_limit)]
+    outside = [r for r in results if any(abs(error) > limit for _, error, _ in r["track"])]
+    errors = [abs(error) for r in results for _, error, _ in r["track"]]
     print(f"{len(within)} of {len(results)} starts reach LOCKED within {args.target} symbols, worst "
           f"{max(times) if times else None}")
-    print(f"{len(correct)} of {len(results)} lock with a BER below {args.ber_limit} after lock")
+    print(f"{len(true)} of {len(results)} lock truly (BER after lock below {args.ber_limit}) within {args.target} "
+          f"symbols, {len(false)} lock falsely")
+    print(f"{len(outside)} of {len(results)} enter TRACK with the NCO more than {args.lock_in} % off, largest "
+          f"{max(errors) * 100 if errors else 0:.4f} %")
     print(f"{time.time() - start:.0f} s")
     return 0
 

@@ -8,9 +8,13 @@ from concurrent.futures import ProcessPoolExecutor
 
 import numpy as np
 
-from . import fixed_channel, fixed_settings, lock_sweep
+from . import fixed_artm, fixed_channel, fixed_settings, lock_sweep
+from .fixed_detector import CellPlan
 
 SETTLE = 300
+
+# timing and parity right: cell 0 with no slip and no flip
+RIGHT_CELL = CellPlan((0, 1, 2), (0, 0, 0), None)
 
 
 def psp_gain(psp_shift):
@@ -40,7 +44,8 @@ def pull_in(job):
     signal = lock_sweep.artm_signal(symbols, seed, samples_per_symbol, ebn0_db, frequency_offset=offset,
                                     carrier_phase=0.5, timing_offset=0.0)
     config = held_config(samples_per_symbol, psp_shift, kf)
-    result = fixed_channel.run_channel(signal.words, config, fixed_settings.artm_coefficient_image())
+    result = fixed_channel.run_channel(signal.words, config, fixed_settings.artm_coefficient_image(),
+                                       forced_plan=RIGHT_CELL)
     steps = np.array([step.psp_step for step in result.trace.decisions])
     nco = np.array(result.trace.nco_frequency[::samples_per_symbol], dtype=float) * samples_per_symbol / 2**32
     windows = []
@@ -99,3 +104,39 @@ def main(argv=None):
 
 if __name__ == "__main__":
     sys.exit(main())
+
+
+# Lock metric in a cell that is right, on the wrong parity and a quarter symbol off
+
+CELL_KINDS = {"right": (0.0, 0), "parity": (0.0, 1), "quarter": (0.25, 0), "eighth": (0.125, 0)}
+
+
+def cell_trace(job):
+    """M over |C| and the NCO error (symbol rates) per symbol of cell 0 entered after a normal FREQ_ACQ, with
+    the cell's slip and flip forced and no judge."""
+    seed, samples_per_symbol, kind, cell_symbols, overrides = job
+    timing, flip = CELL_KINDS[kind]
+    offset, ppm = lock_sweep.start_draw(seed, samples_per_symbol)
+    config = fixed_settings.artm_config(samples_per_symbol, **dict(dict(cell_dwell=0xFFFF), **overrides))
+    symbols = config.freq_dwell + cell_symbols + 20
+    signal = lock_sweep.artm_signal(symbols, seed, samples_per_symbol, 12.0, frequency_offset=offset,
+                                    rate_error_ppm=ppm, timing_offset=timing)
+    plan = CellPlan((0, 1, 2), (flip, 0, 0), None)
+    result = fixed_channel.run_channel(signal.words, config, fixed_settings.artm_coefficient_image(),
+                                       forced_plan=plan)
+    scale = fixed_settings.artm_scales()["correlation"]
+    first = config.freq_dwell
+    metric = np.array(result.trace.lock_metric[first : first + cell_symbols]) / scale
+    samples = np.minimum(np.array(result.trace.basepoints[first : first + cell_symbols]),
+                         len(result.trace.nco_frequency) - 1)
+    nco = np.array(result.trace.nco_frequency)[samples] * samples_per_symbol / 2**32 - offset
+    steps = np.array([step.psp_step for step in result.trace.decisions[first : first + cell_symbols]])
+    return dict(seed=seed, kind=kind, offset=offset, metric=metric, nco=nco, start_error=float(nco[0]),
+                steps=steps)
+
+
+def cell_levels(samples_per_symbol, kinds, starts, first_seed, cell_symbols, processes, overrides):
+    jobs = [(seed, samples_per_symbol, kind, cell_symbols, overrides)
+            for kind in kinds for seed in range(first_seed, first_seed + starts)]
+    with ProcessPoolExecutor(max_workers=processes) as pool:
+        return list(pool.map(cell_trace, jobs))
