@@ -193,7 +193,7 @@ Global window
 offset register              type   reset        fields
 ====== ===================== ====== ============ ===============================================================
 0x000  ID                    RO     0x4357444D   31:0 identification, ASCII "CWDM"
-0x004  VERSION               RO     0x00000101   15:8 MAJOR (1), 7:0 MINOR (1)
+0x004  VERSION               RO     0x00000102   15:8 MAJOR (1), 7:0 MINOR (2)
 0x008  CHAN_COUNT            RO     NUM_CHANNELS 3:0 number of channels
 0x010  POWER                 RW     0x00000000   ``2c+1:2c`` power state of channel ``c`` (0 OFF, 1 HOLD, 2 RUN)
 0x014  SOFT_RESET            W1S    0x0000000F   bit ``c``: write 1 to reset the core of channel ``c``, reads 1
@@ -265,7 +265,13 @@ offset register                type reset       fields
 0x08C  FREQ_DISC               RW   0x00000000  7:0 MANT ``freq_disc_mant``, 12:8 SHIFT ``freq_disc_shift``, 16
                                                 ENABLE ``freq_disc_enable``
 0x090  PHASE_SLOPE_LIMIT       RW   0x00000000  31:0 VALUE ``phase_slope_limit`` (unsigned, 2^-32 turn per 64
-                                                symbols)
+                                                symbols, in the ARTM acquisition 2^-16 turn per 256 symbols)
+0x094  ARTM_ACQ                RW   0x00000000  0 ENABLE ``artm_acq_enable``, 4:1 EST_LENGTH_LOG2
+                                                ``artm_est_length_log2``, 12:8 PSP_SHIFT ``psp_shift``, 19:16
+                                                PSP_GEAR_SHIFT ``psp_gear_shift``
+0x098  ARTM_CELL               RW   0x00000000  15:0 CELL_DWELL ``cell_dwell``, 31:16 PSP_GEAR_TIME
+                                                ``psp_gear_time``
+0x09C  ARTM_CELL_THRESHOLD     RW   0x00000000  19:0 VALUE ``cell_threshold``
 0x0A0  PCMFM_FEED_FORWARD[0]   RW   0x00000000  15:0 VALUE ``pcmfm_feed_forward[k]`` (signed), entry ``k`` at
        to [6]                                   ``0x0A0 + 4 * k``
 0x0C0  PCMFM_EXPECTED[0] to    RW   0x00000000  15:0 I, 31:16 Q of ``pcmfm_expected[k]`` (signed), entry ``k``
@@ -280,6 +286,22 @@ gains. PHASE_SLOPE_LIMIT holds PHASE_ACQ until the proportional phase steps of a
 no more than its value (the slope rule of :doc:`numerics`, "Acquisition sequencer"), and 0 turns the rule
 off. With a nonzero limit, PHASE_DWELL must be at least FREQ_AID_DWELL + ``L`` + 64, or PHASE_ACQ never reaches
 TRACK. A change of them, of ARTM_ENERGY_GAIN or of the PCM/FM tables does not make an APPLY a flushing one.
+
+ARTM_ACQ.ENABLE turns on the ARTM acquisition in an epoch whose MODE is ARTM (:doc:`numerics`): FREQ_ACQ ends
+with an estimate of the timing phase and the index parity over its last ``2^EST_LENGTH_LOG2`` symbols, and
+PHASE_ACQ tries up to three cells of that estimate while the trellis tracks the carrier phase per survivor.
+ENABLE has no effect in the other modes, but a change of it always makes an APPLY a flushing one and restarts
+the sequencer, like a change of MODE. The other fields of the three registers do not flush. With ENABLE set in
+ARTM, two registers change their meaning and two are not used:
+
+* PHASE_KF_ACQ is the gain of the fine-phase step of the best survivor into the NCO integrator in PHASE_ACQ,
+  where the proportional phase step is 0,
+* PHASE_SLOPE_LIMIT limits the sum of the fine-phase steps over a window of 256 symbols, in 2^-16 turn, and 0
+  turns the rule off as before,
+* FREQ_AID_DWELL and the parity retry are not used.
+
+CELL_THRESHOLD is compared with the lock metric ``M`` exactly as LOCK_ON_THRESHOLD is. The reset values keep the
+ARTM acquisition off, and the ARTM settings below do not use it.
 APPLY refuses a set with a window that ends past interpolant 36 (see "APB" and :doc:`numerics`, "Matched-filter
 bank"). Software must keep ARTM pulses at 16 taps and SUBSAMPLE_LOG2 at most WINDOW_LOG2, which the block does
 not check.
@@ -368,6 +390,7 @@ offset register              type reset       fields
                                               a channel reset
 0x12C  LOCK_LOSS_COUNT       WC   0x00000000  31:0 VALUE, transitions from TRACK or LOCKED to FREQ_ACQ
 0x130  REACQ_COUNT           WC   0x00000000  31:0 VALUE, transitions from PHASE_ACQ to FREQ_ACQ
+0x134  ARTM_EST_RESULT       RO   0x00000000  1:0 SLIP, 2 FLIP, 5:4 RUNNER_UP_SLIP, 6 RUNNER_UP_FLIP, 9:8 CELL
 0x800  COEF[0] to COEF[255]  RW   undefined   15:0 TAP_EVEN, 31:16 TAP_ODD (signed taps)
 ====== ===================== ==== =========== ================================================================
 
@@ -375,12 +398,19 @@ STATE.SEQ uses the codes IDLE 0, FREQ_ACQ 1, PHASE_ACQ 2, TRACK 3, LOCKED 4. STA
 of the latest symbol (1 when the sequencer was in LOCKED at that symbol), and CORE_CLOCK is 1 while the
 channel core clock runs. STATE.PARITY is the active parity offset ``o`` of the latest symbol, which is
 PARITY_OFFSET unless an ARTM parity retry has flipped it (:doc:`numerics`, "ARTM parity retry"). It reads 0
-until the first symbol. The status values (STATE.SEQ, LOCKED, PARITY, AGC_GAIN, FLL_FREQUENCY, EBN0) come
-from the channel core. They hold their last value in HOLD and read their reset values (FREQ_ACQ and zeros)
+until the first symbol. The status values (STATE.SEQ, LOCKED, PARITY, AGC_GAIN, FLL_FREQUENCY, EBN0,
+ARTM_EST_RESULT) come from the channel core. They hold their last value in HOLD and read their reset values (FREQ_ACQ and zeros)
 while the core is in reset.
 
 EBN0 changes only at the end of an estimator window, and its relation to Eb/N0 depends on the mode
 (:doc:`numerics`, "Reading the Eb/N0 estimate").
+
+ARTM_EST_RESULT holds the latest decision of the ARTM timing and parity estimate, taken at the symbol that
+leaves FREQ_ACQ: SLIP and FLIP are the interpolant slip and the parity flip of cell 0, and RUNNER_UP_SLIP and
+RUNNER_UP_FLIP those of the runner-up window phase, from which cell 2 is formed. A decision stays until the
+next one. CELL is the cell of the latest symbol, and 0 outside PHASE_ACQ of the ARTM acquisition. For example,
+a read of 0x00000136 shows the latest symbol in cell 1 of an acquisition whose estimate chose a slip of 2 with
+the parity flipped, and the runner-up at a slip of 3 without a flip.
 
 The counters saturate at 0xFFFFFFFF. A write of any value clears a counter.
 
@@ -397,7 +427,8 @@ bit name              set when
 0   OVERFLOW          a bit is dropped because the output FIFO is full
 1   INPUT_STALL       a beat waits while the meter holds a sample back for credit, room or a loop event
 2   LOCK_LOSS         LOCK_LOSS_COUNT counts (the sequencer leaves TRACK or LOCKED on loss of lock)
-3   REACQUIRE         REACQ_COUNT counts (PHASE_ACQ ran out of dwell, in ARTM after its parity retry)
+3   REACQUIRE         REACQ_COUNT counts (PHASE_ACQ ran out of dwell, in ARTM after its parity retry, or the
+                      last cell of the ARTM acquisition failed)
 4   LOCK              the locked flag rises
 5   EPOCH_DONE        APPLY.BUSY falls after every unit of a running channel switched
 6   INPUT_SATURATION  INPUT_SAT_COUNT counts
@@ -419,7 +450,7 @@ flush (a reacquisition, a loss of lock or an ARTM parity flip) ends the trellis 
 
 While PENDING is high, FLUSHING shows whether the change is a flushing one, that is whether the snapshot
 differs from the pending set in MODE, COUNTER_STEP, COUNTER_RECIPROCAL, TAP_COUNT, TAP_START, MF_SHIFT,
-TRACEBACK_DEPTH or PARITY_OFFSET. A change of PARITY_OFFSET flushes in every mode, because the survivor memory
+TRACEBACK_DEPTH, PARITY_OFFSET or ARTM_ACQ.ENABLE. A change of PARITY_OFFSET flushes in every mode, because the survivor memory
 needs the parity to alternate inside a trellis, but it does not restart the sequencer.
 
 For example, a live change from SOQPSK-MIL to ARTM writes MODE, COUNTER_STEP, COUNTER_RECIPROCAL, TAP_COUNT,

@@ -18,7 +18,7 @@
 #define CW_VERSION_MINOR_MASK              0x000000FFu
 #define CW_VERSION_MAJOR_SHIFT             8u
 #define CW_VERSION_MAJOR_MASK              0x0000FF00u
-#define CW_VERSION_RESET                   0x00000101u
+#define CW_VERSION_RESET                   0x00000102u
 
 #define CW_CHAN_COUNT_OFFSET               0x008u
 #define CW_CHAN_COUNT_VALUE_SHIFT          0u
@@ -288,6 +288,30 @@
 #define CW_PHASE_SLOPE_LIMIT_VALUE_MASK    0xFFFFFFFFu
 #define CW_PHASE_SLOPE_LIMIT_RESET         0x00000000u
 
+/* ARTM acquisition: timing and parity estimate, cells and per-survivor phase */
+#define CW_ARTM_ACQ_OFFSET                 0x094u
+#define CW_ARTM_ACQ_ENABLE_SHIFT           0u
+#define CW_ARTM_ACQ_ENABLE_MASK            0x00000001u
+#define CW_ARTM_ACQ_EST_LENGTH_LOG2_SHIFT  1u
+#define CW_ARTM_ACQ_EST_LENGTH_LOG2_MASK   0x0000001Eu
+#define CW_ARTM_ACQ_PSP_SHIFT_SHIFT        8u
+#define CW_ARTM_ACQ_PSP_SHIFT_MASK         0x00001F00u
+#define CW_ARTM_ACQ_PSP_GEAR_SHIFT_SHIFT   16u
+#define CW_ARTM_ACQ_PSP_GEAR_SHIFT_MASK    0x000F0000u
+#define CW_ARTM_ACQ_RESET                  0x00000000u
+
+#define CW_ARTM_CELL_OFFSET                0x098u
+#define CW_ARTM_CELL_CELL_DWELL_SHIFT      0u
+#define CW_ARTM_CELL_CELL_DWELL_MASK       0x0000FFFFu
+#define CW_ARTM_CELL_PSP_GEAR_TIME_SHIFT   16u
+#define CW_ARTM_CELL_PSP_GEAR_TIME_MASK    0xFFFF0000u
+#define CW_ARTM_CELL_RESET                 0x00000000u
+
+#define CW_ARTM_CELL_THRESHOLD_OFFSET      0x09Cu
+#define CW_ARTM_CELL_THRESHOLD_VALUE_SHIFT 0u
+#define CW_ARTM_CELL_THRESHOLD_VALUE_MASK  0x000FFFFFu
+#define CW_ARTM_CELL_THRESHOLD_RESET       0x00000000u
+
 #define CW_PCMFM_FEED_FORWARD_COUNT        7u
 #define CW_PCMFM_FEED_FORWARD_OFFSET(k)    (0x0A0u + 4u * (unsigned)(k))
 #define CW_PCMFM_FEED_FORWARD_VALUE_SHIFT  0u
@@ -416,6 +440,20 @@
 #define CW_REACQ_COUNT_VALUE_SHIFT         CW_COUNT_VALUE_SHIFT
 #define CW_REACQ_COUNT_VALUE_MASK          CW_COUNT_VALUE_MASK
 #define CW_REACQ_COUNT_RESET               0x00000000u
+
+/* Decision of the ARTM estimate and the cell in use */
+#define CW_ARTM_EST_RESULT_OFFSET          0x134u
+#define CW_ARTM_EST_RESULT_SLIP_SHIFT      0u
+#define CW_ARTM_EST_RESULT_SLIP_MASK       0x00000003u
+#define CW_ARTM_EST_RESULT_FLIP_SHIFT      2u
+#define CW_ARTM_EST_RESULT_FLIP_MASK       0x00000004u
+#define CW_ARTM_EST_RESULT_RUNNER_UP_SLIP_SHIFT 4u
+#define CW_ARTM_EST_RESULT_RUNNER_UP_SLIP_MASK 0x00000030u
+#define CW_ARTM_EST_RESULT_RUNNER_UP_FLIP_SHIFT 6u
+#define CW_ARTM_EST_RESULT_RUNNER_UP_FLIP_MASK 0x00000040u
+#define CW_ARTM_EST_RESULT_CELL_SHIFT      8u
+#define CW_ARTM_EST_RESULT_CELL_MASK       0x00000300u
+#define CW_ARTM_EST_RESULT_RESET           0x00000000u
 
 /* Coefficient RAM */
 #define CW_COEF_OFFSET                     0x800u

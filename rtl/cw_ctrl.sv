@@ -61,7 +61,7 @@ module cw_ctrl
   localparam logic [OffsetWidth-1:0] GlobalIrqSummaryEnable = 10'h007;
 
   localparam logic [DATA_WIDTH-1:0] IdValue = 32'h4357_444D;
-  localparam logic [DATA_WIDTH-1:0] VersionValue = 32'h0000_0101;
+  localparam logic [DATA_WIDTH-1:0] VersionValue = 32'h0000_0102;
 
   if (NUM_CHANNELS < 1 || NUM_CHANNELS > 15) begin : g_bad_channels
     $error("cw_ctrl takes 1 to 15 channels, not %0d", NUM_CHANNELS);
@@ -242,7 +242,8 @@ module cw_ctrl
         .chan_ctrl_agc_saturation  (chan_ctrl_status[chan].agc_saturation),
         .chan_ctrl_lock_loss       (chan_ctrl_status[chan].lock_loss),
         .chan_ctrl_reacquire       (chan_ctrl_status[chan].reacquire),
-        .chan_ctrl_drop_count      (chan_ctrl_status[chan].drop_count)
+        .chan_ctrl_drop_count      (chan_ctrl_status[chan].drop_count),
+        .chan_ctrl_artm_est_result (chan_ctrl_status[chan].artm_est_result)
     );
   end
 

@@ -29,24 +29,25 @@ module cw_ctrl_regs
     output logic         ctrl_chan_apply_flushing,
     output logic         ctrl_chan_drop_clear,
 
-    input logic                                chan_ctrl_core_in_reset,
-    input logic                                chan_ctrl_core_clock,
-    input logic                                chan_ctrl_apply_take,
-    input logic          [CW_SYMBOL_WIDTH-1:0] chan_ctrl_epoch_symbol,
-    input logic                                chan_ctrl_epoch_done,
-    input cw_seq_state_e                       chan_ctrl_seq_state,
-    input logic                                chan_ctrl_locked,
-    input logic                                chan_ctrl_parity,
-    input logic          [  CW_GAIN_WIDTH-1:0] chan_ctrl_agc_gain,
-    input logic          [   CW_NCO_WIDTH-1:0] chan_ctrl_fll_frequency,
-    input logic          [     EBN0_WIDTH-1:0] chan_ctrl_ebn0,
-    input logic                                chan_ctrl_overflow,
-    input logic                                chan_ctrl_input_stall,
-    input logic                                chan_ctrl_input_saturation,
-    input logic                                chan_ctrl_agc_saturation,
-    input logic                                chan_ctrl_lock_loss,
-    input logic                                chan_ctrl_reacquire,
-    input logic          [     DATA_WIDTH-1:0] chan_ctrl_drop_count
+    input logic                                      chan_ctrl_core_in_reset,
+    input logic                                      chan_ctrl_core_clock,
+    input logic                                      chan_ctrl_apply_take,
+    input logic                [CW_SYMBOL_WIDTH-1:0] chan_ctrl_epoch_symbol,
+    input logic                                      chan_ctrl_epoch_done,
+    input cw_seq_state_e                             chan_ctrl_seq_state,
+    input logic                                      chan_ctrl_locked,
+    input logic                                      chan_ctrl_parity,
+    input logic                [  CW_GAIN_WIDTH-1:0] chan_ctrl_agc_gain,
+    input logic                [   CW_NCO_WIDTH-1:0] chan_ctrl_fll_frequency,
+    input logic                [     EBN0_WIDTH-1:0] chan_ctrl_ebn0,
+    input logic                                      chan_ctrl_overflow,
+    input logic                                      chan_ctrl_input_stall,
+    input logic                                      chan_ctrl_input_saturation,
+    input logic                                      chan_ctrl_agc_saturation,
+    input logic                                      chan_ctrl_lock_loss,
+    input logic                                      chan_ctrl_reacquire,
+    input logic                [     DATA_WIDTH-1:0] chan_ctrl_drop_count,
+    input cw_artm_est_result_t                       chan_ctrl_artm_est_result
 );
 
   // Word offsets in the channel window
@@ -87,6 +88,9 @@ module cw_ctrl_regs
   localparam logic [OFFSET_WIDTH-1:0] RegTimingLimit = 10'h022;
   localparam logic [OFFSET_WIDTH-1:0] RegFreqDisc = 10'h023;
   localparam logic [OFFSET_WIDTH-1:0] RegPhaseSlopeLimit = 10'h024;
+  localparam logic [OFFSET_WIDTH-1:0] RegArtmAcq = 10'h025;
+  localparam logic [OFFSET_WIDTH-1:0] RegArtmCell = 10'h026;
+  localparam logic [OFFSET_WIDTH-1:0] RegArtmCellThreshold = 10'h027;
   localparam logic [OFFSET_WIDTH-1:0] RegPcmfmFeedForward = 10'h028;
   localparam logic [OFFSET_WIDTH-1:0] RegPcmfmExpected = 10'h030;
   localparam logic [OFFSET_WIDTH-1:0] RegPcmfmEnergy = 10'h038;
@@ -103,6 +107,7 @@ module cw_ctrl_regs
   localparam logic [OFFSET_WIDTH-1:0] RegDropCount = 10'h04A;
   localparam logic [OFFSET_WIDTH-1:0] RegLockLossCount = 10'h04B;
   localparam logic [OFFSET_WIDTH-1:0] RegReacqCount = 10'h04C;
+  localparam logic [OFFSET_WIDTH-1:0] RegArtmEstResult = 10'h04D;
 
   // PCM/FM tables, one word per entry
   localparam int unsigned IndexWidth = 3;
@@ -268,6 +273,14 @@ module cw_ctrl_regs
         read_data[16]   = shadow_q.freq_disc_enable;
       end
       RegPhaseSlopeLimit: read_data = shadow_q.phase_slope_limit;
+      RegArtmAcq: begin
+        read_data[0]     = shadow_q.artm_acq_enable;
+        read_data[4:1]   = shadow_q.artm_est_length_log2;
+        read_data[12:8]  = shadow_q.psp_shift;
+        read_data[19:16] = shadow_q.psp_gear_shift;
+      end
+      RegArtmCell: read_data = {shadow_q.psp_gear_time, shadow_q.cell_dwell};
+      RegArtmCellThreshold: read_data[CW_LOCK_WIDTH-1:0] = shadow_q.cell_threshold;
       RegApply:
       read_data[2:0] = {
         ctrl_chan_apply_flushing, apply_pending_q, apply_pending_q | apply_running_q
@@ -302,6 +315,14 @@ module cw_ctrl_regs
       RegDropCount: read_data = chan_ctrl_drop_count;
       RegLockLossCount: read_data = count_q[CountLockLoss];
       RegReacqCount: read_data = count_q[CountReacquire];
+      RegArtmEstResult: begin
+        read_only      = 1'b1;
+        read_data[1:0] = chan_ctrl_artm_est_result.slip;
+        read_data[2]   = chan_ctrl_artm_est_result.flip;
+        read_data[5:4] = chan_ctrl_artm_est_result.runner_up_slip;
+        read_data[6]   = chan_ctrl_artm_est_result.runner_up_flip;
+        read_data[9:8] = chan_ctrl_artm_est_result.cell_index;
+      end
       default: begin
         read_hit = feed_forward_hit | expected_hit | energy_hit;
         if (feed_forward_hit) begin
@@ -443,6 +464,17 @@ module cw_ctrl_regs
           shadow_q.freq_disc_enable <= wdata[16];
         end
         RegPhaseSlopeLimit: shadow_q.phase_slope_limit <= wdata;
+        RegArtmAcq: begin
+          shadow_q.artm_acq_enable      <= wdata[0];
+          shadow_q.artm_est_length_log2 <= wdata[4:1];
+          shadow_q.psp_shift            <= wdata[12:8];
+          shadow_q.psp_gear_shift       <= wdata[19:16];
+        end
+        RegArtmCell: begin
+          shadow_q.cell_dwell    <= wdata[15:0];
+          shadow_q.psp_gear_time <= wdata[31:16];
+        end
+        RegArtmCellThreshold: shadow_q.cell_threshold <= wdata[CW_LOCK_WIDTH-1:0];
         default: begin
           if (feed_forward_hit) begin
             shadow_q.pcmfm_feed_forward[table_index] <= wdata[15:0];
@@ -536,7 +568,8 @@ module cw_ctrl_regs
       || staged_q.tap_start != pending_q.tap_start
       || staged_q.mf_shift != pending_q.mf_shift
       || staged_q.traceback_depth != pending_q.traceback_depth
-      || staged_q.parity_offset != pending_q.parity_offset;
+      || staged_q.parity_offset != pending_q.parity_offset
+      || staged_q.artm_acq_enable != pending_q.artm_acq_enable;
 
   assign ctrl_chan_pending_cfg = pending_q;
   assign ctrl_chan_apply_pending = apply_pending_q;

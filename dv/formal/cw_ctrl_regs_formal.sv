@@ -31,7 +31,8 @@ module cw_ctrl_regs_formal
     input logic                                chan_ctrl_agc_saturation,
     input logic                                chan_ctrl_lock_loss,
     input logic                                chan_ctrl_reacquire,
-    input logic          [     DATA_WIDTH-1:0] chan_ctrl_drop_count
+    input logic          [     DATA_WIDTH-1:0] chan_ctrl_drop_count,
+    input cw_artm_est_result_t                 chan_ctrl_artm_est_result
 );
 
   localparam int unsigned StatusWidth = 8;
@@ -88,7 +89,8 @@ module cw_ctrl_regs_formal
       .chan_ctrl_agc_saturation  (chan_ctrl_agc_saturation),
       .chan_ctrl_lock_loss       (chan_ctrl_lock_loss),
       .chan_ctrl_reacquire       (chan_ctrl_reacquire),
-      .chan_ctrl_drop_count      (chan_ctrl_drop_count)
+      .chan_ctrl_drop_count      (chan_ctrl_drop_count),
+      .chan_ctrl_artm_est_result (chan_ctrl_artm_est_result)
   );
 
   // One clock edge every two solver steps
@@ -142,16 +144,26 @@ module cw_ctrl_regs_formal
     end
   end
 
-  // ARTM gain, phase slope limit and PCM/FM tables, and the gaps between them
+  // ARTM gain, phase slope limit, ARTM acquisition, PCM/FM tables and the gap between them
   logic                  table_offset;
   logic                  gap_offset;
   logic [DATA_WIDTH-1:0] table_mask;
 
   assign table_offset = bus_regs_offset inside {
-    10'h020, 10'h021, 10'h024, [10'h028 : 10'h02E], [10'h030 : 10'h03F]
+    10'h020, 10'h021, [10'h024 : 10'h027], [10'h028 : 10'h02E], [10'h030 : 10'h03F]
   };
-  assign gap_offset = bus_regs_offset inside {[10'h025 : 10'h027], 10'h02F};
-  assign table_mask = bus_regs_offset inside {10'h024, [10'h030 : 10'h037]} ? '1 : DATA_WIDTH'(16'hFFFF);
+  assign gap_offset = bus_regs_offset == 10'h02F;
+
+  always_comb begin
+    case (bus_regs_offset)
+      10'h024, 10'h026, 10'h030, 10'h031, 10'h032, 10'h033, 10'h034, 10'h035, 10'h036, 10'h037: begin
+        table_mask = '1;
+      end
+      10'h025: table_mask = DATA_WIDTH'(32'h000F_1F1F);
+      10'h027: table_mask = DATA_WIDTH'(32'h000F_FFFF);
+      default: table_mask = DATA_WIDTH'(16'hFFFF);
+    endcase
+  end
 
   // Previous cycle
   logic [ StatusWidth-1:0]                 status_event_prev_q;

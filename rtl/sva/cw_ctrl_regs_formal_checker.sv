@@ -1,5 +1,7 @@
 // Status and counter checks for cw_ctrl_regs driven from its ports, the simulation side of its proof
-module cw_ctrl_regs_formal_checker #(
+module cw_ctrl_regs_formal_checker
+  import cw_pkg::*;
+#(
     parameter int unsigned OFFSET_WIDTH = 10,
     parameter int unsigned DATA_WIDTH   = 32,
     parameter int unsigned STATUS_WIDTH = 8,
@@ -27,6 +29,7 @@ module cw_ctrl_regs_formal_checker #(
     input logic chan_ctrl_agc_saturation,
     input logic chan_ctrl_lock_loss,
     input logic chan_ctrl_reacquire,
+    input cw_artm_est_result_t chan_ctrl_artm_est_result,
 
     input logic                                    apply_running_q,
     input logic [STATUS_WIDTH-1:0]                 status_q,
@@ -35,6 +38,7 @@ module cw_ctrl_regs_formal_checker #(
 
   localparam logic [OFFSET_WIDTH-1:0] RegStatus = 10'h041;
   localparam logic [OFFSET_WIDTH-1:0] RegDropCount = 10'h04A;
+  localparam logic [OFFSET_WIDTH-1:0] RegArtmEstResult = 10'h04D;
   localparam logic [NUM_COUNTS-1:0][OFFSET_WIDTH-1:0] CountOffset = {
     10'h04C, 10'h04B, 10'h049, 10'h048
   };
@@ -103,17 +107,27 @@ module cw_ctrl_regs_formal_checker #(
     assert property (!status_clear[index] && !status_event[index] |=> $stable(status_q[index]));
   end
 
-  // ARTM gain, phase slope limit and PCM/FM tables: offsets 0x020, 0x021, 0x024, 0x028 to 0x02E and 0x030
-  // to 0x03F. The phase slope limit and the PCM/FM expected response keep all 32 bits, the others 16.
+  // ARTM gain, phase slope limit, ARTM acquisition and PCM/FM tables: offsets 0x020, 0x021, 0x024 to 0x02E and
+  // 0x030 to 0x03F. The masks are those of the register fields.
   logic                  table_offset;
   logic                  gap_offset;
   logic [DATA_WIDTH-1:0] table_mask;
 
   assign table_offset = bus_regs_offset inside {
-    10'h020, 10'h021, 10'h024, [10'h028 : 10'h02E], [10'h030 : 10'h03F]
+    10'h020, 10'h021, [10'h024 : 10'h027], [10'h028 : 10'h02E], [10'h030 : 10'h03F]
   };
-  assign gap_offset = bus_regs_offset inside {[10'h025 : 10'h027], 10'h02F};
-  assign table_mask = bus_regs_offset inside {10'h024, [10'h030 : 10'h037]} ? '1 : DATA_WIDTH'(16'hFFFF);
+  assign gap_offset = bus_regs_offset == 10'h02F;
+
+  always_comb begin
+    case (bus_regs_offset)
+      10'h024, 10'h026, 10'h030, 10'h031, 10'h032, 10'h033, 10'h034, 10'h035, 10'h036, 10'h037: begin
+        table_mask = '1;
+      end
+      10'h025: table_mask = DATA_WIDTH'(32'h000F_1F1F);
+      10'h027: table_mask = DATA_WIDTH'(32'h000F_FFFF);
+      default: table_mask = DATA_WIDTH'(16'hFFFF);
+    endcase
+  end
 
   TableHit :
   assert property (table_offset |-> regs_bus_hit && !regs_bus_error);
@@ -127,6 +141,19 @@ module cw_ctrl_regs_formal_checker #(
   ) |-> regs_bus_read_data == ($past(
       table_write_data
   ) & table_mask));
+
+  // ARTM_EST_RESULT shows the channel's decision and cell, and refuses a write
+  ArtmEstResultRead :
+  assert property (bus_regs_offset == RegArtmEstResult |-> regs_bus_hit &&
+      regs_bus_error == bus_regs_write && regs_bus_read_data == DATA_WIDTH'({
+    chan_ctrl_artm_est_result.cell_index,
+    1'b0,
+    chan_ctrl_artm_est_result.runner_up_flip,
+    chan_ctrl_artm_est_result.runner_up_slip,
+    1'b0,
+    chan_ctrl_artm_est_result.flip,
+    chan_ctrl_artm_est_result.slip
+  }));
 
   // Saturating counters against a clear in the same cycle
   for (genvar index = 0; index < NUM_COUNTS; index++) begin : g_count
@@ -187,6 +214,7 @@ bind cw_ctrl_regs cw_ctrl_regs_formal_checker #(
     .chan_ctrl_agc_saturation  (chan_ctrl_agc_saturation),
     .chan_ctrl_lock_loss       (chan_ctrl_lock_loss),
     .chan_ctrl_reacquire       (chan_ctrl_reacquire),
+    .chan_ctrl_artm_est_result (chan_ctrl_artm_est_result),
     .apply_running_q           (apply_running_q),
     .status_q                  (status_q),
     .count_q                   (count_q)

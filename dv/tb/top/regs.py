@@ -108,6 +108,23 @@ class RegisterMap:
             writes.append((f"PCMFM_ENERGY[{index}]", f("PCMFM_ENERGY", "VALUE", value)))
         return writes
 
+    def artm_acq_writes(self, config):
+        """(register, value) pairs of the ARTM acquisition, a field that the configuration lacks written as 0."""
+        f = self.field
+
+        def value(name):
+            return getattr(config, name, 0)
+
+        return [
+            ("ARTM_ACQ", f("ARTM_ACQ", "ENABLE", value("artm_acq_enable"))
+             | f("ARTM_ACQ", "EST_LENGTH_LOG2", value("artm_est_length_log2"))
+             | f("ARTM_ACQ", "PSP_SHIFT", value("psp_shift"))
+             | f("ARTM_ACQ", "PSP_GEAR_SHIFT", value("psp_gear_shift"))),
+            ("ARTM_CELL", f("ARTM_CELL", "CELL_DWELL", value("cell_dwell"))
+             | f("ARTM_CELL", "PSP_GEAR_TIME", value("psp_gear_time"))),
+            ("ARTM_CELL_THRESHOLD", f("ARTM_CELL_THRESHOLD", "VALUE", value("cell_threshold"))),
+        ]
+
     def configuration_writes(self, config):
         """(register, value) pairs that program every shadow from a ChannelConfig."""
         config = config if isinstance(config, ChannelConfig) else ChannelConfig.from_dict(config)
@@ -159,5 +176,6 @@ class RegisterMap:
             ("FREQ_DISC", f("FREQ_DISC", "MANT", config.freq_disc_mant)
              | f("FREQ_DISC", "SHIFT", config.freq_disc_shift) | f("FREQ_DISC", "ENABLE", config.freq_disc_enable)),
             ("PHASE_SLOPE_LIMIT", f("PHASE_SLOPE_LIMIT", "VALUE", config.phase_slope_limit)),
+            *self.artm_acq_writes(config),
             *self.table_writes(config),
         ]

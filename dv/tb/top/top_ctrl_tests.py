@@ -66,7 +66,9 @@ async def table_registers(dut):
     await env.start()
 
     tables = [("ARTM_ENERGY_GAIN", "VALUE"), ("PCMFM_PHASE_STEP", "VALUE"), ("TIMING_LIMIT", "VALUE"),
-              ("FREQ_DISC", ("MANT", "SHIFT", "ENABLE")), ("PHASE_SLOPE_LIMIT", "VALUE")]
+              ("FREQ_DISC", ("MANT", "SHIFT", "ENABLE")), ("PHASE_SLOPE_LIMIT", "VALUE"),
+              ("ARTM_ACQ", ("ENABLE", "EST_LENGTH_LOG2", "PSP_SHIFT", "PSP_GEAR_SHIFT")),
+              ("ARTM_CELL", ("CELL_DWELL", "PSP_GEAR_TIME")), ("ARTM_CELL_THRESHOLD", "VALUE")]
     tables += [(f"PCMFM_FEED_FORWARD[{k}]", "VALUE") for k in range(regs.CW_PCMFM_FEED_FORWARD_COUNT)]
     tables += [(f"PCMFM_EXPECTED[{k}]", ("I", "Q")) for k in range(regs.CW_PCMFM_EXPECTED_COUNT)]
     tables += [(f"PCMFM_ENERGY[{k}]", "VALUE") for k in range(regs.CW_PCMFM_ENERGY_COUNT)]
@@ -91,14 +93,57 @@ async def table_registers(dut):
         if channel != env.channel:
             assert await env.read("ARTM_ENERGY_GAIN", channel) == 0, "a write reached another channel"
 
+    # The estimate result is read only and reads 0 with the ARTM acquisition never run
+    for channel in range(env.num_channels):
+        assert await env.read("ARTM_EST_RESULT", channel) == regs.CW_ARTM_EST_RESULT_RESET
+    await env.write("ARTM_EST_RESULT", 0xFFFFFFFF, expect_error=1)
+    assert await env.read("ARTM_EST_RESULT") == 0, "a refused write changed ARTM_EST_RESULT"
+
     # The gaps around the tables answer with an error
     base = regs.CW_CHAN_BASE(env.channel)
-    gaps = (0x094, 0x098, 0x09C, 0x0BC)
+    gaps = (0x0BC, 0x138)
     for offset in gaps:
         read = await env.apb.read(base + offset)
         write = await env.apb.write(base + offset, 0xFFFFFFFF)
         assert read.error and write.error and read.rdata == 0, f"offset {offset:#05x} is not a gap"
     log(dut, f"{len(tables)} table registers per channel, {len(gaps)} gaps checked")
+
+
+@cocotb.test()
+@recorded
+async def artm_acq_apply_flushing(dut):
+    """A waiting APPLY flushes when ARTM_ACQ.ENABLE changes, in every mode, and not for the other fields of the
+    ARTM acquisition. The input stops so that each snapshot waits, and a soft reset copies it."""
+    env = TopEnv(dut, SEED)
+    regs = env.regs
+    config = stimulus.quick_lock_config()
+    signal = stimulus.soqpsk_signal(400, SEED, ebn0_db=20, frequency_offset=0.001)
+    busy_mask = regs.CW_APPLY_BUSY_MASK
+    await env.start()
+    await env.bring_up(config, stimulus.coefficient_image())
+    env.source.send(signal.words)
+    await env.bench.wait_for(lambda: env.source.done, 400_000, "the signal")
+    await env.bench.cycles(3000)
+
+    steps = [
+        ("ARTM_CELL", regs.field("ARTM_CELL", "CELL_DWELL", 700) | regs.field("ARTM_CELL", "PSP_GEAR_TIME", 90), 0),
+        ("ARTM_CELL_THRESHOLD", regs.field("ARTM_CELL_THRESHOLD", "VALUE", 0xABCDE), 0),
+        ("ARTM_ACQ", regs.field("ARTM_ACQ", "EST_LENGTH_LOG2", 10) | regs.field("ARTM_ACQ", "PSP_SHIFT", 7)
+         | regs.field("ARTM_ACQ", "PSP_GEAR_SHIFT", 2), 0),
+        ("ARTM_ACQ", regs.field("ARTM_ACQ", "ENABLE", 1) | regs.field("ARTM_ACQ", "EST_LENGTH_LOG2", 10), 1),
+        ("ARTM_ACQ", 0, 1),
+    ]
+    for register, value, flushing in steps:
+        await env.write(register, value)
+        await env.write("APPLY", busy_mask)
+        waiting = {"busy": 1, "pending": 1, "flushing": flushing}
+        seen = await apply_bits(env)
+        assert seen == waiting, f"APPLY {seen} after {register} = {value:#x}, expected {waiting}"
+        await env.soft_reset()
+        assert await apply_bits(env) == {"busy": 0, "pending": 0, "flushing": 0}
+        assert await env.read(register) == value
+        assert await env.read("ARTM_EST_RESULT") == 0, "SOQPSK-MIL gave an estimate result"
+    log(dut, f"{len(steps)} APPLY writes of the ARTM acquisition registers, FLUSHING only for ENABLE")
 
 
 # APPLY with the input stopped
