@@ -4,7 +4,9 @@
 // the loops, and in PHASE_ACQ also uses the phase step of the symbol, which we sum over windows of 64
 // symbols so that TRACK waits until the carrier phase stops moving. A reacquisition, a loss of lock or
 // an ARTM parity flip clears the lock filters and returns a flush to the loops for the event of the
-// symbol, and the state after the symbol decides the FLL and AGC flags of that event.
+// symbol, and the state after the symbol decides the FLL and AGC flags of that event. With the ARTM
+// acquisition on, FREQ_ACQ also sums the squared phase steps of the estimate per window phase and parity,
+// and PHASE_ACQ runs up to three cells, each entered with a slip, a parity flip and a flush.
 module cw_acq_seq
   import cw_pkg::*;
 #(
@@ -15,33 +17,41 @@ module cw_acq_seq
 
     input cw_chan_cfg_t ctrl_chan_pending_cfg,
 
-    input logic                              loops_seq_valid,
-    input cw_loop_input_t                    loops_seq_input,
-    input logic                              loops_seq_limit_valid,
-    input logic                              loops_seq_over_limit,
-    input logic                              loops_seq_phase_valid,
-    input logic signed    [CW_NCO_WIDTH-1:0] loops_seq_phase_step,
+    input logic                                  loops_seq_valid,
+    input cw_loop_input_t                        loops_seq_input,
+    input logic                                  loops_seq_limit_valid,
+    input logic                                  loops_seq_over_limit,
+    input logic                                  loops_seq_phase_valid,
+    input logic signed        [CW_NCO_WIDTH-1:0] loops_seq_phase_step,
+    input logic                                  loops_seq_est_valid,
+    input cw_artm_est_steps_t                    loops_seq_est_steps,
 
-    output logic          seq_loops_state_valid,
-    output cw_seq_state_e seq_loops_state,
-    output logic          seq_loops_aid,
-    output logic          seq_loops_update_valid,
-    output cw_seq_state_e seq_loops_next_state,
-    output logic          seq_loops_phase_clear,
-    output logic          seq_loops_timing_clear,
-    output logic          seq_loops_flush,
-    output logic          seq_loops_parity_flip,
+    output logic                                  seq_loops_state_valid,
+    output cw_seq_state_e                         seq_loops_state,
+    output logic                                  seq_loops_aid,
+    output logic                                  seq_loops_psp,
+    output logic                                  seq_loops_timing_hold,
+    output logic                                  seq_loops_update_valid,
+    output cw_seq_state_e                         seq_loops_next_state,
+    output logic                                  seq_loops_phase_clear,
+    output logic                                  seq_loops_timing_clear,
+    output logic                                  seq_loops_flush,
+    output logic                                  seq_loops_parity_flip,
+    output logic          [    CW_SLIP_WIDTH-1:0] seq_loops_slip,
+    output logic                                  seq_loops_psp_on,
+    output logic          [CW_PSP_RATE_WIDTH-1:0] seq_loops_psp_rate,
 
     output logic seq_surv_valid,
     output logic seq_surv_locked,
 
-    output cw_seq_state_e                  seq_ctrl_state,
-    output logic                           seq_ctrl_locked,
-    output logic                           seq_ctrl_parity,
-    output logic                           seq_ctrl_lock_loss,
-    output logic                           seq_ctrl_reacquire,
-    output logic                           seq_ctrl_ebn0_valid,
-    output logic signed   [EBN0_WIDTH-1:0] seq_ctrl_ebn0
+    output cw_seq_state_e                        seq_ctrl_state,
+    output logic                                 seq_ctrl_locked,
+    output logic                                 seq_ctrl_parity,
+    output logic                                 seq_ctrl_lock_loss,
+    output logic                                 seq_ctrl_reacquire,
+    output logic                                 seq_ctrl_ebn0_valid,
+    output logic signed         [EBN0_WIDTH-1:0] seq_ctrl_ebn0,
+    output cw_artm_est_result_t                  seq_ctrl_artm_est_result
 );
 
   localparam int unsigned DWELL_WIDTH = 16;
@@ -60,6 +70,14 @@ module cw_acq_seq
   localparam int unsigned LOCK_SHIFT_WIDTH = 4;
   localparam int unsigned SHIFT_WIDTH = LOCK_SHIFT_WIDTH + 1;
   localparam logic [LIMIT_WIDTH-1:0] DWELL_EXTENSION = LIMIT_WIDTH'(1 << (CW_PHASE_SLOPE_LOG2 + 1));
+  localparam logic [LIMIT_WIDTH-1:0] PSP_DWELL_EXTENSION = LIMIT_WIDTH'(CW_PSP_DWELL_EXTENSION);
+  localparam int unsigned PHASES = 4;
+  localparam int unsigned PHASE_INDEX_WIDTH = 2;
+  localparam int unsigned DIFFERENCE_WIDTH = CW_ARTM_EST_SUM_WIDTH + 1;
+  localparam int unsigned PSP_WINDOW_WIDTH = CW_PSP_SLOPE_LOG2;
+  localparam logic [CW_CELL_WIDTH-1:0] LAST_CELL = CW_CELL_WIDTH'(CW_ARTM_CELLS - 1);
+  localparam logic [CW_ARTM_EST_SUM_WIDTH-1:0] SUM_MAX = '1;
+  localparam logic [CW_PSP_RATE_WIDTH-1:0] RATE_MAX = '1;
 
   typedef struct packed {
     cw_restart_key_t              restart_key;
@@ -71,7 +89,17 @@ module cw_acq_seq
     logic [CW_LOCK_WIDTH-1:0]     lock_on_threshold;
     logic [CW_LOCK_WIDTH-1:0]     lock_off_threshold;
     logic [WINDOW_LOG2_WIDTH-1:0] ebn0_window_log2;
+    logic [DWELL_WIDTH-1:0]       cell_dwell;
+    logic [CW_LOCK_WIDTH-1:0]     cell_threshold;
   } seq_config_t;
+
+  typedef logic [CW_ARTM_EST_SUM_WIDTH-1:0] est_sum_t;
+
+  // Slip that the estimate names for a window phase
+  function automatic logic [CW_SLIP_WIDTH-1:0] phase_slip(
+      input logic [PHASE_INDEX_WIDTH-1:0] phase);
+    return CW_SLIP_WIDTH'(phase) + CW_ARTM_EST_SLIP_OFFSET;
+  endfunction
 
   // log2 approximation: eight times the exponent, then the three bits below the leading one
   function automatic logic [LOG_WIDTH-1:0] log2_eighths(input logic [SQUARE_WIDTH-1:0] value);
@@ -87,105 +115,169 @@ module cw_acq_seq
     return {exponent, fraction};
   endfunction
 
-  seq_config_t                             pending_config;
-  seq_config_t                             config_q;
-  logic                                    configured_q;
-  logic                                    epoch_q;
-  logic                                    config_artm;
-  logic                                    epoch_switch;
-  logic                                    restart;
-  logic                                    restarted_q;
+  seq_config_t                                            pending_config;
+  seq_config_t                                            config_q;
+  logic                                                   configured_q;
+  logic                                                   epoch_q;
+  logic                                                   config_artm;
+  logic                                                   config_psp;
+  logic                                                   epoch_switch;
+  logic                                                   restart;
+  logic                                                   restarted_q;
 
-  cw_seq_state_e                           state_q;
-  cw_seq_state_e                           state_next;
-  logic          [        DWELL_WIDTH-1:0] dwell_q;
-  logic                                    retry_q;
+  cw_seq_state_e                                          state_q;
+  cw_seq_state_e                                          state_next;
+  logic          [           DWELL_WIDTH-1:0]             dwell_q;
+  logic                                                   retry_q;
+  logic          [         CW_CELL_WIDTH-1:0]             cell_q;
+  logic          [         CW_CELL_WIDTH-1:0]             cell_next;
+  logic                                                   passed_q;
+  logic                                                   passed_set;
+  logic                                                   cell_enter;
+  logic                                                   cell_dwell_done;
+  logic                                                   cell_pass;
+  logic          [         CW_SLIP_WIDTH-1:0]             cell_slip;
+  logic                                                   cell_flip;
 
-  logic                                    symbol_s1_q;
-  logic                                    symbol_s2_q;
-  logic                                    symbol_s3_q;
-  logic                                    decide;
-  logic                                    decided_q;
+  logic                                                   symbol_s1_q;
+  logic                                                   symbol_s2_q;
+  logic                                                   symbol_s3_q;
+  logic                                                   decide;
+  logic                                                   decided_q;
 
-  logic signed   [      CW_CORR_WIDTH-1:0] correlation_i;
-  logic signed   [      CW_CORR_WIDTH-1:0] correlation_q;
-  logic          [    MAGNITUDE_WIDTH-1:0] magnitude_i_s1_q;
-  logic          [    MAGNITUDE_WIDTH-1:0] magnitude_q_s1_q;
-  cw_mode_e                                symbol_mode;
-  logic                                    symbol_artm;
-  logic          [      CW_LOCK_WIDTH-1:0] distance_s1_q;
-  logic          [    MAGNITUDE_WIDTH-1:0] lock_input_s1;
+  logic signed   [         CW_CORR_WIDTH-1:0]             correlation_i;
+  logic signed   [         CW_CORR_WIDTH-1:0]             correlation_q;
+  logic          [       MAGNITUDE_WIDTH-1:0]             magnitude_i_s1_q;
+  logic          [       MAGNITUDE_WIDTH-1:0]             magnitude_q_s1_q;
+  cw_mode_e                                               symbol_mode;
+  logic                                                   symbol_artm;
+  logic          [         CW_LOCK_WIDTH-1:0]             distance_s1_q;
+  logic          [       MAGNITUDE_WIDTH-1:0]             lock_input_s1;
 
-  logic signed   [       FILTER_WIDTH-1:0] filter_i_q;
-  logic signed   [       FILTER_WIDTH-1:0] filter_q_q;
-  logic signed   [       FILTER_WIDTH-1:0] difference_i_s2_q;
-  logic signed   [       FILTER_WIDTH-1:0] difference_q_s2_q;
-  logic signed   [       FILTER_WIDTH-1:0] metric_s4_q;
-  logic          [        SHIFT_WIDTH-1:0] filter_shift;
+  logic signed   [          FILTER_WIDTH-1:0]             filter_i_q;
+  logic signed   [          FILTER_WIDTH-1:0]             filter_q_q;
+  logic signed   [          FILTER_WIDTH-1:0]             difference_i_s2_q;
+  logic signed   [          FILTER_WIDTH-1:0]             difference_q_s2_q;
+  logic signed   [          FILTER_WIDTH-1:0]             metric_s4_q;
+  logic          [           SHIFT_WIDTH-1:0]             filter_shift;
 
-  logic                                    dwell_done;
-  logic                                    aid_done;
-  logic                                    lock_on;
-  logic                                    lock_off;
-  logic          [        DWELL_WIDTH-1:0] dwell_limit;
-  logic          [        LIMIT_WIDTH-1:0] dwell_next;
-  logic          [        LIMIT_WIDTH-1:0] phase_dwell_extended_q;
-  logic                                    phase_dwell_done;
-  logic                                    reacquire;
-  logic                                    lock_loss;
-  logic                                    parity_flip;
-  logic                                    state_change;
+  logic                                                   dwell_done;
+  logic                                                   aid_done;
+  logic                                                   lock_on;
+  logic                                                   lock_off;
+  logic          [           DWELL_WIDTH-1:0]             dwell_limit;
+  logic          [           LIMIT_WIDTH-1:0]             dwell_next;
+  logic          [           LIMIT_WIDTH-1:0]             phase_dwell_extended_q;
+  logic                                                   phase_dwell_done;
+  logic                                                   reacquire;
+  logic                                                   lock_loss;
+  logic                                                   parity_flip;
+  logic                                                   state_change;
 
-  logic                                    slope_on;
-  logic signed   [        SLOPE_WIDTH-1:0] slope_limit_q;
-  logic signed   [        SLOPE_WIDTH-1:0] slope_limit_negated_q;
-  logic signed   [        SLOPE_WIDTH-1:0] slope_sum_q;
-  logic signed   [        SLOPE_WIDTH-1:0] slope_total_q;
-  logic          [CW_LOOP_DELAY_WIDTH-1:0] pending_loop_delay;
-  logic          [        LIMIT_WIDTH-1:0] pending_slope_start;
-  logic          [        LIMIT_WIDTH-1:0] slope_start_q;
-  logic          [CW_PHASE_SLOPE_LOG2-1:0] slope_count_q;
-  logic                                    slope_ok_q;
-  logic                                    slope_hold;
-  logic                                    slope_window_end;
-  logic                                    slope_ok;
-  logic                                    slope_pass;
-  logic                                    slope_clear;
+  logic                                                   slope_on;
+  logic signed   [           SLOPE_WIDTH-1:0]             slope_limit_q;
+  logic signed   [           SLOPE_WIDTH-1:0]             slope_limit_negated_q;
+  logic signed   [           SLOPE_WIDTH-1:0]             slope_sum_q;
+  logic signed   [           SLOPE_WIDTH-1:0]             slope_total_q;
+  logic          [   CW_LOOP_DELAY_WIDTH-1:0]             pending_loop_delay;
+  logic          [           LIMIT_WIDTH-1:0]             pending_slope_start;
+  logic          [           LIMIT_WIDTH-1:0]             slope_start_q;
+  logic          [   CW_PHASE_SLOPE_LOG2-1:0]             slope_count_q;
+  logic                                                   slope_ok_q;
+  logic                                                   slope_hold;
+  logic                                                   slope_window_end;
+  logic                                                   slope_ok;
+  logic                                                   slope_pass;
+  logic                                                   slope_clear;
 
-  logic                                    reacquire_q;
-  logic                                    lock_loss_q;
-  logic                                    parity_flip_q;
-  logic                                    flush_q;
-  logic                                    phase_clear_q;
-  logic                                    timing_clear_q;
+  logic          [           LIMIT_WIDTH-1:0]             psp_dwell_extended_q;
+  logic                                                   psp_dwell_done;
+  logic          [           LIMIT_WIDTH-1:0]             pending_psp_slope_start;
+  logic          [           LIMIT_WIDTH-1:0]             psp_slope_start_q;
+  logic signed   [CW_PSP_SLOPE_SUM_WIDTH-1:0]             psp_slope_sum_q;
+  logic signed   [CW_PSP_SLOPE_SUM_WIDTH-1:0]             psp_slope_total_s1_q;
+  logic          [      PSP_WINDOW_WIDTH-1:0]             psp_slope_count_q;
+  logic                                                   psp_slope_ok_q;
+  logic                                                   psp_within_s2_q;
+  logic                                                   psp_slope_hold;
+  logic                                                   psp_window_end;
+  logic                                                   psp_slope_ok;
+  logic                                                   psp_slope_pass;
+  logic                                                   psp_slope_clear;
 
-  logic          [       SQUARE_WIDTH-1:0] square_s2_q;
-  logic          [ WINDOW_COUNT_WIDTH-1:0] window_count_q;
-  logic          [ WINDOW_COUNT_WIDTH-1:0] window_last;
-  logic                                    window_end_s2_q;
-  logic          [     MEAN_SUM_WIDTH-1:0] mean_sum_q;
-  logic          [    POWER_SUM_WIDTH-1:0] power_sum_q;
-  logic          [     MEAN_SUM_WIDTH-1:0] mean_sum_next;
-  logic          [    POWER_SUM_WIDTH-1:0] power_sum_next;
+  logic          [           DWELL_WIDTH-1:0]             pending_est_start;
+  logic          [           DWELL_WIDTH-1:0]             est_start_q;
+  logic                                                   est_on_s2_q;
+  logic                                                   est_clear_s2_q;
+  logic                                                   est_add_s2_q;
+  logic                                                   est_parity_q;
+  logic                                                   est_update;
+  est_sum_t                                               est_sum_q               [PHASES] [2];
+  logic                                                   est_s3_q;
+  logic                                                   est_s4_q;
+  logic                                                   est_s5_q;
+  logic                                                   est_s6_q;
+  logic signed   [      DIFFERENCE_WIDTH-1:0]             est_difference_s4_q     [PHASES];
+  est_sum_t                                               est_magnitude_s5_q      [PHASES];
+  logic          [                PHASES-1:0]             est_sign_s5_q;
+  logic          [                PHASES-1:0]             est_sign_s6_q;
+  logic          [                PHASES-1:0][PHASES-1:0] est_beats_s6_q;
+  logic          [     PHASE_INDEX_WIDTH-1:0]             est_best;
+  logic          [     PHASE_INDEX_WIDTH-1:0]             est_runner_up;
+  logic          [         CW_SLIP_WIDTH-1:0]             est_slip_s7_q;
+  logic                                                   est_flip_s7_q;
+  logic          [         CW_SLIP_WIDTH-1:0]             est_runner_up_slip_s7_q;
+  logic                                                   est_runner_up_flip_s7_q;
+  logic          [         CW_SLIP_WIDTH-1:0]             est_third_slip_s7_q;
+  logic                                                   est_third_flip_s7_q;
+  logic          [         CW_SLIP_WIDTH-1:0]             result_slip_q;
+  logic                                                   result_flip_q;
+  logic          [         CW_SLIP_WIDTH-1:0]             result_runner_up_slip_q;
+  logic                                                   result_runner_up_flip_q;
+  logic          [         CW_SLIP_WIDTH-1:0]             third_slip_q;
+  logic                                                   third_flip_q;
+  logic          [         CW_CELL_WIDTH-1:0]             cell_status_q;
 
-  logic                                    ebn0_t1_q;
-  logic                                    ebn0_t2_q;
-  logic                                    ebn0_t3_q;
-  logic                                    ebn0_t4_q;
-  logic                                    ebn0_t5_q;
-  logic                                    ebn0_t6_q;
-  logic          [     MEAN_SUM_WIDTH-1:0] window_mean_sum_t1_q;
-  logic          [    POWER_SUM_WIDTH-1:0] window_power_sum_t1_q;
-  logic          [  WINDOW_LOG2_WIDTH-1:0] window_log2_t1_q;
-  logic          [    MAGNITUDE_WIDTH-1:0] mean_t2_q;
-  logic          [       SQUARE_WIDTH-1:0] power_t2_q;
-  logic          [       SQUARE_WIDTH-1:0] mean_square_t3_q;
-  logic          [       SQUARE_WIDTH-1:0] variance_t4_q;
-  logic          [          LOG_WIDTH-1:0] mean_square_log_t5_q;
-  logic          [          LOG_WIDTH-1:0] variance_log_t5_q;
-  logic signed   [         EBN0_WIDTH-1:0] ebn0_q;
-  logic                                    locked_q;
-  logic                                    parity_q;
+  logic          [           DWELL_WIDTH-1:0]             gear_time_q;
+  logic          [     CW_PSP_RATE_WIDTH-1:0]             rate_base_q;
+  logic          [     CW_PSP_RATE_WIDTH-1:0]             rate_geared_q;
+  logic          [       CW_PSP_RATE_WIDTH:0]             pending_rate_geared;
+
+  logic                                                   reacquire_q;
+  logic                                                   lock_loss_q;
+  logic                                                   flip_q;
+  logic          [         CW_SLIP_WIDTH-1:0]             slip_q;
+  logic                                                   flush_q;
+  logic                                                   phase_clear_q;
+  logic                                                   timing_clear_q;
+
+  logic          [          SQUARE_WIDTH-1:0]             square_s2_q;
+  logic          [    WINDOW_COUNT_WIDTH-1:0]             window_count_q;
+  logic          [    WINDOW_COUNT_WIDTH-1:0]             window_last;
+  logic                                                   window_end_s2_q;
+  logic          [        MEAN_SUM_WIDTH-1:0]             mean_sum_q;
+  logic          [       POWER_SUM_WIDTH-1:0]             power_sum_q;
+  logic          [        MEAN_SUM_WIDTH-1:0]             mean_sum_next;
+  logic          [       POWER_SUM_WIDTH-1:0]             power_sum_next;
+
+  logic                                                   ebn0_t1_q;
+  logic                                                   ebn0_t2_q;
+  logic                                                   ebn0_t3_q;
+  logic                                                   ebn0_t4_q;
+  logic                                                   ebn0_t5_q;
+  logic                                                   ebn0_t6_q;
+  logic          [        MEAN_SUM_WIDTH-1:0]             window_mean_sum_t1_q;
+  logic          [       POWER_SUM_WIDTH-1:0]             window_power_sum_t1_q;
+  logic          [     WINDOW_LOG2_WIDTH-1:0]             window_log2_t1_q;
+  logic          [       MAGNITUDE_WIDTH-1:0]             mean_t2_q;
+  logic          [          SQUARE_WIDTH-1:0]             power_t2_q;
+  logic          [          SQUARE_WIDTH-1:0]             mean_square_t3_q;
+  logic          [          SQUARE_WIDTH-1:0]             variance_t4_q;
+  logic          [             LOG_WIDTH-1:0]             mean_square_log_t5_q;
+  logic          [             LOG_WIDTH-1:0]             variance_log_t5_q;
+  logic signed   [            EBN0_WIDTH-1:0]             ebn0_q;
+  logic                                                   locked_q;
+  logic                                                   parity_q;
 
   // Configuration epochs
   assign pending_config = '{
@@ -197,7 +289,9 @@ module cw_acq_seq
           lock_shift: ctrl_chan_pending_cfg.lock_shift,
           lock_on_threshold: ctrl_chan_pending_cfg.lock_on_threshold,
           lock_off_threshold: ctrl_chan_pending_cfg.lock_off_threshold,
-          ebn0_window_log2: ctrl_chan_pending_cfg.ebn0_window_log2
+          ebn0_window_log2: ctrl_chan_pending_cfg.ebn0_window_log2,
+          cell_dwell: ctrl_chan_pending_cfg.cell_dwell,
+          cell_threshold: ctrl_chan_pending_cfg.cell_threshold
       };
 
   assign epoch_switch = loops_seq_valid & (!configured_q | (loops_seq_input.tag.epoch != epoch_q));
@@ -216,6 +310,7 @@ module cw_acq_seq
   end
 
   assign config_artm = config_q.restart_key.mode == CW_MODE_ARTM;
+  assign config_psp  = config_artm & config_q.restart_key.artm_acq_enable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -292,7 +387,8 @@ module cw_acq_seq
     if (!rst_n) begin
       filter_i_q <= '0;
       filter_q_q <= '0;
-    end else if ((loops_seq_valid & restart) | (decide & (reacquire | lock_loss | parity_flip))) begin
+    end else if ((loops_seq_valid & restart) |
+                 (decide & (reacquire | lock_loss | parity_flip | cell_enter))) begin
       filter_i_q <= '0;
       filter_q_q <= '0;
     end else if (symbol_s2_q) begin
@@ -360,6 +456,235 @@ module cw_acq_seq
     end
   end
 
+  // Timing and parity estimate. The sums restart at t = freq_dwell - 2^k (at t = 0 for a shorter dwell),
+  // and from there on every FREQ_ACQ symbol adds its squared steps into the sums of its tag parity.
+  always_comb begin
+    logic [DWELL_WIDTH:0] start;
+    start = {1'b0, ctrl_chan_pending_cfg.freq_dwell} -
+        (DWELL_WIDTH + 1)'(1 << ctrl_chan_pending_cfg.artm_est_length_log2);
+    pending_est_start = start[DWELL_WIDTH] ? '0 : start[DWELL_WIDTH-1:0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      est_start_q <= '0;
+    end else if (epoch_switch) begin
+      est_start_q <= pending_est_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (loops_seq_valid) begin
+      est_parity_q <= loops_seq_input.tag.parity;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (symbol_s1_q) begin
+      est_on_s2_q    <= config_psp & (state_q == CW_SEQ_FREQ_ACQ);
+      est_clear_s2_q <= dwell_q == est_start_q;
+      est_add_s2_q   <= dwell_q >= est_start_q;
+    end
+  end
+
+  assign est_update = loops_seq_est_valid & est_on_s2_q & est_add_s2_q;
+
+  for (genvar phase = 0; phase < PHASES; phase++) begin : g_est_sum
+    for (genvar parity = 0; parity < 2; parity++) begin : g_parity
+      logic [CW_ARTM_EST_SUM_WIDTH:0] sum;
+
+      assign sum = (CW_ARTM_EST_SUM_WIDTH + 1)'(est_clear_s2_q ? '0 : est_sum_q[phase][parity]) +
+          (CW_ARTM_EST_SUM_WIDTH + 1)'((est_parity_q == 1'(parity)) ? loops_seq_est_steps[phase] : '0);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          est_sum_q[phase][parity] <= '0;
+        end else if (est_update) begin
+          est_sum_q[phase][parity] <= sum[CW_ARTM_EST_SUM_WIDTH] ? SUM_MAX :
+              sum[CW_ARTM_EST_SUM_WIDTH-1:0];
+        end
+      end
+    end
+  end
+
+  // Decision on every update, latched at the symbol that leaves FREQ_ACQ
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      est_s3_q <= 1'b0;
+      est_s4_q <= 1'b0;
+      est_s5_q <= 1'b0;
+      est_s6_q <= 1'b0;
+    end else begin
+      est_s3_q <= est_update;
+      est_s4_q <= est_s3_q;
+      est_s5_q <= est_s4_q;
+      est_s6_q <= est_s5_q;
+    end
+  end
+
+  for (genvar phase = 0; phase < PHASES; phase++) begin : g_est_difference
+    always_ff @(posedge clk) begin
+      if (est_s3_q) begin
+        est_difference_s4_q[phase] <= $signed({1'b0, est_sum_q[phase][0]}) -
+            $signed({1'b0, est_sum_q[phase][1]});
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (est_s4_q) begin
+        est_magnitude_s5_q[phase] <= est_difference_s4_q[phase][DIFFERENCE_WIDTH-1] ?
+            CW_ARTM_EST_SUM_WIDTH'(-est_difference_s4_q[phase]) :
+            CW_ARTM_EST_SUM_WIDTH'(est_difference_s4_q[phase]);
+        est_sign_s5_q[phase] <= est_difference_s4_q[phase][DIFFERENCE_WIDTH-1];
+      end
+    end
+  end
+
+  // Phase a beats phase b on a larger |D|, and the lower phase wins a tie
+  always_ff @(posedge clk) begin
+    if (est_s5_q) begin
+      for (int a = 0; a < PHASES; a++) begin
+        for (int b = 0; b < PHASES; b++) begin
+          est_beats_s6_q[a][b] <= (a < b) ? est_magnitude_s5_q[a] >= est_magnitude_s5_q[b] :
+              (a > b) && (est_magnitude_s5_q[a] > est_magnitude_s5_q[b]);
+        end
+      end
+      est_sign_s6_q <= est_sign_s5_q;
+    end
+  end
+
+  // The best phase beats the other three and the runner-up two of them
+  always_comb begin
+    est_best      = '0;
+    est_runner_up = '0;
+    for (int phase = 0; phase < PHASES; phase++) begin
+      if ($countones(est_beats_s6_q[phase]) == 3) begin
+        est_best = PHASE_INDEX_WIDTH'(phase);
+      end
+      if ($countones(est_beats_s6_q[phase]) == 2) begin
+        est_runner_up = PHASE_INDEX_WIDTH'(phase);
+      end
+    end
+  end
+
+  // Cell 2 slips from the timing of cell 0 to that of the runner-up, a symbol further when the slip wraps
+  always_ff @(posedge clk) begin
+    if (est_s6_q) begin
+      est_slip_s7_q <= phase_slip(est_best);
+      est_flip_s7_q <= est_sign_s6_q[est_best] ^ CW_ARTM_EST_FLIP_SENSE;
+      est_runner_up_slip_s7_q <= phase_slip(est_runner_up);
+      est_runner_up_flip_s7_q <= est_sign_s6_q[est_runner_up] ^ CW_ARTM_EST_FLIP_SENSE;
+      est_third_slip_s7_q <= phase_slip(est_runner_up) - phase_slip(est_best);
+      est_third_flip_s7_q     <= est_sign_s6_q[est_runner_up] ^ est_sign_s6_q[est_best] ^ 1'b1 ^
+          (phase_slip(
+          est_runner_up
+      ) < phase_slip(
+          est_best
+      ));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_slip_q           <= '0;
+      result_flip_q           <= 1'b0;
+      result_runner_up_slip_q <= '0;
+      result_runner_up_flip_q <= 1'b0;
+      third_slip_q            <= '0;
+      third_flip_q            <= 1'b0;
+    end else if (decide && cell_enter && cell_next == '0) begin
+      result_slip_q           <= est_slip_s7_q;
+      result_flip_q           <= est_flip_s7_q;
+      result_runner_up_slip_q <= est_runner_up_slip_s7_q;
+      result_runner_up_flip_q <= est_runner_up_flip_s7_q;
+      third_slip_q            <= est_third_slip_s7_q;
+      third_flip_q            <= est_third_flip_s7_q;
+    end
+  end
+
+  // Cells of PHASE_ACQ. The dwell extension, the first slope window and the gear are taken at the epoch like
+  // the other limits.
+  assign pending_psp_slope_start = LIMIT_WIDTH'(ctrl_chan_pending_cfg.psp_gear_time) +
+      LIMIT_WIDTH'(pending_loop_delay);
+  assign pending_rate_geared = (CW_PSP_RATE_WIDTH + 1)'(ctrl_chan_pending_cfg.psp_shift) +
+      (CW_PSP_RATE_WIDTH + 1)'(ctrl_chan_pending_cfg.psp_gear_shift);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      psp_dwell_extended_q <= '0;
+      psp_slope_start_q    <= '0;
+      gear_time_q          <= '0;
+      rate_base_q          <= '0;
+      rate_geared_q        <= '0;
+    end else if (epoch_switch) begin
+      psp_dwell_extended_q <= LIMIT_WIDTH'(pending_config.phase_dwell) + PSP_DWELL_EXTENSION;
+      psp_slope_start_q <= pending_psp_slope_start;
+      gear_time_q <= ctrl_chan_pending_cfg.psp_gear_time;
+      rate_base_q <= ctrl_chan_pending_cfg.psp_shift;
+      rate_geared_q        <= pending_rate_geared[CW_PSP_RATE_WIDTH] ? RATE_MAX :
+          pending_rate_geared[CW_PSP_RATE_WIDTH-1:0];
+    end
+  end
+
+  // Fine-phase slope window. The step comes with the loop input, so Sp + step and its test against the
+  // limit are ready long before the transition.
+  always_ff @(posedge clk) begin
+    if (loops_seq_valid) begin
+      psp_slope_total_s1_q <= psp_slope_sum_q + CW_PSP_SLOPE_SUM_WIDTH'(loops_seq_input.psp_step);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (symbol_s1_q) begin
+      psp_within_s2_q <= SLOPE_WIDTH'(psp_slope_total_s1_q) <= slope_limit_q &&
+          SLOPE_WIDTH'(psp_slope_total_s1_q) >= slope_limit_negated_q;
+    end
+  end
+
+  assign psp_slope_hold = !passed_q || (LIMIT_WIDTH'(dwell_q) < psp_slope_start_q);
+  assign psp_window_end = psp_slope_count_q == '1;
+  assign psp_slope_ok = !psp_slope_hold && (psp_window_end ? psp_within_s2_q : psp_slope_ok_q);
+  assign psp_slope_pass = !slope_on | psp_slope_ok;
+  assign psp_slope_clear = cell_enter | (state_next != CW_SEQ_PHASE_ACQ);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      psp_slope_sum_q   <= '0;
+      psp_slope_count_q <= '0;
+      psp_slope_ok_q    <= 1'b0;
+    end else if ((loops_seq_valid && restart) || (decide && psp_slope_clear)) begin
+      psp_slope_sum_q   <= '0;
+      psp_slope_count_q <= '0;
+      psp_slope_ok_q    <= 1'b0;
+    end else if (decide && config_psp && state_q == CW_SEQ_PHASE_ACQ) begin
+      psp_slope_sum_q   <= (psp_slope_hold || psp_window_end) ? '0 : psp_slope_total_s1_q;
+      psp_slope_count_q <= psp_slope_hold ? '0 : psp_slope_count_q + 1'b1;
+      psp_slope_ok_q    <= psp_slope_ok;
+    end
+  end
+
+  assign cell_dwell_done = dwell_next >= {1'b0, config_q.cell_dwell};
+  assign cell_pass = metric_s4_q > $signed({1'b0, config_q.cell_threshold});
+  assign psp_dwell_done = lock_on ? (dwell_next >= psp_dwell_extended_q) : dwell_done;
+
+  // Slip and flip of the cell being entered. Cell 0 takes the decision of this very symbol.
+  always_comb begin
+    unique case (cell_next)
+      2'd0: begin
+        cell_slip = est_slip_s7_q;
+        cell_flip = est_flip_s7_q;
+      end
+      2'd1: begin
+        cell_slip = '0;
+        cell_flip = 1'b1;
+      end
+      default: begin
+        cell_slip = third_slip_q;
+        cell_flip = third_flip_q;
+      end
+    endcase
+  end
+
   // Transition
   always_comb begin
     unique case (state_q)
@@ -383,9 +708,32 @@ module cw_acq_seq
     reacquire   = 1'b0;
     lock_loss   = 1'b0;
     parity_flip = 1'b0;
+    passed_set  = 1'b0;
+    cell_enter  = 1'b0;
+    cell_next   = cell_q;
     unique case (state_q)
       CW_SEQ_PHASE_ACQ: begin
-        if (lock_on && aid_done && slope_pass) begin
+        if (config_psp) begin
+          // A cell is judged once, and then holds PHASE_ACQ until TRACK or the dwell
+          if (!passed_q) begin
+            if (cell_dwell_done) begin
+              if (cell_pass) begin
+                passed_set = 1'b1;
+              end else if (cell_q != LAST_CELL) begin
+                cell_enter = 1'b1;
+                cell_next  = cell_q + 1'b1;
+              end else begin
+                state_next = CW_SEQ_FREQ_ACQ;
+                reacquire  = 1'b1;
+              end
+            end
+          end else if (lock_on && psp_slope_pass) begin
+            state_next = CW_SEQ_TRACK;
+          end else if (psp_dwell_done) begin
+            state_next = CW_SEQ_FREQ_ACQ;
+            reacquire  = 1'b1;
+          end
+        end else if (lock_on && aid_done && slope_pass) begin
           state_next = CW_SEQ_TRACK;
         end else if (phase_dwell_done) begin
           if (config_artm && !retry_q) begin
@@ -412,11 +760,13 @@ module cw_acq_seq
       end
       default: begin
         state_next = dwell_done ? CW_SEQ_PHASE_ACQ : CW_SEQ_FREQ_ACQ;
+        cell_enter = config_psp & dwell_done;
+        cell_next  = '0;
       end
     endcase
   end
 
-  assign state_change = (state_next != state_q) | parity_flip;
+  assign state_change = (state_next != state_q) | parity_flip | cell_enter;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -436,18 +786,33 @@ module cw_acq_seq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cell_q   <= '0;
+      passed_q <= 1'b0;
+    end else if (loops_seq_valid & restart) begin
+      cell_q   <= '0;
+      passed_q <= 1'b0;
+    end else if (decide) begin
+      cell_q   <= (state_next == CW_SEQ_PHASE_ACQ) ? cell_next : '0;
+      passed_q <= !state_change & (passed_q | passed_set);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       reacquire_q    <= 1'b0;
       lock_loss_q    <= 1'b0;
-      parity_flip_q  <= 1'b0;
+      flip_q         <= 1'b0;
+      slip_q         <= '0;
       flush_q        <= 1'b0;
       phase_clear_q  <= 1'b0;
       timing_clear_q <= 1'b0;
     end else if (decide) begin
       reacquire_q    <= reacquire;
       lock_loss_q    <= lock_loss;
-      parity_flip_q  <= parity_flip;
-      flush_q        <= reacquire | lock_loss | parity_flip;
-      phase_clear_q  <= restarted_q | reacquire | lock_loss;
+      flip_q         <= parity_flip | (cell_enter & cell_flip);
+      slip_q         <= cell_enter ? cell_slip : '0;
+      flush_q        <= reacquire | lock_loss | parity_flip | cell_enter;
+      phase_clear_q  <= restarted_q | reacquire | lock_loss | cell_enter;
       timing_clear_q <= reacquire | lock_loss;
     end
   end
@@ -556,6 +921,15 @@ module cw_acq_seq
     end
   end
 
+  // Cell of the latest symbol
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cell_status_q <= '0;
+    end else if (symbol_s1_q) begin
+      cell_status_q <= (config_psp && state_q == CW_SEQ_PHASE_ACQ) ? cell_q : '0;
+    end
+  end
+
   // Active parity offset of the latest symbol, read back from its tag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -566,28 +940,45 @@ module cw_acq_seq
   end
 
   // Outputs
-  assign seq_loops_state_valid  = symbol_s1_q;
-  assign seq_loops_state        = state_q;
-  assign seq_loops_aid          = (state_q == CW_SEQ_PHASE_ACQ) & !aid_done;
+  assign seq_loops_state_valid = symbol_s1_q;
+  assign seq_loops_state = state_q;
+  assign seq_loops_aid = (state_q == CW_SEQ_PHASE_ACQ) & !aid_done & !config_psp;
+  assign seq_loops_psp = config_psp & (state_q == CW_SEQ_PHASE_ACQ);
+  assign seq_loops_timing_hold  = config_psp &
+      ((state_q == CW_SEQ_FREQ_ACQ) | ((state_q == CW_SEQ_PHASE_ACQ) & !passed_q));
   assign seq_loops_update_valid = decided_q;
-  assign seq_loops_next_state   = state_q;
-  assign seq_loops_phase_clear  = phase_clear_q;
+  assign seq_loops_next_state = state_q;
+  assign seq_loops_phase_clear = phase_clear_q;
   assign seq_loops_timing_clear = timing_clear_q;
-  assign seq_loops_flush        = flush_q;
-  assign seq_loops_parity_flip  = decided_q & parity_flip_q;
+  assign seq_loops_flush = flush_q;
+  assign seq_loops_parity_flip = decided_q & flip_q;
+  assign seq_loops_slip = slip_q;
 
-  assign seq_surv_valid         = symbol_s1_q;
-  assign seq_surv_locked        = state_q == CW_SEQ_LOCKED;
+  // Gear of the record three symbols on, from the state and time that the next symbol will have
+  assign seq_loops_psp_on = config_psp & (state_q == CW_SEQ_PHASE_ACQ);
+  assign seq_loops_psp_rate     = !seq_loops_psp_on ? '0 :
+      (dwell_q >= gear_time_q) ? rate_geared_q : rate_base_q;
 
-  assign seq_ctrl_state         = state_q;
-  assign seq_ctrl_locked        = locked_q;
-  assign seq_ctrl_parity        = parity_q;
-  assign seq_ctrl_lock_loss     = decided_q & lock_loss_q;
-  assign seq_ctrl_reacquire     = decided_q & reacquire_q;
-  assign seq_ctrl_ebn0_valid    = ebn0_t6_q;
-  assign seq_ctrl_ebn0          = ebn0_q;
+  assign seq_surv_valid = symbol_s1_q;
+  assign seq_surv_locked = state_q == CW_SEQ_LOCKED;
 
-  // The sequencer reads only the epoch and parity bits, the correlation and the lock distance of a symbol
+  assign seq_ctrl_state = state_q;
+  assign seq_ctrl_locked = locked_q;
+  assign seq_ctrl_parity = parity_q;
+  assign seq_ctrl_lock_loss = decided_q & lock_loss_q;
+  assign seq_ctrl_reacquire = decided_q & reacquire_q;
+  assign seq_ctrl_ebn0_valid = ebn0_t6_q;
+  assign seq_ctrl_ebn0 = ebn0_q;
+  assign seq_ctrl_artm_est_result = '{
+          cell_index: cell_status_q,
+          runner_up_flip: result_runner_up_flip_q,
+          runner_up_slip: result_runner_up_slip_q,
+          flip: result_flip_q,
+          slip: result_slip_q
+      };
+
+  // The sequencer reads only the epoch and parity bits, the correlation, the lock distance and the fine-phase
+  // step of a symbol
   logic unused_input;
   assign unused_input = ^{
           loops_seq_input.tag.sample_index,

@@ -87,6 +87,7 @@ module cw_channel
   logic loops_disc_request;
   logic [CW_SYMBOL_WIDTH-1:0] loops_disc_count;
   logic signed [CW_NCO_WIDTH-1:0] disc_loops_step;
+  cw_artm_est_steps_t disc_loops_est_steps;
 
   // Detector
   logic bm_acs_valid;
@@ -125,6 +126,8 @@ module cw_channel
   logic seq_loops_state_valid;
   cw_seq_state_e seq_loops_state;
   logic seq_loops_aid;
+  logic seq_loops_psp;
+  logic seq_loops_timing_hold;
   logic seq_loops_update_valid;
   cw_seq_state_e seq_loops_next_state;
   logic seq_loops_phase_clear;
@@ -137,6 +140,11 @@ module cw_channel
   cw_theta_t loops_bm_theta;
   logic seq_loops_flush;
   logic seq_loops_parity_flip;
+  logic [CW_SLIP_WIDTH-1:0] seq_loops_slip;
+  logic seq_loops_psp_on;
+  logic [CW_PSP_RATE_WIDTH-1:0] seq_loops_psp_rate;
+  logic loops_seq_est_valid;
+  cw_artm_est_steps_t loops_seq_est_steps;
   // The estimate is read whenever software asks
   /* verilator lint_off UNUSEDSIGNAL */
   logic seq_ctrl_ebn0_valid;
@@ -151,6 +159,7 @@ module cw_channel
   logic seq_ctrl_lock_loss;
   logic seq_ctrl_reacquire;
   logic signed [SEQ_EBN0_WIDTH-1:0] seq_ctrl_ebn0;
+  cw_artm_est_result_t seq_ctrl_artm_est_result;
 
   // Output
   logic surv_bitout_valid;
@@ -321,6 +330,9 @@ module cw_channel
       .disc_loops_step      (disc_loops_step)
   );
 
+  // The squared phase steps of the ARTM estimate are not built in cw_freq_disc yet, so every sum stays 0
+  assign disc_loops_est_steps = '0;
+
   // Always on, outside the core reset
   cw_coef_ram u_coef_ram (
       .clk                 (clk),
@@ -441,15 +453,23 @@ module cw_channel
       .seq_loops_state_valid (seq_loops_state_valid),
       .seq_loops_state       (seq_loops_state),
       .seq_loops_aid         (seq_loops_aid),
+      .seq_loops_psp         (seq_loops_psp),
+      .seq_loops_timing_hold (seq_loops_timing_hold),
       .seq_loops_update_valid(seq_loops_update_valid),
       .seq_loops_next_state  (seq_loops_next_state),
       .seq_loops_phase_clear (seq_loops_phase_clear),
       .seq_loops_timing_clear(seq_loops_timing_clear),
       .seq_loops_flush       (seq_loops_flush),
       .seq_loops_parity_flip (seq_loops_parity_flip),
+      .seq_loops_slip        (seq_loops_slip),
+      .seq_loops_psp_on      (seq_loops_psp_on),
+      .seq_loops_psp_rate    (seq_loops_psp_rate),
+      .loops_seq_est_valid   (loops_seq_est_valid),
+      .loops_seq_est_steps   (loops_seq_est_steps),
       .loops_disc_request    (loops_disc_request),
       .loops_disc_count      (loops_disc_count),
       .disc_loops_step       (disc_loops_step),
+      .disc_loops_est_steps  (disc_loops_est_steps),
       .loops_ingress_valid   (loops_ingress_valid),
       .loops_ingress_event   (loops_ingress_event),
       .loops_bm_theta_valid  (loops_bm_theta_valid),
@@ -457,33 +477,41 @@ module cw_channel
   );
 
   cw_acq_seq u_acq_seq (
-      .clk                   (core_clk),
-      .rst_n                 (core_rst_n),
-      .ctrl_chan_pending_cfg (ctrl_chan_pending_cfg),
-      .loops_seq_valid       (loops_seq_valid),
-      .loops_seq_input       (loops_seq_input),
-      .loops_seq_limit_valid (loops_seq_limit_valid),
-      .loops_seq_over_limit  (loops_seq_over_limit),
-      .loops_seq_phase_valid (loops_seq_phase_valid),
-      .loops_seq_phase_step  (loops_seq_phase_step),
-      .seq_loops_state_valid (seq_loops_state_valid),
-      .seq_loops_state       (seq_loops_state),
-      .seq_loops_aid         (seq_loops_aid),
-      .seq_loops_update_valid(seq_loops_update_valid),
-      .seq_loops_next_state  (seq_loops_next_state),
-      .seq_loops_phase_clear (seq_loops_phase_clear),
-      .seq_loops_timing_clear(seq_loops_timing_clear),
-      .seq_loops_flush       (seq_loops_flush),
-      .seq_loops_parity_flip (seq_loops_parity_flip),
-      .seq_surv_valid        (seq_surv_valid),
-      .seq_surv_locked       (seq_surv_locked),
-      .seq_ctrl_state        (seq_ctrl_state),
-      .seq_ctrl_locked       (seq_ctrl_locked),
-      .seq_ctrl_parity       (seq_ctrl_parity),
-      .seq_ctrl_lock_loss    (seq_ctrl_lock_loss),
-      .seq_ctrl_reacquire    (seq_ctrl_reacquire),
-      .seq_ctrl_ebn0_valid   (seq_ctrl_ebn0_valid),
-      .seq_ctrl_ebn0         (seq_ctrl_ebn0)
+      .clk                     (core_clk),
+      .rst_n                   (core_rst_n),
+      .ctrl_chan_pending_cfg   (ctrl_chan_pending_cfg),
+      .loops_seq_valid         (loops_seq_valid),
+      .loops_seq_input         (loops_seq_input),
+      .loops_seq_limit_valid   (loops_seq_limit_valid),
+      .loops_seq_over_limit    (loops_seq_over_limit),
+      .loops_seq_phase_valid   (loops_seq_phase_valid),
+      .loops_seq_phase_step    (loops_seq_phase_step),
+      .loops_seq_est_valid     (loops_seq_est_valid),
+      .loops_seq_est_steps     (loops_seq_est_steps),
+      .seq_loops_state_valid   (seq_loops_state_valid),
+      .seq_loops_state         (seq_loops_state),
+      .seq_loops_aid           (seq_loops_aid),
+      .seq_loops_psp           (seq_loops_psp),
+      .seq_loops_timing_hold   (seq_loops_timing_hold),
+      .seq_loops_update_valid  (seq_loops_update_valid),
+      .seq_loops_next_state    (seq_loops_next_state),
+      .seq_loops_phase_clear   (seq_loops_phase_clear),
+      .seq_loops_timing_clear  (seq_loops_timing_clear),
+      .seq_loops_flush         (seq_loops_flush),
+      .seq_loops_parity_flip   (seq_loops_parity_flip),
+      .seq_loops_slip          (seq_loops_slip),
+      .seq_loops_psp_on        (seq_loops_psp_on),
+      .seq_loops_psp_rate      (seq_loops_psp_rate),
+      .seq_surv_valid          (seq_surv_valid),
+      .seq_surv_locked         (seq_surv_locked),
+      .seq_ctrl_state          (seq_ctrl_state),
+      .seq_ctrl_locked         (seq_ctrl_locked),
+      .seq_ctrl_parity         (seq_ctrl_parity),
+      .seq_ctrl_lock_loss      (seq_ctrl_lock_loss),
+      .seq_ctrl_reacquire      (seq_ctrl_reacquire),
+      .seq_ctrl_ebn0_valid     (seq_ctrl_ebn0_valid),
+      .seq_ctrl_ebn0           (seq_ctrl_ebn0),
+      .seq_ctrl_artm_est_result(seq_ctrl_artm_est_result)
   );
 
   // Output
@@ -557,5 +585,6 @@ module cw_channel
   assign chan_ctrl_status.agc_saturation = agc_ctrl_output_saturation & core_clock_enable_q;
   assign chan_ctrl_status.lock_loss = seq_ctrl_lock_loss & core_clock_enable_q;
   assign chan_ctrl_status.reacquire = seq_ctrl_reacquire & core_clock_enable_q;
+  assign chan_ctrl_status.artm_est_result = seq_ctrl_artm_est_result;
 
 endmodule

@@ -25,6 +25,7 @@ rtl/sva/cw_branch_metric_artm_cover.sv
 rtl/sva/cw_branch_metric_decision_cover.sv
 rtl/sva/cw_branch_metric_pcmfm_cover.sv
 rtl/sva/cw_sync_loops_cover.sv
+rtl/sva/cw_acq_seq_cover.sv
 rtl/sva/cw_sram_1p_formal_checker.sv
 rtl/sva/cw_out_buffer_formal_checker.sv
 rtl/sva/cw_ctrl_regs_formal_checker.sv

@@ -6,4 +6,5 @@ rtl/cw_acq_seq.sv
 rtl/sva/cw_checker_arm.sv
 rtl/sva/cw_sync_loops_checker.sv
 rtl/sva/cw_sync_loops_cover.sv
+rtl/sva/cw_acq_seq_cover.sv
 rtl/sva/cw_acq_seq_checker.sv

@@ -142,6 +142,10 @@ package cw_pkg;
   localparam int unsigned CW_PSP_SLOPE_SUM_WIDTH    = 24;
   localparam int unsigned CW_PSP_DWELL_EXTENSION    = 512;
 
+  // Window phase of the estimate to interpolant slip, and sign of the parity difference to parity flip
+  localparam logic [CW_SLIP_WIDTH-1:0] CW_ARTM_EST_SLIP_OFFSET = '0;
+  localparam logic                     CW_ARTM_EST_FLIP_SENSE  = 1'b0;
+
   // Complex sample after ingress, AGC, derotator and interpolator
   typedef struct packed {
     logic signed [CW_SAMPLE_WIDTH-1:0] q;

@@ -5,7 +5,8 @@
 // run. The phase step goes to the sequencer for its slope window, and the updated timing integrator is
 // compared with timing_limit for it. When the sequencer has finished the symbol we clear what it asks for,
 // add the phase step into the carrier phase Theta, and send one event to the ingress meter and Theta to
-// the branch metrics.
+// the branch metrics. In PHASE_ACQ of the ARTM acquisition the proportional step is 0 and the integrator
+// takes the trellis's fine-phase step through the aid's slot instead.
 module cw_sync_loops
   import cw_pkg::*;
 #(
@@ -28,16 +29,24 @@ module cw_sync_loops
     input  logic                              seq_loops_state_valid,
     input  cw_seq_state_e                     seq_loops_state,
     input  logic                              seq_loops_aid,
+    input  logic                              seq_loops_psp,
+    input  logic                              seq_loops_timing_hold,
     input  logic                              seq_loops_update_valid,
     input  cw_seq_state_e                     seq_loops_next_state,
     input  logic                              seq_loops_phase_clear,
     input  logic                              seq_loops_timing_clear,
     input  logic                              seq_loops_flush,
     input  logic                              seq_loops_parity_flip,
+    input  logic          [  CW_SLIP_WIDTH-1:0] seq_loops_slip,
+    input  logic                              seq_loops_psp_on,
+    input  logic          [CW_PSP_RATE_WIDTH-1:0] seq_loops_psp_rate,
+    output logic                              loops_seq_est_valid,
+    output cw_artm_est_steps_t                loops_seq_est_steps,
 
     output logic                              loops_disc_request,
     output logic        [CW_SYMBOL_WIDTH-1:0] loops_disc_count,
     input  logic signed [   CW_NCO_WIDTH-1:0] disc_loops_step,
+    input  cw_artm_est_steps_t                disc_loops_est_steps,
 
     output logic                loops_ingress_valid,
     output cw_loop_correction_t loops_ingress_event,
@@ -121,8 +130,13 @@ module cw_sync_loops
   gain_set_t pending_gains;
   gain_set_t gains_q;
   logic pending_disc_run;
+  logic pending_est_run;
   logic disc_run_q;
+  logic est_run_q;
+  logic step_request;
+  logic est_request;
   logic disc_wait_q;
+  logic est_wait_q;
   logic timing_limit_on_q;
   logic signed [GAIN_WIDTH-1:0] timing_limit_q;
   logic signed [GAIN_WIDTH-1:0] timing_limit_negated_q;
@@ -130,6 +144,8 @@ module cw_sync_loops
   logic tracking_q;
   logic phase_on_q;
   logic aid_q;
+  logic psp_q;
+  logic timing_hold_q;
   logic issue_q;
   logic issue_last;
   slot_e slot_q;
@@ -198,6 +214,9 @@ module cw_sync_loops
   logic agc_subsample_q;
   logic flush_q;
   logic parity_flip_q;
+  logic [CW_SLIP_WIDTH-1:0] slip_q;
+  logic psp_on_q;
+  logic [CW_PSP_RATE_WIDTH-1:0] psp_rate_q;
   logic phase_clear_q;
   logic timing_clear_q;
 
@@ -296,41 +315,52 @@ module cw_sync_loops
   assign pending_disc_run = cw_freq_disc_runs(
       ctrl_chan_pending_cfg.mode, ctrl_chan_pending_cfg.freq_disc_enable
   );
+  assign pending_est_run = (ctrl_chan_pending_cfg.mode == CW_MODE_ARTM) &
+      ctrl_chan_pending_cfg.artm_acq_enable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gains_q      <= '0;
       disc_run_q   <= 1'b0;
+      est_run_q    <= 1'b0;
       configured_q <= 1'b0;
       epoch_q      <= 1'b0;
     end else if (epoch_switch) begin
       gains_q      <= pending_gains;
       disc_run_q   <= pending_disc_run;
+      est_run_q    <= pending_est_run;
       configured_q <= 1'b1;
       epoch_q      <= symbol_q.tag.epoch;
     end
   end
 
-  // Discriminator step of the symbol, taken only in FREQ_ACQ of an epoch that runs the stage
-  assign loops_disc_request = seq_loops_state_valid && (seq_loops_state == CW_SEQ_FREQ_ACQ) &&
-      disc_run_q;
+  // Discriminator step of the symbol, taken only in FREQ_ACQ of an epoch that runs the stage. The squared
+  // steps of the ARTM estimate come the same way and go on to the sequencer.
+  assign step_request = seq_loops_state_valid && (seq_loops_state == CW_SEQ_FREQ_ACQ) && disc_run_q;
+  assign est_request = seq_loops_state_valid && (seq_loops_state == CW_SEQ_FREQ_ACQ) && est_run_q;
+  assign loops_disc_request = step_request | est_request;
   assign loops_disc_count = symbol_q.tag.count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       disc_wait_q <= 1'b0;
+      est_wait_q  <= 1'b0;
     end else begin
-      disc_wait_q <= loops_disc_request;
+      disc_wait_q <= step_request;
+      est_wait_q  <= est_request;
     end
   end
 
   always_ff @(posedge clk) begin
     if (disc_wait_q) begin
       fll_step_q <= disc_loops_step;
-    end else if (seq_loops_state_valid && !loops_disc_request) begin
+    end else if (seq_loops_state_valid && !step_request) begin
       fll_step_q <= '0;
     end
   end
+
+  assign loops_seq_est_valid = est_wait_q;
+  assign loops_seq_est_steps = disc_loops_est_steps;
 
   // Timing limit of the epoch
   always_ff @(posedge clk or negedge rst_n) begin
@@ -439,23 +469,27 @@ module cw_sync_loops
   // error is ready when its slot comes up four cycles after the state.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tracking_q <= 1'b0;
-      phase_on_q <= 1'b0;
-      aid_q      <= 1'b0;
-      issue_q    <= 1'b0;
-      slot_q     <= SLOT_TIMING_KP;
+      tracking_q    <= 1'b0;
+      phase_on_q    <= 1'b0;
+      aid_q         <= 1'b0;
+      psp_q         <= 1'b0;
+      timing_hold_q <= 1'b0;
+      issue_q       <= 1'b0;
+      slot_q        <= SLOT_TIMING_KP;
     end else if (seq_loops_state_valid) begin
-      tracking_q <= (seq_loops_state == CW_SEQ_TRACK) | (seq_loops_state == CW_SEQ_LOCKED);
-      phase_on_q <= seq_loops_state != CW_SEQ_FREQ_ACQ;
-      aid_q      <= seq_loops_aid;
-      issue_q    <= 1'b1;
-      slot_q     <= SLOT_TIMING_KP;
+      tracking_q    <= (seq_loops_state == CW_SEQ_TRACK) | (seq_loops_state == CW_SEQ_LOCKED);
+      phase_on_q    <= seq_loops_state != CW_SEQ_FREQ_ACQ;
+      aid_q         <= seq_loops_aid;
+      psp_q         <= seq_loops_psp;
+      timing_hold_q <= seq_loops_timing_hold;
+      issue_q       <= 1'b1;
+      slot_q        <= SLOT_TIMING_KP;
     end else if (issue_q) begin
       issue_q <= !issue_last;
       unique case (slot_q)
         SLOT_TIMING_KP: slot_q <= SLOT_TIMING_KI;
         SLOT_TIMING_KI: slot_q <= SLOT_PHASE_KP;
-        SLOT_PHASE_KP:  slot_q <= aid_q ? SLOT_PHASE_KF : SLOT_PHASE_KI;
+        SLOT_PHASE_KP:  slot_q <= (aid_q | psp_q) ? SLOT_PHASE_KF : SLOT_PHASE_KI;
         default:        slot_q <= SLOT_PHASE_KI;
       endcase
     end
@@ -463,28 +497,29 @@ module cw_sync_loops
 
   assign issue_last = (slot_q == SLOT_PHASE_KI) | ((slot_q == SLOT_TIMING_KI) & !phase_on_q);
 
-  // Gain multiplier, operands held between slots
+  // Gain multiplier, operands held between slots. A held timing loop and the ARTM fine-phase acquisition
+  // run their slots on an error of 0, which leaves the step at 0 and the integrator as it is.
   always_comb begin
     unique case (slot_q)
       SLOT_TIMING_KP: begin
         slot_gain  = tracking_q ? gains_q.timing_kp_trk : gains_q.timing_kp_acq;
-        slot_error = symbol_q.timing_error;
+        slot_error = timing_hold_q ? '0 : symbol_q.timing_error;
       end
       SLOT_TIMING_KI: begin
         slot_gain  = tracking_q ? gains_q.timing_ki_trk : gains_q.timing_ki_acq;
-        slot_error = symbol_q.timing_error;
+        slot_error = timing_hold_q ? '0 : symbol_q.timing_error;
       end
       SLOT_PHASE_KP: begin
         slot_gain  = tracking_q ? gains_q.phase_kp_trk : gains_q.phase_kp_acq;
-        slot_error = symbol_q.correlation.q;
+        slot_error = psp_q ? '0 : symbol_q.correlation.q;
       end
       SLOT_PHASE_KF: begin
         slot_gain  = gains_q.phase_kf_acq;
-        slot_error = CW_CORR_WIDTH'(freq_error_f5_q);
+        slot_error = psp_q ? CW_CORR_WIDTH'(symbol_q.psp_step) : CW_CORR_WIDTH'(freq_error_f5_q);
       end
       default: begin
         slot_gain  = tracking_q ? gains_q.phase_ki_trk : gains_q.phase_ki_acq;
-        slot_error = symbol_q.correlation.q;
+        slot_error = psp_q ? '0 : symbol_q.correlation.q;
       end
     endcase
   end
@@ -621,6 +656,9 @@ module cw_sync_loops
           (seq_loops_next_state == CW_SEQ_LOCKED);
       flush_q <= seq_loops_flush;
       parity_flip_q <= seq_loops_parity_flip;
+      slip_q <= seq_loops_slip;
+      psp_on_q <= seq_loops_psp_on;
+      psp_rate_q <= seq_loops_psp_rate;
       phase_clear_q <= seq_loops_phase_clear;
       timing_clear_q <= seq_loops_timing_clear;
     end
@@ -645,13 +683,18 @@ module cw_sync_loops
           agc_subsample: agc_subsample_q,
           flush: flush_q,
           parity_flip: parity_flip_q,
-          slip: '0
+          slip: slip_q
       };
 
   assign loops_bm_theta_valid = event_valid_q;
-  assign loops_bm_theta = '{count: symbol_q.tag.count, value: theta_q, psp_on: 1'b0, psp_rate: '0};
+  assign loops_bm_theta = '{
+          count: symbol_q.tag.count,
+          value: theta_q,
+          psp_on: psp_on_q,
+          psp_rate: psp_rate_q
+      };
 
-  // Only the gain fields and the timing limit of the configuration are read here
+  // Only the gains, the timing limit and the run flags of the configuration are read here
   logic unused_config;
   assign unused_config = ^ctrl_chan_pending_cfg;
 

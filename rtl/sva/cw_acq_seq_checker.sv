@@ -40,7 +40,27 @@ module cw_acq_seq_checker
     input logic                             slope_ok,
     input logic                             slope_ok_q,
     input logic signed   [ SLOPE_WIDTH-1:0] slope_sum_q,
-    input logic          [             5:0] slope_count_q
+    input logic          [             5:0] slope_count_q,
+    input logic                             psp,
+    input logic          [             1:0] cell_q,
+    input logic          [             1:0] cell_next,
+    input logic                             cell_enter,
+    input logic                             passed_q,
+    input logic                             passed_set,
+    input logic          [            15:0] cell_dwell,
+    input logic                             psp_slope_on,
+    input logic                             psp_slope_ok,
+    input logic                             reacquire,
+    input logic          [             1:0] seq_loops_slip,
+    input logic                             seq_loops_psp_on,
+    input logic          [             4:0] seq_loops_psp_rate,
+    input logic                             seq_loops_psp,
+    input logic                             seq_loops_state_valid,
+    input logic                             seq_loops_timing_hold,
+    input logic                             seq_loops_aid,
+    input logic                             loops_seq_est_valid,
+    input logic                             est_on_s2_q,
+    input logic          [             1:0] cell_status
 );
 
   logic armed;
@@ -103,7 +123,7 @@ module cw_acq_seq_checker
   // TRACK waits for the frequency aid
   TrackAfterAid :
   assert property (@(posedge clk) disable iff (!checks_on)
-    decide && state_q == CW_SEQ_PHASE_ACQ && state_next == CW_SEQ_TRACK |->
+    decide && !psp && state_q == CW_SEQ_PHASE_ACQ && state_next == CW_SEQ_TRACK |->
       dwell_q >= freq_aid_dwell);
 
   // Flush causes
@@ -125,10 +145,28 @@ module cw_acq_seq_checker
       state_q
   ) == CW_SEQ_PHASE_ACQ);
 
+  // Flush causes of the symbol just decided
+  logic cell_entered_q;
+  logic retry_flip;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cell_entered_q <= 1'b0;
+      retry_flip     <= 1'b0;
+    end else begin
+      cell_entered_q <= decide & cell_enter;
+      retry_flip     <= decide & parity_flip;
+    end
+  end
+
   FlushHasCause :
   assert property (@(posedge clk) disable iff (!checks_on)
     decided_q && seq_loops_flush |->
-      seq_ctrl_lock_loss || seq_ctrl_reacquire || seq_loops_parity_flip);
+      seq_ctrl_lock_loss || seq_ctrl_reacquire || retry_flip || cell_entered_q);
+
+  FlipHasCause :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    seq_loops_parity_flip |-> retry_flip || cell_entered_q);
 
   // Locked flags, one per symbol
   LockedFlagPerSymbol :
@@ -142,18 +180,21 @@ module cw_acq_seq_checker
   // One parity retry per acquisition, in ARTM only, staying in PHASE_ACQ
   ParityFlipInArtmPhaseAcq :
   assert property (@(posedge clk) disable iff (!checks_on)
-    seq_loops_parity_flip |-> artm && state_q == CW_SEQ_PHASE_ACQ && $past(
+    retry_flip |-> artm && state_q == CW_SEQ_PHASE_ACQ && $past(
       state_q
   ) == CW_SEQ_PHASE_ACQ && dwell_q == '0);
 
   ParityFlipOnce :
-  assert property (@(posedge clk) disable iff (!checks_on)
-    seq_loops_parity_flip |-> retry_q && !$past(
+  assert property (@(posedge clk) disable iff (!checks_on) retry_flip |-> retry_q && !$past(
       retry_q
   ));
 
   RetryOnlyInPhaseAcq :
   assert property (@(posedge clk) disable iff (!checks_on) retry_q |-> state_q == CW_SEQ_PHASE_ACQ);
+
+  // The ARTM acquisition never retries the parity
+  NoRetryInPsp :
+  assert property (@(posedge clk) disable iff (!checks_on) psp |-> !retry_q && !retry_flip);
 
   // Slope window: the step of a PHASE_ACQ symbol is in before its transition
   localparam logic signed [SLOPE_WIDTH-1:0] SLOPE_SUM_MAX = SLOPE_WIDTH'(
@@ -185,7 +226,8 @@ module cw_acq_seq_checker
 
   TrackAfterSlope :
   assert property (@(posedge clk) disable iff (!checks_on)
-    decide && state_q == CW_SEQ_PHASE_ACQ && state_next == CW_SEQ_TRACK |-> !slope_on || slope_ok);
+    decide && !psp && state_q == CW_SEQ_PHASE_ACQ && state_next == CW_SEQ_TRACK |->
+      !slope_on || slope_ok);
 
   // No window runs while the aid and its integrator events are in flight
   logic [16:0] aid_landed;
@@ -207,13 +249,89 @@ module cw_acq_seq_checker
   // A held lock keeps PHASE_ACQ for two more windows before a flip or a reacquisition
   DwellRowsWaitForLock :
   assert property (@(posedge clk) disable iff (!checks_on)
-    decide && state_q == CW_SEQ_PHASE_ACQ && (parity_flip || state_next == CW_SEQ_FREQ_ACQ) |->
+    decide && !psp && state_q == CW_SEQ_PHASE_ACQ && (parity_flip || state_next == CW_SEQ_FREQ_ACQ) |->
       17'(dwell_q) + 17'd1 >= 17'(phase_dwell) + (lock_on ? 17'd128 : 17'd0));
 
   // Sw holds at most 63 steps
   SlopeSumRange :
   assert property (@(posedge clk) disable iff (!checks_on)
     slope_sum_q <= SLOPE_SUM_MAX && slope_sum_q >= -SLOPE_SUM_MAX);
+
+  // Cells of the ARTM acquisition
+  logic [16:0] since_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_entry_q <= '0;
+    end else if (decide) begin
+      since_entry_q <= cell_enter ? '0 : since_entry_q + 17'(since_entry_q != '1);
+    end
+  end
+
+  CellRange :
+  assert property (@(posedge clk) disable iff (!checks_on) cell_q <= 2'd2 && cell_status <= 2'd2);
+
+  CellOnlyInPspPhaseAcq :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    cell_q != '0 || passed_q |-> psp && state_q == CW_SEQ_PHASE_ACQ);
+
+  CellStatusOnlyInPsp :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    symbol_s1_q |=> cell_status == ((psp && state_q == CW_SEQ_PHASE_ACQ) ? cell_q : 2'd0));
+
+  // A cell passes only after cell_dwell symbols of its own
+  PassedAfterCellDwell :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    decide && passed_set |-> !passed_q && since_entry_q + 17'd1 >= 17'(cell_dwell));
+
+  CellEntryOrder :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    decide && cell_enter |-> psp && (state_q == CW_SEQ_FREQ_ACQ ?
+      cell_next == 2'd0 : state_q == CW_SEQ_PHASE_ACQ && !passed_q && cell_next == cell_q + 2'd1));
+
+  PspTrackAfterPass :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    decide && psp && state_q == CW_SEQ_PHASE_ACQ && state_next == CW_SEQ_TRACK |->
+      passed_q && lock_on && (!psp_slope_on || psp_slope_ok));
+
+  PspReacquire :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    decide && psp && state_q == CW_SEQ_PHASE_ACQ && reacquire |->
+      passed_q ? 17'(dwell_q) + 17'd1 >= 17'(phase_dwell) + (lock_on ? 17'd512 : 17'd0) :
+      cell_q == 2'd2 && 17'(dwell_q) + 17'd1 >= 17'(cell_dwell));
+
+  // A slip always rides on a flush
+  SlipWithFlush :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    decided_q && seq_loops_slip != '0 |-> seq_loops_flush && cell_entered_q);
+
+  // The gear turns the fine phases only in PHASE_ACQ of the ARTM acquisition
+  GearOnlyInPspPhaseAcq :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    decided_q |-> seq_loops_psp_on == (psp && state_q == CW_SEQ_PHASE_ACQ) &&
+      (seq_loops_psp_on || seq_loops_psp_rate == '0));
+
+  // The timing loop stands still in FREQ_ACQ and in a cell that has not passed, and the aid never runs
+  TimingHeldUntilPassed :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    seq_loops_state_valid |-> seq_loops_timing_hold == (psp && (state_q == CW_SEQ_FREQ_ACQ ||
+      (state_q == CW_SEQ_PHASE_ACQ && !passed_q))));
+
+  PspLoopFlags :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    seq_loops_state_valid |-> seq_loops_psp == (psp && state_q == CW_SEQ_PHASE_ACQ) &&
+      !(psp && seq_loops_aid));
+
+  // Squared steps arrive for every FREQ_ACQ symbol of the ARTM acquisition and for no other
+  EstimateOnlyInPspFreqAcq :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    loops_seq_est_valid |-> est_on_s2_q && $past(
+      symbol_s1_q
+  ));
+
+  EstimateEverySymbol :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    symbol_s1_q && psp && state_q == CW_SEQ_FREQ_ACQ |=> loops_seq_est_valid);
 
   // The Eb/N0 report of a window is done before the next window ends
   WindowAfterReport :
@@ -261,5 +379,25 @@ bind cw_acq_seq cw_acq_seq_checker #(
     .slope_ok              (slope_ok),
     .slope_ok_q            (slope_ok_q),
     .slope_sum_q           (slope_sum_q),
-    .slope_count_q         (slope_count_q)
+    .slope_count_q         (slope_count_q),
+    .psp                   (config_psp),
+    .cell_q                (cell_q),
+    .cell_next             (cell_next),
+    .cell_enter            (cell_enter),
+    .passed_q              (passed_q),
+    .passed_set            (passed_set),
+    .cell_dwell            (config_q.cell_dwell),
+    .psp_slope_on          (slope_on),
+    .psp_slope_ok          (psp_slope_ok),
+    .reacquire             (reacquire),
+    .seq_loops_slip        (seq_loops_slip),
+    .seq_loops_psp_on      (seq_loops_psp_on),
+    .seq_loops_psp_rate    (seq_loops_psp_rate),
+    .seq_loops_psp         (seq_loops_psp),
+    .seq_loops_state_valid (seq_loops_state_valid),
+    .seq_loops_timing_hold (seq_loops_timing_hold),
+    .seq_loops_aid         (seq_loops_aid),
+    .loops_seq_est_valid   (loops_seq_est_valid),
+    .est_on_s2_q           (est_on_s2_q),
+    .cell_status           (cell_status_q)
 );

@@ -30,7 +30,15 @@ module cw_sync_loops_checker
     input logic signed         [                 31:0] phase_step,
     input logic                                        loops_seq_phase_valid,
     input logic                                        loops_bm_theta_valid,
-    input cw_theta_t                                   loops_bm_theta
+    input cw_theta_t                                   loops_bm_theta,
+    input logic                                        psp_q,
+    input logic                                        timing_hold_q,
+    input logic                                        gain_valid,
+    input logic                [                  2:0] gain_slot,
+    input logic signed         [                 31:0] gain_value,
+    input logic                                        loops_disc_request,
+    input logic                                        est_request,
+    input logic                                        freq_acq_state_valid
 );
 
   logic armed;
@@ -156,7 +164,65 @@ module cw_sync_loops_checker
   assert property (@(posedge clk) disable iff (!checks_on) aid_issue |-> freq_error_ready_q);
 
   AidTermOnlyWithFlag :
-  assert property (@(posedge clk) disable iff (!checks_on) aid_term |-> aid_q);
+  assert property (@(posedge clk) disable iff (!checks_on) aid_term |-> aid_q || psp_q);
+
+  NoAidInPsp :
+  assert property (@(posedge clk) disable iff (!checks_on) !(aid_q && psp_q));
+
+  // ARTM acquisition: no proportional step in PHASE_ACQ, and a held timing loop neither steps nor
+  // integrates
+  localparam logic [2:0] SlotTimingKp = 3'd0;
+  localparam logic [2:0] SlotTimingKi = 3'd1;
+  localparam logic [2:0] SlotPhaseKp = 3'd2;
+  localparam logic [2:0] SlotPhaseKi = 3'd4;
+
+  PspNoProportionalStep :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    gain_valid && psp_q && (gain_slot == SlotPhaseKp || gain_slot == SlotPhaseKi) |-> gain_value == '0);
+
+  TimingStillWhileHeld :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    gain_valid && timing_hold_q && (gain_slot == SlotTimingKp || gain_slot == SlotTimingKi) |->
+      gain_value == '0);
+
+  logic timing_hold_event_q;
+  logic signed [31:0] counter_step_previous_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timing_hold_event_q <= 1'b0;
+    end else if (seq_loops_update_valid) begin
+      timing_hold_event_q <= timing_hold_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_step_previous_q <= '0;
+    end else if (loops_ingress_valid) begin
+      counter_step_previous_q <= loops_ingress_event.counter_step;
+    end
+  end
+
+  TimingHeldEvent :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    loops_ingress_valid && timing_hold_event_q && event_seen_q |->
+      loops_ingress_event.counter_kick == '0 &&
+      loops_ingress_event.counter_step == (timing_clear ? '0 : counter_step_previous_q));
+
+  // A slip always rides on a flush
+  SlipOnlyWithFlush :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    loops_ingress_valid && loops_ingress_event.slip != '0 |-> loops_ingress_event.flush);
+
+  // The fine phases move only while the gear is on, and the rate is 0 while it is off
+  GearRateOffWithGear :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    loops_bm_theta_valid && !loops_bm_theta.psp_on |-> loops_bm_theta.psp_rate == '0);
+
+  EstimateRequestInFreqAcq :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    est_request |-> loops_disc_request && freq_acq_state_valid);
 
   EventAfterUpdate :
   assert property (@(posedge clk) disable iff (!checks_on) loops_ingress_valid |-> update_given_q);
@@ -272,5 +338,13 @@ bind cw_sync_loops cw_sync_loops_checker #(
     .phase_step            (phase_step_q),
     .loops_seq_phase_valid (loops_seq_phase_valid),
     .loops_bm_theta_valid  (loops_bm_theta_valid),
-    .loops_bm_theta        (loops_bm_theta)
+    .loops_bm_theta        (loops_bm_theta),
+    .psp_q                 (psp_q),
+    .timing_hold_q         (timing_hold_q),
+    .gain_valid            (valid_s3_q),
+    .gain_slot             (slot_s3_q),
+    .gain_value            (gain_s3_q),
+    .loops_disc_request    (loops_disc_request),
+    .est_request           (est_request),
+    .freq_acq_state_valid  (seq_loops_state_valid && seq_loops_state == CW_SEQ_FREQ_ACQ)
 );
