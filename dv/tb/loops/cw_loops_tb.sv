@@ -21,6 +21,13 @@ module cw_loops_tb
     input logic                                                    cfg_freq_disc_enable,
     input logic [                   30:0]                          cfg_timing_limit,
     input logic [     CW_THETA_WIDTH-1:0]                          cfg_phase_slope_limit,
+    input logic                                                    cfg_artm_acq_enable,
+    input logic [CW_ARTM_EST_LENGTH_WIDTH-1:0]                     cfg_artm_est_length_log2,
+    input logic [  CW_PSP_RATE_WIDTH-1:0]                          cfg_psp_shift,
+    input logic [  CW_PSP_GEAR_WIDTH-1:0]                          cfg_psp_gear_shift,
+    input logic [                   15:0]                          cfg_cell_dwell,
+    input logic [                   15:0]                          cfg_psp_gear_time,
+    input logic [      CW_LOCK_WIDTH-1:0]                          cfg_cell_threshold,
     input logic [                   31:0]                          cfg_filler,
 
     input logic                              in_valid,
@@ -35,6 +42,11 @@ module cw_loops_tb
     input logic signed [  CW_CORR_WIDTH-1:0] in_correlation_q,
     input logic signed [  CW_CORR_WIDTH-1:0] in_timing_error,
     input logic        [  CW_LOCK_WIDTH-1:0] in_best_distance,
+    input logic signed [CW_PSP_STEP_WIDTH-1:0] in_psp_step,
+
+    input logic                                   est_write,
+    input logic               [CW_SYMBOL_WIDTH-1:0] est_write_count,
+    input cw_artm_est_steps_t                     est_write_steps,
 
     output logic                               event_valid,
     output logic        [ CW_SYMBOL_WIDTH-1:0] event_count,
@@ -46,10 +58,13 @@ module cw_loops_tb
     output logic                               event_agc_subsample,
     output logic                               event_flush,
     output logic                               event_parity_flip,
+    output logic        [   CW_SLIP_WIDTH-1:0] event_slip,
 
     output logic                       theta_valid,
     output logic [CW_SYMBOL_WIDTH-1:0] theta_count,
     output logic [ CW_THETA_WIDTH-1:0] theta_value,
+    output logic                         theta_psp_on,
+    output logic [CW_PSP_RATE_WIDTH-1:0] theta_psp_rate,
 
     output logic       surv_valid,
     output logic       surv_locked,
@@ -60,7 +75,8 @@ module cw_loops_tb
     output logic       ctrl_reacquire,
     output logic       ctrl_ebn0_valid,
     output logic [9:0] ctrl_ebn0,
-    output logic       parity_flip
+    output logic       parity_flip,
+    output logic [7:0] ctrl_artm_est_result
 );
 
   cw_chan_cfg_t                              pending_cfg;
@@ -86,6 +102,16 @@ module cw_loops_tb
   logic                                      loops_disc_request;
   logic                [CW_SYMBOL_WIDTH-1:0] loops_disc_count;
   logic signed         [   CW_NCO_WIDTH-1:0] disc_loops_step;
+  cw_artm_est_steps_t                        disc_loops_est_steps;
+  logic                                      seq_loops_psp;
+  logic                                      seq_loops_timing_hold;
+  logic                [  CW_SLIP_WIDTH-1:0] seq_loops_slip;
+  logic                                      seq_loops_psp_on;
+  logic                [CW_PSP_RATE_WIDTH-1:0] seq_loops_psp_rate;
+  logic                                      loops_seq_est_valid;
+  cw_artm_est_steps_t                        loops_seq_est_steps;
+  cw_artm_est_result_t                       seq_ctrl_artm_est_result;
+  cw_artm_est_steps_t                        est_table_q[16];
 
   // Fields the units must not read carry a changing pattern
   always_comb begin
@@ -131,6 +157,13 @@ module cw_loops_tb
     pending_cfg.freq_disc_enable = cfg_freq_disc_enable;
     pending_cfg.timing_limit = cfg_timing_limit;
     pending_cfg.phase_slope_limit = cfg_phase_slope_limit;
+    pending_cfg.artm_acq_enable = cfg_artm_acq_enable;
+    pending_cfg.artm_est_length_log2 = cfg_artm_est_length_log2;
+    pending_cfg.psp_shift = cfg_psp_shift;
+    pending_cfg.psp_gear_shift = cfg_psp_gear_shift;
+    pending_cfg.cell_dwell = cfg_cell_dwell;
+    pending_cfg.psp_gear_time = cfg_psp_gear_time;
+    pending_cfg.cell_threshold = cfg_cell_threshold;
   end
 
   assign bm_loops_input = '{
@@ -145,7 +178,8 @@ module cw_loops_tb
           decision: in_decision,
           correlation: '{q: in_correlation_q, i: in_correlation_i},
           timing_error: in_timing_error,
-          best_distance: in_best_distance
+          best_distance: in_best_distance,
+          psp_step: in_psp_step
       };
 
   cw_sync_loops u_sync_loops (
@@ -163,15 +197,23 @@ module cw_loops_tb
       .seq_loops_state_valid (seq_loops_state_valid),
       .seq_loops_state       (seq_loops_state),
       .seq_loops_aid         (seq_loops_aid),
+      .seq_loops_psp         (seq_loops_psp),
+      .seq_loops_timing_hold (seq_loops_timing_hold),
       .seq_loops_update_valid(seq_loops_update_valid),
       .seq_loops_next_state  (seq_loops_next_state),
       .seq_loops_phase_clear (seq_loops_phase_clear),
       .seq_loops_timing_clear(seq_loops_timing_clear),
       .seq_loops_flush       (seq_loops_flush),
       .seq_loops_parity_flip (seq_loops_parity_flip),
+      .seq_loops_slip        (seq_loops_slip),
+      .seq_loops_psp_on      (seq_loops_psp_on),
+      .seq_loops_psp_rate    (seq_loops_psp_rate),
+      .loops_seq_est_valid   (loops_seq_est_valid),
+      .loops_seq_est_steps   (loops_seq_est_steps),
       .loops_disc_request    (loops_disc_request),
       .loops_disc_count      (loops_disc_count),
       .disc_loops_step       (disc_loops_step),
+      .disc_loops_est_steps  (disc_loops_est_steps),
       .loops_ingress_valid   (event_valid),
       .loops_ingress_event   (loops_ingress_event),
       .loops_bm_theta_valid  (theta_valid),
@@ -188,15 +230,22 @@ module cw_loops_tb
       .loops_seq_over_limit  (loops_seq_over_limit),
       .loops_seq_phase_valid(loops_seq_phase_valid),
       .loops_seq_phase_step  (loops_seq_phase_step),
+      .loops_seq_est_valid   (loops_seq_est_valid),
+      .loops_seq_est_steps   (loops_seq_est_steps),
       .seq_loops_state_valid (seq_loops_state_valid),
       .seq_loops_state       (seq_loops_state),
       .seq_loops_aid         (seq_loops_aid),
+      .seq_loops_psp         (seq_loops_psp),
+      .seq_loops_timing_hold (seq_loops_timing_hold),
       .seq_loops_update_valid(seq_loops_update_valid),
       .seq_loops_next_state  (seq_loops_next_state),
       .seq_loops_phase_clear (seq_loops_phase_clear),
       .seq_loops_timing_clear(seq_loops_timing_clear),
       .seq_loops_flush       (seq_loops_flush),
       .seq_loops_parity_flip (seq_loops_parity_flip),
+      .seq_loops_slip        (seq_loops_slip),
+      .seq_loops_psp_on      (seq_loops_psp_on),
+      .seq_loops_psp_rate    (seq_loops_psp_rate),
       .seq_surv_valid        (surv_valid),
       .seq_surv_locked       (surv_locked),
       .seq_ctrl_state        (seq_ctrl_state),
@@ -205,13 +254,27 @@ module cw_loops_tb
       .seq_ctrl_lock_loss    (ctrl_lock_loss),
       .seq_ctrl_reacquire    (ctrl_reacquire),
       .seq_ctrl_ebn0_valid   (ctrl_ebn0_valid),
-      .seq_ctrl_ebn0         (ctrl_ebn0)
+      .seq_ctrl_ebn0         (ctrl_ebn0),
+      .seq_ctrl_artm_est_result(seq_ctrl_artm_est_result)
   );
 
   // Stand-in for the discriminator's step table, answering a request on the next cycle
   always_ff @(posedge clk) begin
     if (loops_disc_request) begin
       disc_loops_step <= {~loops_disc_count, loops_disc_count};
+    end
+  end
+
+  // Squared steps of the ARTM estimate, written by the test with each symbol and read by count
+  always_ff @(posedge clk) begin
+    if (est_write) begin
+      est_table_q[est_write_count[3:0]] <= est_write_steps;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (loops_disc_request) begin
+      disc_loops_est_steps <= est_table_q[loops_disc_count[3:0]];
     end
   end
 
@@ -225,8 +288,12 @@ module cw_loops_tb
   assign event_agc_subsample  = loops_ingress_event.agc_subsample;
   assign event_flush          = loops_ingress_event.flush;
   assign event_parity_flip    = loops_ingress_event.parity_flip;
+  assign event_slip           = loops_ingress_event.slip;
   assign parity_flip          = seq_loops_parity_flip;
   assign theta_count          = loops_bm_theta.count;
   assign theta_value          = loops_bm_theta.value;
+  assign theta_psp_on         = loops_bm_theta.psp_on;
+  assign theta_psp_rate       = loops_bm_theta.psp_rate;
+  assign ctrl_artm_est_result = seq_ctrl_artm_est_result;
 
 endmodule

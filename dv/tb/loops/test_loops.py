@@ -2,6 +2,7 @@
 
 import os
 import random
+import re
 from collections import deque
 from pathlib import Path
 
@@ -19,12 +20,35 @@ WATCHDOG_CYCLES = 400
 FREQ_ACQ, PHASE_ACQ, TRACK, LOCKED = 1, 2, 3, 4
 MODE_ARTM = 3
 RESTART_FIELDS = ("mode", "counter_step", "counter_reciprocal")
+RESTART_KEY = RESTART_FIELDS + ("artm_acq_enable",)
 CORR_MIN, CORR_MAX = -(1 << 19), (1 << 19) - 1
 DISTANCE_MAX = (1 << 20) - 1
 SLOPE_WINDOW = 64
 DWELL_EXTENSION = 2 * SLOPE_WINDOW
+# Symbols between two epochs of the harness: a burst leaves at most three symbols in the loops
+EPOCH_SPACING = 4
 LOOP_DELAY = {0: 8, 1: 10, 2: 12, 3: 8}
 THETA_MASK = (1 << 32) - 1
+
+# ARTM acquisition: estimate sums, cells, fine-phase slope window and gear
+EST_SUM_MAX = (1 << 26) - 1
+CELLS = 3
+PSP_WINDOW = 256
+PSP_DWELL_EXTENSION = 512
+PSP_RATE_MAX = 31
+PSP_STEP_MIN, PSP_STEP_MAX = -(1 << 11), (1 << 11) - 1
+
+
+def package_constant(name):
+    """A constant of rtl/cw_pkg.sv that the numerics leave to the design (mapping of the estimate)."""
+    text = (Path(__file__).resolve().parents[3] / "rtl" / "cw_pkg.sv").read_text()
+    match = re.search(rf"\b{name}\s*=\s*(?:\d*'[bdh])?([0-9a-fA-F]+|'0)\s*;", text)
+    assert match, f"{name} not found in cw_pkg.sv"
+    return 0 if match.group(1) == "'0" else int(match.group(1), 16 if "'h" in match.group(0) else 10)
+
+
+EST_SLIP_OFFSET = package_constant("CW_ARTM_EST_SLIP_OFFSET")
+EST_FLIP_SENSE = package_constant("CW_ARTM_EST_FLIP_SENSE")
 
 
 def run_simulation(test_name, testcase, seed, parameters, settings):
@@ -93,6 +117,29 @@ def test_loops_slope_after_aid(seed):
         seed=seed,
         parameters={},
         settings={"CW_ARTM_ONLY": 0, "CW_FREQ_AID": 1, "CW_PHASE_SLOPE": 1},
+    )
+
+
+# Every epoch is ARTM with the timing and parity estimate, cells and per-survivor phase on, now and then off
+@pytest.mark.parametrize("seed", [71, 72, 73])
+def test_loops_artm_acq(seed):
+    run_simulation(
+        test_name=f"test_loops_artm_acq_{seed}",
+        testcase="loops_random",
+        seed=seed,
+        parameters={},
+        settings={"CW_ARTM_ONLY": 1, "CW_FREQ_AID": 0, "CW_PHASE_SLOPE": 0, "CW_ARTM_ACQ": 1},
+    )
+
+
+# Long estimate windows whose sums saturate, with ties between the window phases
+def test_loops_artm_estimate():
+    run_simulation(
+        test_name="test_loops_artm_estimate",
+        testcase="artm_estimate",
+        seed=74,
+        parameters={},
+        settings={},
     )
 
 
@@ -170,6 +217,19 @@ class LoopModel:
         self.dwell_extended = 0
         self.dwell_extension_spent = 0
         self.theta_clears = 0
+        self.cell_passes = [0] * CELLS
+        self.cell_entries = [0] * CELLS
+        self.cell_tracks = [0] * CELLS
+        self.cell_reacquisitions = 0
+        self.pass_reacquisitions = 0
+        self.extended_reacquisitions = 0
+        self.psp_window_ends = 0
+        self.psp_exact = 0
+        self.psp_blocked_locks = 0
+        self.psp_slope_tracks = 0
+        self.nonzero_slips = 0
+        self.decisions = 0
+        self.geared = 0
         self.reset()
 
     def reset(self):
@@ -190,6 +250,39 @@ class LoopModel:
         self.mean_sum = 0
         self.power_sum = 0
         self.window_count = 0
+        self.cell = 0
+        self.passed = False
+        self.psp_sum = 0
+        self.psp_count = 0
+        self.psp_ok = False
+        self.est_sums = [[0, 0] for _ in range(4)]
+        self.est_result = (0, 0, 0, 0)
+        self.third = (0, 0)
+        self.cell_status = 0
+
+    def psp(self, cfg):
+        return cfg["mode"] == MODE_ARTM and cfg.get("artm_acq_enable", 0) == 1
+
+    def psp_window_closes(self, cfg):
+        return (self.state == PHASE_ACQ and self.psp(cfg) and self.passed and
+                self.dwell >= cfg["psp_gear_time"] + LOOP_DELAY[MODE_ARTM] and self.psp_count == PSP_WINDOW - 1)
+
+    def decide_estimate(self):
+        """Slip and flip of the best and the runner-up window phase, from the sums of both parities."""
+        difference = [self.est_sums[p][0] - self.est_sums[p][1] for p in range(4)]
+        best = min(range(4), key=lambda p: (-abs(difference[p]), p))
+        runner_up = min((p for p in range(4) if p != best), key=lambda p: (-abs(difference[p]), p))
+
+        def slip(p):
+            return (p + EST_SLIP_OFFSET) % 4
+
+        def flip(p):
+            return int(difference[p] < 0) ^ EST_FLIP_SENSE
+
+        self.est_result = (slip(best), flip(best), slip(runner_up), flip(runner_up))
+        self.third = ((slip(runner_up) - slip(best)) % 4,
+                      flip(runner_up) ^ flip(best) ^ 1 ^ int(slip(runner_up) < slip(best)))
+        self.decisions += 1
 
     def slope_hold(self, cfg):
         """No slope window runs before t = freq_aid_dwell + L, while the aid's integrator events are in flight."""
@@ -203,7 +296,7 @@ class LoopModel:
         restart = False
         if self.config is None or symbol["epoch"] != self.epoch:
             if self.config is not None:
-                restart = any(config[name] != self.config[name] for name in RESTART_FIELDS)
+                restart = any(config.get(name, 0) != self.config.get(name, 0) for name in RESTART_KEY)
             self.config = dict(config)
             self.epoch = symbol["epoch"]
             self.mean_sum = self.power_sum = self.window_count = 0
@@ -214,34 +307,56 @@ class LoopModel:
             self.dwell = 0
             self.retry = False
             self.lock_i = self.lock_q = 0
+            self.cell = 0
+            self.passed = False
+            self.psp_sum = self.psp_count = 0
+            self.psp_ok = False
 
         state = self.state
         tracking = state in (TRACK, LOCKED)
         gains = cfg["gains"]
+        psp = self.psp(cfg)
+        psp_phase = psp and state == PHASE_ACQ
+        self.cell_status = self.cell if psp_phase else 0
 
-        # Frequency aid
+        # Frequency aid, not in the ARTM acquisition
         correlation = (symbol["corr_i"], symbol["corr_q"])
         previous = self.previous_correlation
         self.previous_correlation = correlation
-        aid = state == PHASE_ACQ and self.dwell < cfg["freq_aid_dwell"]
+        aid = state == PHASE_ACQ and self.dwell < cfg["freq_aid_dwell"] and not psp
         if aid:
             term = gain(frequency_error(correlation, previous), *gains[8])
             self.phase_integral = sat(self.phase_integral + term, 32)
             self.aid_terms += int(term != 0)
 
-        # Phase loop
+        # Phase loop. The ARTM acquisition moves only the integrator in PHASE_ACQ, by the fine-phase step.
         phase_step = 0
-        if state != FREQ_ACQ:
+        if psp_phase:
+            self.phase_integral = sat(self.phase_integral + gain(symbol["psp_step"], *gains[8]), 32)
+        elif state != FREQ_ACQ:
             kp = gains[2] if tracking else gains[0]
             ki = gains[3] if tracking else gains[1]
             phase_step = gain(symbol["corr_q"], *kp)
             self.phase_integral = sat(self.phase_integral + gain(symbol["corr_q"], *ki), 32)
 
-        # Timing loop
-        kp = gains[6] if tracking else gains[4]
-        ki = gains[7] if tracking else gains[5]
-        timing_step = gain(symbol["timing_error"], *kp)
-        self.timing_integral = sat(self.timing_integral + gain(symbol["timing_error"], *ki), 32)
+        # Timing loop, held in the ARTM acquisition until a cell has passed
+        timing_step = 0
+        if not (psp and (state == FREQ_ACQ or (state == PHASE_ACQ and not self.passed))):
+            kp = gains[6] if tracking else gains[4]
+            ki = gains[7] if tracking else gains[5]
+            timing_step = gain(symbol["timing_error"], *kp)
+            self.timing_integral = sat(self.timing_integral + gain(symbol["timing_error"], *ki), 32)
+
+        # Timing and parity estimate over the last 2^k symbols of FREQ_ACQ
+        if psp and state == FREQ_ACQ:
+            start = max(0, cfg["freq_dwell"] - (1 << cfg["artm_est_length_log2"]))
+            if self.dwell == start:
+                self.est_sums = [[0, 0] for _ in range(4)]
+            if self.dwell >= start:
+                for phase in range(4):
+                    parity = symbol["parity"]
+                    self.est_sums[phase][parity] = min(self.est_sums[phase][parity] + symbol["est"][phase],
+                                                       EST_SUM_MAX)
 
         # Discriminator step, in FREQ_ACQ of a SOQPSK epoch that runs the stage
         fll_step = 0
@@ -262,9 +377,54 @@ class LoopModel:
             state, cfg["freq_dwell"])
         next_state = state
         pulse = None
+        cell_event = None
+        passed_set = False
         if state == FREQ_ACQ:
             if dwell_done:
                 next_state = PHASE_ACQ
+                if psp:
+                    self.decide_estimate()
+                    cell_event = (0, self.est_result[0], self.est_result[1])
+        elif psp_phase:
+            # Fine-phase slope window, then the judge of the cell, TRACK and the dwell
+            if not self.passed or self.dwell < cfg["psp_gear_time"] + LOOP_DELAY[MODE_ARTM]:
+                self.psp_sum = self.psp_count = 0
+                self.psp_ok = False
+            elif self.psp_count == PSP_WINDOW - 1:
+                total = abs(self.psp_sum + symbol["psp_step"])
+                self.psp_exact += int(total == cfg["phase_slope_limit"])
+                self.psp_ok = total <= cfg["phase_slope_limit"]
+                self.psp_sum = self.psp_count = 0
+                self.psp_window_ends += 1
+            else:
+                self.psp_sum += symbol["psp_step"]
+                self.psp_count += 1
+            slope_holds = cfg["phase_slope_limit"] == 0 or self.psp_ok
+            if not self.passed:
+                if self.dwell + 1 >= cfg["cell_dwell"]:
+                    if metric > cfg["cell_threshold"]:
+                        passed_set = True
+                        self.cell_passes[self.cell] += 1
+                    elif self.cell < CELLS - 1:
+                        if self.cell == 0:
+                            cell_event = (1, 0, 1)
+                        else:
+                            cell_event = (2, *self.third)
+                    else:
+                        next_state = FREQ_ACQ
+                        pulse = "reacquire"
+                        self.cell_reacquisitions += 1
+            elif lock_on and slope_holds:
+                next_state = TRACK
+                self.cell_tracks[self.cell] += 1
+                self.psp_slope_tracks += int(cfg["phase_slope_limit"] != 0)
+            else:
+                self.psp_blocked_locks += int(lock_on)
+                if self.dwell + 1 >= cfg["phase_dwell"] + (PSP_DWELL_EXTENSION if lock_on else 0):
+                    next_state = FREQ_ACQ
+                    pulse = "reacquire"
+                    self.pass_reacquisitions += 1
+                    self.extended_reacquisitions += int(lock_on)
         elif state == PHASE_ACQ:
             aid_done = self.dwell + 1 > cfg["freq_aid_dwell"]
             self.aid_blocked_locks += int(metric > cfg["lock_on"] and not aid_done)
@@ -309,10 +469,23 @@ class LoopModel:
             elif state == TRACK and dwell_done:
                 next_state = LOCKED
 
+        if cell_event is not None:
+            pulse = "cell"
+            self.cell_entries[cell_event[0]] += 1
+            self.nonzero_slips += int(cell_event[1] != 0)
         if next_state != state or pulse is not None:
             self.dwell = 0
         else:
             self.dwell = min(self.dwell + 1, 0xFFFF)
+        self.passed = next_state == state and pulse is None and (self.passed or passed_set)
+        if cell_event is not None:
+            self.cell = cell_event[0]
+            self.psp_sum = self.psp_count = 0
+            self.psp_ok = False
+        elif next_state != PHASE_ACQ:
+            self.cell = 0
+            self.psp_sum = self.psp_count = 0
+            self.psp_ok = False
         self.retry_fallbacks += int(self.retry and pulse == "reacquire")
         self.retry_locks += int(self.retry and next_state == TRACK)
         self.retry = pulse == "parity_flip" or (self.retry and next_state == PHASE_ACQ)
@@ -324,17 +497,26 @@ class LoopModel:
             self.slope_ok = False
 
         # Carrier phase, cleared where the phase integrator is
-        if restart or pulse in ("reacquire", "lock_loss"):
+        if restart or pulse in ("reacquire", "lock_loss", "cell"):
             self.theta_clears += int(self.theta != 0)
             self.theta = 0
         else:
             self.theta = (self.theta + phase_step) & THETA_MASK
-        if restart or pulse in ("reacquire", "lock_loss"):
+        if restart or pulse in ("reacquire", "lock_loss", "cell"):
             self.phase_integral = 0
         if pulse in ("reacquire", "lock_loss"):
             self.timing_clears += int(self.timing_integral != 0)
             self.timing_integral = 0
         self.state = next_state
+
+        # Gear of record n + 3, from the state and the time in state of symbol n + 1
+        psp_on = int(psp and next_state == PHASE_ACQ)
+        psp_rate = 0
+        if psp_on:
+            geared = self.dwell >= cfg["psp_gear_time"]
+            psp_rate = min(PSP_RATE_MAX, cfg["psp_shift"] + (cfg["psp_gear_shift"] if geared else 0))
+            self.geared += int(geared and cfg["psp_gear_shift"] != 0)
+        flip = pulse == "parity_flip" or (cell_event is not None and cell_event[2] == 1)
 
         event = (
             symbol["count"],
@@ -345,9 +527,12 @@ class LoopModel:
             int(next_state == FREQ_ACQ),
             int(next_state in (TRACK, LOCKED)),
             int(pulse is not None),
-            int(pulse == "parity_flip"),
+            int(flip),
+            cell_event[1] if cell_event is not None else 0,
             symbol["count"],
             self.theta,
+            psp_on,
+            psp_rate,
         )
 
         # Eb/N0 window
@@ -369,7 +554,10 @@ class LoopModel:
             "parity": symbol["parity"] ^ (symbol["count"] & 1),
             "state_after": next_state,
             "pulse": pulse,
+            "flip": flip,
             "ebn0": ebn0,
+            "est_result": (self.est_result[0] | self.est_result[1] << 2 | self.est_result[2] << 3 |
+                           self.est_result[3] << 5 | self.cell_status << 6),
         }
 
 
@@ -418,6 +606,51 @@ def add_slope_config(rng, config, slope_on):
         config["phase_dwell"] = rng.choice([rng.randint(64, 200), rng.randint(128, 400)])
 
 
+def add_psp_config(rng, config, on, previous=None):
+    """ARTM acquisition fields of an epoch. With the acquisition off the other fields still change, and the
+    channel must not read them."""
+    config["artm_acq_enable"] = int(on and rng.random() < 0.9)
+    config["artm_est_length_log2"] = rng.choice([0, 1, 2, 3, rng.randint(4, 15)])
+    config["psp_shift"] = rng.randint(0, 31)
+    config["psp_gear_shift"] = rng.choice([0, rng.randint(1, 15)])
+    config["cell_dwell"] = rng.choice([0, 1, rng.randint(2, 20), rng.randint(20, 60)])
+    config["psp_gear_time"] = rng.choice([0, rng.randint(1, 30), rng.randint(30, 200)])
+    config["cell_threshold"] = rng.choice([rng.randint(1 << 14, 1 << 17), rng.getrandbits(20), 0])
+    if on:
+        # Thresholds that the locked stretches of the source pass, and dwells that outlast the cells
+        config["lock_shift"] = rng.randint(1, 3)
+        config["lock_on"] = rng.randint(1 << 14, 3 << 15)
+        config["cell_dwell"] = rng.choice([0, 1, rng.randint(20, 60), rng.randint(20, 60), rng.randint(20, 60)])
+        config["cell_threshold"] = rng.choice([rng.randint(1 << 13, 1 << 16), rng.randint(1 << 13, 1 << 16), 0,
+                                               rng.getrandbits(20)])
+        config["freq_dwell"] = rng.choice([config["freq_dwell"], rng.randint(12, 80)])
+        config["phase_dwell"] = rng.choice([rng.randint(20, 80), rng.randint(100, 400)])
+        config["phase_slope_limit"] = rng.choice(
+            [0, 0, rng.randint(1, 300), rng.randint(300, 1 << 12), rng.randint(1 << 12, 1 << 16), rng.getrandbits(20),
+             THETA_MASK])
+        if previous is not None and rng.random() < 0.5:
+            # Mostly the same acquisition setting, so cells run across epochs that do not restart
+            config["artm_acq_enable"] = previous["artm_acq_enable"]
+
+
+def psp_draws(rng, locked):
+    """Fine-phase step and squared steps of the estimate of one symbol."""
+    if locked and rng.random() < 0.97:
+        psp_step = rng.randint(-20, 20)
+    else:
+        psp_step = rng.choice([rng.randint(PSP_STEP_MIN, PSP_STEP_MAX), PSP_STEP_MIN, PSP_STEP_MAX])
+    kind = rng.random()
+    if kind < 0.4:
+        est = [rng.getrandbits(16) for _ in range(4)]
+    elif kind < 0.7:
+        est = [rng.choice([0, 1, 0xFFFF]) for _ in range(4)]
+    else:
+        # One window phase stands out
+        est = [rng.getrandbits(10) for _ in range(4)]
+        est[rng.randrange(4)] = rng.randint(0xC000, 0xFFFF)
+    return psp_step, est
+
+
 def drive_config(dut, config):
     dut.cfg_mode.value = config["mode"]
     dut.cfg_counter_step.value = config["counter_step"]
@@ -440,6 +673,13 @@ def drive_config(dut, config):
     dut.cfg_freq_disc_enable.value = config["freq_disc_enable"]
     dut.cfg_timing_limit.value = config["timing_limit"]
     dut.cfg_phase_slope_limit.value = config["phase_slope_limit"]
+    dut.cfg_artm_acq_enable.value = config.get("artm_acq_enable", 0)
+    dut.cfg_artm_est_length_log2.value = config.get("artm_est_length_log2", 0)
+    dut.cfg_psp_shift.value = config.get("psp_shift", 0)
+    dut.cfg_psp_gear_shift.value = config.get("psp_gear_shift", 0)
+    dut.cfg_cell_dwell.value = config.get("cell_dwell", 0)
+    dut.cfg_psp_gear_time.value = config.get("psp_gear_time", 0)
+    dut.cfg_cell_threshold.value = config.get("cell_threshold", 0)
 
 
 class SymbolSource:
@@ -451,18 +691,22 @@ class SymbolSource:
         self.left = 0
         self.timing_bias = 0
         self.hold_lock = False
+        self.hold_noise = False
 
     def errors(self, config):
         rng = self.rng
         if self.hold_lock:
             self.locked = True
             self.left = max(self.left, 1)
+        elif self.hold_noise:
+            self.locked = False
+            self.left = max(self.left, 1)
         if self.left == 0:
             self.locked = rng.random() < 0.6
             self.left = rng.randint(10, 90)
             self.timing_bias = rng.choice([0, rng.randint(-(1 << 15), 1 << 15)])
         self.left -= 1
-        if rng.random() < 0.03 and not self.hold_lock:
+        if rng.random() < 0.03 and not self.hold_lock and not self.hold_noise:
             return [rng.choice([CORR_MIN, CORR_MAX, 0, -1]) for _ in range(3)] + [
                 rng.choice([0, 1, DISTANCE_MAX])]
 
@@ -487,13 +731,14 @@ class SymbolSource:
         # locks in LOCKED
         timing_error = (self.timing_bias + rng.randint(-(1 << 16), 1 << 16) if rng.random() < 0.9
                         else rng.randint(CORR_MIN, CORR_MAX))
-        if rng.random() < 0.01:
+        if rng.random() < 0.01 and not self.hold_noise:
             distance = rng.randint(1 << 19, DISTANCE_MAX)
         return [corr_i, corr_q, timing_error, distance]
 
 
 def drive_symbol(dut, rng, valid, symbol=None):
     dut.in_valid.value = int(valid)
+    dut.est_write.value = int(valid)
     if symbol is None:
         symbol = {
             "count": rng.getrandbits(16), "epoch": rng.getrandbits(1),
@@ -506,6 +751,11 @@ def drive_symbol(dut, rng, valid, symbol=None):
     dut.in_correlation_q.value = symbol["corr_q"]
     dut.in_timing_error.value = symbol["timing_error"]
     dut.in_best_distance.value = symbol["distance"]
+    psp_step = symbol.get("psp_step", 0)
+    dut.in_psp_step.value = psp_step
+    est = symbol.get("est", [0, 0, 0, 0])
+    dut.est_write_count.value = symbol["count"]
+    dut.est_write_steps.value = est[0] | est[1] << 16 | est[2] << 32 | est[3] << 48
     dut.in_sample_index.value = rng.getrandbits(16)
     dut.in_parity.value = symbol.get("parity", rng.getrandbits(1))
     dut.in_flush.value = rng.getrandbits(1)
@@ -527,6 +777,7 @@ class Scoreboard:
         self.events_seen = 0
         self.locked_seen = []
         self.locked_expected = []
+        self.est_results = []
         self.parity_expected = []
         self.pulses_seen = []
         self.pulses_expected = []
@@ -537,9 +788,12 @@ class Scoreboard:
         index = len(self.locked_expected)
         self.expected.append(result)
         self.locked_expected.append(result["locked"])
+        self.est_results.append(result["est_result"])
         self.parity_expected.append(result["parity"])
-        if result["pulse"] is not None:
+        if result["pulse"] in ("reacquire", "lock_loss"):
             self.pulses_expected.append((index, result["pulse"]))
+        if result["flip"]:
+            self.pulses_expected.append((index, "parity_flip"))
         if result["ebn0"] is not None:
             self.ebn0_expected.append((index, result["ebn0"]))
 
@@ -590,8 +844,11 @@ def observed_event(dut):
         int(dut.event_agc_subsample.value),
         int(dut.event_flush.value),
         int(dut.event_parity_flip.value),
+        int(dut.event_slip.value),
         int(dut.theta_count.value),
         int(dut.theta_value.value),
+        int(dut.theta_psp_on.value),
+        int(dut.theta_psp_rate.value),
     )
 
 
@@ -613,6 +870,9 @@ def check_event_status(dut, board):
     assert int(dut.ctrl_locked.value) == board.locked_expected[board.events_seen - 1]
     assert int(dut.ctrl_parity.value) == board.parity_expected[board.events_seen - 1], (
         f"symbol {board.events_seen - 1}: active parity offset {int(dut.ctrl_parity.value)}")
+    seen = int(dut.ctrl_artm_est_result.value)
+    expected = board.est_results[board.events_seen - 1]
+    assert seen == expected, f"symbol {board.events_seen - 1}: estimate result {seen:#04x}, expected {expected:#04x}"
 
 
 async def start_clock(dut, rng):
@@ -628,14 +888,18 @@ async def start_clock(dut, rng):
 @cocotb.test()
 async def loops_random(dut):
     artm_only = bool(int(os.environ["CW_ARTM_ONLY"]))
+    artm_acq = bool(int(os.environ.get("CW_ARTM_ACQ", "0")))
     seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
     rng = random.Random(seed)
+    # The ARTM acquisition fields, fine-phase steps and estimate steps have a generator of their own
+    psp_rng = random.Random(seed + 4)
+    epoch_span = (200, 1000) if artm_acq else (30, 200)
     # The discriminator enables have a generator of their own, so the other draws stay as they were
     disc_rng = random.Random(seed + 1)
     model = LoopModel()
     board = Scoreboard()
     source = SymbolSource(rng)
-    num_symbols = 2500
+    num_symbols = 15000 if artm_acq else 2500
     resets = sorted(rng.sample(range(300, num_symbols - 300), 2))
 
     freq_aid = bool(int(os.environ["CW_FREQ_AID"]))
@@ -647,6 +911,7 @@ async def loops_random(dut):
     add_slope_config(slope_rng, config, slope_on)
     if artm_only:
         config["mode"] = MODE_ARTM
+    add_psp_config(psp_rng, config, artm_acq)
     drive_config(dut, config)
     dut.cfg_filler.value = rng.getrandbits(32)
     drive_symbol(dut, rng, False)
@@ -678,8 +943,18 @@ async def loops_random(dut):
 
     count = rng.getrandbits(16)
     epoch = rng.getrandbits(1)
-    until_epoch = rng.randint(30, 200)
+    until_epoch = rng.randint(*epoch_span)
     errors = None
+    psp_step = None
+    psp_edges = 0
+    psp_hold = False
+    psp_spend = False
+    psp_passed_before = False
+    cell_plan = "free"
+    cell_target = "free"
+    psp_targets = [0, 1, 2, None]
+    psp_turn = 0
+    last_epoch_at = -EPOCH_SPACING - 1
     slope_edges = 0
     # Some PHASE_ACQ stays of the aid and slope runs keep the lock from the end of the dwell on, so that
     # locks held back by the slope rule run into the extended dwell. Own generator, the other draws stay.
@@ -709,6 +984,7 @@ async def loops_random(dut):
             add_slope_config(slope_rng, config, slope_on)
             if artm_only:
                 config["mode"] = MODE_ARTM
+            add_psp_config(psp_rng, config, artm_acq)
             drive_config(dut, config)
             count = 0
             epoch = rng.getrandbits(1)
@@ -732,16 +1008,21 @@ async def loops_random(dut):
         epoch_before = epoch
         until_epoch -= 1
         limit_in_lock = model.state == LOCKED and abs(model.timing_integral) > 1 and rng.random() < 0.03
-        if until_epoch == 0 or limit_in_lock:
-            until_epoch = rng.randint(30, 200)
+        # The harness changes its configuration ports with the symbol, so in the ARTM acquisition runs, which
+        # change epochs on nearby symbols, a new epoch waits until the symbols of the last one have surely
+        # been taken
+        epoch_free = not artm_acq or sent - last_epoch_at > EPOCH_SPACING
+        if (until_epoch <= 0 or limit_in_lock) and epoch_free:
+            until_epoch = rng.randint(*epoch_span)
             previous = config
             config = random_config(rng, config, freq_aid)
             config["freq_disc_enable"] = disc_rng.getrandbits(1)
             add_slope_config(slope_rng, config, slope_on)
             if artm_only:
                 config["mode"] = MODE_ARTM
+            add_psp_config(psp_rng, config, artm_acq, previous)
             if limit_in_lock:
-                config.update({name: previous[name] for name in RESTART_FIELDS})
+                config.update({name: previous[name] for name in RESTART_KEY})
                 config["timing_limit"] = abs(model.timing_integral) // 2
             drive_config(dut, config)
             epoch ^= 1
@@ -759,6 +1040,16 @@ async def loops_random(dut):
                 drive_config(dut, config)
                 epoch ^= 1
             slope_edges += 1
+        elif (artm_acq and model.psp_window_closes(config) and config["phase_slope_limit"] != 0
+              and not (psp_hold and psp_spend) and epoch_free and psp_rng.random() < 0.8):
+            # The symbol ends a fine-phase slope window: the limit goes to |Sp + step| or one away
+            psp_step = psp_draws(psp_rng, source.locked)[0]
+            limit = abs(model.psp_sum + psp_step) + psp_rng.choice([-1, 0, 0, 0, 1])
+            if 1 <= limit:
+                config = dict(config, phase_slope_limit=limit)
+                drive_config(dut, config)
+                epoch ^= 1
+            psp_edges += 1
 
         # A held lock with a limit that no window meets either spends the whole extension or enters TRACK in
         # it (a window end in the extension gets the limit at its sum)
@@ -771,13 +1062,55 @@ async def loops_random(dut):
                 drive_config(dut, config)
                 if epoch == epoch_before:
                     epoch ^= 1
-        source.hold_lock = stretch_stay is not None and model.state == PHASE_ACQ
+        # Cells of the ARTM acquisition. Most acquisitions are steered: the cells before a target cell fail on
+        # noise, the target passes on a held lock, and its lock is kept, so that slope windows end. The targets
+        # take turns through cell 0, 1, 2 and none. A passed cell then goes on to TRACK or gets a limit that no
+        # window meets, so that the dwell extension runs out.
+        steer_lock = False
+        if artm_acq:
+            in_cell = model.state == PHASE_ACQ and model.psp(config) and not model.passed
+            steer = {}
+            if in_cell and model.dwell == 0:
+                if model.cell == 0:
+                    cell_target = psp_targets[psp_turn % len(psp_targets)] if psp_rng.random() < 0.8 else "free"
+                    psp_turn += 1
+                if cell_target == "free":
+                    cell_plan = "free"
+                elif cell_target == model.cell:
+                    cell_plan = "pass"
+                    steer = {"cell_dwell": psp_rng.randint(20, 60),
+                             "cell_threshold": psp_rng.randint(1 << 13, 1 << 16)}
+                else:
+                    cell_plan = "fail"
+                    steer = {"cell_threshold": psp_rng.randint(1 << 17, 1 << 18)}
+            if model.passed and not psp_passed_before:
+                psp_hold = cell_plan == "pass" or psp_rng.random() < 0.5
+                psp_spend = (psp_hold and epoch_free and errors is None and psp_step is None
+                             and psp_rng.random() < 0.3)
+                if psp_spend:
+                    until_epoch = max(until_epoch, config["phase_dwell"] + PSP_DWELL_EXTENSION + 100)
+                    steer = {"phase_slope_limit": 1}
+            if steer and epoch_free:
+                config = dict(config, **steer)
+                drive_config(dut, config)
+                if epoch == epoch_before:
+                    epoch ^= 1
+            psp_passed_before = model.passed
+            psp_hold = psp_hold and model.state == PHASE_ACQ and model.passed
+            steer_lock = in_cell and cell_plan == "pass"
+            source.hold_noise = in_cell and cell_plan == "fail"
+        source.hold_lock = (stretch_stay is not None or psp_hold or steer_lock) and model.state == PHASE_ACQ
         corr_i, corr_q, timing_error, distance = errors if errors is not None else source.errors(config)
         errors = None
         symbol = {"count": count, "epoch": epoch, "parity": rng.getrandbits(1), "corr_i": corr_i,
                   "corr_q": corr_q, "timing_error": timing_error, "distance": distance}
+        drawn_step, symbol["est"] = psp_draws(psp_rng, source.locked)
+        symbol["psp_step"] = drawn_step if psp_step is None else psp_step
+        psp_step = None
         board.add(model.symbol(symbol, config))
         drive_symbol(dut, rng, True, symbol)
+        if epoch != epoch_before:
+            last_epoch_at = sent
         timing["sent"].append(timing["cycle"])
         await cycle()
         count = (count + 1) & 0xFFFF
@@ -809,8 +1142,20 @@ async def loops_random(dut):
     assert model.restarts_in_lock > 0, "no restart while the phase integrator was in use"
     dut._log.info("%d parity flips, %d reacquisitions after a retry, %d locks after a retry",
                   board.totals["parity_flips"], model.retry_fallbacks, model.retry_locks)
-    if artm_only:
+    if artm_only and not artm_acq:
         assert board.totals["parity_flips"] > 0 and model.retry_fallbacks > 0 and model.retry_locks > 0
+    dut._log.info("ARTM acquisition: %d decisions, %d nonzero slips, cells entered %s, passed %s, TRACK from %s, "
+                  "%d reacquisitions after cell 2, %d after a pass (%d in the extension)", model.decisions,
+                  model.nonzero_slips, model.cell_entries, model.cell_passes, model.cell_tracks,
+                  model.cell_reacquisitions, model.pass_reacquisitions, model.extended_reacquisitions)
+    dut._log.info("fine-phase slope: %d windows, %d at the limit, %d limits set at the sum, %d lock-ons held back, "
+                  "%d TRACK entries with the rule on; %d geared symbols", model.psp_window_ends, model.psp_exact,
+                  psp_edges, model.psp_blocked_locks, model.psp_slope_tracks, model.geared)
+    if artm_acq:
+        assert model.decisions > 0 and model.nonzero_slips > 0 and model.geared > 0
+        assert min(model.cell_entries) > 0 and model.cell_passes[0] > 0 and min(model.cell_tracks) > 0
+        assert model.cell_reacquisitions > 0 and model.pass_reacquisitions > 0 and model.extended_reacquisitions > 0
+        assert model.psp_window_ends > 0 and model.psp_exact > 0 and model.psp_slope_tracks > 0
     dut._log.info("%d aid terms, %d lock-ons held back by the aid", model.aid_terms, model.aid_blocked_locks)
     dut._log.info("%d losses on the timing limit alone (%d in LOCKED), %d timing integrators cleared",
                   model.limit_losses, model.limit_losses_locked, model.timing_clears)
@@ -939,3 +1284,88 @@ async def slow_lock_filters(dut):
     board.close_segment(complete=True)
     dut._log.info("%d events; lock lost after fades of %s symbols (ARTM at shift %d in LOCKED, SOQPSK-MIL at %d)",
                   board.totals["events"], fades, SLOW_LOCK_SHIFT + 1, SLOW_LOCK_SHIFT)
+
+
+# Estimate sums that saturate, and ties between window phases
+
+ESTIMATE_ROUNDS = [
+    # freq_dwell, k, steps per phase for tag parity 0 and 1. Phase 2 and 3 saturate apart and tie.
+    (2600, 12, [(0xFFFF, 0xFFFF), (0xFFFF, 40000), (0, 0xFFFF), (60000, 0)]),
+    # Every sum saturates, so all |D| tie at 0
+    (2200, 15, [(0xFFFF, 0xFFFF)] * 4),
+    # The sums restart at t = freq_dwell - 2^k
+    (700, 9, [(3, 1), (1, 3), (2, 2), (0, 1)]),
+    (5, 0, [(0, 0), (0, 0), (0, 0), (0, 0)]),
+]
+
+
+def estimate_config(rng, freq_dwell, length_log2):
+    config = random_config(rng)
+    config.update(mode=MODE_ARTM, freq_dwell=freq_dwell, phase_dwell=50, freq_aid_dwell=0, track_dwell=10,
+                  lock_shift=0, lock_on=(1 << 20) - 1, lock_off=0, timing_limit=0, freq_disc_enable=0,
+                  phase_slope_limit=0, artm_acq_enable=1, artm_est_length_log2=length_log2, psp_shift=3,
+                  psp_gear_shift=2, cell_dwell=0, psp_gear_time=1, cell_threshold=(1 << 20) - 1)
+    return config
+
+
+@cocotb.test()
+async def artm_estimate(dut):
+    """Each round runs one FREQ_ACQ with the given steps, then fails the three cells at once and reacquires.
+    Random rounds follow, with values from a small set so that window phases tie."""
+    rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")))
+    model = LoopModel()
+    board = Scoreboard()
+    rounds = list(ESTIMATE_ROUNDS)
+    for _ in range(6):
+        steps = [(rng.choice([0, 1, 0x8000, 0xFFFF]), rng.choice([0, 1, 0x8000, 0xFFFF])) for _ in range(4)]
+        rounds.append((rng.randint(1, 300), rng.randint(0, 9), steps))
+    config = estimate_config(rng, rounds[0][0], rounds[0][1])
+    drive_config(dut, config)
+    dut.cfg_filler.value = rng.getrandbits(32)
+    drive_symbol(dut, rng, False)
+    await start_clock(dut, rng)
+
+    async def cycle():
+        sample_streams(dut, board)
+        if int(dut.event_valid.value):
+            board.event(observed_event(dut), int(dut.ctrl_state.value))
+            check_event_status(dut, board)
+        await FallingEdge(dut.clk)
+
+    count = rng.getrandbits(16)
+    epoch = rng.getrandbits(1)
+    results = []
+    for index, (freq_dwell, length_log2, steps) in enumerate(rounds):
+        if index:
+            config = dict(config, freq_dwell=freq_dwell, artm_est_length_log2=length_log2)
+            drive_config(dut, config)
+            epoch ^= 1
+        decided = model.decisions
+        while model.decisions == decided or model.state != FREQ_ACQ:
+            for _ in range(rng.randint(12, 16)):
+                drive_symbol(dut, rng, False)
+                await cycle()
+            parity = count & 1
+            symbol = {"count": count, "epoch": epoch, "parity": parity, "corr_i": rng.randint(CORR_MIN, CORR_MAX),
+                      "corr_q": rng.randint(CORR_MIN, CORR_MAX), "timing_error": rng.randint(-999, 999),
+                      "distance": 0, "psp_step": rng.randint(PSP_STEP_MIN, PSP_STEP_MAX),
+                      "est": [pair[parity] for pair in steps]}
+            board.add(model.symbol(symbol, config))
+            drive_symbol(dut, rng, True, symbol)
+            await cycle()
+            count = (count + 1) & 0xFFFF
+        results.append((model.est_result, [model.est_sums[p][0] - model.est_sums[p][1] for p in range(4)]))
+
+    drive_symbol(dut, rng, False)
+    idle = 0
+    while board.expected or idle < 40:
+        before = board.events_seen
+        await cycle()
+        idle = 0 if board.events_seen != before else idle + 1
+        assert idle < WATCHDOG_CYCLES, f"no event for {WATCHDOG_CYCLES} cycles, {len(board.expected)} missing"
+    board.close_segment(complete=True)
+    for result, differences in results:
+        dut._log.info("decision %s from D = %s", result, differences)
+    assert results[0][0][0] == (2 + EST_SLIP_OFFSET) % 4 and results[0][0][2] == (3 + EST_SLIP_OFFSET) % 4
+    assert results[1][0][0] == EST_SLIP_OFFSET % 4 and results[1][1] == [0, 0, 0, 0]
+    assert model.cell_entries[2] == len(rounds) and model.cell_reacquisitions == len(rounds)
