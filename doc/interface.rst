@@ -286,25 +286,29 @@ gains. PHASE_SLOPE_LIMIT holds PHASE_ACQ until the proportional phase steps of a
 no more than its value (the slope rule of :doc:`numerics`, "Acquisition sequencer"), and 0 turns the rule
 off. With a nonzero limit, PHASE_DWELL must be at least FREQ_AID_DWELL + ``L`` + 64, or PHASE_ACQ never reaches
 TRACK. A change of them, of ARTM_ENERGY_GAIN or of the PCM/FM tables does not make an APPLY a flushing one.
-
-ARTM_ACQ.ENABLE turns on the ARTM acquisition in an epoch whose MODE is ARTM (:doc:`numerics`): FREQ_ACQ ends
-with an estimate of the timing phase and the index parity over its last ``2^EST_LENGTH_LOG2`` symbols, and
-PHASE_ACQ tries up to three cells of that estimate while the trellis tracks the carrier phase per survivor.
-ENABLE has no effect in the other modes, but a change of it always makes an APPLY a flushing one and restarts
-the sequencer, like a change of MODE. The other fields of the three registers do not flush. With ENABLE set in
-ARTM, two registers change their meaning and two are not used:
-
-* PHASE_KF_ACQ is the gain of the fine-phase step of the best survivor into the NCO integrator in PHASE_ACQ,
-  where the proportional phase step is 0,
-* PHASE_SLOPE_LIMIT limits the sum of the fine-phase steps over a window of 256 symbols, in 2^-16 turn, and 0
-  turns the rule off as before,
-* FREQ_AID_DWELL and the parity retry are not used.
-
-CELL_THRESHOLD is compared with the lock metric ``M`` exactly as LOCK_ON_THRESHOLD is. The reset values keep the
-ARTM acquisition off, and the ARTM settings below do not use it.
 APPLY refuses a set with a window that ends past interpolant 36 (see "APB" and :doc:`numerics`, "Matched-filter
 bank"). Software must keep ARTM pulses at 16 taps and SUBSAMPLE_LOG2 at most WINDOW_LOG2, which the block does
 not check.
+
+ARTM_ACQ.ENABLE turns on the ARTM acquisition in an epoch whose MODE is ARTM (:doc:`numerics`, "ARTM timing
+and parity estimate" and "ARTM cells"): FREQ_ACQ ends with an estimate of the timing phase and the index parity
+over its last ``2^EST_LENGTH_LOG2`` symbols, and PHASE_ACQ tries up to four cells of that estimate while the
+trellis tracks the carrier phase per survivor.
+ENABLE has no effect in the other modes, but a change of it always makes an APPLY a flushing one and restarts
+the sequencer, like a change of MODE. The other fields of the three registers do not flush. With ENABLE set in
+ARTM, two registers change their meaning and one is not used:
+
+* PHASE_KF_ACQ is the gain of the fine-phase step of the best survivor into the NCO integrator in PHASE_ACQ,
+  where the proportional phase step is 0,
+* PHASE_SLOPE_LIMIT limits the sum of the fine-phase steps over a window of 256 symbols, in 2^-16 turn. The rule
+  is always on there, so 0 passes only a window whose steps sum to exactly 0,
+* FREQ_AID_DWELL is not used, and neither is the ARTM parity retry.
+
+CELL_THRESHOLD is compared with the lock metric ``M`` exactly as LOCK_ON_THRESHOLD is. PSP_GEAR_TIME is the
+settling time of a passed cell before its first slope window, and PSP_SHIFT and PSP_GEAR_SHIFT set the rate of
+the fine phases before and after a window has passed. CELL_DWELL must be at least 1 and PHASE_DWELL larger than
+CELL_DWELL, with room for two windows after PSP_GEAR_TIME, which the block does not check. The reset values keep
+the ARTM acquisition off, and the ARTM settings below do not use it.
 
 Recommended acquisition settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -390,7 +394,8 @@ offset register              type reset       fields
                                               a channel reset
 0x12C  LOCK_LOSS_COUNT       WC   0x00000000  31:0 VALUE, transitions from TRACK or LOCKED to FREQ_ACQ
 0x130  REACQ_COUNT           WC   0x00000000  31:0 VALUE, transitions from PHASE_ACQ to FREQ_ACQ
-0x134  ARTM_EST_RESULT       RO   0x00000000  1:0 SLIP, 2 FLIP, 5:4 RUNNER_UP_SLIP, 6 RUNNER_UP_FLIP, 9:8 CELL
+0x134  ARTM_EST_RESULT       RO   0x00000000  1:0 SLIP, 2 FLIP, 5:4 RUNNER_UP_SLIP, 6 RUNNER_UP_FLIP, 9:8 CELL,
+                                              13:12 THIRD_SLIP, 14 THIRD_FLIP
 0x800  COEF[0] to COEF[255]  RW   undefined   15:0 TAP_EVEN, 31:16 TAP_ODD (signed taps)
 ====== ===================== ==== =========== ================================================================
 
@@ -406,11 +411,12 @@ EBN0 changes only at the end of an estimator window, and its relation to Eb/N0 d
 (:doc:`numerics`, "Reading the Eb/N0 estimate").
 
 ARTM_EST_RESULT holds the latest decision of the ARTM timing and parity estimate, taken at the symbol that
-leaves FREQ_ACQ: SLIP and FLIP are the interpolant slip and the parity flip of cell 0, and RUNNER_UP_SLIP and
-RUNNER_UP_FLIP those of the runner-up window phase, from which cell 2 is formed. A decision stays until the
-next one. CELL is the cell of the latest symbol, and 0 outside PHASE_ACQ of the ARTM acquisition. For example,
-a read of 0x00000136 shows the latest symbol in cell 1 of an acquisition whose estimate chose a slip of 2 with
-the parity flipped, and the runner-up at a slip of 3 without a flip.
+leaves FREQ_ACQ. SLIP and FLIP are the slip ``p*`` and the flip ``f*`` of the best window phase, which cell 0
+uses, and the RUNNER_UP and THIRD fields those of the runner-up and the third phase (``p2``, ``f2``, ``p3``,
+``f3``), from which cells 1 to 3 are formed. A decision stays until the next one. CELL is the cell (0 to 3) of
+the latest symbol, and 0 outside PHASE_ACQ of the ARTM acquisition. For example, a read of 0x00001136 shows the
+latest symbol in cell 1 of an acquisition whose estimate chose a slip of 2 with the parity flipped, the
+runner-up at a slip of 3 and the third phase at a slip of 1, both without a flip.
 
 The counters saturate at 0xFFFFFFFF. A write of any value clears a counter.
 

@@ -78,6 +78,7 @@ module cw_acq_seq
   localparam logic [CW_CELL_WIDTH-1:0] LAST_CELL = CW_CELL_WIDTH'(CW_ARTM_CELLS - 1);
   localparam logic [CW_ARTM_EST_SUM_WIDTH-1:0] SUM_MAX = '1;
   localparam logic [CW_PSP_RATE_WIDTH-1:0] RATE_MAX = '1;
+  localparam int unsigned RANKS = 3;
 
   typedef struct packed {
     cw_restart_key_t              restart_key;
@@ -95,10 +96,17 @@ module cw_acq_seq
 
   typedef logic [CW_ARTM_EST_SUM_WIDTH-1:0] est_sum_t;
 
-  // Slip that the estimate names for a window phase
-  function automatic logic [CW_SLIP_WIDTH-1:0] phase_slip(
-      input logic [PHASE_INDEX_WIDTH-1:0] phase);
-    return CW_SLIP_WIDTH'(phase) + CW_ARTM_EST_SLIP_OFFSET;
+  typedef struct packed {
+    logic [CW_SLIP_WIDTH-1:0] slip;
+    logic                     flip;
+  } cell_entry_t;
+
+  // Slip and flip from the timing and parity of one cell to those of the next
+  function automatic cell_entry_t cell_step(input cell_entry_t from, input cell_entry_t to,
+                                            input logic other_parity);
+    return
+    '{slip: to.slip - from.slip, flip: to.flip ^ from.flip ^ other_parity ^ (to.slip < from.slip)}
+    ;
   endfunction
 
   // log2 approximation: eight times the exponent, then the three bits below the leading one
@@ -115,169 +123,162 @@ module cw_acq_seq
     return {exponent, fraction};
   endfunction
 
-  seq_config_t                                            pending_config;
-  seq_config_t                                            config_q;
-  logic                                                   configured_q;
-  logic                                                   epoch_q;
-  logic                                                   config_artm;
-  logic                                                   config_psp;
-  logic                                                   epoch_switch;
-  logic                                                   restart;
-  logic                                                   restarted_q;
+  seq_config_t pending_config;
+  seq_config_t config_q;
+  logic configured_q;
+  logic epoch_q;
+  logic config_artm;
+  logic config_psp;
+  logic epoch_switch;
+  logic restart;
+  logic restarted_q;
 
-  cw_seq_state_e                                          state_q;
-  cw_seq_state_e                                          state_next;
-  logic          [           DWELL_WIDTH-1:0]             dwell_q;
-  logic                                                   retry_q;
-  logic          [         CW_CELL_WIDTH-1:0]             cell_q;
-  logic          [         CW_CELL_WIDTH-1:0]             cell_next;
-  logic                                                   passed_q;
-  logic                                                   passed_set;
-  logic                                                   cell_enter;
-  logic                                                   cell_dwell_done;
-  logic                                                   cell_pass;
-  logic          [         CW_SLIP_WIDTH-1:0]             cell_slip;
-  logic                                                   cell_flip;
+  cw_seq_state_e state_q;
+  cw_seq_state_e state_next;
+  logic [DWELL_WIDTH-1:0] dwell_q;
+  logic retry_q;
+  logic [CW_CELL_WIDTH-1:0] cell_q;
+  logic [CW_CELL_WIDTH-1:0] cell_next;
+  logic passed_q;
+  logic passed_set;
+  logic cell_enter;
+  logic cell_dwell_done;
+  logic cell_pass;
+  logic [CW_SLIP_WIDTH-1:0] cell_slip;
+  logic cell_flip;
 
-  logic                                                   symbol_s1_q;
-  logic                                                   symbol_s2_q;
-  logic                                                   symbol_s3_q;
-  logic                                                   decide;
-  logic                                                   decided_q;
+  logic symbol_s1_q;
+  logic symbol_s2_q;
+  logic symbol_s3_q;
+  logic decide;
+  logic decided_q;
 
-  logic signed   [         CW_CORR_WIDTH-1:0]             correlation_i;
-  logic signed   [         CW_CORR_WIDTH-1:0]             correlation_q;
-  logic          [       MAGNITUDE_WIDTH-1:0]             magnitude_i_s1_q;
-  logic          [       MAGNITUDE_WIDTH-1:0]             magnitude_q_s1_q;
-  cw_mode_e                                               symbol_mode;
-  logic                                                   symbol_artm;
-  logic          [         CW_LOCK_WIDTH-1:0]             distance_s1_q;
-  logic          [       MAGNITUDE_WIDTH-1:0]             lock_input_s1;
+  logic signed [CW_CORR_WIDTH-1:0] correlation_i;
+  logic signed [CW_CORR_WIDTH-1:0] correlation_q;
+  logic [MAGNITUDE_WIDTH-1:0] magnitude_i_s1_q;
+  logic [MAGNITUDE_WIDTH-1:0] magnitude_q_s1_q;
+  cw_mode_e symbol_mode;
+  logic symbol_artm;
+  logic [CW_LOCK_WIDTH-1:0] distance_s1_q;
+  logic [MAGNITUDE_WIDTH-1:0] lock_input_s1;
 
-  logic signed   [          FILTER_WIDTH-1:0]             filter_i_q;
-  logic signed   [          FILTER_WIDTH-1:0]             filter_q_q;
-  logic signed   [          FILTER_WIDTH-1:0]             difference_i_s2_q;
-  logic signed   [          FILTER_WIDTH-1:0]             difference_q_s2_q;
-  logic signed   [          FILTER_WIDTH-1:0]             metric_s4_q;
-  logic          [           SHIFT_WIDTH-1:0]             filter_shift;
+  logic signed [FILTER_WIDTH-1:0] filter_i_q;
+  logic signed [FILTER_WIDTH-1:0] filter_q_q;
+  logic signed [FILTER_WIDTH-1:0] difference_i_s2_q;
+  logic signed [FILTER_WIDTH-1:0] difference_q_s2_q;
+  logic signed [FILTER_WIDTH-1:0] metric_s4_q;
+  logic [SHIFT_WIDTH-1:0] filter_shift;
 
-  logic                                                   dwell_done;
-  logic                                                   aid_done;
-  logic                                                   lock_on;
-  logic                                                   lock_off;
-  logic          [           DWELL_WIDTH-1:0]             dwell_limit;
-  logic          [           LIMIT_WIDTH-1:0]             dwell_next;
-  logic          [           LIMIT_WIDTH-1:0]             phase_dwell_extended_q;
-  logic                                                   phase_dwell_done;
-  logic                                                   reacquire;
-  logic                                                   lock_loss;
-  logic                                                   parity_flip;
-  logic                                                   state_change;
+  logic dwell_done;
+  logic aid_done;
+  logic lock_on;
+  logic lock_off;
+  logic [DWELL_WIDTH-1:0] dwell_limit;
+  logic [LIMIT_WIDTH-1:0] dwell_next;
+  logic [LIMIT_WIDTH-1:0] phase_dwell_extended_q;
+  logic phase_dwell_done;
+  logic reacquire;
+  logic lock_loss;
+  logic parity_flip;
+  logic state_change;
 
-  logic                                                   slope_on;
-  logic signed   [           SLOPE_WIDTH-1:0]             slope_limit_q;
-  logic signed   [           SLOPE_WIDTH-1:0]             slope_limit_negated_q;
-  logic signed   [           SLOPE_WIDTH-1:0]             slope_sum_q;
-  logic signed   [           SLOPE_WIDTH-1:0]             slope_total_q;
-  logic          [   CW_LOOP_DELAY_WIDTH-1:0]             pending_loop_delay;
-  logic          [           LIMIT_WIDTH-1:0]             pending_slope_start;
-  logic          [           LIMIT_WIDTH-1:0]             slope_start_q;
-  logic          [   CW_PHASE_SLOPE_LOG2-1:0]             slope_count_q;
-  logic                                                   slope_ok_q;
-  logic                                                   slope_hold;
-  logic                                                   slope_window_end;
-  logic                                                   slope_ok;
-  logic                                                   slope_pass;
-  logic                                                   slope_clear;
+  logic slope_on;
+  logic signed [SLOPE_WIDTH-1:0] slope_limit_q;
+  logic signed [SLOPE_WIDTH-1:0] slope_limit_negated_q;
+  logic signed [SLOPE_WIDTH-1:0] slope_sum_q;
+  logic signed [SLOPE_WIDTH-1:0] slope_total_q;
+  logic [CW_LOOP_DELAY_WIDTH-1:0] pending_loop_delay;
+  logic [LIMIT_WIDTH-1:0] pending_slope_start;
+  logic [LIMIT_WIDTH-1:0] slope_start_q;
+  logic [CW_PHASE_SLOPE_LOG2-1:0] slope_count_q;
+  logic slope_ok_q;
+  logic slope_hold;
+  logic slope_window_end;
+  logic slope_ok;
+  logic slope_pass;
+  logic slope_clear;
 
-  logic          [           LIMIT_WIDTH-1:0]             psp_dwell_extended_q;
-  logic                                                   psp_dwell_done;
-  logic          [           LIMIT_WIDTH-1:0]             pending_psp_slope_start;
-  logic          [           LIMIT_WIDTH-1:0]             psp_slope_start_q;
-  logic signed   [CW_PSP_SLOPE_SUM_WIDTH-1:0]             psp_slope_sum_q;
-  logic signed   [CW_PSP_SLOPE_SUM_WIDTH-1:0]             psp_slope_total_s1_q;
-  logic          [      PSP_WINDOW_WIDTH-1:0]             psp_slope_count_q;
-  logic                                                   psp_slope_ok_q;
-  logic                                                   psp_within_s2_q;
-  logic                                                   psp_slope_hold;
-  logic                                                   psp_window_end;
-  logic                                                   psp_slope_ok;
-  logic                                                   psp_slope_pass;
-  logic                                                   psp_slope_clear;
+  logic [LIMIT_WIDTH-1:0] psp_dwell_extended_q;
+  logic psp_dwell_done;
+  logic signed [CW_PSP_SLOPE_SUM_WIDTH-1:0] psp_slope_sum_q;
+  logic signed [CW_PSP_SLOPE_SUM_WIDTH-1:0] psp_slope_total_s1_q;
+  logic [PSP_WINDOW_WIDTH-1:0] psp_slope_count_q;
+  logic psp_slope_ok_q;
+  logic psp_geared_q;
+  logic psp_within_s2_q;
+  logic psp_slope_hold;
+  logic psp_window_end;
+  logic psp_window_pass;
+  logic psp_slope_ok;
+  logic psp_geared;
+  logic psp_slope_clear;
 
-  logic          [           DWELL_WIDTH-1:0]             pending_est_start;
-  logic          [           DWELL_WIDTH-1:0]             est_start_q;
-  logic                                                   est_on_s2_q;
-  logic                                                   est_clear_s2_q;
-  logic                                                   est_add_s2_q;
-  logic                                                   est_parity_q;
-  logic                                                   est_update;
-  est_sum_t                                               est_sum_q               [PHASES] [2];
-  logic                                                   est_s3_q;
-  logic                                                   est_s4_q;
-  logic                                                   est_s5_q;
-  logic                                                   est_s6_q;
-  logic signed   [      DIFFERENCE_WIDTH-1:0]             est_difference_s4_q     [PHASES];
-  est_sum_t                                               est_magnitude_s5_q      [PHASES];
-  logic          [                PHASES-1:0]             est_sign_s5_q;
-  logic          [                PHASES-1:0]             est_sign_s6_q;
-  logic          [                PHASES-1:0][PHASES-1:0] est_beats_s6_q;
-  logic          [     PHASE_INDEX_WIDTH-1:0]             est_best;
-  logic          [     PHASE_INDEX_WIDTH-1:0]             est_runner_up;
-  logic          [         CW_SLIP_WIDTH-1:0]             est_slip_s7_q;
-  logic                                                   est_flip_s7_q;
-  logic          [         CW_SLIP_WIDTH-1:0]             est_runner_up_slip_s7_q;
-  logic                                                   est_runner_up_flip_s7_q;
-  logic          [         CW_SLIP_WIDTH-1:0]             est_third_slip_s7_q;
-  logic                                                   est_third_flip_s7_q;
-  logic          [         CW_SLIP_WIDTH-1:0]             result_slip_q;
-  logic                                                   result_flip_q;
-  logic          [         CW_SLIP_WIDTH-1:0]             result_runner_up_slip_q;
-  logic                                                   result_runner_up_flip_q;
-  logic          [         CW_SLIP_WIDTH-1:0]             third_slip_q;
-  logic                                                   third_flip_q;
-  logic          [         CW_CELL_WIDTH-1:0]             cell_status_q;
+  logic [DWELL_WIDTH-1:0] pending_est_start;
+  logic [DWELL_WIDTH-1:0] est_start_q;
+  logic est_on_s2_q;
+  logic est_clear_s2_q;
+  logic est_add_s2_q;
+  logic est_parity_q;
+  logic est_update;
+  est_sum_t est_sum_q[PHASES][2];
+  logic est_s3_q;
+  logic est_s4_q;
+  logic est_s5_q;
+  logic est_s6_q;
+  logic signed [DIFFERENCE_WIDTH-1:0] est_difference_s4_q[PHASES];
+  est_sum_t est_magnitude_s5_q[PHASES];
+  logic [PHASES-1:0] est_positive_s5_q;
+  logic [PHASES-1:0] est_positive_s6_q;
+  logic [PHASES-1:0][PHASES-1:0] est_beats_s6_q;
+  logic [PHASE_INDEX_WIDTH-1:0] est_rank[RANKS];
+  cell_entry_t est_pick[RANKS];
+  cell_entry_t est_pick_s7_q[RANKS];
+  cell_entry_t est_entry_s7_q[1:LAST_CELL];
+  cell_entry_t result_pick_q[RANKS];
+  cell_entry_t cell_entry_q[1:LAST_CELL];
+  cell_entry_t cell_entry[CW_ARTM_CELLS];
+  logic [CW_CELL_WIDTH-1:0] cell_status_q;
 
-  logic          [           DWELL_WIDTH-1:0]             gear_time_q;
-  logic          [     CW_PSP_RATE_WIDTH-1:0]             rate_base_q;
-  logic          [     CW_PSP_RATE_WIDTH-1:0]             rate_geared_q;
-  logic          [       CW_PSP_RATE_WIDTH:0]             pending_rate_geared;
+  logic [DWELL_WIDTH-1:0] gear_time_q;
+  logic [CW_PSP_RATE_WIDTH-1:0] rate_base_q;
+  logic [CW_PSP_RATE_WIDTH-1:0] rate_geared_q;
+  logic [CW_PSP_RATE_WIDTH:0] pending_rate_geared;
 
-  logic                                                   reacquire_q;
-  logic                                                   lock_loss_q;
-  logic                                                   flip_q;
-  logic          [         CW_SLIP_WIDTH-1:0]             slip_q;
-  logic                                                   flush_q;
-  logic                                                   phase_clear_q;
-  logic                                                   timing_clear_q;
+  logic reacquire_q;
+  logic lock_loss_q;
+  logic flip_q;
+  logic [CW_SLIP_WIDTH-1:0] slip_q;
+  logic flush_q;
+  logic phase_clear_q;
+  logic timing_clear_q;
 
-  logic          [          SQUARE_WIDTH-1:0]             square_s2_q;
-  logic          [    WINDOW_COUNT_WIDTH-1:0]             window_count_q;
-  logic          [    WINDOW_COUNT_WIDTH-1:0]             window_last;
-  logic                                                   window_end_s2_q;
-  logic          [        MEAN_SUM_WIDTH-1:0]             mean_sum_q;
-  logic          [       POWER_SUM_WIDTH-1:0]             power_sum_q;
-  logic          [        MEAN_SUM_WIDTH-1:0]             mean_sum_next;
-  logic          [       POWER_SUM_WIDTH-1:0]             power_sum_next;
+  logic [SQUARE_WIDTH-1:0] square_s2_q;
+  logic [WINDOW_COUNT_WIDTH-1:0] window_count_q;
+  logic [WINDOW_COUNT_WIDTH-1:0] window_last;
+  logic window_end_s2_q;
+  logic [MEAN_SUM_WIDTH-1:0] mean_sum_q;
+  logic [POWER_SUM_WIDTH-1:0] power_sum_q;
+  logic [MEAN_SUM_WIDTH-1:0] mean_sum_next;
+  logic [POWER_SUM_WIDTH-1:0] power_sum_next;
 
-  logic                                                   ebn0_t1_q;
-  logic                                                   ebn0_t2_q;
-  logic                                                   ebn0_t3_q;
-  logic                                                   ebn0_t4_q;
-  logic                                                   ebn0_t5_q;
-  logic                                                   ebn0_t6_q;
-  logic          [        MEAN_SUM_WIDTH-1:0]             window_mean_sum_t1_q;
-  logic          [       POWER_SUM_WIDTH-1:0]             window_power_sum_t1_q;
-  logic          [     WINDOW_LOG2_WIDTH-1:0]             window_log2_t1_q;
-  logic          [       MAGNITUDE_WIDTH-1:0]             mean_t2_q;
-  logic          [          SQUARE_WIDTH-1:0]             power_t2_q;
-  logic          [          SQUARE_WIDTH-1:0]             mean_square_t3_q;
-  logic          [          SQUARE_WIDTH-1:0]             variance_t4_q;
-  logic          [             LOG_WIDTH-1:0]             mean_square_log_t5_q;
-  logic          [             LOG_WIDTH-1:0]             variance_log_t5_q;
-  logic signed   [            EBN0_WIDTH-1:0]             ebn0_q;
-  logic                                                   locked_q;
-  logic                                                   parity_q;
+  logic ebn0_t1_q;
+  logic ebn0_t2_q;
+  logic ebn0_t3_q;
+  logic ebn0_t4_q;
+  logic ebn0_t5_q;
+  logic ebn0_t6_q;
+  logic [MEAN_SUM_WIDTH-1:0] window_mean_sum_t1_q;
+  logic [POWER_SUM_WIDTH-1:0] window_power_sum_t1_q;
+  logic [WINDOW_LOG2_WIDTH-1:0] window_log2_t1_q;
+  logic [MAGNITUDE_WIDTH-1:0] mean_t2_q;
+  logic [SQUARE_WIDTH-1:0] power_t2_q;
+  logic [SQUARE_WIDTH-1:0] mean_square_t3_q;
+  logic [SQUARE_WIDTH-1:0] variance_t4_q;
+  logic [LOG_WIDTH-1:0] mean_square_log_t5_q;
+  logic [LOG_WIDTH-1:0] variance_log_t5_q;
+  logic signed [EBN0_WIDTH-1:0] ebn0_q;
+  logic locked_q;
+  logic parity_q;
 
   // Configuration epochs
   assign pending_config = '{
@@ -456,8 +457,8 @@ module cw_acq_seq
     end
   end
 
-  // Timing and parity estimate. The sums restart at t = freq_dwell - 2^k (at t = 0 for a shorter dwell),
-  // and from there on every FREQ_ACQ symbol adds its squared steps into the sums of its tag parity.
+  // Timing and parity estimate. The sums restart at the start of FREQ_ACQ and at t = freq_dwell - 2^k, and
+  // from there on every FREQ_ACQ symbol adds its squared steps into the sums of its tag parity.
   always_comb begin
     logic [DWELL_WIDTH:0] start;
     start = {1'b0, ctrl_chan_pending_cfg.freq_dwell} -
@@ -482,19 +483,20 @@ module cw_acq_seq
   always_ff @(posedge clk) begin
     if (symbol_s1_q) begin
       est_on_s2_q    <= config_psp & (state_q == CW_SEQ_FREQ_ACQ);
-      est_clear_s2_q <= dwell_q == est_start_q;
+      est_clear_s2_q <= (dwell_q == '0) | (dwell_q == est_start_q);
       est_add_s2_q   <= dwell_q >= est_start_q;
     end
   end
 
-  assign est_update = loops_seq_est_valid & est_on_s2_q & est_add_s2_q;
+  assign est_update = loops_seq_est_valid & est_on_s2_q & (est_add_s2_q | est_clear_s2_q);
 
   for (genvar phase = 0; phase < PHASES; phase++) begin : g_est_sum
     for (genvar parity = 0; parity < 2; parity++) begin : g_parity
       logic [CW_ARTM_EST_SUM_WIDTH:0] sum;
 
       assign sum = (CW_ARTM_EST_SUM_WIDTH + 1)'(est_clear_s2_q ? '0 : est_sum_q[phase][parity]) +
-          (CW_ARTM_EST_SUM_WIDTH + 1)'((est_parity_q == 1'(parity)) ? loops_seq_est_steps[phase] : '0);
+          (CW_ARTM_EST_SUM_WIDTH + 1)'((est_add_s2_q && est_parity_q == 1'(parity)) ?
+          loops_seq_est_steps[phase] : '0);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -535,7 +537,7 @@ module cw_acq_seq
         est_magnitude_s5_q[phase] <= est_difference_s4_q[phase][DIFFERENCE_WIDTH-1] ?
             CW_ARTM_EST_SUM_WIDTH'(-est_difference_s4_q[phase]) :
             CW_ARTM_EST_SUM_WIDTH'(est_difference_s4_q[phase]);
-        est_sign_s5_q[phase] <= est_difference_s4_q[phase][DIFFERENCE_WIDTH-1];
+        est_positive_s5_q[phase] <= est_difference_s4_q[phase] > 0;
       end
     end
   end
@@ -549,76 +551,61 @@ module cw_acq_seq
               (a > b) && (est_magnitude_s5_q[a] > est_magnitude_s5_q[b]);
         end
       end
-      est_sign_s6_q <= est_sign_s5_q;
+      est_positive_s6_q <= est_positive_s5_q;
     end
   end
 
-  // The best phase beats the other three and the runner-up two of them
+  // p*, p2 and p3 beat three, two and one of the others
   always_comb begin
-    est_best      = '0;
-    est_runner_up = '0;
-    for (int phase = 0; phase < PHASES; phase++) begin
-      if ($countones(est_beats_s6_q[phase]) == 3) begin
-        est_best = PHASE_INDEX_WIDTH'(phase);
+    for (int rank = 0; rank < RANKS; rank++) begin
+      est_rank[rank] = '0;
+      for (int phase = 0; phase < PHASES; phase++) begin
+        if ($countones(est_beats_s6_q[phase]) == PHASES - 1 - rank) begin
+          est_rank[rank] = PHASE_INDEX_WIDTH'(phase);
+        end
       end
-      if ($countones(est_beats_s6_q[phase]) == 2) begin
-        est_runner_up = PHASE_INDEX_WIDTH'(phase);
-      end
+      est_pick[rank] = '{
+          slip: CW_SLIP_WIDTH'(est_rank[rank]) + CW_ARTM_EST_SLIP_OFFSET,
+          flip: est_positive_s6_q[est_rank[rank]] ^ CW_ARTM_EST_FLIP_SENSE
+      };
     end
   end
 
-  // Cell 2 slips from the timing of cell 0 to that of the runner-up, a symbol further when the slip wraps
+  // Each cell slips and flips from the timing and parity of the cell before. A slip that wraps past the
+  // previous one moves the symbols on by one, which takes a flip of its own.
   always_ff @(posedge clk) begin
     if (est_s6_q) begin
-      est_slip_s7_q <= phase_slip(est_best);
-      est_flip_s7_q <= est_sign_s6_q[est_best] ^ CW_ARTM_EST_FLIP_SENSE;
-      est_runner_up_slip_s7_q <= phase_slip(est_runner_up);
-      est_runner_up_flip_s7_q <= est_sign_s6_q[est_runner_up] ^ CW_ARTM_EST_FLIP_SENSE;
-      est_third_slip_s7_q <= phase_slip(est_runner_up) - phase_slip(est_best);
-      est_third_flip_s7_q     <= est_sign_s6_q[est_runner_up] ^ est_sign_s6_q[est_best] ^ 1'b1 ^
-          (phase_slip(
-          est_runner_up
-      ) < phase_slip(
-          est_best
-      ));
+      est_pick_s7_q <= est_pick;
+      for (int entered = 1; entered < CW_ARTM_CELLS; entered++) begin
+        est_entry_s7_q[entered] <= (entered < RANKS) ?
+            cell_step(est_pick[entered-1], est_pick[entered], 1'b0) :
+            cell_step(est_pick[RANKS-1], est_pick[0], 1'b1);
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      result_slip_q           <= '0;
-      result_flip_q           <= 1'b0;
-      result_runner_up_slip_q <= '0;
-      result_runner_up_flip_q <= 1'b0;
-      third_slip_q            <= '0;
-      third_flip_q            <= 1'b0;
+      result_pick_q <= '{default: '0};
+      cell_entry_q  <= '{default: '0};
     end else if (decide && cell_enter && cell_next == '0) begin
-      result_slip_q           <= est_slip_s7_q;
-      result_flip_q           <= est_flip_s7_q;
-      result_runner_up_slip_q <= est_runner_up_slip_s7_q;
-      result_runner_up_flip_q <= est_runner_up_flip_s7_q;
-      third_slip_q            <= est_third_slip_s7_q;
-      third_flip_q            <= est_third_flip_s7_q;
+      result_pick_q <= est_pick_s7_q;
+      cell_entry_q  <= est_entry_s7_q;
     end
   end
 
-  // Cells of PHASE_ACQ. The dwell extension, the first slope window and the gear are taken at the epoch like
-  // the other limits.
-  assign pending_psp_slope_start = LIMIT_WIDTH'(ctrl_chan_pending_cfg.psp_gear_time) +
-      LIMIT_WIDTH'(pending_loop_delay);
+  // Cells of PHASE_ACQ. The dwell extension and the gear are taken at the epoch like the other limits.
   assign pending_rate_geared = (CW_PSP_RATE_WIDTH + 1)'(ctrl_chan_pending_cfg.psp_shift) +
       (CW_PSP_RATE_WIDTH + 1)'(ctrl_chan_pending_cfg.psp_gear_shift);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       psp_dwell_extended_q <= '0;
-      psp_slope_start_q    <= '0;
       gear_time_q          <= '0;
       rate_base_q          <= '0;
       rate_geared_q        <= '0;
     end else if (epoch_switch) begin
       psp_dwell_extended_q <= LIMIT_WIDTH'(pending_config.phase_dwell) + PSP_DWELL_EXTENSION;
-      psp_slope_start_q <= pending_psp_slope_start;
       gear_time_q <= ctrl_chan_pending_cfg.psp_gear_time;
       rate_base_q <= ctrl_chan_pending_cfg.psp_shift;
       rate_geared_q        <= pending_rate_geared[CW_PSP_RATE_WIDTH] ? RATE_MAX :
@@ -626,8 +613,10 @@ module cw_acq_seq
     end
   end
 
-  // Fine-phase slope window. The step comes with the loop input, so Sp + step and its test against the
-  // limit are ready long before the transition.
+  // Fine-phase slope windows. The step comes with the loop input, so Sp + step and its test against the
+  // limit are ready long before the transition. A window that passes in the fast gear gears down, and one
+  // that passes in the slow gear lets TRACK start. The rule is always on, and a limit of 0 passes only a sum
+  // of exactly 0.
   always_ff @(posedge clk) begin
     if (loops_seq_valid) begin
       psp_slope_total_s1_q <= psp_slope_sum_q + CW_PSP_SLOPE_SUM_WIDTH'(loops_seq_input.psp_step);
@@ -641,10 +630,11 @@ module cw_acq_seq
     end
   end
 
-  assign psp_slope_hold = !passed_q || (LIMIT_WIDTH'(dwell_q) < psp_slope_start_q);
+  assign psp_slope_hold = !passed_q || (dwell_q < gear_time_q);
   assign psp_window_end = psp_slope_count_q == '1;
-  assign psp_slope_ok = !psp_slope_hold && (psp_window_end ? psp_within_s2_q : psp_slope_ok_q);
-  assign psp_slope_pass = !slope_on | psp_slope_ok;
+  assign psp_window_pass = psp_window_end && psp_within_s2_q;
+  assign psp_geared = !psp_slope_hold && (psp_geared_q || psp_window_pass);
+  assign psp_slope_ok = !psp_slope_hold && (psp_slope_ok_q || (psp_geared_q && psp_window_pass));
   assign psp_slope_clear = cell_enter | (state_next != CW_SEQ_PHASE_ACQ);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -652,14 +642,17 @@ module cw_acq_seq
       psp_slope_sum_q   <= '0;
       psp_slope_count_q <= '0;
       psp_slope_ok_q    <= 1'b0;
+      psp_geared_q      <= 1'b0;
     end else if ((loops_seq_valid && restart) || (decide && psp_slope_clear)) begin
       psp_slope_sum_q   <= '0;
       psp_slope_count_q <= '0;
       psp_slope_ok_q    <= 1'b0;
+      psp_geared_q      <= 1'b0;
     end else if (decide && config_psp && state_q == CW_SEQ_PHASE_ACQ) begin
       psp_slope_sum_q   <= (psp_slope_hold || psp_window_end) ? '0 : psp_slope_total_s1_q;
       psp_slope_count_q <= psp_slope_hold ? '0 : psp_slope_count_q + 1'b1;
       psp_slope_ok_q    <= psp_slope_ok;
+      psp_geared_q      <= psp_geared;
     end
   end
 
@@ -669,21 +662,14 @@ module cw_acq_seq
 
   // Slip and flip of the cell being entered. Cell 0 takes the decision of this very symbol.
   always_comb begin
-    unique case (cell_next)
-      2'd0: begin
-        cell_slip = est_slip_s7_q;
-        cell_flip = est_flip_s7_q;
-      end
-      2'd1: begin
-        cell_slip = '0;
-        cell_flip = 1'b1;
-      end
-      default: begin
-        cell_slip = third_slip_q;
-        cell_flip = third_flip_q;
-      end
-    endcase
+    cell_entry[0] = est_pick_s7_q[0];
+    for (int entered = 1; entered < CW_ARTM_CELLS; entered++) begin
+      cell_entry[entered] = cell_entry_q[entered];
+    end
   end
+
+  assign cell_slip = cell_entry[cell_next].slip;
+  assign cell_flip = cell_entry[cell_next].flip;
 
   // Transition
   always_comb begin
@@ -727,7 +713,7 @@ module cw_acq_seq
                 reacquire  = 1'b1;
               end
             end
-          end else if (lock_on && psp_slope_pass) begin
+          end else if (lock_on && psp_slope_ok) begin
             state_next = CW_SEQ_TRACK;
           end else if (psp_dwell_done) begin
             state_next = CW_SEQ_FREQ_ACQ;
@@ -956,8 +942,7 @@ module cw_acq_seq
 
   // Gear of the record three symbols on, from the state and time that the next symbol will have
   assign seq_loops_psp_on = config_psp & (state_q == CW_SEQ_PHASE_ACQ);
-  assign seq_loops_psp_rate     = !seq_loops_psp_on ? '0 :
-      (dwell_q >= gear_time_q) ? rate_geared_q : rate_base_q;
+  assign seq_loops_psp_rate = !seq_loops_psp_on ? '0 : psp_geared_q ? rate_geared_q : rate_base_q;
 
   assign seq_surv_valid = symbol_s1_q;
   assign seq_surv_locked = state_q == CW_SEQ_LOCKED;
@@ -970,11 +955,13 @@ module cw_acq_seq
   assign seq_ctrl_ebn0_valid = ebn0_t6_q;
   assign seq_ctrl_ebn0 = ebn0_q;
   assign seq_ctrl_artm_est_result = '{
+          third_flip: result_pick_q[2].flip,
+          third_slip: result_pick_q[2].slip,
           cell_index: cell_status_q,
-          runner_up_flip: result_runner_up_flip_q,
-          runner_up_slip: result_runner_up_slip_q,
-          flip: result_flip_q,
-          slip: result_slip_q
+          runner_up_flip: result_pick_q[1].flip,
+          runner_up_slip: result_pick_q[1].slip,
+          flip: result_pick_q[0].flip,
+          slip: result_pick_q[0].slip
       };
 
   // The sequencer reads only the epoch and parity bits, the correlation, the lock distance and the fine-phase

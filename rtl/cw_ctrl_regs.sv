@@ -316,12 +316,14 @@ module cw_ctrl_regs
       RegLockLossCount: read_data = count_q[CountLockLoss];
       RegReacqCount: read_data = count_q[CountReacquire];
       RegArtmEstResult: begin
-        read_only      = 1'b1;
-        read_data[1:0] = chan_ctrl_artm_est_result.slip;
-        read_data[2]   = chan_ctrl_artm_est_result.flip;
-        read_data[5:4] = chan_ctrl_artm_est_result.runner_up_slip;
-        read_data[6]   = chan_ctrl_artm_est_result.runner_up_flip;
-        read_data[9:8] = chan_ctrl_artm_est_result.cell_index;
+        read_only        = 1'b1;
+        read_data[1:0]   = chan_ctrl_artm_est_result.slip;
+        read_data[2]     = chan_ctrl_artm_est_result.flip;
+        read_data[5:4]   = chan_ctrl_artm_est_result.runner_up_slip;
+        read_data[6]     = chan_ctrl_artm_est_result.runner_up_flip;
+        read_data[9:8]   = chan_ctrl_artm_est_result.cell_index;
+        read_data[13:12] = chan_ctrl_artm_est_result.third_slip;
+        read_data[14]    = chan_ctrl_artm_est_result.third_flip;
       end
       default: begin
         read_hit = feed_forward_hit | expected_hit | energy_hit;

@@ -130,9 +130,9 @@ package cw_pkg;
   // ARTM acquisition: timing and parity estimate, cells and per-survivor phase
   localparam int unsigned CW_ARTM_EST_WIDTH         = 16;
   localparam int unsigned CW_ARTM_EST_SQUARE_SHIFT  = 14;
-  localparam int unsigned CW_ARTM_EST_SUM_WIDTH     = 26;
+  localparam int unsigned CW_ARTM_EST_SUM_WIDTH     = 32;
   localparam int unsigned CW_ARTM_EST_LENGTH_WIDTH  = 4;
-  localparam int unsigned CW_ARTM_CELLS             = 3;
+  localparam int unsigned CW_ARTM_CELLS             = 4;
   localparam int unsigned CW_CELL_WIDTH             = 2;
   localparam int unsigned CW_SLIP_WIDTH             = 2;
   localparam int unsigned CW_PSP_STEP_WIDTH         = 12;
@@ -142,9 +142,9 @@ package cw_pkg;
   localparam int unsigned CW_PSP_SLOPE_SUM_WIDTH    = 24;
   localparam int unsigned CW_PSP_DWELL_EXTENSION    = 512;
 
-  // Window phase of the estimate to interpolant slip, and sign of the parity difference to parity flip
+  // Window phase of the estimate to interpolant slip, and a positive parity difference to parity flip
   localparam logic [CW_SLIP_WIDTH-1:0] CW_ARTM_EST_SLIP_OFFSET = '0;
-  localparam logic                     CW_ARTM_EST_FLIP_SENSE  = 1'b0;
+  localparam logic                     CW_ARTM_EST_FLIP_SENSE  = 1'b1;
 
   // Complex sample after ingress, AGC, derotator and interpolator
   typedef struct packed {
@@ -260,6 +260,8 @@ package cw_pkg;
 
   // Decision of the ARTM timing and parity estimate and the cell in use, read in ARTM_EST_RESULT
   typedef struct packed {
+    logic                     third_flip;
+    logic [CW_SLIP_WIDTH-1:0] third_slip;
     logic [CW_CELL_WIDTH-1:0] cell_index;
     logic                     runner_up_flip;
     logic [CW_SLIP_WIDTH-1:0] runner_up_slip;

@@ -48,8 +48,9 @@ module cw_acq_seq_checker
     input logic                             passed_q,
     input logic                             passed_set,
     input logic          [            15:0] cell_dwell,
-    input logic                             psp_slope_on,
     input logic                             psp_slope_ok,
+    input logic                             psp_slope_ok_q,
+    input logic                             psp_geared_q,
     input logic                             reacquire,
     input logic          [             1:0] seq_loops_slip,
     input logic                             seq_loops_psp_on,
@@ -268,9 +269,6 @@ module cw_acq_seq_checker
     end
   end
 
-  CellRange :
-  assert property (@(posedge clk) disable iff (!checks_on) cell_q <= 2'd2 && cell_status <= 2'd2);
-
   CellOnlyInPspPhaseAcq :
   assert property (@(posedge clk) disable iff (!checks_on)
     cell_q != '0 || passed_q |-> psp && state_q == CW_SEQ_PHASE_ACQ);
@@ -289,16 +287,24 @@ module cw_acq_seq_checker
     decide && cell_enter |-> psp && (state_q == CW_SEQ_FREQ_ACQ ?
       cell_next == 2'd0 : state_q == CW_SEQ_PHASE_ACQ && !passed_q && cell_next == cell_q + 2'd1));
 
+  // TRACK needs a passing window in the slow gear, after one in the fast gear
   PspTrackAfterPass :
   assert property (@(posedge clk) disable iff (!checks_on)
     decide && psp && state_q == CW_SEQ_PHASE_ACQ && state_next == CW_SEQ_TRACK |->
-      passed_q && lock_on && (!psp_slope_on || psp_slope_ok));
+      passed_q && lock_on && psp_slope_ok);
+
+  SlowGearBeforeSlope :
+  assert property (@(posedge clk) disable iff (!checks_on) psp_slope_ok_q |-> psp_geared_q);
+
+  GearOnlyInPassedCell :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    psp_geared_q |-> psp && state_q == CW_SEQ_PHASE_ACQ && passed_q);
 
   PspReacquire :
   assert property (@(posedge clk) disable iff (!checks_on)
     decide && psp && state_q == CW_SEQ_PHASE_ACQ && reacquire |->
       passed_q ? 17'(dwell_q) + 17'd1 >= 17'(phase_dwell) + (lock_on ? 17'd512 : 17'd0) :
-      cell_q == 2'd2 && 17'(dwell_q) + 17'd1 >= 17'(cell_dwell));
+      cell_q == 2'd3 && 17'(dwell_q) + 17'd1 >= 17'(cell_dwell));
 
   // A slip always rides on a flush
   SlipWithFlush :
@@ -387,8 +393,9 @@ bind cw_acq_seq cw_acq_seq_checker #(
     .passed_q              (passed_q),
     .passed_set            (passed_set),
     .cell_dwell            (config_q.cell_dwell),
-    .psp_slope_on          (slope_on),
     .psp_slope_ok          (psp_slope_ok),
+    .psp_slope_ok_q        (psp_slope_ok_q),
+    .psp_geared_q          (psp_geared_q),
     .reacquire             (reacquire),
     .seq_loops_slip        (seq_loops_slip),
     .seq_loops_psp_on      (seq_loops_psp_on),

@@ -39,8 +39,11 @@ module cw_acq_seq_cover
   CellTwoEntered :
   cover property (@(posedge clk) phase_acq && cell_enter && cell_next == 2'd2);
 
-  ReacquireAfterCellTwo :
-  cover property (@(posedge clk) phase_acq && !passed_q && cell_q == 2'd2 && reacquire);
+  CellThreeEntered :
+  cover property (@(posedge clk) phase_acq && cell_enter && cell_next == 2'd3);
+
+  ReacquireAfterCellThree :
+  cover property (@(posedge clk) phase_acq && !passed_q && cell_q == 2'd3 && reacquire);
 
   ReacquireAfterPass :
   cover property (@(posedge clk) phase_acq && passed_q && reacquire);
@@ -54,6 +57,9 @@ module cw_acq_seq_cover
 
   TrackFromCellTwo :
   cover property (@(posedge clk) phase_acq && cell_q == 2'd2 && state_next == CW_SEQ_TRACK);
+
+  TrackFromCellThree :
+  cover property (@(posedge clk) phase_acq && cell_q == 2'd3 && state_next == CW_SEQ_TRACK);
 
 endmodule
 

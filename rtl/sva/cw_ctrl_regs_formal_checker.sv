@@ -146,6 +146,9 @@ module cw_ctrl_regs_formal_checker
   ArtmEstResultRead :
   assert property (bus_regs_offset == RegArtmEstResult |-> regs_bus_hit &&
       regs_bus_error == bus_regs_write && regs_bus_read_data == DATA_WIDTH'({
+    chan_ctrl_artm_est_result.third_flip,
+    chan_ctrl_artm_est_result.third_slip,
+    2'b00,
     chan_ctrl_artm_est_result.cell_index,
     1'b0,
     chan_ctrl_artm_est_result.runner_up_flip,

@@ -76,7 +76,7 @@ module cw_loops_tb
     output logic       ctrl_ebn0_valid,
     output logic [9:0] ctrl_ebn0,
     output logic       parity_flip,
-    output logic [7:0] ctrl_artm_est_result
+    output logic [10:0] ctrl_artm_est_result
 );
 
   cw_chan_cfg_t                              pending_cfg;

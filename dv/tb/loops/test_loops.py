@@ -31,8 +31,8 @@ LOOP_DELAY = {0: 8, 1: 10, 2: 12, 3: 8}
 THETA_MASK = (1 << 32) - 1
 
 # ARTM acquisition: estimate sums, cells, fine-phase slope window and gear
-EST_SUM_MAX = (1 << 26) - 1
-CELLS = 3
+EST_SUM_MAX = (1 << 32) - 1
+CELLS = 4
 PSP_WINDOW = 256
 PSP_DWELL_EXTENSION = 512
 PSP_RATE_MAX = 31
@@ -121,7 +121,7 @@ def test_loops_slope_after_aid(seed):
 
 
 # Every epoch is ARTM with the timing and parity estimate, cells and per-survivor phase on, now and then off
-@pytest.mark.parametrize("seed", [71, 72, 73])
+@pytest.mark.parametrize("seed", [72, 73, 75])
 def test_loops_artm_acq(seed):
     run_simulation(
         test_name=f"test_loops_artm_acq_{seed}",
@@ -132,7 +132,7 @@ def test_loops_artm_acq(seed):
     )
 
 
-# Long estimate windows whose sums saturate, with ties between the window phases
+# Long estimate windows whose sums pass 2^26, with ties between the window phases
 def test_loops_artm_estimate():
     run_simulation(
         test_name="test_loops_artm_estimate",
@@ -256,8 +256,9 @@ class LoopModel:
         self.psp_count = 0
         self.psp_ok = False
         self.est_sums = [[0, 0] for _ in range(4)]
-        self.est_result = (0, 0, 0, 0)
-        self.third = (0, 0)
+        self.psp_geared = False
+        self.est_result = (0, 0, 0, 0, 0, 0)
+        self.entries = [(0, 0)] * CELLS
         self.cell_status = 0
 
     def psp(self, cfg):
@@ -265,23 +266,20 @@ class LoopModel:
 
     def psp_window_closes(self, cfg):
         return (self.state == PHASE_ACQ and self.psp(cfg) and self.passed and
-                self.dwell >= cfg["psp_gear_time"] + LOOP_DELAY[MODE_ARTM] and self.psp_count == PSP_WINDOW - 1)
+                self.dwell >= cfg["psp_gear_time"] and self.psp_count == PSP_WINDOW - 1)
 
     def decide_estimate(self):
-        """Slip and flip of the best and the runner-up window phase, from the sums of both parities."""
+        """Slips and flips of the best, the runner-up and the third window phase, and the entries of the four
+        cells: the three phases with their own parities, then the timing of the best with the other parity."""
         difference = [self.est_sums[p][0] - self.est_sums[p][1] for p in range(4)]
-        best = min(range(4), key=lambda p: (-abs(difference[p]), p))
-        runner_up = min((p for p in range(4) if p != best), key=lambda p: (-abs(difference[p]), p))
+        order = sorted(range(4), key=lambda p: (-abs(difference[p]), p))
+        picks = [((p + EST_SLIP_OFFSET) % 4, int(difference[p] > 0) ^ EST_FLIP_SENSE) for p in order[:3]]
 
-        def slip(p):
-            return (p + EST_SLIP_OFFSET) % 4
+        def step(before, after, other_parity):
+            return (after[0] - before[0]) % 4, after[1] ^ before[1] ^ other_parity ^ int(after[0] < before[0])
 
-        def flip(p):
-            return int(difference[p] < 0) ^ EST_FLIP_SENSE
-
-        self.est_result = (slip(best), flip(best), slip(runner_up), flip(runner_up))
-        self.third = ((slip(runner_up) - slip(best)) % 4,
-                      flip(runner_up) ^ flip(best) ^ 1 ^ int(slip(runner_up) < slip(best)))
+        self.est_result = (*picks[0], *picks[1], *picks[2])
+        self.entries = [picks[0], step(picks[0], picks[1], 0), step(picks[1], picks[2], 0), step(picks[2], picks[0], 1)]
         self.decisions += 1
 
     def slope_hold(self, cfg):
@@ -311,6 +309,7 @@ class LoopModel:
             self.passed = False
             self.psp_sum = self.psp_count = 0
             self.psp_ok = False
+            self.psp_geared = False
 
         state = self.state
         tracking = state in (TRACK, LOCKED)
@@ -350,7 +349,7 @@ class LoopModel:
         # Timing and parity estimate over the last 2^k symbols of FREQ_ACQ
         if psp and state == FREQ_ACQ:
             start = max(0, cfg["freq_dwell"] - (1 << cfg["artm_est_length_log2"]))
-            if self.dwell == start:
+            if self.dwell in (0, start):
                 self.est_sums = [[0, 0] for _ in range(4)]
             if self.dwell >= start:
                 for phase in range(4):
@@ -384,32 +383,34 @@ class LoopModel:
                 next_state = PHASE_ACQ
                 if psp:
                     self.decide_estimate()
-                    cell_event = (0, self.est_result[0], self.est_result[1])
+                    cell_event = (0, *self.entries[0])
         elif psp_phase:
-            # Fine-phase slope window, then the judge of the cell, TRACK and the dwell
-            if not self.passed or self.dwell < cfg["psp_gear_time"] + LOOP_DELAY[MODE_ARTM]:
+            # Fine-phase slope windows, a pass in the fast gear gearing down and one in the slow gear allowing
+            # TRACK, then the judge of the cell, TRACK and the dwell
+            if not self.passed or self.dwell < cfg["psp_gear_time"]:
                 self.psp_sum = self.psp_count = 0
-                self.psp_ok = False
+                self.psp_ok = self.psp_geared = False
             elif self.psp_count == PSP_WINDOW - 1:
                 total = abs(self.psp_sum + symbol["psp_step"])
                 self.psp_exact += int(total == cfg["phase_slope_limit"])
-                self.psp_ok = total <= cfg["phase_slope_limit"]
+                if total <= cfg["phase_slope_limit"]:
+                    if self.psp_geared:
+                        self.psp_ok = True
+                    else:
+                        self.psp_geared = True
                 self.psp_sum = self.psp_count = 0
                 self.psp_window_ends += 1
             else:
                 self.psp_sum += symbol["psp_step"]
                 self.psp_count += 1
-            slope_holds = cfg["phase_slope_limit"] == 0 or self.psp_ok
+            slope_holds = self.psp_ok
             if not self.passed:
                 if self.dwell + 1 >= cfg["cell_dwell"]:
                     if metric > cfg["cell_threshold"]:
                         passed_set = True
                         self.cell_passes[self.cell] += 1
                     elif self.cell < CELLS - 1:
-                        if self.cell == 0:
-                            cell_event = (1, 0, 1)
-                        else:
-                            cell_event = (2, *self.third)
+                        cell_event = (self.cell + 1, *self.entries[self.cell + 1])
                     else:
                         next_state = FREQ_ACQ
                         pulse = "reacquire"
@@ -417,7 +418,7 @@ class LoopModel:
             elif lock_on and slope_holds:
                 next_state = TRACK
                 self.cell_tracks[self.cell] += 1
-                self.psp_slope_tracks += int(cfg["phase_slope_limit"] != 0)
+                self.psp_slope_tracks += 1
             else:
                 self.psp_blocked_locks += int(lock_on)
                 if self.dwell + 1 >= cfg["phase_dwell"] + (PSP_DWELL_EXTENSION if lock_on else 0):
@@ -480,12 +481,11 @@ class LoopModel:
         self.passed = next_state == state and pulse is None and (self.passed or passed_set)
         if cell_event is not None:
             self.cell = cell_event[0]
-            self.psp_sum = self.psp_count = 0
-            self.psp_ok = False
         elif next_state != PHASE_ACQ:
             self.cell = 0
+        if cell_event is not None or next_state != PHASE_ACQ:
             self.psp_sum = self.psp_count = 0
-            self.psp_ok = False
+            self.psp_ok = self.psp_geared = False
         self.retry_fallbacks += int(self.retry and pulse == "reacquire")
         self.retry_locks += int(self.retry and next_state == TRACK)
         self.retry = pulse == "parity_flip" or (self.retry and next_state == PHASE_ACQ)
@@ -513,9 +513,8 @@ class LoopModel:
         psp_on = int(psp and next_state == PHASE_ACQ)
         psp_rate = 0
         if psp_on:
-            geared = self.dwell >= cfg["psp_gear_time"]
-            psp_rate = min(PSP_RATE_MAX, cfg["psp_shift"] + (cfg["psp_gear_shift"] if geared else 0))
-            self.geared += int(geared and cfg["psp_gear_shift"] != 0)
+            psp_rate = min(PSP_RATE_MAX, cfg["psp_shift"] + (cfg["psp_gear_shift"] if self.psp_geared else 0))
+            self.geared += int(self.psp_geared and cfg["psp_gear_shift"] != 0)
         flip = pulse == "parity_flip" or (cell_event is not None and cell_event[2] == 1)
 
         event = (
@@ -557,7 +556,8 @@ class LoopModel:
             "flip": flip,
             "ebn0": ebn0,
             "est_result": (self.est_result[0] | self.est_result[1] << 2 | self.est_result[2] << 3 |
-                           self.est_result[3] << 5 | self.cell_status << 6),
+                           self.est_result[3] << 5 | self.cell_status << 6 | self.est_result[4] << 8 |
+                           self.est_result[5] << 10),
         }
 
 
@@ -624,13 +624,17 @@ def add_psp_config(rng, config, on, previous=None):
         config["cell_threshold"] = rng.choice([rng.randint(1 << 13, 1 << 16), rng.randint(1 << 13, 1 << 16), 0,
                                                rng.getrandbits(20)])
         config["freq_dwell"] = rng.choice([config["freq_dwell"], rng.randint(12, 80)])
-        config["phase_dwell"] = rng.choice([rng.randint(20, 80), rng.randint(100, 400)])
+        # Mostly room for two slope windows after the settling time, as software must leave
+        config["psp_gear_time"] = rng.choice([0, rng.randint(1, 30), rng.randint(1, 30), rng.randint(30, 200)])
+        config["phase_dwell"] = rng.choice([rng.randint(60, 120), rng.randint(100, 400),
+                                            config["psp_gear_time"] + 2 * PSP_WINDOW + rng.randint(0, 100)])
+        # The rule is always on, and 0 passes only a window that sums to exactly 0
         config["phase_slope_limit"] = rng.choice(
-            [0, 0, rng.randint(1, 300), rng.randint(300, 1 << 12), rng.randint(1 << 12, 1 << 16), rng.getrandbits(20),
-             THETA_MASK])
-        if previous is not None and rng.random() < 0.5:
-            # Mostly the same acquisition setting, so cells run across epochs that do not restart
-            config["artm_acq_enable"] = previous["artm_acq_enable"]
+            [0, rng.randint(1, 300), rng.randint(300, 1 << 12), rng.randint(1 << 12, 1 << 16), rng.getrandbits(20),
+             THETA_MASK, THETA_MASK])
+        if previous is not None and rng.random() < 0.6:
+            # Mostly an epoch that does not restart, so cells and slope windows run across it
+            config.update({name: previous[name] for name in RESTART_KEY})
 
 
 def psp_draws(rng, locked):
@@ -899,7 +903,7 @@ async def loops_random(dut):
     model = LoopModel()
     board = Scoreboard()
     source = SymbolSource(rng)
-    num_symbols = 15000 if artm_acq else 2500
+    num_symbols = 24000 if artm_acq else 2500
     resets = sorted(rng.sample(range(300, num_symbols - 300), 2))
 
     freq_aid = bool(int(os.environ["CW_FREQ_AID"]))
@@ -952,7 +956,7 @@ async def loops_random(dut):
     psp_passed_before = False
     cell_plan = "free"
     cell_target = "free"
-    psp_targets = [0, 1, 2, None]
+    psp_targets = [0, 1, 2, 3, None]
     psp_turn = 0
     last_epoch_at = -EPOCH_SPACING - 1
     slope_edges = 0
@@ -1040,6 +1044,12 @@ async def loops_random(dut):
                 drive_config(dut, config)
                 epoch ^= 1
             slope_edges += 1
+        elif (artm_acq and epoch_free and model.state != FREQ_ACQ and model.phase_integral != 0
+              and psp_rng.random() < 0.001):
+            # A restart of the rate while the ARTM acquisition has the integrator in use
+            config = dict(config, counter_step=psp_rng.getrandbits(32))
+            drive_config(dut, config)
+            epoch ^= 1
         elif (artm_acq and model.psp_window_closes(config) and config["phase_slope_limit"] != 0
               and not (psp_hold and psp_spend) and epoch_free and psp_rng.random() < 0.8):
             # The symbol ends a fine-phase slope window: the limit goes to |Sp + step| or one away
@@ -1064,7 +1074,7 @@ async def loops_random(dut):
                     epoch ^= 1
         # Cells of the ARTM acquisition. Most acquisitions are steered: the cells before a target cell fail on
         # noise, the target passes on a held lock, and its lock is kept, so that slope windows end. The targets
-        # take turns through cell 0, 1, 2 and none. A passed cell then goes on to TRACK or gets a limit that no
+        # take turns through cell 0, 1, 2, 3 and none. A passed cell then goes on to TRACK or gets a limit that no
         # window meets, so that the dwell extension runs out.
         steer_lock = False
         if artm_acq:
@@ -1072,24 +1082,36 @@ async def loops_random(dut):
             steer = {}
             if in_cell and model.dwell == 0:
                 if model.cell == 0:
-                    cell_target = psp_targets[psp_turn % len(psp_targets)] if psp_rng.random() < 0.8 else "free"
+                    cell_target = psp_targets[psp_turn % len(psp_targets)] if psp_rng.random() < 0.9 else "free"
                     psp_turn += 1
                 if cell_target == "free":
                     cell_plan = "free"
                 elif cell_target == model.cell:
                     cell_plan = "pass"
+                    # A lock-on threshold that the held lock never dips under, and mostly room for two windows
                     steer = {"cell_dwell": psp_rng.randint(20, 60),
-                             "cell_threshold": psp_rng.randint(1 << 13, 1 << 16)}
+                             "cell_threshold": psp_rng.randint(1 << 13, 1 << 16),
+                             "lock_on": psp_rng.randint(1 << 13, 1 << 15)}
+                    if psp_rng.random() < 0.7:
+                        steer["phase_dwell"] = (max(config["psp_gear_time"], steer["cell_dwell"]) + 2 * PSP_WINDOW
+                                                + psp_rng.randint(0, 100))
+                    steer["phase_slope_limit"] = (THETA_MASK if psp_rng.random() < 0.75
+                                                  else psp_rng.randint(1 << 10, 1 << 16))
                 else:
                     cell_plan = "fail"
-                    steer = {"cell_threshold": psp_rng.randint(1 << 17, 1 << 18)}
+                    # long enough for the next cell's own epoch
+                    steer = {"cell_dwell": psp_rng.randint(EPOCH_SPACING + 2, 20),
+                             "cell_threshold": psp_rng.randint(1 << 17, 1 << 18)}
             if model.passed and not psp_passed_before:
                 psp_hold = cell_plan == "pass" or psp_rng.random() < 0.5
                 psp_spend = (psp_hold and epoch_free and errors is None and psp_step is None
-                             and psp_rng.random() < 0.3)
+                             and psp_rng.random() < 0.25)
                 if psp_spend:
                     until_epoch = max(until_epoch, config["phase_dwell"] + PSP_DWELL_EXTENSION + 100)
                     steer = {"phase_slope_limit": 1}
+                elif psp_hold:
+                    # no epoch until the two windows have had their chance
+                    until_epoch = max(until_epoch, config["psp_gear_time"] + 2 * PSP_WINDOW + 50)
             if steer and epoch_free:
                 config = dict(config, **steer)
                 drive_config(dut, config)
@@ -1286,12 +1308,12 @@ async def slow_lock_filters(dut):
                   board.totals["events"], fades, SLOW_LOCK_SHIFT + 1, SLOW_LOCK_SHIFT)
 
 
-# Estimate sums that saturate, and ties between window phases
+# Estimate sums beyond 2^26, and ties between window phases
 
 ESTIMATE_ROUNDS = [
-    # freq_dwell, k, steps per phase for tag parity 0 and 1. Phase 2 and 3 saturate apart and tie.
-    (2600, 12, [(0xFFFF, 0xFFFF), (0xFFFF, 40000), (0, 0xFFFF), (60000, 0)]),
-    # Every sum saturates, so all |D| tie at 0
+    # freq_dwell, k, steps per phase for tag parity 0 and 1. Phases 2 and 3 tie at 1300 * 65535 apart.
+    (2600, 12, [(0xFFFF, 0xFFFF), (0xFFFF, 40000), (0, 0xFFFF), (0xFFFF, 0)]),
+    # Every |D| ties at 0
     (2200, 15, [(0xFFFF, 0xFFFF)] * 4),
     # The sums restart at t = freq_dwell - 2^k
     (700, 9, [(3, 1), (1, 3), (2, 2), (0, 1)]),
@@ -1310,7 +1332,7 @@ def estimate_config(rng, freq_dwell, length_log2):
 
 @cocotb.test()
 async def artm_estimate(dut):
-    """Each round runs one FREQ_ACQ with the given steps, then fails the three cells at once and reacquires.
+    """Each round runs one FREQ_ACQ with the given steps, then fails the four cells at once and reacquires.
     Random rounds follow, with values from a small set so that window phases tie."""
     rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")))
     model = LoopModel()
@@ -1366,6 +1388,10 @@ async def artm_estimate(dut):
     board.close_segment(complete=True)
     for result, differences in results:
         dut._log.info("decision %s from D = %s", result, differences)
-    assert results[0][0][0] == (2 + EST_SLIP_OFFSET) % 4 and results[0][0][2] == (3 + EST_SLIP_OFFSET) % 4
-    assert results[1][0][0] == EST_SLIP_OFFSET % 4 and results[1][1] == [0, 0, 0, 0]
-    assert model.cell_entries[2] == len(rounds) and model.cell_reacquisitions == len(rounds)
+    first, differences = results[0]
+    assert [first[0], first[2], first[4]] == [(p + EST_SLIP_OFFSET) % 4 for p in (2, 3, 1)]
+    assert differences[2] == -differences[3] and abs(differences[2]) > 1 << 26
+    tie, differences = results[1]
+    assert differences == [0, 0, 0, 0] and [tie[0], tie[2], tie[4]] == [(p + EST_SLIP_OFFSET) % 4 for p in (0, 1, 2)]
+    assert tie[1] == tie[3] == tie[5] == EST_FLIP_SENSE
+    assert model.cell_entries[CELLS - 1] == len(rounds) and model.cell_reacquisitions == len(rounds)
