@@ -382,7 +382,10 @@ package cw_pkg;
     logic                           artm_acq_enable;
   } cw_restart_key_t;
 
+  // Only the restart fields of the configuration are read
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic cw_restart_key_t cw_restart_key(cw_chan_cfg_t chan_cfg);
+  /* verilator lint_on UNUSEDSIGNAL */
     return '{
         mode: chan_cfg.mode,
         counter_step: chan_cfg.counter_step,
