@@ -11,6 +11,10 @@ INDEXED = re.compile(r"^(\w+)\[(\d+)\]$")
 DEFINE = re.compile(r"^\s*#define\s+(CW_\w+)(\(([^)]*)\))?\s+(.+?)\s*(/\*.*)?$")
 UNSIGNED_SUFFIX = re.compile(r"\b(0x[0-9A-Fa-f]+|\d+)[uU]\b")
 
+# Fields of the ARTM acquisition registers, in ChannelConfig
+ARTM_ACQUISITION_FIELDS = ("artm_acq_enable", "artm_est_length_log2", "psp_shift", "psp_gear_shift", "cell_dwell",
+                           "psp_gear_time", "cell_threshold")
+
 
 def _python_expression(text):
     text = UNSIGNED_SUFFIX.sub(r"\1", text)
@@ -159,5 +163,26 @@ class RegisterMap:
             ("FREQ_DISC", f("FREQ_DISC", "MANT", config.freq_disc_mant)
              | f("FREQ_DISC", "SHIFT", config.freq_disc_shift) | f("FREQ_DISC", "ENABLE", config.freq_disc_enable)),
             ("PHASE_SLOPE_LIMIT", f("PHASE_SLOPE_LIMIT", "VALUE", config.phase_slope_limit)),
+            *self.artm_acquisition_writes(config),
             *self.table_writes(config),
+        ]
+
+    def artm_acquisition_writes(self, config):
+        """ARTM_ACQ, ARTM_CELL and ARTM_CELL_THRESHOLD. A header without them can only leave their reset value 0,
+        so a configuration that needs another value fails here instead of running on the reset value."""
+        values = {name: int(getattr(config, name, 0)) for name in ARTM_ACQUISITION_FIELDS}
+        if "CW_ARTM_ACQ_OFFSET" not in self.names:
+            needed = {name: value for name, value in values.items() if value}
+            if needed:
+                raise AssertionError(f"the register header has no ARTM_ACQ, so {needed} cannot be programmed")
+            return []
+        f = self.field
+        return [
+            ("ARTM_ACQ", f("ARTM_ACQ", "ENABLE", values["artm_acq_enable"])
+             | f("ARTM_ACQ", "EST_LENGTH_LOG2", values["artm_est_length_log2"])
+             | f("ARTM_ACQ", "PSP_SHIFT", values["psp_shift"])
+             | f("ARTM_ACQ", "PSP_GEAR_SHIFT", values["psp_gear_shift"])),
+            ("ARTM_CELL", f("ARTM_CELL", "CELL_DWELL", values["cell_dwell"])
+             | f("ARTM_CELL", "PSP_GEAR_TIME", values["psp_gear_time"])),
+            ("ARTM_CELL_THRESHOLD", f("ARTM_CELL_THRESHOLD", "VALUE", values["cell_threshold"])),
         ]

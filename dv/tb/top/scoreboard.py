@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from cwmodel.fixed_common import SEQ_NAMES
+from cwmodel.fixed_common import SEQ_FREQ_ACQ, SEQ_NAMES, SEQ_PHASE_ACQ, SEQ_TRACK
 
 # A stretch after a gap is accepted once this many beats agree with the model
 ALIGN_LENGTH = 24
@@ -133,3 +133,117 @@ def loop_phase_response(result, step_symbol, step_degrees, fit_symbols=300, aver
     reached = np.nonzero(change >= 0.8 * step_degrees)[0]
     take_up = int(reached[0]) if reached.size else None
     return take_up, float(np.max(change)), float(change[-1])
+
+
+# ARTM cells in the model trace
+
+
+@dataclass
+class CellEntry:
+    symbol: int
+    cell: int
+    slip: int
+    flip: bool
+
+
+def artm_cells(result):
+    """Every ARTM cell entry of the model run: a symbol that leaves FREQ_ACQ with a flush enters cell 0, and a
+    PHASE_ACQ symbol whose event flushes while the state stays PHASE_ACQ enters the next cell. Only ARTM with
+    the acquisition on flushes on leaving FREQ_ACQ, so other modes and the parity retry give no entries."""
+    states = result.trace.states
+    events = result.trace.events
+    entries = []
+    cell = None
+    for n in range(len(states) - 1):
+        if states[n] == SEQ_FREQ_ACQ and states[n + 1] == SEQ_PHASE_ACQ and events[n].flush:
+            cell = 0
+        elif states[n] == SEQ_PHASE_ACQ and states[n + 1] == SEQ_PHASE_ACQ and events[n].flush and cell is not None:
+            cell += 1
+        elif states[n + 1] != SEQ_PHASE_ACQ or states[n] != SEQ_PHASE_ACQ:
+            cell = None
+            continue
+        else:
+            continue
+        entries.append(CellEntry(n, cell, int(events[n].slip), bool(events[n].parity_flip)))
+    return entries
+
+
+def first_track_symbol(result, after=0):
+    for symbol in range(after, len(result.trace.states)):
+        if result.trace.states[symbol] == SEQ_TRACK:
+            return symbol
+    return None
+
+
+def locking_cell(result):
+    """The cell entry whose cell went to TRACK first, and the symbol of TRACK entry (None, None without)."""
+    track = first_track_symbol(result)
+    if track is None:
+        return None, None
+    entries = [entry for entry in artm_cells(result) if entry.symbol < track]
+    return (entries[-1] if entries else None), track
+
+
+def bit_errors_around(result, sent, symbol, span, slip=6):
+    """Bit errors of the symbols symbol - span to symbol + span - 1, at the alignment to the sent bits (within
+    `slip` symbols) that fits every bit from symbol - span on best. Returns the errors and the bits counted."""
+    bits = result.bit_values
+    symbols = np.array([bit.symbol for bit in result.bits])
+    after = np.nonzero(symbols >= symbol - span)[0]
+    window = np.nonzero((symbols >= symbol - span) & (symbols < symbol + span))[0]
+    best = None
+    for offset in range(-2 * slip, 2 * slip + 1, 2):
+        index = after + offset
+        inside = (index >= 0) & (index < len(sent))
+        if not np.any(inside):
+            continue
+        errors = np.count_nonzero(bits[after[inside]] != sent[index[inside]])
+        if best is None or errors < best[0]:
+            best = (errors, offset)
+    if best is None:
+        raise AssertionError(f"no sent bits for the model bits from symbol {symbol - span}")
+    index = window + best[1]
+    inside = (index >= 0) & (index < len(sent))
+    return int(np.count_nonzero(bits[window[inside]] != sent[index[inside]])), int(np.count_nonzero(inside))
+
+
+# ARTM_EST_RESULT fields, in the order of artm_latest_estimate
+ESTIMATE_FIELDS = ("SLIP", "FLIP", "RUNNER_UP_SLIP", "RUNNER_UP_FLIP", "THIRD_SLIP", "THIRD_FLIP", "CELL")
+
+
+def artm_latest_estimate(result):
+    """The model's latest estimate (p*, f*, p2, f2, p3, f3) and the cell after its last symbol, 0 outside
+    PHASE_ACQ, or None before the first estimate."""
+    if result.estimate is None:
+        return None
+    cell = result.trace.cells[-1] if result.state == SEQ_PHASE_ACQ else 0
+    return (*(int(value) for value in result.estimate), int(cell))
+
+
+def artm_error_rate_after(result, sent, symbol, guard=100, slip=12):
+    """BER of the ARTM bits from symbol + guard on, placed by their symbol (two bits each) against the sent
+    bits at the best offset within `slip` symbols. Unlike lock_sweep.error_rate_after, which counts bits, this
+    holds across epochs of a mode with one bit per symbol. None without such bits."""
+    if symbol is None:
+        return None
+    values = []
+    places = []
+    previous = None
+    for bit in result.bits:
+        second = bit.symbol == previous
+        previous = bit.symbol
+        if bit.symbol >= symbol + guard:
+            values.append(bit.bit)
+            places.append(2 * bit.symbol + int(second))
+    if not values:
+        return None
+    values = np.array(values)
+    places = np.array(places)
+    best = None
+    for offset in range(-2 * slip, 2 * slip + 1, 2):
+        index = places + offset
+        inside = (index >= 0) & (index < len(sent))
+        if np.any(inside):
+            rate = np.count_nonzero(values[inside] != sent[index[inside]]) / np.count_nonzero(inside)
+            best = rate if best is None else min(best, rate)
+    return best

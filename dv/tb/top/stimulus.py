@@ -101,8 +101,9 @@ def artm_config(samples_per_symbol=ARTM_SAMPLES_PER_SYMBOL, **overrides):
 
 
 def artm_quick_config(samples_per_symbol=ARTM_SAMPLES_PER_SYMBOL, **overrides):
-    """Frozen FLL and short dwells, for a carrier offset well below 1% of the symbol rate."""
-    values = dict(fll_shift=31, freq_dwell=64, phase_dwell=600, track_dwell=64)
+    """Frozen FLL and short dwells, for a carrier offset well below 1% of the symbol rate, with the former ARTM
+    acquisition (artm_acq_enable = 0), whose PHASE_ACQ locks within a few hundred symbols of a start this close."""
+    values = dict(artm_acq_enable=0, fll_shift=31, freq_dwell=64, phase_dwell=600, track_dwell=64)
     values.update(overrides)
     return artm_config(samples_per_symbol, **values)
 

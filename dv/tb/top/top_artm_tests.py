@@ -18,6 +18,7 @@ LINE_RATE_PERIOD = 6
 AFTER_LOCK = 300
 TRUE_LOCK_BER = 0.01
 PHASE_STEP_DEGREES = 10
+HANDOVER_SPAN = 100
 
 
 def log(dut, message):
@@ -135,6 +136,38 @@ async def artm_bit_identical_4_sps(dut):
 # Acquisition
 
 
+async def lock_run(env, signal, config, trial, label="", limit=4_000_000):
+    """Sends one start until the first locked bit and 300 symbols more, which give the BER after lock in the
+    model. Every start after the first begins with a soft reset. Returns the model run on the samples taken and
+    the beats of the start, compared with it."""
+    reset_edge, first_beat = await env.lock_trial(signal.words, trial, limit)
+    keep = list(env.source.words)[: AFTER_LOCK * signal.samples_per_symbol]
+    env.source.words.clear()
+    env.source.send(keep)
+    await env.bench.wait_for(lambda: env.source.done, 200_000, "the symbols after lock")
+    await env.bench.wait_for(lambda: env.source.current is None, 100, "the source going idle")
+    await env.bench.cycles(8000)
+
+    result = stimulus.artm_model(env.source.accepted_words(after_edge=reset_edge), config)
+    beats = env.sink.beats[first_beat:]
+    scoreboard.compare(beats, result, label=label)
+    return result, beats
+
+
+def handover_errors(result, sent):
+    """Bit errors of the model in the 100 symbols either side of TRACK entry, none of which may lie in an
+    earlier trellis. A pi/8 turn of the trellis at the hand-over would cost bits there."""
+    track = scoreboard.first_track_symbol(result)
+    assert track is not None, "the model never enters TRACK"
+    flushes = [bit.symbol for bit in result.bits if bit.discontinuity and bit.symbol <= track]
+    assert flushes and flushes[-1] <= track - HANDOVER_SPAN, \
+        f"the trellis of TRACK entry at symbol {track} starts at symbol {flushes[-1] if flushes else None}, " \
+        f"fewer than {HANDOVER_SPAN} symbols before it"
+    errors, counted = scoreboard.bit_errors_around(result, sent, track, HANDOVER_SPAN)
+    assert counted >= 4 * HANDOVER_SPAN - 8, f"only {counted} bits around TRACK entry at symbol {track}"
+    return track, errors
+
+
 @cocotb.test()
 @recorded
 async def artm_lock_from_random_start(dut):
@@ -146,29 +179,20 @@ async def artm_lock_from_random_start(dut):
     cases = ((0.02, 100), (-0.02, -100), (0.02, -100), (-0.02, 100))
     lock_times = {}
     error_rates = {}
+    handovers = {}
     for trial, (offset, ppm) in enumerate(cases):
         seed = SEED + trial
         signal = stimulus.artm_signal(LOCK_TARGET + 200, seed, ebn0_db=12, frequency_offset=offset,
                                       rate_error_ppm=ppm)
-        reset_edge, first_beat = await env.lock_trial(signal.words, trial, 4_000_000)
-
-        # 300 symbols more give the BER after lock in the model
-        keep = list(env.source.words)[: AFTER_LOCK * signal.samples_per_symbol]
-        env.source.words.clear()
-        env.source.send(keep)
-        await env.bench.wait_for(lambda: env.source.done, 200_000, "the symbols after lock")
-        await env.bench.wait_for(lambda: env.source.current is None, 100, "the source going idle")
-        await env.bench.cycles(8000)
-
-        accepted = env.source.accepted_words(after_edge=reset_edge)
-        result = stimulus.artm_model(accepted, config)
-        beats = env.sink.beats[first_beat:]
+        result, beats = await lock_run(env, signal, config, trial, f"seed {seed}: ")
         key = f"{offset:+.0%} {ppm:+d} ppm"
         lock_times[key] = first_locked_symbol(beats)
         error_rates[key] = lock_sweep.error_rate_after(result, signal.bits, result.first_locked_symbol())
+        if result.first_locked_symbol() is not None:
+            handovers[key] = handover_errors(result, signal.bits)
         log(dut, f"seed {seed}, {key}: lock at symbol {lock_times[key]}, model {result.first_locked_symbol()}, "
-                 f"model BER after lock {error_rates[key]}")
-        scoreboard.compare(beats, result, label=f"seed {seed}: ")
+                 f"model BER after lock {error_rates[key]}, TRACK entry and bit errors around it "
+                 f"{handovers.get(key)}")
 
     # The bits are identical to the model's, so a low model BER after lock means the RTL locked on the
     # right parity and timing
@@ -178,12 +202,17 @@ async def artm_lock_from_random_start(dut):
     assert not false_locks, f"locked on a false trellis: BER after lock {false_locks}"
     assert worst is not None and worst <= LOCK_TARGET, f"lock symbols {lock_times}, target {LOCK_TARGET}"
 
+    # Traced hand-over: no bit error in the 200 symbols around TRACK entry
+    errored = {key: value for key, value in handovers.items() if value[1]}
+    assert not errored, f"bit errors around TRACK entry (symbol, errors): {errored}"
+
 
 @cocotb.test()
 @recorded
 async def artm_parity_retry(dut):
     env = TopEnv(dut, SEED)
-    config = stimulus.artm_config(parity_offset=1, fll_shift=31, freq_dwell=100, phase_dwell=300)
+    config = stimulus.artm_config(artm_acq_enable=0, parity_offset=1, fll_shift=31, freq_dwell=100,
+                                  phase_dwell=300)
     signal = stimulus.artm_signal(1100, SEED, ebn0_db=12, carrier_phase=0.5, timing_offset=0.05,
                                   frequency_offset=0.001, fade=(0, 420))
     result = stimulus.artm_model(signal.words, config)
@@ -211,7 +240,8 @@ async def artm_wrong_parity_start(dut):
     """The wrong parity from the first symbol and no fade: the lock metric must keep PHASE_ACQ from locking, so
     the retry runs and the channel locks on the right parity."""
     env = TopEnv(dut, SEED)
-    config = stimulus.artm_config(parity_offset=1, fll_shift=31, freq_dwell=100, phase_dwell=300)
+    config = stimulus.artm_config(artm_acq_enable=0, parity_offset=1, fll_shift=31, freq_dwell=100,
+                                  phase_dwell=300)
     signal = stimulus.artm_signal(1100, SEED, ebn0_db=12, carrier_phase=0.5, timing_offset=0.05,
                                   frequency_offset=0.001)
     result = stimulus.artm_model(signal.words, config)

@@ -147,7 +147,8 @@ async def depth_then_parity_retry(dut):
     flush = FlushBench(dut)
     env = flush.env
     # The wrong parity and noise alone over the first PHASE_ACQ force the parity retry
-    config = stimulus.artm_config(parity_offset=1, fll_shift=31, freq_dwell=100, phase_dwell=300)
+    config = stimulus.artm_config(artm_acq_enable=0, parity_offset=1, fll_shift=31, freq_dwell=100,
+                                  phase_dwell=300)
     shallow = config.copy(traceback_depth=40)
     image = stimulus.artm_coefficient_image()
     signal = stimulus.artm_signal(900, SEED, ebn0_db=12, carrier_phase=0.5, timing_offset=0.05,

@@ -437,7 +437,8 @@ async def artm_real_time_source_holds(dut):
     env = TopEnv(dut, SEED)
     source = real_time_source(env)
     # The wrong parity and noise alone over the first PHASE_ACQ force the parity retry
-    config = stimulus.artm_config(parity_offset=1, fll_shift=31, freq_dwell=100, phase_dwell=300)
+    config = stimulus.artm_config(artm_acq_enable=0, parity_offset=1, fll_shift=31, freq_dwell=100,
+                                  phase_dwell=300)
     shallow = config.copy(traceback_depth=40)
     retuned = config.copy(phase_kp_trk_shift=config.phase_kp_trk_shift + 1)
     image = stimulus.artm_coefficient_image()
