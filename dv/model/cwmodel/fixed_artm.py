@@ -9,9 +9,10 @@ from functools import lru_cache
 import numpy as np
 
 from . import artm, channel, pulses, waveforms
-from .fixed_common import PM_WIDTH
+from .fixed_common import PHASE_WIDTH, PM_WIDTH, PSP_STEP_WIDTH
 from .fixed_pcmfm import (
     AGC_AMPLITUDE,
+    cos_sin,
     HYPOTHESIS_WIDTH,
     ROTATION_SHIFT,
     TracedSymbols,
@@ -27,6 +28,7 @@ from .fixed_pcmfm import (
     signal_amplitude,
     traceback,
     wrap,
+    wrap_signed,
 )
 
 NUM_STATES = 32
@@ -36,7 +38,10 @@ WEIGHT_SHIFT = 12
 ENERGY_SHIFT = 12
 GAIN_SHIFT = 4
 ENERGY_GAIN_LIMIT = 0xFFFF
-TOP_BIT = 1 << 15
+PHASE_UNIT = 1 << 12
+TILT_UNIT = 1 << 11
+STEP_MAX = (1 << (PSP_STEP_WIDTH - 1)) - 1
+STEP_MIN = -(1 << (PSP_STEP_WIDTH - 1))
 
 # Rotation by exp(-j pi a / 16) with Q1.14 constants
 ROTATION_COS = pulses.round_half_away(16384 * np.cos(np.pi * np.arange(TILT_MODULUS) / 16))
@@ -52,6 +57,20 @@ def rotate(xi, xq, index):
     c = ROTATION_COS[index]
     s = ROTATION_SIN[index]
     return rsh(xi * c + xq * s, ROTATION_SHIFT), rsh(xq * c - xi * s, ROTATION_SHIFT)
+
+
+def rotation_trig(angle, sine_table):
+    """cos and sin of a 16-bit angle: the NCO sine table, or cr and sr of the pi/16 grid from angle[15:11]."""
+    angle = np.asarray(angle, dtype=np.int64)
+    if sine_table:
+        return cos_sin(angle)
+    index = angle >> 11
+    return ROTATION_COS[index], ROTATION_SIN[index]
+
+
+def shift_round(x, shift):
+    """rsh with a shift per element, 0 included."""
+    return (x + ((1 << shift) >> 1)) >> shift
 
 
 # Fixed constants
@@ -74,6 +93,49 @@ def weight_table():
 def energy_constants():
     """dE_p[c, u] in unsigned Q4.12 as (parity, c, u)."""
     table = pulses.round_half_away(artm.energy_table(artm.artm_pulse_set()) * 2**ENERGY_SHIFT)
+    table.setflags(write=False)
+    return table
+
+
+# Imaginary part that the tail of symbol n adds to the one-late hypothesis of symbol n - 1 on the right path,
+# dI_p[u', u] in signed Q4.12 of G_e, from measure_psp_bias(). Rows u' = 0..3, columns u = 0..3.
+PSP_BIAS_CONSTANTS = (
+    ((-5294, 5486, 21613, 32006), (-12583, -2366, 13141, 22888), (-22888, -13141, 2366, 12583),
+     (-32006, -21613, -5486, 5294)),
+    ((4087, 12876, 23898, 32410), (-5003, 3068, 13222, 20757), (-20757, -13222, -3068, 5003),
+     (-32410, -23898, -12876, -4087)),
+)
+
+
+def measure_psp_bias(symbols=32768, seed=11):
+    """dI_p[u', u]: mean imaginary part of the one-late correlation of a clean, synchronized signal per parity
+    and symbol pair, made antisymmetric (dI_p[3 - u', 3 - u] = -dI_p[u', u]) and scaled to G_e."""
+    rng = np.random.default_rng(seed)
+    bits = rng.integers(0, 2, 2 * symbols).astype(np.int8)
+    wave = waveforms.transmit(waveforms.ARTM_CPM, bits, 4)
+    settings = artm_settings()
+    records = records_from_interpolants(quantize(wave.samples[None], settings.amplitude), settings, symbols)
+    trellis = ArtmTrellis(settings.energy_gain)
+    imaginary = np.zeros(symbols)
+    for n in range(symbols):
+        imaginary[n] = trellis.step(records[:, n], n & 1, 0, True).correlation[0, 1]
+    units = (np.asarray(wave.symbols) + 3) // 2
+    sums = np.zeros((2, 4, 4))
+    counts = np.zeros((2, 4, 4))
+    for n in range(64, symbols - 8):
+        key = ((n - 1) & 1, units[n - 1], units[n])
+        sums[key] += imaginary[n]
+        counts[key] += 1
+    mean = sums / counts
+    mean = (mean - mean[:, ::-1, ::-1]) / 2
+    return pulses.round_half_away(mean * 2**16 / settings.energy_gain).astype(np.int64)
+
+
+@lru_cache(maxsize=None)
+def psp_bias(energy_gain):
+    """Ibias_p[u', u] = rsh(G_e * dI_p[u', u], 16) as (parity, u', u)."""
+    constants = np.array(PSP_BIAS_CONSTANTS, dtype=np.int64)
+    table = rsh(int(energy_gain) * constants, 16)
     table.setflags(write=False)
     return table
 
@@ -143,6 +205,7 @@ class ArtmStep:
     branch: np.ndarray
     tilt: int
     best_distance: np.ndarray = None
+    psp_step: np.ndarray = None
 
 
 class ArtmTrellis:
@@ -156,6 +219,7 @@ class ArtmTrellis:
         self.phase = np.zeros((self.batch, NUM_STATES), dtype=np.int64)
         self.tilt = 0
         self.previous = None
+        self.best_phase = np.zeros(self.batch, dtype=np.int64)
 
     def hypotheses(self, records, parity):
         """G[c, u] as (batch, c, u, component) and the energy term Ebias[c, u]."""
@@ -180,33 +244,44 @@ class ArtmTrellis:
         energy = rsh(self.energy_gain * energy_constants()[parity], GAIN_SHIFT + ENERGY_SHIFT)
         return np.stack([gi, gq], axis=-1), energy
 
-    def step(self, records, parity, margin_shift=0):
-        """records (batch, 4, 2) holds y0, y1, y2 and y_el of one symbol."""
+    def step(self, records, parity, margin_shift=0, sine_table=False, psp_on=0, psp_rate=0):
+        """records (batch, 4, 2) holds y0, y1, y2 and y_el of one symbol. sine_table is artm_acq_enable of the
+        record's epoch, and psp_on and psp_rate its gear (scalars or one per channel of the batch)."""
         k = 4 + parity
         before = 5 - parity
         table, energy = self.hypotheses(records, parity)
+        index = np.arange(self.batch)
 
-        # branch metrics on the full tilted phase
+        # branch metrics on the predecessor's full phase
         source = PREDECESSORS[parity]
         candidate = UNITS[None, :]
         data = (np.arange(NUM_STATES) & 3)[:, None]
-        top = self.phase[:, source] >> 15
-        full = ((source >> 2)[None] + 8 * top + before * candidate[None]) % 16
+        angle = wrap(self.phase[:, source] + PHASE_UNIT * ((source >> 2) + before * candidate)[None], PHASE_WIDTH)
+        cos, sin = rotation_trig(angle, sine_table)
         gi = table[:, candidate, data, 0]
         gq = table[:, candidate, data, 1]
-        real = rsh(gi * ROTATION_COS[2 * full] + gq * ROTATION_SIN[2 * full], ROTATION_SHIFT)
+        real = rsh(gi * cos + gq * sin, ROTATION_SHIFT)
         branch = real - energy[candidate, data][None]
+
+        # fine-phase step: the phase error of each predecessor's own symbol, one symbol late, less the part that
+        # the candidate's symbol adds to it
+        step = np.zeros_like(branch)
+        if self.previous is not None and np.any(psp_on):
+            error = self.late_errors(parity)
+            on = np.asarray(psp_on, dtype=np.int64).reshape(-1, 1, 1) != 0
+            rate = np.asarray(psp_rate, dtype=np.int64).reshape(-1, 1, 1)
+            step = np.where(on, np.clip(shift_round(error, rate), STEP_MIN, STEP_MAX), 0)
 
         # add, compare, select
         candidates = wrap(self.metric[:, source] + branch, PM_WIDTH)
         winner, metric, distance = select(candidates)
-        chosen = np.take_along_axis(full, winner[..., None], axis=2)[..., 0]
-        phase = (chosen >> 3) * TOP_BIT
+        chosen = np.take_along_axis(angle, winner[..., None], axis=2)[..., 0]
+        chosen_step = np.take_along_axis(step, winner[..., None], axis=2)[..., 0]
+        phase = wrap(chosen - PHASE_UNIT * (np.arange(NUM_STATES) >> 2)[None] + chosen_step, PHASE_WIDTH)
         margins = margin_code(distance, margin_shift)
 
         # zero-delay decision
         best = best_state(metric)
-        index = np.arange(self.batch)
         decision = winner[index, best]
 
         # The loop inputs are those of the previous symbol at the predecessor of the best state. The
@@ -214,26 +289,50 @@ class ArtmTrellis:
         # error characteristics, while u[n-1] is settled one symbol later.
         correlation = np.zeros((self.batch, 2), dtype=np.int64)
         timing_error = np.zeros(self.batch, dtype=np.int64)
+        fine_step = np.zeros(self.batch, dtype=np.int64)
         if self.previous is not None:
             old_table, old_records, old_tilt, old_parity, old_winner = self.previous
             state = source[best, decision]
             units = state & 3
             old_decision = old_winner[index, state]
-            angle = (state >> 2) + 8 * (self.phase[index, state] >> 15)
+            full = wrap(PHASE_UNIT * (state >> 2) + self.phase[index, state], PHASE_WIDTH)
             g = old_table[index, old_decision, units]
-            ci, cq = rotate(g[:, 0], g[:, 1], 2 * angle)
-            correlation = np.stack([ci, cq], axis=-1)
+            cos_c, sin_c = rotation_trig(full, sine_table)
+            correlation = np.stack([rsh(g[:, 0] * cos_c + g[:, 1] * sin_c, ROTATION_SHIFT),
+                                    rsh(g[:, 1] * cos_c - g[:, 0] * sin_c, ROTATION_SHIFT)], axis=-1)
+            if sine_table:
+                # the tail of symbol n, as in the fine-phase error
+                correlation[:, 1] -= psp_bias(self.energy_gain)[old_parity][units, best & 3]
             early_late = old_records[:, 3]
-            index_el = old_tilt + (4 + old_parity) * (2 * units - 3) + 2 * angle
-            timing_error, _ = rotate(early_late[:, 0], early_late[:, 1], index_el)
+            angle_el = wrap(TILT_UNIT * (old_tilt + (4 + old_parity) * (2 * units - 3)) + full, PHASE_WIDTH)
+            cos_t, sin_t = rotation_trig(angle_el, sine_table)
+            timing_error = rsh(early_late[:, 0] * cos_t + early_late[:, 1] * sin_t, ROTATION_SHIFT)
+            fine_step = wrap_signed(phase[index, best] - self.best_phase, PSP_STEP_WIDTH)
 
         result = ArtmStep(winner, margins, best, decision, correlation, timing_error, table, energy, branch,
-                          self.tilt, distance[index, best])
+                          self.tilt, distance[index, best], fine_step)
         self.previous = (table, records, self.tilt, parity, winner)
         self.metric = metric
         self.phase = phase
+        self.best_phase = phase[index, best]
         self.tilt = (self.tilt - 3 * k) % TILT_MODULUS
         return result
+
+    def late_errors(self, parity):
+        """Phase error e(S, u) per predecessor S and candidate symbol u, (batch, 32, 4) by ending state and
+        candidate. Each predecessor's hypothesis of symbol n - 1 is turned by its own full phase, and the
+        imaginary part that the tail of symbol n adds is taken off with the constant of (parity, u[n-1], u[n])."""
+        old_table, _, _, old_parity, old_winner = self.previous
+        index = np.arange(self.batch)[:, None]
+        states = np.arange(NUM_STATES)
+        g = old_table[index, old_winner, (states & 3)[None]]
+        full = wrap(PHASE_UNIT * (states >> 2)[None] + self.phase, PHASE_WIDTH)
+        cos, sin = cos_sin(full)
+        imaginary = rsh(g[..., 1] * cos - g[..., 0] * sin, ROTATION_SHIFT)
+        bias = psp_bias(self.energy_gain)[old_parity]
+        source = PREDECESSORS[parity]
+        units = (np.arange(NUM_STATES) & 3)[:, None]
+        return imaginary[:, source] - bias[(source & 3), units][None]
 
 
 def artm_predecessor_of(parities):
