@@ -11,9 +11,6 @@ INDEXED = re.compile(r"^(\w+)\[(\d+)\]$")
 DEFINE = re.compile(r"^\s*#define\s+(CW_\w+)(\(([^)]*)\))?\s+(.+?)\s*(/\*.*)?$")
 UNSIGNED_SUFFIX = re.compile(r"\b(0x[0-9A-Fa-f]+|\d+)[uU]\b")
 
-# Fields of the ARTM acquisition registers, in ChannelConfig
-
-
 def _python_expression(text):
     text = UNSIGNED_SUFFIX.sub(r"\1", text)
     return text.replace("(unsigned)", "")
