@@ -1025,7 +1025,7 @@ at most one row acts:
 ======================================================================== ==============================
 condition                                                                action
 ======================================================================== ==============================
-``passed = 0``, ``t + 1 >= cell_dwell``, ``M > cell_threshold``          ``passed = 1``, stay
+``passed = 0``, ``M > cell_threshold``                                   ``passed = 1``, stay
 ``passed = 0``, ``t + 1 >= cell_dwell``, ``c < 3``                       enter cell ``c + 1``
 ``passed = 0``, ``t + 1 >= cell_dwell``, ``c = 3``                       FREQ_ACQ (reacquire)
 ``passed = 1``, ``M > lock_on_threshold``, ``slope_ok = 1``              TRACK
@@ -1033,8 +1033,9 @@ condition                                                                action
 otherwise                                                                stay
 ======================================================================== ==============================
 
-Here ``X`` is 512 while ``M > lock_on_threshold`` and 0 otherwise. TRACK therefore never starts on the symbol
-that sets ``passed``. A reacquisition counts and flushes as
+Here ``X`` is 512 while ``M > lock_on_threshold`` and 0 otherwise. A cell passes as soon as the lock metric
+clears ``cell_threshold``, and fails only when ``cell_dwell`` symbols have gone without that. TRACK never starts
+on the symbol that sets ``passed``. A reacquisition counts and flushes as
 in "Acquisition sequencer". The parity retry never acts in such an epoch, and ``r`` stays 0. ``cell_dwell`` must
 be at least 1, and ``phase_dwell`` larger than ``cell_dwell``.
 
@@ -1043,8 +1044,11 @@ phase to keep its place against the symbols, nor in PHASE_ACQ while ``passed = 0
 timing. It runs with the acquisition gains in PHASE_ACQ once ``passed = 1``, and as usual in TRACK and LOCKED.
 The phase loop takes no proportional step in PHASE_ACQ, ``P(n) = 0``, and its integrator takes the fine-phase
 step of the best survivor (see "Per-survivor phase"),
-``I_phase = sat_32(I_phase + g(psp_step(n), phase_kf_acq_mant, phase_kf_acq_shift))``, with no ``ki`` term and
-no frequency aid. In TRACK and LOCKED both loops run as in "Synchronization loops".
+``I_phase = sat_32(I_phase + g(psp_step(n), phase_kf_acq_mant, s))``, with no ``ki`` term and no frequency
+aid. The shift ``s`` is ``phase_kf_acq_shift`` while ``geared = 0`` and
+``min(31, phase_kf_acq_shift + psp_gear_shift)`` once the fine phases have geared down, with ``passed`` and
+``geared`` as they stood before symbol ``n``. The integrator gears down with the fine phases because its input
+is their step, and a lower gain keeps the wander of the NCO inside the tracking lock-in. In TRACK and LOCKED both loops run as in "Synchronization loops".
 
 **Fine-phase slope rule and gear.** TRACK needs the NCO to carry the carrier, which the fine phases otherwise
 follow whatever the NCO does. The sequencer sums the best state's fine-phase steps over windows of 256 symbols.
@@ -1054,8 +1058,10 @@ carrier that the NCO has not yet taken over, where the trellis would carry the r
 neither the steps nor the integrator see. At every PHASE_ACQ symbol ``n``:
 
 * if ``passed = 0`` or ``t < psp_gear_time``, ``Sp``, ``w``, ``geared`` and ``slope_ok`` are cleared,
-* otherwise, if ``w = 255``, the window ends: when ``|Sp + psp_step(n)| <= phase_slope_limit``, ``slope_ok = 1``
-  if ``geared = 1`` and ``geared = 1`` otherwise, and ``Sp`` and ``w`` are cleared either way,
+* otherwise, if ``w = 255``, the window ends. It passes when ``|Sp + psp_step(n)| <= phase_slope_limit`` and
+  ``M > lock_on_threshold``. With ``geared = 1``, ``slope_ok`` takes the outcome of the window, pass or fail.
+  With ``geared = 0`` a passing window sets ``geared = 1`` and leaves ``slope_ok`` at 0. ``Sp`` and ``w`` are
+  cleared either way,
 * otherwise ``Sp = Sp + psp_step(n)`` and ``w = w + 1``.
 
 ``Sp`` is signed 24 bits and exact, ``w`` 8 bits, and the magnitude is compared unsigned with the 32-bit

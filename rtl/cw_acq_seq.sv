@@ -31,6 +31,7 @@ module cw_acq_seq
     output logic                                  seq_loops_aid,
     output logic                                  seq_loops_psp,
     output logic                                  seq_loops_timing_hold,
+    output logic                                  seq_loops_psp_geared,
     output logic                                  seq_loops_update_valid,
     output cw_seq_state_e                         seq_loops_next_state,
     output logic                                  seq_loops_phase_clear,
@@ -432,8 +433,9 @@ module cw_acq_seq
     end
   end
 
-  // The aid's integrator steps reach the NCO L symbols late, so no window starts before t = aid dwell + L
-  assign slope_hold = LIMIT_WIDTH'(dwell_q) < slope_start_q;
+  // The aid's integrator steps reach the NCO L symbols late, so no window starts before t = aid dwell + L.
+  // An ARTM epoch with the acquisition on has its own fine-phase windows, so these stay cleared there.
+  assign slope_hold = config_psp | (LIMIT_WIDTH'(dwell_q) < slope_start_q);
   assign slope_window_end = slope_count_q == '1;
   assign slope_ok = !slope_hold && (slope_window_end ?
       (slope_total_q <= slope_limit_q) && (slope_total_q >= slope_limit_negated_q) : slope_ok_q);
@@ -632,9 +634,10 @@ module cw_acq_seq
 
   assign psp_slope_hold = !passed_q || (dwell_q < gear_time_q);
   assign psp_window_end = psp_slope_count_q == '1;
-  assign psp_window_pass = psp_window_end && psp_within_s2_q;
+  assign psp_window_pass = psp_window_end && psp_within_s2_q && lock_on;
   assign psp_geared = !psp_slope_hold && (psp_geared_q || psp_window_pass);
-  assign psp_slope_ok = !psp_slope_hold && (psp_slope_ok_q || (psp_geared_q && psp_window_pass));
+  assign psp_slope_ok = !psp_slope_hold &&
+      ((psp_window_end && psp_geared_q) ? psp_window_pass : psp_slope_ok_q);
   assign psp_slope_clear = cell_enter | (state_next != CW_SEQ_PHASE_ACQ);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -700,12 +703,12 @@ module cw_acq_seq
     unique case (state_q)
       CW_SEQ_PHASE_ACQ: begin
         if (config_psp) begin
-          // A cell is judged once, and then holds PHASE_ACQ until TRACK or the dwell
+          // A cell passes as soon as the lock metric clears the cell threshold, and fails at its dwell
           if (!passed_q) begin
-            if (cell_dwell_done) begin
-              if (cell_pass) begin
-                passed_set = 1'b1;
-              end else if (cell_q != LAST_CELL) begin
+            if (cell_pass) begin
+              passed_set = 1'b1;
+            end else if (cell_dwell_done) begin
+              if (cell_q != LAST_CELL) begin
                 cell_enter = 1'b1;
                 cell_next  = cell_q + 1'b1;
               end else begin
@@ -930,6 +933,7 @@ module cw_acq_seq
   assign seq_loops_state = state_q;
   assign seq_loops_aid = (state_q == CW_SEQ_PHASE_ACQ) & !aid_done & !config_psp;
   assign seq_loops_psp = config_psp & (state_q == CW_SEQ_PHASE_ACQ);
+  assign seq_loops_psp_geared = psp_geared_q;
   assign seq_loops_timing_hold  = config_psp &
       ((state_q == CW_SEQ_FREQ_ACQ) | ((state_q == CW_SEQ_PHASE_ACQ) & !passed_q));
   assign seq_loops_update_valid = decided_q;

@@ -133,6 +133,7 @@ module cw_channel
   logic seq_loops_aid;
   logic seq_loops_psp;
   logic seq_loops_timing_hold;
+  logic seq_loops_psp_geared;
   logic seq_loops_update_valid;
   cw_seq_state_e seq_loops_next_state;
   logic seq_loops_phase_clear;
@@ -468,6 +469,7 @@ module cw_channel
       .seq_loops_aid         (seq_loops_aid),
       .seq_loops_psp         (seq_loops_psp),
       .seq_loops_timing_hold (seq_loops_timing_hold),
+      .seq_loops_psp_geared  (seq_loops_psp_geared),
       .seq_loops_update_valid(seq_loops_update_valid),
       .seq_loops_next_state  (seq_loops_next_state),
       .seq_loops_phase_clear (seq_loops_phase_clear),
@@ -506,6 +508,7 @@ module cw_channel
       .seq_loops_aid           (seq_loops_aid),
       .seq_loops_psp           (seq_loops_psp),
       .seq_loops_timing_hold   (seq_loops_timing_hold),
+      .seq_loops_psp_geared    (seq_loops_psp_geared),
       .seq_loops_update_valid  (seq_loops_update_valid),
       .seq_loops_next_state    (seq_loops_next_state),
       .seq_loops_phase_clear   (seq_loops_phase_clear),

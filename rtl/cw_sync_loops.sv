@@ -31,6 +31,7 @@ module cw_sync_loops
     input  logic                              seq_loops_aid,
     input  logic                              seq_loops_psp,
     input  logic                              seq_loops_timing_hold,
+    input  logic                              seq_loops_psp_geared,
     input  logic                              seq_loops_update_valid,
     input  cw_seq_state_e                     seq_loops_next_state,
     input  logic                              seq_loops_phase_clear,
@@ -88,6 +89,7 @@ module cw_sync_loops
     gain_t phase_kp_acq;
     gain_t phase_ki_acq;
     gain_t phase_kf_acq;
+    gain_t phase_kf_geared;
     gain_t phase_kp_trk;
     gain_t phase_ki_trk;
     gain_t timing_kp_acq;
@@ -146,6 +148,8 @@ module cw_sync_loops
   logic aid_q;
   logic psp_q;
   logic timing_hold_q;
+  logic geared_q;
+  logic [CW_GAIN_SHIFT_WIDTH:0] kf_geared_shift;
   logic issue_q;
   logic issue_last;
   slot_e slot_q;
@@ -271,7 +275,10 @@ module cw_sync_loops
     end
   end
 
-  // Gains of the epoch
+  // Gains of the epoch. Once the fine phases gear down, the integrator gears down by the same shift.
+  assign kf_geared_shift = (CW_GAIN_SHIFT_WIDTH + 1)'(ctrl_chan_pending_cfg.phase_kf_acq_shift) +
+      (CW_GAIN_SHIFT_WIDTH + 1)'(ctrl_chan_pending_cfg.psp_gear_shift);
+
   assign pending_gains = '{
           phase_kp_acq: '{
               ctrl_chan_pending_cfg.phase_kp_acq_mant,
@@ -284,6 +291,10 @@ module cw_sync_loops
           phase_kf_acq: '{
               ctrl_chan_pending_cfg.phase_kf_acq_mant,
               ctrl_chan_pending_cfg.phase_kf_acq_shift
+          },
+          phase_kf_geared: '{
+              ctrl_chan_pending_cfg.phase_kf_acq_mant,
+              kf_geared_shift[CW_GAIN_SHIFT_WIDTH] ? '1 : kf_geared_shift[CW_GAIN_SHIFT_WIDTH-1:0]
           },
           phase_kp_trk: '{
               ctrl_chan_pending_cfg.phase_kp_trk_mant,
@@ -474,6 +485,7 @@ module cw_sync_loops
       aid_q         <= 1'b0;
       psp_q         <= 1'b0;
       timing_hold_q <= 1'b0;
+      geared_q      <= 1'b0;
       issue_q       <= 1'b0;
       slot_q        <= SLOT_TIMING_KP;
     end else if (seq_loops_state_valid) begin
@@ -482,6 +494,7 @@ module cw_sync_loops
       aid_q         <= seq_loops_aid;
       psp_q         <= seq_loops_psp;
       timing_hold_q <= seq_loops_timing_hold;
+      geared_q      <= seq_loops_psp_geared;
       issue_q       <= 1'b1;
       slot_q        <= SLOT_TIMING_KP;
     end else if (issue_q) begin
@@ -514,7 +527,7 @@ module cw_sync_loops
         slot_error = psp_q ? '0 : symbol_q.correlation.q;
       end
       SLOT_PHASE_KF: begin
-        slot_gain  = gains_q.phase_kf_acq;
+        slot_gain  = (psp_q && geared_q) ? gains_q.phase_kf_geared : gains_q.phase_kf_acq;
         slot_error = psp_q ? CW_CORR_WIDTH'(symbol_q.psp_step) : CW_CORR_WIDTH'(freq_error_f5_q);
       end
       default: begin
