@@ -584,10 +584,12 @@ module cw_branch_metric
     end
   end
 
-  assign previous_view = previous_take ? '{
-      entry: slot_q[acs_bm_decision_slot].entry,
-      psp_bias: slot_q[acs_bm_decision_slot].psp_bias
-  } : previous_q;
+  assign previous_view = previous_take ?
+      '{
+          entry: slot_q[acs_bm_decision_slot].entry,
+          psp_bias: slot_q[acs_bm_decision_slot].psp_bias
+      }
+      : previous_q;
 
   // Lanes. Every lookup of a pass comes after its start and before the next, so the turn is read from
   // the slot of the latest start, which keeps the late lookup slot out of the phase sum of the lanes.
@@ -602,23 +604,23 @@ module cw_branch_metric
     };
 
     cw_branch_metric_lane u_lane (
-        .clk                 (clk),
-        .rst_n               (rst_n),
-        .lookup_lane_valid   (acs_bm_lookup_valid),
-        .lookup_lane_mode    (lookup_mode),
-        .lookup_lane_fine    (slot_q[acs_bm_lookup_slot].fine),
-        .lookup_lane_psp_on  (slot_q[acs_bm_lookup_slot].gear.psp_on),
-        .lookup_lane_psp_rate(slot_q[acs_bm_lookup_slot].gear.psp_rate),
-        .lookup_lane_entry   (slot_q[acs_bm_lookup_slot].entry[lookup_index[lane]]),
-        .lookup_lane_bias    (slot_q[acs_bm_lookup_slot].bias[lookup_index[lane]]),
-        .lookup_lane_phase   (acs_bm_lookup_phase[lane]),
-        .lookup_lane_turn    (lookup_turn),
-        .lookup_lane_fresh   (acs_bm_lookup_fresh),
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .lookup_lane_valid      (acs_bm_lookup_valid),
+        .lookup_lane_mode       (lookup_mode),
+        .lookup_lane_fine       (slot_q[acs_bm_lookup_slot].fine),
+        .lookup_lane_psp_on     (slot_q[acs_bm_lookup_slot].gear.psp_on),
+        .lookup_lane_psp_rate   (slot_q[acs_bm_lookup_slot].gear.psp_rate),
+        .lookup_lane_entry      (slot_q[acs_bm_lookup_slot].entry[lookup_index[lane]]),
+        .lookup_lane_bias       (slot_q[acs_bm_lookup_slot].bias[lookup_index[lane]]),
+        .lookup_lane_phase      (acs_bm_lookup_phase[lane]),
+        .lookup_lane_turn       (lookup_turn),
+        .lookup_lane_fresh      (acs_bm_lookup_fresh),
         .lookup_lane_error_entry(previous_view.entry[error_index[lane]]),
-        .lookup_lane_error_bias(previous_view.psp_bias[error_bias_index[lane]]),
+        .lookup_lane_error_bias (previous_view.psp_bias[error_bias_index[lane]]),
         .lookup_lane_error_phase(acs_bm_lookup_full_phase[lane]),
-        .lane_acs_branch     (bm_acs_branch[lane]),
-        .lane_acs_step       (bm_acs_step[lane])
+        .lane_acs_branch        (bm_acs_branch[lane]),
+        .lane_acs_step          (bm_acs_step[lane])
     );
   end
 

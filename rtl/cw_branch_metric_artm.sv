@@ -322,22 +322,24 @@ module cw_branch_metric_artm
       artm_table_write.entry[~result_index] =
           table_entry(partial_q[~result_unit], multiply_result.total[2], multiply_result.total[3]);
     end else if (result_mine && (result_step >= CW_BM_STEP_WIDTH'(STEP_ENERGY))) begin
-      artm_table_write.bias_write[energy_index]      = 1'b1;
-      artm_table_write.bias_write[~energy_index]     = 1'b1;
-      artm_table_write.bias_write[energy_odd_index]  = 1'b1;
+      artm_table_write.bias_write[energy_index] = 1'b1;
+      artm_table_write.bias_write[~energy_index] = 1'b1;
+      artm_table_write.bias_write[energy_odd_index] = 1'b1;
       artm_table_write.bias_write[~energy_odd_index] = 1'b1;
-      artm_table_write.bias[energy_index]            = energy_even_bias;
-      artm_table_write.bias[~energy_index]           = energy_even_bias;
-      artm_table_write.bias[energy_odd_index]        = energy_odd_bias;
-      artm_table_write.bias[~energy_odd_index]       = energy_odd_bias;
-      artm_table_write.psp_bias_write[tail_index]    = 1'b1;
-      artm_table_write.psp_bias_write[~tail_index]   = 1'b1;
-      artm_table_write.psp_bias_write[tail_odd_index]  = 1'b1;
+      artm_table_write.bias[energy_index] = energy_even_bias;
+      artm_table_write.bias[~energy_index] = energy_even_bias;
+      artm_table_write.bias[energy_odd_index] = energy_odd_bias;
+      artm_table_write.bias[~energy_odd_index] = energy_odd_bias;
+      artm_table_write.psp_bias_write[tail_index] = 1'b1;
+      artm_table_write.psp_bias_write[~tail_index] = 1'b1;
+      artm_table_write.psp_bias_write[tail_odd_index] = 1'b1;
       artm_table_write.psp_bias_write[~tail_odd_index] = 1'b1;
-      artm_table_write.psp_bias[tail_index]          = tail_even_bias;
-      artm_table_write.psp_bias[~tail_index]         = tail_mirror(tail_even_sum[ENERGY_SHIFT+CW_BM_BIAS_WIDTH:0]);
-      artm_table_write.psp_bias[tail_odd_index]      = tail_odd_bias;
-      artm_table_write.psp_bias[~tail_odd_index]     = tail_mirror(tail_odd_sum[ENERGY_SHIFT+CW_BM_BIAS_WIDTH:0]);
+      artm_table_write.psp_bias[tail_index] = tail_even_bias;
+      artm_table_write.psp_bias[~tail_index] =
+          tail_mirror(tail_even_sum[ENERGY_SHIFT+CW_BM_BIAS_WIDTH:0]);
+      artm_table_write.psp_bias[tail_odd_index] = tail_odd_bias;
+      artm_table_write.psp_bias[~tail_odd_index] =
+          tail_mirror(tail_odd_sum[ENERGY_SHIFT+CW_BM_BIAS_WIDTH:0]);
     end
   end
 

@@ -13,20 +13,20 @@ module cw_branch_metric_decision
     input logic clk,
     input logic rst_n,
 
-    input logic                                  acs_bm_decision_valid,
-    input logic        [     CW_STATE_WIDTH-1:0] acs_bm_decision_state,
-    input logic        [      CW_LANE_WIDTH-1:0] acs_bm_decision,
+    input logic                                   acs_bm_decision_valid,
+    input logic         [     CW_STATE_WIDTH-1:0] acs_bm_decision_state,
+    input logic         [      CW_LANE_WIDTH-1:0] acs_bm_decision,
     // Each mode reads its own part of the hypothesis, the phase and the slot
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic        [CW_HYPOTHESIS_WIDTH-1:0] acs_bm_decision_hypothesis,
-    input logic        [     CW_PHASE_WIDTH-1:0] acs_bm_decision_phase,
-    input logic        [     CW_STATE_WIDTH-1:0] acs_bm_decision_predecessor,
-    input cw_bm_slot_t                           slot_decision_slot,
-    input cw_bm_entry_t [   CW_BM_ENTRIES-1:0]   previous_decision_entry,
+    input logic         [CW_HYPOTHESIS_WIDTH-1:0] acs_bm_decision_hypothesis,
+    input logic         [     CW_PHASE_WIDTH-1:0] acs_bm_decision_phase,
+    input logic         [     CW_STATE_WIDTH-1:0] acs_bm_decision_predecessor,
+    input cw_bm_slot_t                            slot_decision_slot,
+    input cw_bm_entry_t [      CW_BM_ENTRIES-1:0] previous_decision_entry,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic        [      CW_LANE_WIDTH-1:0] acs_bm_decision_previous,
-    input logic        [      CW_LOCK_WIDTH-1:0] acs_bm_decision_distance,
-    input logic        [  CW_PSP_STEP_WIDTH-1:0] acs_bm_decision_step,
+    input logic         [      CW_LANE_WIDTH-1:0] acs_bm_decision_previous,
+    input logic         [      CW_LOCK_WIDTH-1:0] acs_bm_decision_distance,
+    input logic         [  CW_PSP_STEP_WIDTH-1:0] acs_bm_decision_step,
 
     output logic       decision_job_valid,
     output cw_bm_job_t decision_job,

@@ -175,11 +175,12 @@ module cw_branch_metric_lane
       product_sin_s2 <= PRODUCT_WIDTH'(operand_s1.q * trig_s1.sin);
     end
     if (psp_q[1]) begin
-      rate_s2      <= rate_s1;
+      rate_s2 <= rate_s1;
       error_cos_s2 <= PRODUCT_WIDTH'(error_operand_s1.q * error_trig_s1.cos);
       error_sin_s2 <= PRODUCT_WIDTH'(error_operand_s1.i * error_trig_s1.sin);
-      error_offset_s2 <= SUM_WIDTH'(1 << (CW_BM_ROTATION_SHIFT - 1)) -
-          (SUM_WIDTH'($signed(error_bias_s1)) <<< CW_BM_ROTATION_SHIFT);
+      error_offset_s2 <= SUM_WIDTH'(1 << (CW_BM_ROTATION_SHIFT - 1)) - (SUM_WIDTH'($signed(
+          error_bias_s1
+      )) <<< CW_BM_ROTATION_SHIFT);
     end
   end
 
