@@ -39,9 +39,6 @@ module cw_freq_disc
     output cw_artm_est_steps_t                       disc_loops_est_steps
 );
 
-  // Angle of the estimate: 1 takes the boxcar sum of the discriminator, 0 the interpolant itself
-  localparam bit ESTIMATE_ON_BOXCAR = 1'b0;
-
   localparam int unsigned PHASES = 4;
   localparam int unsigned PREFILTER_WIDTH = CW_SAMPLE_WIDTH + $clog2(CW_FREQ_DISC_TAPS);
   localparam int unsigned ANGLE_WIDTH = 16;
@@ -341,8 +338,8 @@ module cw_freq_disc
     end
   end
 
-  // Boxcar over the interpolant and the last three taken, empty at a clear
-  assign boxcar_used  = ESTIMATE_ON_BOXCAR || !symbol_estimate;
+  // Boxcar over the interpolant and the last three taken, empty at a clear, which the estimate bypasses
+  assign boxcar_used  = !symbol_estimate;
   assign boxcar_take  = take && boxcar_used;
   assign boxcar_clear = symbol_clear && boxcar_used;
 

@@ -32,8 +32,6 @@ AGC_LEVEL = 724
 INTERPOLANT_LATENCY = 3
 COUNTER_STEPS = ((0x40000000, 0x2000), (0x3FFF0000, 0x2001))
 ARTM = 3
-# The estimate takes the angle of the interpolant, not of the boxcar (ESTIMATE_ON_BOXCAR in cw_freq_disc.sv)
-ESTIMATE_ON_BOXCAR = False
 
 
 def signed(value, width):
@@ -164,7 +162,7 @@ def expected_steps(samples, configs, basepoints, flags):
     flag is set at its basepoint. The stage clears when it starts and at an epoch that changes the mode, the
     counter step or the ARTM acquisition enable."""
     stage = freq_disc.FrequencyDiscriminator()
-    estimate = artm_timing_estimate.ArtmTimingEstimate(boxcar=ESTIMATE_ON_BOXCAR)
+    estimate = artm_timing_estimate.ArtmTimingEstimate()
     steps, idle, estimates = [], [], []
     runs_estimate, completes = [], []
     running = False
