@@ -1,22 +1,14 @@
 // Radix-4 add-compare-select with a feedback phase kept beside every path metric. One ending state
-// enters per cycle, its predecessors are read from one bank of state records and the survivor is
-// written to the other. The branch metric returns CW_BRANCH_LATENCY cycles after the lookup, so the
-// next pass may start seven cycles after the last state entered, which makes a pass 11 cycles long
-// for the 4 states of SOQPSK and PCM/FM and 39 for ARTM. In SOQPSK we lift every predecessor metric
-// to the class floor below the best metric of the symbol before, so the class that does not fit the
-// signal stays close enough to take over. An ARTM state keeps any 16-bit fine phase, which the lanes
-// rotate by and which the winner's fine-phase step moves one cycle after its branch metric. The lanes
-// take the phase error of each predecessor on its own decision of the pass before, which we read
-// back from the decision bank with its phase. After the last state we hand the best state, its winner,
-// its predecessor, that predecessor's previous decision, the ARTM lock distance and the change of the
-// best state's fine phase over the pass to the branch-metric unit and the survivor.
+// enters per cycle, its predecessors are read from one bank of state records and its survivor is
+// written to the other. After the last state we hand the best state and its path to the branch-metric
+// unit for the loop inputs and to the survivor memory.
 module cw_acs
   import cw_pkg::*;
   import cw_trellis_pkg::*;
 (
     input logic clk,
     input logic rst_n,
-    // Only mode, margin_shift and pcmfm_phase_step are taken from the shared record
+    // Only mode, margin_shift, pcmfm_phase_step and artm_acq_enable are taken from the shared record
     /* verilator lint_off UNUSEDSIGNAL */
     input cw_chan_cfg_t ctrl_chan_pending_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -67,6 +59,7 @@ module cw_acs
     cw_mode_e                  mode;
     logic                      parity;
     logic                      fresh;
+    logic                      fine;
     logic                      slot;
     logic [3:0]                margin_shift;
     logic [CW_PHASE_WIDTH-1:0] phase_step;
@@ -103,10 +96,12 @@ module cw_acs
   cw_mode_e                      mode_q;
   logic          [          3:0] margin_shift_q;
   phase_t                        phase_step_q;
+  logic                          acq_enable_q;
   logic                          adopt;
   cw_mode_e                      start_mode;
   logic          [          3:0] start_margin_shift;
   phase_t                        start_phase_step;
+  logic                          start_acq_enable;
 
   // Pass control
   logic                          pass_start;
@@ -141,7 +136,7 @@ module cw_acs
   logic [CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] hypothesis_s1, hypothesis_s2;
   phase_t [CW_RADIX-1:0] step_s1, step_s2;
   step_t [CW_RADIX-1:0] fine_step_s7;
-  phase_t new_phase_s9;
+  step_t new_fine_s9;
   phase_t [CW_RADIX-1:0] phase_record;
   phase_t [CW_RADIX-1:0] phase_s2;
   lane_t [CW_RADIX-1:0] previous_s2;
@@ -172,13 +167,10 @@ module cw_acs
   metric_t best_metric_q;
   state_t scan_predecessor;
 
-  // Fine phase of the best state, this pass and the one before
-  phase_t best_phase_q;
-  phase_t previous_best_phase_q;
-  // The change is wrapped to the step width
-  /* verilator lint_off UNUSEDSIGNAL */
-  phase_t best_change;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Fine phase of the best state, this pass and the one before. The change is wrapped to the step width,
+  // so only the low bits are kept, and they stay 0 while every phase is a multiple of pi/8.
+  step_t best_phase_q;
+  step_t previous_best_phase_q;
 
   // Class floor
   metric_t floor_q;
@@ -190,6 +182,7 @@ module cw_acs
   assign start_mode = adopt ? ctrl_chan_pending_cfg.mode : mode_q;
   assign start_margin_shift = adopt ? ctrl_chan_pending_cfg.margin_shift : margin_shift_q;
   assign start_phase_step = adopt ? ctrl_chan_pending_cfg.pcmfm_phase_step : phase_step_q;
+  assign start_acq_enable = adopt ? ctrl_chan_pending_cfg.artm_acq_enable : acq_enable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,16 +191,19 @@ module cw_acs
       mode_q         <= CW_MODE_SOQPSK_MIL;
       margin_shift_q <= '0;
       phase_step_q   <= '0;
+      acq_enable_q   <= 1'b0;
     end else if (pass_start && adopt) begin
       configured_q   <= 1'b1;
       epoch_q        <= bm_acs_tag.epoch;
       mode_q         <= ctrl_chan_pending_cfg.mode;
       margin_shift_q <= ctrl_chan_pending_cfg.margin_shift;
       phase_step_q   <= ctrl_chan_pending_cfg.pcmfm_phase_step;
+      acq_enable_q   <= ctrl_chan_pending_cfg.artm_acq_enable;
     end
   end
 
-  // Pass start
+  // Pass start. The branch metric returns CW_BRANCH_LATENCY cycles after the lookup, so the next pass may
+  // start WRITE_DISTANCE cycles after the last state entered, 11 cycles a pass for 4 states and 39 for ARTM.
   assign acs_surv_start_valid = bm_acs_valid && (gap_q == '0);
   assign acs_surv_start_tag = bm_acs_tag;
   assign pass_start = acs_surv_start_valid && surv_acs_start_ready;
@@ -238,6 +234,7 @@ module cw_acs
           mode: start_mode,
           parity: bm_acs_tag.parity,
           fresh: bm_acs_tag.flush || !started_q,
+          fine: (start_mode == CW_MODE_ARTM) && start_acq_enable,
           slot: bm_acs_slot,
           margin_shift: start_margin_shift,
           phase_step: (start_mode == CW_MODE_PCMFM) ? start_phase_step : '0
@@ -341,7 +338,8 @@ module cw_acs
           phase_s2[lane] <= phase_record[lane];
         end
       end
-      if (valid_s1 && lane_valid_s1[lane] && (context_q[pass_s1].mode == CW_MODE_ARTM)) begin
+      // Only the phase errors of the fine phase read these
+      if (valid_s1 && lane_valid_s1[lane] && context_q[pass_s1].fine) begin
         previous_s2[lane] <= context_q[pass_s1].fresh ? '0
             : decision_bank_q[pass_s1][predecessor_s1[lane]];
         full_phase_s2[lane] <= {
@@ -402,8 +400,8 @@ module cw_acs
     end
   end
 
-  // Predecessor metric read. The metric is read after the lookup to save carrying it, which is safe
-  // because the bank is written again only by the pass after next.
+  // Predecessor metric read, after the lookup to save carrying it. The next pass writes this bank again,
+  // but its first write comes WRITE_DISTANCE cycles after the last read of this pass (the best state scan).
   always_ff @(posedge clk) begin
     if (valid_s4) begin
       pass_s5       <= pass_s4;
@@ -420,6 +418,8 @@ module cw_acs
     end
   end
 
+  // In SOQPSK we lift every predecessor metric to the class floor below the best metric of the symbol
+  // before, so the class that does not fit the signal stays close enough to take over.
   // F = lambda_best - CW_CLASS_FLOOR is loaded the cycle after the scan, two cycles before the next
   // pass can reach s5. A fresh trellis reads every metric as 0, which is never below its own floor,
   // so it skips the compare rather than use the stale F of the trellis before.
@@ -471,7 +471,8 @@ module cw_acs
     end
   end
 
-  // Fine-phase steps, one cycle after the branch metrics. Only ARTM has them.
+  // Fine-phase steps, one cycle after the branch metrics. Only ARTM has them, and an ARTM state keeps any
+  // 16-bit phase, which the lanes rotate by.
   always_comb begin
     for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
       fine_step_s7[lane] = (context_q[pass_s7].mode == CW_MODE_ARTM) ? bm_acs_step[lane] : '0;
@@ -569,7 +570,7 @@ module cw_acs
       decision_s9      <= winner;
     end
     if (valid_s8 && (context_q[pass_s8].mode == CW_MODE_ARTM)) begin
-      new_phase_s9 <= new_phase_s8[winner];
+      new_fine_s9 <= new_phase_s8[winner][CW_PSP_STEP_WIDTH-1:0];
     end
   end
 
@@ -601,8 +602,8 @@ module cw_acs
   assign margin_clamped = (margin_difference[CW_PM_WIDTH-1:CW_LOCK_WIDTH] != '0) ? '1
       : margin_difference[CW_LOCK_WIDTH-1:0];
 
-  // Best state scan. The predecessor's phase record and previous decision are read back from the
-  // bank this pass reads, which only the pass after next overwrites.
+  // Best state scan. The predecessor's phase record and previous decision are read back from the bank
+  // this pass reads, seven cycles (WRITE_DISTANCE) before the next pass writes it for the first time.
   assign best_replace = (state_s9 == '0) || metric_beats(metric_s9, best_metric_q);
   assign scan_predecessor = predecessor(
       context_q[pass_s9].mode, context_q[pass_s9].parity, state_s9, decision_s9
@@ -626,7 +627,7 @@ module cw_acs
       acs_bm_decision_previous <= context_q[pass_s9].fresh ? '0
           : decision_bank_q[pass_s9][scan_predecessor];
       acs_bm_decision_distance <= margin_clamped;
-      best_phase_q <= new_phase_s9;
+      best_phase_q <= new_fine_s9;
     end
   end
 
@@ -638,9 +639,8 @@ module cw_acs
     end
   end
 
-  assign best_change = best_phase_q - previous_best_phase_q;
   assign acs_bm_decision_step = ((context_q[pass_s9].mode == CW_MODE_ARTM) &&
-      !context_q[pass_s9].fresh) ? best_change[CW_PSP_STEP_WIDTH-1:0] : '0;
+      !context_q[pass_s9].fresh) ? best_phase_q - previous_best_phase_q : '0;
 
   always_ff @(posedge clk) begin
     if (valid_s9 && last_s9) begin

@@ -7,57 +7,60 @@ module cw_acs_checker
     parameter int unsigned LATENCY_LIMIT = 42,
     parameter int unsigned GAP_WIDTH = 6
 ) (
-    input logic                                                       clk,
-    input logic                                                       rst_n,
-    input logic                                                       parity_offset,
-    input logic                                                       acs_surv_start_valid,
-    input logic                                                       surv_acs_start_ready,
-    input cw_symbol_tag_t                                             acs_surv_start_tag,
-    input logic                                                       pass_start,
-    input logic           [        GAP_WIDTH-1:0]                     gap_q,
-    input logic                                                       valid_s1,
-    input cw_mode_e                                                   mode_s1,
-    input logic           [         CW_RADIX-1:0]                     lane_valid_s1,
+    input logic                                                          clk,
+    input logic                                                          rst_n,
+    input logic                                                          parity_offset,
+    input logic                                                          acs_surv_start_valid,
+    input logic                                                          surv_acs_start_ready,
+    input cw_symbol_tag_t                                                acs_surv_start_tag,
+    input logic                                                          pass_start,
+    input logic           [        GAP_WIDTH-1:0]                        gap_q,
+    input logic                                                          valid_s1,
+    input cw_mode_e                                                      mode_s1,
+    input logic           [         CW_RADIX-1:0]                        lane_valid_s1,
     // The sign state bit is not compared
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic           [   CW_STATE_WIDTH-1:0]                     state_s1,
-    input logic           [         CW_RADIX-1:0][CW_STATE_WIDTH-1:0] predecessor_s1,
+    input logic           [   CW_STATE_WIDTH-1:0]                        state_s1,
+    input logic           [         CW_RADIX-1:0][   CW_STATE_WIDTH-1:0] predecessor_s1,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                                       valid_s6,
-    input cw_mode_e                                                   mode_s6,
-    input logic                                                       fresh_s6,
-    input logic           [         CW_RADIX-1:0]                     lane_valid_s6,
-    input logic           [         CW_RADIX-1:0][   CW_PM_WIDTH-1:0] metric_s6,
-    input logic           [      CW_PM_WIDTH-1:0]                     floor_q,
-    input cw_mode_e                                                   mode_s9,
-    input logic                                                       valid_s9,
-    input logic                                                       last_s9,
-    input logic           [   CW_STATE_WIDTH-1:0]                     state_s9,
-    input logic           [      CW_PM_WIDTH-1:0]                     metric_s9,
-    input logic                                                       acs_surv_best_valid,
-    input logic                                                       acs_bm_decision_valid,
-    input logic                                                       idle,
-    input cw_mode_e                                                   mode_q,
-    input logic           [                  3:0][   CW_PM_WIDTH-1:0] held_metric,
-    input logic           [      CW_PM_WIDTH-1:0]                     best_metric_q,
-    input cw_mode_e                                                   start_mode,
-    input logic                                                       parity_s9,
-    input logic           [    CW_MAX_STATES-1:0][   CW_PM_WIDTH-1:0] written_metric,
-    input logic                                                       fresh_s9,
-    input logic                                                       valid_s7,
-    input logic                                                       valid_s8,
-    input logic           [         CW_RADIX-1:0][   CW_BM_WIDTH-1:0] bm_acs_branch,
-    input logic                                                       valid_s2,
-    input cw_mode_e                                                   mode_s2,
-    input logic                                                       fresh_s2,
-    input logic                                                       parity_s2,
-    input logic           [         CW_RADIX-1:0][CW_STATE_WIDTH-1:0] predecessor_s2,
-    input logic           [         CW_RADIX-1:0][CW_PHASE_WIDTH-1:0] acs_bm_lookup_phase,
-    input logic           [   CW_PHASE_WIDTH-1:0]                     acs_bm_decision_phase,
-    input logic           [CW_PSP_STEP_WIDTH-1:0]                     acs_bm_decision_step,
-    input logic                                                       acs_bm_lookup_fresh,
-    input logic           [         CW_RADIX-1:0][CW_PHASE_WIDTH-1:0] acs_bm_lookup_full_phase,
-    input logic           [    CW_MAX_STATES-1:0][   CW_PM_WIDTH-1:0] read_metric
+    input logic                                                          valid_s6,
+    input cw_mode_e                                                      mode_s6,
+    input logic                                                          fresh_s6,
+    input logic           [         CW_RADIX-1:0]                        lane_valid_s6,
+    input logic           [         CW_RADIX-1:0][      CW_PM_WIDTH-1:0] metric_s6,
+    input logic           [      CW_PM_WIDTH-1:0]                        floor_q,
+    input cw_mode_e                                                      mode_s9,
+    input logic                                                          valid_s9,
+    input logic                                                          last_s9,
+    input logic           [   CW_STATE_WIDTH-1:0]                        state_s9,
+    input logic           [      CW_PM_WIDTH-1:0]                        metric_s9,
+    input logic                                                          acs_surv_best_valid,
+    input logic                                                          acs_bm_decision_valid,
+    input logic                                                          idle,
+    input cw_mode_e                                                      mode_q,
+    input logic           [                  3:0][      CW_PM_WIDTH-1:0] held_metric,
+    input logic           [      CW_PM_WIDTH-1:0]                        best_metric_q,
+    input cw_mode_e                                                      start_mode,
+    input logic                                                          parity_s9,
+    input logic           [    CW_MAX_STATES-1:0][      CW_PM_WIDTH-1:0] written_metric,
+    input logic                                                          fresh_s9,
+    input logic                                                          valid_s7,
+    input logic                                                          valid_s8,
+    input logic           [         CW_RADIX-1:0][      CW_BM_WIDTH-1:0] bm_acs_branch,
+    input logic                                                          valid_s2,
+    input cw_mode_e                                                      mode_s2,
+    input logic                                                          fresh_s2,
+    input logic                                                          parity_s2,
+    input logic           [         CW_RADIX-1:0][   CW_STATE_WIDTH-1:0] predecessor_s2,
+    input logic           [         CW_RADIX-1:0][   CW_PHASE_WIDTH-1:0] acs_bm_lookup_phase,
+    input logic           [   CW_PHASE_WIDTH-1:0]                        acs_bm_decision_phase,
+    input logic           [CW_PSP_STEP_WIDTH-1:0]                        acs_bm_decision_step,
+    input logic           [    CW_MAX_STATES-1:0][      CW_PM_WIDTH-1:0] read_metric,
+    input logic           [         CW_RADIX-1:0][CW_PSP_STEP_WIDTH-1:0] bm_acs_step,
+    input logic                                                          pass_s8,
+    input logic                                                          pass_s9,
+    input logic           [   CW_PHASE_WIDTH-1:0]                        written_phase,
+    input logic           [   CW_PHASE_WIDTH-1:0]                        best_written_phase
 );
 
   logic armed;
@@ -139,16 +142,44 @@ module cw_acs_checker
     end
   end
 
-  // Each ARTM angle is the predecessor's full phase turned by the candidate's step
-  logic artm_full_phases;
+  // Angles and fine-phase steps of the state in stage 9, its survivor's phase theta' = A_c* - 2^12 phi +
+  // step_c* by the select of the numerics, and the written phase of the best state of the pass before
+  localparam int unsigned ANGLE_DELAY = 7;
+  localparam int unsigned STEP_DELAY = 2;
 
-  always_comb begin
-    artm_full_phases = 1'b1;
-    for (int unsigned lane = 0; lane < CW_RADIX; lane++) begin
-      artm_full_phases &= acs_bm_lookup_phase[lane] == acs_bm_lookup_full_phase[lane] + {
-        CW_ARTM_FULL_WIDTH'(artm_previous_index(parity_s2) * lane), CW_ARTM_PHASE_SHIFT'(0)};
+  logic [         CW_RADIX-1:0][   CW_PHASE_WIDTH-1:0] angle_line_q   [ANGLE_DELAY];
+  logic [         CW_RADIX-1:0][CW_PSP_STEP_WIDTH-1:0] step_line_q    [ STEP_DELAY];
+  logic [    CW_LANE_WIDTH-1:0]                        artm_winner;
+  logic [   CW_PHASE_WIDTH-1:0]                        artm_phase;
+  logic [   CW_PHASE_WIDTH-1:0]                        best_written_q;
+  logic [CW_PSP_STEP_WIDTH-1:0]                        best_change;
+  logic [CW_PSP_STEP_WIDTH-1:0]                        best_step;
+
+  always_ff @(posedge clk) begin
+    angle_line_q[0] <= acs_bm_lookup_phase;
+    for (int unsigned stage = 1; stage < ANGLE_DELAY; stage++) begin
+      angle_line_q[stage] <= angle_line_q[stage-1];
+    end
+    step_line_q[0] <= bm_acs_step;
+    for (int unsigned stage = 1; stage < STEP_DELAY; stage++) begin
+      step_line_q[stage] <= step_line_q[stage-1];
     end
   end
+
+  assign artm_phase = angle_line_q[ANGLE_DELAY-1][artm_winner] -
+      {CW_ARTM_FULL_WIDTH'(state_s9[CW_STATE_WIDTH-1-:3]), CW_ARTM_PHASE_SHIFT'(0)} +
+      CW_PHASE_WIDTH'($signed(
+      step_line_q[STEP_DELAY-1][artm_winner]
+  ));
+
+  always_ff @(posedge clk) begin
+    if (acs_bm_decision_valid && (mode_s9 == CW_MODE_ARTM)) begin
+      best_written_q <= best_written_phase;
+    end
+  end
+
+  assign best_change = CW_PSP_STEP_WIDTH'(best_written_phase - best_written_q);
+  assign best_step   = ((mode_s9 == CW_MODE_ARTM) && !fresh_s9) ? best_change : '0;
 
   // SOQPSK class and floor
   logic                   class_kept;
@@ -339,6 +370,7 @@ module cw_acs_checker
       end
     end
     artm_selected = candidate[winner];
+    artm_winner = winner;
 
     // Survivor against the predecessors, which a fresh trellis reads as 0
     artm_survivor_near = 1'b1;
@@ -482,18 +514,20 @@ module cw_acs_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     acs_bm_decision_valid && (mode_s9 == CW_MODE_ARTM) && fresh_s9 |-> acs_bm_decision_phase == '0);
 
-  ArtmFullPhase :
+  // The phase written for every ARTM state is that of the survivor the numerics select
+  ArtmWrittenPhase :
   assert property (@(posedge clk) disable iff (!checks_on)
-    valid_s2 && (mode_s2 == CW_MODE_ARTM) |-> artm_full_phases && (acs_bm_lookup_fresh == fresh_s2));
+    valid_s9 && (mode_s9 == CW_MODE_ARTM) |-> written_phase == artm_phase);
 
-  // The loop input's fine-phase change is 0 outside ARTM and on the first pass of a trellis
-  StepZeroOutsideArtm :
+  // The loop input's fine-phase change is that of the best state's written phase since the pass before, 0
+  // on the first pass of a trellis and outside ARTM
+  ArtmBestPhaseStep :
   assert property (@(posedge clk) disable iff (!checks_on)
-    acs_bm_decision_valid && (mode_s9 != CW_MODE_ARTM) |-> acs_bm_decision_step == '0);
+    acs_bm_decision_valid |-> acs_bm_decision_step == best_step);
 
-  ArtmFreshStepZero :
-  assert property (@(posedge clk) disable iff (!checks_on)
-    acs_bm_decision_valid && fresh_s9 |-> acs_bm_decision_step == '0);
+  // A pass never writes the bank that the pass before still reads
+  BankWriteAfterScan :
+  assert property (@(posedge clk) disable iff (!checks_on) valid_s8 && valid_s9 |-> pass_s8 == pass_s9);
 
   ArtmBestPhaseMoved :
   cover property (@(posedge clk) disable iff (!checks_on)
@@ -626,8 +660,6 @@ bind cw_acs cw_acs_checker #(
     .acs_bm_lookup_phase(acs_bm_lookup_phase),
     .acs_bm_decision_phase(acs_bm_decision_phase),
     .acs_bm_decision_step(acs_bm_decision_step),
-    .acs_bm_lookup_fresh(acs_bm_lookup_fresh),
-    .acs_bm_lookup_full_phase(acs_bm_lookup_full_phase),
     .read_metric({
       metric_bank_q[pass_s9][31],
       metric_bank_q[pass_s9][30],
@@ -661,5 +693,10 @@ bind cw_acs cw_acs_checker #(
       metric_bank_q[pass_s9][2],
       metric_bank_q[pass_s9][1],
       metric_bank_q[pass_s9][0]
-    })
+    }),
+    .bm_acs_step(bm_acs_step),
+    .pass_s8(pass_s8),
+    .pass_s9(pass_s9),
+    .written_phase(phase_bank_q[!pass_s9][state_s9]),
+    .best_written_phase(phase_bank_q[!pass_s9][acs_bm_decision_state])
 );

@@ -11,6 +11,7 @@ module cw_acs_harness
     input logic [CW_DEPTH_WIDTH-1:0] cfg_traceback_depth,
     input logic [               3:0] cfg_margin_shift,
     input logic [CW_PHASE_WIDTH-1:0] cfg_pcmfm_phase_step,
+    input logic                      cfg_artm_acq_enable,
 
     input  logic                       bm_valid,
     input  logic                       bm_slot,
@@ -92,6 +93,7 @@ module cw_acs_harness
     ctrl_chan_pending_cfg.traceback_depth  = cfg_traceback_depth;
     ctrl_chan_pending_cfg.margin_shift     = cfg_margin_shift;
     ctrl_chan_pending_cfg.pcmfm_phase_step = cfg_pcmfm_phase_step;
+    ctrl_chan_pending_cfg.artm_acq_enable  = cfg_artm_acq_enable;
   end
 
   assign bm_acs_tag = '{

@@ -347,6 +347,7 @@ class Bench:
         dut.cfg_traceback_depth.value = symbol.depth
         dut.cfg_margin_shift.value = symbol.margin_shift
         dut.cfg_pcmfm_phase_step.value = symbol.phase_step
+        dut.cfg_artm_acq_enable.value = symbol.fine
 
     def present(self, symbol, slot):
         dut = self.dut
@@ -459,14 +460,16 @@ class Bench:
                         angle = int(expected[n].angles[state, lane])
                         assert phase == angle, (
                             f"symbol {n} state {state} lane {lane}: rotation angle {phase:#06x}, model {angle:#06x}")
-                        full = (int(dut.lookup_full_phase.value) >> (PHASE_BITS * lane)) & 0xFFFF
-                        want_full = int(expected[n].full_phases[state, lane])
-                        assert full == want_full, (
-                            f"symbol {n} state {state} lane {lane}: full phase {full:#06x}, model {want_full:#06x}")
-                        before = (int(dut.lookup_previous.value) >> (2 * lane)) & 3
-                        want_before = int(expected[n].previous_lanes[state, lane])
-                        assert before == want_before, (
-                            f"symbol {n} state {state} lane {lane}: decision before {before}, model {want_before}")
+                        # Only a pass with the acquisition on loads the operands of the phase errors
+                        if symbols[n].fine:
+                            full = (int(dut.lookup_full_phase.value) >> (PHASE_BITS * lane)) & 0xFFFF
+                            want_full = int(expected[n].full_phases[state, lane])
+                            assert full == want_full, (f"symbol {n} state {state} lane {lane}: full phase "
+                                                       f"{full:#06x}, model {want_full:#06x}")
+                            before = (int(dut.lookup_previous.value) >> (2 * lane)) & 3
+                            want_before = int(expected[n].previous_lanes[state, lane])
+                            assert before == want_before, (f"symbol {n} state {state} lane {lane}: decision "
+                                                           f"before {before}, model {want_before}")
                         fresh = int(dut.lookup_fresh.value)
                         assert fresh == expected[n].fresh, f"symbol {n}: fresh {fresh}, model {expected[n].fresh}"
                         step = int(expected[n].steps[state, lane])
