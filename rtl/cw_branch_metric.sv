@@ -1,12 +1,7 @@
 // Branch metrics for the trellis. Each matched-filter record becomes a hypothesis table in one of two
-// slots, so one symbol can be prepared while the ACS runs the pass of the previous one. A SOQPSK or ARTM
-// record is first turned by the carrier phase from the loops, and PCM/FM keeps that phase for its lanes.
-// The turn, the preparation of every mode and the loop inputs after a pass share four general
-// multipliers, and the loop inputs take them first. During the pass four lanes rotate the looked-up
-// hypotheses by the predecessor phases. The fine-phase gear from the loops rides with the carrier phase
-// in its queue, so record n + 3 takes the gear sent with Theta(n) exactly as it takes Theta(n). The ARTM
-// table and tail terms of a symbol are copied when its pass ends, because the phase errors of the next
-// pass and its loop input read them after the slot may have been refilled.
+// slots, so one symbol is prepared while the ACS runs the pass of the one before. The carrier turn, the
+// preparation of every mode and the loop inputs share four multipliers, and during a pass four lanes
+// rotate the looked-up hypotheses by the predecessor phases.
 module cw_branch_metric
   import cw_pkg::*;
   import cw_trellis_pkg::*;
@@ -309,7 +304,8 @@ module cw_branch_metric
   end
 
   // Carrier-phase queue, one entry per symbol from the loops, of which the turn reads R[31:16] and the
-  // lanes the gear
+  // lanes the gear. The gear rides in the queue, so record n + 3 takes the gear sent with Theta(n) exactly
+  // as it takes Theta(n).
   assign theta_pop  = prep_take && (started_q == STARTED_WIDTH'(CW_THETA_DELAY));
   assign turn_ready = (started_q != STARTED_WIDTH'(CW_THETA_DELAY)) || (theta_count_q != '0);
 
@@ -352,7 +348,8 @@ module cw_branch_metric
     end
   end
 
-  // Turn jobs, y_el first and then y[0], y[1] and in ARTM y[2]
+  // Turn jobs, y_el first and then y[0], y[1] and in ARTM y[2]. PCM/FM is not turned and keeps the
+  // carrier phase for its lanes instead.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       turn_issue_q <= 1'b0;
@@ -441,6 +438,7 @@ module cw_branch_metric
       .rst_n                (rst_n),
       .prep_artm_take       (artm_take),
       .prep_artm_adopt      (work_adopt_q),
+      .prep_artm_fine       (work_fine_q),
       .prep_artm_record     (work_q),
       .ctrl_artm_energy_gain(ctrl_chan_pending_cfg.artm_energy_gain),
       .artm_job_valid       (artm_job_valid),
@@ -571,16 +569,19 @@ module cw_branch_metric
     end
   end
 
-  // Record of the symbol before. The first lookup of a pass that follows straight on comes in the cycle
-  // in which the pass before ends, so it reads the ending slot past the copy.
+  // Record of the symbol before, copied when its pass ends because the phase errors and the loop input of
+  // the next pass read it after the slot may have been refilled. The first lookup of a pass that follows
+  // straight on comes in the cycle in which the pass before ends, so it reads the ending slot past the copy.
   assign previous_take = acs_bm_decision_valid && (slot_q[acs_bm_decision_slot].mode == CW_MODE_ARTM);
 
   always_ff @(posedge clk) begin
     if (previous_take) begin
-      previous_q <= '{
-          entry: slot_q[acs_bm_decision_slot].entry,
-          psp_bias: slot_q[acs_bm_decision_slot].psp_bias
-      };
+      previous_q.entry <= slot_q[acs_bm_decision_slot].entry;
+    end
+    // Tail terms exist only on a record with the fine phase. A pass reads them only with psp_on, and the
+    // first three records of an epoch take their gear from the epoch before, so they are never stale.
+    if (previous_take && slot_q[acs_bm_decision_slot].fine) begin
+      previous_q.psp_bias <= slot_q[acs_bm_decision_slot].psp_bias;
     end
   end
 

@@ -13,6 +13,7 @@ module cw_branch_metric_artm
 
     input logic                                   prep_artm_take,
     input logic                                   prep_artm_adopt,
+    input logic                                   prep_artm_fine,
     // The table needs y0, y1, y2 and the flush and parity of the tag
     /* verilator lint_off UNUSEDSIGNAL */
     input cw_mf_record_t                          prep_artm_record,
@@ -85,6 +86,7 @@ module cw_branch_metric_artm
   logic           [  CW_BM_TILT_WIDTH-1:0] tilt_q;
   logic           [  CW_BM_TILT_WIDTH-1:0] take_tilt;
   logic                                    parity_q;
+  logic                                    fine_q;
   cw_cplx16_t     [     CW_NUM_PULSES-1:0] record_q;
   logic           [CW_ARTM_GAIN_WIDTH-1:0] gain_q;
   logic                                    issuing_q;
@@ -145,6 +147,7 @@ module cw_branch_metric_artm
     if (prep_artm_take) begin
       artm_slot_tilt <= take_tilt;
       parity_q       <= prep_artm_record.tag.parity;
+      fine_q         <= prep_artm_fine;
       record_q       <= prep_artm_record.y;
     end
     if (prep_artm_take && prep_artm_adopt) begin
@@ -223,9 +226,9 @@ module cw_branch_metric_artm
     end else if (step_q >= CW_BM_STEP_WIDTH'(STEP_ENERGY)) begin
       artm_job.shift = CW_BM_SHIFT_WIDTH'(ENERGY_SHIFT);
       artm_job.a[0]  = CW_BM_A_WIDTH'(energy_even);
-      artm_job.a[1]  = CW_BM_A_WIDTH'(tail_even);
+      artm_job.a[1]  = fine_q ? CW_BM_A_WIDTH'(tail_even) : '0;
       artm_job.a[2]  = CW_BM_A_WIDTH'(energy_odd);
-      artm_job.a[3]  = CW_BM_A_WIDTH'(tail_odd);
+      artm_job.a[3]  = fine_q ? CW_BM_A_WIDTH'(tail_odd) : '0;
       artm_job.b[0]  = CW_BM_B_WIDTH'(gain_q);
       artm_job.b[1]  = CW_BM_B_WIDTH'(gain_q);
       artm_job.b[2]  = CW_BM_B_WIDTH'(gain_q);
@@ -330,6 +333,10 @@ module cw_branch_metric_artm
       artm_table_write.bias[~energy_index] = energy_even_bias;
       artm_table_write.bias[energy_odd_index] = energy_odd_bias;
       artm_table_write.bias[~energy_odd_index] = energy_odd_bias;
+    end
+    // Tail terms, which only the fine phase reads
+    if (fine_q && result_mine && (result_step >= CW_BM_STEP_WIDTH'(STEP_ENERGY)) &&
+        (result_step < CW_BM_STEP_WIDTH'(STEP_WEIGHT))) begin
       artm_table_write.psp_bias_write[tail_index] = 1'b1;
       artm_table_write.psp_bias_write[~tail_index] = 1'b1;
       artm_table_write.psp_bias_write[tail_odd_index] = 1'b1;

@@ -1,10 +1,6 @@
-// Loop inputs after every pass. SOQPSK rotates its decided hypothesis by quarter turns, PCM/FM and ARTM
-// run two jobs on the shared multipliers, the decided correlation and then the timing error. PCM/FM adds
-// the carrier phase of its record to both phases. ARTM reads the table of the symbol before, which the
-// unit copies when its own pass ends, because its slot may be refilled before the next decision. ARTM
-// with its acquisition on rotates by the full 16-bit angle of the predecessor from the NCO table, like
-// PCM/FM, and passes the change of the best state's fine phase on. Every mode leaves here the same number of cycles
-// after its decision.
+// Loop inputs after every pass. SOQPSK rotates its decided hypothesis by quarter turns, and PCM/FM and
+// ARTM run two jobs on the shared multipliers, the decided correlation and then the timing error. Every
+// mode leaves here the same number of cycles after its decision.
 module cw_branch_metric_decision
   import cw_pkg::*;
   import cw_trellis_pkg::*;
@@ -146,9 +142,10 @@ module cw_branch_metric_decision
     endcase
   end
 
-  // ARTM, one symbol late: the angle Phi* = 2^12 phi_S* + theta(S*), and tau + k (2 u' - 3) of the
-  // symbol before in pi/16 added to it. Without the acquisition theta is 0 or 2^15, so the rotation
-  // index 2 Th' is bits 15:11 of the angle.
+  // ARTM, one symbol late, on the table of the symbol before that the unit copies at the end of its pass.
+  // The angle Phi* = 2^12 phi_S* + theta(S*), and tau + k (2 u' - 3) of the symbol before in pi/16 added
+  // to it. Without the acquisition theta is 0 or 2^15, so the rotation index 2 Th' is bits 15:11 of the
+  // angle.
   assign previous_index = {acs_bm_decision_previous, acs_bm_decision_predecessor[1:0]};
   assign artm_phase = {
     acs_bm_decision_phase[CW_PHASE_WIDTH-1:CW_ARTM_PHASE_SHIFT] +
@@ -209,6 +206,7 @@ module cw_branch_metric_decision
           early_late_quarter
       );
     end
+    // PCM/FM adds the carrier phase of its record to both phases
     if (acs_bm_decision_valid && (kind == DECIDE_PCMFM)) begin
       value_q        <= slot_decision_slot.entry[acs_bm_decision_hypothesis[2:0]];
       early_late_q   <= slot_decision_slot.early_late;
@@ -225,6 +223,7 @@ module cw_branch_metric_decision
       artm_index_q  <= artm_index;
       artm_timing_q <= artm_timing_index + artm_index;
     end
+    // ARTM with the acquisition on rotates by the full angle from the NCO table, like PCM/FM
     if (acs_bm_decision_valid && (kind == DECIDE_ARTM) && slot_decision_slot.fine) begin
       phase_q        <= artm_phase;
       timing_phase_q <= artm_phase + {artm_timing_index, (CW_PHASE_WIDTH - CW_BM_TILT_WIDTH)'(0)};

@@ -1,11 +1,7 @@
 // One lane of the pass: the looked-up hypothesis rotated by the predecessor phase, less its bias. ARTM
-// and PCM/FM take cos and sin from their tables in the lookup cycle and multiply in the next (PCM/FM
-// adds the record's carrier phase first, ARTM with its acquisition on reads the NCO table at the full
-// angle), and SOQPSK rotates by quarter turns and is delayed to the same latency. On an ARTM record
-// with the fine phase running, two more products turn the predecessor's decided hypothesis of the
-// symbol before by its full phase, and the imaginary part less the tail term leaves one cycle after the
-// branch metric as the fine-phase step. Each lane has its own tables, because every lane reads a
-// different phase in every cycle of a pass.
+// and PCM/FM read cos and sin in the lookup cycle and multiply in the next, and SOQPSK rotates by quarter
+// turns, delayed to the same latency. On an ARTM record with the fine phase running, two more products
+// give the phase error of the predecessor, which leaves one cycle after the branch metric as its step.
 module cw_branch_metric_lane
   import cw_pkg::*;
   import cw_trellis_pkg::*;
@@ -98,7 +94,8 @@ module cw_branch_metric_lane
     $error("cw_branch_metric_lane has four stages to the branch metric and five to the step");
   end
 
-  // Operand select and table lookup
+  // Operand select and table lookup. PCM/FM adds the record's carrier phase, and ARTM with its acquisition
+  // on reads the NCO table at the full angle.
   always_comb begin
     case (lookup_lane_mode)
       CW_MODE_SOQPSK_MIL, CW_MODE_SOQPSK_TG: lookup_kind = LANE_QUARTER;
@@ -112,6 +109,7 @@ module cw_branch_metric_lane
   assign artm_trig = cw_bm_rotation(lookup_lane_phase[CW_PHASE_WIDTH-1-:CW_BM_TILT_WIDTH]);
   assign sine_phase = lookup_lane_phase + lookup_lane_turn;
 
+  // Each lane has its own tables, because every lane reads a different phase in every cycle of a pass
   cw_branch_metric_sine u_sine (
       .sine_phase(sine_phase),
       .sine_trig (sine_trig)

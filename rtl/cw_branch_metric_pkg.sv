@@ -60,7 +60,8 @@ package cw_branch_metric_pkg;
   // phase of its lanes and loop inputs, and turn is 0 in every other mode. fine is set on an ARTM record
   // of an epoch with artm_acq_enable, whose rotations read the NCO table, and only such a record keeps
   // the fine-phase gear it came with. psp_bias is the ARTM tail term Ibias_p[u', u] of the record's own
-  // parity, indexed 4 u' + u, which the pass of the next symbol takes off its phase errors.
+  // parity, indexed 4 u' + u, which the pass of the next symbol takes off its phase errors. It is written
+  // only when fine is set.
   typedef struct packed {
     cw_symbol_tag_t                                 tag;
     cw_mode_e                                       mode;
