@@ -1,12 +1,8 @@
 // Frequency discriminator of SOQPSK acquisition and sample side of the ARTM timing and parity estimate.
-// Each interpolant is summed with the three before it, a vectoring CORDIC takes the angle of that sum, and
-// its turn since the same interpolant phase one symbol earlier is kept per phase. In SOQPSK we take four
-// times the turn of the quietest phase, fold it, scale it by the FREQ_DISC gain and park the step in a table
-// indexed by symbol count, where the loops ask for it. In an ARTM epoch with the acquisition enabled we square
-// the turn of every phase instead and park the four values of the symbol one earlier in the same table.
-// A symbol runs the stage when its epoch enables it and the FLL run flag is set at its basepoint, and
-// nothing in the datapath loads for any other symbol. The stage clears its boxcar, angles and quality filters
-// when it starts or the sequencer restarts, and gives 0 until refilled.
+// A vectoring CORDIC takes the angle of each interpolant, boxcar-summed for SOQPSK, and its turn since the
+// same phase one symbol earlier. SOQPSK scales four times the turn of the quietest phase into a frequency
+// step, ARTM squares the turn of every phase, and both park their values in a table by symbol count where
+// the loops ask for them.
 module cw_freq_disc
   import cw_pkg::*;
 #(
@@ -321,7 +317,9 @@ module cw_freq_disc
     end
   end
 
-  // Every change not yet in effect at the basepoint flips the flag back
+  // Every change not yet in effect at the basepoint flips the flag back. A symbol runs the stage when its
+  // epoch enables it and the FLL flag is set at its basepoint, and nothing in the datapath loads for any
+  // other. A start or a restart clears the boxcar, angles and quality filters, which give 0 until refilled.
   assign run_at_basepoint = fll_run_q ^ (^change_after);
   assign symbol_run = symbol_start ? (symbol_cfg.run && run_at_basepoint) : symbol_run_q;
   assign symbol_estimate = symbol_start ? symbol_cfg.estimate : symbol_estimate_q;
