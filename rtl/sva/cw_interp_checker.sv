@@ -28,6 +28,8 @@ module cw_interp_checker
     input logic            [                 1:0] interpolant_count,
     input logic                                   issue_first,
     input logic                                   issue_last,
+    input logic            [                 3:0] issue_beat,
+    input logic                                   beat_valid,
     input logic                                   interpolant_strobe,
     input logic            [                 1:0] tag_count_q,
     input logic                                   tag_push,
@@ -244,6 +246,10 @@ module cw_interp_checker
   logic [1:0] drops;
   logic [1:0] kept_newer_q;
   logic [1:0] kept_older_q;
+  logic [1:0] count_newer_q;
+  logic [1:0] count_older_q;
+  logic first_kept;
+  logic second_kept;
   logic [1:0] issued_q;
   logic [1:0] issued;
   logic [CW_INDEX_WIDTH-1:0] slip_index_q;
@@ -266,6 +272,8 @@ module cw_interp_checker
       drops_left_q <= '0;
       kept_newer_q <= '0;
       kept_older_q <= '0;
+      count_newer_q <= '0;
+      count_older_q <= '0;
       issued_q <= '0;
       slip_index_q <= '0;
       slip_open_q <= 1'b0;
@@ -276,9 +284,11 @@ module cw_interp_checker
         arrival_slip_q <= freq_interp_correction_valid ? freq_interp_slip : '0;
       end
       if (counter_update) begin
-        drops_left_q <= drops_wanted - CW_SLIP_WIDTH'(drops);
-        kept_newer_q <= interpolant_count - drops;
-        kept_older_q <= kept_newer_q;
+        drops_left_q  <= drops_wanted - CW_SLIP_WIDTH'(drops);
+        kept_newer_q  <= interpolant_count - drops;
+        kept_older_q  <= kept_newer_q;
+        count_newer_q <= interpolant_count;
+        count_older_q <= count_newer_q;
       end
       if (issue_first) begin
         issued_q <= 2'(interpolant_strobe);
@@ -304,7 +314,19 @@ module cw_interp_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     issue_last |-> (issue_first ? 2'(interpolant_strobe) : issued) == kept_older_q);
 
+  // The drops are the first interpolants of a basepoint, so only the last ones kept enter the Farrow
+  // datapath, each as an I beat and a Q beat
+  assign first_kept  = (count_older_q != 2'd0) && (kept_older_q == count_older_q);
+  assign second_kept = (count_older_q == 2'd2) && (kept_older_q != 2'd0);
+
   DropsNeverReachBank :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    issue_beat != '0 |-> beat_valid == ((issue_beat[0] || issue_beat[1]) ? first_kept : second_kept));
+
+  NoBeatOutsideIssue :
+  assert property (@(posedge clk) disable iff (!checks_on) beat_valid |-> issue_beat != '0);
+
+  FarrowDeliversIssued :
   assert property (@(posedge clk) disable iff (!checks_on)
     gap_q == 5'(IDLE_GAP) |-> delivered_total_q == issued_total_q);
 
@@ -390,6 +412,8 @@ bind cw_interp cw_interp_checker #(
     .interpolant_count                (interpolant_count),
     .issue_first                      (beat_q[0]),
     .issue_last                       (beat_q[3]),
+    .issue_beat                       (beat_q),
+    .beat_valid                       (beat_valid),
     .interpolant_strobe               (interpolant_strobe),
     .tag_count_q                      (tag_count_q),
     .tag_push                         (tag_push),
