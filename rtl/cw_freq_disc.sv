@@ -1,12 +1,8 @@
 // Frequency discriminator of SOQPSK acquisition and sample side of the ARTM timing and parity estimate.
-// Each interpolant is summed with the three before it, a vectoring CORDIC takes the angle of that sum, and
-// its turn since the same interpolant phase one symbol earlier is kept per phase. In SOQPSK we take four
-// times the turn of the quietest phase, fold it, scale it by the FREQ_DISC gain and park the step in a table
-// indexed by symbol count, where the loops ask for it. In an ARTM epoch with the acquisition enabled we square
-// the turn of every phase instead and park the four values of the symbol one earlier in the same table.
-// A symbol runs the stage when its epoch enables it and the FLL run flag is set at its basepoint, and
-// nothing in the datapath loads for any other symbol. The stage clears its boxcar, angles and quality filters
-// when it starts or the sequencer restarts, and gives 0 until refilled.
+// A vectoring CORDIC takes the angle of each interpolant, boxcar-summed for SOQPSK, and its turn since the
+// same phase one symbol earlier. SOQPSK scales four times the turn of the quietest phase into a frequency
+// step, ARTM squares the turn of every phase, and both park their values in a table by symbol count where
+// the loops ask for them.
 module cw_freq_disc
   import cw_pkg::*;
 #(
@@ -38,9 +34,6 @@ module cw_freq_disc
     output logic signed        [   CW_NCO_WIDTH-1:0] disc_loops_step,
     output cw_artm_est_steps_t                       disc_loops_est_steps
 );
-
-  // Angle of the estimate: 1 takes the boxcar sum of the discriminator, 0 the interpolant itself
-  localparam bit ESTIMATE_ON_BOXCAR = 1'b0;
 
   localparam int unsigned PHASES = 4;
   localparam int unsigned PREFILTER_WIDTH = CW_SAMPLE_WIDTH + $clog2(CW_FREQ_DISC_TAPS);
@@ -324,7 +317,9 @@ module cw_freq_disc
     end
   end
 
-  // Every change not yet in effect at the basepoint flips the flag back
+  // Every change not yet in effect at the basepoint flips the flag back. A symbol runs the stage when its
+  // epoch enables it and the FLL flag is set at its basepoint, and nothing in the datapath loads for any
+  // other. A start or a restart clears the boxcar, angles and quality filters, which give 0 until refilled.
   assign run_at_basepoint = fll_run_q ^ (^change_after);
   assign symbol_run = symbol_start ? (symbol_cfg.run && run_at_basepoint) : symbol_run_q;
   assign symbol_estimate = symbol_start ? symbol_cfg.estimate : symbol_estimate_q;
@@ -341,8 +336,8 @@ module cw_freq_disc
     end
   end
 
-  // Boxcar over the interpolant and the last three taken, empty at a clear
-  assign boxcar_used  = ESTIMATE_ON_BOXCAR || !symbol_estimate;
+  // Boxcar over the interpolant and the last three taken, empty at a clear, which the estimate bypasses
+  assign boxcar_used  = !symbol_estimate;
   assign boxcar_take  = take && boxcar_used;
   assign boxcar_clear = symbol_clear && boxcar_used;
 
