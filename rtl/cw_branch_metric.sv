@@ -640,6 +640,7 @@ module cw_branch_metric
       .acs_bm_decision_step       (acs_bm_decision_step),
       .slot_decision_slot         (slot_q[acs_bm_decision_slot]),
       .previous_decision_entry    (previous_q.entry),
+      .previous_decision_bias     (previous_q.psp_bias),
       .decision_job_valid         (decision_job_valid),
       .decision_job               (decision_job),
       .multiply_result_valid      (result_valid),

@@ -19,6 +19,7 @@ module cw_branch_metric_decision
     input logic         [     CW_STATE_WIDTH-1:0] acs_bm_decision_predecessor,
     input cw_bm_slot_t                            slot_decision_slot,
     input cw_bm_entry_t [      CW_BM_ENTRIES-1:0] previous_decision_entry,
+    input logic         [      CW_BM_ENTRIES-1:0][CW_BM_BIAS_WIDTH-1:0] previous_decision_bias,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         [      CW_LANE_WIDTH-1:0] acs_bm_decision_previous,
     input logic         [      CW_LOCK_WIDTH-1:0] acs_bm_decision_distance,
@@ -104,6 +105,7 @@ module cw_branch_metric_decision
   logic           [    CW_LOCK_WIDTH-1:0] distance_q;
   logic                                   fine_q;
   logic           [CW_PSP_STEP_WIDTH-1:0] psp_step_q;
+  logic signed    [ CW_BM_BIAS_WIDTH-1:0] tail_q;
 
   // Jobs and results
   logic                                   job_phase_timing;
@@ -224,6 +226,12 @@ module cw_branch_metric_decision
       artm_timing_q <= artm_timing_index + artm_index;
     end
     // ARTM with the acquisition on rotates by the full angle from the NCO table, like PCM/FM
+    // The tail that the symbol of the best state adds to the imaginary part, as in the fine-phase error
+    if (acs_bm_decision_valid && (kind == DECIDE_ARTM)) begin
+      tail_q <= slot_decision_slot.fine ? $signed(
+          previous_decision_bias[{acs_bm_decision_predecessor[1:0], acs_bm_decision_state[1:0]}]
+      ) : '0;
+    end
     if (acs_bm_decision_valid && (kind == DECIDE_ARTM) && slot_decision_slot.fine) begin
       phase_q        <= artm_phase;
       timing_phase_q <= artm_phase + {artm_timing_index, (CW_PHASE_WIDTH - CW_BM_TILT_WIDTH)'(0)};
@@ -293,8 +301,9 @@ module cw_branch_metric_decision
           bm_loops_input.timing_error <= timing_q;
         end
         DECIDE_ARTM: begin
-          bm_loops_input.correlation  <= first_q ? '0 : correlation_q;
-          bm_loops_input.timing_error <= first_q ? '0 : timing_q;
+          bm_loops_input.correlation.i <= first_q ? '0 : correlation_q.i;
+          bm_loops_input.correlation.q <= first_q ? '0 : correlation_q.q - CW_CORR_WIDTH'(tail_q);
+          bm_loops_input.timing_error  <= first_q ? '0 : timing_q;
         end
         default: begin
           bm_loops_input.correlation  <= '0;
