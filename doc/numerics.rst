@@ -1755,7 +1755,9 @@ With ``artm_acq_enable = 1`` both turn by the full phase of ``S*``, ``Phi* = wra
 as read by the pass of symbol ``n``, with cosine and sine from the NCO sine table as in "Per-survivor phase":
 ``C`` is ``G[c', u']`` turned by ``Phi*`` and ``e_t`` the real part of ``y_el`` turned by
 ``wrap_16(2^11 * (tau + k * (2u' - 3)) + Phi*)``, each component formed as in ``rot`` with the table's values in
-place of ``cr`` and ``sr``. The loop input also carries ``psp_step(n)`` of "Per-survivor phase".
+place of ``cr`` and ``sr``. ``C_q`` then loses the tail of the best state's own symbol as the fine-phase error
+does, ``C_q = C_q - Ibias_p'[u', u*]`` with ``u* = E* mod 4`` and ``p'`` the parity of symbol ``n - 1``, so the
+lock metric and the tracking loop see the phase error without that self-noise. The loop input also carries ``psp_step(n)`` of "Per-survivor phase".
 
 The first symbol of a trellis gives ``C = 0`` and ``e_t = 0``. The loop input carries the tag of symbol ``n``
 and its zero-delay ``E*`` and ``c*``, and its event is still one of symbol ``n + L``, so the ARTM loops see one
