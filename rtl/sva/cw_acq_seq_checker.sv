@@ -277,10 +277,14 @@ module cw_acq_seq_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     symbol_s1_q |=> cell_status == ((psp && state_q == CW_SEQ_PHASE_ACQ) ? cell_q : 2'd0));
 
-  // A cell passes only after cell_dwell symbols of its own
-  PassedAfterCellDwell :
+  // A cell passes once, and fails only after cell_dwell symbols of its own
+  PassedOnce :
+  assert property (@(posedge clk) disable iff (!checks_on) decide && passed_set |-> !passed_q);
+
+  FailedAfterCellDwell :
   assert property (@(posedge clk) disable iff (!checks_on)
-    decide && passed_set |-> !passed_q && since_entry_q + 17'd1 >= 17'(cell_dwell));
+    decide && psp && state_q == CW_SEQ_PHASE_ACQ && !passed_q && (cell_enter || reacquire) |->
+      since_entry_q + 17'd1 >= 17'(cell_dwell));
 
   CellEntryOrder :
   assert property (@(posedge clk) disable iff (!checks_on)

@@ -331,7 +331,11 @@ class LoopModel:
         # Phase loop. The ARTM acquisition moves only the integrator in PHASE_ACQ, by the fine-phase step.
         phase_step = 0
         if psp_phase:
-            self.phase_integral = sat(self.phase_integral + gain(symbol["psp_step"], *gains[8]), 32)
+            # The integrator gears down with the fine phases
+            mant, kf_shift = gains[8]
+            if self.psp_geared:
+                kf_shift = min(31, kf_shift + cfg["psp_gear_shift"])
+            self.phase_integral = sat(self.phase_integral + gain(symbol["psp_step"], mant, kf_shift), 32)
         elif state != FREQ_ACQ:
             kp = gains[2] if tracking else gains[0]
             ki = gains[3] if tracking else gains[1]
@@ -393,11 +397,11 @@ class LoopModel:
             elif self.psp_count == PSP_WINDOW - 1:
                 total = abs(self.psp_sum + symbol["psp_step"])
                 self.psp_exact += int(total == cfg["phase_slope_limit"])
-                if total <= cfg["phase_slope_limit"]:
-                    if self.psp_geared:
-                        self.psp_ok = True
-                    else:
-                        self.psp_geared = True
+                window_passes = total <= cfg["phase_slope_limit"] and lock_on
+                if self.psp_geared:
+                    self.psp_ok = window_passes
+                elif window_passes:
+                    self.psp_geared = True
                 self.psp_sum = self.psp_count = 0
                 self.psp_window_ends += 1
             else:
@@ -405,11 +409,11 @@ class LoopModel:
                 self.psp_count += 1
             slope_holds = self.psp_ok
             if not self.passed:
-                if self.dwell + 1 >= cfg["cell_dwell"]:
-                    if metric > cfg["cell_threshold"]:
-                        passed_set = True
-                        self.cell_passes[self.cell] += 1
-                    elif self.cell < CELLS - 1:
+                if metric > cfg["cell_threshold"]:
+                    passed_set = True
+                    self.cell_passes[self.cell] += 1
+                elif self.dwell + 1 >= cfg["cell_dwell"]:
+                    if self.cell < CELLS - 1:
                         cell_event = (self.cell + 1, *self.entries[self.cell + 1])
                     else:
                         next_state = FREQ_ACQ
