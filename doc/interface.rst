@@ -299,12 +299,14 @@ the sequencer, like a change of MODE. The other fields of the three registers do
 ARTM, two registers change their meaning and one is not used:
 
 * PHASE_KF_ACQ is the gain of the fine-phase step of the best survivor into the NCO integrator in PHASE_ACQ,
-  where the proportional phase step is 0,
+  where the proportional phase step is 0, and its shift grows by PSP_GEAR_SHIFT once the fine phases have
+  geared down,
 * PHASE_SLOPE_LIMIT limits the sum of the fine-phase steps over a window of 256 symbols, in 2^-16 turn. The rule
   is always on there, so 0 passes only a window whose steps sum to exactly 0,
 * FREQ_AID_DWELL is not used, and neither is the ARTM parity retry.
 
-CELL_THRESHOLD is compared with the lock metric ``M`` exactly as LOCK_ON_THRESHOLD is. PSP_GEAR_TIME is the
+CELL_THRESHOLD is compared with the lock metric ``M`` exactly as LOCK_ON_THRESHOLD is, and a cell passes as
+soon as ``M`` is above it and fails after CELL_DWELL symbols without that. PSP_GEAR_TIME is the
 settling time of a passed cell before its first slope window, and PSP_SHIFT and PSP_GEAR_SHIFT set the rate of
 the fine phases before and after a window has passed. CELL_DWELL must be at least 1 and PHASE_DWELL larger than
 CELL_DWELL, with room for two windows after PSP_GEAR_TIME, which the block does not check. The reset values keep

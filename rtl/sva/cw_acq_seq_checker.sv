@@ -47,6 +47,7 @@ module cw_acq_seq_checker
     input logic                             cell_enter,
     input logic                             passed_q,
     input logic                             passed_set,
+    input logic                             cell_pass,
     input logic          [            15:0] cell_dwell,
     input logic                             psp_slope_ok,
     input logic                             psp_slope_ok_q,
@@ -277,10 +278,15 @@ module cw_acq_seq_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     symbol_s1_q |=> cell_status == ((psp && state_q == CW_SEQ_PHASE_ACQ) ? cell_q : 2'd0));
 
-  // A cell passes only after cell_dwell symbols of its own
-  PassedAfterCellDwell :
+  // A cell passes on its threshold at any time, and fails only after cell_dwell symbols of its own
+  PassOnThreshold :
   assert property (@(posedge clk) disable iff (!checks_on)
-    decide && passed_set |-> !passed_q && since_entry_q + 17'd1 >= 17'(cell_dwell));
+    decide && passed_set |-> !passed_q && cell_pass);
+
+  FailAfterCellDwell :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    decide && psp && state_q == CW_SEQ_PHASE_ACQ && !passed_q && (cell_enter || reacquire) |->
+      !cell_pass && since_entry_q + 17'd1 >= 17'(cell_dwell));
 
   CellEntryOrder :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -392,6 +398,7 @@ bind cw_acq_seq cw_acq_seq_checker #(
     .cell_enter            (cell_enter),
     .passed_q              (passed_q),
     .passed_set            (passed_set),
+    .cell_pass             (cell_pass),
     .cell_dwell            (config_q.cell_dwell),
     .psp_slope_ok          (psp_slope_ok),
     .psp_slope_ok_q        (psp_slope_ok_q),

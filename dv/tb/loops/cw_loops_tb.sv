@@ -105,6 +105,7 @@ module cw_loops_tb
   cw_artm_est_steps_t                        disc_loops_est_steps;
   logic                                      seq_loops_psp;
   logic                                      seq_loops_timing_hold;
+  logic                                      seq_loops_psp_geared;
   logic                [  CW_SLIP_WIDTH-1:0] seq_loops_slip;
   logic                                      seq_loops_psp_on;
   logic                [CW_PSP_RATE_WIDTH-1:0] seq_loops_psp_rate;
@@ -199,6 +200,7 @@ module cw_loops_tb
       .seq_loops_aid         (seq_loops_aid),
       .seq_loops_psp         (seq_loops_psp),
       .seq_loops_timing_hold (seq_loops_timing_hold),
+      .seq_loops_psp_geared  (seq_loops_psp_geared),
       .seq_loops_update_valid(seq_loops_update_valid),
       .seq_loops_next_state  (seq_loops_next_state),
       .seq_loops_phase_clear (seq_loops_phase_clear),
@@ -237,6 +239,7 @@ module cw_loops_tb
       .seq_loops_aid         (seq_loops_aid),
       .seq_loops_psp         (seq_loops_psp),
       .seq_loops_timing_hold (seq_loops_timing_hold),
+      .seq_loops_psp_geared  (seq_loops_psp_geared),
       .seq_loops_update_valid(seq_loops_update_valid),
       .seq_loops_next_state  (seq_loops_next_state),
       .seq_loops_phase_clear (seq_loops_phase_clear),

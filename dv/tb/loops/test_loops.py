@@ -328,10 +328,14 @@ class LoopModel:
             self.phase_integral = sat(self.phase_integral + term, 32)
             self.aid_terms += int(term != 0)
 
-        # Phase loop. The ARTM acquisition moves only the integrator in PHASE_ACQ, by the fine-phase step.
+        # Phase loop. The ARTM acquisition moves only the integrator in PHASE_ACQ, by the fine-phase step, and
+        # gears it down with the fine phases.
         phase_step = 0
         if psp_phase:
-            self.phase_integral = sat(self.phase_integral + gain(symbol["psp_step"], *gains[8]), 32)
+            kf_mant, kf_shift = gains[8]
+            if self.psp_geared:
+                kf_shift = min(PSP_RATE_MAX, kf_shift + cfg["psp_gear_shift"])
+            self.phase_integral = sat(self.phase_integral + gain(symbol["psp_step"], kf_mant, kf_shift), 32)
         elif state != FREQ_ACQ:
             kp = gains[2] if tracking else gains[0]
             ki = gains[3] if tracking else gains[1]
@@ -385,19 +389,20 @@ class LoopModel:
                     self.decide_estimate()
                     cell_event = (0, *self.entries[0])
         elif psp_phase:
-            # Fine-phase slope windows, a pass in the fast gear gearing down and one in the slow gear allowing
-            # TRACK, then the judge of the cell, TRACK and the dwell
+            # Fine-phase slope windows, which pass only with the lock metric above lock-on: a pass in the fast
+            # gear gears down, and each window in the slow gear sets slope_ok to its outcome. Then the judge of
+            # the cell, TRACK and the dwell.
             if not self.passed or self.dwell < cfg["psp_gear_time"]:
                 self.psp_sum = self.psp_count = 0
                 self.psp_ok = self.psp_geared = False
             elif self.psp_count == PSP_WINDOW - 1:
                 total = abs(self.psp_sum + symbol["psp_step"])
                 self.psp_exact += int(total == cfg["phase_slope_limit"])
-                if total <= cfg["phase_slope_limit"]:
-                    if self.psp_geared:
-                        self.psp_ok = True
-                    else:
-                        self.psp_geared = True
+                window_pass = total <= cfg["phase_slope_limit"] and lock_on
+                if self.psp_geared:
+                    self.psp_ok = window_pass
+                else:
+                    self.psp_geared = window_pass
                 self.psp_sum = self.psp_count = 0
                 self.psp_window_ends += 1
             else:
@@ -405,11 +410,11 @@ class LoopModel:
                 self.psp_count += 1
             slope_holds = self.psp_ok
             if not self.passed:
-                if self.dwell + 1 >= cfg["cell_dwell"]:
-                    if metric > cfg["cell_threshold"]:
-                        passed_set = True
-                        self.cell_passes[self.cell] += 1
-                    elif self.cell < CELLS - 1:
+                if metric > cfg["cell_threshold"]:
+                    passed_set = True
+                    self.cell_passes[self.cell] += 1
+                elif self.dwell + 1 >= cfg["cell_dwell"]:
+                    if self.cell < CELLS - 1:
                         cell_event = (self.cell + 1, *self.entries[self.cell + 1])
                     else:
                         next_state = FREQ_ACQ
