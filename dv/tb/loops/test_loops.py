@@ -3,6 +3,7 @@
 import os
 import random
 import re
+import sys
 from collections import deque
 from pathlib import Path
 
@@ -12,7 +13,14 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 import cw_runner
-from cw_runner import BUILD_ROOT
+from cw_runner import BUILD_ROOT, REPO_ROOT
+
+# The model package, also for the simulator process, which gets sys.path as PYTHONPATH
+MODEL_DIR = REPO_ROOT / "dv" / "model"
+if str(MODEL_DIR) not in sys.path:
+    sys.path.insert(0, str(MODEL_DIR))
+
+from cwmodel import fixed_common, fixed_detector  # noqa: E402
 
 CLOCK_PERIOD_NS = 10
 WATCHDOG_CYCLES = 400
@@ -566,6 +574,106 @@ class LoopModel:
         }
 
 
+class ModelLoops:
+    """The loops and the sequencer of cwmodel (fixed_detector.SyncLoops, Sequencer and CarrierPhase), glued per
+    symbol as fixed_channel does, with the harness's stand-ins for the discriminator and the estimate."""
+
+    GAIN_NAMES = ("phase_kp_acq", "phase_ki_acq", "phase_kp_trk", "phase_ki_trk", "timing_kp_acq", "timing_ki_acq",
+                  "timing_kp_trk", "timing_ki_trk", "phase_kf_acq")
+    FIELDS = ("mode", "counter_step", "counter_reciprocal", "freq_dwell", "phase_dwell", "freq_aid_dwell",
+              "track_dwell", "lock_shift", "ebn0_window_log2", "timing_limit", "freq_disc_enable", "phase_slope_limit",
+              "artm_acq_enable", "artm_est_length_log2", "psp_shift", "psp_gear_shift", "cell_dwell", "psp_gear_time",
+              "cell_threshold")
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.loops = fixed_detector.SyncLoops()
+        self.sequencer = fixed_detector.Sequencer()
+        self.carrier = fixed_detector.CarrierPhase()
+        self.config = None
+        self.epoch = None
+
+    @classmethod
+    def channel_config(cls, config):
+        values = {name: config.get(name, 0) for name in cls.FIELDS}
+        values["lock_on_threshold"] = config["lock_on"]
+        values["lock_off_threshold"] = config["lock_off"]
+        for name, (mant, shift) in zip(cls.GAIN_NAMES, config["gains"]):
+            values[f"{name}_mant"] = mant
+            values[f"{name}_shift"] = shift
+        return fixed_common.ChannelConfig.from_dict(values)
+
+    def symbol(self, symbol, config):
+        if self.config is None or symbol["epoch"] != self.epoch:
+            new = self.channel_config(config)
+            if self.config is not None:
+                self.sequencer.restart_estimator()
+                if fixed_common.is_restart_change(self.config, new):
+                    self.loops.phase_integrator = 0
+                    self.carrier.clear()
+                    self.sequencer.restart()
+            self.config = new
+            self.epoch = symbol["epoch"]
+        cfg = self.config
+        sequencer = self.sequencer
+        state = sequencer.state
+        correlation = (symbol["corr_i"], symbol["corr_q"])
+        psp_step = symbol.get("psp_step", 0)
+        fll_step = 0
+        if state == FREQ_ACQ and cfg.mode in (0, 1) and cfg.freq_disc_enable:
+            fll_step = disc_stand_in(symbol["count"])
+        cell = sequencer.cell_index(cfg)
+
+        phase_step, timing_step = self.loops.update(state, sequencer.time_in_state, correlation,
+                                                    symbol["timing_error"], cfg, psp_step, sequencer.passed,
+                                                    sequencer.geared)
+        outcome, _ = sequencer.update(correlation, cfg, symbol["distance"], self.loops.timing_integrator,
+                                      phase_step, psp_step, symbol.get("est", [0, 0, 0, 0]), symbol["parity"])
+        entered_freq_acq = sequencer.state == FREQ_ACQ and state != FREQ_ACQ
+        entered_cell = outcome == "cell"
+        if entered_freq_acq:
+            self.loops.phase_integrator = 0
+            self.carrier.clear()
+            self.loops.timing_integrator = 0
+        if entered_cell:
+            self.loops.phase_integrator = 0
+        gear = fixed_detector.psp_gear(cfg, sequencer.state, sequencer.geared)
+        theta = self.carrier.update(state, phase_step, entered_freq_acq or entered_cell, gear)
+        slip, flip = sequencer.entry if entered_cell else (0, 0)
+        next_state = sequencer.state
+        status = sequencer.estimate.status() if sequencer.estimate else (0, 0, 0, 0, 0, 0)
+        event = (
+            symbol["count"],
+            self.loops.phase_integrator,
+            self.loops.timing_integrator,
+            timing_step,
+            fll_step,
+            int(next_state == FREQ_ACQ),
+            int(next_state in (TRACK, LOCKED)),
+            int(outcome is not None),
+            int(outcome == "parity_flip" or bool(flip)),
+            slip,
+            symbol["count"],
+            theta,
+            int(gear[0]),
+            int(gear[1]),
+        )
+        est_result = (status[0] | status[1] << 2 | status[2] << 3 | status[3] << 5 | cell << 6 | status[4] << 8
+                      | status[5] << 10)
+        return event, next_state, est_result
+
+
+def check_against_model(reference, result, symbol, config, index):
+    """The per-symbol results of the bench's own model and of cwmodel must agree, so the RTL, which is compared
+    with the first, is also held to the second."""
+    event, state_after, est_result = reference.symbol(symbol, config)
+    assert (event, state_after, est_result) == (result["event"], result["state_after"], result["est_result"]), (
+        f"symbol {index}: cwmodel gives {event}, state {state_after}, estimate {est_result:#05x}; the bench's model "
+        f"{result['event']}, state {result['state_after']}, estimate {result['est_result']:#05x}")
+
+
 # Stimulus
 
 def random_config(rng, previous=None, freq_aid=False):
@@ -906,6 +1014,7 @@ async def loops_random(dut):
     # The discriminator enables have a generator of their own, so the other draws stay as they were
     disc_rng = random.Random(seed + 1)
     model = LoopModel()
+    reference = ModelLoops()
     board = Scoreboard()
     source = SymbolSource(rng)
     num_symbols = 24000 if artm_acq else 2500
@@ -983,6 +1092,7 @@ async def loops_random(dut):
             board.close_segment(complete=False)
             board.clear()
             model.reset()
+            reference.reset()
             timing["sent"].clear()
             timing["last_event"] = None
             previous_state = FREQ_ACQ
@@ -1134,7 +1244,9 @@ async def loops_random(dut):
         drawn_step, symbol["est"] = psp_draws(psp_rng, source.locked)
         symbol["psp_step"] = drawn_step if psp_step is None else psp_step
         psp_step = None
-        board.add(model.symbol(symbol, config))
+        result = model.symbol(symbol, config)
+        check_against_model(reference, result, symbol, config, len(board.locked_expected))
+        board.add(result)
         drive_symbol(dut, rng, True, symbol)
         if epoch != epoch_before:
             last_epoch_at = sent
@@ -1244,6 +1356,7 @@ async def slow_lock_filters(dut):
     out, and fades until the lock is lost. The symbol of the loss depends on every bit of the shift."""
     rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")))
     model = LoopModel()
+    reference = ModelLoops()
     board = Scoreboard()
     modes = (MODE_ARTM, 0)
     config = slow_filter_config(rng, modes[0])
@@ -1279,6 +1392,7 @@ async def slow_lock_filters(dut):
                       "corr_q": corr_q, "timing_error": timing_error, "distance": distance}
             state_before = model.state
             result = model.symbol(symbol, config)
+            check_against_model(reference, result, symbol, config, len(board.locked_expected))
             board.add(result)
             drive_symbol(dut, rng, True, symbol)
             await cycle()
@@ -1341,6 +1455,7 @@ async def artm_estimate(dut):
     Random rounds follow, with values from a small set so that window phases tie."""
     rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")))
     model = LoopModel()
+    reference = ModelLoops()
     board = Scoreboard()
     rounds = list(ESTIMATE_ROUNDS)
     for _ in range(6):
@@ -1377,7 +1492,9 @@ async def artm_estimate(dut):
                       "corr_q": rng.randint(CORR_MIN, CORR_MAX), "timing_error": rng.randint(-999, 999),
                       "distance": 0, "psp_step": rng.randint(PSP_STEP_MIN, PSP_STEP_MAX),
                       "est": [pair[parity] for pair in steps]}
-            board.add(model.symbol(symbol, config))
+            result = model.symbol(symbol, config)
+            check_against_model(reference, result, symbol, config, len(board.locked_expected))
+            board.add(result)
             drive_symbol(dut, rng, True, symbol)
             await cycle()
             count = (count + 1) & 0xFFFF
