@@ -8,14 +8,15 @@ reported as an expected failure, so it cannot fail CI, and it leaves this list w
 Failing tests
 -------------
 
-* ``test_cw_demod[artm_lock_from_random_start]``. With the ARTM lock metric on the ACS distance (:doc:`numerics`,
-  "ARTM lock metric") and the symbol-domain carrier phase, none of the four starts locks within 3,000 symbols
-  in the model. The start with seed 204 (-2 %, -100 ppm) locks at symbol 3,129, and the others not within their
-  3,200-symbol frames. With the phase step in the NCO the start with seed 206 locked at symbol 2,225. The cause
-  is the frequency acquisition described under "Missed targets" below. The seeds were kept. The check that no
-  start locks on a false trellis passes. These figures are from the former ARTM tracking gain of 0.01, and the
-  test was not run with 0.02. A model run of the four 3,200-symbol signals alone, without the test's source,
-  locks none of them with either gain.
+* ``test_cw_demod[artm_lock_from_random_start]``. With the ARTM acquisition of :doc:`numerics` ("ARTM timing and
+  parity estimate", "ARTM cells") and the recommended settings of ``fixed_settings.artm_config``, the model locks
+  three of the four starts within 3,000 symbols: seeds 203 to 205 at symbols 1,473, 1,439 and 2,645, with no bit
+  error after lock and none in the 100 symbols either side of TRACK entry. Seed 206 (-2 %, +100 ppm) does not
+  lock. Its cell 0 has the right timing (phase 1 for a start 0.24 symbol late), but its lock metric peaks at
+  10,238 against the cell threshold of 10,585 while the NCO stands at -0.56 % of the symbol rate against the -2 %
+  carrier at the cell's start. Cells 1 to 3 fail as well, and cell 0 of the reacquisition, entered at symbol
+  2,599, reaches 15,493. These figures come from model runs of the test's four 3,200-symbol frames alone. The
+  test has not been run on the RTL of this acquisition.
 * ``dv/model/tests/test_soqpsk_class.py::test_quarter_turn_with_the_timing_limit_keeps_the_lock[soqpsk_tg]``.
   SOQPSK-TG seed 2 of the quarter-turn run with the recommended ``timing_limit`` (300 ppm) loses its lock 58
   symbols after the turn, before the other class takes the lead (see the quarter-turn entry under

@@ -385,22 +385,51 @@ else is tested at the top level.
        STATE.PARITY against the model, more than 2,500 symbols in tracking (the common tilt in steady state)
      - bit identity
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_lock_from_random_start]``
-     - ARTM at Eb/N0 12 dB, random phase and timing, carrier offsets of +2 % and -2 % of the symbol rate with
-       +100 and -100 ppm, four starts, bits against the model, and no start locked on a false trellis (model
-       BER after lock of 1 % or more)
+     - ARTM at Eb/N0 12 dB with the recommended acquisition, random phase and timing, carrier offsets of +2 %
+       and -2 % of the symbol rate with +100 and -100 ppm, four starts, bits against the model, and no start
+       locked on a false trellis (model BER after lock of 1 % or more). The hand-over is traced in the model:
+       no bit error in the 100 symbols either side of TRACK entry, all of them in the trellis of the locking
+       cell, which is how we check that the trellis takes no pi/8 turn there
      - lock within 3,000 symbols
+   * - ``dv/tb/top/test_top.py::test_cw_demod[artm_late_starts_4_sps]``
+     - ARTM at 4 samples per symbol and 12 dB with the recommended acquisition, one start 0.45 symbol late at
+       +2 % and +100 ppm and one 0.25 symbol late at -2 % and -100 ppm. Each must lock on a cell that slipped,
+       with a model BER after lock below 1 %, bits and ARTM_EST_RESULT against the model
+     - lock within 3,000 symbols
+   * - ``dv/tb/top/test_top.py::test_cw_demod[artm_wrong_estimate_later_cell]``
+     - ARTM at 4 samples per symbol, 12 dB, +1 % and -100 ppm, with EST_LENGTH_LOG2 = 0, so the estimate
+       decides on a single symbol. In the model cells 0 to 2 fail and cell 3, the timing of cell 0 on the other
+       parity, locks with no reacquisition, so cell 0 stood on the wrong index parity. Bits, counters,
+       ARTM_EST_RESULT and the cells read in ARTM_EST_RESULT.CELL during the run against the model
+     - lock within 3,000 symbols
+   * - ``dv/tb/top/test_top.py::test_cw_demod[artm_acq_epochs_live]``
+     - ARTM at 4 samples per symbol, 12 dB and 0.5 %, with ``freq_dwell`` 300 and sums of 256 symbols. Six
+       epochs at symbols placed from the model: depth 48 to 40 and a change to SOQPSK-MIL in FREQ_ACQ, back to
+       ARTM, SOQPSK-MIL two symbols after the entry of cell 0 (whose slip and flush land in the SOQPSK-MIL
+       epoch), back to ARTM, and depth 48 to 40 four symbols after the next entry of cell 0, with its slip in
+       flight. Every bit, counters and ARTM_EST_RESULT against the model, and a true lock in the model after
+       the last epoch
+     - bit identity across epochs
+   * - ``dv/tb/top/test_top.py::test_cw_demod[artm_cell_flushes_real_time]``
+     - ARTM at 10 Msym/s and 8 samples per symbol from the discarding source at 80 Msample/s, with 64-symbol
+       dwells, a one-symbol estimate and a cell threshold never reached, so every cell fails and the channel
+       goes through eight cell entries with their slips and two reacquisitions in 700 symbols. A depth change
+       comes two symbols before the trellis of cell 1 starts. No sample discarded, every bit once against the
+       model, and the survivor memory holding the ACS on a flush
+     - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_phase_step_in_tracking]``
      - ARTM at 8 samples per symbol and 20 dB, a 10 degree carrier phase step at symbol 600 in tracking, no
        lock loss and no bit error in the model, bits, counters, status and EBN0 against the model, the NCO
        taking up the step within 200 symbols in the model
      - settling time
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_parity_retry]``
-     - ARTM started on the wrong PARITY_OFFSET behind a 420-symbol fade (noise only), so PHASE_ACQ runs out of
-       dwell and the retry flips the parity, then lock on the new parity, bits, flags, counters and
-       STATE.PARITY against the model
+     - ARTM with the former acquisition (``artm_acq_enable = 0``) started on the wrong PARITY_OFFSET behind a
+       420-symbol fade (noise only), so PHASE_ACQ runs out of dwell and the retry flips the parity, then lock on
+       the new parity, bits, flags, counters and STATE.PARITY against the model
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_wrong_parity_start]``
-     - ARTM started on the wrong PARITY_OFFSET with no fade (finding T2 of :doc:`design_review`), so only the
+     - ARTM with the former acquisition started on the wrong PARITY_OFFSET with no fade (finding T2 of
+       :doc:`design_review`), so only the
        lock metric on the ACS distance keeps PHASE_ACQ from a false lock. One retry, then lock on the right
        parity with a model BER after lock below 1 %, bits, flags, counters and STATE.PARITY against the model
      - 
@@ -456,8 +485,9 @@ else is tested at the top level.
        reloads the cache and a gain epoch that does not flush. No sample is discarded, bits against the model.
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_real_time_source_holds]``
-     - ARTM at 10 Msym/s and 8 samples per symbol from the same discarding source. The channel starts on the
-       wrong parity with only noise over its first PHASE_ACQ, so the sequencer's parity retry flushes the trellis
+     - ARTM at 10 Msym/s and 8 samples per symbol from the same discarding source, with the former acquisition.
+       The channel starts on the wrong parity with only noise over its first PHASE_ACQ, so the sequencer's parity
+       retry flushes the trellis
        at depth 48. Then come flushing epochs from depth 48 to 40 and back, new taps written to the RAM in RUN and
        loaded by an epoch that changes no field, and a tracking-gain epoch. No sample may be discarded, and every
        bit against the model. The model run must show each of these holds, and taps 1/16 smaller must change the
@@ -508,8 +538,9 @@ else is tested at the top level.
        on the second flush of a pair (42 cycles in the run), no sample discarded, every bit against the model.
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[depth_then_parity_retry]``
-     - ARTM at 8 samples per symbol from the same source, started on the wrong parity behind a fade, with a
-       depth change from 48 to 40 two symbols before the first symbol of the parity retry (408 with seed 503).
+     - ARTM at 8 samples per symbol from the same source with the former acquisition, started on the wrong
+       parity behind a fade, with a depth change from 48 to 40 two symbols before the first symbol of the parity
+       retry (408 with seed 503).
        The survivor memory must hold the ACS on the retry flush (35 cycles in the run), no sample discarded,
        every bit against the model.
      - 

@@ -146,26 +146,40 @@ class CellEntry:
     flip: bool
 
 
-def artm_cells(result):
-    """Every ARTM cell entry of the model run: a symbol that leaves FREQ_ACQ with a flush enters cell 0, and a
-    PHASE_ACQ symbol whose event flushes while the state stays PHASE_ACQ enters the next cell. Only ARTM with
-    the acquisition on flushes on leaving FREQ_ACQ, so other modes and the parity retry give no entries."""
+def _cell_steps(result):
+    """(symbol n, cell of symbol n + 1, entered) for every symbol n with a successor: a symbol that leaves
+    FREQ_ACQ with a flush enters cell 0, and a PHASE_ACQ symbol whose event flushes while the state stays
+    PHASE_ACQ enters the next cell. Only ARTM with the acquisition on flushes on leaving FREQ_ACQ, so other modes
+    and the parity retry give no cells."""
     states = result.trace.states
     events = result.trace.events
-    entries = []
     cell = None
     for n in range(len(states) - 1):
+        entered = False
         if states[n] == SEQ_FREQ_ACQ and states[n + 1] == SEQ_PHASE_ACQ and events[n].flush:
             cell = 0
+            entered = True
         elif states[n] == SEQ_PHASE_ACQ and states[n + 1] == SEQ_PHASE_ACQ and events[n].flush and cell is not None:
             cell += 1
+            entered = True
         elif states[n + 1] != SEQ_PHASE_ACQ or states[n] != SEQ_PHASE_ACQ:
             cell = None
-            continue
-        else:
-            continue
-        entries.append(CellEntry(n, cell, int(events[n].slip), bool(events[n].parity_flip)))
-    return entries
+        yield n, cell, entered
+
+
+def artm_cells(result):
+    """Every ARTM cell entry of the model run."""
+    events = result.trace.events
+    return [CellEntry(n, cell, int(events[n].slip), bool(events[n].parity_flip))
+            for n, cell, entered in _cell_steps(result) if entered]
+
+
+def artm_cell_at(result, symbol):
+    """The ARTM cell in which symbol `symbol` runs, None outside the cells."""
+    for n, cell, _ in _cell_steps(result):
+        if n + 1 == symbol:
+            return cell
+    return None
 
 
 def first_track_symbol(result, after=0):

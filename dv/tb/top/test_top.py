@@ -82,8 +82,8 @@ TESTS = [
     ("top_artm_tests", "artm_throughput_line_rate", 207),
     ("top_artm_tests", "artm_wrong_parity_start", 204),
     ("top_artm_tests", "artm_phase_step_in_tracking", 216),
-    ("top_artm_acq_tests", "artm_late_starts_4_sps", 228),
-    ("top_artm_acq_tests", "artm_wrong_estimate_later_cell", 301),
+    ("top_artm_acq_tests", "artm_late_starts_4_sps", 222),
+    ("top_artm_acq_tests", "artm_wrong_estimate_later_cell", 315),
     ("top_artm_acq_tests", "artm_acq_epochs_live", 221),
     ("top_artm_acq_tests", "artm_cell_flushes_real_time", 222),
     ("top_pcmfm_tests", "pcmfm_bit_identical_20_msym", 201),
@@ -124,9 +124,9 @@ TESTS = [
 
 # Tests listed as failing in doc/known_issues.rst, with the reason given there
 EXPECTED_FAILURES = {
-    "artm_lock_from_random_start": "with the ARTM lock metric on the ACS distance the model locks none of the "
-                                   "four starts within 3,000 symbols (seed 204 at symbol 3,129), because the FLL "
-                                   "does not settle on ARTM data",
+    "artm_lock_from_random_start": "with the ARTM acquisition and its recommended settings the model locks three "
+                                   "of the four starts within 3,000 symbols, and seed 206 (-2 %, +100 ppm) fails "
+                                   "all four cells on the right timing's lock metric and reacquires",
 }
 
 

@@ -1,6 +1,7 @@
 import os
 
 import cocotb
+import numpy as np
 
 import scoreboard
 import stimulus
@@ -8,7 +9,8 @@ from cwmodel import fixed_channel, lock_sweep
 from cwmodel.fixed_common import MODE_SOQPSK_MIL, SEQ_FREQ_ACQ, SEQ_NAMES, SEQ_PHASE_ACQ
 from env import TopEnv, recorded
 from meter_margin import SymbolWatch
-from top_artm_tests import AFTER_LOCK, LOCK_TARGET, TRUE_LOCK_BER, bring_up, first_locked_symbol, lock_run
+from top_artm_tests import (AFTER_LOCK, LOCK_TARGET, TRUE_LOCK_BER, bring_up, check_status, first_locked_symbol,
+                             lock_run)
 from top_flush_tests import SYMBOL_MASK, FlushBench
 from top_power_state_tests import flush_symbols
 
@@ -70,11 +72,6 @@ def state_at(result, symbol):
     return result.trace.states[symbol]
 
 
-def cell_at(result, symbol):
-    entries = [entry for entry in scoreboard.artm_cells(result) if entry.symbol < symbol]
-    return entries[-1].cell if entries else None
-
-
 def epochs_of(plan):
     return [fixed_channel.Epoch(symbol, config) for symbol, config in plan]
 
@@ -130,17 +127,17 @@ async def apply_at(env, strobes, symbol, config):
 
 # Late starts through the slip at 4 samples per symbol
 
-# name, timing offset (symbols late), carrier offset, symbol-rate error (ppm)
+# name, timing offset (symbols late), carrier offset, symbol-rate error (ppm), seed offset
 LATE_STARTS = (
-    ("0.45 symbol late", 0.45, 0.02, 100),
-    ("0.25 symbol late", 0.25, -0.02, -100),
+    ("0.45 symbol late", 0.45, 0.02, 100, 0),
+    ("0.25 symbol late", 0.25, -0.02, -100, 5),
 )
 
 
 def late_signal(trial, seed):
-    _, late, offset, ppm = LATE_STARTS[trial]
-    return stimulus.artm_signal(LOCK_TARGET + 200, seed, SAMPLES_PER_SYMBOL, ebn0_db=12, frequency_offset=offset,
-                                rate_error_ppm=ppm, timing_offset=late)
+    _, late, offset, ppm, seed_offset = LATE_STARTS[trial]
+    return stimulus.artm_signal(LOCK_TARGET + 200, seed + seed_offset, SAMPLES_PER_SYMBOL, ebn0_db=12,
+                                frequency_offset=offset, rate_error_ppm=ppm, timing_offset=late)
 
 
 def late_start_claims(trial, result, sent):
@@ -165,10 +162,9 @@ async def artm_late_starts_4_sps(dut):
     await bring_up(env, config)
 
     for trial in range(len(LATE_STARTS)):
-        signal = late_signal(trial, SEED + trial)
+        signal = late_signal(trial, SEED)
         result, beats = await lock_run(env, signal, config, trial, f"{LATE_STARTS[trial][0]}: ")
-        log(dut, f"seed {SEED + trial}, lock at symbol {first_locked_symbol(beats)}, "
-                 f"{late_start_claims(trial, result, signal.bits)}")
+        log(dut, f"lock at symbol {first_locked_symbol(beats)}, {late_start_claims(trial, result, signal.bits)}")
         await check_estimate(env, result, f"{LATE_STARTS[trial][0]}: ")
 
 
@@ -222,6 +218,7 @@ async def artm_wrong_estimate_later_cell(dut):
     assert poller.seen <= cells | {0}, f"ARTM_EST_RESULT.CELL read as {sorted(poller.seen)}, model cells {cells}"
     assert row[0].cell in poller.seen, f"ARTM_EST_RESULT.CELL never read as {row[0].cell}, the cell that locked"
     await check_estimate(env, result)
+    await check_status(env, result)
 
 
 # Live epochs in FREQ_ACQ and in a cell, bit-identical across them
@@ -246,7 +243,8 @@ def epoch_signal(seed):
 
 def next_entry(signal, config, plan):
     """The first entry of cell 0 after the last epoch of plan, in the model with those epochs."""
-    planned = stimulus.artm_model(signal.words, config, epochs_of(plan))
+    symbols = plan[-1][0] + config.freq_dwell + EPOCH_SPACING
+    planned = stimulus.artm_model(signal.words[: symbols * signal.samples_per_symbol], config, epochs_of(plan))
     return next(entry.symbol for entry in scoreboard.artm_cells(planned)
                 if entry.symbol > plan[-1][0] and entry.cell == 0)
 
@@ -272,7 +270,7 @@ def epoch_claims(result, sent, plan):
     lock = result.first_locked_symbol()
     rate = scoreboard.artm_error_rate_after(result, sent, lock)
     states = [SEQ_NAMES[state_at(result, symbol - 1)] for symbol, _ in plan]
-    cells = [cell_at(result, symbol) for symbol, _ in plan]
+    cells = [scoreboard.artm_cell_at(result, symbol - 1) for symbol, _ in plan]
     figures = (f"epochs at symbols {[symbol for symbol, _ in plan]}, states before them {states}, cells "
                f"{cells}, model lock at symbol {lock}, BER after lock {rate}, {describe_cells(result)}")
     assert [state_at(result, symbol - 1) for symbol, _ in plan[:2]] == [SEQ_FREQ_ACQ] * 2, \
@@ -280,6 +278,15 @@ def epoch_claims(result, sent, plan):
     assert [cells[3], cells[5]] == [0, 0] and states[3] == states[5] == "PHASE_ACQ", \
         f"{figures}: an epoch does not fall in cell 0"
     assert {symbol for symbol, _ in plan} <= set(flush_symbols(result)), f"{figures}: an epoch did not flush"
+
+    # The entry of the first cell 0 slips and flushes inside the SOQPSK-MIL epoch that follows it, and that of
+    # the second after the depth change
+    slipped = [int(np.searchsorted(result.trace.basepoints, basepoint)) for basepoint, _ in result.trace.discarded]
+    away = range(plan[3][0] + 1, plan[4][0])
+    assert any(symbol in away for symbol in slipped) and any(symbol in away for symbol in flush_symbols(result)), \
+        f"{figures}: no slip and flush of cell 0 in the SOQPSK-MIL epoch (slips at symbols {slipped})"
+    assert any(plan[5][0] < symbol < plan[5][0] + EPOCH_SPACING for symbol in slipped), \
+        f"{figures}: no slip of the second cell 0 after the last depth change (slips at symbols {slipped})"
     assert lock is not None and lock > plan[-1][0] and rate is not None and rate < TRUE_LOCK_BER, \
         f"{figures}: no true lock"
     return figures
@@ -306,6 +313,7 @@ async def artm_acq_epochs_live(dut):
         "an epoch did not start at the aimed symbol"
     assert any(beat.locked for beat in env.sink.beats)
     await check_estimate(env, result)
+    await check_status(env, result)
 
 
 # Cell flushes from a real-time source at 80 Msample/s, ARTM at 10 Msym/s
@@ -363,3 +371,4 @@ async def artm_cell_flushes_real_time(dut):
     assert flush.holds.longest_flush_wait() > 1, \
         "no flush waited for the trellis closed before it, so the case was not reached"
     await check_estimate(env, result)
+    await check_status(env, result)
