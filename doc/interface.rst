@@ -193,7 +193,7 @@ Global window
 offset register              type   reset        fields
 ====== ===================== ====== ============ ===============================================================
 0x000  ID                    RO     0x4357444D   31:0 identification, ASCII "CWDM"
-0x004  VERSION               RO     0x00000101   15:8 MAJOR (1), 7:0 MINOR (1)
+0x004  VERSION               RO     0x00000102   15:8 MAJOR (1), 7:0 MINOR (2)
 0x008  CHAN_COUNT            RO     NUM_CHANNELS 3:0 number of channels
 0x010  POWER                 RW     0x00000000   ``2c+1:2c`` power state of channel ``c`` (0 OFF, 1 HOLD, 2 RUN)
 0x014  SOFT_RESET            W1S    0x0000000F   bit ``c``: write 1 to reset the core of channel ``c``, reads 1
@@ -265,7 +265,13 @@ offset register                type reset       fields
 0x08C  FREQ_DISC               RW   0x00000000  7:0 MANT ``freq_disc_mant``, 12:8 SHIFT ``freq_disc_shift``, 16
                                                 ENABLE ``freq_disc_enable``
 0x090  PHASE_SLOPE_LIMIT       RW   0x00000000  31:0 VALUE ``phase_slope_limit`` (unsigned, 2^-32 turn per 64
-                                                symbols)
+                                                symbols, in the ARTM acquisition 2^-16 turn per 256 symbols)
+0x094  ARTM_ACQ                RW   0x00000000  0 ENABLE ``artm_acq_enable``, 4:1 EST_LENGTH_LOG2
+                                                ``artm_est_length_log2``, 12:8 PSP_SHIFT ``psp_shift``, 19:16
+                                                PSP_GEAR_SHIFT ``psp_gear_shift``
+0x098  ARTM_CELL               RW   0x00000000  15:0 CELL_DWELL ``cell_dwell``, 31:16 PSP_GEAR_TIME
+                                                ``psp_gear_time``
+0x09C  ARTM_CELL_THRESHOLD     RW   0x00000000  19:0 VALUE ``cell_threshold``
 0x0A0  PCMFM_FEED_FORWARD[0]   RW   0x00000000  15:0 VALUE ``pcmfm_feed_forward[k]`` (signed), entry ``k`` at
        to [6]                                   ``0x0A0 + 4 * k``
 0x0C0  PCMFM_EXPECTED[0] to    RW   0x00000000  15:0 I, 31:16 Q of ``pcmfm_expected[k]`` (signed), entry ``k``
@@ -283,6 +289,26 @@ TRACK. A change of them, of ARTM_ENERGY_GAIN or of the PCM/FM tables does not ma
 APPLY refuses a set with a window that ends past interpolant 36 (see "APB" and :doc:`numerics`, "Matched-filter
 bank"). Software must keep ARTM pulses at 16 taps and SUBSAMPLE_LOG2 at most WINDOW_LOG2, which the block does
 not check.
+
+ARTM_ACQ.ENABLE turns on the ARTM acquisition in an epoch whose MODE is ARTM (:doc:`numerics`, "ARTM timing
+and parity estimate" and "ARTM cells"): FREQ_ACQ ends with an estimate of the timing phase and the index parity
+over its last ``2^EST_LENGTH_LOG2`` symbols, and PHASE_ACQ tries up to four cells of that estimate while the
+trellis tracks the carrier phase per survivor.
+ENABLE has no effect in the other modes, but a change of it always makes an APPLY a flushing one and restarts
+the sequencer, like a change of MODE. The other fields of the three registers do not flush. With ENABLE set in
+ARTM, two registers change their meaning and one is not used:
+
+* PHASE_KF_ACQ is the gain of the fine-phase step of the best survivor into the NCO integrator in PHASE_ACQ,
+  where the proportional phase step is 0,
+* PHASE_SLOPE_LIMIT limits the sum of the fine-phase steps over a window of 256 symbols, in 2^-16 turn. The rule
+  is always on there, so 0 passes only a window whose steps sum to exactly 0,
+* FREQ_AID_DWELL is not used, and neither is the ARTM parity retry.
+
+CELL_THRESHOLD is compared with the lock metric ``M`` exactly as LOCK_ON_THRESHOLD is. PSP_GEAR_TIME is the
+settling time of a passed cell before its first slope window, and PSP_SHIFT and PSP_GEAR_SHIFT set the rate of
+the fine phases before and after a window has passed. CELL_DWELL must be at least 1 and PHASE_DWELL larger than
+CELL_DWELL, with room for two windows after PSP_GEAR_TIME, which the block does not check. The reset values keep
+the ARTM acquisition off, and the ARTM settings below do not use it.
 
 Recommended acquisition settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -304,9 +330,12 @@ are in :doc:`numerics` ("Acquisition pull-in"). We recommend no TIMING_LIMIT for
 at 0), because their timing jitter in a held lock has not been measured.
 
 The acquisition phase gains give ``Kp`` = 0.2 per symbol in SOQPSK and 0.15 in PCM/FM, with the integrator
-at ``Kp / 25`` in SOQPSK and ``Kp / 50`` in PCM/FM (:doc:`numerics`, "Symbol-domain carrier phase").
-PHASE_SLOPE_LIMIT is 0.1 % of the symbol rate over the 64-symbol window (``0.001 * 64 * 2^32``), so TRACK
-waits until the proportional path carries less than that. ARTM takes ``Kp`` = 0.06 with the integrator at
+at ``Kp / 25`` in SOQPSK-MIL and ``Kp / 50`` in SOQPSK-TG and PCM/FM (:doc:`numerics`, "Symbol-domain carrier
+phase"). PHASE_SLOPE_LIMIT is 0.1 % of the symbol rate over the 64-symbol window (``0.001 * 64 * 2^32``), so
+TRACK waits until the proportional path carries less than that, and 0.05 % in SOQPSK-TG. The tracking phase
+gain is ``Kp`` = 0.02 with the integrator at ``Kp^2 / 2`` (a damping of 1/sqrt(2)), except in SOQPSK-TG, which
+tracks at 0.01 with less loop noise in its bit errors and therefore needs the quieter acquisition integrator
+and the lower slope limit (:doc:`numerics`, "Acquisition pull-in", "Tracking gain"). ARTM takes ``Kp`` = 0.06 with the integrator at
 ``Kp / 50`` (PHASE_KP_ACQ 160, 12 and PHASE_KI_ACQ 205, 21 at 8 samples per symbol, 205, 20 at 4) from
 ``cwmodel.fixed_settings.artm_config``, and PHASE_SLOPE_LIMIT stays 0 there. The ARTM phase detector is noisy
 even on a clean signal, and with a limit of 0.06 % or 0.016 % of the symbol rate the rule kept a lock on the
@@ -328,10 +357,10 @@ FREQ_AID_DWELL        0             0             0             0             25
 PHASE_DWELL           500           500           500           500           650           650
 TRACK_DWELL           128           128           128           128           128           128
 PHASE_KP_ACQ          184, 10       184, 10       192, 11       192, 11       213, 10       216, 10
-PHASE_KI_ACQ          236, 17       236, 18       246, 18       246, 19       136, 17       138, 18
+PHASE_KI_ACQ          236, 17       236, 18       246, 19       246, 20       136, 17       138, 18
 PHASE_KF_ACQ          0, 0          0, 0          0, 0          0, 0          185, 14       190, 15
-PHASE_KP_TRK          148, 13       148, 13       154, 14       154, 14       227, 13       230, 13
-PHASE_KI_TRK          189, 22       189, 23       197, 23       197, 24       145, 21       147, 22
+PHASE_KP_TRK          148, 13       148, 13       154, 15       154, 15       227, 13       230, 13
+PHASE_KI_TRK          189, 22       189, 23       197, 25       197, 26       145, 21       147, 22
 TIMING_KP_ACQ         147, 8        147, 8        228, 9        228, 9        231, 10       221, 10
 TIMING_KI_ACQ         0, 0          0, 0          0, 0          0, 0          0, 0          0, 0
 TIMING_KP_TRK         147, 10       147, 10       228, 11       228, 11       231, 12       221, 12
@@ -341,7 +370,7 @@ LOCK_ON_THRESHOLD     6372          6372          13345         13345         37
 LOCK_OFF_THRESHOLD    5793          5793          11121         11121         3011          2971
 FREQ_DISC             246, 18, 1    246, 19, 1    246, 18, 1    246, 19, 1    0, 0, 0       0, 0, 0
 TIMING_LIMIT          1503239       751619        644245        322123        0             0
-PHASE_SLOPE_LIMIT     274877907     274877907     274877907     274877907     274877907     274877907
+PHASE_SLOPE_LIMIT     274877907     274877907     137438953     137438953     274877907     274877907
 ===================== ============= ============= ============= ============= ============= =============
 
 Channel control and status
@@ -368,6 +397,8 @@ offset register              type reset       fields
                                               a channel reset
 0x12C  LOCK_LOSS_COUNT       WC   0x00000000  31:0 VALUE, transitions from TRACK or LOCKED to FREQ_ACQ
 0x130  REACQ_COUNT           WC   0x00000000  31:0 VALUE, transitions from PHASE_ACQ to FREQ_ACQ
+0x134  ARTM_EST_RESULT       RO   0x00000000  1:0 SLIP, 2 FLIP, 5:4 RUNNER_UP_SLIP, 6 RUNNER_UP_FLIP, 9:8 CELL,
+                                              13:12 THIRD_SLIP, 14 THIRD_FLIP
 0x800  COEF[0] to COEF[255]  RW   undefined   15:0 TAP_EVEN, 31:16 TAP_ODD (signed taps)
 ====== ===================== ==== =========== ================================================================
 
@@ -375,12 +406,20 @@ STATE.SEQ uses the codes IDLE 0, FREQ_ACQ 1, PHASE_ACQ 2, TRACK 3, LOCKED 4. STA
 of the latest symbol (1 when the sequencer was in LOCKED at that symbol), and CORE_CLOCK is 1 while the
 channel core clock runs. STATE.PARITY is the active parity offset ``o`` of the latest symbol, which is
 PARITY_OFFSET unless an ARTM parity retry has flipped it (:doc:`numerics`, "ARTM parity retry"). It reads 0
-until the first symbol. The status values (STATE.SEQ, LOCKED, PARITY, AGC_GAIN, FLL_FREQUENCY, EBN0) come
-from the channel core. They hold their last value in HOLD and read their reset values (FREQ_ACQ and zeros)
+until the first symbol. The status values (STATE.SEQ, LOCKED, PARITY, AGC_GAIN, FLL_FREQUENCY, EBN0,
+ARTM_EST_RESULT) come from the channel core. They hold their last value in HOLD and read their reset values (FREQ_ACQ and zeros)
 while the core is in reset.
 
 EBN0 changes only at the end of an estimator window, and its relation to Eb/N0 depends on the mode
 (:doc:`numerics`, "Reading the Eb/N0 estimate").
+
+ARTM_EST_RESULT holds the latest decision of the ARTM timing and parity estimate, taken at the symbol that
+leaves FREQ_ACQ. SLIP and FLIP are the slip ``p*`` and the flip ``f*`` of the best window phase, which cell 0
+uses, and the RUNNER_UP and THIRD fields those of the runner-up and the third phase (``p2``, ``f2``, ``p3``,
+``f3``), from which cells 1 to 3 are formed. A decision stays until the next one. CELL is the cell (0 to 3) of
+the latest symbol, and 0 outside PHASE_ACQ of the ARTM acquisition. For example, a read of 0x00001136 shows the
+latest symbol in cell 1 of an acquisition whose estimate chose a slip of 2 with the parity flipped, the
+runner-up at a slip of 3 and the third phase at a slip of 1, both without a flip.
 
 The counters saturate at 0xFFFFFFFF. A write of any value clears a counter.
 
@@ -397,7 +436,8 @@ bit name              set when
 0   OVERFLOW          a bit is dropped because the output FIFO is full
 1   INPUT_STALL       a beat waits while the meter holds a sample back for credit, room or a loop event
 2   LOCK_LOSS         LOCK_LOSS_COUNT counts (the sequencer leaves TRACK or LOCKED on loss of lock)
-3   REACQUIRE         REACQ_COUNT counts (PHASE_ACQ ran out of dwell, in ARTM after its parity retry)
+3   REACQUIRE         REACQ_COUNT counts (PHASE_ACQ ran out of dwell, in ARTM after its parity retry, or the
+                      last cell of the ARTM acquisition failed)
 4   LOCK              the locked flag rises
 5   EPOCH_DONE        APPLY.BUSY falls after every unit of a running channel switched
 6   INPUT_SATURATION  INPUT_SAT_COUNT counts
@@ -419,7 +459,7 @@ flush (a reacquisition, a loss of lock or an ARTM parity flip) ends the trellis 
 
 While PENDING is high, FLUSHING shows whether the change is a flushing one, that is whether the snapshot
 differs from the pending set in MODE, COUNTER_STEP, COUNTER_RECIPROCAL, TAP_COUNT, TAP_START, MF_SHIFT,
-TRACEBACK_DEPTH or PARITY_OFFSET. A change of PARITY_OFFSET flushes in every mode, because the survivor memory
+TRACEBACK_DEPTH, PARITY_OFFSET or ARTM_ACQ.ENABLE. A change of PARITY_OFFSET flushes in every mode, because the survivor memory
 needs the parity to alternate inside a trellis, but it does not restart the sequencer.
 
 For example, a live change from SOQPSK-MIL to ARTM writes MODE, COUNTER_STEP, COUNTER_RECIPROCAL, TAP_COUNT,

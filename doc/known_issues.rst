@@ -40,23 +40,14 @@ Missed targets
   noise of the fourth power and the self-noise of the boxcar (:doc:`numerics`, "Acquisition pull-in"). With
   the symbol-domain carrier phase the acquisition phase loop pulls in about 2 % on its own, so this residual no
   longer costs a lock in ``make acquisition``.
-* BER with the loops closed from acquisition near BER 1e-4, SOQPSK-TG. In the ``--acquire`` run of ``make ber``
-  with the recommended settings and the symbol-domain carrier phase (reduced to 5.0e5 bits a point, 102 frames)
-  the fixed SOQPSK-TG channel reaches BER 1e-4 at 9.75 dB against 9.43 dB for the float detector, +0.32 dB.
-  No frame had its lock metric fall below the lock-off threshold in the counted symbols, and with at most 96
-  errors a point no frame can have spent many counted symbols unlocked. The fixed BER stays about 0.3 dB to
-  the right of the float curve at 9.5 and 10.0 dB, about twice the loss of the run in tracking. The frames
-  were not traced. SOQPSK-MIL is at +0.11 dB in the same run
-  (:doc:`verification`). With the phase step in the NCO, on 1.0e5 bits a point, it was +0.38 dB, from frames
-  that locked only after symbol 5,000.
-* BER 1e-4 of the PCM/FM channel from acquisition. The ``--acquire`` PCM/FM step of ``make ber`` (1.0e5 bits a
-  point) fails its check on the model with the symbol-domain carrier phase, because the fixed channel counts no
-  error at 8.0 dB, so its points do not bracket BER 1e-4 on a log scale and the run gives no crossing. Its
-  points lie -0.06 dB (7.0 dB) and +0.12 dB (7.5 dB) from the float curve, with 12 errors or fewer a point, and
-  no frame reacquired or lost its lock (:doc:`verification`). A run of more bits a point was not made. Because
-  ``make`` stops at the first failing step, ``make ber`` does not reach the steps after it. The SOQPSK run from
-  acquisition was made on its own, and the detector-level ``fixed_pcmfm`` and ``fixed_artm`` steps were not run
-  again on this design.
+* SOQPSK-TG acquisition with its tracking gain of 0.01 has less room at the start of TRACK. The gain alone
+  found a true lock in 182 of the 200 starts of ``make acquisition``, because the tracking loop let the
+  frequency error left by the acquisition integrator swing the phase until ``M`` fell below the lock-off
+  threshold. The 200 of 200 of the recommended settings rest on the acquisition integrator at ``Kp / 50`` and
+  the slope limit of 0.05 % together (199 with the integrator alone). The median lock moved from symbol 769
+  to 830, and in the hold run at 9.4 dB the start at 4 samples per symbol locked on its second attempt (symbol
+  1,865, against 853 at the gain of 0.02). SOQPSK-MIL keeps its tracking gain of 0.02 and was not tried at
+  0.01 (:doc:`numerics`, "Tracking gain").
 * ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm. With the lock
   metric of :doc:`numerics` ("ARTM lock metric") and the settings of ``fixed_settings.artm_config`` (FLL gain
   1/4096 per sample, ``freq_dwell`` 600, ``phase_dwell`` 300, thresholds 0.5 and 0.38), ``make lock-artm`` locks
@@ -98,7 +89,11 @@ Missed targets
   of the loop inputs also take results of the preparation, but never between the two results of a decision
   and the loop input formed from them. ``dv/formal/cw_branch_metric_decision.sby`` proves this by k-induction
   (``make formal``), with SymbiYosys rather than eqy or mcy, so the row is waived in
-  ``dv/mutants/waivers.tsv``, the first of the two waivers allowed. Rows m013 and m015 left the table because
+  ``dv/mutants/waivers.tsv``, the first of the two waivers allowed. Row m053 (``cw_branch_metric.sv``, the reset
+  value of ``epoch_q``) is the second. ``configured_q`` forces the first record after a reset to write
+  ``epoch_q`` before ``adopt`` reads it, and ``dv/formal/cw_branch_metric_m053.sby`` proves by k-induction that
+  ``adopt`` is the same with the mutant. Both harnesses model the mutated register beside the unit rather
+  than compile a mutated copy. Rows m013 and m015 left the table because
   their lines of the former ``cw_branch_metric.sv`` are gone. Row m002 (the warm-up compare of the ingress
   meter) left it too, because the loop delay now depends on the mode and that line is gone.
 
@@ -190,7 +185,9 @@ Weaknesses
   the 0.25 dB target, with less margin than before. With the symbol-domain carrier phase they did not grow
   further. On the model of commit d7be0e2 they are +0.17 dB for SOQPSK-MIL and +0.15 dB for SOQPSK-TG, with
   its loop delay of 10 symbols (``python -m cwmodel.ber_fixed --bits 1000000 --mode soqpsk_mil``, and the same
-  with ``soqpsk_tg``, the frames of the two-mode step of ``make ber``). The PCM/FM channel figure of ``make ber`` was measured again
+  with ``soqpsk_tg``, the frames of the two-mode step of ``make ber``). Most of the loss is loop noise
+  (:doc:`numerics`, "Tracking gain"), so SOQPSK-TG now tracks at 0.01 and loses +0.08 dB in the same run.
+  SOQPSK-MIL keeps 0.02 and was not tried at 0.01. The PCM/FM channel figure of ``make ber`` was measured again
   with its loop delay of 12 symbols (-0.14 dB, against -0.15 dB with 8).
 * The ``margin_`` tests read the loop-delay margin on one seed and 800 symbols per mode, at 0.1 % carrier
   offset and a steady rate. A run with a rate error or with more holds (flushes, cache loads) could show more
@@ -309,22 +306,30 @@ Weaknesses
   start values until the first clock edge in reset, where silicon holds them by the level. With the seed 205
   channel 0 showed ``m_axis_tvalid`` high before that edge, so ``test_cw_demod[artm_flush_at_depth_48]`` uses
   the seed 215.
+* PCM/FM acquisition leans on the phase loop with the frequency aid. The cross-product FLL ends FREQ_ACQ with
+  the carrier 1.5 % rms off at h = 0.7 (worst 5.65 %) in ``make acquisition``, because the mean instantaneous
+  frequency of PCM/FM carries the data. Every PCM/FM start of that run locks in time, but at h = 0.55 one of 50
+  starts locked only on its second attempt (symbol 1,704), after the phase loop had carried the NCO from
+  2.6 % to about 5 % off in its first PHASE_ACQ (:doc:`verification`, "Acquisition in the model"). An attempt
+  takes 950 symbols before the sequencer retries, so a start that fails twice still locks near symbol 2,650,
+  and one that fails three times misses 3,000 symbols.
 * The PCM/FM hold at the Eb/N0 of BER 1e-4 (7.5 dB) rests on one start per rate with two draws of data and noise.
   With the recommended settings both acquired and then held their lock for 100,000 symbols at 4 and at 8 samples
   per symbol (:doc:`verification`), on an earlier model than the SOQPSK hold, and was not run again. With the
   phase step in the NCO, the 21 frames at 7.5 dB of the run from acquisition of ``make ber`` needed 18
   reacquisitions before their first locks, the latest at symbol 4,817. With the symbol-domain carrier phase no
-  frame of that run reacquired, but the frames have no carrier offset, so acquisition at 7.5 dB from an offset
-  rests on the two hold starts alone. The PCM/FM channel run of ``make ber`` from LOCKED with the
+  frame of the same step on 1.0e6 bits a point (203 frames a point) reacquired, but the frames have no carrier
+  offset, so acquisition at 7.5 dB from an offset rests on the two hold starts alone. The PCM/FM channel run of ``make ber`` from LOCKED with the
   recommended tracking phase gain of 0.02 was made on 2.0e5 bits a point only (-0.06 dB with the phase step and
   again with the carrier phase, against -0.14 dB with the former gain on 1.0e6).
 * Not every run of ``make ber`` was repeated on the model with the symbol-domain carrier phase (commit
   d7be0e2) at its full count. The PCM/FM channel in tracking ran on 2.0e5 bits a point and ARTM at 4 samples per
-  symbol on 3.0e5, the SOQPSK runs from acquisition on 5.0e5. The SOQPSK-MIL run at 5.3 samples per symbol
+  symbol on 3.0e5, the SOQPSK-MIL run from acquisition on 5.0e5. The SOQPSK-MIL run at 5.3 samples per symbol
   and the detector-level ``fixed_pcmfm`` and ``fixed_artm`` runs were not repeated on that commit.
 * The pull-in ranges that chose the acquisition phase gains rest on four starts an offset (six for the ARTM
   check of the integrator gain), so each range is good to one step of its grid only. PHASE_SLOPE_LIMIT was set
-  to 0.1 % of the symbol rate by the rule of :doc:`numerics` and not swept, and it is off in ARTM, where its
+  to 0.1 % of the symbol rate by the rule of :doc:`numerics` and not swept, except that 0.05 % was tried with the
+  SOQPSK-TG tracking gain of 0.01 and kept there, and it is off in ARTM, where its
   window sum is too noisy (:doc:`interface`). The hold runs
   at the Eb/N0 of BER 1e-4 and ``make acquisition`` locked with it in every run, but the window sum carries the
   phase noise of the proportional path, so at lower Eb/N0 TRACK can wait a window or more by chance.

@@ -274,7 +274,7 @@ fourth power, and the loop integrates it.
 **Clear.** The stage clears ``h``, ``q`` and the three interpolants of the prefilter to 0 at the first
 interpolant of symbol ``m`` when symbol ``m`` runs the stage and either symbol ``m - 1`` did not (this includes
 ``m = 0``) or ``m`` is the first symbol of an epoch that restarts the sequencer (a change of ``mode``,
-``counter_step`` or ``counter_reciprocal`` against the epoch before, see :ref:`epochs`). The first two symbols
+``counter_step``, ``counter_reciprocal`` or ``artm_acq_enable`` against the epoch before, see :ref:`epochs`). The first two symbols
 after a clear fill the prefilter and ``h``. For these two ``D = 0``, and ``q`` stays 0. ``q`` is updated from
 the third symbol on, whose turns are the first against a full prefilter at both ends, and that symbol picks
 ``p* = 0``.
@@ -540,7 +540,8 @@ a delay of about ``L`` symbols, so its proportional gain must stay below about 0
 sees ``D`` of 3 symbols (4 in ARTM) in its proportional path and the path through the NCO only in its
 integrator (see "Symbol-domain carrier phase"), which allows ``Kp`` up to about 0.2 per symbol. The gain
 registers reset to 0 (loops open), and software writes gains that keep the phase ``Kp`` near 0.2 per symbol
-in acquisition in SOQPSK, 0.15 in PCM/FM and 0.06 in ARTM, and near 0.02 in tracking. Where the
+in acquisition in SOQPSK, 0.15 in PCM/FM and 0.06 in ARTM, and near 0.02 in tracking (0.01 in SOQPSK-TG).
+Where the
 frequency aid is used, ``phase_kf_acq`` gives about 0.015 per symbol of frequency correction.
 
 The register values map to loop gains as follows, with ``g = mant * 2^(16 - shift)``:
@@ -659,7 +660,8 @@ and for a small ``Ki`` its phase margin is about ``90 degrees - Kp * D * 57.3 de
 ``Kp = 0.26`` with ``D = 3`` and at 0.2 with ``D = 4``. In PHASE_ACQ a residual carrier of ``f`` cycles per
 symbol first holds a phase error of ``2*pi*f / Kp``, and ``Theta`` turns by ``f`` per symbol until the
 integrator has taken the frequency over, after about ``Kp / Ki`` symbols. The recommended gains of
-:doc:`interface` set ``Kp / Ki`` to 25 in SOQPSK and 50 in PCM/FM and ARTM in acquisition, and their margins
+:doc:`interface` set ``Kp / Ki`` to 25 in SOQPSK-MIL and 50 in SOQPSK-TG, PCM/FM and ARTM in acquisition, and
+their margins
 are in "Acquisition pull-in".
 
 Starts, flushes and epochs
@@ -769,7 +771,8 @@ in FREQ_ACQ and PHASE_ACQ, and after the clear above it is 0 there. In the 400 s
 "Acquisition pull-in" no PHASE_ACQ symbol had a nonzero ``I_timing``. A check in PHASE_ACQ could therefore only
 fire on a value kept through a restart, and TRACK catches that one at its first symbol anyway.
 
-A flushing epoch that changes ``mode``, ``counter_step`` or ``counter_reciprocal`` restarts the sequencer
+A flushing epoch that changes ``mode``, ``counter_step``, ``counter_reciprocal`` or ``artm_acq_enable``
+restarts the sequencer
 before the first symbol of the epoch: that symbol runs in FREQ_ACQ with ``t = 0``, the lock filters,
 ``I_phase``, ``Theta`` (see "Symbol-domain carrier phase") and the retry flag ``r`` are cleared, and ``I_timing`` and the flip bit ``f`` are kept. A restart
 counts in no counter and adds no flush beyond the epoch's own. We keep ``I_timing`` because a restart follows
@@ -1022,7 +1025,7 @@ at most one row acts:
 ======================================================================== ==============================
 condition                                                                action
 ======================================================================== ==============================
-``passed = 0``, ``t + 1 >= cell_dwell``, ``M > cell_threshold``          ``passed = 1``, stay
+``passed = 0``, ``M > cell_threshold``                                   ``passed = 1``, stay
 ``passed = 0``, ``t + 1 >= cell_dwell``, ``c < 3``                       enter cell ``c + 1``
 ``passed = 0``, ``t + 1 >= cell_dwell``, ``c = 3``                       FREQ_ACQ (reacquire)
 ``passed = 1``, ``M > lock_on_threshold``, ``slope_ok = 1``              TRACK
@@ -1030,8 +1033,9 @@ condition                                                                action
 otherwise                                                                stay
 ======================================================================== ==============================
 
-Here ``X`` is 512 while ``M > lock_on_threshold`` and 0 otherwise. TRACK therefore never starts on the symbol
-that sets ``passed``. A reacquisition counts and flushes as
+Here ``X`` is 512 while ``M > lock_on_threshold`` and 0 otherwise. A cell passes as soon as the lock metric
+clears ``cell_threshold``, and fails only when ``cell_dwell`` symbols have gone without that. TRACK never starts
+on the symbol that sets ``passed``. A reacquisition counts and flushes as
 in "Acquisition sequencer". The parity retry never acts in such an epoch, and ``r`` stays 0. ``cell_dwell`` must
 be at least 1, and ``phase_dwell`` larger than ``cell_dwell``.
 
@@ -1040,8 +1044,11 @@ phase to keep its place against the symbols, nor in PHASE_ACQ while ``passed = 0
 timing. It runs with the acquisition gains in PHASE_ACQ once ``passed = 1``, and as usual in TRACK and LOCKED.
 The phase loop takes no proportional step in PHASE_ACQ, ``P(n) = 0``, and its integrator takes the fine-phase
 step of the best survivor (see "Per-survivor phase"),
-``I_phase = sat_32(I_phase + g(psp_step(n), phase_kf_acq_mant, phase_kf_acq_shift))``, with no ``ki`` term and
-no frequency aid. In TRACK and LOCKED both loops run as in "Synchronization loops".
+``I_phase = sat_32(I_phase + g(psp_step(n), phase_kf_acq_mant, s))``, with no ``ki`` term and no frequency
+aid. The shift ``s`` is ``phase_kf_acq_shift`` while ``geared = 0`` and
+``min(31, phase_kf_acq_shift + psp_gear_shift)`` once the fine phases have geared down, with ``passed`` and
+``geared`` as they stood before symbol ``n``. The integrator gears down with the fine phases because its input
+is their step, and a lower gain keeps the wander of the NCO inside the tracking lock-in. In TRACK and LOCKED both loops run as in "Synchronization loops".
 
 **Fine-phase slope rule and gear.** TRACK needs the NCO to carry the carrier, which the fine phases otherwise
 follow whatever the NCO does. The sequencer sums the best state's fine-phase steps over windows of 256 symbols.
@@ -1051,8 +1058,10 @@ carrier that the NCO has not yet taken over, where the trellis would carry the r
 neither the steps nor the integrator see. At every PHASE_ACQ symbol ``n``:
 
 * if ``passed = 0`` or ``t < psp_gear_time``, ``Sp``, ``w``, ``geared`` and ``slope_ok`` are cleared,
-* otherwise, if ``w = 255``, the window ends: when ``|Sp + psp_step(n)| <= phase_slope_limit``, ``slope_ok = 1``
-  if ``geared = 1`` and ``geared = 1`` otherwise, and ``Sp`` and ``w`` are cleared either way,
+* otherwise, if ``w = 255``, the window ends. It passes when ``|Sp + psp_step(n)| <= phase_slope_limit`` and
+  ``M > lock_on_threshold``. With ``geared = 1``, ``slope_ok`` takes the outcome of the window, pass or fail.
+  With ``geared = 0`` a passing window sets ``geared = 1`` and leaves ``slope_ok`` at 0. ``Sp`` and ``w`` are
+  cleared either way,
 * otherwise ``Sp = Sp + psp_step(n)`` and ``w = w + 1``.
 
 ``Sp`` is signed 24 bits and exact, ``w`` 8 bits, and the magnitude is compared unsigned with the 32-bit
@@ -1144,14 +1153,15 @@ With ``Ki = Kp / 25`` the SOQPSK ranges at 12 dB were 2.0 %, 2.5 % and 1.0 % for
 0.2 and 0.25, and 1.0 %, 1.5 % and 2.5 % for SOQPSK-TG. ``Kp / 100`` gave 1.0 % to 1.5 %, because the
 integrator then takes the frequency over too late for the dwell. Four starts an offset resolve the edge only
 coarsely, and a single start near the edge moves a range by a step, which explains the dips in the table. We
-take ``Kp = 0.2`` with ``Ki = Kp / 25`` for SOQPSK (margins 55.9 and 51.4 degrees), ``Kp = 0.15`` with
+take ``Kp = 0.2`` for SOQPSK, with ``Ki = Kp / 25`` in SOQPSK-MIL (55.9 degrees) and ``Kp / 50`` in SOQPSK-TG
+(57.9 degrees, see "Tracking gain" for the reason), ``Kp = 0.15`` with
 ``Kp / 50`` for PCM/FM, where the aid stays on (69.3 degrees), and ``Kp = 0.06`` with ``Kp / 50`` for ARTM (58.6
 degrees). For ARTM the pull-in alone favoured 0.08 to 0.12, but the two top-level cases of the parity retry
 (a right-parity lock with the FLL frozen at 0.1 %, ``test_cw_demod[artm_wrong_parity_start]`` and
 ``[artm_real_time_source_holds]``) failed in the model with 0.08 and 0.1, where the retry ran out of dwell,
 and with 0.04 and ``Kp / 25``. At 0.06 both lock. ``Kp = 0.1`` with ``Kp / 25`` would leave ARTM 46.2
 degrees. The tracking gains keep
-58.9 to 61.6 degrees in SOQPSK and PCM/FM, and 71.9 in ARTM (``Kp = 0.02`` at a damping of 1, see "ARTM phase loop" below). The
+58.9 to 60.6 degrees in SOQPSK-MIL and PCM/FM, 63.4 in SOQPSK-TG (``Kp = 0.01``), and 71.9 in ARTM (``Kp = 0.02`` at a damping of 1, see "ARTM phase loop" below). The
 margins come from ``python -m cwmodel.phase_pull_in --margin``, which evaluates the
 loop of "Symbol-domain carrier phase" with the delays ``L'`` of the table there. Pull-in through the integrator beyond the lock-in range is slow against
 the dwell, because the beat note averages the detector almost to zero.
@@ -1165,13 +1175,41 @@ on its second attempt.
 
 **Tracking gain.** Before the slope rule, TRACK started as soon as ``M`` was above the threshold, while the
 carrier could still be off by up to about 0.3 %. Now TRACK waits until the proportional path carries less than
-``phase_slope_limit`` (0.1 % of the symbol rate in the recommended settings), and the tracking loop holds what
-is left. Its lock-in range
-``Kp / 8`` must exceed it, which needs ``Kp = 0.02`` in tracking. With 0.01 (a lock-in range of 0.125 %) the
+``phase_slope_limit`` (0.1 % of the symbol rate in the recommended settings, 0.05 % in SOQPSK-TG), and the
+tracking loop holds what is left. Its lock-in range
+``Kp / 8`` must exceed it, which needs ``Kp = 0.02`` in tracking at 0.1 %. With 0.01 (a lock-in range of 0.125 %) the
 phase slipped in the first hundred symbols of TRACK, the phase error biased ``e_t`` (see "Synchronization
 loops"), and the timing integrator ran the symbol clock 500 to 2,400 ppm fast. ``M`` stayed between 0.3 and
 0.5 in that state, so LOCKED was reached and often held. A tracking gain of 0.02 made this false lock rarer
 but did not remove it.
+
+The tracking gain also sets the loop noise that the bit errors pay for. We traced the SOQPSK-TG frames of the
+``--acquire`` run of ``make ber`` (``--trace``), which lost 0.32 dB at a tracking gain of 0.02. Every frame
+locked by symbol 2,785, 91 to 98 of the 102 frames a point on the first attempt, with the carrier within
+0.27 % at the start of the held TRACK, ``|I_timing|`` at most 131 ppm in the counted symbols and the carrier
+phase within 0.15 of a quarter turn over them (no quarter turn). The same frames taken straight to LOCKED gave the
+same bit errors in all but three frames a point (96 and 96, 68 and 70, 34 and 36 at 9.0, 9.5 and 10.0 dB), so
+acquisition cost nothing, and the loss was that of tracking on these frames. At 9.5 dB the float detector made
+46 errors. The bit-exact channel with both loops open (the carrier and timing exact) made 46 as well, and
+the float detector on the 12-tap windows 44, so neither the fixed-point detector nor the windows lose. The
+loops closed in tracking made 68 errors at the gains of 0.02 (phase) and 0.005 (timing), 62 with a timing gain
+of 0.0025, 56 with a phase gain of 0.01 and 54 with both. At a phase gain of 0.005 two of the 102 frames
+slipped, with about
+2,400 errors each. These counts come from a probe script that replaces the gains of
+``cwmodel.ber_fixed.channel_config``.
+
+SOQPSK-TG therefore tracks at ``Kp = 0.01``. That gain alone cost acquisition. TRACK begins with the NCO
+frequency that the acquisition integrator last held, and at ``Kp / 25`` its noise left the NCO up to 0.1 % off
+within the first 16 symbols of TRACK, whatever the slope rule had measured over the window before. At 0.01
+the tracking loop then let the phase error grow to 20 to 25 degrees, and ``M`` fell below the lock-off
+threshold 30 to 60 symbols into LOCKED. ``make acquisition`` then found a true lock in 182 of its 200
+SOQPSK-TG starts. Every miss lost its first lock within the check, and the one that we traced (start 12, with
+a probe script around ``cwmodel.acquisition``) lost it this way, as did start 101, the one miss at a tracking
+gain of 0.015. An acquisition integrator at ``Kp / 50``,
+which halves that noise, brought it to 199, and with ``phase_slope_limit`` at 0.05 % (137,438,953) to 200,
+while the slope limit alone gave 184 and a tracking gain of 0.015 gave 199. The lock-in range of 0.125 % is
+then 2.5 times the limit. With these settings the ``--acquire`` step of ``make ber`` gives +0.14 dB for
+SOQPSK-TG on 1.0e6 bits a point and the run in tracking +0.08 dB (:doc:`verification`).
 
 ARTM needs a smaller limit. Its trellis absorbs the carrier in steps of ``pi/8``, so its detector saturates
 near ``+-pi/16`` and the tracking lock-in range is about ``Kp / 32``, or 0.0625 % of the symbol rate at the
@@ -1230,7 +1268,7 @@ SOQPSK-MIL and 0.470 for SOQPSK-TG, with peaks of 0.519 and 0.559, whatever the 
 
 **What still limits.** With the discriminator, the four-state trellis, the symbol-domain carrier phase and the
 settings of :doc:`interface`, ``make acquisition`` finds a true lock in 200 of 200 starts of both SOQPSK modes
-(worst 1,700 symbols for SOQPSK-MIL and 1,779 for SOQPSK-TG), against 200 and 192 with the phase step in the
+(worst 1,700 symbols for SOQPSK-MIL and 1,830 for SOQPSK-TG with its tracking gain of 0.01), against 200 and 192 with the phase step in the
 NCO. The former SOQPSK-TG misses timed out with the carrier between 0.3 % and 1.9 % off at the end of FREQ_ACQ,
 which the phase loop now pulls in. ARTM is not served by the stage (:doc:`design_review`, F4).
 
@@ -1636,10 +1674,10 @@ Per-survivor phase
 ~~~~~~~~~~~~~~~~~~
 
 With ``artm_acq_enable = 1`` every state keeps a fine carrier phase in its 16-bit feedback phase ``theta``
-(2^-16 turn), which then takes any value and not only 0 and 2^15. The candidate's hypothesis is turned by the
-predecessor's own phase, and the winner's phase error moves the phase of the ending state. The update is inside
-the trellis and the next symbol uses it, so the carrier is tracked with no loop delay at all. A path that takes a
-pi/8 turn tracks the carrier with the same lag as the right one, so the turn gains it nothing.
+(2^-16 turn), which then takes any value and not only 0 and 2^15. Every candidate's hypothesis is turned by its
+predecessor's own phase, and the phase error of each predecessor's own path moves the phase of the state that it
+reaches. The update is inside the trellis and the next symbol uses it, so the carrier is tracked with a delay of
+one symbol instead of the loop delay.
 
 Candidate ``c`` of ending state ``E = 4 phi + u``, with the predecessor ``S`` of "Trellis", uses
 
@@ -1647,25 +1685,53 @@ Candidate ``c`` of ending state ``E = 4 phi + u``, with the predecessor ``S`` of
   2^15,
 * ``cos`` and ``sin`` of ``A_c`` from the NCO sine table, exactly as the PCM/FM lanes read it for a 16-bit phase
   (see "Branch metrics and trellis, PCM/FM"), in place of ``cr[2 Th]`` and ``sr[2 Th]``,
-* ``z_c = rsh(G_i[c, u] * cos + G_q[c, u] * sin, 14) - Ebias[c, u]`` as before,
-* the phase error ``e_c = rsh(G_q[c, u] * cos - G_i[c, u] * sin, 14)``,
-* the step ``step_c = clamp(rsh(e_c, psp_rate), -2^11, 2^11 - 1)`` when the record's ``psp_on`` is 1, and 0
-  otherwise (``psp_on`` and ``psp_rate`` are the gear of "ARTM cells").
+* ``z_c = rsh(G_i[c, u] * cos + G_q[c, u] * sin, 14) - Ebias[c, u]`` as before.
 
-Compare, tie rule, decision and margin use the metrics alone, as before. The winner gives
-``theta'(E) = wrap_16(A_c* - 2^12 * phi + step_c*)`` and ``psp_step(E) = step_c*``. With a step of 0 and
-``theta(S)`` in {0, 2^15} this is ``2^15 * (Th* >> 3)`` of "Trellis", so the same datapath serves both. A fresh
-trellis starts with every ``theta`` at 0. With ``artm_acq_enable = 0`` the rotations keep the exact tables
-``cr`` and ``sr`` with ``Th = A_c >> 12``, every step is 0, and nothing differs from "Trellis".
+Compare, tie rule, decision and margin use the metrics alone, as before.
+
+**Phase error.** The error of the predecessor ``S`` is taken one symbol late, on its own symbol ``n - 1``. With
+``c_S`` the decision of ``S`` in the pass of symbol ``n - 1``, ``u_S = S mod 4``, ``G'`` the hypothesis table of
+symbol ``n - 1`` and ``p'`` its parity, and ``cos`` and ``sin`` from the NCO sine table of the full phase of ``S``,
+``Phi_S = wrap_16(2^12 * phi_S + theta(S))``,
+
+* ``q_S = rsh(G'_q[c_S, u_S] * cos - G'_i[c_S, u_S] * sin, 14)``,
+* ``e_c = q_S - Ibias_p'[u_S, u]``, with ``Ibias_p[u', u] = rsh(G_e * dI_p[u', u], 16)``,
+* ``step_c = clamp(rsh(e_c, psp_rate), -2^11, 2^11 - 1)`` when the record's ``psp_on`` is 1 and the pass is not
+  the first of a trellis, and 0 otherwise (``psp_on`` and ``psp_rate`` are the gear of "ARTM cells").
+
+The winner gives ``theta'(E) = wrap_16(A_c* - 2^12 * phi + step_c*)``. With a step of 0 and ``theta(S)`` in
+{0, 2^15} this is ``2^15 * (Th* >> 3)`` of "Trellis", so the same datapath serves both. A fresh trellis starts
+with every ``theta`` at 0. With ``artm_acq_enable = 0`` the rotations keep the exact tables ``cr`` and ``sr`` with
+``Th = A_c >> 12``, every step is 0, and nothing differs from "Trellis".
+
+We take the error late because the zero-delay imaginary part of the right path carries about half of ``|G|`` of
+self-noise from the tail of the next symbol, which would bury the carrier. One symbol late that tail is known for
+each candidate, since ``u`` is the candidate's own symbol, and the constant ``dI`` takes its mean out. What is left
+is 0.015 of ``|G|`` on a clean signal and about 0.14 rad at 12 dB. ``dI_p[u', u]`` is signed Q4.12, scaled to the
+energy gain ``G_e`` like ``dE``, and antisymmetric, ``dI_p[3 - u', 3 - u] = -dI_p[u', u]``. It is the mean
+imaginary part of the one-late correlation on a clean, synchronized signal per parity and symbol pair,
+generated by ``cwmodel.fixed_artm.measure_psp_bias``:
+
+============ ====================================== ======================================
+``u'``       ``dI_0[u', u]``, ``u`` = 0, 1, 2, 3     ``dI_1[u', u]``, ``u`` = 0, 1, 2, 3
+============ ====================================== ======================================
+0            -5294, 5486, 21613, 32006              4087, 12876, 23898, 32410
+1            -12583, -2366, 13141, 22888            -5003, 3068, 13222, 20757
+============ ====================================== ======================================
+
+The rows for ``u'`` = 2 and 3 follow from the antisymmetry.
 
 The step scales the phase error by the amplitude of ``G``, which the AGC holds, so ``psp_rate`` sets the loop
-gain with a shift and no divide. With ``|G|`` the decided correlation amplitude at the AGC level the gain is
-``mu = 2 pi |G| / 2^16 * 2^-psp_rate`` radians of phase per radian of error. The clamp at pi/16 keeps a noise
-spike from turning a survivor by more than the trellis resolves.
+gain with a shift and no divide. With ``|G|`` the decided correlation amplitude at the AGC level (about 16,000)
+the gain is ``mu = 2 pi |G| / 2^16 * 2^-psp_rate`` radians of phase per radian of error, 0.38 for ``psp_rate =
+2``. The clamp at pi/16 keeps a noise spike from turning a survivor by more than the trellis resolves.
 
 The theta written in the pass of symbol ``n`` is read by the pass of symbol ``n + 1``, exactly as the path
-metric. The loop input of symbol ``n`` carries ``psp_step(E*)`` of the best state of pass ``n`` (0 for the
-first symbol of a trellis), which the phase-loop integrator and the fine-phase slope rule of "ARTM cells" take.
+metric, and so is the decision ``c_S``. The loop input of symbol ``n`` carries the change of the best state's
+fine phase over the pass, ``psp_step(n) = theta'(E*_n) - theta'(E*_(n-1))`` wrapped to 12 bits and read as signed, 0 for the first symbol of
+a trellis, which the phase-loop integrator and the fine-phase slope rule of "ARTM cells" take. The step into the
+best state would not do, because the best state moves between survivors and its phase is carried by the
+selection more than by its own steps.
 
 **Hand-over to TRACK.** When the sequencer enters TRACK at symbol ``n``, record ``n + 3`` is the first with
 ``psp_on = 0``, so the fine phases freeze. Every survivor keeps turning by its own ``theta``, and the surviving
@@ -1689,7 +1755,7 @@ With ``artm_acq_enable = 1`` both turn by the full phase of ``S*``, ``Phi* = wra
 as read by the pass of symbol ``n``, with cosine and sine from the NCO sine table as in "Per-survivor phase":
 ``C`` is ``G[c', u']`` turned by ``Phi*`` and ``e_t`` the real part of ``y_el`` turned by
 ``wrap_16(2^11 * (tau + k * (2u' - 3)) + Phi*)``, each component formed as in ``rot`` with the table's values in
-place of ``cr`` and ``sr``. The loop input also carries ``psp_step(E*)``.
+place of ``cr`` and ``sr``. The loop input also carries ``psp_step(n)`` of "Per-survivor phase".
 
 The first symbol of a trellis gives ``C = 0`` and ``e_t = 0``. The loop input carries the tag of symbol ``n``
 and its zero-delay ``E*`` and ``c*``, and its event is still one of symbol ``n + L``, so the ARTM loops see one
@@ -1724,7 +1790,9 @@ symbol strobe the interpolator toggles the epoch bit and tags that symbol ``m_e`
 the snapshot into the pending set. The sample-rate units adopt
 the new values at ``A(m_e)`` (the NCO, AGC and DC remover from that sample, the counter from that basepoint),
 and every symbol-rate unit adopts them with the record of symbol ``m_e``. A change of ``mode``,
-``counter_step``, ``counter_reciprocal``, ``tap_count``, ``tap_start``, ``mf_shift``, ``traceback_depth`` or
-``parity_offset`` is a flushing change, so symbol ``m_e`` also carries the flush flag, and a change of mode or
-rate restarts the sequencer in FREQ_ACQ. The symbol count at which the last epoch started is readable, so a test can place the epoch in the
+``counter_step``, ``counter_reciprocal``, ``tap_count``, ``tap_start``, ``mf_shift``, ``traceback_depth``,
+``parity_offset`` or ``artm_acq_enable`` is a flushing change, so symbol ``m_e`` also carries the flush flag, and a
+change of mode, rate or ``artm_acq_enable`` restarts the sequencer in FREQ_ACQ. ``artm_acq_enable`` restarts in
+every mode, because one field of the restart key serves them all, so a SOQPSK epoch that only toggles it restarts
+too. The symbol count at which the last epoch started is readable, so a test can place the epoch in the
 model exactly.

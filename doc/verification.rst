@@ -78,7 +78,8 @@ Make targets
        SOQPSK and PCM/FM channels also from acquisition
      - no
    * - ``make acquisition``
-     - lock times of the bit-exact model over 200 random starts per mode
+     - lock times of the bit-exact model over random starts, 200 per SOQPSK mode, 200 per rate for PCM/FM
+       and 50 each at PCM/FM indexes 0.55 and 0.9
      - no
    * - ``make lock-artm``
      - ARTM lock time and BER after lock over random starts of the bit-exact channel, and the lock metric on
@@ -189,6 +190,115 @@ failures, lines 97.8 % and branches 99.5 %) with lint, elab and formal beside it
 ``make mutants-ci`` 8.8 minutes (52 rows killed, 2 waived). The 8-core time on an idle machine was not
 measured for this commit.
 
+Commit 8b1c08f, with the survivor and spread proofs and before the new ARTM tests, was measured item by item
+rather than in a whole ``.ci/run``, because the development machine was busy with layouts, syntheses and the
+simulations of other work at a load average of 14 to 16 on 8 cores. A wall time there says little, so every
+figure below is CPU time (user plus system from ``/usr/bin/time``) of a run pinned with ``taskset`` to one or
+two cores that it shared with other runs. Builds ran with one compile job (``CW_BUILD_JOBS=1``) and without
+ccache, which that machine does not have and ``.ci/run`` installs. Two runs of the same test at different times
+took 53 and 77 s of CPU, so a single figure is good to about a third. Every before and after pair of a change
+therefore ran at the same time on the same cores.
+
+.. list-table:: CPU time of single items, commit 8b1c08f
+   :header-rows: 1
+   :widths: 52 48
+
+   * - item and command
+     - CPU
+   * - top-level model, plain build: ``test_top.build()`` in Python, ``CW_COVERAGE=0``
+     - 170 s at Verilator's ``-Os``, 181 s at ``-O2``
+   * - top-level model, coverage build: the same with ``CW_COVERAGE=1`` (``-O1``)
+     - 266 s
+   * - ``test_cw_demod[bit_identical_4000_symbols]`` on the coverage build, ``python -m pytest``
+       with ``CW_COVERAGE=1``
+     - 58.3 s (49.0 s after the port read below)
+   * - ``test_cw_demod[artm_bit_identical_8_sps]``, the same way
+     - 100.5 s (85.7 s after)
+   * - ``test_cw_demod[tg_lock_from_random_start]``, the same way, after the port read
+     - 57.6 s
+   * - ``cw_survivor.sby``, 45 tasks on yices: ``make formal FORMAL_SBY=dv/formal/cw_survivor.sby`` on one
+       core, stopped by ``FORMAL_TIMEOUT`` after 37 tasks, the other 8 run with ``sby -j 1 ... <tasks>``
+     - 694 s for the 37 tasks and 494 s for the other 8
+   * - ``cw_survivor.sby``, the same 45 tasks on bitwuzla, ``sby -j 1``
+     - 387 s, all 45 passed
+   * - the same after the change, ``make formal FORMAL_SBY=dv/formal/cw_survivor.sby`` on two shared cores
+     - 356 s in 8.1 minutes, all 45 passed
+   * - ``cw_acs_spread.sby`` tasks one by one, ``sby -j 1 -f dv/formal/cw_acs_spread.sby <task>``
+     - soqpsk 229 s, artm 185 s, artm_select 13 s, artm_pair 225 s, pcmfm 37 s
+   * - ``make lint`` and ``make elab``, each command of the two recipes run on its own
+     - 35 s for all six
+   * - mutant row m033 (``test_acs``) with its baseline run, ``scripts/run_mutants.sh -j 1 m033``
+     - 96.8 s (92.8 s after the stop at the first failure below)
+
+The Python model behind a top-level test is a small share of it. The expected values of the 4,000-symbol
+SOQPSK run took 0.8 s and those of the ARTM runs 6.4 s (4 samples per symbol) and 6.8 s (8), each computed
+once per test. So no model results are cached. The profile of ``bit_identical_4000_symbols`` (cocotb's
+``COCOTB_ENABLE_PROFILING``) showed most of the bench's Python time in reading the eight output ports at each
+cycle, where cocotb built one ``Logic`` object per bit to find out that the value held no X or Z.
+
+.. list-table:: Changes, each measured before and after in a paired run
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - change
+     - before and after
+     - projected saving in ``.ci/run``
+   * - ``dv/tb/top/bench.py`` reads a port value of only 0s and 1s from its string and leaves any other
+       value to the old check, so the same values are accepted and the same X and Z are refused
+     - 58.3 to 49.0 s and 100.5 to 85.7 s for the two tests above, 15 to 16 %. The read itself went
+       from 102 to 15 µs a cycle in a loop of the two functions alone.
+     - about 12 minutes of CPU: 15 % of the top-level tests, which are 81 % of the test time of ``make
+       coverage`` (50.2 minutes of CPU in the last whole run that was timed), of the new ARTM tests and of
+       the top-level mutant rows
+   * - ``cw_survivor.sby`` runs on bitwuzla instead of yices, same tasks, properties and depth
+     - 1,188 s to 387 s
+     - about 13 minutes of CPU
+   * - plain builds (``make test``, ``make mutants``) compile at ``-O2`` (``cw_runner.py``), coverage builds
+       stay at ``-O1``
+     - ``bit_identical_4000_symbols`` 44.3 to 40.1 s, the build 170 to 181 s
+     - about 2 minutes of CPU in ``make mutants-ci``
+   * - a mutant row's bench stops at the first failing cocotb test (``COCOTB_MAX_FAILURES=1``), which
+       already kills the row. The baseline runs keep every test.
+     - m033: 96.8 to 92.8 s, two of the four tests of ``test_acs`` left out
+     - not projected, because the benches with the most tests did not run at this commit (below)
+
+The checks are unchanged. Every test runs as before with the same seeds, the 4,000-symbol runs stay at 4,000
+symbols, every proof keeps its task, property, engine mode and depth, and every mutant row runs. ``-O2`` and the
+solver change the speed only, and bitwuzla passed all 45 survivor tasks. Other solvers were slower on the slowest
+tasks. Boolector took 166 s on the survivor task ``window`` against 14 s on bitwuzla, and yices had not finished
+the spread tasks ``artm`` and ``artm_pair`` after 190 s and 422 s of CPU, against 185 s and 225 s on bitwuzla, so
+the spread file stays on bitwuzla.
+
+The last 2-core run (commit aed7b25) took 77.2 minutes. This release adds about 27 minutes of proof CPU
+(the survivor file on yices and the three ARTM tasks of the spread file, as measured above) and about 25 minutes
+of CPU in new ARTM top-level tests, which would put a 2-core run near 103 minutes under the same load. The
+changes take about 27 minutes of CPU off, so we expect a 2-core ``.ci/run`` of this release near 90
+minutes under that load. This is an estimate from single items. No 2-core ``.ci/run`` was made for it, and the
+figures of a loaded machine spread by a third, so the estimate is good to about 10 minutes either way.
+
+Two items need no change. ccache could not be measured here, but mutant m028 (``cw_ctrl.sv``) changes one of the
+49 files that Verilator writes for the top level, and a copy of the repository at another path gives the same 49
+files. So in CI a mutant row of the top level recompiles one file and links, and a build shared between rows
+would gain little more. The shard split needs no change, because the longest test
+(``artm_lock_from_random_start``) is 14 % of the test time and both shards of the last 2-core run took 41.6
+minutes.
+
+Verilator's ``--public-flat-rw``, which the cocotb runner always passes, keeps every signal of the model visible
+and keeps Verilator from optimizing it away. A coverage build with only the signals of ``cw_demod`` itself public
+(a configuration file with ``public_flat_rw -module "cw_demod" -var "*"``) ran ``bit_identical_4000_symbols`` in
+28.6 s of CPU against 49.0 s, and the test passed. It is not taken, for three reasons. The top-level tests read
+internal signals of the meter, the survivor memory, the interpolator, the clock gates and the branch-metric
+flops, which would each have to be listed. The random initial values then go to other variables, so the random
+start of every test changes. And that run wrote 2,718 coverage points against 2,751, so the coverage figure would
+change too. It is the largest saving left.
+
+At commit 8b1c08f ``make lint`` (an unused part of ``chan_cfg`` in ``cw_restart_key``) and ``make elab`` (12
+undriven nets, ``chan_ctrl_status`` and ``bm_loops_input`` among them) fail, the benches of
+``test_detector.py``, ``test_branch_metric.py`` and ``test_loops.py`` do not build (their theta record lacks
+the new ``psp_`` fields), and ``test_front.py`` fails. So ``test_detector`` (7 mutant rows) and
+``test_front`` (6 rows) could not be timed, and the stop at the first failure was measured on ``test_acs``
+only.
+
 Test plan
 ---------
 
@@ -212,19 +322,19 @@ else is tested at the top level.
      - ingress, AGC and NCO chained against an independent implementation: DC removal, gain updates and clamps (crossed limits among them, where the maximum wins), subsampling, FLL pull-in, discriminator steps beside the FLL and in saturation, phase steps, meter spacing, in-flight bound, holds for late events and for room, the loop delay of each mode and its changes at epochs, index wrap
      - 
    * - ``dv/tb/interp/test_interp.py``
-     - every interpolant, phase and tag at 4 samples per symbol +100 ppm (two underflows in one sample), 8 samples per symbol -100 ppm (a symbol longer than 8 samples), 5.3 samples per symbol, counter events, epochs, ARTM parity flips against plain flushes and an epoch that changes the parity offset, reset
+     - every interpolant, phase and tag at 4 samples per symbol +100 ppm (two underflows in one sample), 8 samples per symbol -100 ppm (a symbol longer than 8 samples), 5.3 samples per symbol, counter events, epochs, ARTM parity flips against plain flushes and an epoch that changes the parity offset, reset, and interpolant slips of 1 to 3 with and without a flip at 4 and 8 samples per symbol, some arriving while drops of the one before are left (``slips_*``)
      - two underflows in one sample, none in a symbol
    * - ``dv/tb/mf_bank/test_mf_bank.py``
      - every mode's pulse set, tap counts 0, 1 and 32, ARTM parity sets, cache reload at every epoch, APB against a cache load, a load frozen by a stopped clock, back-pressure, full-rate budget
      - APB wait bound (66 cycles at the RAM), cycles per record
    * - ``dv/tb/branch_metric/test_branch_metric.py``
-     - branch-metric unit alone with the testbench as ACS: every branch metric and loop input against ``fixed_artm`` and ``fixed_pcmfm`` over noisy and random records, both ARTM parities, a flush inside a trellis, an energy gain change without a flush, PCM/FM h = 0.7 and random tables, delay lines kept across an SOQPSK epoch, SOQPSK on random quarter turns, and PCM/FM tables at the ends of their 16-bit fields on full-scale records (``pcmfm_entry_saturation``), where the model clamps 533 entry components at the top of 18 bits and 517 at the bottom. Copies of the RTL with the top clamp one lower or the bottom clamp left out fail it at its first symbol
+     - branch-metric unit alone with the testbench as ACS: every branch metric and loop input against ``fixed_artm`` and ``fixed_pcmfm`` over noisy and random records, both ARTM parities, a flush inside a trellis, an energy gain change without a flush, PCM/FM h = 0.7 and random tables, delay lines kept across an SOQPSK epoch, SOQPSK on random quarter turns, and PCM/FM tables at the ends of their 16-bit fields on full-scale records (``pcmfm_entry_saturation``), where the model clamps 533 entry components at the top of 18 bits and 517 at the bottom. Copies of the RTL with the top clamp one lower or the bottom clamp left out fail it at its first symbol. ``artm_fine_phase_records`` runs ARTM with the acquisition on: a random gear sent with every carrier phase, random feedback phases in every state, records and passes back to back, flushes, and epochs in other modes and in ARTM with the acquisition off that drop their gears. It checks every branch metric, every fine-phase step of every lane and every loop input with its step. A copy of the lane that adds the two products of the imaginary part instead of subtracting them fails it at its fourth symbol
      - cycles per ARTM and PCM/FM record
    * - ``dv/tb/detector/test_detector.py``
-     - branch metrics, ACS and traceback against an independent Viterbi (four SOQPSK states with the class floor), noise-free SOQPSK-MIL with the first-bit tie of a fresh trellis, depth epochs and flushes, reliabilities, loop inputs, back-pressure, 16-bit count wrap, survivor layouts for 2, 4 and 32 states, and in the survivor bench 14 flushes held back until the cycle in which the last step of a block traceback fires (``survivor_flush_on_last_step``)
+     - branch metrics, ACS and traceback against an independent Viterbi (four SOQPSK states with the class floor), noise-free SOQPSK-MIL with the first-bit tie of a fresh trellis, depth epochs and flushes, reliabilities, loop inputs, back-pressure, 16-bit count wrap, survivor layouts for 2, 4 and 32 states, and in the survivor bench 14 flushes held back until the cycle in which the last step of a block traceback fires (``survivor_flush_on_last_step``). ``artm_fine_phase`` runs ARTM epochs with the acquisition on and a random gear with every carrier phase among other epochs, every loop input with its fine-phase step and every traced symbol against ``fixed_artm``, and then 200 such records back to back
      - cycles per symbol
    * - ``dv/tb/detector/test_acs.py``
-     - ACS, survivor memory, bit output and output FIFO in PCM/FM and ARTM against the bit-exact models, with the testbench as branch-metric unit: every lookup, decision, margin, best state, predecessor and previous decision, traced symbol and output bit, flushes, depth and index epochs, an ARTM parity flip, back-pressure
+     - ACS, survivor memory, bit output and output FIFO in PCM/FM and ARTM against the bit-exact models, with the testbench as branch-metric unit: every lookup, decision, margin, best state, predecessor and previous decision, traced symbol and output bit, flushes, depth and index epochs, an ARTM parity flip, back-pressure. ``artm_fine_phase`` drives the fine-phase step of every lookup from the model with a random gear and passes back to back, and checks every rotation angle, the feedback phase of every best path and the step of every best state. A copy of the ACS that leaves the step out of the new phase fails it at its second symbol
      - cycles per pass (11 for PCM/FM, 39 for ARTM against 40), metric spread against the window, FIFO peak of an ARTM final traceback at line rate
    * - ``dv/tb/loops/test_loops.py``
      - every loop event, sequencer transition, counter pulse, locked flag, active parity offset and Eb/N0 report against an independent implementation, ARTM parity retries (one seed with ARTM only), resets in traffic, losses on the timing limit alone in TRACK and in LOCKED (counted, at least one in LOCKED per seed) and the timing integrator cleared with them. ``test_loops_slow_lock_filters`` runs an ARTM and then an SOQPSK-MIL epoch with ``lock_shift`` 15 (a shift of 16 for ARTM in LOCKED), each through a lock, 300 noisy symbols in LOCKED and a fade that ends in a loss of lock (after 356 and 115 symbols of fade). On a copy of the RTL whose lock filters shift by bit 3 to 0 of ``filter_shift`` only, it fails at symbol 70, where the copy loses the lock and the model holds it, while ``test_loops[31]`` and ``test_loops_parity_retry`` pass
@@ -235,7 +345,10 @@ else is tested at the top level.
        up to 1/8 cycle per symbol, and across short epochs in every mode with the enable on and off. The
        interpolants come at the spacings of the interpolator (two in one sample two cycles apart), the pending
        set changes while the last interpolants of the old epoch pass, and steps are read back from the table
-       some symbols later
+       some symbols later. The ARTM timing estimate (``artm_estimate_*``) is checked the same way against
+       ``cwmodel.artm_timing_estimate``: every set of four squared turns as it is written and when read back,
+       in ARTM epochs with the acquisition enabled among epochs of every other kind, on full-scale random and
+       CPM-like interpolants, across restarts and FLL flag changes, and with half-turn steps that saturate
      - 
    * - ``dv/tb/output/test_output.py``
      - bit order, drops, discontinuity, counter clear during drops, saturation, channel reset with a stalled sink, no clock edges while idle
@@ -651,7 +764,9 @@ all (14 minutes 29 seconds of CPU). On that machine a wall time is up to three t
 tasks of one file run side by side. The ARTM row comes from a run of ``cw_acs_spread.sby`` alone
 (``make formal FORMAL_SBY=dv/formal/cw_acs_spread.sby``) at commit ``35c1aad`` and a load average of 13 to 18,
 in which the whole file passed in 6 minutes 36 seconds (13 minutes 44 seconds of CPU), SOQPSK in 6 minutes 35
-seconds and PCM/FM in 1 minute 46 seconds.
+seconds and PCM/FM in 1 minute 46 seconds. ``cw_interp_parity.sby`` was run alone again after the interpolant
+slip was added, with the slip of every event free (``make formal FORMAL_SBY=dv/formal/cw_interp_parity.sby``),
+and passed in 51 seconds of wall time on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -684,6 +799,13 @@ seconds and PCM/FM in 1 minute 46 seconds.
      - k = 12 cycles
      - yices
      - 52 s
+   * - ``cw_branch_metric_m053.sby``
+     - after any reset sequence, ``adopt`` of ``cw_branch_metric`` is the same when ``epoch_q`` resets to 1
+       (mutant m053), and ``adopt`` is the only reader of ``epoch_q``
+     - whole unit, free inputs, k = 2 cycles
+     - yices
+     - 1 min 3 s (own run of ``make formal FORMAL_SBY=dv/formal/cw_branch_metric_m053.sby``, the proof
+       11 s and the cover task 1 min 3 s)
    * - ``cw_bit_out_order.sby``
      - every bit that ``cw_bit_out`` writes into the output FIFO is the next one in time order, with the
        reliability, locked flag and discontinuity of its own symbol, so no bit is lost, repeated or moved
@@ -697,8 +819,8 @@ seconds and PCM/FM in 1 minute 46 seconds.
        and the traced path steps through the predecessors, through block and final tracebacks, flushes,
        counts that wrap and output stalls
      - traceback depth 16, 4-state modes, k = 1 cycle, 44 tasks
-     - yices
-     - 8 min 18 s (own run, see below)
+     - bitwuzla
+     - 8 min 6 s on 2 cores (see below)
    * - ``cw_output_path.sby``
      - ``cw_survivor``, ``cw_bit_out`` and ``cw_out_buffer`` together: the survivor hands out each symbol once,
        with a decision and margin it was given for that symbol, its own locked flag and trellis start, and
@@ -709,8 +831,9 @@ seconds and PCM/FM in 1 minute 46 seconds.
      - 3 min 55 s
    * - ``cw_interp_parity.sby``
      - the tag of every on-time interpolant carries the parity ``count + o(m)`` (:doc:`numerics`), with the
-       epoch's offset and the flip bit at its basepoint, through parity flips, flushes and epochs that change
-       the offset; the first symbol under a new flip bit carries the flush flag; symbols are counted in order
+       epoch's offset and the flip bit at its basepoint, through parity flips, flushes, interpolant slips and
+       epochs that change the offset; the first symbol under a new flip bit carries the flush flag; symbols are
+       counted in order
      - low 4 bits of counts and indexes, k = 44 cycles
      - yices
      - 3 min 0 s
@@ -793,10 +916,11 @@ CPU) with ``TMPDIR=/tmp sby -j 3 -f dv/formal/cw_survivor.sby`` from the reposit
 the check that every task names its group (commit ``1b0d250``), took 7 minutes 10 seconds at a load average of
 15 to 18. The slowest tasks are the four groups of 16 locked-flag slots, ``other_not_locked``,
 ``handed_locked`` and the cover task (7 minutes 27 seconds).
-``make formal`` runs the file with the default job count of sby, one job per core. Two faults planted in a
+The file now runs on bitwuzla, which passed every task in 356 s of CPU against 1,188 s on yices (see "CI
+time"). ``make formal`` runs the file with the default job count of sby, one job per core. Two faults planted in a
 copy of ``cw_survivor.sv``, a block traceback that hands out 9 symbols and a locked flag looked up by the
 offset in the trellis instead of the count, each make a task fail (``queue_next`` and ``queue_locked``), and
-only those two tasks were run on them.
+only those two tasks were run on them, on yices.
 
 The proof covers the 4-state modes at ``D = 16``, the smallest depth the clamp in ``cw_survivor.sv`` allows.
 Mode and depth are held, so depth and mode epochs are not covered, and ARTM, with 32 states and one symbol per
@@ -999,8 +1123,9 @@ limit in LOCKED and the compare with the negated limit), and ``test_loops[31]`` 
 Rows m052 to m059 were drawn by ``scripts/draw_mutants.sh`` across the branch-metric, loop, sequencer and
 discriminator units after the symbol-domain carrier phase went in, two per unit. In their first run m053 (the
 reset value of the branch metrics' ``epoch_q``) and m057 (the reset value of the sequencer's flag for a nonzero
-slope limit) survived. m053 is waived as equivalent (``dv/mutants/waivers.tsv``), because ``configured_q`` forces
-the adoption that writes ``epoch_q`` before it is read. The flag of m057 only repeated ``slope_limit_q != 0``
+slope limit) survived. m053 is waived as equivalent (``dv/mutants/waivers.tsv``). ``configured_q`` forces the
+adoption that writes ``epoch_q`` before ``adopt`` can read it, and ``dv/formal/cw_branch_metric_m053.sby`` proves
+this by k-induction (see "Formal proofs"). The reset stays, because ``epoch_q`` is control state. The flag of m057 only repeated ``slope_limit_q != 0``
 of the same epoch, so the sequencer now derives it from the limit register and the flop is gone, and with its
 line the row left the table. eqy proved 330 of the 331 partitions of ``cw_acq_seq`` equal for m057 and could
 not decide the partition of the flag on its own.
@@ -1082,15 +1207,16 @@ Acquisition in the model
 ------------------------
 
 The top-level lock tests run only a few starts, so the lock rate is measured in the bit-exact model with
-``make acquisition`` (``cwmodel.acquisition``). Each mode gets 200 starts at Eb/N0 = 12 dB, half at 4 and half
-at 8 samples per symbol, with random carrier phase and timing, a carrier offset drawn uniformly within +-2 % of
+``make acquisition`` (``cwmodel.acquisition``). Each SOQPSK mode gets 200 starts at Eb/N0 = 12 dB, half at 4
+and half at 8 samples per symbol, PCM/FM at h = 0.7 gets 400 (200 at each rate) and PCM/FM at h = 0.55 and
+h = 0.9 get 50 each, all with random carrier phase and timing, a carrier offset drawn uniformly within +-2 % of
 the symbol rate and a rate error of +100 or -100 ppm. The first four starts take +2 % and -2 % at both rates. A
 start counts when the sequencer reaches LOCKED within 3,000 symbols and the lock is a true one: the channel
 stays in LOCKED for the next 1,000 symbols, and at the end of them the NCO frequency is within 0.1 % of the
 symbol rate of the carrier offset and the timing integrator within 300 ppm of the rate error. A declared lock
 that fails this check is reported as a false lock. Its lock time is the first symbol in LOCKED. A mode joins
 the sweep with one entry in ``cwmodel.acquisition.MODES`` once the channel model runs it. With 2 processes
-(``JOBS``) a mode takes 3 to 5 minutes.
+(``JOBS``) a SOQPSK mode takes 3 to 5 minutes. The target fails when any start, random or fixed, misses.
 
 Every run also reports the carrier error at the end of each FREQ_ACQ, over all starts and at each rate,
 read from the NCO frequency at the sample where the last correction of that state reaches it, and four fixed
@@ -1211,12 +1337,17 @@ samples per symbol.
    * - recommended (symbol-domain carrier phase, acquisition ``Kp`` 0.2, slope rule), true locks (declared)
      - SOQPSK-TG
      - 200 of 200 (100 and 100), declared 200
-     - 769
-     - 1,779
+     - 830
+     - 1,830
 
 The last two rows are the design as it stands, measured by ``make acquisition JOBS=2`` (534 s
 and 278 s on a loaded machine) with the carrier phase of :doc:`numerics` ("Symbol-domain carrier phase"), the
-slope windows that start after the aid and ``L`` and the settings of :doc:`interface`. Every start locks on its
+slope windows that start after the aid and ``L`` and the settings of :doc:`interface`. The SOQPSK-TG row was
+measured again with its tracking gain of 0.01, its acquisition integrator at ``Kp / 50`` and its slope limit
+of 0.05 % (``python -m cwmodel.acquisition --mode soqpsk_tg --processes 3``, the SOQPSK-TG part of ``make
+acquisition``, 144 s), where the 200 starts ran 203 FREQ_ACQ states and the four fixed starts locked at
+symbols 702 to 856. With the former tracking gain of 0.02 it gave a median of 769 and a worst of 1,779 symbols, and
+the rest of this paragraph describes that run. Every start locks on its
 first attempt except one SOQPSK-MIL start and three SOQPSK-TG starts, which lock on their second (worst 1,700
 and 1,779 symbols). Before the slope windows waited for ``L`` the same run gave medians of 756 and 770 and a
 SOQPSK-MIL worst of 1,692. The carrier error at the end of the first FREQ_ACQ is 0.27 % rms for
@@ -1309,8 +1440,8 @@ mode        samples/symbol  Eb/N0     first lock  lock losses     M in LOCKED, m
 =========== =============== ========= =========== =============== =================== ================== ==============
 SOQPSK-MIL  4               9.0 dB    700         0 in 100,000    0.69, 0.63          +0.004 %, +76 ppm  244 ppm
 SOQPSK-MIL  8               9.0 dB    783         0 in 100,000    0.69, 0.60          +0.003 %, +78 ppm  251 ppm
-SOQPSK-TG   4               9.4 dB    853         0 in 100,000    0.69, 0.63          -0.002 %, -3 ppm   224 ppm
-SOQPSK-TG   8               9.4 dB    1,088       0 in 100,000    0.69, 0.65          -0.002 %, -4 ppm   222 ppm
+SOQPSK-TG   4               9.4 dB    1,865       0 in 100,000    0.69, 0.60          -0.001 %, -3 ppm   221 ppm
+SOQPSK-TG   8               9.4 dB    1,150       0 in 100,000    0.69, 0.60          -0.001 %, -5 ppm   220 ppm
 PCM/FM      4               7.5 dB    818         0 in 100,000    0.63, 0.57          +0.001 %, -48 ppm  181 ppm
 PCM/FM      8               7.5 dB    818         0 in 100,000    0.63, 0.57          -0.000 %, -59 ppm  181 ppm
 =========== =============== ========= =========== =============== =================== ================== ==============
@@ -1321,7 +1452,10 @@ ACQUISITION_FLAGS="--hold 100000"`` for SOQPSK (16 minutes on a loaded machine) 
 cwmodel.acquisition --mode pcm_fm --hold 100000 --processes 2`` for PCM/FM. The SOQPSK rows come from the model
 of commit d7be0e2, with the final sequencer rule (slope windows that start after the aid and ``L``, the
 extension of a held lock, the derived slope flag), the discriminator gated by the FLL run flag and the
-SOQPSK-TG loop delay of 10 symbols. The PCM/FM rows come from an earlier model, with the slope windows that
+SOQPSK-TG loop delay of 10 symbols. The SOQPSK-TG rows were run again with its tracking gain of 0.01 (``python
+-m cwmodel.acquisition --mode soqpsk_tg --hold 100000 --processes 2``), where the start at 4 samples per
+symbol locks on its second attempt. With the gain of 0.02 they had locked at 853 and 1,088 with a least ``M``
+of 0.63 and 0.65 and ``|I_timing|`` up to 224 and 222 ppm. The PCM/FM rows come from an earlier model, with the slope windows that
 start after the aid and ``L``, and were not run again. Before the sequencer rule the SOQPSK
 first locks were 692, 794, 1,793 (on a second attempt) and 982, with a least ``M`` of 0.56, 0.61, 0.64 and
 0.65, and the PCM/FM first locks 730 and 720 with a least ``M`` of 0.51 and 0.53. With the phase step in the
@@ -1331,7 +1465,8 @@ end are the NCO frequency against the carrier offset, in percent of the symbol r
 against the +100 ppm of the source. The largest ``|I_timing|`` is in ppm of ``counter_step``. The former
 PCM/FM rows gave the integrator itself in this column (+54 and +42 ppm).
 
-The PCM/FM rows come from ``python -m cwmodel.acquisition --mode pcm_fm --hold 100000``, because ``make acquisition`` runs the SOQPSK modes only, and
+The PCM/FM rows come from ``python -m cwmodel.acquisition --mode pcm_fm --hold 100000``, because
+``ACQUISITION_FLAGS`` reaches only the SOQPSK step of ``make acquisition``, and
 7.5 dB is the Eb/N0 of BER 1e-4 of the PCM/FM channel in ``make ber``. Before the symbol-domain carrier
 phase, another draw of data and noise (``--seed 2``, not run again since) gave the same result, with first locks at symbols 792 and 1,864, no lock loss and a least ``M``
 of 0.53 and 0.54 at 4 and 8 samples per symbol. The model test
@@ -1339,12 +1474,40 @@ of 0.53 and 0.54 at 4 and 8 samples per symbol. The model test
 per symbol (a shorter signal, so other data and noise) and fails on a lock loss or a first lock after symbol
 3,000. With the former PCM/FM settings it fails, because its first lock comes at symbol 7,494.
 
-PCM/FM lock at 12 dB from random starts (``python -m cwmodel.lock_fixed --starts 52``, 2 % carrier offset and
-100 ppm in turn with both signs) locked 52 of 52 starts at 4 samples per symbol, median 754 and worst 818
-symbols, with no bit error after lock (80 s), with the slope windows that start after the aid and ``L``.
-Before that change the same run gave a median of 679 and a worst of 1,336, and ``--sps 8 --starts 24`` locked
-24 of 24 (median 679, worst 808), which was not run again. With the phase step in the NCO the figures were a
-median of 773 and a worst of 950 at 4 samples per symbol and a worst of 1,009 at 8.
+PCM/FM runs in the same sweep with its recommended settings (:doc:`interface`), the short windows at 4
+samples per symbol and the full ones at 8. At h = 0.55 and h = 0.9 the channel gets the tables that
+``cwmodel.pcmfm.design_tables`` gives for the signal's own index (``fixed_settings.pcmfm_config``), since a
+PCM/FM index far from 0.7 is a corner case of the requirements. The table gives the PCM/FM steps of ``make
+acquisition`` (``python -m cwmodel.acquisition --starts 400 --mode pcm_fm``, then ``--starts 50 --mode
+pcm_fm_h0.55 pcm_fm_h0.9``) on the model of commit 02e6720, each on one process of a loaded machine (1,864 s
+for h = 0.7, 165 s and 290 s for the others).
+
+======== ================================================== ======= =======
+index    locked within 3,000 symbols (4 and 8 samples per   median  worst
+         symbol)
+======== ================================================== ======= =======
+0.7      400 of 400 (200 and 200), declared 400             754     829
+0.55     50 of 50 (25 and 25), declared 50                  754     1,704
+0.9      50 of 50 (25 and 25), declared 50                  754     831
+======== ================================================== ======= =======
+
+Every declared lock is a true one, and all twelve fixed starts (four per index) lock at symbol 754.
+Every start locks on its first attempt except start 42 at h = 0.55 (4 samples per symbol, +1.78 %), which
+we traced with a probe script that repeats ``cwmodel.acquisition.run_start`` with the trace kept. Its first
+FREQ_ACQ ended with the carrier 2.6 % off, and in PHASE_ACQ the phase loop with the frequency aid carried the
+NCO further away, to about 5 % off, while ``M`` stayed near 0.15. The phase dwell ran out at symbol 950. The
+second FREQ_ACQ ended 1.9 % off, the phase loop pulled that in within 150 symbols, and the start reached
+LOCKED at symbol 1,704 and held it, with the carrier within 0.001 % and the timing integrator at -89 ppm
+against the -100 ppm of the source at the end of the check. The retry is the sequencer's normal path, so
+no setting was changed for it.
+
+The carrier error at the end of the first FREQ_ACQ is 1.5 % rms at h = 0.7 (median 0.94 %, worst 5.65 %),
+1.1 % at h = 0.55 and 1.7 % at h = 0.9, far more than in SOQPSK. The cross-product FLL settles on the mean
+instantaneous frequency, which in PCM/FM carries the data (+-h/2 cycles per symbol), and the phase loop with
+the frequency aid pulls in what it leaves. Before this sweep the PCM/FM lock figure came from ``python -m
+cwmodel.lock_fixed --starts 52`` (2 % and 100 ppm in turn with both signs), which locked 52 of 52 starts at
+4 samples per symbol (median 754, worst 818) and, before the slope windows waited for the aid and ``L``,
+24 of 24 at 8 (worst 808).
 
 ARTM acquisition misses its target (:doc:`known_issues`), so the ARTM hold starts from a channel that finds its
 lock with the phase loop alone. ``python -m cwmodel.lock_sweep --hold 100000`` runs the recommended ARTM settings
@@ -1406,59 +1569,81 @@ soon after LOCKED begins, with the NCO within 0.02 % and no step of pi/8, and se
 ``make ber`` also runs the SOQPSK channel from acquisition (``--acquire``), with the recommended settings, in
 frames of 10,000 symbols of which the first 5,000 are not counted, beside the usual run that starts in
 LOCKED. The frames have no carrier offset and no rate error. Because the timing loop can settle a few symbols
-away during acquisition, each frame is scored at the best offset within +-64 symbols. The table gives the
-reduced run ``python -m cwmodel.ber_fixed --bits 500000 --processes 2 --frame-symbols 10000 --settle 5000
---mode soqpsk_mil soqpsk_tg --acquire`` (102 frames a point), which is the ``--acquire`` step of ``make ber
-BER_FLAGS="--bits 500000 --processes 2"``, on the model of commit d7be0e2 with the symbol-domain carrier
-phase. It took 2,552 s on a loaded machine. The lock column counts the lock losses and reacquisitions of all
-frames, and no frame had ``M`` below the lock-off threshold in its counted symbols. The last column is the
-run with the phase step in the NCO, on 1.0e5 bits a point. The BER of the usual run is in the README.
+away during acquisition, each frame is scored at the best offset within +-64 symbols. ``--trace`` adds a line
+a frame with the first lock, the attempt whose lock holds to the end, the carrier and ``I_timing`` at the
+start of its TRACK, the largest ``|I_timing|`` and the spread of the carrier phase over the counted symbols,
+and the bit errors of both detectors. The lock column counts the lock losses and reacquisitions of all frames,
+and no frame had ``M`` below the lock-off threshold in its counted symbols.
+
+SOQPSK-TG was run on 1.0e6 bits a point (203 frames) with the SOQPSK-TG tracking gain of 0.01, ``python -m
+cwmodel.ber_fixed --bits 1000000 --processes 3 --frame-symbols 10000 --settle 5000 --mode soqpsk_tg
+--acquire --trace`` (1,036 s), which gives the same SOQPSK-TG frames as the step of ``make ber``. It passes,
++0.14 dB (9.47 and 9.61 dB). SOQPSK-MIL was run the same way with ``--mode soqpsk_mil`` (701 s) and passes
+at +0.11 dB (8.90 and 9.01 dB). The last column is the reduced run of 5.0e5 bits a point (102 frames) on the
+model of commit d7be0e2 with the former SOQPSK-TG tracking gain of 0.02, ``python -m cwmodel.ber_fixed --bits
+500000 --processes 2 --frame-symbols 10000 --settle 5000 --mode soqpsk_mil soqpsk_tg --acquire``, which gave
+SOQPSK-MIL +0.11 dB as well (8.96 and 9.07 dB).
 
 =========== ========= ============= ============= ======== ===================
-mode        Eb/N0     float BER     fixed BER     lock     fixed BER,
-                                                           phase step
+mode        Eb/N0     float BER     fixed BER     lock     fixed BER, 5.0e5
+                                                           bits, TG gain 0.02
 =========== ========= ============= ============= ======== ===================
-SOQPSK-MIL  8.5 dB    1.75e-4       2.1e-4        7        2.9e-4
-SOQPSK-MIL  9.0 dB    9.5e-5        1.23e-4       5        7.7e-5
-SOQPSK-MIL  9.5 dB    4.0e-5        2.8e-5        4        3.9e-5
-SOQPSK-TG   9.0 dB    1.67e-4       1.91e-4       11       6.0e-2
-SOQPSK-TG   9.5 dB    9.1e-5        1.39e-4       7        7.0e-3
-SOQPSK-TG   10.0 dB   4.8e-5        7.2e-5        5        1.9e-5
+SOQPSK-MIL  8.5 dB    2.14e-4       2.75e-4       14       2.1e-4
+SOQPSK-MIL  9.0 dB    8.2e-5        1.02e-4       11       1.23e-4
+SOQPSK-MIL  9.5 dB    4.0e-5        3.4e-5        8        2.8e-5
+SOQPSK-TG   9.0 dB    1.86e-4       2.02e-4       25       1.91e-4
+SOQPSK-TG   9.5 dB    9.6e-5        1.24e-4       14       1.39e-4
+SOQPSK-TG   10.0 dB   4.0e-5        4.5e-5        16       7.2e-5
 =========== ========= ============= ============= ======== ===================
 
-SOQPSK-MIL passes the 0.25 dB check from acquisition, +0.11 dB (8.96 and 9.07 dB). SOQPSK-TG misses it,
-+0.32 dB (9.43 and 9.75 dB). The frames that locked after symbol 5,000 with the phase step in the NCO (fixed
-BER 6.0e-2 at 9.0 dB) are gone, and the fixed curve now runs parallel to the float one, about 0.3 dB to its
-right at 9.5 and 10.0 dB, where the SOQPSK-TG run in tracking loses 0.15 dB. The frames were not traced.
-The first 41 frames of each point (``--bits 200000``, 1,012 s) gave +0.15 dB and +0.26 dB. With the aid
-settings before this release SOQPSK-MIL was at +0.14 dB and SOQPSK-TG not bracketed, and with the phase step
-in the NCO +0.06 dB and +0.38 dB on 1.0e5 bits a point.
+SOQPSK-TG had missed the 0.25 dB check at the tracking gain of 0.02, +0.32 dB (9.43 and 9.75 dB on 5.0e5 bits a
+point), about twice its loss in the run that starts in LOCKED. The traced frames showed that acquisition was not
+the cause (:doc:`numerics`, "Tracking gain"). Every frame had locked by symbol 2,785, with the carrier within
+0.27 % at the start of the TRACK that held and no quarter turn in the counted symbols, and the same frames taken
+straight to LOCKED made the same bit errors in all but three frames a point. On those frames the tracking loops
+lost 0.3 dB, where the run of ``make ber`` in tracking, on other frames, measured 0.15 dB at the same gain
+(0.08 dB at 0.01). With both loops open the bit-exact channel made exactly the 46 errors of the float detector at
+9.5 dB, so the loss was the loop noise, most of it from the phase loop. At a tracking gain of 0.01 the first 102
+frames of each point make 94, 54 and 30 errors at 9.0, 9.5 and 10.0 dB, against 96, 70 and 36 before, and the
+float detector 84, 46 and 24. In the run of 1.0e6 bits every frame locked by symbol 3,086 and held from symbol
+2,958 at the latest, 560 of the 609 frames on the first attempt, with the carrier within 0.18 % at the start of
+TRACK and ``|I_timing|`` at most 140 ppm in the counted symbols. The top-level SOQPSK-TG tests take the new
+settings through ``stimulus.channel_config``, and all eight passed with them (``make test TESTS=dv/tb/top SHARDS=1
+JOBS=1 PREBUILD_JOBS=1 PYTEST_FLAGS="-k tg_"``, 408 s), as did the model tests of the channel, the sequencer, the
+discriminator, the phase pull-in and ``ber_fixed``. The four other top-level tests that run a SOQPSK-TG channel
+with these settings passed as well (``PYTEST_FLAGS="-k 'two_underflows or four_channels or power_states_beside
+or mode_and_depth'"``, ``SHARDS=2``). The power run of ``make power``, which holds a SOQPSK-TG channel, was not
+repeated.
 
-The PCM/FM channel runs from acquisition in the same frames, on 100,000 bits a point
-(``BER_PCMFM_ACQUIRE_BITS``), and each frame is scored at the best offset within +-2 symbols as in the run
-from LOCKED. The lock column counts the lock losses and reacquisitions of all 21 frames. The table gives the
-step of ``make ber`` on the model of commit d7be0e2, with the symbol-domain carrier phase (``python -m
-cwmodel.ber_fixed --bits 1000000 --frame-symbols 10000 --settle 5000 --mode pcm_fm --acquire --bits 100000
---processes 2 --float-ebn0 8.5``, 1,170 s on 2 processes of a loaded machine), beside the run with the phase
-step in the NCO.
+The PCM/FM channel runs from acquisition in the same frames, on the bits of ``BER_FLAGS``, and each frame is
+scored at the best offset within +-2 symbols as in the run from LOCKED. The table gives the step of ``make
+ber`` on 1.0e6 bits a point (203 frames, ``python -m cwmodel.ber_fixed --bits 1000000 --frame-symbols 10000
+--settle 5000 --mode pcm_fm --acquire --processes 2 --float-ebn0 8.5``) on the model of commit 02e6720, beside
+the former run of 1.0e5 bits a point on the model of commit d7be0e2 and the run with the phase step in the
+NCO. The lock column counts the lock losses and reacquisitions of all frames of a point. The step ran in two
+parts on a loaded machine, the command above stopped once its 7.0 dB point was done (1,900 s of CPU), and
+then the same with ``--ebn0 7.5 8.0 --float-ebn0 8.5 --processes 3`` (3,061 s wall). A frame draws its data
+and noise from the seed, the point and the frame number alone, so the two parts give exactly the frames of
+the single step, and its check (``cwmodel.ber_fixed.evaluate``) passes on their tallies taken together.
 
-============ ============= ============= ========== ============= =========
-Eb/N0        float BER     fixed BER     lock       fixed BER,    lock,
-                                                    phase step    phase step
-============ ============= ============= ========== ============= =========
-7.0 dB       4.1e-4        3.3e-4        0          1.1e-3        35
-7.5 dB       7.7e-5        1.2e-4        0          9.6e-5        18
-8.0 dB       9.6e-5        0             0          0             15
-8.5 dB       0             (float only)
-============ ============= ============= ========== ============= =========
+============ ============= ============= ====== ============= ============= =========
+Eb/N0        float BER     fixed BER     lock   fixed BER,    fixed BER,    lock,
+                                                1.0e5 bits    phase step    phase step
+============ ============= ============= ====== ============= ============= =========
+7.0 dB       3.03e-4       2.58e-4       0      3.3e-4        1.1e-3        35
+7.5 dB       1.02e-4       9.98e-5       0      1.2e-4        9.6e-5        18
+8.0 dB       4.09e-5       2.79e-5       0      0             0             15
+8.5 dB       1.20e-5       (float only)
+============ ============= ============= ====== ============= ============= =========
 
-With the carrier phase no frame reacquired or lost its lock, where the phase step in the NCO needed 18
-reacquisitions before the first locks at 7.5 dB (traced by a probe script, the latest first lock at symbol
-4,817). The step now fails its check. The fixed model counts no error at 8.0 dB, so BER 1e-4 is not bracketed
-on a log scale by its points, and the run reports no crossing. Against the float curve the fixed points lie
-at -0.06 dB (7.0 dB) and +0.12 dB (7.5 dB), within the 0.25 dB target, and the float detector reaches BER
-1e-4 at 7.42 dB. With 12 errors or fewer a point the curves are good to a few tenths of a dB only. With the
-phase step in the NCO the same step gave 7.49 dB against 7.42 dB (+0.07 dB).
+The fixed channel reaches BER 1e-4 at 7.50 dB and the float detector at 7.51 dB, so the loss from acquisition
+is -0.01 dB, within the 0.25 dB target. No frame reacquired, lost its lock, slipped or had ``M`` below the
+lock-off threshold in its counted symbols. Both crossings fall next to the 7.5 dB point, where the detectors
+count 100 and 102 errors, so each is good to about 0.05 dB. The former run of 1.0e5 bits a point failed
+its check, because the fixed channel counted no error at 8.0 dB and its points did not bracket BER 1e-4 on a
+log scale. With the phase step in the NCO the same step gave 7.49 dB against 7.42 dB (+0.07 dB), and its
+frames needed 18 reacquisitions before the first locks at 7.5 dB (traced by a probe script, the latest first
+lock at symbol 4,817).
 
 The run from LOCKED was measured again on the model of commit d7be0e2 with the carrier phase, on a reduced
 count, ``make ber BER_FLAGS="--bits 200000"`` (its PCM/FM channel step, ``python -m cwmodel.ber_fixed --bits
@@ -1534,9 +1719,10 @@ table of ranges are in :doc:`numerics` ("Acquisition pull-in"). The figures ther
   ``--takeover 50`` (7 s each).
 
 PCM/FM with ``Ki = Kp / 25`` pulled in 3.0 % at 12 dB against 4.0 % with ``Kp / 50``, and ARTM 0 against
-0.25 % (three starts a sign). At these gains the recommended margins are 55.9 degrees (SOQPSK-MIL), 51.4
-(SOQPSK-TG), 69.3 (PCM/FM) and 58.6 (ARTM) in acquisition, and 58.9 to 61.6 in tracking (71.9 for the ARTM
-tracking gain of 0.02 at a damping of 1), with the integrator
+0.25 % (three starts a sign). At these gains the recommended margins are 55.9 degrees (SOQPSK-MIL), 57.9
+(SOQPSK-TG, with ``Kp / 50``, 51.4 with the former ``Kp / 25``), 69.3 (PCM/FM) and 58.6 (ARTM) in acquisition,
+and 58.9 to 60.6 in tracking (63.4 for the SOQPSK-TG tracking gain of 0.01, 71.9 for the ARTM tracking gain of
+0.02 at a damping of 1), with the integrator
 delays of :doc:`numerics` ("Loop delays"), which ``dv/model/tests/test_phase_pull_in.py`` checks against 45
 degrees. An earlier count of the integrator delay as ``L + 3`` gave 60.1, 62.5, 70.6 and 60.6. The grid has four starts an offset, so a
 range is good to one step of the grid.

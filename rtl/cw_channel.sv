@@ -87,6 +87,7 @@ module cw_channel
   logic loops_disc_request;
   logic [CW_SYMBOL_WIDTH-1:0] loops_disc_count;
   logic signed [CW_NCO_WIDTH-1:0] disc_loops_step;
+  cw_artm_est_steps_t disc_loops_est_steps;
 
   // Detector
   logic bm_acs_valid;
@@ -97,7 +98,11 @@ module cw_channel
   logic acs_bm_lookup_slot;
   logic [CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] acs_bm_lookup_hypothesis;
   logic [CW_RADIX-1:0][CW_PHASE_WIDTH-1:0] acs_bm_lookup_phase;
+  logic acs_bm_lookup_fresh;
+  logic [CW_RADIX-1:0][CW_LANE_WIDTH-1:0] acs_bm_lookup_previous;
+  logic [CW_RADIX-1:0][CW_PHASE_WIDTH-1:0] acs_bm_lookup_full_phase;
   logic [CW_RADIX-1:0][CW_BM_WIDTH-1:0] bm_acs_branch;
+  logic [CW_RADIX-1:0][CW_PSP_STEP_WIDTH-1:0] bm_acs_step;
   logic acs_bm_decision_valid;
   logic acs_bm_decision_slot;
   logic [CW_STATE_WIDTH-1:0] acs_bm_decision_state;
@@ -107,6 +112,7 @@ module cw_channel
   logic [CW_STATE_WIDTH-1:0] acs_bm_decision_predecessor;
   logic [CW_LANE_WIDTH-1:0] acs_bm_decision_previous;
   logic [CW_LOCK_WIDTH-1:0] acs_bm_decision_distance;
+  logic [CW_PSP_STEP_WIDTH-1:0] acs_bm_decision_step;
   logic acs_surv_start_valid;
   cw_symbol_tag_t acs_surv_start_tag;
   logic surv_acs_start_ready;
@@ -125,6 +131,9 @@ module cw_channel
   logic seq_loops_state_valid;
   cw_seq_state_e seq_loops_state;
   logic seq_loops_aid;
+  logic seq_loops_psp;
+  logic seq_loops_timing_hold;
+  logic seq_loops_psp_geared;
   logic seq_loops_update_valid;
   cw_seq_state_e seq_loops_next_state;
   logic seq_loops_phase_clear;
@@ -137,6 +146,11 @@ module cw_channel
   cw_theta_t loops_bm_theta;
   logic seq_loops_flush;
   logic seq_loops_parity_flip;
+  logic [CW_SLIP_WIDTH-1:0] seq_loops_slip;
+  logic seq_loops_psp_on;
+  logic [CW_PSP_RATE_WIDTH-1:0] seq_loops_psp_rate;
+  logic loops_seq_est_valid;
+  cw_artm_est_steps_t loops_seq_est_steps;
   // The estimate is read whenever software asks
   /* verilator lint_off UNUSEDSIGNAL */
   logic seq_ctrl_ebn0_valid;
@@ -151,6 +165,7 @@ module cw_channel
   logic seq_ctrl_lock_loss;
   logic seq_ctrl_reacquire;
   logic signed [SEQ_EBN0_WIDTH-1:0] seq_ctrl_ebn0;
+  cw_artm_est_result_t seq_ctrl_artm_est_result;
 
   // Output
   logic surv_bitout_valid;
@@ -318,7 +333,8 @@ module cw_channel
       .interp_mf_interpolant(interp_mf_interpolant),
       .loops_disc_request   (loops_disc_request),
       .loops_disc_count     (loops_disc_count),
-      .disc_loops_step      (disc_loops_step)
+      .disc_loops_step      (disc_loops_step),
+      .disc_loops_est_steps (disc_loops_est_steps)
   );
 
   // Always on, outside the core reset
@@ -355,7 +371,11 @@ module cw_channel
       .acs_bm_lookup_slot         (acs_bm_lookup_slot),
       .acs_bm_lookup_hypothesis   (acs_bm_lookup_hypothesis),
       .acs_bm_lookup_phase        (acs_bm_lookup_phase),
+      .acs_bm_lookup_fresh        (acs_bm_lookup_fresh),
+      .acs_bm_lookup_previous     (acs_bm_lookup_previous),
+      .acs_bm_lookup_full_phase   (acs_bm_lookup_full_phase),
       .bm_acs_branch              (bm_acs_branch),
+      .bm_acs_step                (bm_acs_step),
       .acs_bm_decision_valid      (acs_bm_decision_valid),
       .acs_bm_decision_slot       (acs_bm_decision_slot),
       .acs_bm_decision_state      (acs_bm_decision_state),
@@ -365,6 +385,7 @@ module cw_channel
       .acs_bm_decision_predecessor(acs_bm_decision_predecessor),
       .acs_bm_decision_previous   (acs_bm_decision_previous),
       .acs_bm_decision_distance   (acs_bm_decision_distance),
+      .acs_bm_decision_step       (acs_bm_decision_step),
       .bm_loops_valid             (bm_loops_valid),
       .bm_loops_input             (bm_loops_input),
       .loops_bm_theta_valid       (loops_bm_theta_valid),
@@ -383,7 +404,11 @@ module cw_channel
       .acs_bm_lookup_slot         (acs_bm_lookup_slot),
       .acs_bm_lookup_hypothesis   (acs_bm_lookup_hypothesis),
       .acs_bm_lookup_phase        (acs_bm_lookup_phase),
+      .acs_bm_lookup_fresh        (acs_bm_lookup_fresh),
+      .acs_bm_lookup_previous     (acs_bm_lookup_previous),
+      .acs_bm_lookup_full_phase   (acs_bm_lookup_full_phase),
       .bm_acs_branch              (bm_acs_branch),
+      .bm_acs_step                (bm_acs_step),
       .acs_bm_decision_valid      (acs_bm_decision_valid),
       .acs_bm_decision_slot       (acs_bm_decision_slot),
       .acs_bm_decision_state      (acs_bm_decision_state),
@@ -393,6 +418,7 @@ module cw_channel
       .acs_bm_decision_predecessor(acs_bm_decision_predecessor),
       .acs_bm_decision_previous   (acs_bm_decision_previous),
       .acs_bm_decision_distance   (acs_bm_decision_distance),
+      .acs_bm_decision_step       (acs_bm_decision_step),
       .acs_surv_start_valid       (acs_surv_start_valid),
       .acs_surv_start_tag         (acs_surv_start_tag),
       .surv_acs_start_ready       (surv_acs_start_ready),
@@ -441,15 +467,24 @@ module cw_channel
       .seq_loops_state_valid (seq_loops_state_valid),
       .seq_loops_state       (seq_loops_state),
       .seq_loops_aid         (seq_loops_aid),
+      .seq_loops_psp         (seq_loops_psp),
+      .seq_loops_timing_hold (seq_loops_timing_hold),
+      .seq_loops_psp_geared  (seq_loops_psp_geared),
       .seq_loops_update_valid(seq_loops_update_valid),
       .seq_loops_next_state  (seq_loops_next_state),
       .seq_loops_phase_clear (seq_loops_phase_clear),
       .seq_loops_timing_clear(seq_loops_timing_clear),
       .seq_loops_flush       (seq_loops_flush),
       .seq_loops_parity_flip (seq_loops_parity_flip),
+      .seq_loops_slip        (seq_loops_slip),
+      .seq_loops_psp_on      (seq_loops_psp_on),
+      .seq_loops_psp_rate    (seq_loops_psp_rate),
+      .loops_seq_est_valid   (loops_seq_est_valid),
+      .loops_seq_est_steps   (loops_seq_est_steps),
       .loops_disc_request    (loops_disc_request),
       .loops_disc_count      (loops_disc_count),
       .disc_loops_step       (disc_loops_step),
+      .disc_loops_est_steps  (disc_loops_est_steps),
       .loops_ingress_valid   (loops_ingress_valid),
       .loops_ingress_event   (loops_ingress_event),
       .loops_bm_theta_valid  (loops_bm_theta_valid),
@@ -457,33 +492,42 @@ module cw_channel
   );
 
   cw_acq_seq u_acq_seq (
-      .clk                   (core_clk),
-      .rst_n                 (core_rst_n),
-      .ctrl_chan_pending_cfg (ctrl_chan_pending_cfg),
-      .loops_seq_valid       (loops_seq_valid),
-      .loops_seq_input       (loops_seq_input),
-      .loops_seq_limit_valid (loops_seq_limit_valid),
-      .loops_seq_over_limit  (loops_seq_over_limit),
-      .loops_seq_phase_valid (loops_seq_phase_valid),
-      .loops_seq_phase_step  (loops_seq_phase_step),
-      .seq_loops_state_valid (seq_loops_state_valid),
-      .seq_loops_state       (seq_loops_state),
-      .seq_loops_aid         (seq_loops_aid),
-      .seq_loops_update_valid(seq_loops_update_valid),
-      .seq_loops_next_state  (seq_loops_next_state),
-      .seq_loops_phase_clear (seq_loops_phase_clear),
-      .seq_loops_timing_clear(seq_loops_timing_clear),
-      .seq_loops_flush       (seq_loops_flush),
-      .seq_loops_parity_flip (seq_loops_parity_flip),
-      .seq_surv_valid        (seq_surv_valid),
-      .seq_surv_locked       (seq_surv_locked),
-      .seq_ctrl_state        (seq_ctrl_state),
-      .seq_ctrl_locked       (seq_ctrl_locked),
-      .seq_ctrl_parity       (seq_ctrl_parity),
-      .seq_ctrl_lock_loss    (seq_ctrl_lock_loss),
-      .seq_ctrl_reacquire    (seq_ctrl_reacquire),
-      .seq_ctrl_ebn0_valid   (seq_ctrl_ebn0_valid),
-      .seq_ctrl_ebn0         (seq_ctrl_ebn0)
+      .clk                     (core_clk),
+      .rst_n                   (core_rst_n),
+      .ctrl_chan_pending_cfg   (ctrl_chan_pending_cfg),
+      .loops_seq_valid         (loops_seq_valid),
+      .loops_seq_input         (loops_seq_input),
+      .loops_seq_limit_valid   (loops_seq_limit_valid),
+      .loops_seq_over_limit    (loops_seq_over_limit),
+      .loops_seq_phase_valid   (loops_seq_phase_valid),
+      .loops_seq_phase_step    (loops_seq_phase_step),
+      .loops_seq_est_valid     (loops_seq_est_valid),
+      .loops_seq_est_steps     (loops_seq_est_steps),
+      .seq_loops_state_valid   (seq_loops_state_valid),
+      .seq_loops_state         (seq_loops_state),
+      .seq_loops_aid           (seq_loops_aid),
+      .seq_loops_psp           (seq_loops_psp),
+      .seq_loops_timing_hold   (seq_loops_timing_hold),
+      .seq_loops_psp_geared    (seq_loops_psp_geared),
+      .seq_loops_update_valid  (seq_loops_update_valid),
+      .seq_loops_next_state    (seq_loops_next_state),
+      .seq_loops_phase_clear   (seq_loops_phase_clear),
+      .seq_loops_timing_clear  (seq_loops_timing_clear),
+      .seq_loops_flush         (seq_loops_flush),
+      .seq_loops_parity_flip   (seq_loops_parity_flip),
+      .seq_loops_slip          (seq_loops_slip),
+      .seq_loops_psp_on        (seq_loops_psp_on),
+      .seq_loops_psp_rate      (seq_loops_psp_rate),
+      .seq_surv_valid          (seq_surv_valid),
+      .seq_surv_locked         (seq_surv_locked),
+      .seq_ctrl_state          (seq_ctrl_state),
+      .seq_ctrl_locked         (seq_ctrl_locked),
+      .seq_ctrl_parity         (seq_ctrl_parity),
+      .seq_ctrl_lock_loss      (seq_ctrl_lock_loss),
+      .seq_ctrl_reacquire      (seq_ctrl_reacquire),
+      .seq_ctrl_ebn0_valid     (seq_ctrl_ebn0_valid),
+      .seq_ctrl_ebn0           (seq_ctrl_ebn0),
+      .seq_ctrl_artm_est_result(seq_ctrl_artm_est_result)
   );
 
   // Output
@@ -557,5 +601,6 @@ module cw_channel
   assign chan_ctrl_status.agc_saturation = agc_ctrl_output_saturation & core_clock_enable_q;
   assign chan_ctrl_status.lock_loss = seq_ctrl_lock_loss & core_clock_enable_q;
   assign chan_ctrl_status.reacquire = seq_ctrl_reacquire & core_clock_enable_q;
+  assign chan_ctrl_status.artm_est_result = seq_ctrl_artm_est_result;
 
 endmodule

@@ -9,6 +9,7 @@ rtl/sva/cw_coef_ram_checker.sv
 rtl/sva/cw_mf_bank_checker.sv
 rtl/sva/cw_freq_disc_checker.sv
 rtl/sva/cw_branch_metric_checker.sv
+rtl/sva/cw_branch_metric_lane_checker.sv
 rtl/sva/cw_acs_checker.sv
 rtl/sva/cw_survivor_checker.sv
 rtl/sva/cw_sync_loops_checker.sv
@@ -25,6 +26,7 @@ rtl/sva/cw_branch_metric_artm_cover.sv
 rtl/sva/cw_branch_metric_decision_cover.sv
 rtl/sva/cw_branch_metric_pcmfm_cover.sv
 rtl/sva/cw_sync_loops_cover.sv
+rtl/sva/cw_acq_seq_cover.sv
 rtl/sva/cw_sram_1p_formal_checker.sv
 rtl/sva/cw_out_buffer_formal_checker.sv
 rtl/sva/cw_ctrl_regs_formal_checker.sv

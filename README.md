@@ -77,7 +77,7 @@ run of this release is estimated near 95 minutes under that load and was not mea
 | `make coverage` | `make test` on instrumented builds, then line and branch coverage of the RTL in `build/coverage/report.txt`, failing below 90 % |
 | `make formal` | SymbiYosys proofs in `dv/formal` |
 | `make ber` | BER of the bit-exact models against the float detectors (outside CI) |
-| `make acquisition` | lock times of the bit-exact model over 200 random starts per mode (outside CI) |
+| `make acquisition` | lock times of the bit-exact model over random starts, 200 per SOQPSK mode, 200 per rate for PCM/FM and 50 each at PCM/FM indexes 0.55 and 0.9 (outside CI) |
 | `make ebn0` | EBN0 readings of the bit-exact model in tracking from 6 to 15 dB in every mode (outside CI) |
 | `make lock-artm` | ARTM lock time and BER after lock over random starts of the bit-exact model (outside CI) |
 | `make mutants` | the mutant table in `dv/mutants/mutants.tsv` against its tests |
@@ -119,22 +119,22 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Loop-delay margin at 80 Msample/s: the loop event in the meter's queue 12 cycles before its sample can go | 99 % of the symbols in every mode | met by SOQPSK-MIL and PCM/FM at 4 and 8 samples per symbol, ARTM at 8, and SOQPSK-TG at 4 with the short windows now that its loop delay is 10 symbols (100 % of 798 events, least 26 cycles) | `make test` (the six `margin_` tests, e.g. `test_cw_demod[margin_soqpsk_tg_4_sps]`) |
 | Path-metric spread, ARTM with records at full scale | below 2^21 | 179,191 in the model (8.5 % of 2^21), the RTL's assertion quiet | `make test` (`[artm_metric_spread_strong_input]`) |
 | Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, four starts per mode covering both offset and rate signs, bits against the model | within 3,000 symbols | SOQPSK-MIL and SOQPSK-TG all four within 3,000 symbols | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
-| The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols in every start | true locks with the recommended settings (symbol-domain carrier phase, slope rule, frequency discriminator, four-state trellis, timing limit): SOQPSK-MIL 200 of 200 (median 764, worst 1,020 symbols), SOQPSK-TG 200 of 200 (median 770, worst 1,778) | `make acquisition` |
+| The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols in every start | true locks with the recommended settings (symbol-domain carrier phase, slope rule, frequency discriminator, four-state trellis, timing limit): SOQPSK-MIL 200 of 200 (median 764, worst 1,020 symbols), SOQPSK-TG 200 of 200 (median 830, worst 1,830) with its tracking phase gain of 0.01, the acquisition integrator at `Kp / 50` and the slope limit of 0.05 % (the SOQPSK-TG part run alone, `python -m cwmodel.acquisition --mode soqpsk_tg --processes 3`) | `make acquisition` |
 | Phase-loop pull-in with the FLL and the discriminator off, SOQPSK-MIL and PCM/FM from +2 % and -2 % at 12 dB, bits against the model | lock within 3,000 symbols | all four runs lock | `make test` (`test_cw_demod[mil_pull_in_without_fll]`, `[pcmfm_pull_in_without_fll]`) |
-| SOQPSK lock held at the Eb/N0 of BER 1e-4 (9.0 dB SOQPSK-MIL, 9.4 dB SOQPSK-TG), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | locked at 4 and 8 samples per symbol in both modes, 0 lock losses in each run (first locks at symbols 700 and 783 for SOQPSK-MIL, 853 and 1,088 for SOQPSK-TG, least lock metric 0.63 and 0.60, and 0.63 and 0.65, against a lock-off threshold of 0.5, largest timing integrator 251 and 224 ppm), on the model of commit d7be0e2 with the final sequencer rule, the discriminator gating and the SOQPSK-TG delay of 10 | `make acquisition ACQUISITION_FLAGS="--hold 100000"` |
+| SOQPSK lock held at the Eb/N0 of BER 1e-4 (9.0 dB SOQPSK-MIL, 9.4 dB SOQPSK-TG), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | locked at 4 and 8 samples per symbol in both modes, 0 lock losses in each run (first locks at symbols 700 and 783 for SOQPSK-MIL, 1,865 and 1,150 for SOQPSK-TG, least lock metric 0.63 and 0.60, and 0.60 and 0.60, against a lock-off threshold of 0.5, largest timing integrator 251 and 221 ppm), on the model of commit d7be0e2 with the final sequencer rule, the discriminator gating and the SOQPSK-TG delay of 10, and for SOQPSK-TG again with its tracking gain of 0.01 (`python -m cwmodel.acquisition --mode soqpsk_tg --hold 100000 --processes 2`) | `make acquisition ACQUISITION_FLAGS="--hold 100000"` |
 | PCM/FM and ARTM lock held at the Eb/N0 of BER 1e-4 (7.5 dB PCM/FM, 10.0 dB ARTM), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | PCM/FM acquired and held at 4 and 8 samples per symbol, 0 lock losses (least lock metric 0.57 against 0.4). ARTM, started on the right parity and timing with the FLL frozen and a carrier offset of 0.1 % that the phase loop pulls in, held its lock at 4 and 8 samples per symbol in three draws of data and noise, and also without an offset and at 0.2 %, 0 lock losses in 10 runs (least lock metric 0.44 against a lock-off threshold of 0.38), with the ARTM tracking gain of 0.02 at a damping of 1 and the ARTM lock filter twice as long in LOCKED (model at 7015224). The former settings lost the lock on dips of the lock metric in two of three draws without an offset | `python -m cwmodel.acquisition --mode pcm_fm --hold 100000`, `python -m cwmodel.lock_sweep --hold 100000` (also with `--first-seed 1001`, `--first-seed 1002`, `--offset 0`, `--offset 0.2 --first-seed 1001`) |
 | ARTM CPM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, BER after lock below 1 %, bit-exact model with the lock metric on the ACS distance | within 3,000 symbols | 6 of 50 starts at 8 samples per symbol (worst 2,470 symbols) and 2 of 20 at 4 (worst 2,130), missed (with the former ARTM tracking gain of 0.01, not repeated with 0.02). The top-level test locks none of its four starts within 3,000 symbols (expected failure) | `make lock-artm`, `make test` (`[artm_lock_from_random_start]`) |
 | EBN0 reading against the true Eb/N0 from 6 to 15 dB, loops in tracking, bit-exact model, 256-symbol windows | none set | a table per mode in `doc/numerics.rst`, or one offset of 4.3 dB (SOQPSK-MIL), 4.7 dB (SOQPSK-TG), 2.5 dB (PCM/FM) and 1.9 dB (ARTM). Worst single window through the table 1.2, 1.8, 1.5 and 3.6 dB, seed means within 0.6 dB (ARTM 0.9 dB). ARTM readings move by only 0.2 to 0.4 dB per dB above 11 dB, and its runs lost lock 7 times, so only 113 of its 300 windows count. Model of commit d7be0e2 with the carrier phase | `make ebn0` |
 | Fixed point against floating point at BER 1e-4, SOQPSK-MIL | within 0.25 dB | +0.17 dB (9.03 and 9.20 dB, 1.0e6 bits a point) with the symbol-domain carrier phase, again on the model of commit d7be0e2 (+0.18 dB before the carrier phase) | `make ber` (its SOQPSK tracking run, `python -m cwmodel.ber_fixed --bits 1000000 --mode soqpsk_mil soqpsk_tg`) |
-| Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.15 dB (9.36 and 9.51 dB, 1.0e6 bits a point) on the model of commit d7be0e2, with the carrier phase and the loop delay of 10 symbols (+0.16 dB with a delay of 9, and before the carrier phase) | the same run (`--mode soqpsk_tg` alone gives the same frames) |
-| The same for SOQPSK-MIL and SOQPSK-TG with the loops closed from acquisition (recommended settings, counted from symbol 5,000 of 10,000, reduced run of 5.0e5 bits a point) | within 0.25 dB | with the symbol-domain carrier phase (model of commit d7be0e2): SOQPSK-MIL +0.11 dB (8.96 and 9.07 dB); SOQPSK-TG +0.32 dB (9.43 and 9.75 dB), missed. Before the carrier phase, on 1.0e5 bits a point, +0.06 and +0.38 dB | `python -m cwmodel.ber_fixed --bits 500000 --processes 2 --frame-symbols 10000 --settle 5000 --mode soqpsk_mil soqpsk_tg --acquire` (the `--acquire` step of `make ber BER_FLAGS="--bits 500000 --processes 2"`) |
+| Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.08 dB (9.36 and 9.44 dB, 1.0e6 bits a point) with the SOQPSK-TG tracking phase gain of 0.01. With the former gain of 0.02 it was +0.15 dB on the model of commit d7be0e2 (+0.16 dB with a loop delay of 9, and before the carrier phase) | the same run (`--mode soqpsk_tg` alone gives the same frames, `python -m cwmodel.ber_fixed --bits 1000000 --processes 2 --mode soqpsk_tg`) |
+| The same for SOQPSK-MIL and SOQPSK-TG with the loops closed from acquisition (recommended settings, counted from symbol 5,000 of 10,000) | within 0.25 dB | SOQPSK-TG +0.14 dB (9.47 and 9.61 dB, 1.0e6 bits a point) with its tracking phase gain of 0.01, where the gain of 0.02 had given +0.32 dB on 5.0e5 bits a point, a loss of the tracking loops and not of acquisition (`doc/verification.rst`). SOQPSK-MIL +0.11 dB (8.90 and 9.01 dB, 1.0e6 bits a point) | `make ber` (its `--acquire` SOQPSK step), run one mode at a time: `python -m cwmodel.ber_fixed --bits 1000000 --processes 3 --frame-symbols 10000 --settle 5000 --mode soqpsk_tg --acquire`, and the same with `--mode soqpsk_mil` |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7 and ARTM CPM (detector models) | within 0.25 dB | -0.003 dB and -0.001 dB (4.0e6 and 3.0e6 bits a point) | `make ber` (its detector-level PCM/FM and ARTM runs) |
 | Fixed point against floating point at BER 1e-4, ARTM CPM at 10 Msym/s, whole bit-exact channel, loops in tracking from the first symbol | within 0.25 dB | +0.00 dB at 8 samples per symbol (9.81 and 9.81 dB, 1.0e6 bits a point), +0.07 dB at 4 (9.97 and 10.04 dB, reduced run of 3.0e5 bits a point), on the model of commit d7be0e2 with the carrier phase and the former ARTM tracking gain of 0.01 (not repeated with 0.02 and the slower lock filter in LOCKED). In the counted symbols the lock metric stayed above the lock-off threshold of 0.38 in every frame at 10.0 and 10.5 dB, and fell below it in 2 of 102 frames at 9.5 dB. Not run from acquisition | `make ber` (its ARTM channel runs, `python -m cwmodel.ber_fixed --bits 1000000 --mode artm --sps 8`), the 4 samples per symbol run with `--bits 300000` |
 | Branch-metric unit alone, records back to back, testbench as ACS | 48 cycles per ARTM symbol, 24 per SOQPSK and PCM/FM symbol | ARTM 37 cycles per record (preparation 32 to 33 with the carrier-phase turn), SOQPSK 12 (preparation 11), PCM/FM 21 (preparation 18 to 20) | `make test` (`test_branch_metric.py`, `preparation_cycles`) |
-| Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7, whole bit-exact channel (short 20 Msym/s windows), loops in tracking from the first symbol and closed from acquisition | within 0.25 dB | with the symbol-domain carrier phase (model of commit d7be0e2), loops in tracking: -0.06 dB (7.61 and 7.54 dB, reduced run of 2.0e5 bits a point). From acquisition (counted from symbol 5,000 of 10,000, 1.0e5 bits a point): no crossing, because the fixed model counts no error at 8.0 dB, so the step fails its check. Its points lie -0.06 dB (7.0 dB) and +0.12 dB (7.5 dB) from the float curve, which reaches BER 1e-4 at 7.42 dB, and no frame reacquired. The run of 1.0e6 bits a point in tracking was last made with the phase step in the NCO and the former tracking phase gain of 0.01 (-0.14 dB) | `make ber` (its PCM/FM channel runs), the reduced one with `BER_FLAGS="--bits 200000"` |
-| PCM/FM lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, bit-exact model | within 3,000 symbols | 52 of 52 random starts at 4 samples per symbol (worst 818 symbols, median 754) and 24 of 24 at 8 (worst 808) | `python -m cwmodel.lock_fixed --starts 52` (`--sps 8 --starts 24` for the second) |
-| Mutants | every row killed, at most two waived | 52 of 54 rows killed, m035 and m053 waived as equivalent (m035 proved by `dv/formal/cw_branch_metric_decision.sby`, m053 by reasoning on the reset, `dv/mutants/waivers.tsv`). m057 left the table with its line (`doc/verification.rst`, "Mutants") | `make mutants-ci` |
-| Formal proofs | complete | 10 of 10 proof files pass: output FIFO, RAM wrapper, control registers, a branch-metric property, block reversal of the bit output and the index parity of the interpolator tags by k-induction, the survivor hand-out by k-induction in the 4-state modes at traceback depth 16, the SOQPSK and ARTM path-metric spread at the full widths (ARTM in three parts, a k-induction and two stateless lemmas), the PCM/FM spread by k-induction at 7-bit metrics, the survivor-to-port path of the three units together bounded to 18 cycles | `make formal` |
+| Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7, whole bit-exact channel (short 20 Msym/s windows), loops in tracking from the first symbol and closed from acquisition | within 0.25 dB | from acquisition (recommended settings, counted from symbol 5,000 of 10,000, 1.0e6 bits a point, model of commit 02e6720): -0.01 dB (7.51 and 7.50 dB), no frame reacquired or lost its lock. In tracking, with the symbol-domain carrier phase (model of commit d7be0e2): -0.06 dB (7.61 and 7.54 dB, reduced run of 2.0e5 bits a point). The run of 1.0e6 bits a point in tracking was last made with the phase step in the NCO and the former tracking phase gain of 0.01 (-0.14 dB) | `make ber` (its PCM/FM channel runs, the one from acquisition `python -m cwmodel.ber_fixed --bits 1000000 --frame-symbols 10000 --settle 5000 --mode pcm_fm --acquire --processes 2 --float-ebn0 8.5`), the reduced one in tracking with `BER_FLAGS="--bits 200000"` |
+| PCM/FM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, true locks as for SOQPSK, bit-exact model: h = 0.7 over 200 random starts at each of 4 and 8 samples per symbol, h = 0.55 and 0.9 (tables of their own index) over 50 each | within 3,000 symbols in every start | h = 0.7: 400 of 400 (200 of 200 at each rate, median 754, worst 829 symbols). h = 0.55: 50 of 50 (median 754, worst 1,704, on a second attempt). h = 0.9: 50 of 50 (median 754, worst 831). The twelve fixed starts with the timing half a symbol off lock at 754 | `make acquisition` (its PCM/FM steps) |
+| Mutants | every row killed, at most two waived | 52 of 54 rows killed, m035 and m053 waived as equivalent, each proved by k-induction (`dv/formal/cw_branch_metric_decision.sby` and `dv/formal/cw_branch_metric_m053.sby`, `dv/mutants/waivers.tsv`). m057 left the table with its line (`doc/verification.rst`, "Mutants") | `make mutants-ci` |
+| Formal proofs | complete | 11 proof files. 10 of 10 passed in the last full run, and the m053 proof, added after it, passed alone: output FIFO, RAM wrapper, control registers, a branch-metric property and the equivalence of mutant m053, block reversal of the bit output and the index parity of the interpolator tags by k-induction, the survivor hand-out by k-induction in the 4-state modes at traceback depth 16, the SOQPSK and ARTM path-metric spread at the full widths (ARTM in three parts, a k-induction and two stateless lemmas), the PCM/FM spread by k-induction at 7-bit metrics, the survivor-to-port path of the three units together bounded to 18 cycles | `make formal` |
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,125,254 cells, 127,347 flops, 152,891 um2 with 8 RAM macros, worst setup slack +246 ps on data pins before placement, no failing path, on the RTL of commit aed7b25 (3 hours 4 minutes on a shared machine). The later changes to `cw_acq_seq` and `cw_mf_bank` only name signals and constants, and an equivalence check of each against its former version (Yosys `equiv_induct`, run outside the repository, with the clock gate of `cw_mf_bank` taken as a wire) found every register and output the same | `make synth` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | `cw_demod` with `NUM_CHANNELS=1` (one channel and its registers) on the RTL of commit 71c5d09: 282,882 cells, 31,904 flops, 38,290 um2 with 2 RAM macros, worst setup slack +266 ps before placement, no failing path. `cw_channel` alone, on the RTL before the last changes of the sequencer: 267,694 cells, 28,443 flops, +257 ps | `make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1"` (run by `make gls`), `make synth TOP=cw_channel` |
 | Units alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement on the RTL of commit 12c2958 (the fixes found by reading the RTL, the restart key and the ARTM lock filter in LOCKED): `cw_acq_seq` +202 ps (11,878 cells), `cw_agc` +469 ps (9,357), `cw_freq_disc` +382 ps (13,744), `cw_ctrl` +713 ps (62,861, four channels of registers), `cw_mf_bank` +141 ps (32,132), `cw_survivor` +160 ps (6,713 and one RAM macro), `cw_interp` +503 ps (14,624), `cw_acs` +623 ps (32,312), no failing path. From the earlier run, unchanged since: `cw_branch_metric` +143 ps (79,253 cells), `cw_sync_loops` +357 ps, `cw_freq_acq` +661 ps | `make synth TOP=cw_acq_seq` (and the others) |
