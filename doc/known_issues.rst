@@ -17,6 +17,16 @@ Failing tests
   carrier at the cell's start. Cells 1 to 3 fail as well, and cell 0 of the reacquisition, entered at symbol
   2,599, reaches 15,493. These figures come from model runs of the test's four 3,200-symbol frames alone. The
   test has not been run on the RTL of this acquisition.
+* ``test_cw_demod[artm_late_starts_4_sps]``, ``[artm_wrong_estimate_later_cell]`` and ``[artm_acq_epochs_live]``.
+  In an ARTM epoch with ``artm_acq_enable = 1`` the model (``fixed_artm.ArtmTrellis.step``) subtracts the tail
+  term ``Ibias_p'[u', u]`` of "Per-survivor phase" from ``C_q`` of the loop input as well, while
+  :doc:`numerics` ("Loop inputs") and the RTL take ``C_q`` without it. The lock metric of the RTL is then lower,
+  a cell that passes its threshold in the model fails in the RTL, and the bits part at the first such cell
+  (symbol 942 of the 0.45-symbol start, 1,806 of the forced estimate, 1,136 of the epochs). With
+  ``TIMING_KP_ACQ`` at 0 the forced start stays bit-identical through the model's pass at symbol 1,782, and a
+  copy of the model without the subtraction reproduces every bit of the RTL over the first 1,300 symbols of the
+  0.45-symbol start and the first 2,000 of the forced estimate. That copy locks none of the new tests' starts and
+  none of the four random starts, because no cell then reaches the cell threshold of 0.66.
 * ``dv/model/tests/test_soqpsk_class.py::test_quarter_turn_with_the_timing_limit_keeps_the_lock[soqpsk_tg]``.
   SOQPSK-TG seed 2 of the quarter-turn run with the recommended ``timing_limit`` (300 ppm) loses its lock 58
   symbols after the turn, before the other class takes the lead (see the quarter-turn entry under
