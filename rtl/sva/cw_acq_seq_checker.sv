@@ -62,6 +62,7 @@ module cw_acq_seq_checker
     input logic                             seq_loops_aid,
     input logic                             loops_seq_est_valid,
     input logic                             est_on_s2_q,
+    input logic                             est_busy,
     input logic          [             1:0] cell_status
 );
 
@@ -341,6 +342,11 @@ module cw_acq_seq_checker
       symbol_s1_q
   ));
 
+  // The decision of the symbol that leaves FREQ_ACQ is through its pipeline before the transition reads it
+  DecisionReadyAtExit :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    decide && psp && state_q == CW_SEQ_FREQ_ACQ |-> !est_busy && !loops_seq_est_valid);
+
   EstimateEverySymbol :
   assert property (@(posedge clk) disable iff (!checks_on)
     symbol_s1_q && psp && state_q == CW_SEQ_FREQ_ACQ |=> loops_seq_est_valid);
@@ -413,5 +419,6 @@ bind cw_acq_seq cw_acq_seq_checker #(
     .seq_loops_aid         (seq_loops_aid),
     .loops_seq_est_valid   (loops_seq_est_valid),
     .est_on_s2_q           (est_on_s2_q),
+    .est_busy              (est_s3_q | est_s4_q | est_s5_q | est_s6_q),
     .cell_status           (cell_status_q)
 );
