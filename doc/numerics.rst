@@ -1074,8 +1074,10 @@ rate. ``phase_dwell`` must leave room for two windows after ``psp_gear_time``.
 (see "Symbol-domain carrier phase"), from the fields of the epoch of symbol ``n``. ``psp_on`` is 1 when that
 epoch is ARTM with ``artm_acq_enable = 1`` and symbol ``n + 1`` will run in PHASE_ACQ, and
 ``psp_rate = min(31, psp_shift + (geared ? psp_gear_shift : 0))`` with ``geared`` as it stands after symbol
-``n``. The first three records after the channel start and after a restarting epoch have ``psp_on = 0``, and the
-trellis takes a step only on a record whose own epoch is ARTM with ``artm_acq_enable = 1``. So the fine phases
+``n``. The first three records after the channel start have ``psp_on = 0``, and the trellis takes a step only on a
+record whose own epoch is ARTM with ``artm_acq_enable = 1``. After a restarting epoch the gear of the first three
+records still comes from the epoch before, which steps fine phases only when both epochs run the ARTM
+acquisition, and then in a trellis that the restart has just flushed. So the fine phases
 move only in PHASE_ACQ of such an epoch and hold still everywhere else. A slip, flip or flush in flight is
 applied in whatever epoch its event lands, like every flip and flush.
 

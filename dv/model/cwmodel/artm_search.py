@@ -21,7 +21,8 @@ def bin_register(frequency, samples_per_symbol):
 def attempt(signal, samples_per_symbol, frequency, num_symbols, overrides):
     """One bin from a cold start: the FLL frozen at the bin, PHASE_ACQ with the parity retry. Returns the first
     locked symbol and the BER after it, or None."""
-    config = fixed_settings.artm_config(samples_per_symbol, fll_shift=31, freq_dwell=1,
+    config = fixed_settings.artm_config(samples_per_symbol, artm_acq_enable=0,
+                                        fll_shift=31, freq_dwell=1,
                                         nco_frequency_init=bin_register(frequency, samples_per_symbol),
                                         **overrides)
     words = signal.words[: num_symbols * samples_per_symbol]
@@ -88,7 +89,8 @@ def search_job(job):
         if start >= budget:
             break
         tried += 1
-        config = fixed_settings.artm_config(samples_per_symbol, fll_shift=31, freq_dwell=1, phase_dwell=phase_dwell,
+        config = fixed_settings.artm_config(samples_per_symbol, artm_acq_enable=0, fll_shift=31, freq_dwell=1,
+                                            phase_dwell=phase_dwell,
                                             nco_frequency_init=bin_register(centre, samples_per_symbol))
         words = signal.words[start * samples_per_symbol : (start + attempt_symbols + 600) * samples_per_symbol]
         result = fixed_channel.run_channel(words, config, fixed_settings.artm_coefficient_image())
@@ -129,7 +131,8 @@ def metric_job(job):
     signal = lock_sweep.artm_signal(num_symbols, seed, samples_per_symbol, 12.0, frequency_offset=residual,
                                     rate_error_ppm=100.0 * rng.choice([-1, 1]),
                                     timing_offset=float(rng.uniform(-0.25, 0.25)))
-    config = fixed_settings.artm_config(samples_per_symbol, fll_shift=31, freq_dwell=1, phase_dwell=0xFFFF,
+    config = fixed_settings.artm_config(samples_per_symbol, artm_acq_enable=0,
+                                        fll_shift=31, freq_dwell=1, phase_dwell=0xFFFF,
                                         lock_on_threshold=(1 << 20) - 1, parity_offset=0 if right_parity else 1)
     result = fixed_channel.run_channel(signal.words, config, fixed_settings.artm_coefficient_image())
     metric = np.array(result.trace.lock_metric) / fixed_settings.artm_scales()["correlation"]

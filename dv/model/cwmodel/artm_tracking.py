@@ -168,7 +168,8 @@ def hold_case(samples_per_symbol, kp_trk, num_symbols=100000, seed=1000, overrid
     signal = lock_sweep.artm_signal(num_symbols, seed, samples_per_symbol, ebn0_db,
                                     rate_error_ppm=lock_sweep.HOLD_RATE_ERROR_PPM, carrier_phase=0.5,
                                     timing_offset=0.0, frequency_offset=frequency_offset)
-    config = fixed_settings.artm_config(samples_per_symbol, fll_shift=31, freq_dwell=1,
+    config = fixed_settings.artm_config(samples_per_symbol, artm_acq_enable=0,
+                                        fll_shift=31, freq_dwell=1,
                                         **_gains(samples_per_symbol, kp_trk, overrides))
     return trace_run(signal, config, 0.5, frequency_offset, 0.0, lock_sweep.HOLD_RATE_ERROR_PPM)
 
@@ -178,7 +179,8 @@ def retry_case(seed, kp_trk, samples_per_symbol=8, frequency_offset=0.001, overr
     parity behind a 420-symbol fade, the FLL frozen and a carrier offset of 0.1 % of the symbol rate."""
     signal = lock_sweep.artm_signal(1100, seed, samples_per_symbol, 12, carrier_phase=0.5, timing_offset=0.05,
                                     frequency_offset=frequency_offset, fade=(0, 420))
-    config = fixed_settings.artm_config(samples_per_symbol, parity_offset=1, fll_shift=31, freq_dwell=100,
+    config = fixed_settings.artm_config(samples_per_symbol, artm_acq_enable=0, parity_offset=1,
+                                        fll_shift=31, freq_dwell=100,
                                         phase_dwell=300, **_gains(samples_per_symbol, kp_trk, overrides))
     return trace_run(signal, config, 0.5, frequency_offset, 0.05, 0.0)
 
@@ -191,7 +193,8 @@ def starts_case(seed, samples_per_symbol, kp_trk, ebn0_db, frequency_offset, num
     signal = lock_sweep.artm_signal(num_symbols, seed, samples_per_symbol, ebn0_db, carrier_phase=phase,
                                     timing_offset=timing, frequency_offset=frequency_offset,
                                     rate_error_ppm=lock_sweep.HOLD_RATE_ERROR_PPM)
-    config = fixed_settings.artm_config(samples_per_symbol, fll_shift=31, freq_dwell=1,
+    config = fixed_settings.artm_config(samples_per_symbol, artm_acq_enable=0,
+                                        fll_shift=31, freq_dwell=1,
                                         **_gains(samples_per_symbol, kp_trk, overrides))
     return trace_run(signal, config, phase, frequency_offset, timing, lock_sweep.HOLD_RATE_ERROR_PPM)
 

@@ -138,10 +138,11 @@ def pcmfm_channel_config(samples_per_symbol, table_index, acquire, adc_peak=ADC_
 @lru_cache(maxsize=None)
 def artm_channel_config(samples_per_symbol, acquire, adc_peak=ADC_PEAK):
     """ARTM settings, straight to LOCKED on the parity the channel starts on unless acquire, as channel_config
-    does. The slope rule is off in ARTM."""
-    config = fixed_settings.artm_config(int(samples_per_symbol), adc_peak=adc_peak)
+    does. Going straight to LOCKED needs the former acquisition, because ARTM-PSP enters a cell with the
+    estimate's slip and flip."""
     if acquire:
-        return config
+        return fixed_settings.artm_config(int(samples_per_symbol), adc_peak=adc_peak)
+    config = fixed_settings.artm_config(int(samples_per_symbol), adc_peak=adc_peak, artm_acq_enable=0)
     return config.copy(freq_dwell=1, lock_on_threshold=0, lock_off_threshold=0, track_dwell=1, fll_shift=31,
                        timing_limit=0)
 
@@ -150,6 +151,9 @@ def lock_off_threshold(point, adc_peak=ADC_PEAK):
     """LOCK_OFF_THRESHOLD of the recommended settings of the point's mode and rate."""
     if point.mode == waveforms.PCM_FM:
         config = pcmfm_channel_config(point.samples_per_symbol, point.table_index, True, adc_peak)
+    elif point.mode == waveforms.ARTM_CPM and not point.acquire:
+        # A run in tracking uses the former ARTM acquisition, whose lock metric keeps C_q with its tail term
+        config = fixed_settings.artm_config(int(point.samples_per_symbol), adc_peak=adc_peak, artm_acq_enable=0)
     elif point.mode == waveforms.ARTM_CPM:
         config = artm_channel_config(point.samples_per_symbol, True, adc_peak)
     else:

@@ -47,7 +47,7 @@ MODES = {
     "pcm_fm": Mode(waveforms.PCM_FM, 4, 0.001, lambda: fixed_settings.pcmfm_config(),
                    lambda: fixed_settings.pcmfm_coefficient_image(short=True)),
     "artm": Mode(waveforms.ARTM_CPM, 8, 0.0005,
-                 lambda: fixed_settings.artm_config(8, fll_shift=31, freq_dwell=64, phase_dwell=600, track_dwell=64),
+                 lambda: fixed_settings.artm_config(8, artm_acq_enable=0, fll_shift=31, freq_dwell=64, phase_dwell=600, track_dwell=64),
                  fixed_settings.artm_coefficient_image),
 }
 

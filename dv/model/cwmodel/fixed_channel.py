@@ -576,7 +576,6 @@ class FixedChannel:
             if is_restart_change(self.symbol_configs[self.symbol_epoch[n] - 1][1], config):
                 self._enter_freq_acq(keep_timing=True)
                 self.sequencer.restart()
-                self.carrier_phase.history = [(value, 0, 0) for value, _, _ in self.carrier_phase.history]
 
         taps = self._pulses(n)
         if max(len(t) for _, t in taps) > MAX_TAPS or window_end(taps) > TAP_WINDOW_MAX:

@@ -97,13 +97,14 @@ class CarrierPhase:
 
     def __init__(self):
         self.value = 0
-        self.history = [(0, 0, 0)] * THETA_DELAY
+        self.history = [0] * THETA_DELAY
+        self.gears = [(0, 0)] * THETA_DELAY
 
     def turn(self):
-        return self.history[0][0]
+        return self.history[0]
 
     def gear(self):
-        return self.history[0][1:]
+        return self.gears[0]
 
     def clear(self):
         self.value = 0
@@ -114,7 +115,8 @@ class CarrierPhase:
             self.value = 0
         elif state != SEQ_FREQ_ACQ:
             self.value = wrap(self.value + step, THETA_WIDTH)
-        self.history = self.history[1:] + [(self.value, int(gear[0]), int(gear[1]))]
+        self.history = self.history[1:] + [self.value]
+        self.gears = self.gears[1:] + [(int(gear[0]), int(gear[1]))]
         return self.value
 
 

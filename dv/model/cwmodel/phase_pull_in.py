@@ -51,7 +51,7 @@ MODES = {
                    lambda: fixed_settings.pcmfm_coefficient_image(True),
                    lambda: fixed_settings.pcmfm_scales(short=True)["correlation"], 3),
     "artm": Mode("ARTM", waveforms.ARTM_CPM, 8, 2,
-                 lambda: fixed_settings.artm_config(8),
+                 lambda: fixed_settings.artm_config(8, artm_acq_enable=0),
                  fixed_settings.artm_coefficient_image,
                  lambda: fixed_settings.artm_scales()["correlation"], 4),
 }

@@ -7,7 +7,7 @@ from cwmodel.fixed_detector import turn_record
 
 
 def _open_loop(samples_per_symbol, **overrides):
-    return fixed_settings.open_loop(fixed_settings.artm_config(samples_per_symbol)).copy(**overrides)
+    return fixed_settings.open_loop(fixed_settings.artm_config(samples_per_symbol, artm_acq_enable=0)).copy(**overrides)
 
 
 def _run(signal, config, epochs=()):
@@ -19,7 +19,7 @@ def _run(signal, config, epochs=()):
 
 @pytest.mark.parametrize("samples_per_symbol", [8, 4])
 def test_settings(samples_per_symbol):
-    config = fixed_settings.artm_config(samples_per_symbol)
+    config = fixed_settings.artm_config(samples_per_symbol, artm_acq_enable=0)
     assert config.mode == fixed_common.MODE_ARTM
     assert config.counter_step == round(4 / samples_per_symbol * 2**31)
     assert config.counter_reciprocal == round(2**45 / config.counter_step)
@@ -82,7 +82,7 @@ def test_two_bits_per_symbol_share_flags():
 
 def test_loops_closed_clean_signal():
     signal = lock_sweep.artm_signal(900, 8, 8, carrier_phase=0.7, timing_offset=0.05, frequency_offset=0.001)
-    config = fixed_settings.artm_config(8, fll_shift=31, freq_dwell=64)
+    config = fixed_settings.artm_config(8, artm_acq_enable=0, fll_shift=31, freq_dwell=64)
     result = _run(signal, config)
     lock = result.first_locked_symbol()
     assert lock is not None and lock < 500
@@ -97,7 +97,7 @@ def test_loops_closed_clean_signal():
 def _retry_case(parity_offset):
     signal = lock_sweep.artm_signal(1100, 3, 8, ebn0_db=12, carrier_phase=0.5, timing_offset=0.05,
                                     frequency_offset=0.001, fade=(0, 420))
-    config = fixed_settings.artm_config(8, parity_offset=parity_offset, fll_shift=31, freq_dwell=100,
+    config = fixed_settings.artm_config(8, artm_acq_enable=0, parity_offset=parity_offset, fll_shift=31, freq_dwell=100,
                                         phase_dwell=300)
     return signal, config, _run(signal, config)
 
@@ -131,7 +131,7 @@ def test_parity_retry_flips_once_then_locks():
 
 def test_retry_spent_then_reacquires():
     signal = lock_sweep.artm_signal(900, 4, 8, ebn0_db=12, fade=(0, 900))
-    config = fixed_settings.artm_config(8, fll_shift=31, freq_dwell=50, phase_dwell=150)
+    config = fixed_settings.artm_config(8, artm_acq_enable=0, fll_shift=31, freq_dwell=50, phase_dwell=150)
     result = _run(signal, config)
     states = result.trace.states
     flips = [event.source for event in result.trace.events if event.parity_flip]
@@ -158,7 +158,8 @@ def test_retry_stays_off_outside_artm():
 
 def test_metric_spread_near_full_scale():
     signal = lock_sweep.artm_signal(600, 9, 8, ebn0_db=12, carrier_phase=0.2, timing_offset=0.05, level=1.45)
-    config = fixed_settings.artm_config(8, agc_enable=0, agc_gain_init=8192, fll_shift=31, freq_dwell=64)
+    config = fixed_settings.artm_config(8, artm_acq_enable=0, agc_enable=0, agc_gain_init=8192, fll_shift=31,
+                                     freq_dwell=64)
     result = _run(signal, config)
     records = np.abs(np.array(result.trace.mf_records, dtype=np.int64))
     assert records.max() >= 20000
