@@ -125,15 +125,9 @@ TESTS = [
 
 # Tests listed as failing in doc/known_issues.rst, with the reason given there
 EXPECTED_FAILURES = {
-    "artm_late_starts_4_sps": "in ARTM with the acquisition on the model takes the tail term Ibias off the loop input's C_q and the "
-                  "RTL does not, so a cell that passes in the model fails in the RTL",
-    "artm_wrong_estimate_later_cell": "in ARTM with the acquisition on the model takes the tail term Ibias off the loop input's C_q and the "
-                  "RTL does not, so a cell that passes in the model fails in the RTL",
-    "artm_acq_epochs_live": "in ARTM with the acquisition on the model takes the tail term Ibias off the loop input's C_q and the "
-                  "RTL does not, so a cell that passes in the model fails in the RTL",
-    "artm_lock_from_random_start": "with the ARTM acquisition and its recommended settings the model locks three "
-                                   "of the four starts within 3,000 symbols, and seed 206 (-2 %, +100 ppm) fails "
-                                   "all four cells on the right timing's lock metric and reacquires",
+    "artm_wrong_estimate_later_cell": "with the recommended cells of 500 symbols the cell of the other parity is the "
+                                      "fourth and starts at symbol 2,099, and the model does not lock by symbol "
+                                      "3,000; the RTL is bit-identical to the model throughout",
 }
 
 

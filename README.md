@@ -25,11 +25,11 @@ power states are reached over APB4.
 | SOQPSK-MIL, PAM detector with per-survivor phase, the 2-state trellis run once for each path class (4 states) | built, bit-exact against the model at the top level |
 | SOQPSK-TG, same detector with truncated TG pulses | built, bit-exact against the model at the top level |
 | PCM/FM, 4-state detector behind the SRC filter and a 7-tap feed-forward filter, tables for any index in registers | built, bit-exact against the model at the top level, keeps up with 20 Msym/s at 4 samples per symbol (loop delay of 12 symbols) |
-| ARTM CPM, 32-state detector with p' = 8, common tilt, parity retry | built, bit-exact against the model at the top level; lock from a random start within 3,000 symbols in few starts (see the results) |
+| ARTM CPM, 32-state detector with p' = 8, common tilt | built, bit-exact against the model at the top level; lock from a random start within 3,000 symbols in about nine starts in ten, short of every start (see the results) |
 | Carrier, frequency and timing recovery | FLL, NCO, cubic Farrow interpolator, decision-directed phase and early-late timing loops, frequency aid in phase acquisition, SOQPSK frequency discriminator. The phase loop's proportional step turns the records (PCM/FM: the lane phases) three symbols after its decision through a symbol-domain carrier phase, and only its integrator steps the NCO |
 | SOQPSK frequency discriminator | vectoring CORDIC on the interpolants in place of the cross-product FLL and the frequency aid in FREQ_ACQ (FREQ_DISC), running only while the FLL runs and cleared at a restart, built, on in the recommended SOQPSK settings, bit-exact against the model in its unit testbench and in every SOQPSK top-level test |
-| Acquisition sequencer | lock detector with hysteresis (in ARTM with a filter twice as long in LOCKED), timing limit (TIMING_LIMIT), slope rule before TRACK (PHASE_SLOPE_LIMIT), Eb/N0 estimate, reacquisition with both loop integrators and the carrier phase cleared, ARTM parity retry |
-| ARTM frequency and parity estimator | not built. The bit-exact model of the planned fourth-power estimator found its line at the level of the self-noise of the partial-response pulse, and the fallback search over frequency bins locked 4 of 16 starts (`doc/known_issues.rst`) |
+| Acquisition sequencer | lock detector with hysteresis (in ARTM with a filter twice as long in LOCKED), timing limit (TIMING_LIMIT), slope rule before TRACK (PHASE_SLOPE_LIMIT), Eb/N0 estimate, reacquisition with both loop integrators and the carrier phase cleared, ARTM cells (or the parity retry with ARTM_ACQ.ENABLE at 0) |
+| ARTM acquisition (ARTM_ACQ.ENABLE) | built, on in the recommended ARTM settings, bit-exact against the model at the top level: a timing and parity estimate in FREQ_ACQ from the squared phase turn over a symbol at four window phases (on the CORDIC of the frequency discriminator), a slip of whole interpolants onto the chosen phase, up to four cells of timing and parity, and per-survivor phase in the trellis whose best state drives the NCO integrator, with a fine-phase slope rule and gear before TRACK. With ENABLE at 0 the former acquisition (cross-product FLL, phase loop, parity retry) runs as before |
 | Output | 128-entry FIFO per channel with drop count and a discontinuity flag on the first bit after a gap |
 | Control | shadow registers applied in configuration epochs, W1C status with interrupt, OFF/HOLD/RUN per channel, live mode changes |
 
