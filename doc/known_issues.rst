@@ -8,25 +8,13 @@ reported as an expected failure, so it cannot fail CI, and it leaves this list w
 Failing tests
 -------------
 
-* ``test_cw_demod[artm_lock_from_random_start]``. With the ARTM acquisition of :doc:`numerics` ("ARTM timing and
-  parity estimate", "ARTM cells") and the recommended settings of ``fixed_settings.artm_config``, the model locks
-  three of the four starts within 3,000 symbols: seeds 203 to 205 at symbols 1,473, 1,439 and 2,645, with no bit
-  error after lock and none in the 100 symbols either side of TRACK entry. Seed 206 (-2 %, +100 ppm) does not
-  lock. Its cell 0 has the right timing (phase 1 for a start 0.24 symbol late), but its lock metric peaks at
-  10,238 against the cell threshold of 10,585 while the NCO stands at -0.56 % of the symbol rate against the -2 %
-  carrier at the cell's start. Cells 1 to 3 fail as well, and cell 0 of the reacquisition, entered at symbol
-  2,599, reaches 15,493. These figures come from model runs of the test's four 3,200-symbol frames alone. The
-  test has not been run on the RTL of this acquisition.
-* ``test_cw_demod[artm_late_starts_4_sps]``, ``[artm_wrong_estimate_later_cell]`` and ``[artm_acq_epochs_live]``.
-  In an ARTM epoch with ``artm_acq_enable = 1`` the model (``fixed_artm.ArtmTrellis.step``) subtracts the tail
-  term ``Ibias_p'[u', u]`` of "Per-survivor phase" from ``C_q`` of the loop input as well, while
-  :doc:`numerics` ("Loop inputs") and the RTL take ``C_q`` without it. The lock metric of the RTL is then lower,
-  a cell that passes its threshold in the model fails in the RTL, and the bits part at the first such cell
-  (symbol 942 of the 0.45-symbol start, 1,806 of the forced estimate, 1,136 of the epochs). With
-  ``TIMING_KP_ACQ`` at 0 the forced start stays bit-identical through the model's pass at symbol 1,782, and a
-  copy of the model without the subtraction reproduces every bit of the RTL over the first 1,300 symbols of the
-  0.45-symbol start and the first 2,000 of the forced estimate. That copy locks none of the new tests' starts and
-  none of the four random starts, because no cell then reaches the cell threshold of 0.66.
+* ``test_cw_demod[artm_wrong_estimate_later_cell]``. The estimate is forced wrong with ``EST_LENGTH_LOG2 = 0``
+  (a sum over one symbol) on seed 315 at 4 samples per symbol, +1 % and -100 ppm, so that cell 0 lands on the
+  wrong parity and the other parity comes only with cell 3. With the recommended cells of 500 symbols the four
+  cells start at symbols 599, 1,099, 1,599 and 2,099, and the model has not locked by symbol 3,000, so the
+  test's claim of a lock within 3,000 symbols fails. The RTL is bit-identical to the model through all four
+  cells and ARTM_EST_RESULT reads as the model's decision. With the former cells of 350 symbols the same start
+  locked in cell 3 at symbol 2,423. This is the lock-time cost of a fourth cell, see "Missed targets".
 * ``dv/model/tests/test_soqpsk_class.py::test_quarter_turn_with_the_timing_limit_keeps_the_lock[soqpsk_tg]``.
   SOQPSK-TG seed 2 of the quarter-turn run with the recommended ``timing_limit`` (300 ppm) loses its lock 58
   symbols after the turn, before the other class takes the lead (see the quarter-turn entry under
@@ -58,23 +46,28 @@ Missed targets
   to 830, and in the hold run at 9.4 dB the start at 4 samples per symbol locked on its second attempt (symbol
   1,865, against 853 at the gain of 0.02). SOQPSK-MIL keeps its tracking gain of 0.02 and was not tried at
   0.01 (:doc:`numerics`, "Tracking gain").
-* ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm. With the lock
-  metric of :doc:`numerics` ("ARTM lock metric") and the settings of ``fixed_settings.artm_config`` (FLL gain
-  1/4096 per sample, ``freq_dwell`` 600, ``phase_dwell`` 300, thresholds 0.5 and 0.38), ``make lock-artm`` locks
-  6 of 50 random starts at 8 samples per symbol in time with a BER below 1 % after lock (worst lock at symbol
-  2,470), and 2 of 20 at 4 samples per symbol (worst at symbol 2,130), with the symbol-domain carrier phase,
-  the recommended ARTM acquisition phase gain of 0.06, the former tracking gain of 0.01 and the slope rule off
-  (not repeated with the tracking gain of 0.02 and the slower lock filter in LOCKED). Three more starts at 8 samples
-  per symbol locked with a BER of 1.7 % to 2.5 % and one only at symbol 3,168, and the others never locked.
-  With a gain of 0.1 it was 12 of 50 and 2 of 20, but 0.1 made the parity retry of two top-level tests run out
-  of dwell (:doc:`numerics`, "Acquisition pull-in"). With the phase step in the NCO and a gain of 0.04 it was
-  8 of 50 (worst 2,216) and 2 of 20 (worst 2,483). The phase loop alone pulls ARTM in from only
-  0.25 % to 0.5 % of the symbol rate (:doc:`numerics`, "Acquisition pull-in"), so the faster loop does not
-  replace a frequency estimator for ARTM. With the former
-  lock metric (``|C_i|``, thresholds 0.4 and 0.25, FLL gain 1/1024, ``phase_dwell`` 800) all starts reached
-  LOCKED by symbol 729, but only 3 of 50 and 1 of 20 with a BER below 1 %, the rest on a false lock. The
-  remaining miss is frequency acquisition (see "Weaknesses"). The RTL takes the same lock metric, and
-  ``test_cw_demod[artm_lock_from_random_start]`` fails on it (see "Failing tests").
+* ARTM lock within 3,000 symbols at Eb/N0 = 12 dB with +-2 % carrier offset and +-100 ppm, every start. With
+  the ARTM acquisition of :doc:`numerics` ("ARTM timing and parity estimate", "ARTM cells", "Per-survivor phase")
+  and the recommended settings of ``fixed_settings.artm_config``, ``make lock-artm`` over 200 random starts per
+  rate (offsets drawn over the whole +-2 % and +-100 ppm, random phase and timing) locks truly, with a BER below
+  1 % after lock, in 179 of 200 starts at 8 samples per symbol (median 1,739 symbols, worst 2,979) and 167 of
+  200 at 4. At 8 samples per symbol one start locked falsely after symbol 3,000 (BER 0.27), and two entered
+  TRACK with the NCO more than 0.03 % off (0.046 % and 0.071 %); at 4, one (0.043 %). The former acquisition
+  locked 6 of 50 and 2 of 20. Two causes remain. The fine-phase change carries only part of a large carrier
+  (0.28 of it at 1 %, 0.11 at 1.5 %, 0.04 at 2 %), so the integrator pulls a large residual in slowly, and the
+  NCO loop through ``PHASE_KF_ACQ`` (about 13 symbols of delay) rings at the gain of 1/16, so a data stretch can
+  kick a right cell's NCO by 0.5 % to 1 %. Starts whose best and runner-up phases both miss the timing need cell
+  2 or 3, which the cells of 500 symbols push past 2,000 symbols. Two attempts within the design were measured:
+  the zero-delay phase error of the first form of the per-survivor phase (no pull-in beyond about 0.1 %), and the
+  one-symbol-late error with the tail constant and the change of the best state's fine phase (the figures
+  above). The four starts of ``test_cw_demod[artm_lock_from_random_start]`` all lock within 3,000 symbols, bit
+  for bit.
+* ARTM lock held at its Eb/N0 of BER 1e-4 (10 dB) over 100,000 symbols from a random start with a 2 % offset,
+  and the ARTM BER of the whole channel from acquisition, were not measured with the new acquisition. The
+  recommended ARTM lock thresholds are now 0.72 and 0.45 of the decided correlation amplitude (0.5 and 0.38
+  before), measured for acquisition only, and the lock metric of the new acquisition takes ``C_q`` without its
+  tail term. The hold figures of :doc:`verification` belong to the former acquisition
+  (``artm_acq_enable = 0``), with which ``make ber`` still measures the ARTM channel in tracking.
 * Layout at 480 MHz with no negative slack is shown for ``cw_reset_sync``, ``cw_coef_ram``, ``cw_bit_out``,
   ``cw_out_buffer``, ``cw_acq_seq``, ``cw_interp`` and ``cw_freq_acq`` only. ``cw_survivor`` routes every net
   with no DRC violation and meets setup (+72.9 ps at WC, +455.0 ps at BC), but misses hold at the fast corner
@@ -110,14 +103,7 @@ Missed targets
 Features not built
 ------------------
 
-* The ARTM frequency and parity estimator of :doc:`numerics` ("ARTM frequency and parity estimator") is
-  specified but not in the RTL. Its bit-exact model found the fourth-power line at the level of the
-  self-noise of the partial-response pulse, with an rms frequency residual of 5 to 7 % of the symbol rate (1.15 %
-  with no estimate at all) and the right parity in
-  19 to 25 of 50 starts, so it would not help the ARTM lock target, and the fallback search over frequency bins
-  locked 4 of 16 starts (:doc:`verification`, "ARTM frequency and parity estimator"). ARTM acquires with the
-  cross-product FLL, the phase loop and the parity retry, and the lock target stays missed (see above). The
-  design review rows V1 and V4, which concern the estimator, are not covered.
+None at present.
 
 Tests not yet written
 ---------------------
@@ -156,6 +142,22 @@ Limits of this release
 
 Weaknesses
 ----------
+
+* No test drives an interpolant slip that discards both interpolants of one basepoint (a slip of 2 or 3 that
+  starts on a basepoint with a double underflow). A fault that lets the second of them through survived
+  ``test_interp.py``; the checker assertion ``DropsNeverReachBank`` would catch it if a run reached the case.
+* The changed units of the ARTM acquisition (``cw_acs``, ``cw_branch_metric``, ``cw_freq_disc``, ``cw_interp``,
+  ``cw_acq_seq``, ``cw_sync_loops``, ``cw_ctrl_regs``) were not synthesized after their last change, and none
+  of them was laid out. ``cw_acs`` (+599.5 ps) and ``cw_branch_metric`` (+105.8 ps) were synthesized alone at
+  the slow corner on the first form of the per-survivor phase, before the one-symbol-late error; the others not
+  at all. ``make power`` and ``make gls`` were not repeated, so the power figures do not include the estimate
+  or the fine phases.
+* After a restarting epoch between two ARTM epochs with the acquisition on (a change of ``counter_step``, for
+  instance), the first three records take the gear of the epoch before, as :doc:`numerics` ("ARTM cells")
+  states. They step fine phases in a trellis that the restart has just flushed. The RTL and the model agree,
+  and no test places such an epoch.
+* The entries below on ARTM frequency acquisition, the parity retry and the ARTM hold describe the former ARTM
+  acquisition, which still runs with ``ARTM_ACQ.ENABLE`` at 0.
 
 * The integrator delay of SOQPSK-TG differs between the "Loop delays" table of :doc:`numerics` (``L'`` of
   6, from a window centre of 18 interpolants) and ``python -m cwmodel.phase_pull_in --margin``, which prints
