@@ -95,7 +95,11 @@ Missed targets
   ``adopt`` is the same with the mutant. Both harnesses model the mutated register beside the unit rather
   than compile a mutated copy. Rows m013 and m015 left the table because
   their lines of the former ``cw_branch_metric.sv`` are gone. Row m002 (the warm-up compare of the ingress
-  meter) left it too, because the loop delay now depends on the mode and that line is gone.
+  meter) left it too, because the loop delay now depends on the mode and that line is gone. Row m042 (the turn of
+  ``cw_freq_disc.sv`` times four) left because the ARTM estimate rewrote its line, and row m065 because it did
+  not build.
+  After the ARTM acquisition the 41 moved or new rows were run on their own (39 killed, m035 and m053 waived),
+  but the 20 rows whose lines did not move and a whole ``make mutants-ci`` were not run again.
 
 Features not built
 ------------------

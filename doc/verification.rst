@@ -1130,6 +1130,80 @@ of the same epoch, so the sequencer now derives it from the limit register and t
 line the row left the table. eqy proved 330 of the 331 partitions of ``cw_acq_seq`` equal for m057 and could
 not decide the partition of the flag on its own.
 
+The ARTM acquisition moved the lines of 33 rows in nine files, and each of those rows kept its text and took
+the new line number. Where the text occurs more than once in its file, we followed the row's own line through
+``git diff`` of the RTL since the table last matched it. For three rows that is not the occurrence nearest the
+old number: m034 stays on the runner loop of ``cw_acs.sv`` (line 527, the new fine-step loop at 477 is nearer),
+m043 on the second write of ``angle_history_q`` in ``cw_freq_disc.sv`` (421, not 419), and m052 on the reset of
+the turn jobs in ``cw_branch_metric.sv`` (354, not the carrier-phase queue at 313). Row m042 (the turn of
+``cw_freq_disc.sv`` times four) left the table, because the ARTM estimate split that line into ``angle_turn``
+and a separate shift.
+
+Rows m060 to m068 were then drawn by ``scripts/draw_mutants.sh`` over the six units of the acquisition, two
+each for the sequencer and the loops and one for each of the other four units, half of them in control logic.
+The script draws from every line of a unit and cannot be held to the lines that the acquisition added, so of
+the rows kept only m060 (``seq_surv_locked``) lies on such a line. m065 swapped the port name ``previous_decision_entry`` of
+``cw_branch_metric.sv`` for another name, because the script takes any name containing ``_en`` for an enable.
+It did not build, so it left the table and m068 was drawn in its place. The sequencer and loop rows name
+``test_loops_artm_acq[72]``, and the freq_disc and interp rows name their whole bench, because the drawn line
+could be in any of its cases.
+
+The table now holds 61 rows, every one of a unit in ``dv/mutants/units_ci.txt``. The 33 moved rows and the 8
+new ones ran with ``scripts/run_mutants.sh`` and their ids, in three runs on four cores (the seven
+``test_detector`` rows and m068 on their own): 39 were killed, m035 and m053 survived as waived, and m065 did
+not build. Every new row was killed by the test it names. The 20 rows whose lines did not move were not run
+again, and neither was a whole ``make mutants-ci`` of this table.
+
+.. list-table:: New rows
+   :header-rows: 1
+   :widths: 10 16 40 14 20
+
+   * - row
+     - unit
+     - fault
+     - kind
+     - result
+   * - m060
+     - ``cw_acq_seq``
+     - ``seq_surv_locked`` on ``!=`` instead of ``==`` LOCKED
+     - control
+     - killed
+   * - m061
+     - ``cw_acq_seq``
+     - ``retry_q`` set on a restart
+     - data
+     - killed
+   * - m062
+     - ``cw_sync_loops``
+     - ``agc_subsample_q`` on ``!=`` instead of ``==`` TRACK
+     - control
+     - killed
+   * - m063
+     - ``cw_sync_loops``
+     - ``busy_q`` set at reset
+     - data
+     - killed
+   * - m064
+     - ``cw_acs``
+     - ``if (valid_s6)`` inverted
+     - control
+     - killed
+   * - m066
+     - ``cw_freq_disc``
+     - ``valid_t2`` set at reset
+     - control
+     - killed
+   * - m067
+     - ``cw_interp``
+     - ``value3`` with ``- difference_01``
+     - data
+     - killed
+   * - m068
+     - ``cw_branch_metric``
+     - ``issuing_q`` cleared instead of set (``cw_branch_metric_artm.sv``)
+     - data
+     - killed
+
 ``scripts/run_mutants.sh`` applies each row to its own copy of the repository in ``build/mutants/<id>`` and runs
 there only the test named in the row, so only that test's bench is built. A row counts as killed only when its
 test fails on the mutant and passes on an unchanged copy. The unchanged copy is shared by every test of the
