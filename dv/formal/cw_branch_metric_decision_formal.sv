@@ -18,6 +18,7 @@ module cw_branch_metric_decision_formal
     input logic        [  CW_PSP_STEP_WIDTH-1:0] acs_bm_decision_step,
     input cw_bm_slot_t                           slot_decision_slot,
     input cw_bm_entry_t [   CW_BM_ENTRIES-1:0]   previous_decision_entry,
+    input logic        [   CW_BM_ENTRIES-1:0][CW_BM_BIAS_WIDTH-1:0] previous_decision_bias,
 
     // Preparation jobs of any mode, each waiting while the loop inputs use the multipliers
     input logic       prep_job_valid,
@@ -51,6 +52,7 @@ module cw_branch_metric_decision_formal
       .acs_bm_decision_step       (acs_bm_decision_step),
       .slot_decision_slot         (slot_decision_slot),
       .previous_decision_entry    (previous_decision_entry),
+      .previous_decision_bias     (previous_decision_bias),
       .decision_job_valid         (decision_job_valid),
       .decision_job               (decision_job),
       .multiply_result_valid      (result_valid),
