@@ -2317,6 +2317,41 @@ by ``make coverage``.
    * - APB access waiting on a cache load
      - ``test_mf_bank.py``
 
+ARTM acquisition in the model
+-----------------------------
+
+``make lock-artm`` (``python -m cwmodel.lock_sweep --starts 200 --sps 8`` and ``--sps 4``, 4 processes) runs the
+recommended ARTM settings with ``artm_acq_enable = 1`` over 200 random starts per rate at Eb/N0 = 12 dB, with
+random carrier phase and timing, a carrier offset drawn uniformly over +-2 % of the symbol rate and a rate error
+drawn over +-100 ppm. A start counts when it reaches LOCKED within 3,000 symbols with a BER below 1 % after lock.
+The run also reports false locks and every start that enters TRACK with the NCO more than 0.03 % off.
+
+======================= ==================== ==================== =================
+rate                    true locks in time   false locks          TRACK with NCO off
+======================= ==================== ==================== =================
+8 samples per symbol    179 of 200           1 (after 3,000)      2 (0.046 %, 0.071 %)
+4 samples per symbol    167 of 200           0                    1 (0.043 %)
+======================= ==================== ==================== =================
+
+At 8 samples per symbol the median lock is at symbol 1,739 and 90 % lock by 2,458. By carrier offset the true
+locks are 43 of 46 up to 0.5 %, 47 of 52 from 0.5 % to 1 %, 47 of 52 from 1 % to 1.5 % and 42 of 50 above. By
+the first cell whose slip lands within 1/8 symbol of the symbol start (with the clock drift of FREQ_ACQ), that
+cell is cell 0 in 125 starts (118 locked), cell 1 in 59 (54), cell 2 in 13 (7), and none in 3 (0). The settings
+came from pilot runs of 40 starts (``--first-seed 1000 --set ...``): judging a cell once at symbol 350 of the
+cell against 0.45 locked 17 of 24, a pass as soon as the lock metric clears the cell threshold with cells of
+500 symbols at 0.686 and lock thresholds of 0.72 and 0.45 locked 34 of 40, an integrator gain of 1/16 in place
+of 1/32 36, and a PHASE_DWELL of 2,000 38.
+
+Before the sequencer we checked the per-survivor phase alone (``python -m cwmodel.psp_study``), on the right
+timing and parity with the FLL frozen and the sequencer held in PHASE_ACQ. With the zero-delay phase error of
+the candidate's own hypothesis the trellis took the carrier in pi/8 turns and held a BER below 1 % only up to
+about 0.1 % of the symbol rate at every gain from 0.096 to 0.77, and the step into the best state was biased by
+18 to 70 units per symbol at no offset. The error one symbol late with the tail constant, and the change of the
+best state's fine phase as the loop input, pulled in every offset from -2 % to +2 % within 500 to 1,000 symbols
+at a gain of 0.38 with an integrator gain of 1/32, with a BER of 0 to 0.003 in every 500-symbol window after.
+The specification took that second form. The ARTM hold at 10 dB and the ARTM BER from acquisition were not run
+with the new acquisition.
+
 ARTM timing and parity estimate
 -------------------------------
 
