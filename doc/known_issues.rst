@@ -69,15 +69,17 @@ Missed targets
   tail term. The hold figures of :doc:`verification` belong to the former acquisition
   (``artm_acq_enable = 0``), with which ``make ber`` still measures the ARTM channel in tracking.
 * Layout at 480 MHz with no negative slack is shown for ``cw_reset_sync``, ``cw_coef_ram``, ``cw_bit_out``,
-  ``cw_out_buffer``, ``cw_acq_seq``, ``cw_interp`` and ``cw_freq_acq`` only. ``cw_survivor`` routes every net
+  ``cw_out_buffer``, ``cw_acq_seq``, ``cw_interp``, ``cw_freq_acq``, ``cw_ingress`` and ``cw_agc`` only, and none
+  of them on the RTL of the ARTM acquisition (``cw_acq_seq``, ``cw_interp`` and ``cw_freq_acq`` changed after
+  their layouts, and ``cw_ingress`` and ``cw_agc`` carry the wider loop event). ``cw_survivor`` routes every net
   with no DRC violation and meets setup (+72.9 ps at WC, +455.0 ps at BC), but misses hold at the fast corner
   by 3.5 ps on 17 endpoints with its 5 ps hold margin, on its third layout (the earlier two missed by 5.2 and
   10.0 ps at the RAM macro). Its failing endpoints were not traced. ``cw_acs`` and ``cw_mf_bank`` were stopped
   in detailed routing by the out-of-memory killer of the shared machine, ``cw_ctrl`` (at ``NUM_CHANNELS=1``,
   after its hold repair reached +10 ps with a raised buffer limit) and ``cw_freq_disc`` were still in detailed
   routing when the layouts of this release were stopped, ``cw_branch_metric`` (full size, past 40,000 cells with no size parameter)
-  was stopped after global placement, and ``cw_agc``, ``cw_sync_loops`` and ``cw_ingress`` were not
-  reached. See :doc:`verification` ("Layout").
+  was stopped after global placement, a second layout of ``cw_mf_bank`` was stopped in detailed routing for lack
+  of time, and ``cw_sync_loops`` was not reached. See :doc:`verification` ("Layout").
 * ``make power`` and the netlist of ``make gls`` belong to the RTL of commit 71c5d09, before the fixes found by
   reading the RTL (the AGC clamp, the APPLY in HOLD, the resets of control flops, the tap-window check), the
   restart key and the ARTM lock filter in LOCKED. Neither was repeated on the final RTL for lack of machine

@@ -1915,11 +1915,16 @@ above about 1,000 NAND2 equivalents as a module.
    * - ``cw_mf_bank``
      - 32,567
      - full size
-     - not finished. Its detailed routing was stopped by the out-of-memory killer in its first pass, at 7.9 GB
+     - not finished. Its detailed routing was stopped by the out-of-memory killer in its first pass, at 7.9 GB.
+       A second layout, alone on the machine but beside the CI run and the model sweeps, was stopped in its
+       first optimization pass of detailed routing (7,040 violations after the initial pass) for lack of time
    * - ``cw_ingress``
      - 17,951
      - full size
-     - not reached
+     - met on the RTL of commit d9bbbbf (19,763 cells, 3,213 flops, 2,709 um2). Every net routed, no DRC
+       violation, setup +161.2 ps at WC and +725.2 ps at BC, hold +60.9 ps and +6.8 ps, recovery +1,142.1 ps and
+       removal +55.3 ps. The ARTM acquisition later widened the loop events it queues by the 2-bit slip field,
+       and that RTL was not laid out
    * - ``cw_sync_loops``
      - 15,257
      - full size
@@ -1939,7 +1944,9 @@ above about 1,000 NAND2 equivalents as a module.
    * - ``cw_agc``
      - 9,406
      - full size
-     - not reached
+     - met on the RTL of commit d9bbbbf (10,108 cells, 977 flops, 1,304 um2). Every net routed, no DRC
+       violation, setup +250.5 ps at WC and +879.7 ps at BC, hold +55.7 ps and +6.2 ps, recovery +1,098.1 ps and
+       removal +55.7 ps. Its sample records later grew by the 2-bit slip field of their loop event
    * - ``cw_freq_disc``
      - 8,518 and the vectoring CORDIC (6,996)
      - full size

@@ -140,7 +140,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,125,254 cells, 127,347 flops, 152,891 um2 with 8 RAM macros, worst setup slack +246 ps on data pins before placement, no failing path, on the RTL of commit aed7b25 (3 hours 4 minutes on a shared machine). The later changes to `cw_acq_seq` and `cw_mf_bank` only name signals and constants, and an equivalence check of each against its former version (Yosys `equiv_induct`, run outside the repository, with the clock gate of `cw_mf_bank` taken as a wire) found every register and output the same | `make synth` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | `cw_demod` with `NUM_CHANNELS=1` (one channel and its registers) on the RTL of commit 71c5d09: 282,882 cells, 31,904 flops, 38,290 um2 with 2 RAM macros, worst setup slack +266 ps before placement, no failing path. `cw_channel` alone, on the RTL before the last changes of the sequencer: 267,694 cells, 28,443 flops, +257 ps | `make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1"` (run by `make gls`), `make synth TOP=cw_channel` |
 | Units alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement on the RTL of commit 12c2958 (the fixes found by reading the RTL, the restart key and the ARTM lock filter in LOCKED): `cw_acq_seq` +202 ps (11,878 cells), `cw_agc` +469 ps (9,357), `cw_freq_disc` +382 ps (13,744), `cw_ctrl` +713 ps (62,861, four channels of registers), `cw_mf_bank` +141 ps (32,132), `cw_survivor` +160 ps (6,713 and one RAM macro), `cw_interp` +503 ps (14,624), `cw_acs` +623 ps (32,312), no failing path. From the earlier run, unchanged since: `cw_branch_metric` +143 ps (79,253 cells), `cw_sync_loops` +357 ps, `cw_freq_acq` +661 ps | `make synth TOP=cw_acq_seq` (and the others) |
-| Layout of each unit alone, ASAP7, 480 MHz, slow (WC) and fast (BC) corners, every port with minimum and maximum delays from a leaf of the unit's clock tree, reset recovery and removal timed | every net routed, no DRC violation, no negative setup or hold slack | missed. Met by `cw_reset_sync`, `cw_coef_ram`, `cw_bit_out`, `cw_out_buffer` (hold at BC +6.0 ps with the 10 ps margin, its first layout missed by 0.4 ps), `cw_acq_seq`, `cw_interp` and `cw_freq_acq`. `cw_survivor` routes every net with no DRC violation and meets setup, but misses hold at BC by 3.5 ps on 17 endpoints (third layout). `cw_acs` and `cw_mf_bank` were stopped in detailed routing by the machine's out-of-memory killer, `cw_ctrl` (`NUM_CHANNELS=1`) and `cw_freq_disc` were still in detailed routing when the layouts of this release were stopped, `cw_branch_metric` (full size, no size parameter) was stopped after global placement, and `cw_agc`, `cw_sync_loops` and `cw_ingress` were not reached. Figures of the RTL of commit aed7b25, except `cw_reset_sync`, `cw_coef_ram` and `cw_bit_out` (71c5d09, RTL unchanged since) (`doc/verification.rst`, "Layout") | `make pnr UNIT=cw_xxx`, then `make pnr-report` |
+| Layout of each unit alone, ASAP7, 480 MHz, slow (WC) and fast (BC) corners, every port with minimum and maximum delays from a leaf of the unit's clock tree, reset recovery and removal timed | every net routed, no DRC violation, no negative setup or hold slack | missed. Met by `cw_reset_sync`, `cw_coef_ram`, `cw_bit_out`, `cw_out_buffer` (hold at BC +6.0 ps with the 10 ps margin, its first layout missed by 0.4 ps), `cw_acq_seq`, `cw_interp`, `cw_freq_acq`, and `cw_ingress` and `cw_agc` (RTL of commit d9bbbbf, before the 2-bit slip field widened the loop events they carry). None of the units that the ARTM acquisition changed was laid out again on its new RTL. `cw_survivor` routes every net with no DRC violation and meets setup, but misses hold at BC by 3.5 ps on 17 endpoints (third layout). `cw_acs` and `cw_mf_bank` were stopped in detailed routing by the machine's out-of-memory killer, `cw_ctrl` (`NUM_CHANNELS=1`) and `cw_freq_disc` were still in detailed routing when the layouts of this release were stopped, `cw_branch_metric` (full size, no size parameter) was stopped after global placement, and `cw_sync_loops` was not reached. A second layout of `cw_mf_bank` was stopped in detailed routing for lack of time. Figures of the RTL of commit aed7b25, except `cw_reset_sync`, `cw_coef_ram` and `cw_bit_out` (71c5d09, RTL unchanged since) (`doc/verification.rst`, "Layout") | `make pnr UNIT=cw_xxx`, then `make pnr-report` |
 | Gate-level tests of the one-channel netlist (`NUM_CHANNELS=1`): from X in Icarus, and `test_cw_demod[bit_identical_4000_symbols]` | every control output known after reset, bits identical to the model | met on the one-channel netlist of the RTL of commit 71c5d09 (282,882 cells, 31,904 flops, 2 RAM macros, synthesized in 29 minutes): from X in Icarus every control output is known through reset and bring-up (`bring_up_from_x`, 2,306 cycles in 130 s), and `bit_identical_4000_symbols` passes in Verilator (3,968 bits, 102,193 cycles). `make gls` passed end to end in 32 minutes: 3 for Icarus, then 6 of flattening, 11 of Verilator, 5 of gcc and 203 s of test. In a short frame from X, Icarus loses `s_axis_tready` at edge 2,094 to its own X pessimism in the matched-filter accumulator (expected failure, known issue) | `make gls` |
 | Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 36.0 mW, SOQPSK-MIL at 20 Mb/s 13.6 mW (37.6 %), OFF 0.139 mW (0.39 %), HOLD 0.116 mW (0.32 %), on a one-channel netlist with the logic of commit 71c5d09, the carrier-phase turn and the discriminator running only in FREQ_ACQ (not repeated after the later changes, which add resets, a register check and one shift) (0.05 mW of the SOQPSK channel, against 0.52 mW when it ran in every state). The branch metrics take 25.1 mW of the ARTM channel and 2.3 mW of the SOQPSK channel, and the MF bank (4.5 mW) and interpolator (4.1 mW) most of the SOQPSK channel. Leakage (0.3 mW a channel, mostly the RAM macros) is not counted | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
 | Line and branch coverage of the RTL over the whole of `make test`, counted from the end of the first reset | 90 % of lines and of branches | lines 97.8 % (3,520 of 3,598), branches 99.5 % (1,203 of 1,209), on commit 1cd3137, with 74 lines and 9 branches of return-only function arms left out that Verilator cannot count. Their cover properties show 64 of the 66 arms reached, the two PCM/FM table-entry saturation arms not | `make coverage` (in `.ci/run` on a clean clone) |
