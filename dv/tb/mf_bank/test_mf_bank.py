@@ -67,7 +67,8 @@ CHAN_CFG = Packed(
     ("phase_dwell", 16), ("freq_aid_dwell", 16), ("track_dwell", 16), ("lock_shift", 4),
     ("lock_on_threshold", 20), ("lock_off_threshold", 20), ("ebn0_window_log2", 4),
     ("timing_limit", 31), ("freq_disc_enable", 1), ("freq_disc_mant", 8), ("freq_disc_shift", 5),
-    ("phase_slope_limit", 32),
+    ("phase_slope_limit", 32), ("artm_acq_enable", 1), ("artm_est_length_log2", 4), ("psp_shift", 5),
+    ("psp_gear_shift", 4), ("cell_dwell", 16), ("psp_gear_time", 16), ("cell_threshold", 20),
 )
 
 
