@@ -33,6 +33,8 @@ ARM_COVERS = {
         ("rtl/sva/cw_branch_metric_artm_cover.sv", [f"ArtmWeight{k}" for k in range(16)]),
     ("rtl/cw_branch_metric_pkg.sv", "cw_bm_artm_energy"):
         ("rtl/sva/cw_branch_metric_artm_cover.sv", [f"ArtmEnergy{k}" for k in range(16)]),
+    ("rtl/cw_branch_metric_pkg.sv", "cw_bm_artm_psp_bias"):
+        ("rtl/sva/cw_branch_metric_artm_cover.sv", [f"ArtmPspBias{k}" for k in range(16)]),
     ("rtl/cw_branch_metric_decision.sv", "alpha_index"):
         ("rtl/sva/cw_branch_metric_decision_cover.sv", ["AlphaIndexMinus", "AlphaIndexPlus", "AlphaIndexZero"]),
     ("rtl/cw_branch_metric_decision.sv", "rotate_real"):

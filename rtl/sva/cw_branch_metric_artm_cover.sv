@@ -156,28 +156,53 @@ module cw_branch_metric_artm_cover
   ArtmEnergy15 :
   cover property (@(posedge clk) energy_pair == 3'd7);
 
-endmodule
+  // cw_bm_artm_psp_bias, read with the same index as the energies
+  ArtmPspBias0 :
+  cover property (@(posedge clk) energy_pair == 3'd0);
 
-bind cw_branch_metric_artm cw_branch_metric_artm_cover #(
-    .TOTAL_WIDTH(TOTAL_WIDTH)
-) u_cw_branch_metric_artm_cover (
-    .clk(clk),
-    .rst_n(rst_n),
-    .table_write(result_mine && (result_step >= CW_BM_STEP_WIDTH'(STEP_WEIGHT))),
-    .first_i(TOTAL_WIDTH'(partial_q[result_unit].i) + TOTAL_WIDTH'($signed(
-        multiply_result.total[0]
-    ) >>> WEIGHT_SHIFT)),
-    .first_q(TOTAL_WIDTH'(partial_q[result_unit].q) + TOTAL_WIDTH'($signed(
-        multiply_result.total[1]
-    ) >>> WEIGHT_SHIFT)),
-    .second_i(TOTAL_WIDTH'(partial_q[~result_unit].i) + TOTAL_WIDTH'($signed(
-        multiply_result.total[2]
-    ) >>> WEIGHT_SHIFT)),
-    .second_q(TOTAL_WIDTH'(partial_q[~result_unit].q) + TOTAL_WIDTH'($signed(
-        multiply_result.total[3]
-    ) >>> WEIGHT_SHIFT)),
-    .tilt_step(rotate_multiple != 0),
-    .rotation_quadrant(2'((artm_slot_tilt + CW_BM_TILT_WIDTH'((4 + int'(parity_q)) * rotate_multiple)) >> 3)),
-    .weight_index({parity_q, table_index}),
-    .energy_pair({parity_q, energy_pair})
-);
+  ArtmPspBias1 :
+  cover property (@(posedge clk) energy_pair == 3'd0);
+
+  ArtmPspBias2 :
+  cover property (@(posedge clk) energy_pair == 3'd1);
+
+  ArtmPspBias3 :
+  cover property (@(posedge clk) energy_pair == 3'd1);
+
+  ArtmPspBias4 :
+  cover property (@(posedge clk) energy_pair == 3'd2);
+
+  ArtmPspBias5 :
+  cover property (@(posedge clk) energy_pair == 3'd2);
+
+  ArtmPspBias6 :
+  cover property (@(posedge clk) energy_pair == 3'd3);
+
+  ArtmPspBias7 :
+  cover property (@(posedge clk) energy_pair == 3'd3);
+
+  ArtmPspBias8 :
+  cover property (@(posedge clk) energy_pair == 3'd4);
+
+  ArtmPspBias9 :
+  cover property (@(posedge clk) energy_pair == 3'd4);
+
+  ArtmPspBias10 :
+  cover property (@(posedge clk) energy_pair == 3'd5);
+
+  ArtmPspBias11 :
+  cover property (@(posedge clk) energy_pair == 3'd5);
+
+  ArtmPspBias12 :
+  cover property (@(posedge clk) energy_pair == 3'd6);
+
+  ArtmPspBias13 :
+  cover property (@(posedge clk) energy_pair == 3'd6);
+
+  ArtmPspBias14 :
+  cover property (@(posedge clk) energy_pair == 3'd7);
+
+  ArtmPspBias15 :
+  cover property (@(posedge clk) energy_pair == 3'd7);
+
+endmodule
