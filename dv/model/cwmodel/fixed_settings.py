@@ -459,9 +459,9 @@ def artm_scales(amplitude=AGC_AMPLITUDE):
 
 
 # ARTM acquisition with the timing and parity estimate, cells and per-survivor phase (artm_acq_enable = 1)
-ARTM_PSP = dict(FREQ_DWELL=600, EST_LENGTH_LOG2=9, CELL_DWELL=500, CELL_THRESHOLD=0.686, PSP_SHIFT=2,
-                PSP_GEAR_SHIFT=2, PSP_GEAR_TIME=0, PSP_KF=1 / 16, PSP_SLOPE=0.0003, PHASE_DWELL=2000,
-                LOCK_ON=0.72, LOCK_OFF=0.45)
+ARTM_PSP = dict(FREQ_DWELL=600, EST_LENGTH_LOG2=9, CELL_DWELL=600, CELL_THRESHOLD=0.686, PSP_SHIFT=2,
+                PSP_GEAR_SHIFT=2, PSP_GEAR_TIME=0, PSP_KF=1 / 32, PSP_SLOPE=0.0003, PHASE_DWELL=2000,
+                TRACK_DWELL=64, LOCK_ON=0.72, LOCK_OFF=0.45)
 
 
 def psp_slope_limit(carrier):
@@ -495,6 +495,7 @@ def artm_config(samples_per_symbol=8, adc_peak=ADC_PEAK, artm_acq_enable=1, **ov
         phase_ki_acq_shift=0,
         phase_slope_limit=psp_slope_limit(psp["PSP_SLOPE"]),
         phase_dwell=psp["PHASE_DWELL"],
+        track_dwell=psp["TRACK_DWELL"],
         lock_on_threshold=int(round(psp["LOCK_ON"] * correlation)),
         lock_off_threshold=int(round(psp["LOCK_OFF"] * correlation)),
     )
