@@ -353,11 +353,11 @@ TRACK_DWELL 128.
 These ARTM values belong to the former acquisition (ARTM_ACQ.ENABLE at 0). The recommended ARTM settings turn
 the ARTM acquisition on and change the acquisition values as follows, at both rates unless given per rate:
 ARTM_ACQ with ENABLE 1, EST_LENGTH_LOG2 9 (sums over the last 512 symbols of FREQ_ACQ), PSP_SHIFT 2 (a fine-phase
-gain of about 0.38) and PSP_GEAR_SHIFT 2; ARTM_CELL with CELL_DWELL 500 and PSP_GEAR_TIME 0; ARTM_CELL_THRESHOLD
-11002 (0.686 of the decided correlation); PHASE_KF_ACQ 128, 14 at 8 samples per symbol and 128, 13 at 4 (an
-integrator gain of 1/16 of the fine-phase change); PHASE_SLOPE_LIMIT 5033 (0.03 % of the symbol rate over 256
-symbols); FLL_SHIFT 18; PHASE_DWELL 2000; LOCK_ON_THRESHOLD 11547 and LOCK_OFF_THRESHOLD 7217 (0.72 and 0.45).
-FREQ_DWELL, TRACK_DWELL, LOCK_SHIFT, the timing gains and the tracking gains stay as above. The lock figures of
+gain of about 0.38) and PSP_GEAR_SHIFT 2; ARTM_CELL with CELL_DWELL 600 and PSP_GEAR_TIME 0; ARTM_CELL_THRESHOLD
+11002 (0.686 of the decided correlation); PHASE_KF_ACQ 128, 15 at 8 samples per symbol and 128, 14 at 4 (an
+integrator gain of 1/32 of the fine-phase change); PHASE_SLOPE_LIMIT 5033 (0.03 % of the symbol rate over 256
+symbols); FLL_SHIFT 18; PHASE_DWELL 2000; TRACK_DWELL 64; LOCK_ON_THRESHOLD 11547 and LOCK_OFF_THRESHOLD 7217 (0.72 and 0.45).
+FREQ_DWELL, LOCK_SHIFT, the timing gains and the tracking gains stay as above. The lock figures of
 these values are in :doc:`verification` ("Acquisition in the model") and the known-issues list.
 
 ===================== ============= ============= ============= ============= ============= =============

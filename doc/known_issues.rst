@@ -10,8 +10,8 @@ Failing tests
 
 * ``test_cw_demod[artm_wrong_estimate_later_cell]``. The estimate is forced wrong with ``EST_LENGTH_LOG2 = 0``
   (a sum over one symbol) on seed 315 at 4 samples per symbol, +1 % and -100 ppm, so that cell 0 lands on the
-  wrong parity and the other parity comes only with cell 3. With the recommended cells of 500 symbols the four
-  cells start at symbols 599, 1,099, 1,599 and 2,099, and the model has not locked by symbol 3,000, so the
+  wrong parity and the other parity comes only with cell 3. With the recommended cells of 600 symbols the four
+  cells start at symbols 599, 1,199, 1,799 and 2,399, and the model has not locked by symbol 3,000, so the
   test's claim of a lock within 3,000 symbols fails. The RTL is bit-identical to the model through all four
   cells and ARTM_EST_RESULT reads as the model's decision. With the former cells of 350 symbols the same start
   locked in cell 3 at symbol 2,423. This is the lock-time cost of a fourth cell, see "Missed targets".
@@ -50,24 +50,24 @@ Missed targets
   the ARTM acquisition of :doc:`numerics` ("ARTM timing and parity estimate", "ARTM cells", "Per-survivor phase")
   and the recommended settings of ``fixed_settings.artm_config``, ``make lock-artm`` over 200 random starts per
   rate (offsets drawn over the whole +-2 % and +-100 ppm, random phase and timing) locks truly, with a BER below
-  1 % after lock, in 179 of 200 starts at 8 samples per symbol (median 1,739 symbols, worst 2,979) and 167 of
-  200 at 4. At 8 samples per symbol one start locked falsely after symbol 3,000 (BER 0.27), and two entered
-  TRACK with the NCO more than 0.03 % off (0.046 % and 0.071 %); at 4, one (0.043 %). The former acquisition
+  1 % after lock, in 184 of 200 starts at 8 samples per symbol (median 1,701 symbols, worst 2,986) and 183 of
+  200 at 4, with no false lock. Four starts at 8 samples per symbol entered TRACK with the NCO more than 0.03 %
+  off (largest 0.044 %), and one at 4 (0.040 %). The former acquisition
   locked 6 of 50 and 2 of 20. Two causes remain. The fine-phase change carries only part of a large carrier
   (0.28 of it at 1 %, 0.11 at 1.5 %, 0.04 at 2 %), so the integrator pulls a large residual in slowly, and the
-  NCO loop through ``PHASE_KF_ACQ`` (about 13 symbols of delay) rings at the gain of 1/16, so a data stretch can
-  kick a right cell's NCO by 0.5 % to 1 %. Starts whose best and runner-up phases both miss the timing need cell
-  2 or 3, which the cells of 500 symbols push past 2,000 symbols. Two attempts within the design were measured:
+  NCO loop through ``PHASE_KF_ACQ`` (about 13 symbols of delay) is kicked by single data stretches by 0.5 % to 1 %
+  in a right cell, and every cell restarts from an FLL frequency that can be 1.7 % off. Starts whose best and
+  runner-up phases both miss the timing need cell 2 or 3, which the cells of 600 symbols push past 1,800
+  symbols. Two attempts within the design were measured:
   the zero-delay phase error of the first form of the per-survivor phase (no pull-in beyond about 0.1 %), and the
   one-symbol-late error with the tail constant and the change of the best state's fine phase (the figures
   above). The four starts of ``test_cw_demod[artm_lock_from_random_start]`` all lock within 3,000 symbols, bit
   for bit.
-* ARTM lock held at its Eb/N0 of BER 1e-4 (10 dB) over 100,000 symbols from a random start with a 2 % offset,
-  and the ARTM BER of the whole channel from acquisition, were not measured with the new acquisition. The
-  recommended ARTM lock thresholds are now 0.72 and 0.45 of the decided correlation amplitude (0.5 and 0.38
-  before), measured for acquisition only, and the lock metric of the new acquisition takes ``C_q`` without its
-  tail term. The hold figures of :doc:`verification` belong to the former acquisition
-  (``artm_acq_enable = 0``), with which ``make ber`` still measures the ARTM channel in tracking.
+* The ARTM BER of the whole channel was not measured with the new acquisition, from acquisition or in
+  tracking. ``make ber`` measures the ARTM channel in tracking with the former acquisition
+  (``artm_acq_enable = 0``), so its figure does not include the NCO sine table in the rotations or ``C_q``
+  without its tail term. The ARTM hold at 10 dB was run on one start per rate (``cwmodel.lock_sweep --hold
+  100000 --first-seed 1000``, 0 lock losses), whose first lock came only at symbols 5,485 and 4,479.
 * Layout at 480 MHz with no negative slack is shown for ``cw_reset_sync``, ``cw_coef_ram``, ``cw_bit_out``,
   ``cw_out_buffer``, ``cw_acq_seq``, ``cw_interp``, ``cw_freq_acq``, ``cw_ingress`` and ``cw_agc`` only, and none
   of them on the RTL of the ARTM acquisition (``cw_acq_seq``, ``cw_interp`` and ``cw_freq_acq`` changed after
