@@ -2336,18 +2336,27 @@ The run also reports false locks and every start that enters TRACK with the NCO 
 ======================= ==================== ==================== =================
 rate                    true locks in time   false locks          TRACK with NCO off
 ======================= ==================== ==================== =================
-8 samples per symbol    179 of 200           1 (after 3,000)      2 (0.046 %, 0.071 %)
-4 samples per symbol    167 of 200           0                    1 (0.043 %)
+8 samples per symbol    184 of 200           0                    4 (largest 0.044 %)
+4 samples per symbol    183 of 200           0                    1 (0.040 %)
 ======================= ==================== ==================== =================
 
-At 8 samples per symbol the median lock is at symbol 1,739 and 90 % lock by 2,458. By carrier offset the true
-locks are 43 of 46 up to 0.5 %, 47 of 52 from 0.5 % to 1 %, 47 of 52 from 1 % to 1.5 % and 42 of 50 above. By
-the first cell whose slip lands within 1/8 symbol of the symbol start (with the clock drift of FREQ_ACQ), that
-cell is cell 0 in 125 starts (118 locked), cell 1 in 59 (54), cell 2 in 13 (7), and none in 3 (0). The settings
-came from pilot runs of 40 starts (``--first-seed 1000 --set ...``): judging a cell once at symbol 350 of the
-cell against 0.45 locked 17 of 24, a pass as soon as the lock metric clears the cell threshold with cells of
-500 symbols at 0.686 and lock thresholds of 0.72 and 0.45 locked 34 of 40, an integrator gain of 1/16 in place
-of 1/32 36, and a PHASE_DWELL of 2,000 38.
+At 8 samples per symbol the median lock is at symbol 1,701 and the worst at 2,986. The settings came from pilot
+runs of 40 starts (``--first-seed 1000 --set ...``): judging a cell once at symbol 350 of the cell against 0.45
+locked 17 of 24, a pass as soon as the lock metric clears the cell threshold with cells of 500 symbols at 0.686
+and lock thresholds of 0.72 and 0.45 34 of 40, and a PHASE_DWELL of 2,000 38. Over 200 starts an integrator gain
+of 1/16 gave 179 and 167 (it rings through the loop delay), and the final 1/32 with cells of 600 symbols and a
+TRACK_DWELL of 64 the figures above. A frozen FLL gave 180 at 8 samples per symbol, an FLL_SHIFT of 20 181, and
+a cell threshold of 0.74 176 and 169. ``python -m cwmodel.lock_sweep --cells --starts 20`` gives the lock metric
+over the decided correlation amplitude at symbol 350 of a cell: 0.85 +- 0.08 on the right timing and parity,
+0.59 +- 0.05 on the wrong parity (largest 0.70), 0.58 a quarter symbol off (largest 0.74) and 0.72 +- 0.13 an
+eighth off, which sets the cell threshold at 0.686. Each figure over 200 starts carries about 2 % of noise,
+because the outcome of a start depends chaotically on its data.
+
+The hold at 10 dB (``python -m cwmodel.lock_sweep --hold 100000 --first-seed 1000``), one start per rate at +2 %
+from a random phase and timing, lost no lock over 100,000 symbols at either rate. The lock metric averaged 0.87
+and 0.86 of the amplitude with a least value of 0.76 and 0.75 against the lock-off threshold of 0.45, and the BER
+after lock was 6.4e-5 and 6.3e-5. The first lock came at symbols 5,485 (after a reacquisition) and 4,479,
+because acquisition at 10 dB is slower than at 12 dB.
 
 Before the sequencer we checked the per-survivor phase alone (``python -m cwmodel.psp_study``), on the right
 timing and parity with the FLL frozen and the sequencer held in PHASE_ACQ. With the zero-delay phase error of
@@ -2356,8 +2365,8 @@ about 0.1 % of the symbol rate at every gain from 0.096 to 0.77, and the step in
 18 to 70 units per symbol at no offset. The error one symbol late with the tail constant, and the change of the
 best state's fine phase as the loop input, pulled in every offset from -2 % to +2 % within 500 to 1,000 symbols
 at a gain of 0.38 with an integrator gain of 1/32, with a BER of 0 to 0.003 in every 500-symbol window after.
-The specification took that second form. The ARTM hold at 10 dB and the ARTM BER from acquisition were not run
-with the new acquisition.
+The specification took that second form. The ARTM BER of the whole channel was not run with the new
+acquisition.
 
 ARTM timing and parity estimate
 -------------------------------
