@@ -326,10 +326,11 @@ ebn0:
 # on 2 processes)
 lock-artm:
 	@test -x $(PYTHON) || { echo "lock-artm: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
-	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.lock_sweep --starts 50 --sps 8 --processes 2
-	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.lock_sweep --starts 20 --sps 4 --processes 2 \
-	  --first-seed 2000
-	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.lock_sweep --levels
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.lock_sweep --starts 200 --sps 8 --first-seed 1000 \
+	  --processes $(JOBS)
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.lock_sweep --starts 200 --sps 4 --first-seed 1000 \
+	  --processes $(JOBS)
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.lock_sweep --cells --starts 20 --sps 8 --processes $(JOBS)
 
 format:
 	$(VERIBLE_FORMAT) --inplace rtl/*.sv rtl/sva/*.sv

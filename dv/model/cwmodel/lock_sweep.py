@@ -114,8 +114,9 @@ def sweep(seeds, samples_per_symbol=8, num_symbols=3200, ebn0_db=12.0, processes
 
 
 def lock_metric_levels(samples_per_symbol=8, num_symbols=1200, seed=5, ebn0_db=12.0, settle=400):
-    """Mean lock metric M over the decided correlation amplitude, with the FLL and the timing loop frozen and
-    the sequencer held in PHASE_ACQ, on the right parity and timing and on two false ones."""
+    """Mean lock metric M over the decided correlation amplitude of the former acquisition, with the FLL and the
+    timing loop frozen and the sequencer held in PHASE_ACQ, on the right parity and timing and on two false
+    ones."""
     cases = (("right parity and timing", 0, 0.0), ("wrong parity", 1, 0.0), ("timing 0.3 symbol off", 0, 0.3))
     correlation = fixed_settings.artm_scales()["correlation"]
     frozen = dict(fll_shift=31, freq_dwell=64, phase_dwell=0xFFFF, lock_on_threshold=(1 << 20) - 1,
@@ -123,7 +124,7 @@ def lock_metric_levels(samples_per_symbol=8, num_symbols=1200, seed=5, ebn0_db=1
     levels = []
     for name, parity, timing in cases:
         signal = artm_signal(num_symbols, seed, samples_per_symbol, ebn0_db, carrier_phase=0.5, timing_offset=timing)
-        config = fixed_settings.artm_config(samples_per_symbol, parity_offset=parity, **frozen)
+        config = fixed_settings.artm_config(samples_per_symbol, artm_acq_enable=0, parity_offset=parity, **frozen)
         result = fixed_channel.run_channel(signal.words, config, fixed_settings.artm_coefficient_image())
         metric = np.array(result.trace.lock_metric[settle:])
         decided = np.array([step.correlation for step in result.trace.decisions[settle:]])
@@ -137,16 +138,22 @@ def lock_metric_levels(samples_per_symbol=8, num_symbols=1200, seed=5, ebn0_db=1
 HOLD_EBN0 = 10.0
 HOLD_RATE_ERROR_PPM = 100.0
 HOLD_FREQUENCY_OFFSET = 0.001
+HOLD_START_OFFSET = 0.02
 
 
 def run_hold(arguments):
-    """Lock losses over a long run on the right parity and timing with a carrier offset that the phase loop
-    pulls in. The FLL is frozen and FREQ_ACQ lasts one symbol, so the channel can reach LOCKED as soon as the
-    lock filter has filled."""
-    seed, samples_per_symbol, num_symbols, ebn0_db, frequency_offset = arguments
-    signal = artm_signal(num_symbols, seed, samples_per_symbol, ebn0_db, rate_error_ppm=HOLD_RATE_ERROR_PPM,
-                         carrier_phase=0.5, timing_offset=0.0, frequency_offset=frequency_offset)
-    config = fixed_settings.artm_config(samples_per_symbol, fll_shift=31, freq_dwell=1)
+    """Lock losses over a long run. The former acquisition starts on the right parity and timing with the FLL
+    frozen and FREQ_ACQ one symbol long. ARTM-PSP starts from a random carrier phase and timing and acquires
+    with its recommended settings."""
+    seed, samples_per_symbol, num_symbols, ebn0_db, frequency_offset, former = arguments
+    if former:
+        signal = artm_signal(num_symbols, seed, samples_per_symbol, ebn0_db, rate_error_ppm=HOLD_RATE_ERROR_PPM,
+                             carrier_phase=0.5, timing_offset=0.0, frequency_offset=frequency_offset)
+        config = fixed_settings.artm_config(samples_per_symbol, artm_acq_enable=0, fll_shift=31, freq_dwell=1)
+    else:
+        signal = artm_signal(num_symbols, seed, samples_per_symbol, ebn0_db, rate_error_ppm=HOLD_RATE_ERROR_PPM,
+                             frequency_offset=frequency_offset)
+        config = fixed_settings.artm_config(samples_per_symbol)
     model = fixed_channel.FixedChannel(config, fixed_settings.artm_coefficient_image())
     scale = fixed_settings.artm_scales()["correlation"]
     states = []
@@ -159,22 +166,43 @@ def run_hold(arguments):
         model.trace = fixed_channel.Trace()
     states = np.array(states)
     locked = np.flatnonzero(states == fixed_common.SEQ_LOCKED)
+    out = dict(sps=samples_per_symbol, first=None, losses=model.sequencer.lock_losses,
+               flips=model.sequencer.parity_flips, mean=None, least=None, rate=None, losses_after=None)
     if locked.size == 0:
-        return samples_per_symbol, None, model.sequencer.lock_losses, model.sequencer.parity_flips, None, None
-    held = np.array(metric)[locked[0]:][states[locked[0]:] == fixed_common.SEQ_LOCKED] / scale
-    return (samples_per_symbol, int(locked[0]), model.sequencer.lock_losses, model.sequencer.parity_flips,
-            float(held.mean()), float(held.min()))
+        return out
+    after = states[locked[0]:]
+    held = np.array(metric)[locked[0]:][after == fixed_common.SEQ_LOCKED] / scale
+    dropped = np.count_nonzero((after[:-1] >= fixed_common.SEQ_TRACK) & (after[1:] == fixed_common.SEQ_FREQ_ACQ))
+    bits = np.array([bit.bit for bit in model.bits], dtype=np.int8)
+    symbols = np.array([bit.symbol for bit in model.bits])
+    out.update(first=int(locked[0]), mean=float(held.mean()), least=float(held.min()), losses_after=int(dropped),
+               rate=aligned_error_rate(bits, symbols, signal.bits, int(locked[0]) + 100))
+    return out
 
 
-def hold(num_symbols, seed, ebn0_db, processes, frequency_offset=HOLD_FREQUENCY_OFFSET):
-    jobs = [(seed, sps, num_symbols, ebn0_db, frequency_offset) for sps in (8, 4)]
+def aligned_error_rate(bits, symbols, sent, first, slip=6):
+    chosen = np.nonzero(symbols >= first)[0]
+    best = None
+    for offset in range(-2 * slip, 2 * slip + 1, 2):
+        index = chosen + offset
+        inside = (index >= 0) & (index < len(sent))
+        if np.any(inside):
+            rate = np.count_nonzero(bits[chosen[inside]] != sent[index[inside]]) / np.count_nonzero(inside)
+            best = rate if best is None else min(best, rate)
+    return best
+
+
+def hold(num_symbols, seed, ebn0_db, processes, frequency_offset=HOLD_START_OFFSET, former=False):
+    jobs = [(seed, sps, num_symbols, ebn0_db, frequency_offset, former) for sps in (8, 4)]
     with ProcessPoolExecutor(max_workers=processes) as pool:
         results = list(pool.map(run_hold, jobs))
-    for sps, first, losses, flips, mean, least in results:
-        metric = "" if first is None else f", lock metric mean {mean:.2f} and least {least:.2f} of |C|"
-        print(f"ARTM {sps} samples/symbol at {ebn0_db} dB, seed {seed}, carrier offset {frequency_offset:.2%}: "
-              f"first lock {first}, {losses} lock losses and {flips} parity flips in {num_symbols} symbols{metric}",
-              flush=True)
+    for r in results:
+        metric = "" if r["first"] is None else (
+            f", {r['losses_after']} after the first lock, lock metric mean {r['mean']:.2f} and least "
+            f"{r['least']:.2f} of |C|, BER after lock {r['rate']:.2e}")
+        print(f"ARTM {r['sps']} samples/symbol at {ebn0_db} dB, seed {seed}, carrier offset {frequency_offset:.2%}"
+              f"{' (former acquisition)' if former else ''}: first lock {r['first']}, {r['losses']} lock losses and "
+              f"{r['flips']} parity flips in {num_symbols} symbols{metric}", flush=True)
 
 
 def main(argv=None):
@@ -194,15 +222,35 @@ def main(argv=None):
     parser.add_argument("--corners", action="store_true", help="offsets +-2 %% and +-100 ppm by seed parity")
     parser.add_argument("--set", nargs="*", default=[], metavar="FIELD=VALUE",
                         help="configuration overrides, for example cell_dwell=300")
+    parser.add_argument("--cells", action="store_true",
+                        help="print the ARTM-PSP lock metric in a right cell, on the wrong parity and off in timing")
     parser.add_argument("--levels", action="store_true", help="print the lock metric on right and false trellises")
     parser.add_argument("--hold", type=int, metavar="SYMBOLS",
                         help="instead, count lock losses over this many symbols at the Eb/N0 of HOLD_EBN0")
-    parser.add_argument("--offset", type=float, default=100 * HOLD_FREQUENCY_OFFSET,
-                        help="carrier offset of the hold in percent of the symbol rate")
+    parser.add_argument("--offset", type=float,
+                        help="carrier offset of the hold in percent of the symbol rate (2, or 0.1 with --former)")
+    parser.add_argument("--former", action="store_true",
+                        help="the hold with the former acquisition from the right parity and timing")
     args = parser.parse_args(argv)
 
     if args.hold:
-        hold(args.hold, args.first_seed, HOLD_EBN0, args.processes, args.offset / 100)
+        offset = args.offset if args.offset is not None else 100 * (HOLD_FREQUENCY_OFFSET if args.former
+                                                                      else HOLD_START_OFFSET)
+        hold(args.hold, args.first_seed, HOLD_EBN0, args.processes, offset / 100, args.former)
+        return 0
+
+    if args.cells:
+        from . import psp_study
+
+        kinds = tuple(psp_study.CELL_KINDS)
+        results = psp_study.cell_levels(args.sps, kinds, args.starts, args.first_seed, 600, args.processes, {})
+        print(f"ARTM-PSP cell 0 entered after FREQ_ACQ, {args.sps} samples/symbol, {args.ebn0} dB, {args.starts} "
+              f"starts per kind: M over |C| at t (mean / std / least / largest)")
+        for kind in kinds:
+            metric = np.array([r["metric"] for r in results if r["kind"] == kind])
+            print(f"{kind:8s} " + " ".join(f"t{t}: {metric[:, t].mean():.2f}/{metric[:, t].std():.2f}/"
+                                           f"{metric[:, t].min():.2f}/{metric[:, t].max():.2f}"
+                                           for t in (150, 250, 350, 500, 599)), flush=True)
         return 0
 
     if args.levels:

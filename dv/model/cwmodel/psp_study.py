@@ -31,8 +31,8 @@ def held_config(samples_per_symbol, psp_shift, kf=0.0, **overrides):
     """ARTM-PSP held in PHASE_ACQ with psp_on on every record: FLL, timing loop and the judge all still."""
     mantissa, shift = kf_register(kf, samples_per_symbol)
     values = dict(fll_shift=31, freq_dwell=1, phase_dwell=0xFFFF, lock_on_threshold=(1 << 20) - 1,
-                  artm_acq_enable=1, psp_shift=psp_shift, psp_gear_shift=0, psp_gear_time=0xFFFF,
-                  cell_dwell=0xFFFF, phase_kf_acq_mant=mantissa, phase_kf_acq_shift=shift, phase_kp_acq_mant=0,
+                  artm_acq_enable=1, psp_shift=psp_shift, psp_gear_shift=0, psp_gear_time=0,
+                  cell_dwell=0xFFFF, cell_threshold=(1 << 20) - 1, phase_kf_acq_mant=mantissa, phase_kf_acq_shift=shift, phase_kp_acq_mant=0,
                   phase_ki_acq_mant=0, timing_kp_acq_mant=0, timing_ki_acq_mant=0)
     values.update(overrides)
     return fixed_settings.artm_config(samples_per_symbol, **values)
@@ -52,8 +52,10 @@ def pull_in(job):
     for first in range(SETTLE, symbols - 250, 500):
         windows.append(window_error_rate(result, signal.bits, first, first + 500))
     ratio = steps[SETTLE:].mean() / (offset * 2**16) if offset else steps[SETTLE:].mean()
+    late = nco[1000:] - offset
     return dict(offset=offset, sps=samples_per_symbol, psp_shift=psp_shift, kf=kf, seed=seed, windows=windows,
-                step_ratio=float(ratio), nco=nco, last_rate=windows[-1] if windows else None)
+                step_ratio=float(ratio), nco=nco, last_rate=windows[-1] if windows else None,
+                wander=(float(np.sqrt(np.mean(late**2))), float(np.max(np.abs(late)))) if late.size else None)
 
 
 def window_error_rate(result, sent, first, last, slip=6):
@@ -88,7 +90,8 @@ def main(argv=None):
             for sps in args.sps for shift in args.psp_shift for kf in args.kf for offset in args.offsets]
     start = time.time()
     print("offset %, sps, psp_shift (mu), K_f: BER of 500-symbol windows from symbol 300, mean fine-phase step "
-          "over the carrier, NCO at symbols 500/1000/1500/end in % of the symbol rate")
+          "over the carrier, NCO at symbols 500/1000/1500/end and its error after symbol 1,000, in % of the symbol "
+          "rate")
     with ProcessPoolExecutor(max_workers=args.processes) as pool:
         for out in pool.map(pull_in, jobs):
             nco = out["nco"]
@@ -96,8 +99,9 @@ def main(argv=None):
             kf = f"1/{1 / out['kf']:.0f}" if out["kf"] else "0"
             print(f"{out['offset'] * 100:+.3f} {out['sps']} {out['psp_shift']} ({psp_gain(out['psp_shift']):.3f}) "
                   f"{kf}: BER " + " ".join(f"{w:.4f}" for w in out["windows"]) +
-                  f", step/carrier {out['step_ratio']:.2f}, NCO " + " ".join(f"{m:+.3f}" for m in marks),
-                  flush=True)
+                  f", step/carrier {out['step_ratio']:.2f}, NCO " + " ".join(f"{m:+.3f}" for m in marks) +
+                  (f", NCO error after 1,000 rms {out['wander'][0] * 100:.3f} max {out['wander'][1] * 100:.3f}"
+                   if kf and out["wander"] else ""), flush=True)
     print(f"{time.time() - start:.0f} s")
     return 0
 
