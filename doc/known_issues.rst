@@ -10,11 +10,13 @@ Failing tests
 
 * ``test_cw_demod[artm_wrong_estimate_later_cell]``. The estimate is forced wrong with ``EST_LENGTH_LOG2 = 0``
   (a sum over one symbol) on seed 315 at 4 samples per symbol, +1 % and -100 ppm, so that cell 0 lands on the
-  wrong parity and the other parity comes only with cell 3. With the recommended cells of 600 symbols the four
-  cells start at symbols 599, 1,199, 1,799 and 2,399, and the model has not locked by symbol 3,000, so the
-  test's claim of a lock within 3,000 symbols fails. The RTL is bit-identical to the model through all four
-  cells and ARTM_EST_RESULT reads as the model's decision. With the former cells of 350 symbols the same start
-  locked in cell 3 at symbol 2,423. This is the lock-time cost of a fourth cell, see "Missed targets".
+  wrong parity and the other parity comes only with cell 3. With the recommended settings cell 0, on the wrong
+  parity, clears the cell threshold of 0.686 (the wrong parity reaches up to about 0.70 in the cell levels of
+  :doc:`verification`), so no other cell is tried, TRACK never comes, and the channel reacquires when
+  PHASE_DWELL runs out at symbol 2,599. The model has not locked by symbol 3,000, so the test's claim fails. The
+  RTL is bit-identical to the model throughout. With cells of 350 symbols at 0.66 and the earlier integrator
+  gain the same start locked in cell 3 at symbol 2,423. A wrong cell that passes costs the rest of the dwell,
+  see "Missed targets".
 * ``dv/model/tests/test_soqpsk_class.py::test_quarter_turn_with_the_timing_limit_keeps_the_lock[soqpsk_tg]``.
   SOQPSK-TG seed 2 of the quarter-turn run with the recommended ``timing_limit`` (300 ppm) loses its lock 58
   symbols after the turn, before the other class takes the lead (see the quarter-turn entry under

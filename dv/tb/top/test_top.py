@@ -125,8 +125,8 @@ TESTS = [
 
 # Tests listed as failing in doc/known_issues.rst, with the reason given there
 EXPECTED_FAILURES = {
-    "artm_wrong_estimate_later_cell": "with the recommended cells of 600 symbols the cell of the other parity is the "
-                                      "fourth and starts at symbol 2,399, and the model does not lock by symbol "
+    "artm_wrong_estimate_later_cell": "cell 0 on the wrong parity clears the cell threshold, so the later cells are "
+                                      "never tried and the model reacquires at symbol 2,599 without a lock by "
                                       "3,000; the RTL is bit-identical to the model throughout",
 }
 
