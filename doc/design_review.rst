@@ -1003,8 +1003,9 @@ RTL, not before it, and its fixes went into the specification, the model and the
      - medium
      - Each cell entry clears ``I_phase``, ``Theta`` and the fine phases, and the timing loop waits for
        ``passed``, so a wrong cell drags nothing.
-     - ``[artm_wrong_estimate_later_cell]`` (cell 0 forced onto the wrong parity, a later cell locks within 3,000
-       symbols).
+     - ``[artm_wrong_estimate_later_cell]`` (cell 0 forced onto the wrong parity). It fails today and is listed in
+       :doc:`known_issues`: the wrong cell clears the cell threshold, so no later cell is tried within 3,000
+       symbols, although every bit of the RTL matches the model.
    * - X1
      - A +2 % start on the right cell. The fine phases carry the offset, so the lock metric passes after about 200
        symbols while the NCO is still 0.3 % to 0.6 % off, five to ten times the tracking lock-in, and TRACK slips
@@ -1051,7 +1052,8 @@ RTL, not before it, and its fixes went into the specification, the model and the
        follows cannot lock within 3,000 symbols.
      - high
      - Four cells, by measured chance: ``p*``, ``p2``, ``p3`` and the other parity at the timing of cell 0.
-     - ``make lock-artm`` (the cell that locked, per start); ``[artm_wrong_estimate_later_cell]``.
+     - ``make lock-artm`` (the cell that locked, per start); ``[artm_wrong_estimate_later_cell]`` (expected failure,
+       see W5).
    * - Y2
      - A gear-down at a fixed time with the NCO still 0.5 % off. The slow gear lags by more than pi/8, the trellis
        carries the carrier in pi/8 turns, the steps sum to almost nothing, and the slope rule passes with the NCO
