@@ -136,7 +136,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7, whole bit-exact channel (short 20 Msym/s windows), loops in tracking from the first symbol and closed from acquisition | within 0.25 dB | from acquisition (recommended settings, counted from symbol 5,000 of 10,000, 1.0e6 bits a point, model of commit 02e6720): -0.01 dB (7.51 and 7.50 dB), no frame reacquired or lost its lock. In tracking, with the symbol-domain carrier phase (model of commit d7be0e2): -0.06 dB (7.61 and 7.54 dB, reduced run of 2.0e5 bits a point). The run of 1.0e6 bits a point in tracking was last made with the phase step in the NCO and the former tracking phase gain of 0.01 (-0.14 dB) | `make ber` (its PCM/FM channel runs, the one from acquisition `python -m cwmodel.ber_fixed --bits 1000000 --frame-symbols 10000 --settle 5000 --mode pcm_fm --acquire --processes 2 --float-ebn0 8.5`), the reduced one in tracking with `BER_FLAGS="--bits 200000"` |
 | PCM/FM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, true locks as for SOQPSK, bit-exact model: h = 0.7 over 200 random starts at each of 4 and 8 samples per symbol, h = 0.55 and 0.9 (tables of their own index) over 50 each | within 3,000 symbols in every start | h = 0.7: 400 of 400 (200 of 200 at each rate, median 754, worst 829 symbols). h = 0.55: 50 of 50 (median 754, worst 1,704, on a second attempt). h = 0.9: 50 of 50 (median 754, worst 831). The twelve fixed starts with the timing half a symbol off lock at 754 | `make acquisition` (its PCM/FM steps) |
 | Mutants | every row killed, at most two waived | 61 rows. After the ARTM acquisition the 41 moved or new rows ran with `scripts/run_mutants.sh` and their ids: 39 killed, m035 and m053 waived as equivalent, each proved by k-induction (`dv/formal/cw_branch_metric_decision.sby` and `dv/formal/cw_branch_metric_m053.sby`, `dv/mutants/waivers.tsv`). The 20 rows whose lines did not move were not run again. m042, m057 and m065 left the table (`doc/verification.rst`, "Mutants") | `make mutants-ci` (not run on this table), `scripts/run_mutants.sh` |
-| Formal proofs | complete | 11 proof files. 10 of 10 passed in the last full run, and the m053 proof, added after it, passed alone: output FIFO, RAM wrapper, control registers, a branch-metric property and the equivalence of mutant m053, block reversal of the bit output and the index parity of the interpolator tags by k-induction, the survivor hand-out by k-induction in the 4-state modes at traceback depth 16, the SOQPSK and ARTM path-metric spread at the full widths (ARTM in three parts, a k-induction and two stateless lemmas), the PCM/FM spread by k-induction at 7-bit metrics, the survivor-to-port path of the three units together bounded to 18 cycles | `make formal` |
+| Formal proofs | complete | 11 of 11 proof files pass in `make formal` of `.ci/run` on a clean clone of commit a13dda7 (this release's RTL before the tail-table cover properties and a harness port of the decision proof, whose file passed again alone): output FIFO, RAM wrapper, control registers, a branch-metric property and the equivalence of mutant m053, block reversal of the bit output and the index parity of the interpolator tags by k-induction, the survivor hand-out by k-induction in the 4-state modes at traceback depth 16, the SOQPSK and ARTM path-metric spread at the full widths (ARTM in three parts, a k-induction and two stateless lemmas), the PCM/FM spread by k-induction at 7-bit metrics, the survivor-to-port path of the three units together bounded to 18 cycles | `make formal` |
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,125,254 cells, 127,347 flops, 152,891 um2 with 8 RAM macros, worst setup slack +246 ps on data pins before placement, no failing path, on the RTL of commit aed7b25 (3 hours 4 minutes on a shared machine). The later changes to `cw_acq_seq` and `cw_mf_bank` only name signals and constants, and an equivalence check of each against its former version (Yosys `equiv_induct`, run outside the repository, with the clock gate of `cw_mf_bank` taken as a wire) found every register and output the same | `make synth` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | `cw_demod` with `NUM_CHANNELS=1` (one channel and its registers) on the RTL of commit 71c5d09: 282,882 cells, 31,904 flops, 38,290 um2 with 2 RAM macros, worst setup slack +266 ps before placement, no failing path. `cw_channel` alone, on the RTL before the last changes of the sequencer: 267,694 cells, 28,443 flops, +257 ps | `make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1"` (run by `make gls`), `make synth TOP=cw_channel` |
 | Units alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement on the RTL of commit 12c2958 (the fixes found by reading the RTL, the restart key and the ARTM lock filter in LOCKED): `cw_acq_seq` +202 ps (11,878 cells), `cw_agc` +469 ps (9,357), `cw_freq_disc` +382 ps (13,744), `cw_ctrl` +713 ps (62,861, four channels of registers), `cw_mf_bank` +141 ps (32,132), `cw_survivor` +160 ps (6,713 and one RAM macro), `cw_interp` +503 ps (14,624), `cw_acs` +623 ps (32,312), no failing path. From the earlier run, unchanged since: `cw_branch_metric` +143 ps (79,253 cells), `cw_sync_loops` +357 ps, `cw_freq_acq` +661 ps | `make synth TOP=cw_acq_seq` (and the others) |
