@@ -1095,3 +1095,46 @@ RTL, not before it, and its fixes went into the specification, the model and the
      - The order is stated: lock filters, the slope rule with ``passed`` from before the symbol, then the first
        row of the table that applies, so TRACK never starts on the judge symbol.
      - ``test_loops.py`` ARTM acquisition cases (every symbol against the model).
+
+Found by reading the ARTM acquisition RTL
+-----------------------------------------
+
+A reviewer read the RTL of the estimate, the slip and the per-survivor phase against the specification before
+the sequencer was joined, without simulating it. The datapaths matched the specification bit for bit. The rows
+below are what the reading found, with the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - Z1
+     - The package kept 26-bit estimate sums and three cells after the specification had moved to 32 bits and
+       four cells, so ``k = 15`` saturated every sum and a start on the right timing and the wrong parity
+       reacquired after cell 2.
+     - high
+     - ``CW_ARTM_EST_SUM_WIDTH = 32`` and four cells with ``p3`` and ``f3`` in ARTM_EST_RESULT.
+     - ``test_loops.py::test_loops_artm_acq`` and ``test_loops_artm_estimate`` (sums past 2^26, every cell)
+   * - Z2
+     - ``artm_acq_enable`` restarted the sequencer in the RTL and the model but was not in the specification's
+       lists, so a SOQPSK epoch that only toggled it restarted against the text.
+     - medium
+     - The specification lists it as a flushing and restarting field in every mode.
+     - ``test_top.py::test_cw_demod[artm_acq_apply_flushing]``
+   * - Z3
+     - With ``artm_acq_enable = 0`` the tail-term jobs, the copy of the previous tail table, ``full_phase_s2`` and
+       ``previous_s2`` still loaded on every ARTM record, against the rule that unused features do not toggle.
+     - medium
+     - Gated by the record's fine-phase flag; the best-phase registers keep only the 12 bits that the step reads.
+     - The unit benches (values unchanged); not measured by ``make power``
+   * - Z4
+     - Three ACS assertions restated the assignments they checked, and the interpolator's drop check compared two
+       counts that move together, so none of them could fire.
+     - low
+     - ``ArtmWrittenPhase``, ``ArtmBestPhaseStep``, ``BankWriteAfterScan`` and a beat-by-beat
+       ``DropsNeverReachBank``, each shown to fire on a deliberate fault in a copy.
+     - ``test_acs.py`` and ``test_interp.py`` with assertions on
