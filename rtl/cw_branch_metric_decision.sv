@@ -9,21 +9,21 @@ module cw_branch_metric_decision
     input logic clk,
     input logic rst_n,
 
-    input logic                                   acs_bm_decision_valid,
-    input logic         [     CW_STATE_WIDTH-1:0] acs_bm_decision_state,
-    input logic         [      CW_LANE_WIDTH-1:0] acs_bm_decision,
+    input logic                                                         acs_bm_decision_valid,
+    input logic         [     CW_STATE_WIDTH-1:0]                       acs_bm_decision_state,
+    input logic         [      CW_LANE_WIDTH-1:0]                       acs_bm_decision,
     // Each mode reads its own part of the hypothesis, the phase and the slot
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic         [CW_HYPOTHESIS_WIDTH-1:0] acs_bm_decision_hypothesis,
-    input logic         [     CW_PHASE_WIDTH-1:0] acs_bm_decision_phase,
-    input logic         [     CW_STATE_WIDTH-1:0] acs_bm_decision_predecessor,
-    input cw_bm_slot_t                            slot_decision_slot,
-    input cw_bm_entry_t [      CW_BM_ENTRIES-1:0] previous_decision_entry,
+    input logic         [CW_HYPOTHESIS_WIDTH-1:0]                       acs_bm_decision_hypothesis,
+    input logic         [     CW_PHASE_WIDTH-1:0]                       acs_bm_decision_phase,
+    input logic         [     CW_STATE_WIDTH-1:0]                       acs_bm_decision_predecessor,
+    input cw_bm_slot_t                                                  slot_decision_slot,
+    input cw_bm_entry_t [      CW_BM_ENTRIES-1:0]                       previous_decision_entry,
     input logic         [      CW_BM_ENTRIES-1:0][CW_BM_BIAS_WIDTH-1:0] previous_decision_bias,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic         [      CW_LANE_WIDTH-1:0] acs_bm_decision_previous,
-    input logic         [      CW_LOCK_WIDTH-1:0] acs_bm_decision_distance,
-    input logic         [  CW_PSP_STEP_WIDTH-1:0] acs_bm_decision_step,
+    input logic         [      CW_LANE_WIDTH-1:0]                       acs_bm_decision_previous,
+    input logic         [      CW_LOCK_WIDTH-1:0]                       acs_bm_decision_distance,
+    input logic         [  CW_PSP_STEP_WIDTH-1:0]                       acs_bm_decision_step,
 
     output logic       decision_job_valid,
     output cw_bm_job_t decision_job,
@@ -215,23 +215,22 @@ module cw_branch_metric_decision
       phase_q        <= acs_bm_decision_phase + slot_decision_slot.turn;
       timing_phase_q <= timing_phase + slot_decision_slot.turn;
     end
+    // With the acquisition on, C_q loses the tail that the best state's symbol adds to it, as the fine-phase
+    // error does
     if (acs_bm_decision_valid && (kind == DECIDE_ARTM)) begin
-      value_q      <= previous_decision_entry[previous_index];
+      value_q <= previous_decision_entry[previous_index];
       early_late_q <= previous_early_late_q;
-      distance_q   <= acs_bm_decision_distance;
-      psp_step_q   <= acs_bm_decision_step;
+      distance_q <= acs_bm_decision_distance;
+      psp_step_q <= acs_bm_decision_step;
+      tail_q <= slot_decision_slot.fine ? $signed(
+          previous_decision_bias[{acs_bm_decision_predecessor[1:0], acs_bm_decision_state[1:0]}]
+      ) : '0;
     end
     if (acs_bm_decision_valid && (kind == DECIDE_ARTM) && !slot_decision_slot.fine) begin
       artm_index_q  <= artm_index;
       artm_timing_q <= artm_timing_index + artm_index;
     end
     // ARTM with the acquisition on rotates by the full angle from the NCO table, like PCM/FM
-    // The tail that the symbol of the best state adds to the imaginary part, as in the fine-phase error
-    if (acs_bm_decision_valid && (kind == DECIDE_ARTM)) begin
-      tail_q <= slot_decision_slot.fine ? $signed(
-          previous_decision_bias[{acs_bm_decision_predecessor[1:0], acs_bm_decision_state[1:0]}]
-      ) : '0;
-    end
     if (acs_bm_decision_valid && (kind == DECIDE_ARTM) && slot_decision_slot.fine) begin
       phase_q        <= artm_phase;
       timing_phase_q <= artm_phase + {artm_timing_index, (CW_PHASE_WIDTH - CW_BM_TILT_WIDTH)'(0)};
