@@ -206,3 +206,26 @@ module cw_branch_metric_artm_cover
   cover property (@(posedge clk) energy_pair == 3'd7);
 
 endmodule
+bind cw_branch_metric_artm cw_branch_metric_artm_cover #(
+    .TOTAL_WIDTH(TOTAL_WIDTH)
+) u_cw_branch_metric_artm_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .table_write(result_mine && (result_step >= CW_BM_STEP_WIDTH'(STEP_WEIGHT))),
+    .first_i(TOTAL_WIDTH'(partial_q[result_unit].i) + TOTAL_WIDTH'($signed(
+        multiply_result.total[0]
+    ) >>> WEIGHT_SHIFT)),
+    .first_q(TOTAL_WIDTH'(partial_q[result_unit].q) + TOTAL_WIDTH'($signed(
+        multiply_result.total[1]
+    ) >>> WEIGHT_SHIFT)),
+    .second_i(TOTAL_WIDTH'(partial_q[~result_unit].i) + TOTAL_WIDTH'($signed(
+        multiply_result.total[2]
+    ) >>> WEIGHT_SHIFT)),
+    .second_q(TOTAL_WIDTH'(partial_q[~result_unit].q) + TOTAL_WIDTH'($signed(
+        multiply_result.total[3]
+    ) >>> WEIGHT_SHIFT)),
+    .tilt_step(rotate_multiple != 0),
+    .rotation_quadrant(2'((artm_slot_tilt + CW_BM_TILT_WIDTH'((4 + int'(parity_q)) * rotate_multiple)) >> 3)),
+    .weight_index({parity_q, table_index}),
+    .energy_pair({parity_q, energy_pair})
+);
