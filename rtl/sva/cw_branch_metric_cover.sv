@@ -5,6 +5,7 @@ module cw_branch_metric_cover
 (
     input logic                                             clk,
     input logic                                             rst_n,
+    input logic                                             lookup_valid,
     input cw_mode_e                                         lookup_mode,
     input logic     [CW_RADIX-1:0][CW_HYPOTHESIS_WIDTH-1:0] lookup_hypothesis
 );
@@ -15,7 +16,7 @@ module cw_branch_metric_cover
   logic alpha_zero;
 
   // The SOQPSK arm of entry_index calls alpha_index on the code of every lane
-  assign soqpsk_lookup = (lookup_mode != CW_MODE_PCMFM) && (lookup_mode != CW_MODE_ARTM);
+  assign soqpsk_lookup = lookup_valid && (lookup_mode != CW_MODE_PCMFM) && (lookup_mode != CW_MODE_ARTM);
 
   always_comb begin
     alpha_minus = 1'b0;
@@ -51,10 +52,10 @@ module cw_branch_metric_cover
 
   // entry_index
   EntryIndexPcmfm :
-  cover property (@(posedge clk) lookup_mode == CW_MODE_PCMFM);
+  cover property (@(posedge clk) lookup_valid && lookup_mode == CW_MODE_PCMFM);
 
   EntryIndexArtm :
-  cover property (@(posedge clk) lookup_mode == CW_MODE_ARTM);
+  cover property (@(posedge clk) lookup_valid && lookup_mode == CW_MODE_ARTM);
 
   EntryIndexSoqpsk :
   cover property (@(posedge clk) soqpsk_lookup);
@@ -64,6 +65,7 @@ endmodule
 bind cw_branch_metric cw_branch_metric_cover u_cw_branch_metric_cover (
     .clk              (clk),
     .rst_n            (rst_n),
+    .lookup_valid     (acs_bm_lookup_valid),
     .lookup_mode      (lookup_mode),
     .lookup_hypothesis(acs_bm_lookup_hypothesis)
 );

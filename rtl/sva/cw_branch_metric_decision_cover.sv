@@ -23,13 +23,14 @@ module cw_branch_metric_decision_cover
 
   // alpha_index
   AlphaIndexMinus :
-  cover property (@(posedge clk) alpha_code == CW_ALPHA_MINUS);
+  cover property (@(posedge clk) quarter_decision && alpha_code == CW_ALPHA_MINUS);
 
   AlphaIndexPlus :
-  cover property (@(posedge clk) alpha_code == CW_ALPHA_PLUS);
+  cover property (@(posedge clk) quarter_decision && alpha_code == CW_ALPHA_PLUS);
 
   AlphaIndexZero :
-  cover property (@(posedge clk) alpha_code != CW_ALPHA_MINUS && alpha_code != CW_ALPHA_PLUS);
+  cover property (@(posedge clk)
+    quarter_decision && alpha_code != CW_ALPHA_MINUS && alpha_code != CW_ALPHA_PLUS);
 
   // rotate_real, on the quarter of the correlation and of the timing error
   RotateReal0 :
