@@ -89,8 +89,9 @@ Missed targets
 * CI time on two cores well under 90 minutes. The last 2-core run of ``.ci/run`` (commit aed7b25, ``taskset -c
   0,1`` with the other six cores busy) took 77 minutes. The survivor hand-out proof and the three-part ARTM
   spread proof added after it take about 40 minutes of CPU in ``make formal``, about 20 minutes of wall time on
-  two cores, so a 2-core run of this release is estimated near 95 minutes under the same load. It was not
-  measured, and neither was a 2-core run on an idle machine (:doc:`verification`, "CI time").
+  two cores, so a 2-core run of commit bcf27d2 was estimated near 95 minutes under the same load. The ARTM
+  acquisition added RTL, tests and mutant rows after that, and no 2-core run of the RTL of this release was
+  timed, loaded or idle (:doc:`verification`, "CI time").
 * Every mutant row killed. Row m035 (``cw_branch_metric_decision.sv``, the owner check on the multiplier
   results) survives its test because it is equivalent. With the mutant, the correlation and timing registers
   of the loop inputs also take results of the preparation, but never between the two results of a decision
@@ -372,16 +373,18 @@ Weaknesses
   ``always_comb`` block and a function called only from continuous assignments at their first evaluation only,
   so since counting starts at the end of the first reset they read zero although they run, and ``make
   coverage`` lists them as misses (:doc:`verification`, "Coverage"). It cannot count an arm of a function
-  whose only statement is a ``return`` at all. Those arms (74 lines and 9 branches) are left out of the
-  figures and read from cover properties in ``rtl/sva/cw_*_cover.sv``.
+  whose only statement is a ``return`` at all. Those arms (74 lines and 9 branches in the last whole run, on
+  commit 1cd3137, before the 16 arms of the ARTM tail table) are left out of the figures and read from cover
+  properties in ``rtl/sva/cw_*_cover.sv``.
 * The cover properties of the return-only arms repeat the arguments of each call site in the ``bind`` of their
   cover module, because the units are edited elsewhere and their functions cannot be restructured here. A
   change of a call site that keeps the number of arms leaves the cover checking the old condition, and
   ``scripts/coverage_report.py`` notices only a change in the number of return-only arms of a function.
-* The default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv`` (lines 280 to 282), the
-  ``default`` lane kind of ``cw_branch_metric_lane.sv`` (line 147) and the ``default`` of ``filter_used`` in
-  ``cw_mf_bank.sv`` (line 100) can only be reached with a mode above 3, which the registers refuse. They were
-  reached in simulation only from the random start values and are now reported as misses.
+* The default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv`` (lines 307 to 310 at commit
+  d26ee24), the ``default`` lane kind of the bias in ``cw_branch_metric_lane.sv`` (line 217) and the
+  ``default`` of ``filter_used`` in ``cw_mf_bank.sv`` (line 116) can only be reached with a mode above 3, which
+  the registers refuse. They were reached in simulation only from the random start values and are now reported
+  as misses.
 * The mutant table was drawn once before any run but first committed after the first run, during which five
   rows were pointed at a narrower test and one row that did not build was replaced.
 * A flush still holds the ACS in two cases. A second flush waits until the trellis closed by the first one is

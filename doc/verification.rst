@@ -15,7 +15,7 @@ values, passes the seed to Verilator's random reset, and fails a test that repor
 Builds go to ``CW_BUILD_ROOT`` with ``CW_BUILD_JOBS`` compile jobs, which ``make test`` sets from ``BUILD``
 and ``JOBS``. A build is named by its inputs (top module, file lists, sources, parameters and build options),
 and every test with the same inputs shares it in ``build/benches/<top>_<hash>``. The first caller compiles
-it under a file lock, and the others then find Verilator's output and the objects up to date. So the eleven
+it under a file lock, and the others then find Verilator's output and the objects up to date. So the fifteen
 ``test_loops`` runs share one build, the four ``test_output`` runs another, and every top-level test the
 model of ``cw_demod``. A test keeps its own folder for its results and coverage data. Each compile goes
 through ccache when it is installed (``build/ccache``).
@@ -181,7 +181,7 @@ named tests. The same run of commit 71c5d09 took 57.5 minutes under a lighter lo
 difference comes from the load was not measured, because no idle 2-core run was made. The survivor hand-out proof (``cw_survivor.sby``) and the three ARTM tasks of ``cw_acs_spread.sby`` were
 added after that run. In a ``make formal`` on six shared cores, which took 28 minutes in all, the survivor file
 took 9.1 minutes and the spread file with its new tasks 11.1, and the new tasks take about 40 minutes of CPU. On two cores that is about 20 more
-minutes, so a 2-core run of this release is estimated near 95 minutes under the same load. It was not run.
+minutes, so a 2-core run of commit bcf27d2 was estimated near 95 minutes under the same load. It was not run.
 
 ``.ci/run`` on a clean clone of commit bcf27d2, the release candidate with those proofs and 327 tests, with 8
 cores while six layouts and a full-design synthesis kept the machine at a load average of 18 to 20, passed
@@ -269,12 +269,14 @@ tasks. Boolector took 166 s on the survivor task ``window`` against 14 s on bitw
 the spread tasks ``artm`` and ``artm_pair`` after 190 s and 422 s of CPU, against 185 s and 225 s on bitwuzla, so
 the spread file stays on bitwuzla.
 
-The last 2-core run (commit aed7b25) took 77.2 minutes. This release adds about 27 minutes of proof CPU
-(the survivor file on yices and the three ARTM tasks of the spread file, as measured above) and about 25 minutes
-of CPU in new ARTM top-level tests, which would put a 2-core run near 103 minutes under the same load. The
-changes take about 27 minutes of CPU off, so we expect a 2-core ``.ci/run`` of this release near 90
-minutes under that load. This is an estimate from single items. No 2-core ``.ci/run`` was made for it, and the
-figures of a loaded machine spread by a third, so the estimate is good to about 10 minutes either way.
+The last 2-core run (commit aed7b25) took 77.2 minutes. The proofs of commit 8b1c08f add about 27 minutes of
+CPU (the survivor file on yices and the three ARTM tasks of the spread file, as measured above), and the ARTM
+top-level tests that followed them about 25 minutes, which would put a 2-core run near 103 minutes under the
+same load. The changes take about 27 minutes of CPU off, so we expected a 2-core ``.ci/run`` of that state
+near 90 minutes under that load. This is an estimate from single items. No 2-core ``.ci/run`` was made for it, and the
+figures of a loaded machine spread by a third, so the estimate is good to about 10 minutes either way. The
+ARTM acquisition came after it with its own RTL, top-level and model tests and mutant rows. No time
+of ``.ci/run`` on the RTL of this release is recorded, on 8 cores or on 2, so neither estimate holds for it.
 
 Two items need no change. ccache could not be measured here, but mutant m028 (``cw_ctrl.sv``) changes one of the
 49 files that Verilator writes for the top level, and a copy of the repository at another path gives the same 49
@@ -511,9 +513,11 @@ else is tested at the top level.
      - lock within 3,000 symbols
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_wrong_estimate_later_cell]``
      - ARTM at 4 samples per symbol, 12 dB, +1 % and -100 ppm, with EST_LENGTH_LOG2 = 0, so the estimate
-       decides on a single symbol. In the model cells 0 to 2 fail and cell 3, the timing of cell 0 on the other
-       parity, locks with no reacquisition, so cell 0 stood on the wrong index parity. Bits, counters,
-       ARTM_EST_RESULT and the cells read in ARTM_EST_RESULT.CELL during the run against the model
+       decides on a single symbol. The test claims that in the model cells 0 to 2 fail and cell 3, the timing
+       of cell 0 on the other parity, locks with no reacquisition, so cell 0 stood on the wrong index parity.
+       Bits, counters, ARTM_EST_RESULT and the cells read in ARTM_EST_RESULT.CELL during the run against the
+       model. With the recommended settings cell 0 clears its threshold on the wrong parity and the model does
+       not lock by symbol 3,000, so the test is an expected failure (:doc:`known_issues`).
      - lock within 3,000 symbols
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_acq_epochs_live]``
      - ARTM at 4 samples per symbol, 12 dB and 0.5 %, with ``freq_dwell`` 300 and sums of 256 symbols. Six
@@ -636,7 +640,8 @@ else is tested at the top level.
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[tg_real_time_source]``
      - SOQPSK-TG at 20 Msym/s and 4 samples per symbol from the discarding source of
-       ``[real_time_source_through_holds]``. Fails today (:doc:`known_issues`).
+       ``[real_time_source_through_holds]``, 1,000 symbols. No sample may be discarded, and every bit against
+       the model.
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[depth_then_mode_change]``
      - SOQPSK-MIL at 4 samples per symbol from the discarding 80 Msample/s source, a flushing change from depth
@@ -672,7 +677,7 @@ else is tested at the top level.
        for every loop event, the cycles from its entry into the meter's queue to the release of the sample that
        carries it. At least 99 % of the events must have 12 cycles or more (:doc:`numerics`, "Feedback
        timing"). SOQPSK-MIL and PCM/FM at 4 and 8 samples per symbol, SOQPSK-TG at 4 and ARTM at 8, 800 symbols
-       each, every bit against the model. The SOQPSK-TG test fails today (:doc:`known_issues`).
+       each, every bit against the model.
      - loop-delay margin
    * - ``dv/tb/top/test_top.py::test_cw_demod[mil_pull_in_without_fll]``
      - SOQPSK-MIL at Eb/N0 12 dB from +2 % with +100 ppm and from -2 % with -100 ppm, after a soft reset, with
@@ -1112,11 +1117,15 @@ unreachable starts (a pass left without its last state, a pass started while the
 stages), and each of those became one of the bookkeeping assertions. The PCM/FM and ARTM tasks failed in the
 same way until the stage positions and the pass index of stage 9 were tied to the two counters.
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults over every channel unit and the control
-unit, 15 in control logic and 15 in the datapath, drawn once by ``scripts/draw_mutants.sh``. Every row is
-killed by the test it names. The table was drawn before any run and first committed after the first run, and
-in that run five rows were pointed at a narrower existing test case, one row (m024, which did not build) left
-the table and m031 was drawn in its place, and m025 followed its line when the file grew. Rows m038 to m040 were
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` was first drawn with 30 one-line faults over every channel unit and
+the control unit, 15 in control logic and 15 in the datapath, by ``scripts/draw_mutants.sh``, and later draws
+added the rows described below. Every row of the first draw was killed by the test it names. The table was
+drawn before any run and first committed after the first run, and in that run five rows were pointed at a
+narrower existing test case, one row (m024, which did not build) left the table and m031 was drawn in its
+place, and m025 followed its line when the file grew. Rows m038 to m040 were
 written by hand for the timing rules of the sequencer (the clear of ``I_timing`` on a loss of lock, the timing
 limit in LOCKED and the compare with the negated limit), and ``test_loops[31]`` kills each of them.
 
@@ -1148,11 +1157,14 @@ It did not build, so it left the table and m068 was drawn in its place. The sequ
 ``test_loops_artm_acq[72]``, and the freq_disc and interp rows name their whole bench, because the drawn line
 could be in any of its cases.
 
-The table now holds 61 rows, every one of a unit in ``dv/mutants/units_ci.txt``. The 33 moved rows and the 8
-new ones ran with ``scripts/run_mutants.sh`` and their ids, in three runs on four cores (the seven
+The table now holds 61 rows, m001 to m068 without m002, m013, m015, m024, m042, m057 and m065, every one of a
+unit in ``dv/mutants/units_ci.txt``. Rows m002, m013 and m015 left earlier because their lines are gone. The
+33 moved rows and the 8 new ones ran with ``scripts/run_mutants.sh`` and their ids, in three runs on four cores (the seven
 ``test_detector`` rows and m068 on their own): 39 were killed, m035 and m053 survived as waived, and m065 did
 not build. Every new row was killed by the test it names. The 20 rows whose lines did not move were not run
-again, and neither was a whole ``make mutants-ci`` of this table.
+again, and neither was a whole ``make mutants-ci`` of this table. Row m035 later moved up one line, when the
+tail term of the decision unit joined the ARTM decision block, and both waiver proofs
+(``cw_branch_metric_decision.sby`` and ``cw_branch_metric_m053.sby``) passed again on that RTL (commit d26ee24).
 
 .. list-table:: New rows
    :header-rows: 1
@@ -1805,7 +1817,7 @@ Cases still to be written
 -------------------------
 
 Every case of the requirements and the design review has a test or a run. The lock target is measured in the
-model by ``make acquisition`` and ``make lock-artm``, and it is missed (:doc:`known_issues`).
+model by ``make acquisition`` and ``make lock-artm``, and ARTM misses it (:doc:`known_issues`).
 
 Power run
 ---------
@@ -2194,8 +2206,8 @@ once per simulation, and prints ``coverage: counters cleared at the end of the f
 At the top level that is the edge at which the block reset leaves the reset synchronizer. A later reset (a
 soft reset, OFF, ``rst_n`` in traffic, the next test of the same run) counts like any other code. Builds
 without coverage skip the clear. A bench without a bound checker counts from time zero. Of the current benches
-only the reset synchronizer runs of ``test_wrappers.py`` are such runs (2 of 94), and they reach
-``cw_reset_sync.sv`` alone.
+only the reset synchronizer runs of ``test_wrappers.py`` are such runs (2 of the 94 runs of commit 62ff8b3
+below), and they reach ``cw_reset_sync.sv`` alone.
 
 Verilator places a line point on each block of statements and a branch point on each arm of an ``if`` or
 ``case``, the implicit ``else`` included, and on each side of a conditional operator. The report counts a
@@ -2225,8 +2237,12 @@ The table ``ARM_COVERS`` in ``scripts/coverage_report.py`` names the cover of ea
 the order of the arms in the function. The report lists every return-only arm with the hits of its cover and
 says whether it was reached, and it fails when an arm has no cover in the table or its cover is missing from
 the data, so a new return-only arm in one of these files needs a cover before ``make coverage`` passes. A
-cover counts the clock edges at which the condition holds, which for a function in a continuous assignment is
-as close as the data gets to the arm being evaluated.
+cover counts the clock edges at which the condition holds. A function in a continuous assignment is evaluated
+at every edge, so its covers are qualified by the valid of what takes the result: the lookup of the ACS for
+``alpha_index`` and ``entry_index`` of ``cw_branch_metric.sv``, a decision of the SOQPSK kind for ``alpha_index``
+of ``cw_branch_metric_decision.sv``, and a job of the ARTM preparation at the steps that read each ARTM table
+(with the fine phase for the tail table). Without that qualification a table index that rests at one value
+between records would count as reached.
 
 Verilator 5.052 also counts the statements of a function that is only called from a continuous assignment
 at the first evaluation and not afterwards. With counting from the end of reset such a function reads zero,
@@ -2240,7 +2256,7 @@ data file, when a line of a data file cannot be read, and when lines or branches
 test failed. The tests listed as expected failures in :doc:`known_issues` run to the end and write
 their data, so they count like the others. Toggle coverage is not measured.
 
-The figures below are from ``make coverage SHARDS=3 JOBS=2`` on this release, with counting from the end of
+The figures below are from ``make coverage SHARDS=3 JOBS=2`` on commit 62ff8b3, with counting from the end of
 the first reset (94 runs, 276 tests passed and 5 expected failures, 42 minutes, the shards between 38 and 42
 minutes on a machine shared with other jobs). It covered 3,304 of the 3,365 lines and 1,127 of the 1,131
 branches (98.2 % and 99.6 %). With the 74 lines and 9 branches of return-only arms counted as misses the
@@ -2252,12 +2268,11 @@ Since that run, ``pcmfm_entry_saturation`` of ``test_branch_metric.py`` reaches 
 of that bench alone (``CW_COVERAGE=1`` with ``pytest dv/tb/branch_metric/test_branch_metric.py``) read 533
 hits of ``SaturateEntryHigh`` and 517 of ``SaturateEntryLow``, and the model clamps 533 entry components at
 the top and 517 at the bottom in that test.
-The figures above were not measured again.
 
 The CI run of the previous state (``.ci/run``, 8 cores, 6 shards), which counted from time zero and could not
 see the return-only arms, covered 3,303 of 3,306 lines and 1,128 of 1,130 branches (99.9 % and 99.8 %). The
 difference is mostly code that Verilator 5.052 counts only at its first evaluation, which is no longer counted.
-The misses of this run fall into four groups:
+The misses of the run of commit 62ff8b3 fall into four groups:
 
 * combinational code that runs but is counted only at the first evaluation: branch-free ``always_comb`` blocks
   (``cw_agc.sv`` 255 to 262, ``cw_branch_metric.sv`` 217 to 224 and 231 to 237, the SOQPSK hypotheses,
@@ -2274,10 +2289,23 @@ The misses of this run fall into four groups:
 * line 79 of ``cw_coef_ram.sv``, the burst counter holding at ``LOAD_WORDS_MAX`` while a load is granted,
   which may not be reachable. It was not proved either way.
 
-Lines 298 to 300 of ``cw_survivor.sv``, a flush that closes the trellis on the cycle in which the last step of
-a block traceback fires, were not reached by the previous release, after the SOQPSK pass of the ACS grew from
-9 to 11 cycles. The survivor bench now holds a flush back until that cycle (``test_detector.py::test_survivor``,
-``survivor_flush_on_last_step``), and ``cw_survivor.sv`` is covered in full, the depth clamps included.
+The arm of ``cw_survivor.sv`` in which a flush closes the trellis on the cycle in which the last step of a
+block traceback fires (``if (step_fire && last_step)`` under ``close``, lines 309 to 311 at commit d26ee24 and
+298 to 300 when the gap was found) was not reached in the coverage of an earlier release, after the SOQPSK pass
+of the ACS grew from 9 to 11 cycles. The survivor bench now holds a flush back until that cycle
+(``test_detector.py::test_survivor``, ``survivor_flush_on_last_step``, 14 flushes, each counted), and in the run
+of commit 62ff8b3 ``cw_survivor.sv`` is covered in full, the depth clamps included.
+
+The ``make coverage`` of ``.ci/run`` on a clean clone of commit 1cd3137 covered 3,520 of 3,598 lines and 1,203
+of 1,209 branches (97.8 % and 99.5 %), with the same 74 lines and 9 branches of return-only arms left out and
+64 of the 66 arms reached, all but the two saturation arms of ``saturate_entry``. The ARTM acquisition then added RTL and the 16 return-only
+arms of its tail table (``cw_bm_artm_psp_bias`` of ``cw_branch_metric_pkg.sv``), and no figure of a whole
+``make coverage`` on the RTL of this release is recorded. With the covers of the branch-metric unit qualified
+as described above, an instrumented run of ``test_branch_metric.py`` alone on the RTL of commit d26ee24 hits
+all 72 covers of that unit's return-only arms, every table entry of ARTM (the tail table included) and both
+PCM/FM entry saturation arms among them (``CW_COVERAGE=1`` with ``pytest
+dv/tb/branch_metric/test_branch_metric.py``). The arms of ``cw_freq_acq.sv``, ``cw_sync_loops.sv`` and
+``cw_pkg.sv`` were not counted again.
 
 Cover points
 ------------

@@ -62,12 +62,14 @@ process unless `SHARDS` is given. Every bench is compiled with `JOBS` jobs, so a
 and benches with the same build inputs share one build. The shards take the tests longest first from
 `dv/test_times.tsv`, and a run also fails when the shards collected different tests or a test ran on no shard.
 `make mutants-ci` runs one row per core. On 4 cores or more `.ci/run` runs lint, elab and formal beside
-`make coverage`. On a clean clone of commit bcf27d2 (this release's RTL and tests) with 8 cores, while
+`make coverage`. On a clean clone of commit bcf27d2 (before the ARTM acquisition) with 8 cores, while
 layouts and a synthesis kept the machine at a load average of about 20, the whole of `.ci/run` took 35 minutes, of which `make
 coverage` took 26 and `make mutants-ci` 9. Commit aed7b25, restricted to two cores (`taskset -c 0,1`) while other work kept the
 remaining six cores busy, took 77 minutes, of which `make coverage` took 45 and `make mutants-ci` 19. The
 survivor and ARTM spread proofs added after it take about 40 minutes of CPU more in `make formal`, so a 2-core
-run of this release is estimated near 95 minutes under that load and was not measured (`doc/verification.rst`, "CI time").
+run of commit bcf27d2 was estimated near 95 minutes under that load. The ARTM acquisition added RTL, top-level
+tests and mutant rows after both runs, and no time of `.ci/run` on the RTL of this release is recorded, on 8
+cores or on 2 (`doc/verification.rst`, "CI time").
 
 | target | what it does |
 |---|---|
@@ -135,14 +137,14 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Branch-metric unit alone, records back to back, testbench as ACS | 48 cycles per ARTM symbol, 24 per SOQPSK and PCM/FM symbol | ARTM 37 cycles per record (preparation 32 to 33 with the carrier-phase turn), SOQPSK 12 (preparation 11), PCM/FM 21 (preparation 18 to 20) | `make test` (`test_branch_metric.py`, `preparation_cycles`) |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7, whole bit-exact channel (short 20 Msym/s windows), loops in tracking from the first symbol and closed from acquisition | within 0.25 dB | from acquisition (recommended settings, counted from symbol 5,000 of 10,000, 1.0e6 bits a point, model of commit 02e6720): -0.01 dB (7.51 and 7.50 dB), no frame reacquired or lost its lock. In tracking, with the symbol-domain carrier phase (model of commit d7be0e2): -0.06 dB (7.61 and 7.54 dB, reduced run of 2.0e5 bits a point). The run of 1.0e6 bits a point in tracking was last made with the phase step in the NCO and the former tracking phase gain of 0.01 (-0.14 dB) | `make ber` (its PCM/FM channel runs, the one from acquisition `python -m cwmodel.ber_fixed --bits 1000000 --frame-symbols 10000 --settle 5000 --mode pcm_fm --acquire --processes 2 --float-ebn0 8.5`), the reduced one in tracking with `BER_FLAGS="--bits 200000"` |
 | PCM/FM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, true locks as for SOQPSK, bit-exact model: h = 0.7 over 200 random starts at each of 4 and 8 samples per symbol, h = 0.55 and 0.9 (tables of their own index) over 50 each | within 3,000 symbols in every start | h = 0.7: 400 of 400 (200 of 200 at each rate, median 754, worst 829 symbols). h = 0.55: 50 of 50 (median 754, worst 1,704, on a second attempt). h = 0.9: 50 of 50 (median 754, worst 831). The twelve fixed starts with the timing half a symbol off lock at 754 | `make acquisition` (its PCM/FM steps) |
-| Mutants | every row killed, at most two waived | 61 rows. After the ARTM acquisition the 41 moved or new rows ran with `scripts/run_mutants.sh` and their ids: 39 killed, m035 and m053 waived as equivalent, each proved by k-induction (`dv/formal/cw_branch_metric_decision.sby` and `dv/formal/cw_branch_metric_m053.sby`, `dv/mutants/waivers.tsv`). The 20 rows whose lines did not move were not run again. m042, m057 and m065 left the table (`doc/verification.rst`, "Mutants") | `make mutants-ci` (not run on this table), `scripts/run_mutants.sh` |
-| Formal proofs | complete | 11 of 11 proof files pass in `make formal` of `.ci/run` on a clean clone of commit a13dda7 (this release's RTL before the tail-table cover properties and a harness port of the decision proof, whose file passed again alone): output FIFO, RAM wrapper, control registers, a branch-metric property and the equivalence of mutant m053, block reversal of the bit output and the index parity of the interpolator tags by k-induction, the survivor hand-out by k-induction in the 4-state modes at traceback depth 16, the SOQPSK and ARTM path-metric spread at the full widths (ARTM in three parts, a k-induction and two stateless lemmas), the PCM/FM spread by k-induction at 7-bit metrics, the survivor-to-port path of the three units together bounded to 18 cycles | `make formal` |
+| Mutants | every row killed, at most two waived | 61 rows (m001 to m068 without m002, m013, m015, m024, m042, m057 and m065, which left the table because their lines went or they did not build). After the ARTM acquisition the 41 moved or new rows ran with `scripts/run_mutants.sh` and their ids: 39 killed, m035 and m053 waived as equivalent, each proved by k-induction (`dv/formal/cw_branch_metric_decision.sby` and `dv/formal/cw_branch_metric_m053.sby`, `dv/mutants/waivers.tsv`). The 20 rows whose lines did not move were not run again. Row m035 moved once more with the decision unit, and both waiver proofs passed again on that RTL. The rows are described in `doc/verification.rst` ("Mutants") | `make mutants-ci` (not run on this table), `scripts/run_mutants.sh` |
+| Formal proofs | complete | 11 of 11 proof files pass in `make formal` of `.ci/run` on a clean clone of commit a13dda7 (the RTL of this release except one assignment of the decision unit, since moved into the ARTM block it belongs to, and before the tail-table cover properties and a harness port of the decision proof). The two files that read the decision unit, `cw_branch_metric_decision.sby` and `cw_branch_metric_m053.sby`, passed again alone on commit d26ee24 (`make formal FORMAL_SBY="dv/formal/cw_branch_metric_decision.sby dv/formal/cw_branch_metric_m053.sby"`, 2.5 minutes). The proofs cover: output FIFO, RAM wrapper, control registers, a branch-metric property and the equivalence of mutant m053, block reversal of the bit output and the index parity of the interpolator tags by k-induction, the survivor hand-out by k-induction in the 4-state modes at traceback depth 16, the SOQPSK and ARTM path-metric spread at the full widths (ARTM in three parts, a k-induction and two stateless lemmas), the PCM/FM spread by k-induction at 7-bit metrics, the survivor-to-port path of the three units together bounded to 18 cycles | `make formal` |
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,125,254 cells, 127,347 flops, 152,891 um2 with 8 RAM macros, worst setup slack +246 ps on data pins before placement, no failing path, on the RTL of commit aed7b25 (3 hours 4 minutes on a shared machine). The later changes to `cw_acq_seq` and `cw_mf_bank` only name signals and constants, and an equivalence check of each against its former version (Yosys `equiv_induct`, run outside the repository, with the clock gate of `cw_mf_bank` taken as a wire) found every register and output the same | `make synth` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | `cw_demod` with `NUM_CHANNELS=1` (one channel and its registers) on the RTL of commit 71c5d09: 282,882 cells, 31,904 flops, 38,290 um2 with 2 RAM macros, worst setup slack +266 ps before placement, no failing path. `cw_channel` alone, on the RTL before the last changes of the sequencer: 267,694 cells, 28,443 flops, +257 ps | `make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1"` (run by `make gls`), `make synth TOP=cw_channel` |
 | Units alone, ASAP7 slow corner, 480 MHz | no negative slack | worst setup slack before placement on the RTL of commit 12c2958 (the fixes found by reading the RTL, the restart key and the ARTM lock filter in LOCKED): `cw_acq_seq` +202 ps (11,878 cells), `cw_agc` +469 ps (9,357), `cw_freq_disc` +382 ps (13,744), `cw_ctrl` +713 ps (62,861, four channels of registers), `cw_mf_bank` +141 ps (32,132), `cw_survivor` +160 ps (6,713 and one RAM macro), `cw_interp` +503 ps (14,624), `cw_acs` +623 ps (32,312), no failing path. From the earlier run, unchanged since: `cw_branch_metric` +143 ps (79,253 cells), `cw_sync_loops` +357 ps, `cw_freq_acq` +661 ps | `make synth TOP=cw_acq_seq` (and the others) |
 | Layout of each unit alone, ASAP7, 480 MHz, slow (WC) and fast (BC) corners, every port with minimum and maximum delays from a leaf of the unit's clock tree, reset recovery and removal timed | every net routed, no DRC violation, no negative setup or hold slack | missed. Met by `cw_reset_sync`, `cw_coef_ram`, `cw_bit_out`, `cw_out_buffer` (hold at BC +6.0 ps with the 10 ps margin, its first layout missed by 0.4 ps), `cw_acq_seq`, `cw_interp`, `cw_freq_acq`, and `cw_ingress` and `cw_agc` (RTL of commit d9bbbbf, before the 2-bit slip field widened the loop events they carry). None of the units that the ARTM acquisition changed was laid out again on its new RTL. `cw_survivor` routes every net with no DRC violation and meets setup, but misses hold at BC by 3.5 ps on 17 endpoints (third layout). `cw_acs` and `cw_mf_bank` were stopped in detailed routing by the machine's out-of-memory killer, `cw_ctrl` (`NUM_CHANNELS=1`) and `cw_freq_disc` were still in detailed routing when the layouts of this release were stopped, `cw_branch_metric` (full size, no size parameter) was stopped after global placement, and `cw_sync_loops` was not reached. A second layout of `cw_mf_bank` was stopped in detailed routing for lack of time. Figures of the RTL of commit aed7b25, except `cw_reset_sync`, `cw_coef_ram` and `cw_bit_out` (71c5d09, RTL unchanged since) (`doc/verification.rst`, "Layout") | `make pnr UNIT=cw_xxx`, then `make pnr-report` |
 | Gate-level tests of the one-channel netlist (`NUM_CHANNELS=1`): from X in Icarus, and `test_cw_demod[bit_identical_4000_symbols]` | every control output known after reset, bits identical to the model | met on the one-channel netlist of the RTL of commit 71c5d09 (282,882 cells, 31,904 flops, 2 RAM macros, synthesized in 29 minutes): from X in Icarus every control output is known through reset and bring-up (`bring_up_from_x`, 2,306 cycles in 130 s), and `bit_identical_4000_symbols` passes in Verilator (3,968 bits, 102,193 cycles). `make gls` passed end to end in 32 minutes: 3 for Icarus, then 6 of flattening, 11 of Verilator, 5 of gcc and 203 s of test. In a short frame from X, Icarus loses `s_axis_tready` at edge 2,094 to its own X pessimism in the matched-filter accumulator (expected failure, known issue) | `make gls` |
 | Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | ARTM at 10 Msym/s 36.0 mW, SOQPSK-MIL at 20 Mb/s 13.6 mW (37.6 %), OFF 0.139 mW (0.39 %), HOLD 0.116 mW (0.32 %), on a one-channel netlist with the logic of commit 71c5d09, the carrier-phase turn and the discriminator running only in FREQ_ACQ (not repeated after the later changes, which add resets, a register check and one shift) (0.05 mW of the SOQPSK channel, against 0.52 mW when it ran in every state). The branch metrics take 25.1 mW of the ARTM channel and 2.3 mW of the SOQPSK channel, and the MF bank (4.5 mW) and interpolator (4.1 mW) most of the SOQPSK channel. Leakage (0.3 mW a channel, mostly the RAM macros) is not counted | `make synth TOP=cw_channel`, then `make power TOP=cw_channel` |
-| Line and branch coverage of the RTL over the whole of `make test`, counted from the end of the first reset | 90 % of lines and of branches | lines 97.8 % (3,520 of 3,598), branches 99.5 % (1,203 of 1,209), on commit 1cd3137, with 74 lines and 9 branches of return-only function arms left out that Verilator cannot count. Their cover properties show 64 of the 66 arms reached, the two PCM/FM table-entry saturation arms not | `make coverage` (in `.ci/run` on a clean clone) |
+| Line and branch coverage of the RTL over the whole of `make test`, counted from the end of the first reset | 90 % of lines and of branches | lines 97.8 % (3,520 of 3,598), branches 99.5 % (1,203 of 1,209), on commit 1cd3137, with 74 lines and 9 branches of return-only function arms left out that Verilator cannot count. Their cover properties show 64 of the 66 arms reached, the two PCM/FM table-entry saturation arms not. The 16 arms of the ARTM tail table came later and are not in these figures. With the branch-metric covers qualified by the lookup or job that reads each table (RTL of commit d26ee24), the branch-metric bench alone hits all 72 covers of that unit's arms, the tail table and the PCM/FM entry saturation included (`CW_COVERAGE=1 python -m pytest dv/tb/branch_metric/test_branch_metric.py`) | `make coverage` (in `.ci/run` on a clean clone) |
 
 Known issues, missed targets and features not yet built are listed in `doc/known_issues.rst`.
