@@ -2252,8 +2252,11 @@ examples, and the cover properties of their arms show that they run.
 
 The target fails when a test fails, when a shard collects nothing, when a run listed in the manifest left no
 data file, when a line of a data file cannot be read, and when lines or branches fall below 90 %
-(``COVERAGE_MINIMUM``, given to ``scripts/coverage_report.py --minimum``). The report is still written when a
-test failed. The tests listed as expected failures in :doc:`known_issues` run to the end and write
+(``COVERAGE_MINIMUM``, given to ``scripts/coverage_report.py --minimum``). It also fails when a labelled cover
+property in ``rtl/sva`` has no point in the data. A cover module or checker that has lost its ``bind``, or is
+missing from ``rtl/cw_demod_sva.f``, still compiles, and that is the only place where it shows. A cover that
+is present but never hit does not fail the target and reads 0 in the report. The report is still written when
+a test failed. The tests listed as expected failures in :doc:`known_issues` run to the end and write
 their data, so they count like the others. Toggle coverage is not measured.
 
 The figures below are from ``make coverage SHARDS=3 JOBS=2`` on commit 62ff8b3, with counting from the end of

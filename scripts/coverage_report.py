@@ -14,6 +14,7 @@ POINT = re.compile(r"^C '(.*)' (\d+)$")
 LINE_LIST = re.compile(r"^\d+(-\d+)?(,\d+(-\d+)?)*$")
 RETURN = re.compile(r"\breturn\b")
 FUNCTION = re.compile(r"\bfunction\s+(?:automatic\s+|static\s+)?(?:[\w:]+\s+)*?(?:\[[^\]]*\]\s*)*(\w+)\s*\(")
+SVA_COVER = re.compile(r"^[ \t]*(\w+)[ \t]*:\s*cover\s+property\b", re.M)
 
 # Cover properties of the return-only arms, by source file and function, one label per arm in source order.
 # An arm that returns from a function reads zero in line coverage whatever happens (see summarize), so
@@ -225,6 +226,20 @@ def arm_covers(files):
     return rows
 
 
+def unbound_covers(files):
+    """Labelled cover properties of rtl/sva that left no point in the data. A cover module or checker that has
+    lost its bind, or is missing from the file lists, still compiles, so only its absence from the data shows
+    it."""
+    missing = []
+    for path in sorted((REPO_ROOT / "rtl" / "sva").glob("*.sv")):
+        name = path.relative_to(REPO_ROOT).as_posix()
+        present = {comment for (_, comment) in files.get(name, {}).get("user", {})}
+        missing += [f"{name}: {label}" for label in SVA_COVER.findall(path.read_text()) if label not in present]
+    if missing:
+        raise CoverageError("cover properties with no point in the data, so their module was not bound or not "
+                            "built:\n  " + "\n  ".join(missing))
+
+
 def ranges(numbers):
     numbers = sorted(numbers)
     parts = []
@@ -287,6 +302,7 @@ def report(files, data_count):
     reached = sum(1 for row in arms if row[-1])
 
     # Cover properties of the checkers
+    unbound_covers(files)
     covers = []
     for name in sorted(files):
         for (line, label), count in sorted(files[name]["user"].items()):
