@@ -59,7 +59,7 @@ async def steady_state_activity(dut):
     # Bring-up, OFF_CHANNEL stays OFF
     for channel in LANES:
         await env.load_coefficients(image, channel)
-    await program_artm(env, stimulus.artm_quick_config())
+    await program_artm(env, stimulus.artm_config())
     await env.program(stimulus.quick_lock_config(MODE_SOQPSK_MIL, 4), SOQPSK_CHANNEL)
     await env.program(stimulus.quick_lock_config(MODE_SOQPSK_TG, 4), HOLD_CHANNEL)
     for channel in LANES:
