@@ -22,13 +22,14 @@ Failing tests
   symbols after the turn, before the other class takes the lead (see the quarter-turn entry under
   "Weaknesses"). The SOQPSK-MIL case of the same test passes with its limit of 700 ppm.
 * ``test_netlist_from_x[short_frame_from_x]`` (``make gls`` only, outside CI). On the one-channel netlist of the
-  RTL of commit 71c5d09, started from X in Icarus, ``s_axis_tready`` goes X at edge 2,094, in the first loop
-  corrections. The X comes from pessimism of Icarus: on the first beat of each filter the netlist computes bit
-  29 of the matched-filter accumulator (``cw_mf_bank.sv``, line 589) from its old value on two paths that
-  cancel, so the bit never leaves X, and from there the X reaches ``counter_kick`` and the interpolator step.
-  The flop is data, and we gave it no reset. With that bit driven to its value in a diagnostic run, no other X
-  reached a control output, and the short frame passed, bit for bit. The same netlist leaves reset and brings
-  the channel up with every control output known (``bring_up_from_x`` passes), and it passes
+  RTL of commit d26ee24, started from X in Icarus, ``s_axis_tready`` goes X at edge 2,106, in the first loop
+  corrections. On the netlist of commit 71c5d09 the same loss came at edge 2,094, and there the X was traced
+  to pessimism of Icarus: on the first beat of each filter the netlist computes bit 29 of the matched-filter
+  accumulator (``cw_mf_bank.sv``) from its old value on two paths that cancel, so the bit never leaves X, and
+  from there the X reaches ``counter_kick`` and the interpolator step. The flop is data, and we gave it no
+  reset. With that bit driven to its value in a diagnostic run, no other X reached a control output, and the
+  short frame passed, bit for bit. The X of the d26ee24 netlist was not traced again. That netlist leaves reset
+  and brings the channel up with every control output known (``bring_up_from_x`` passes), and it passes
   ``test_cw_demod[bit_identical_4000_symbols]`` in Verilator. :doc:`verification`, "Gate-level simulation",
   has the trace.
 
@@ -82,10 +83,11 @@ Missed targets
   routing when the layouts of this release were stopped, ``cw_branch_metric`` (full size, past 40,000 cells with no size parameter)
   was stopped after global placement, a second layout of ``cw_mf_bank`` was stopped in detailed routing for lack
   of time, and ``cw_sync_loops`` was not reached. See :doc:`verification` ("Layout").
-* ``make power`` and the netlist of ``make gls`` belong to the RTL of commit 71c5d09, before the fixes found by
-  reading the RTL (the AGC clamp, the APPLY in HOLD, the resets of control flops, the tap-window check), the
-  restart key and the ARTM lock filter in LOCKED. Neither was repeated on the final RTL for lack of machine
-  time. ``make synth`` of the whole design was repeated, on the RTL of commit aed7b25 (see the README).
+* Synthesis of the whole design on the final RTL. ``make synth`` of the four-channel design last ran on the RTL
+  of commit aed7b25, before the ARTM acquisition, and was not repeated on the RTL of commit d26ee24. On that
+  RTL one channel (``cw_channel``, and ``cw_demod`` with ``NUM_CHANNELS=1``) and twelve units alone, among them
+  every unit that the ARTM acquisition changed, were synthesized, all with no negative slack at the slow corner
+  (see the README).
 * CI time on two cores well under 90 minutes. The last 2-core run of ``.ci/run`` (commit aed7b25, ``taskset -c
   0,1`` with the other six cores busy) took 77 minutes. The survivor hand-out proof and the three-part ARTM
   spread proof added after it take about 40 minutes of CPU in ``make formal``, about 20 minutes of wall time on
@@ -154,12 +156,12 @@ Weaknesses
 * No test drives an interpolant slip that discards both interpolants of one basepoint (a slip of 2 or 3 that
   starts on a basepoint with a double underflow). A fault that lets the second of them through survived
   ``test_interp.py``; the checker assertion ``DropsNeverReachBank`` would catch it if a run reached the case.
-* The changed units of the ARTM acquisition (``cw_acs``, ``cw_branch_metric``, ``cw_freq_disc``, ``cw_interp``,
-  ``cw_acq_seq``, ``cw_sync_loops``, ``cw_ctrl_regs``) were not synthesized after their last change, and none
-  of them was laid out. ``cw_acs`` (+599.5 ps) and ``cw_branch_metric`` (+105.8 ps) were synthesized alone at
-  the slow corner on the first form of the per-survivor phase, before the one-symbol-late error; the others not
-  at all. ``make power`` and ``make gls`` were not repeated, so the power figures do not include the estimate
-  or the fine phases.
+* None of the units that the ARTM acquisition changed (``cw_acs``, ``cw_branch_metric``, ``cw_freq_disc``,
+  ``cw_interp``, ``cw_acq_seq``, ``cw_sync_loops``, ``cw_ctrl``) was laid out on its new RTL. Each was
+  synthesized alone on the RTL of commit d26ee24 with no negative slack at the slow corner before placement.
+  ``cw_branch_metric`` has the least margin (+67.7 ps at 110,529 cells, up from 79,253 before the
+  acquisition), so its layout, already past 40,000 cells, is the most at risk (:doc:`verification`,
+  "Synthesis").
 * After a restarting epoch between two ARTM epochs with the acquisition on (a change of ``counter_step``, for
   instance), the first three records take the gear of the epoch before, as :doc:`numerics` ("ARTM cells")
   states. They step fine phases in a trellis that the restart has just flushed. The RTL and the model agree,
@@ -291,11 +293,16 @@ Weaknesses
   0.51, 0.53 and 0.83 symbol.
 * The power figures of ``make power TOP=cw_channel`` give one channel netlist each channel's activity in
   turn, not the netlist of the whole design, and they are taken before placement (no wires, no clock tree).
-  Only flop outputs and input ports get activity from the run. About 3,400 of the 28,445 flops of a channel
-  find no RTL bit of their name (Yosys names the decision banks of the ACS by flat bit, and some flops have
-  no RTL name at all), and they and all the logic take the activity that OpenSTA propagates, which counts no
-  glitches and treats the inputs of a gate as independent. The ratios (SOQPSK 37.6 % and OFF 0.39 % of ARTM)
+  Only flop outputs and input ports get activity from the run. 3,804 of the 31,918 flops of a channel find no
+  RTL bit of their name (Yosys names the decision banks of the ACS by flat bit, and some flops have no RTL
+  name at all), and they and all the logic take the activity that OpenSTA propagates, which counts no
+  glitches and treats the inputs of a gate as independent. The ratios (SOQPSK 31.8 % and OFF 0.41 % of ARTM)
   are therefore estimates, with more margin on the OFF target than on the SOQPSK one.
+* The estimate's parity flop ``est_parity_q`` in ``cw_acq_seq.sv`` takes the tag parity of every symbol in
+  every state, not only in FREQ_ACQ of an ARTM epoch. In the locked window of ``make power`` it toggles once a
+  symbol, and with it the adders of the eight estimate sums, whose flops hold still. The whole of
+  ``cw_acq_seq`` takes 0.11 mW of the ARTM channel, so the cost is small, but the operands of the estimate do
+  not all hold still outside FREQ_ACQ.
 * The parity check bound to the ACS cannot see a parity flip, so it learns the flip bit from every symbol
   with the flush flag and checks the parity of the other symbols only. The interpolator's checker follows
   the flip events and checks every symbol.

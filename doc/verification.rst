@@ -1807,17 +1807,147 @@ Cases still to be written
 Every case of the requirements and the design review has a test or a run. The lock target is measured in the
 model by ``make acquisition`` and ``make lock-artm``, and it is missed (:doc:`known_issues`).
 
+Synthesis
+---------
+
+``make synth TOP=<module>`` synthesizes one module with the flow's Yosys script and ``syn/config.mk``, and
+``scripts/synth_timing.tcl`` times the netlist at the slow corner (SS libraries) with the SDC of the layouts.
+Before placement the resets are unbuffered, so the script times data pins, outputs and RAM macro inputs only
+and leaves out the paths from ``rst_n`` and the reset synchronizers. The ports of a module keep the input and
+output delays of 30 % of the period, so a unit alone is timed against the budget of its neighbours.
+``cw_demod`` and ``cw_channel`` keep their units as modules, so that ``make power`` can report each unit.
+
+These are the runs on the RTL of commit d26ee24, each with ``NUM_CORES=2`` on the shared machine. No path has
+negative slack in any of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 11 9 13 12 11 18
+
+   * - module
+     - cells
+     - flops
+     - area (um2)
+     - setup slack
+     - run time
+     - worst path
+   * - ``cw_demod``, ``NUM_CHANNELS=1``
+     - 336,721
+     - 35,576
+     - 44,853
+     - +209.5 ps
+     - 30 min
+     - branch-metric slot into a lane
+   * - ``cw_channel``
+     - 317,171
+     - 31,916
+     - 41,882
+     - +114.4 ps
+     - 28 min
+     - configuration input into the MF bank
+   * - ``cw_branch_metric``
+     - 110,529
+     - 8,506
+     - 13,648
+     - +67.7 ps
+     - 13 min
+     - lookup phase input into the sine and cosine of a lane
+   * - ``cw_ctrl`` (four channels)
+     - 63,860
+     - 14,398
+     - 9,773
+     - +655.1 ps
+     - 4 min
+     - APB address into a shadow register
+   * - ``cw_acs``
+     - 34,087
+     - 4,162
+     - 4,239
+     - +591.1 ps
+     - 3 min
+     - port to port, ``bm_acs_valid`` to ``acs_bm_start``
+   * - ``cw_freq_disc``
+     - 20,193
+     - 2,624
+     - 2,684
+     - +315.3 ps
+     - 2 min
+     - interpolant input into the history
+   * - ``cw_acq_seq``
+     - 18,215
+     - 1,683
+     - 2,346
+     - +151.9 ps
+     - 2 min
+     - phase step input into the slope sum
+   * - ``cw_sync_loops``
+     - 15,469
+     - 1,343
+     - 1,978
+     - +350.0 ps
+     - 2 min
+     - configuration input into the timing limit
+   * - ``cw_interp``
+     - 14,779
+     - 1,193
+     - 1,931
+     - +583.3 ps
+     - 2 min
+     - fraction into the reciprocal product
+   * - ``cw_mf_bank``
+     - 32,132
+     - 4,423
+     - 4,192
+     - +198.3 ps
+     - 2 min
+     - configuration input into the active filters
+   * - ``cw_ingress``
+     - 18,056
+     - 3,247
+     - 2,502
+     - +521.9 ps
+     - 1 min
+     - configuration input into the meter
+   * - ``cw_freq_acq``
+     - 14,030
+     - 1,202
+     - 1,795
+     - +657.3 ps
+     - 2 min
+     - multiplier product
+   * - ``cw_agc``
+     - 9,346
+     - 979
+     - 1,225
+     - +580.8 ps
+     - 1 min
+     - sample record input into the adder
+   * - ``cw_survivor``
+     - 6,713 and one RAM macro
+     - 891
+     - 2,405
+     - +159.9 ps
+     - 1 min
+     - port to port, start tag to ``surv_acs_start_ready``
+
+Both one-channel netlists hold the two RAM macros of a channel. The first seven units are those that the ARTM
+acquisition changed. The next five were run again because ``cw_pkg``, which they import, gained the fields
+of the acquisition (the slip of the loop corrections among them). ``cw_branch_metric`` has grown from 79,253
+cells before the acquisition and is now the tightest unit. ``cw_out_buffer``, ``cw_bit_out``,
+``cw_coef_ram`` and ``cw_reset_sync`` were not synthesized alone on this RTL.
+
 Power run
 ---------
 
 ``make power`` runs one top-level test outside CI (``dv/tb/top/top_power_tests.py``, started by
 ``dv/tb/top/power_run.py``). ``make test`` does not collect it, because its build is traced and slower. Channel
-0 runs ARTM CPM at 10 Msym/s and 8 samples per symbol, channel 1 runs SOQPSK-MIL at 20 Mb/s from an 80 Msample/s
-input, channel 2 stays OFF, and channel 3 runs SOQPSK-TG at 5 Msym/s until the other two lock and is then put in
-HOLD. Every source delivers exactly one sample per sample period (6 cycles for channels 0 and 1) and the sinks
-never stall. When channels 0 and 1 both put out locked bits, the test waits 2,000 cycles and then traces 4,000
-cycles into a SAIF. A module bound into ``cw_demod`` starts ``$dumpvars`` at that point, so the cycles before it
-are not counted.
+0 runs ARTM CPM at 10 Msym/s and 8 samples per symbol with the recommended settings (``ARTM_ACQ.ENABLE`` = 1, so
+the timing and parity estimate, the cells and the per-survivor phase run before TRACK), channel 1 runs
+SOQPSK-MIL at 20 Mb/s from an 80 Msample/s input, channel 2 stays OFF, and channel 3 runs SOQPSK-TG at 5 Msym/s
+until the other two lock and is then put in HOLD. Every source delivers exactly one sample per sample period (6
+cycles for channels 0 and 1) and the sinks never stall. When channels 0 and 1 both put out locked bits, the
+test waits 2,000 cycles and then traces 4,000 cycles into a SAIF. A module bound into ``cw_demod`` starts
+``$dumpvars`` at that point, so the cycles before it are not counted.
 
 OpenSTA matches SAIF and VCD names to pins only, and the netlist keeps RTL names only on its flops (the register
 bit followed by the Yosys cell type, as in ``u_acs/metric_q[3]$_DFF_PN0_``). ``scripts/saif_activity.py``
@@ -1827,6 +1957,44 @@ through the logic, the clock gates and the RAM macros. The power is computed at 
 with the 480 MHz clock of the SDC, before placement, so it has no wire load and no clock tree. A bit that is
 high when the trace starts is counted with one toggle, which adds at most 1/4,000 of a toggle per cycle to a
 flop that holds still.
+
+On the one-channel netlist of the RTL of commit d26ee24 (``make synth TOP=cw_channel NUM_CORES=2``), ``make power
+TOP=cw_channel`` gave the figures below in 13 minutes, 5 of them for the build and the traced run. The ARTM and
+SOQPSK channels put out locked bits through the window. Leakage (about 0.3 mW a channel, mostly the RAM macros) is left
+out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 14 36
+
+   * - channel
+     - dynamic power
+     - of ARTM
+     - largest units
+   * - 0, ARTM CPM, 10 Msym/s
+     - 43.3 mW
+     - 100 %
+     - branch metrics 31.7 mW, MF bank 5.9 mW, interpolator 2.6 mW, ACS 1.2 mW
+   * - 1, SOQPSK-MIL, 20 Mb/s
+     - 13.8 mW
+     - 31.8 %
+     - MF bank 4.6 mW, interpolator 4.1 mW, branch metrics 2.2 mW
+   * - 2, OFF
+     - 0.176 mW
+     - 0.41 %
+     -
+   * - 3, SOQPSK-TG in HOLD
+     - 0.130 mW
+     - 0.30 %
+     -
+
+In the window the fine phases of the ACS and the branch metrics, the eight estimate sums, the step table of
+the estimate and the CORDIC of ``cw_freq_disc`` hold still. The estimate's parity flop of ``cw_acq_seq`` does
+not, see :doc:`known_issues`. To see what the acquisition costs in TRACK, the run was repeated once with the
+former ARTM settings (``stimulus.artm_quick_config()``, ``ARTM_ACQ.ENABLE`` = 0) on the same netlist, as a
+diagnostic outside the repository's targets. The ARTM channel then took 37.2 mW, with 26.1 mW in the branch
+metrics, and the SOQPSK channel 13.6 mW (36.5 %). Where in the branch metrics the 5.6 mW more with the
+acquisition on are spent was not traced.
 
 Layout
 ------
@@ -2096,29 +2264,28 @@ flops and the clock gate (``dv/tb/gls/asap7_seq_models.v``).
 Results
 ~~~~~~~
 
-On the netlist of the RTL of commit 71c5d09 (282,882 cells, 31,904 flops, 2 RAM macros, worst setup slack
-+266 ps before placement):
+On the netlist of the RTL of commit d26ee24 (336,721 cells, 35,576 flops, 2 RAM macros, worst setup slack
++209 ps before placement), ``make gls`` passed, with ``short_frame_from_x`` as an expected failure:
 
-* ``bring_up_from_x`` passes. The channel is in RUN at edge 1,798 and every control output is known from the
-  third edge in reset to the end of the run. The X of ``m_axis_tvalid`` that the netlist of the previous
-  release showed twelve cycles after the core reset (from the unreset ``work_mode_q`` of
-  ``cw_branch_metric.sv``) is gone.
-* ``short_frame_from_x`` fails, as listed in :doc:`known_issues`. ``s_axis_tready`` goes X at edge 2,094
-  (4,196 ns), in the first loop corrections. The trace below shows that the X comes from pessimism of Icarus,
-  not from an unreset flop.
-* ``bit_identical_4000_symbols`` passes in Verilator: 3,968 bits identical to the model, the model locks at
-  symbol 700, and the status registers read back as the model's, in 102,193 cycles.
+* ``bring_up_from_x`` passes in 59 s of simulation. Every control output is known from the third edge in reset
+  to the end of the run.
+* ``short_frame_from_x`` fails, as listed in :doc:`known_issues`. ``s_axis_tready`` goes X at edge 2,106, in
+  the first loop corrections. On the netlist of commit 71c5d09 the same loss came at edge 2,094, and the trace
+  below, made on that netlist, shows that the X came from pessimism of Icarus and not from an unreset flop.
+  The X of the d26ee24 netlist was not traced.
+* ``bit_identical_4000_symbols`` passes in Verilator: every bit identical to the model and the status
+  registers read back as the model's.
 
-``make gls`` ran end to end on this netlist in 32 minutes and passed, with ``short_frame_from_x`` as an
-expected failure.
+The netlist was synthesized first (``make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1" NUM_CORES=2``, 30 minutes),
+and ``make gls`` then took 33 minutes on this shared machine at a load average near 17 on 8 cores. Icarus took 6
+minutes with its build (59 and 44 s for the two tests). For Verilator, Yosys flattened the netlist in 5 minutes
+(7.4 GB peak), Verilator took 12 minutes (9.6 GB), gcc 5 minutes with 2 jobs at -O0, and the test 293 s. On the
+netlist of commit 71c5d09 the same target took 32 minutes, and Verilator 11 minutes at 8 GB.
 
-All times are from this shared machine with about 18 jobs running on 8 cores. Icarus builds the netlist in 1 to
-3 minutes and runs it at about 18 cycles a second through the bring-up (2,306 cycles in 130 s), but only at
-about 5 cycles a second once the channel runs without X (the diagnostic run below, 12,190 cycles in 2,441 s).
-The whole 4,000-symbol test (102,193 cycles) would take more than 5 hours, so it was not run in Icarus. In the
-``make gls`` run the two Icarus tests took 3 minutes with the build. For Verilator, Yosys flattened the
-netlist in 6 minutes (6 GB peak), Verilator took 11 minutes (8 GB), gcc 5 minutes with 3 jobs at -O0, and the
-test 203 s. Under a heavier load an earlier run took 13, 17 and 6 minutes and 606 s.
+Icarus runs the netlist at about 18 cycles a second through the bring-up (2,306 cycles in 130 s on the netlist of
+commit 71c5d09), but only at about 5 cycles a second once the channel runs without X (the diagnostic run below,
+12,190 cycles in 2,441 s). The whole 4,000-symbol test (about 102,000 cycles) would take more than 5 hours, so it
+was not run in Icarus.
 
 Tracing an X
 ~~~~~~~~~~~~
@@ -2141,7 +2308,7 @@ The first run follows ``s_axis_tready`` back into the loops, where the tree grow
 at the first matched-filter record and ends at the accumulator flop marked as pessimism. For ``s_axis_tready``
 at edge 2,094 the X runs back as follows:
 
-#. In ``cw_mf_bank.sv`` (line 589) the first beat of each filter adds its product pair to zero instead of to
+#. In ``cw_mf_bank.sv`` (line 589 at commit 71c5d09, line 646 now) the first beat of each filter adds its product pair to zero instead of to
    ``accumulator_i_a_q``. The netlist computes bit 29 of that sum from the old bit 29 on two paths that cancel
    when the beat is the first. Icarus cannot see that, so the bit keeps its X on the first beat of the first
    symbol (3,766 ns). On the first beat of the next filter (3,774 ns) the old bit 29 is the only X in the cone
