@@ -151,9 +151,6 @@ Limits of this release
 Weaknesses
 ----------
 
-* No test drives an interpolant slip that discards both interpolants of one basepoint (a slip of 2 or 3 that
-  starts on a basepoint with a double underflow). A fault that lets the second of them through survived
-  ``test_interp.py``; the checker assertion ``DropsNeverReachBank`` would catch it if a run reached the case.
 * The changed units of the ARTM acquisition (``cw_acs``, ``cw_branch_metric``, ``cw_freq_disc``, ``cw_interp``,
   ``cw_acq_seq``, ``cw_sync_loops``, ``cw_ctrl_regs``) were not synthesized after their last change, and none
   of them was laid out. ``cw_acs`` (+599.5 ps) and ``cw_branch_metric`` (+105.8 ps) were synthesized alone at

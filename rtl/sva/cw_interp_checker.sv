@@ -362,6 +362,15 @@ module cw_interp_checker
   cover property (@(posedge clk) disable iff (!checks_on)
     counter_update && drops_left_q != '0 && drops != '0);
 
+  // Drops of a basepoint that decides two interpolants
+  SlipDropsBothOfPair :
+  cover property (@(posedge clk) disable iff (!checks_on)
+    counter_update && interpolant_count == 2'd2 && drops == 2'd2);
+
+  SlipDropsFirstOfPair :
+  cover property (@(posedge clk) disable iff (!checks_on)
+    counter_update && interpolant_count == 2'd2 && drops == 2'd1);
+
   TagCountInOrder :
   assert property (@(posedge clk) disable iff (!checks_on)
     interp_mf_valid && interp_mf_interpolant.phase == 2'd0 |->

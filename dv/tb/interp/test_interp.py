@@ -2,7 +2,9 @@
 
 import math
 import random
+import sys
 from pathlib import Path
+from types import SimpleNamespace
 
 import cocotb
 import pytest
@@ -10,7 +12,14 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 import cw_runner
-from cw_runner import BUILD_ROOT
+from cw_runner import BUILD_ROOT, REPO_ROOT
+
+# The model package, also for the simulator process, which gets sys.path as PYTHONPATH
+MODEL_DIR = REPO_ROOT / "dv" / "model"
+if str(MODEL_DIR) not in sys.path:
+    sys.path.insert(0, str(MODEL_DIR))
+
+from cwmodel import fixed_front  # noqa: E402
 
 HARNESS = Path(__file__).resolve().parent / "cw_interp_tb.sv"
 CLOCK_PERIOD_NS = 10
@@ -609,6 +618,164 @@ async def slips_eight_samples_per_symbol(dut):
     await slip_case(dut, 112, 8.0, 9000, 120, 0.3)
 
 
+class SlipReference:
+    """Interpolants, tags and symbol reports from the counter and the Farrow of cwmodel.fixed_front, with each
+    loop event taken at its basepoint as the basepoint step of cwmodel.fixed_channel takes it: the integrator
+    and kick go to the counter, a flush and a flip wait for the next symbol, and a slip discards the next
+    interpolants decided, whichever basepoint they belong to."""
+
+    def __init__(self, step, reciprocal, parity_offset):
+        self.config = SimpleNamespace(counter_step=step, counter_reciprocal=reciprocal)
+        self.parity_offset = parity_offset
+
+    def run(self, samples, events):
+        """Returns the interpolants and reports of the basepoints that the samples complete, and per basepoint
+        the count of interpolants decided and of those discarded."""
+        counter = fixed_front.InterpolatorCounter()
+        interpolants, reports, decided = [], [], []
+        discards = 0
+        flush_pending = True
+        flip_pending = False
+        flip = 0
+        count = 0
+
+        def window(index, component):
+            return samples[index][component] if index >= 0 else 0
+
+        for base in range(len(samples) - 2):
+            event = events[base]
+            kick = 0
+            if event["correction_valid"]:
+                counter.timing_integrator = signed(event["timing"] & 0xFFFFFFFF, 32)
+                kick = signed(event["kick"] & 0xFFFFFFFF, 32)
+                flush_pending |= bool(event["flush"])
+                flip_pending |= bool(event.get("parity_flip", 0))
+                if event.get("slip", 0):
+                    discards = event["slip"]
+            _, mus = counter.step(self.config, kick)
+            dropped = 0
+            for mu in mus:
+                value = [fixed_front.farrow(*(window(base + offset, component) for offset in (-1, 0, 1, 2)), mu)
+                         for component in (0, 1)]
+                if discards:
+                    discards -= 1
+                    dropped += 1
+                    continue
+                phase = len(interpolants) % 4
+                tag = None
+                if phase == 0:
+                    if flip_pending:
+                        flip ^= 1
+                        flip_pending = False
+                    tag = {"sample_index": base & 0xFFFF, "count": count & 0xFFFF,
+                           "parity": (count + (self.parity_offset ^ flip)) & 1, "epoch": 0,
+                           "flush": int(flush_pending)}
+                    flush_pending = False
+                    reports.append((count & 0xFFFF, base & 0xFFFF, 0))
+                    count += 1
+                interpolants.append((value[0], value[1], phase, tag))
+            decided.append((len(mus), dropped))
+        return interpolants, reports, decided
+
+
+def slip_event(slip, flip=0, kick=0):
+    return {"correction_valid": 1, "timing": 0, "kick": kick, "flush": 1, "parity_flip": flip, "slip": slip}
+
+
+def counts_of(reference, samples, planned):
+    """Interpolants decided per basepoint with the events planned so far."""
+    events = [planned.get(index, quiet_event(index)) for index in range(len(samples))]
+    return [decided for decided, _ in reference.run(samples, events)[2]]
+
+
+@cocotb.test()
+async def slip_drops_both_of_pair(dut):
+    """Slips of 1 to 3 that start on a basepoint with two interpolants, or on the one before it, at 3.9
+    samples per symbol, and slips of 2 and 3 on a basepoint whose kick gives it two interpolants at 8 samples
+    per symbol, some on a basepoint without interpolants before it. Expected values come from cwmodel."""
+    rng = random.Random(113)
+    cases = []
+
+    # name, slip, flip, and the start on the pair (0) or on the single basepoint before it (1)
+    paired = (
+        ("both of a pair", 2, 0, 0),
+        ("both of a pair and the next", 3, 1, 0),
+        ("first of a pair", 1, 0, 0),
+        ("one before a pair and its first", 2, 1, 1),
+        ("one before a pair and both", 3, 0, 1),
+    )
+    step = round(ONE * 4 / 3.9)
+    reference = SlipReference(step, reciprocal_of(step), 1)
+    samples = tone_samples(rng, 2400, 3.9)
+    planned = {}
+    counts = counts_of(reference, samples, planned)
+    base = 40
+    for name, slip, flip, before in paired * 3:
+        pair = next(index for index in range(base, len(samples) - 40) if counts[index] == 2 and counts[index - 1] == 1)
+        planned[pair - before] = slip_event(slip, flip)
+        cases.append((name, pair - before, pair, slip))
+        base = pair + 50
+    cases_fast = list(cases)
+
+    # At 8 samples per symbol the largest kick turns a basepoint with one interpolant into a pair
+    step_slow = ONE // 2
+    reference_slow = SlipReference(step_slow, reciprocal_of(step_slow), 0)
+    samples_slow = tone_samples(rng, 2400, 8)
+    planned_slow = {}
+    cases_slow = []
+    base = 40
+    for name, slip, on_empty in (("kicked pair", 2, 0), ("kicked pair and the next", 3, 0),
+                                 ("empty basepoint, then a kicked pair", 2, 1),
+                                 ("empty basepoint, then a kicked pair and the next", 3, 1)) * 3:
+        counts = counts_of(reference_slow, samples_slow, planned_slow)
+        pair = next(index for index in range(base, len(samples_slow) - 40)
+                    if counts[index] == 1 and counts[index - 1] == 0)
+        if on_empty:
+            planned_slow[pair - 1] = slip_event(slip)
+            planned_slow[pair] = {"correction_valid": 1, "timing": 0, "kick": ONE - 1, "flush": 0}
+        else:
+            planned_slow[pair] = slip_event(slip, kick=ONE - 1)
+        cases_slow.append((name, pair - on_empty, pair, slip))
+        base = pair + 80
+
+    for label, spacing, fields, data, plan, found, model_of in (
+            ("3.9", 3.9, (step, reciprocal_of(step), 1), samples, planned, cases_fast, reference),
+            ("8", 8, (step_slow, reciprocal_of(step_slow), 0), samples_slow, planned_slow, cases_slow,
+             reference_slow)):
+        # One clock for both runs, and a reset between them
+        bench = Bench(dut, 114 + int(spacing))
+        if label == "3.9":
+            await bench.start()
+        await bench.reset()
+        events, _, takes, _ = await bench.run(data, lambda index: plan.get(index, quiet_event(index)),
+                                              gaps([0, 1, 4]), fields)
+        assert not takes
+        interpolants, reports, decided = model_of.run(data, events)
+        bench.check(interpolants, reports)
+
+        # The bench's own model agrees with cwmodel, which also gives the interpolants left pending
+        bench_model = InterpolatorModel(fields)
+        assert bench_model.run(data, events, {}, {})[0] == interpolants
+        pending = int(dut.interp_mf_pending.value)
+        assert pending == sum(bench_model.tail_counts), f"{pending} pending, model {bench_model.tail_counts}"
+
+        # Each slip reached the case it was placed for, and the symbol after its drops opened a trellis
+        tags = [got for got in bench.interpolants if got["phase"] == 0]
+        both = 0
+        for name, start, pair, slip in found:
+            assert decided[pair][0] == 2, f"{label}: {name} at {start}: basepoint {pair} has {decided[pair]}"
+            wanted = min(2, slip - sum(decided[index][0] for index in range(start, pair)))
+            assert decided[pair][1] == wanted, \
+                f"{label}: {name} at {start}: basepoint {pair} dropped {decided[pair][1]}, expected {wanted}"
+            both += decided[pair][1] == 2
+            first = next(tag for tag in tags if tag["sample_index"] >= start)
+            assert first["flush"], f"{label}: slip at {start}: symbol {first['count']} has no flush flag"
+        assert [tag["count"] for tag in tags] == list(range(len(tags)))
+        assert both >= 6, f"{label}: only {both} slips dropped both interpolants of a basepoint"
+        dut._log.info("%s samples per symbol: %d slips, %d of them took both interpolants of a basepoint, %d "
+                      "interpolants compared", label, len(found), both, len(interpolants))
+
+
 @cocotb.test()
 async def saturation_and_mu_clamp(dut):
     """Alternating full-scale samples overshoot the cubic, and a reciprocal 20 % too large makes
@@ -667,6 +834,7 @@ TESTCASES = [
     "reset_in_traffic",
     "slips_four_samples_per_symbol",
     "slips_eight_samples_per_symbol",
+    "slip_drops_both_of_pair",
 ]
 
 
