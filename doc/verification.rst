@@ -2228,6 +2228,11 @@ the data, so a new return-only arm in one of these files needs a cover before ``
 cover counts the clock edges at which the condition holds, which for a function in a continuous assignment is
 as close as the data gets to the arm being evaluated.
 
+The report also fails when any labelled cover property of ``rtl/sva`` is missing from the merged data. A cover
+module that has lost its ``bind``, or a file that has left ``rtl/cw_demod_sva.f``, compiles cleanly and
+simply records nothing, as ``cw_branch_metric_artm_cover`` once did. A cover that is present but never hit
+is listed with a count of 0 and does not fail the target.
+
 Verilator 5.052 also counts the statements of a function that is only called from a continuous assignment
 at the first evaluation and not afterwards. With counting from the end of reset such a function reads zero,
 and its lines are reported as misses although the function runs. ``rounded_rotation`` of
@@ -2246,7 +2251,10 @@ minutes on a machine shared with other jobs). It covered 3,304 of the 3,365 line
 branches (98.2 % and 99.6 %). With the 74 lines and 9 branches of return-only arms counted as misses the
 figures would be 96.1 % and 98.9 %. Of the 66 return-only arms 64 were reached. The two that no test reached
 were the saturation arms of ``saturate_entry`` in ``cw_branch_metric_pcmfm.sv``, which clamp a PCM/FM table
-entry to 18 bits. Every cover property of the checkers is hit.
+entry to 18 bits. Every cover property of the checkers is hit. The cell covers ``CellPassesEarly``,
+``CellPassesOnLastSymbol``, ``LaterCellPasses`` and ``CellEndsAtDwell``, the hand-over cover
+``HandOverFreezesGear`` and the slip covers ``SlipDropsBothOfPair`` and ``SlipDropsFirstOfPair`` came later
+and were not part of this run.
 
 Since that run, ``pcmfm_entry_saturation`` of ``test_branch_metric.py`` reaches both arms. An instrumented run
 of that bench alone (``CW_COVERAGE=1`` with ``pytest dv/tb/branch_metric/test_branch_metric.py``) read 533

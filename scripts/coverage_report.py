@@ -14,6 +14,7 @@ POINT = re.compile(r"^C '(.*)' (\d+)$")
 LINE_LIST = re.compile(r"^\d+(-\d+)?(,\d+(-\d+)?)*$")
 RETURN = re.compile(r"\breturn\b")
 FUNCTION = re.compile(r"\bfunction\s+(?:automatic\s+|static\s+)?(?:[\w:]+\s+)*?(?:\[[^\]]*\]\s*)*(\w+)\s*\(")
+COVER = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b", re.MULTILINE)
 
 # Cover properties of the return-only arms, by source file and function, one label per arm in source order.
 # An arm that returns from a function reads zero in line coverage whatever happens (see summarize), so
@@ -225,6 +226,27 @@ def arm_covers(files):
     return rows
 
 
+def declared_covers():
+    """Every labelled cover property of the bound checker and cover modules, as (file, label)."""
+    covers = []
+    for path in sorted((REPO_ROOT / "rtl" / "sva").glob("*.sv")):
+        text = "\n".join(line.split("//")[0] for line in path.read_text().splitlines())
+        name = path.relative_to(REPO_ROOT).as_posix()
+        covers += [(name, label) for label in COVER.findall(text)]
+    return covers
+
+
+def missing_covers(files):
+    """The cover properties of rtl/sva that the data does not hold. A module that lost its bind, or a list that
+    lost its file, leaves its covers out of every run."""
+    missing = []
+    for name, label in declared_covers():
+        comments = {comment for _, comment in files.get(name, {}).get("user", {})}
+        if label not in comments:
+            missing.append(f"{name}: {label}")
+    return missing
+
+
 def ranges(numbers):
     numbers = sorted(numbers)
     parts = []
@@ -286,7 +308,11 @@ def report(files, data_count):
                 f"({Path(cover_file).stem} {label})" for name, line, function, arm, cover_file, label, hits in arms]
     reached = sum(1 for row in arms if row[-1])
 
-    # Cover properties of the checkers
+    # Cover properties of the checkers, every one of rtl/sva among them
+    missing = missing_covers(files)
+    if missing:
+        raise CoverageError("cover properties of rtl/sva not in the data (module not bound or not in a file "
+                            "list):\n  " + "\n  ".join(missing))
     covers = []
     for name in sorted(files):
         for (line, label), count in sorted(files[name]["user"].items()):

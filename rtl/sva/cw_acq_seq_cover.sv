@@ -13,11 +13,14 @@ module cw_acq_seq_cover
     input logic                              cell_enter,
     input logic                              passed_q,
     input logic                              passed_set,
-    input logic                              reacquire
+    input logic                              reacquire,
+    input logic          [             15:0] dwell_q,
+    input logic          [             15:0] cell_dwell
 );
 
   logic armed;
   logic phase_acq;
+  logic dwell_left;
 
   cw_checker_arm u_arm (
       .clk  (clk),
@@ -27,11 +30,24 @@ module cw_acq_seq_cover
 
   default disable iff (!(rst_n & armed));
 
-  assign phase_acq = decide && psp && state_q == CW_SEQ_PHASE_ACQ;
+  assign phase_acq  = decide && psp && state_q == CW_SEQ_PHASE_ACQ;
+  assign dwell_left = 17'(dwell_q) + 17'd1 < 17'(cell_dwell);
 
   // Judge
   CellZeroPasses :
   cover property (@(posedge clk) phase_acq && cell_q == 2'd0 && passed_set);
+
+  CellPassesEarly :
+  cover property (@(posedge clk) phase_acq && passed_set && dwell_left);
+
+  CellPassesOnLastSymbol :
+  cover property (@(posedge clk) phase_acq && passed_set && !dwell_left);
+
+  LaterCellPasses :
+  cover property (@(posedge clk) phase_acq && cell_q != 2'd0 && passed_set);
+
+  CellEndsAtDwell :
+  cover property (@(posedge clk) phase_acq && !passed_q && !dwell_left && (cell_enter || reacquire));
 
   CellOneEntered :
   cover property (@(posedge clk) phase_acq && cell_enter && cell_next == 2'd1);
@@ -75,5 +91,7 @@ bind cw_acq_seq cw_acq_seq_cover u_cw_acq_seq_cover (
     .cell_enter(cell_enter),
     .passed_q  (passed_q),
     .passed_set(passed_set),
-    .reacquire (reacquire)
+    .reacquire (reacquire),
+    .dwell_q   (dwell_q),
+    .cell_dwell(config_q.cell_dwell)
 );

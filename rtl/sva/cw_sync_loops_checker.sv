@@ -14,6 +14,7 @@ module cw_sync_loops_checker
     input logic                                        loops_seq_valid,
     input logic                                        seq_loops_state_valid,
     input logic                                        seq_loops_update_valid,
+    input cw_seq_state_e                               seq_loops_next_state,
     input logic                                        loops_seq_limit_valid,
     input logic                                        loops_seq_over_limit,
     input logic signed         [                 31:0] timing_integral,
@@ -32,6 +33,7 @@ module cw_sync_loops_checker
     input logic                                        loops_bm_theta_valid,
     input cw_theta_t                                   loops_bm_theta,
     input logic                                        psp_q,
+    input logic                                        tracking_q,
     input logic                                        timing_hold_q,
     input logic                                        gain_valid,
     input logic                [                  2:0] gain_slot,
@@ -220,6 +222,30 @@ module cw_sync_loops_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     loops_bm_theta_valid && !loops_bm_theta.psp_on |-> loops_bm_theta.psp_rate == '0);
 
+  // Gear of the symbol in flight. From a cell the fine phases run on only into PHASE_ACQ, so TRACK entry
+  // freezes them with the record three on. TRACK and LOCKED never turn them.
+  cw_seq_state_e next_state_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_state_q <= CW_SEQ_FREQ_ACQ;
+    end else if (seq_loops_update_valid) begin
+      next_state_q <= seq_loops_next_state;
+    end
+  end
+
+  GearFollowsCell :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    loops_bm_theta_valid && psp_q |-> loops_bm_theta.psp_on == (next_state_q == CW_SEQ_PHASE_ACQ));
+
+  GearOffInTracking :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    loops_bm_theta_valid && tracking_q |-> !loops_bm_theta.psp_on);
+
+  HandOverFreezesGear :
+  cover property (@(posedge clk) disable iff (!checks_on)
+    loops_bm_theta_valid && psp_q && next_state_q == CW_SEQ_TRACK && !loops_bm_theta.psp_on);
+
   EstimateRequestInFreqAcq :
   assert property (@(posedge clk) disable iff (!checks_on)
     est_request |-> loops_disc_request && freq_acq_state_valid);
@@ -322,6 +348,7 @@ bind cw_sync_loops cw_sync_loops_checker #(
     .loops_seq_valid       (loops_seq_valid),
     .seq_loops_state_valid (seq_loops_state_valid),
     .seq_loops_update_valid(seq_loops_update_valid),
+    .seq_loops_next_state  (seq_loops_next_state),
     .loops_seq_limit_valid (loops_seq_limit_valid),
     .loops_seq_over_limit  (loops_seq_over_limit),
     .timing_integral       (timing_integral_q),
@@ -340,6 +367,7 @@ bind cw_sync_loops cw_sync_loops_checker #(
     .loops_bm_theta_valid  (loops_bm_theta_valid),
     .loops_bm_theta        (loops_bm_theta),
     .psp_q                 (psp_q),
+    .tracking_q            (tracking_q),
     .timing_hold_q         (timing_hold_q),
     .gain_valid            (valid_s3_q),
     .gain_slot             (slot_s3_q),
