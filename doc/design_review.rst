@@ -1045,7 +1045,9 @@ RTL, not before it, and its fixes went into the specification, the model and the
      - medium
      - No phase is moved. The gear of the records from TRACK entry on is off, so the fine phases freeze, and the
        tracking loop works on the error measured after them.
-     - The hand-over check of ``[artm_lock_from_random_start]`` (no bit error around TRACK entry).
+     - The hand-over check of ``[artm_lock_from_random_start]`` (no bit error around TRACK entry); the loop
+       checker's ``GearFollowsCell`` and ``GearOffInTracking`` (the gear sent at TRACK entry, for record
+       ``n + 3``, is off, and so is every gear in tracking).
    * - Y1
      - Cells 0, 1 (other parity) and 2 (runner-up): the parity is right in every start, while neither ``p*`` nor
        ``p2`` is within 1/8 symbol in 3 % to 5 % of starts. Their cell 2 fails too, and the reacquisition that
@@ -1069,7 +1071,9 @@ RTL, not before it, and its fixes went into the specification, the model and the
      - medium
      - The trellis takes a step only on a record whose own epoch is ARTM with the acquisition on, and the first
        three records after a restart have no gear.
-     - The branch-metric checker (step 0 without the fine phase); ``[artm_acq_epochs_live]``.
+     - The branch-metric checker (step 0 without the fine phase); ``[artm_acq_epochs_live]`` (SOQPSK-MIL in
+       cell 0); ``[artm_acq_restarts_in_cell]`` (ENABLE 1 to 0 three symbols into cell 0, so that all three
+       records carry the gear of the cell).
    * - Y4
      - PHASE_SLOPE_LIMIT 0 turned the rule off, so an ARTM cell that passed entered TRACK with the NCO off.
      - medium

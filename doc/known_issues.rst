@@ -159,8 +159,9 @@ Weaknesses
   or the fine phases.
 * After a restarting epoch between two ARTM epochs with the acquisition on (a change of ``counter_step``, for
   instance), the first three records take the gear of the epoch before, as :doc:`numerics` ("ARTM cells")
-  states. They step fine phases in a trellis that the restart has just flushed. The RTL and the model agree,
-  and no test places such an epoch.
+  states. They step fine phases in a trellis that the restart has just flushed. The RTL and the model agree
+  bit for bit in ``test_top.py::test_cw_demod[artm_acq_restarts_in_cell]``, which places such an epoch three
+  symbols into cell 0.
 * The entries below on ARTM frequency acquisition, the parity retry and the ARTM hold describe the former ARTM
   acquisition, which still runs with ``ARTM_ACQ.ENABLE`` at 0.
 

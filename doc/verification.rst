@@ -523,6 +523,15 @@ else is tested at the top level.
        flight. Every bit, counters and ARTM_EST_RESULT against the model, and a true lock in the model after
        the last epoch
      - bit identity across epochs
+   * - ``dv/tb/top/test_top.py::test_cw_demod[artm_acq_restarts_in_cell]``
+     - ARTM at 4 samples per symbol, 12 dB and 0.5 %, with the settings of ``artm_acq_epochs_live``. Three
+       restarting epochs at symbols placed from the model: ARTM_ACQ.ENABLE 1 to 0 three symbols after the entry
+       of cell 0, back to 1, and COUNTER_STEP up by one three symbols after the next entry of cell 0. The first
+       three records of the first and the last epoch carry the gear of the cell before (checked in the model's
+       gear trace), so the trellis of an epoch without the acquisition gets a gear that it must not use, and a
+       freshly flushed trellis of an epoch with it steps its fine phases. Every bit, counters and
+       ARTM_EST_RESULT against the model, and a true lock in the model after the last epoch
+     - bit identity across epochs
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_cell_flushes_real_time]``
      - ARTM at 10 Msym/s and 8 samples per symbol from the discarding source at 80 Msample/s, with 64-symbol
        dwells, a one-symbol estimate and a cell threshold never reached, so every cell fails and the channel

@@ -87,6 +87,7 @@ TESTS = [
     ("top_artm_acq_tests", "artm_wrong_estimate_later_cell", 315),
     ("top_artm_acq_tests", "artm_acq_epochs_live", 221),
     ("top_artm_acq_tests", "artm_cell_flushes_real_time", 222),
+    ("top_artm_acq_tests", "artm_acq_restarts_in_cell", 223),
     ("top_pcmfm_tests", "pcmfm_bit_identical_20_msym", 201),
     ("top_pcmfm_tests", "pcmfm_bit_identical_low_rate", 202),
     ("top_pcmfm_tests", "pcmfm_lock_from_random_start", 203),

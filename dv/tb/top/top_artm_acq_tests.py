@@ -372,3 +372,69 @@ async def artm_cell_flushes_real_time(dut):
         "no flush waited for the trellis closed before it, so the case was not reached"
     await check_estimate(env, result)
     await check_status(env, result)
+
+
+# Restarting epochs in cell 0: ARTM_ACQ.ENABLE 1 to 0, back to 1, and a change of counter_step between two
+# ARTM epochs with the acquisition on. Each epoch's first three records carry the gear of the epoch before.
+
+RESTART_SPACING = 80
+GEARED_RECORDS = 3
+
+
+def restart_configs():
+    config, _, _ = epoch_configs()
+    plain = config.copy(artm_acq_enable=0)
+    nudged = config.copy(counter_step=config.counter_step + 1)
+    return config, plain, nudged
+
+
+def first_cell_entry(signal, config, plan, after):
+    """The first entry of cell 0 after symbol `after`, in the model with the epochs of plan."""
+    planned = stimulus.artm_model(signal.words, config, epochs_of(plan))
+    return next(entry.symbol for entry in scoreboard.artm_cells(planned) if entry.symbol > after and entry.cell == 0)
+
+
+def restart_plan(signal):
+    config, plain, nudged = restart_configs()
+    entry = first_cell_entry(signal, config, [], 0)
+    plan = [(entry + GEARED_RECORDS, plain), (entry + GEARED_RECORDS + RESTART_SPACING, config)]
+    plan.append((first_cell_entry(signal, config, plan, plan[-1][0]) + GEARED_RECORDS, nudged))
+    return plan
+
+
+def restart_claims(result, sent, plan):
+    lock = result.first_locked_symbol()
+    rate = scoreboard.artm_error_rate_after(result, sent, lock)
+    cells = [scoreboard.artm_cell_at(result, symbol - 1) for symbol, _ in plan]
+    gears = [[gear[0] for gear in result.trace.gears[symbol - GEARED_RECORDS : symbol]] for symbol, _ in plan]
+    figures = (f"epochs at symbols {[symbol for symbol, _ in plan]}, cells before them {cells}, gears of their "
+               f"first records {gears}, new trellises at {flush_symbols(result)}, model lock at symbol {lock}, "
+               f"BER after lock {rate}, {describe_cells(result)}")
+    assert cells[0] == 0 and cells[2] == 0, f"{figures}: the ENABLE 1 to 0 or the counter step epoch is not in cell 0"
+    assert {symbol for symbol, _ in plan} <= set(flush_symbols(result)), f"{figures}: an epoch did not flush"
+    assert gears[0] == [1] * GEARED_RECORDS and gears[2] == [1] * GEARED_RECORDS, \
+        f"{figures}: the first records of a restart in a cell do not carry the gear of the cell"
+    assert lock is not None and lock > plan[-1][0] and rate is not None and rate < TRUE_LOCK_BER, \
+        f"{figures}: no true lock after the last epoch"
+    return figures
+
+
+@cocotb.test()
+@recorded
+async def artm_acq_restarts_in_cell(dut):
+    env = TopEnv(dut, SEED, gap_max=2, stall_probability=0.1)
+    strobes = env.bench.add(SymbolWatch(dut, env.channel))
+    config, _, _ = restart_configs()
+    signal = epoch_signal(SEED)
+    plan = restart_plan(signal)
+    signal.words = cut_after_lock(signal, stimulus.artm_model(signal.words, config, epochs_of(plan)))
+    await env.start(config, stimulus.artm_coefficient_image())
+    env.source.send(signal.words)
+
+    epochs = [await apply_at(env, strobes, symbol, changed) for symbol, changed in plan]
+    outcome, result = await env.drain_and_compare(lambda words: stimulus.artm_model(words, config, epochs))
+    log(dut, f"{outcome.matched} bits identical, {restart_claims(result, signal.bits, plan)}")
+    assert [epoch.symbol for epoch in epochs] == [symbol for symbol, _ in plan], \
+        "an epoch did not start at the aimed symbol"
+    await check_estimate(env, result)
+    await check_status(env, result)
