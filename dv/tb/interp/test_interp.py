@@ -1,4 +1,5 @@
-# Unit tests of cw_interp against an independent model of the interpolator numerics
+# Unit tests of cw_interp against an independent model of the interpolator numerics, and for the placed slips
+# against the counter and Farrow of cwmodel
 
 import math
 import random
