@@ -337,7 +337,7 @@ else is tested at the top level.
      - ACS, survivor memory, bit output and output FIFO in PCM/FM and ARTM against the bit-exact models, with the testbench as branch-metric unit: every lookup, decision, margin, best state, predecessor and previous decision, traced symbol and output bit, flushes, depth and index epochs, an ARTM parity flip, back-pressure. ``artm_fine_phase`` drives the fine-phase step of every lookup from the model with a random gear and passes back to back, and checks every rotation angle, the feedback phase of every best path and the step of every best state. A copy of the ACS that leaves the step out of the new phase fails it at its second symbol
      - cycles per pass (11 for PCM/FM, 39 for ARTM against 40), metric spread against the window, FIFO peak of an ARTM final traceback at line rate
    * - ``dv/tb/loops/test_loops.py``
-     - every loop event, sequencer transition, counter pulse, locked flag, active parity offset and Eb/N0 report against an independent implementation, ARTM parity retries (one seed with ARTM only), resets in traffic, losses on the timing limit alone in TRACK and in LOCKED (counted, at least one in LOCKED per seed) and the timing integrator cleared with them. ``test_loops_slow_lock_filters`` runs an ARTM and then an SOQPSK-MIL epoch with ``lock_shift`` 15 (a shift of 16 for ARTM in LOCKED), each through a lock, 300 noisy symbols in LOCKED and a fade that ends in a loss of lock (after 356 and 115 symbols of fade). On a copy of the RTL whose lock filters shift by bit 3 to 0 of ``filter_shift`` only, it fails at symbol 70, where the copy loses the lock and the model holds it, while ``test_loops[31]`` and ``test_loops_parity_retry`` pass
+     - every loop event, sequencer transition, counter pulse, locked flag, active parity offset and Eb/N0 report against an independent implementation, ARTM parity retries (one seed with ARTM only), resets in traffic, losses on the timing limit alone in TRACK and in LOCKED (counted, at least one in LOCKED per seed) and the timing integrator cleared with them. ``test_loops_slow_lock_filters`` runs an ARTM and then an SOQPSK-MIL epoch with ``lock_shift`` 15 (a shift of 16 for ARTM in LOCKED), each through a lock, 300 noisy symbols in LOCKED and a fade that ends in a loss of lock (after 356 and 115 symbols of fade). On a copy of the RTL whose lock filters shift by bit 3 to 0 of ``filter_shift`` only, it fails at symbol 70, where the copy loses the lock and the model holds it, while ``test_loops[31]`` and ``test_loops_parity_retry`` pass. ``test_loops_cell_judge`` judges each of the four ARTM cells on the last symbol of its ``cell_dwell``, with the lock metric one above the cell threshold (the cell passes, because the pass row comes before the dwell row) and at the threshold (the cell fails, and cell 3 reacquires)
      - 
    * - ``dv/tb/freq_disc/test_freq_disc.py``
      - every step of the frequency discriminator against ``cwmodel.freq_disc``, on random full-scale
@@ -2263,7 +2263,11 @@ were the saturation arms of ``saturate_entry`` in ``cw_branch_metric_pcmfm.sv``,
 entry to 18 bits. Every cover property of the checkers is hit. The cell covers ``CellPassesEarly``,
 ``CellPassesOnLastSymbol``, ``LaterCellPasses`` and ``CellEndsAtDwell``, the hand-over cover
 ``HandOverFreezesGear`` and the slip covers ``SlipDropsBothOfPair`` and ``SlipDropsFirstOfPair`` came later
-and were not part of this run.
+and were not part of this run. Instrumented runs of single tests (``CW_COVERAGE=1`` with ``pytest``) hit
+each of them: ``CellPassesOnLastSymbol`` in ``test_loops_cell_judge``, the slip covers in
+``slip_drops_both_of_pair`` of ``test_interp.py``, and the others in ``[artm_late_starts_4_sps]``,
+``[artm_cell_flushes_real_time]`` and ``[artm_acq_restarts_in_cell]``, whose data held every cover property
+of ``rtl/sva``.
 
 Since that run, ``pcmfm_entry_saturation`` of ``test_branch_metric.py`` reaches both arms. An instrumented run
 of that bench alone (``CW_COVERAGE=1`` with ``pytest dv/tb/branch_metric/test_branch_metric.py``) read 533

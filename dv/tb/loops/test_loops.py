@@ -162,6 +162,18 @@ def test_loops_slow_lock_filters():
     )
 
 
+# A cell judged on the last symbol of its dwell, in each cell, with the lock metric just above and at the
+# cell threshold
+def test_loops_cell_judge():
+    run_simulation(
+        test_name="test_loops_cell_judge",
+        testcase="cell_judge_on_last_symbol",
+        seed=76,
+        parameters={},
+        settings={},
+    )
+
+
 # Model of the loops and the sequencer
 
 def sat(value, width):
@@ -1517,3 +1529,96 @@ async def artm_estimate(dut):
     assert differences == [0, 0, 0, 0] and [tie[0], tie[2], tie[4]] == [(p + EST_SLIP_OFFSET) % 4 for p in (0, 1, 2)]
     assert tie[1] == tie[3] == tie[5] == EST_FLIP_SENSE
     assert model.cell_entries[CELLS - 1] == len(rounds) and model.cell_reacquisitions == len(rounds)
+
+
+# Cell judge on the last symbol of a dwell. With lock_shift 0 and C_q at 0 the lock metric of a symbol is its
+# distance, so the bench places it exactly.
+
+JUDGE_DWELL = 12
+JUDGE_THRESHOLD = 1 << 16
+# The cell judged on its last symbol and the lock metric there. Above the threshold the pass row comes before
+# the dwell row, and at the threshold the cell fails.
+JUDGE_ROUNDS = [
+    (0, JUDGE_THRESHOLD + 1),
+    (1, JUDGE_THRESHOLD + 1),
+    (2, JUDGE_THRESHOLD),
+    (2, JUDGE_THRESHOLD + 1),
+    (3, JUDGE_THRESHOLD + 1),
+    (3, JUDGE_THRESHOLD),
+    (0, JUDGE_THRESHOLD),
+]
+
+
+def judge_config(rng):
+    config = random_config(rng)
+    config.update(mode=MODE_ARTM, freq_dwell=6, phase_dwell=JUDGE_DWELL + 8, freq_aid_dwell=0, track_dwell=10,
+                  lock_shift=0, lock_on=(1 << 20) - 1, lock_off=0, timing_limit=0, freq_disc_enable=0,
+                  phase_slope_limit=0, artm_acq_enable=1, artm_est_length_log2=0, psp_shift=3, psp_gear_shift=2,
+                  cell_dwell=JUDGE_DWELL, psp_gear_time=1, cell_threshold=JUDGE_THRESHOLD)
+    return config
+
+
+@cocotb.test()
+async def cell_judge_on_last_symbol(dut):
+    """Each round fails the cells before its own at their dwell and judges its own cell on the last symbol of the
+    dwell. A pass stays in the cell until the phase dwell reacquires, and a fail enters the next cell, or
+    reacquires from cell 3."""
+    rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")))
+    model = LoopModel()
+    reference = ModelLoops()
+    board = Scoreboard()
+    config = judge_config(rng)
+    drive_config(dut, config)
+    dut.cfg_filler.value = rng.getrandbits(32)
+    drive_symbol(dut, rng, False)
+    await start_clock(dut, rng)
+
+    async def cycle():
+        sample_streams(dut, board)
+        if int(dut.event_valid.value):
+            board.event(observed_event(dut), int(dut.ctrl_state.value))
+            check_event_status(dut, board)
+        await FallingEdge(dut.clk)
+
+    count = rng.getrandbits(16)
+    epoch = rng.getrandbits(1)
+    outcomes = []
+    for cell, level in JUDGE_ROUNDS:
+        judged = None
+        while judged is None or model.state != FREQ_ACQ:
+            for _ in range(rng.randint(8, 14)):
+                drive_symbol(dut, rng, False)
+                await cycle()
+            judge = (model.state == PHASE_ACQ and model.cell == cell and not model.passed and
+                     model.dwell + 1 == JUDGE_DWELL)
+            symbol = {"count": count, "epoch": epoch, "parity": count & 1, "corr_i": rng.randint(CORR_MIN, CORR_MAX),
+                      "corr_q": 0, "timing_error": rng.randint(-999, 999), "distance": level if judge else 0,
+                      "psp_step": rng.randint(-20, 20), "est": [rng.randint(0, 255) for _ in range(4)]}
+            result = model.symbol(symbol, config)
+            check_against_model(reference, result, symbol, config, len(board.locked_expected))
+            board.add(result)
+            drive_symbol(dut, rng, True, symbol)
+            await cycle()
+            count = (count + 1) & 0xFFFF
+            if judge:
+                judged = (model.state, model.cell, model.passed, result["pulse"])
+                if level > JUDGE_THRESHOLD:
+                    assert judged == (PHASE_ACQ, cell, True, None), f"cell {cell} did not pass on its last symbol"
+                elif cell < CELLS - 1:
+                    assert judged == (PHASE_ACQ, cell + 1, False, "cell"), f"cell {cell} did not fail at the threshold"
+                else:
+                    assert judged[0] == FREQ_ACQ and judged[3] == "reacquire", "cell 3 did not reacquire"
+                outcomes.append((cell, level - JUDGE_THRESHOLD, judged))
+
+    drive_symbol(dut, rng, False)
+    idle = 0
+    while board.expected or idle < 40:
+        before = board.events_seen
+        await cycle()
+        idle = 0 if board.events_seen != before else idle + 1
+        assert idle < WATCHDOG_CYCLES, f"no event for {WATCHDOG_CYCLES} cycles, {len(board.expected)} missing"
+    board.close_segment(complete=True)
+    for cell, above, judged in outcomes:
+        dut._log.info("cell %d judged %+d from the threshold on its last symbol: state %d, cell %d, passed %d, %s",
+                      cell, above, *judged)
+    assert len(outcomes) == len(JUDGE_ROUNDS)
