@@ -154,9 +154,6 @@ Limits of this release
 Weaknesses
 ----------
 
-* No test drives an interpolant slip that discards both interpolants of one basepoint (a slip of 2 or 3 that
-  starts on a basepoint with a double underflow). A fault that lets the second of them through survived
-  ``test_interp.py``; the checker assertion ``DropsNeverReachBank`` would catch it if a run reached the case.
 * None of the units that the ARTM acquisition changed (``cw_acs``, ``cw_branch_metric``, ``cw_freq_disc``,
   ``cw_interp``, ``cw_acq_seq``, ``cw_sync_loops``, ``cw_ctrl``) was laid out on its new RTL. Each was
   synthesized alone on the RTL of commit d26ee24 with no negative slack at the slow corner before placement.
@@ -165,8 +162,9 @@ Weaknesses
   "Synthesis").
 * After a restarting epoch between two ARTM epochs with the acquisition on (a change of ``counter_step``, for
   instance), the first three records take the gear of the epoch before, as :doc:`numerics` ("ARTM cells")
-  states. They step fine phases in a trellis that the restart has just flushed. The RTL and the model agree,
-  and no test places such an epoch.
+  states. They step fine phases in a trellis that the restart has just flushed. The RTL and the model agree
+  bit for bit in ``test_top.py::test_cw_demod[artm_acq_restarts_in_cell]``, which places such an epoch three
+  symbols into cell 0.
 * The entries below on ARTM frequency acquisition, the parity retry and the ARTM hold describe the former ARTM
   acquisition, which still runs with ``ARTM_ACQ.ENABLE`` at 0.
 

@@ -324,7 +324,7 @@ else is tested at the top level.
      - ingress, AGC and NCO chained against an independent implementation: DC removal, gain updates and clamps (crossed limits among them, where the maximum wins), subsampling, FLL pull-in, discriminator steps beside the FLL and in saturation, phase steps, meter spacing, in-flight bound, holds for late events and for room, the loop delay of each mode and its changes at epochs, index wrap
      - 
    * - ``dv/tb/interp/test_interp.py``
-     - every interpolant, phase and tag at 4 samples per symbol +100 ppm (two underflows in one sample), 8 samples per symbol -100 ppm (a symbol longer than 8 samples), 5.3 samples per symbol, counter events, epochs, ARTM parity flips against plain flushes and an epoch that changes the parity offset, reset, and interpolant slips of 1 to 3 with and without a flip at 4 and 8 samples per symbol, some arriving while drops of the one before are left (``slips_*``)
+     - every interpolant, phase and tag at 4 samples per symbol +100 ppm (two underflows in one sample), 8 samples per symbol -100 ppm (a symbol longer than 8 samples), 5.3 samples per symbol, counter events, epochs, ARTM parity flips against plain flushes and an epoch that changes the parity offset, reset, and interpolant slips of 1 to 3 with and without a flip at 4 and 8 samples per symbol, some arriving while drops of the one before are left (``slips_*``), and slips placed on a basepoint with two interpolants or on the one before it, which drop both, only the first, or both and the next, against the counter and Farrow of ``cwmodel`` (``slip_drops_both_of_pair``)
      - two underflows in one sample, none in a symbol
    * - ``dv/tb/mf_bank/test_mf_bank.py``
      - every mode's pulse set, tap counts 0, 1 and 32, ARTM parity sets, cache reload at every epoch, APB against a cache load, a load frozen by a stopped clock, back-pressure, full-rate budget
@@ -339,7 +339,7 @@ else is tested at the top level.
      - ACS, survivor memory, bit output and output FIFO in PCM/FM and ARTM against the bit-exact models, with the testbench as branch-metric unit: every lookup, decision, margin, best state, predecessor and previous decision, traced symbol and output bit, flushes, depth and index epochs, an ARTM parity flip, back-pressure. ``artm_fine_phase`` drives the fine-phase step of every lookup from the model with a random gear and passes back to back, and checks every rotation angle, the feedback phase of every best path and the step of every best state. A copy of the ACS that leaves the step out of the new phase fails it at its second symbol
      - cycles per pass (11 for PCM/FM, 39 for ARTM against 40), metric spread against the window, FIFO peak of an ARTM final traceback at line rate
    * - ``dv/tb/loops/test_loops.py``
-     - every loop event, sequencer transition, counter pulse, locked flag, active parity offset and Eb/N0 report against an independent implementation, ARTM parity retries (one seed with ARTM only), resets in traffic, losses on the timing limit alone in TRACK and in LOCKED (counted, at least one in LOCKED per seed) and the timing integrator cleared with them. ``test_loops_slow_lock_filters`` runs an ARTM and then an SOQPSK-MIL epoch with ``lock_shift`` 15 (a shift of 16 for ARTM in LOCKED), each through a lock, 300 noisy symbols in LOCKED and a fade that ends in a loss of lock (after 356 and 115 symbols of fade). On a copy of the RTL whose lock filters shift by bit 3 to 0 of ``filter_shift`` only, it fails at symbol 70, where the copy loses the lock and the model holds it, while ``test_loops[31]`` and ``test_loops_parity_retry`` pass
+     - every loop event, sequencer transition, counter pulse, locked flag, active parity offset and Eb/N0 report against an independent implementation, ARTM parity retries (one seed with ARTM only), resets in traffic, losses on the timing limit alone in TRACK and in LOCKED (counted, at least one in LOCKED per seed) and the timing integrator cleared with them. ``test_loops_slow_lock_filters`` runs an ARTM and then an SOQPSK-MIL epoch with ``lock_shift`` 15 (a shift of 16 for ARTM in LOCKED), each through a lock, 300 noisy symbols in LOCKED and a fade that ends in a loss of lock (after 356 and 115 symbols of fade). On a copy of the RTL whose lock filters shift by bit 3 to 0 of ``filter_shift`` only, it fails at symbol 70, where the copy loses the lock and the model holds it, while ``test_loops[31]`` and ``test_loops_parity_retry`` pass. ``test_loops_cell_judge`` judges each of the four ARTM cells on the last symbol of its ``cell_dwell``, with the lock metric one above the cell threshold (the cell passes, because the pass row comes before the dwell row) and at the threshold (the cell fails, and cell 3 reacquires)
      - 
    * - ``dv/tb/freq_disc/test_freq_disc.py``
      - every step of the frequency discriminator against ``cwmodel.freq_disc``, on random full-scale
@@ -526,6 +526,15 @@ else is tested at the top level.
        epoch), back to ARTM, and depth 48 to 40 four symbols after the next entry of cell 0, with its slip in
        flight. Every bit, counters and ARTM_EST_RESULT against the model, and a true lock in the model after
        the last epoch
+     - bit identity across epochs
+   * - ``dv/tb/top/test_top.py::test_cw_demod[artm_acq_restarts_in_cell]``
+     - ARTM at 4 samples per symbol, 12 dB and 0.5 %, with the settings of ``artm_acq_epochs_live``. Three
+       restarting epochs at symbols placed from the model: ARTM_ACQ.ENABLE 1 to 0 three symbols after the entry
+       of cell 0, back to 1, and COUNTER_STEP up by one three symbols after the next entry of cell 0. The first
+       three records of the first and the last epoch carry the gear of the cell before (checked in the model's
+       gear trace), so the trellis of an epoch without the acquisition gets a gear that it must not use, and a
+       freshly flushed trellis of an epoch with it steps its fine phases. Every bit, counters and
+       ARTM_EST_RESULT against the model, and a true lock in the model after the last epoch
      - bit identity across epochs
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_cell_flushes_real_time]``
      - ARTM at 10 Msym/s and 8 samples per symbol from the discarding source at 80 Msample/s, with 64-symbol
@@ -2411,6 +2420,11 @@ of ``cw_branch_metric_decision.sv``, and a job of the ARTM preparation at the st
 (with the fine phase for the tail table). Without that qualification a table index that rests at one value
 between records would count as reached.
 
+The report also fails when any labelled cover property of ``rtl/sva`` is missing from the merged data. A cover
+module that has lost its ``bind``, or a file that has left ``rtl/cw_demod_sva.f``, compiles cleanly and
+simply records nothing, as ``cw_branch_metric_artm_cover`` once did. A cover that is present but never hit
+is listed with a count of 0 and does not fail the target.
+
 Verilator 5.052 also counts the statements of a function that is only called from a continuous assignment
 at the first evaluation and not afterwards. With counting from the end of reset such a function reads zero,
 and its lines are reported as misses although the function runs. ``rounded_rotation`` of
@@ -2419,11 +2433,8 @@ examples, and the cover properties of their arms show that they run.
 
 The target fails when a test fails, when a shard collects nothing, when a run listed in the manifest left no
 data file, when a line of a data file cannot be read, and when lines or branches fall below 90 %
-(``COVERAGE_MINIMUM``, given to ``scripts/coverage_report.py --minimum``). It also fails when a labelled cover
-property in ``rtl/sva`` has no point in the data. A cover module or checker that has lost its ``bind``, or is
-missing from ``rtl/cw_demod_sva.f``, still compiles, and that is the only place where it shows. A cover that
-is present but never hit does not fail the target and reads 0 in the report. The report is still written when
-a test failed. The tests listed as expected failures in :doc:`known_issues` run to the end and write
+(``COVERAGE_MINIMUM``, given to ``scripts/coverage_report.py --minimum``), and on a missing cover as above.
+The report is still written when a test failed. The tests listed as expected failures in :doc:`known_issues` run to the end and write
 their data, so they count like the others. Toggle coverage is not measured.
 
 The figures below are from ``make coverage SHARDS=3 JOBS=2`` on commit 62ff8b3, with counting from the end of
@@ -2432,7 +2443,14 @@ minutes on a machine shared with other jobs). It covered 3,304 of the 3,365 line
 branches (98.2 % and 99.6 %). With the 74 lines and 9 branches of return-only arms counted as misses the
 figures would be 96.1 % and 98.9 %. Of the 66 return-only arms 64 were reached. The two that no test reached
 were the saturation arms of ``saturate_entry`` in ``cw_branch_metric_pcmfm.sv``, which clamp a PCM/FM table
-entry to 18 bits. Every cover property of the checkers is hit.
+entry to 18 bits. Every cover property of the checkers is hit. The cell covers ``CellPassesEarly``,
+``CellPassesOnLastSymbol``, ``LaterCellPasses`` and ``CellEndsAtDwell``, the hand-over cover
+``HandOverFreezesGear`` and the slip covers ``SlipDropsBothOfPair`` and ``SlipDropsFirstOfPair`` came later
+and were not part of this run. Instrumented runs of single tests (``CW_COVERAGE=1`` with ``pytest``) hit
+each of them: ``CellPassesOnLastSymbol`` in ``test_loops_cell_judge``, the slip covers in
+``slip_drops_both_of_pair`` of ``test_interp.py``, and the others in ``[artm_late_starts_4_sps]``,
+``[artm_cell_flushes_real_time]`` and ``[artm_acq_restarts_in_cell]``, whose data held every cover property
+of ``rtl/sva``.
 
 Since that run, ``pcmfm_entry_saturation`` of ``test_branch_metric.py`` reaches both arms. An instrumented run
 of that bench alone (``CW_COVERAGE=1`` with ``pytest dv/tb/branch_metric/test_branch_metric.py``) read 533
