@@ -6,7 +6,7 @@
 // an ARTM parity flip clears the lock filters and returns a flush to the loops for the event of the
 // symbol, and the state after the symbol decides the FLL and AGC flags of that event. With the ARTM
 // acquisition on, FREQ_ACQ also sums the squared phase steps of the estimate per window phase and parity,
-// and PHASE_ACQ runs up to three cells, each entered with a slip, a parity flip and a flush.
+// and PHASE_ACQ runs up to four cells of timing and parity, each entered with its slip, its parity and a flush.
 module cw_acq_seq
   import cw_pkg::*;
 #(
