@@ -380,6 +380,19 @@ interpolant at or after the application index would have been phase 3 of symbol 
 phase 0 of symbol 412. The next interpolant, which would have been phase 1 of symbol 412, becomes the on-time
 interpolant of symbol 412 with the flush flag.
 
+In the channel a slip never arrives while drops of an earlier one are left. Slips come only with cell entries,
+at most one per symbol, and two entries lie ``cell_dwell`` symbols or more apart unless an epoch restarts the
+sequencer between them. ``cell_dwell`` is at least 1, and the recommended 600 puts 2,400 interpolants between
+two slips against their at most three drops. Even entries in successive symbols ``n`` and ``n + 1`` leave room,
+because the timing loop neither steps nor integrates in FREQ_ACQ or in a cell that has not passed, so the
+counter step holds still around their events. With a step below 4/3 of 2^31 (more than 3 samples per symbol,
+which covers the 4 to 8 of the input) the counter then decides at least three interpolants at the basepoints
+from ``A(n + L)`` to ``A(n + 1 + L) - 1``, and the drops of the first slip are done before the second arrives.
+
+If a slip arrives anyway while drops are left, the interpolator keeps the larger of its own count and the drops
+left, and never adds the two. A slip of 1 that arrives with 2 drops left drops 2 more, for example, and a slip of
+3 that arrives with 1 left drops 3.
+
 Matched-filter bank
 -------------------
 

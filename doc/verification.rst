@@ -6,7 +6,9 @@ and :doc:`interface` without reading the RTL. The model has three parts: floatin
 channel (carrier phase and offset, timing offset, symbol-rate error, AWGN, down-converter and 12-bit ADC), a
 floating-point detector per waveform from the reference documents, and a bit-exact fixed-point model of a whole
 channel with the loops closed. The testbench is cocotb on Verilator with its own small AXI4-Stream and APB
-drivers, and every run has the bound assertion checkers switched on.
+drivers, and every run has the bound assertion checkers switched on. The one exception is
+``SlipNeverOverlaps`` of ``cw_interp_checker``, which ``slips_eight_samples_per_symbol`` of ``test_interp.py``
+turns off with ``+cw_slip_overlap`` because it overlaps slips on purpose.
 
 Where the model and the RTL disagree, :doc:`numerics` decides which one is fixed.
 
@@ -324,7 +326,7 @@ else is tested at the top level.
      - ingress, AGC and NCO chained against an independent implementation: DC removal, gain updates and clamps (crossed limits among them, where the maximum wins), subsampling, FLL pull-in, discriminator steps beside the FLL and in saturation, phase steps, meter spacing, in-flight bound, holds for late events and for room, the loop delay of each mode and its changes at epochs, index wrap
      - 
    * - ``dv/tb/interp/test_interp.py``
-     - every interpolant, phase and tag at 4 samples per symbol +100 ppm (two underflows in one sample), 8 samples per symbol -100 ppm (a symbol longer than 8 samples), 5.3 samples per symbol, counter events, epochs, ARTM parity flips against plain flushes and an epoch that changes the parity offset, reset, and interpolant slips of 1 to 3 with and without a flip at 4 and 8 samples per symbol, some arriving while drops of the one before are left (``slips_*``), and slips placed on a basepoint with two interpolants or on the one before it, which drop both, only the first, or both and the next, against the counter and Farrow of ``cwmodel`` (``slip_drops_both_of_pair``)
+     - every interpolant, phase and tag at 4 samples per symbol +100 ppm (two underflows in one sample), 8 samples per symbol -100 ppm (a symbol longer than 8 samples), 5.3 samples per symbol, counter events, epochs, ARTM parity flips against plain flushes and an epoch that changes the parity offset, reset, and interpolant slips of 1 to 3 with and without a flip at 4 and 8 samples per symbol, some events only a few samples apart (``slips_*``). At 8 samples per symbol some slips arrive while drops of the one before are left, which the channel never does, so that case runs without ``SlipNeverOverlaps`` (with it, the case stops at that assertion). At 4 samples per symbol no slip lands on drops left, and the case passes with the assertion on. The bench also places slips on a basepoint with two interpolants or on the one before it, which then drop both, only the first, or both and the next, against the counter and Farrow of ``cwmodel`` (``slip_drops_both_of_pair``)
      - two underflows in one sample, none in a symbol
    * - ``dv/tb/mf_bank/test_mf_bank.py``
      - every mode's pulse set, tap counts 0, 1 and 32, ARTM parity sets, cache reload at every epoch, APB against a cache load, a load frozen by a stopped clock, back-pressure, full-rate budget

@@ -116,9 +116,9 @@ def build_netlist(top, build_dir, sources, always=False):
 
 
 def run(simulator, top, module, testcase, seed, build_dir, test_dir=None, settings=None,
-        results_xml=None, expected_count=None):
+        results_xml=None, expected_count=None, plusargs=()):
     """Runs one cocotb test, a list of them, or every test of the module (testcase None). The results go
-    to test_dir, or else to build_dir."""
+    to test_dir, or else to build_dir. plusargs are added to the simulator's own."""
     test_dir = Path(build_dir if test_dir is None else test_dir)
     test_dir.mkdir(parents=True, exist_ok=True)
 
@@ -128,7 +128,7 @@ def run(simulator, top, module, testcase, seed, build_dir, test_dir=None, settin
         names = [name.strip() for name in testcase.split(",")] if isinstance(testcase, str) else list(testcase)
         if expected_count is None:
             expected_count = len(names)
-    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs]
 
     if COVERAGE:
         data_file = coverage_file(test_dir, testcase, seed)

@@ -309,6 +309,17 @@ module cw_interp_checker
   SlipComesWithFlush :
   assert property (@(posedge clk) disable iff (!checks_on) slip_event |-> freq_interp_flush);
 
+  // In the channel a slip never lands on drops still left from the one before. The unit bench drives such
+  // overlaps on purpose to check that the larger count is kept, and turns this check off with
+  // +cw_slip_overlap.
+  logic slip_overlap_allowed;
+
+  initial slip_overlap_allowed = $test$plusargs("cw_slip_overlap");
+
+  SlipNeverOverlaps :
+  assert property (@(posedge clk) disable iff (!checks_on || slip_overlap_allowed)
+    counter_update && arrival_slip_q != '0 |-> drops_left_q == '0);
+
   // The older basepoint is the one issued, and the counter replaces it in the last beat
   IssuedMatchesKept :
   assert property (@(posedge clk) disable iff (!checks_on)

@@ -403,7 +403,7 @@ class FixedChannel:
                 if correction.parity_flip:
                     self.pending_flip = True
                 if correction.slip:
-                    self.pending_discards = correction.slip
+                    self.pending_discards = max(self.pending_discards, correction.slip)
 
         step, mus = self.counter.step(self.interp_config, kick)
         if self.keep_trace:

@@ -10,7 +10,7 @@ from cwmodel.fixed_common import (
     is_flushing_change,
     is_restart_change,
 )
-from cwmodel.fixed_detector import CarrierPhase, CellPlan, Sequencer, psp_gear
+from cwmodel.fixed_detector import CarrierPhase, CellPlan, LoopCorrection, Sequencer, psp_gear
 
 SPS = 8
 
@@ -183,6 +183,36 @@ def test_slip_discards_interpolants_uncounted():
     symbol = k // 4 + (k % 4 != 0)
     assert slipped.tags[symbol].flush == 1
     assert slipped.tags[symbol].parity == (symbol + config.parity_offset) & 1
+
+
+def _drops(slips, basepoints=40):
+    """Basepoints of the interpolants dropped and kept at 8 samples per symbol, one interpolant on every other
+    basepoint, with a slip event on each basepoint of slips."""
+    config = fixed_settings.artm_config(SPS)
+    channel = fixed_channel.FixedChannel(config, fixed_settings.artm_coefficient_image())
+    kept = []
+    channel._interpolant = lambda b, mu, value: kept.append(b)
+    for b in range(basepoints):
+        if b in slips:
+            correction = LoopCorrection(symbol=0, source=0, phase_integrator=0, timing_integrator=0, timing_step=0,
+                                        fll_enable=False, agc_subsample=False, flush=True, slip=slips[b])
+            channel.interp_events[b] = fixed_channel.SampleEvent(symbol=0, correction=correction)
+        channel._basepoint(b)
+    return [b for b, _ in channel.trace.discarded], kept
+
+
+def test_slip_over_pending_drops_keeps_the_larger():
+    """A slip that arrives while drops are left raises them to its own count or leaves them, and never adds."""
+    _, plain = _drops({})
+    assert plain == list(range(0, 40, 2))
+
+    # 3 at basepoint 10 drops one there, and a 1 at basepoint 11 leaves the other two
+    dropped, kept = _drops({10: 3, 11: 1})
+    assert dropped == [10, 12, 14] and kept == [b for b in plain if b not in dropped]
+
+    # 1 at basepoint 11, which has no interpolant, and then 3 at basepoint 12
+    dropped, _ = _drops({11: 1, 12: 3})
+    assert dropped == [12, 14, 16]
 
 
 # Slope rule windows and TRACK

@@ -555,7 +555,7 @@ async def parity_flip(dut):
 
 async def slip_case(dut, seed, samples_per_symbol, samples, spacing, close_chance):
     """Flushes, parity flips and slips of 1 to 3 interpolants on loop events, some events only a few
-    samples apart, so that a slip arrives while drops of the one before are left."""
+    samples apart, so that a slip can arrive while drops of the one before are left."""
     rng = random.Random(seed)
     step = round(ONE * 4 / samples_per_symbol)
     fields = (step, reciprocal_of(step), 1)
@@ -615,7 +615,9 @@ async def slips_four_samples_per_symbol(dut):
 
 @cocotb.test()
 async def slips_eight_samples_per_symbol(dut):
-    """Slips at 8 samples per symbol, where the drops of one slip spread over several basepoints."""
+    """Slips at 8 samples per symbol, where the drops of one slip spread over several basepoints. Some slips
+    arrive while drops are left, which the channel never does (see "Slip" in doc/numerics.rst), so this case
+    runs without SlipNeverOverlaps."""
     await slip_case(dut, 112, 8.0, 9000, 120, 0.3)
 
 
@@ -623,7 +625,7 @@ class SlipReference:
     """Interpolants, tags and symbol reports from the counter and the Farrow of cwmodel.fixed_front, with each
     loop event taken at its basepoint as the basepoint step of cwmodel.fixed_channel takes it: the integrator
     and kick go to the counter, a flush and a flip wait for the next symbol, and a slip discards the next
-    interpolants decided, whichever basepoint they belong to."""
+    interpolants decided, whichever basepoint they belong to. A slip that finds more drops left keeps those."""
 
     def __init__(self, step, reciprocal, parity_offset):
         self.config = SimpleNamespace(counter_step=step, counter_reciprocal=reciprocal)
@@ -651,8 +653,7 @@ class SlipReference:
                 kick = signed(event["kick"] & 0xFFFFFFFF, 32)
                 flush_pending |= bool(event["flush"])
                 flip_pending |= bool(event.get("parity_flip", 0))
-                if event.get("slip", 0):
-                    discards = event["slip"]
+                discards = max(discards, event.get("slip", 0))
             _, mus = counter.step(self.config, kick)
             dropped = 0
             for mu in mus:
@@ -839,6 +840,10 @@ TESTCASES = [
 ]
 
 
+# Cases that overlap slips, run with the checker's overlap assertion off
+OVERLAPPING_SLIPS = ("slips_eight_samples_per_symbol",)
+
+
 @pytest.fixture(scope="module")
 def interp_build():
     build_dir = BUILD_ROOT / "test_interp"
@@ -852,4 +857,5 @@ def test_interp(interp_build, testcase):
     simulator, build_dir = interp_build
     cw_runner.run(simulator, "cw_interp_tb", Path(__file__).stem, testcase,
                   1000 + TESTCASES.index(testcase), build_dir,
-                  results_xml=build_dir / f"results_{testcase}.xml")
+                  results_xml=build_dir / f"results_{testcase}.xml",
+                  plusargs=["+cw_slip_overlap"] if testcase in OVERLAPPING_SLIPS else [])
