@@ -1091,7 +1091,8 @@ RTL, not before it, and its fixes went into the specification, the model and the
        fixed whatever the signal.
      - low
      - The sums are 32 bits, which no value of the 4-bit field saturates.
-     - ``test_artm_timing_estimate.py`` (saturation).
+     - ``test_artm_timing_estimate.py::test_longest_sums_never_saturate`` (2^15 energies of 2^16 - 1, in the
+       sequencer of the channel model at FREQ_DWELL 65535 and EST_LENGTH_LOG2 15).
    * - Y7
      - The order of the slope update and the judge within one symbol was open, so model and RTL could enter
        TRACK one symbol apart.

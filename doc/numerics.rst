@@ -978,9 +978,11 @@ interpolant of a running symbol ``m`` when symbol ``m - 1`` did not run the stag
 that restarts the sequencer.
 
 **Sums.** ``A[p][q]`` (``p`` the phase, ``q`` the tag parity) are eight 32-bit unsigned saturating
-accumulators in the sequencer, wide enough that no ``k`` of the 4-bit field saturates them. At a FREQ_ACQ symbol ``n`` they are cleared first when ``t = 0`` or
+accumulators in the sequencer. At a FREQ_ACQ symbol ``n`` they are cleared first when ``t = 0`` or
 ``t = freq_dwell - 2^k``, with ``k = artm_est_length_log2``, and then ``e_p(n)`` is added to ``A[p][q(n)]`` when
-``t >= freq_dwell - 2^k``. When ``freq_dwell`` is ``2^k`` or less, the sums cover the whole of FREQ_ACQ.
+``t >= freq_dwell - 2^k``. When ``freq_dwell`` is ``2^k`` or less, the sums cover the whole of FREQ_ACQ. A sum
+therefore takes at most ``2^15`` energies of at most ``2^16 - 1``, so it stays below ``2^31`` and no ``k`` of the
+4-bit field saturates it.
 
 **Decision.** At the symbol ``n`` that leaves FREQ_ACQ (``t + 1 >= freq_dwell``), after its energies are in,
 with ``D_p = A[p][0] - A[p][1]`` (signed 33 bits):

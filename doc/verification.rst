@@ -2593,6 +2593,9 @@ The estimate of :doc:`numerics` ("ARTM timing and parity estimate") was measured
 (``cwmodel.artm_timing_estimate``) before its RTL was written. ``dv/model/tests/test_artm_timing_estimate.py``
 checks directed energies, the decision and its ties, the saturation and the timing of the energies, and six
 noise-free and six noisy seeded starts across both timing signs and both parity offsets.
+``test_longest_sums_never_saturate`` runs the sums of the channel model's sequencer over the longest window
+(EST_LENGTH_LOG2 15, FREQ_DWELL 65535) at the largest energy and finds 2,147,450,880, exact and below the 32-bit
+limit.
 
 **Contrast.** The ratio of the sum over the 5/16 windows to that over the 4/16 windows, against the offset of
 the window phase from the symbol start, averaged over 200 starts at 12 dB with sums of 1,024 symbols:

@@ -4,6 +4,7 @@ import pytest
 from cwmodel import artm_timing_estimate as est
 from cwmodel import fixed_settings, lock_sweep
 from cwmodel.artm_estimator import open_loop_interpolants
+from cwmodel.fixed_detector import Sequencer
 
 
 @pytest.mark.parametrize("now, before, energy", [
@@ -42,6 +43,26 @@ def test_sums_saturate():
     estimate.sums[2][1] = est.SUM_MAX - 10
     estimate.accumulate(1, (1, 2, 65535, 4))
     assert estimate.sums == [[0, 1], [0, 2], [0, est.SUM_MAX], [0, 4]]
+
+
+def test_longest_sums_never_saturate():
+    """The largest squared step over 2^15 symbols, the most that EST_LENGTH_LOG2 can ask for, against the 32-bit
+    sums of the sequencer."""
+    step_width, square_shift, energy_width, length_width, sum_width = 16, 14, 16, 4, 32
+    largest_step = 1 << (step_width - 1)
+    largest_energy = min(largest_step ** 2 >> square_shift, (1 << energy_width) - 1)
+    longest = 1 << ((1 << length_width) - 1)
+    largest_sum = largest_energy * longest
+    assert (largest_energy, longest, largest_sum) == (65535, 32768, 2147450880)
+    assert largest_sum < (1 << sum_width) - 1
+    assert est.symbol_energy(largest_step, 0) == largest_energy
+
+    # The channel model's sums over the longest FREQ_DWELL, every symbol at the largest energy on one parity
+    config = fixed_settings.artm_config(8, freq_dwell=(1 << 16) - 1, artm_est_length_log2=(1 << length_width) - 1)
+    sequencer = Sequencer()
+    for t in range(config.freq_dwell):
+        sequencer._accumulate(config, t, (largest_energy,) * 4, 0)
+    assert sequencer.estimate_sums == [[largest_sum, 0]] * 4
 
 
 def test_energies_come_one_symbol_late_with_their_parity():
