@@ -2123,7 +2123,7 @@ above about 1,000 NAND2 equivalents as a module.
    * - ``cw_interp``
      - 15,003
      - full size
-     - met
+     - met on the RTL of commit d26ee24, with the ARTM acquisition
    * - ``cw_freq_acq``
      - 12,800
      - full size
@@ -2131,7 +2131,7 @@ above about 1,000 NAND2 equivalents as a module.
    * - ``cw_acq_seq``
      - 11,603
      - full size
-     - met
+     - met on the RTL of commit d26ee24, with the ARTM acquisition
    * - ``cw_agc``
      - 9,406
      - full size
@@ -2169,17 +2169,21 @@ above about 1,000 NAND2 equivalents as a module.
      - full size
      - not finished. Past 40,000 cells with no parameter that makes it smaller, so it was started at full size
        and stopped after global placement (43 minutes), because its routing would not have ended in the time
-       left
+       left. It has grown to 110,529 cells with the ARTM acquisition (``make synth TOP=cw_branch_metric``).
+       Its sub-modules (the lanes, the ARTM and PCM/FM preparation, the decision unit and the multiplier) have
+       not been laid out alone
    * - ``cw_channel``
      - part of the 3,916 cells left in ``cw_demod``
      - not laid out
      - its own logic (core reset, clock gate, epoch end) has no top of its own
 
 The layouts finished so far, as ``make pnr-report`` prints them (slacks in ps, worst over the path groups,
-and recovery and removal worst over both corners). ``cw_acq_seq``, ``cw_out_buffer``, ``cw_interp``, ``cw_freq_acq``
-and ``cw_survivor`` are of the RTL of commit aed7b25. The later changes to ``cw_acq_seq`` only name a signal and widths (see the
-README). ``cw_reset_sync``, ``cw_coef_ram`` and ``cw_bit_out`` are of commit 71c5d09, and their RTL has not
-changed since.
+and recovery and removal worst over both corners). ``cw_acq_seq`` and ``cw_interp`` are of the RTL of commit
+d26ee24, with the ARTM acquisition (the estimate sums and cells, and the slip), laid out one at a time with 4
+threads while the CI run and the sign-off synthesis shared the machine (54 and 57 minutes). ``cw_out_buffer``,
+``cw_freq_acq`` and ``cw_survivor`` are of the RTL of commit aed7b25, and ``cw_freq_acq`` has changed since in
+the fields of ``cw_pkg`` it carries. ``cw_reset_sync``, ``cw_coef_ram`` and ``cw_bit_out`` are of commit
+71c5d09, and their RTL has not changed since.
 
 ============= ==== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= =======================
 unit          size cells  flops macros area (um2) nets routed      DRC WC setup WC hold BC setup BC hold recovery removal result
@@ -2188,8 +2192,8 @@ cw_reset_sync full 12     2     0      2          17 of 17         0   +1265.2  
 cw_coef_ram   full 281    20    1      382        379 of 379       0   +503.2   +20.8   +655.8   +17.0   +1363.8  +51.2   met
 cw_bit_out    full 3,733  584   0      490        3,734 of 3,734   0   +818.3   +47.8   +1135.8  +13.2   +1373.0  +45.1   met
 cw_out_buffer full 6,336  961   0      833        6,366 of 6,366   0   +636.0   +49.2   +1040.7  +6.0    +1238.9  +48.8   met
-cw_acq_seq    full 12,327 953   0      1,570      13,108 of 13,108 0   +104.4   +44.8   +803.3   +6.8    +971.4   +44.8   met
-cw_interp     full 15,296 1,182 0      1,992      15,683 of 15,683 0   +254.6   +56.5   +1158.6  +5.7    +1056.6  +52.4   met
+cw_acq_seq    full 18,883 1,683 0      2,443      20,175 of 20,175 0   +60.9    +42.2   +785.0   +5.3    +882.3   +42.2   met
+cw_interp     full 15,483 1,193 0      2,019      15,880 of 15,880 0   +300.7   +49.8   +1138.7  +3.1    +939.1   +47.9   met
 cw_freq_acq   full 14,897 1,200 0      1,899      15,210 of 15,210 0   +256.2   +57.4   +1003.2  +5.6    +1112.7  +55.1   met
 cw_survivor   full 7,727  892   1      2,540      8,206 of 8,206   0   +72.9    +55.3   +455.0   -3.5    +1097.7  +60.9   missed: hold BC -3.5 ps
 ============= ==== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= =======================
