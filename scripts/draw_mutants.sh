@@ -1,20 +1,37 @@
 #!/usr/bin/env bash
-# Usage: scripts/draw_mutants.sh [--control N] UNIT COUNT [TEST]
+# Usage: scripts/draw_mutants.sh [--control N] [--since COMMIT] UNIT COUNT [TEST]
 #
 # Appends COUNT rows for UNIT to dv/mutants/mutants.tsv. Lines are drawn from rtl/UNIT.sv and
 # rtl/UNIT_*.sv, N of them control lines (half of COUNT rounded up unless given), and a line already
-# in the table is never drawn again.
+# in the table is never drawn again. With --since, only lines added or changed since COMMIT are drawn
+# (git diff -U0 -w COMMIT against the working tree, so a line whose only change is white space is left out).
 # TEST is the pytest node id that must catch the faults, by default the unit's only test module.
 set -euo pipefail
 
-control_count=
-if [[ ${1:-} == --control ]]; then
-  control_count=${2:-}
-  shift 2 || true
-fi
-if [[ $# -lt 2 || ! $2 =~ ^[0-9]+$ ]] || [[ -n $control_count && ! $control_count =~ ^[0-9]+$ ]]; then
-  echo "usage: $0 [--control N] UNIT COUNT [TEST]" >&2
+usage() {
+  echo "usage: $0 [--control N] [--since COMMIT] UNIT COUNT [TEST]" >&2
   exit 2
+}
+
+control_count=
+since=
+while (($# > 0)); do
+  case $1 in
+    --control)
+      (($# >= 2)) || usage
+      control_count=$2
+      shift 2
+      ;;
+    --since)
+      (($# >= 2)) || usage
+      since=$2
+      shift 2
+      ;;
+    *) break ;;
+  esac
+done
+if [[ $# -lt 2 || ! $2 =~ ^[0-9]+$ ]] || [[ -n $control_count && ! $control_count =~ ^[0-9]+$ ]]; then
+  usage
 fi
 unit=$1
 count=$2
@@ -36,6 +53,22 @@ done
 
 mapfile -t files < <(ls rtl/"$unit".sv rtl/"$unit"_*.sv 2> /dev/null || true)
 ((${#files[@]} > 0)) || die "no RTL files for $unit"
+
+# Lines added or changed since the given commit, as file:line, one per line
+changed=
+if [[ -n $since ]]; then
+  git rev-parse --verify --quiet "$since^{commit}" > /dev/null || die "no commit $since"
+  changed=$(git diff -U0 --ignore-all-space --no-color --no-ext-diff --src-prefix=a/ --dst-prefix=b/ "$since" -- "${files[@]}" | awk '
+    /^\+\+\+ / { file = substr($2, 3); next }
+    /^@@ / {
+      split($3, range, ",")
+      first = substr(range[1], 2) + 0
+      size = (2 in range) ? range[2] + 0 : 1
+      for (line = first; line < first + size; line++) print file ":" line
+    }
+  ')
+  [[ -n $changed ]] || die "no line of $unit changed since $since"
+fi
 
 if [[ $# -ge 3 ]]; then
   test_id=$3
@@ -87,7 +120,9 @@ seeded_bytes() {
 
 # Candidate lines as file, line number and trimmed text, split into control and data logic
 candidates() {
-  awk -v kind="$1" '
+  awk -v kind="$1" -v restrict="${since:+1}" '
+    BEGIN { if (restrict) while ((getline entry < "/dev/stdin") > 0) wanted[entry] = 1 }
+    restrict && !((FILENAME ":" FNR) in wanted) { next }
     {
       text = $0
       sub(/^[ \t]+/, "", text)
@@ -100,7 +135,7 @@ candidates() {
       control = text ~ /(^|[^a-z_])(if|else|case|unique|priority)([^a-z_]|$)|state|valid|ready|enable|_en([^a-z]|$)|strobe|start|done|stall|flush|count|pointer|full|empty|lock|mode|select|first|last|\?/
       if ((kind == "control") == control) print FILENAME "\t" FNR "\t" text
     }
-  ' "${files[@]}"
+  ' "${files[@]}" <<< "$changed"
 }
 
 # Draws from one pool in its seeded order, appends the rows and prints how many it drew
