@@ -110,6 +110,11 @@ Missed targets
   not build.
   After the ARTM acquisition the 41 moved or new rows were run on their own (39 killed, m035 and m053 waived),
   but the 20 rows whose lines did not move and a whole ``make mutants-ci`` were not run again.
+* No row of the mutant table lies on the lines that the ARTM acquisition added except m060. A trial draw on
+  those lines (``scripts/draw_mutants.sh --since``) was run in a working copy before it was committed, so it is
+  not in the table: 12 of its 19 rows were killed, 4 did not build, and the reset values of ``timing_hold_q``
+  and ``psp_q`` (``cw_sync_loops.sv``) and ``acq_enable_q`` (``cw_acs.sv``) survived, equivalent by reading but
+  not proved, with no waiver left (:doc:`verification`, "Mutants").
 
 Features not built
 ------------------

@@ -1168,6 +1168,19 @@ It did not build, so it left the table and m068 was drawn in its place. The sequ
 ``test_loops_artm_acq[72]``, and the freq_disc and interp rows name their whole bench, because the drawn line
 could be in any of its cases.
 
+``scripts/draw_mutants.sh --since COMMIT`` holds a draw to the lines that ``git diff -U0 -w COMMIT`` shows as
+added or changed in the unit's files, so a draw can be aimed at new logic. A trial draw with ``--since d9bbbbf``
+(the commit before the ARTM acquisition) was made in a working copy and run there before any commit, which the
+table's own rule does not allow, so none of its rows is in the table. It drew 19 lines over the sequencer,
+interpolator, loops, discriminator, branch-metric lanes and ACS. Twelve were killed by the unit test each named
+(the estimate rank, the cell judgement and dwell end, the slip count and first active interpolant, the K_f slot,
+the estimate wait, the estimate entries of the discriminator, the fine-phase lookup and clamp in the lanes and
+the fine step of the ACS). Four did not build, three of them through the script's ``_en`` rule. Three survived:
+the reset values of ``timing_hold_q`` and ``psp_q`` in ``cw_sync_loops.sv`` and of ``acq_enable_q`` in
+``cw_acs.sv``. Each flop is read only after a flag that the same write sets, so by reading the RTL each fault is
+equivalent, but no proof was made, and the two waivers are taken. A draw for the table must be committed before
+its first run, with the three proved equivalent or killed, and is left for the next release.
+
 The table now holds 61 rows, m001 to m068 without m002, m013, m015, m024, m042, m057 and m065, every one of a
 unit in ``dv/mutants/units_ci.txt``. Rows m002, m013 and m015 left earlier because their lines are gone. The
 33 moved rows and the 8 new ones ran with ``scripts/run_mutants.sh`` and their ids, in three runs on four cores (the seven
