@@ -12,8 +12,9 @@ import numpy as np
 
 from . import artm, channel, fixed_channel, fixed_settings, float_detector, pcmfm, pulses, waveforms
 from .ber import ebn0_at
-from .fixed_common import (MODE_ARTM, MODE_PCMFM, MODE_SOQPSK_MIL, MODE_SOQPSK_TG, SEQ_LOCKED, SEQ_TRACK,
-                           THETA_WIDTH)
+from .fixed_detector import CellPlan
+from .fixed_common import (DWELL_MAX, MODE_ARTM, MODE_PCMFM, MODE_SOQPSK_MIL, MODE_SOQPSK_TG, PSP_SLOPE_SUM_WIDTH,
+                           SEQ_LOCKED, SEQ_TRACK, THETA_WIDTH)
 
 MODE_CODES = {waveforms.SOQPSK_MIL: MODE_SOQPSK_MIL, waveforms.SOQPSK_TG: MODE_SOQPSK_TG,
               waveforms.PCM_FM: MODE_PCMFM, waveforms.ARTM_CPM: MODE_ARTM}
@@ -53,6 +54,9 @@ SLIPS = range(-2, 3)
 # which a frame sync would take out, so those frames are scored over a wider search.
 ACQUIRE_SLIPS = range(-TAIL_SYMBOLS, TAIL_SYMBOLS + 1)
 
+# ARTM in tracking takes cell 0 with no slip and no flip in place of the estimate, which is right on these frames
+ARTM_RIGHT_CELL = CellPlan((0, 1, 2), (0, 0, 0), None)
+
 
 @dataclass(frozen=True)
 class FrameLayout:
@@ -75,6 +79,7 @@ class Point:
     index: float = waveforms.PCM_FM_NOMINAL_INDEX
     table_index: float = waveforms.PCM_FM_NOMINAL_INDEX
     acquire: bool = False
+    former: bool = False
 
 
 @dataclass
@@ -85,6 +90,7 @@ class Tally:
     fixed_errors: int = 0
     lock_events: int = 0
     slipped_frames: int = 0
+    unlocked_frames: int = 0
     low_metric_frames: int = 0
     adc_clips: int = 0
     agc_saturations: int = 0
@@ -136,26 +142,30 @@ def pcmfm_channel_config(samples_per_symbol, table_index, acquire, adc_peak=ADC_
 
 
 @lru_cache(maxsize=None)
-def artm_channel_config(samples_per_symbol, acquire, adc_peak=ADC_PEAK):
-    """ARTM settings, straight to LOCKED on the parity the channel starts on unless acquire, as channel_config
-    does. Going straight to LOCKED needs the former acquisition, because ARTM-PSP enters a cell with the
-    estimate's slip and flip."""
+def artm_channel_config(samples_per_symbol, acquire, adc_peak=ADC_PEAK, former=False):
+    """ARTM settings, with the ARTM acquisition unless former. Unless acquire the channel goes straight to
+    LOCKED as channel_config does.
+
+    With the ARTM acquisition the channel enters cell 0 after one symbol (run_frame forces its plan), passes it
+    on the first positive lock metric, and clears both slope windows of 256 symbols each, so per-survivor phase
+    runs in PHASE_ACQ for about 512 symbols and the fine phases are frozen from TRACK on, as in any lock. The
+    channel is in LOCKED before symbol 600. A cell dwell at its maximum keeps the channel in cell 0."""
+    config = fixed_settings.artm_config(int(samples_per_symbol), adc_peak=adc_peak, artm_acq_enable=int(not former))
     if acquire:
-        return fixed_settings.artm_config(int(samples_per_symbol), adc_peak=adc_peak)
-    config = fixed_settings.artm_config(int(samples_per_symbol), adc_peak=adc_peak, artm_acq_enable=0)
-    return config.copy(freq_dwell=1, lock_on_threshold=0, lock_off_threshold=0, track_dwell=1, fll_shift=31,
-                       timing_limit=0)
+        return config
+    config = config.copy(freq_dwell=1, lock_on_threshold=0, lock_off_threshold=0, track_dwell=1, fll_shift=31,
+                         timing_limit=0)
+    if former:
+        return config
+    return config.copy(cell_dwell=DWELL_MAX, cell_threshold=0, phase_slope_limit=1 << PSP_SLOPE_SUM_WIDTH)
 
 
 def lock_off_threshold(point, adc_peak=ADC_PEAK):
     """LOCK_OFF_THRESHOLD of the recommended settings of the point's mode and rate."""
     if point.mode == waveforms.PCM_FM:
         config = pcmfm_channel_config(point.samples_per_symbol, point.table_index, True, adc_peak)
-    elif point.mode == waveforms.ARTM_CPM and not point.acquire:
-        # A run in tracking uses the former ARTM acquisition, whose lock metric keeps C_q with its tail term
-        config = fixed_settings.artm_config(int(point.samples_per_symbol), adc_peak=adc_peak, artm_acq_enable=0)
     elif point.mode == waveforms.ARTM_CPM:
-        config = artm_channel_config(point.samples_per_symbol, True, adc_peak)
+        config = artm_channel_config(point.samples_per_symbol, True, adc_peak, point.former)
     else:
         config = channel_config(point.mode, point.samples_per_symbol, adc_peak, True)
     return config.lock_off_threshold
@@ -234,12 +244,13 @@ def run_frame(point, frame, layout=FrameLayout(), seed=1, adc_peak=ADC_PEAK, tra
             short = config.tap_count[0] < fixed_settings.PCMFM_FULL_WINDOWS[0]
             image = fixed_settings.pcmfm_coefficient_image(short)
         elif cpm:
-            config = artm_channel_config(point.samples_per_symbol, point.acquire, adc_peak)
+            config = artm_channel_config(point.samples_per_symbol, point.acquire, adc_peak, point.former)
             image = fixed_settings.artm_coefficient_image()
         else:
             config = channel_config(point.mode, point.samples_per_symbol, adc_peak, point.acquire)
             image = fixed_settings.coefficient_image()
-        result = fixed_channel.run_channel(samples, config, image, trace=True)
+        plan = ARTM_RIGHT_CELL if cpm and not (point.acquire or point.former) else None
+        result = fixed_channel.run_channel(samples, config, image, trace=True, forced_plan=plan)
         delay = width * BIT_DELAY.get(point.mode, 0)
         last = counted.stop - 1 + delay
         if len(result.bits) <= last or result.bits[last].symbol != last // width:
@@ -257,6 +268,8 @@ def run_frame(point, frame, layout=FrameLayout(), seed=1, adc_peak=ADC_PEAK, tra
                                         tally.float_errors)]
         tally.slipped_frames = int(slip != 0)
         tally.lock_events = result.lock_losses + result.reacquisitions + result.parity_flips
+        counted_states = result.trace.states[layout.settle : layout.symbols - layout.tail]
+        tally.unlocked_frames = int(not np.all(np.isin(counted_states, (SEQ_TRACK, SEQ_LOCKED))))
 
         # a dip that the recommended lock-off threshold would have taken for a loss of lock
         metric = result.trace.lock_metric[layout.settle : layout.symbols - layout.tail]
@@ -423,11 +436,11 @@ def format_row(point, tally, float_points):
     loss = f"{loss:+8.2f}" if loss is not None else f"{'-':>8}"
     return (f"{point.mode:>10} {point.samples_per_symbol:5.2f} {point.ebn0_db:7.2f} {tally.float_errors:8d} "
             f"{tally.float_ber:10.3e} {fixed} {tally.bits:9d} {loss} {tally.slipped_frames:5d} "
-            f"{tally.lock_events:5d} {tally.low_metric_frames:5d} {tally.adc_clips:6d} {tally.agc_saturations:6d} {tally.seconds:8.0f}")
+            f"{tally.lock_events:5d} {tally.unlocked_frames:5d} {tally.low_metric_frames:5d} {tally.adc_clips:6d} {tally.agc_saturations:6d} {tally.seconds:8.0f}")
 
 
 HEADER = (f"{'mode':>10} {'sps':>5} {'Eb/N0':>7} {'float':>8} {'float BER':>10} {'fixed':>8} {'fixed BER':>10} "
-          f"{'bits':>9} {'loss dB':>8} {'slips':>5} {'lock':>5} {'dips':>5} {'clips':>6} {'agc':>6} {'cpu s':>8}")
+          f"{'bits':>9} {'loss dB':>8} {'slips':>5} {'lock':>5} {'out':>5} {'dips':>5} {'clips':>6} {'agc':>6} {'cpu s':>8}")
 
 
 def main(argv=None):
@@ -450,12 +463,14 @@ def main(argv=None):
     parser.add_argument("--table-index", type=float, help="PCM/FM index of the tables (default --index)")
     parser.add_argument("--acquire", action="store_true",
                         help="acquire with the recommended sequencer settings instead of starting in LOCKED")
+    parser.add_argument("--artm-former", action="store_true",
+                        help="ARTM with the former acquisition (ARTM_ACQ.ENABLE = 0)")
     parser.add_argument("--trace", action="store_true",
                         help="print the lock, the loops and the errors of every frame of the fixed channel")
     args = parser.parse_args(argv)
     args.mode = [MODE_NAMES[name] for name in args.mode]
     table_index = args.index if args.table_index is None else args.table_index
-    extra = dict(index=args.index, table_index=table_index, acquire=args.acquire)
+    extra = dict(index=args.index, table_index=table_index, acquire=args.acquire, former=args.artm_former)
 
     layout = FrameLayout(args.frame_symbols, args.settle, TAIL_SYMBOLS, min(PREAMBLE_SYMBOLS, args.settle))
     if layout.counted <= 0:
