@@ -275,11 +275,13 @@ formal:
 
 # BER of the bit-exact models against the float detectors, outside CI (the SOQPSK channel runs take about
 # 17 minutes on 3 processes, the PCM/FM channel run about 45 minutes on 2 and about an hour on 2 from
-# acquisition, the ARTM channel runs about 20 and 7 minutes of CPU a point at 8 and 4 samples per symbol)
+# acquisition, the ARTM channel runs ARTM_CPU_NOTE)
 BER_FLAGS ?= --bits 1000000
 # The SOQPSK and PCM/FM channels also run from acquisition with the recommended settings, counting after 5,000
 # symbols
 BER_ACQUIRE_FLAGS ?= --frame-symbols 10000 --settle 5000
+# ARTM from acquisition counts after 6,000 symbols, because at 10 dB its first lock can come after symbol 5,000
+BER_ARTM_ACQUIRE_FLAGS ?= --frame-symbols 12000 --settle 6000
 
 ber:
 	@test -x $(PYTHON) || { echo "ber: no Python at $(PYTHON); .ci/run sets up $(VENV)"; exit 1; }
@@ -290,6 +292,10 @@ ber:
 	  --float-ebn0 8.5
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode artm --sps 8
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode artm --sps 4
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) $(BER_ARTM_ACQUIRE_FLAGS) \
+	  --mode artm --sps 8 --acquire ARTM_ACQ_POINTS
+	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) $(BER_ARTM_ACQUIRE_FLAGS) \
+	  --mode artm --sps 4 --acquire ARTM_ACQ_POINTS
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) $(BER_ACQUIRE_FLAGS) --mode pcm_fm \
 	  --acquire --processes 2 --float-ebn0 8.5
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.fixed_pcmfm $(BER_FLAGS)

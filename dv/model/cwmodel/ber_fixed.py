@@ -353,12 +353,14 @@ def _run_job(job):
 
 
 def measure(points, bits, layout=FrameLayout(), seed=1, adc_peak=ADC_PEAK, processes=MAX_PROCESSES,
-            report=None, trace=None):
+            report=None, trace=None, first_frame=0):
     """Tally per point over whole frames, at least `bits` counted bits each. report(point, tally) is called
-    as each point completes, and trace(record) for every frame of a fixed point if given."""
-    frames = {point: math.ceil(bits / (BITS_PER_SYMBOL.get(point.mode, 1) * layout.counted)) for point in points}
+    as each point completes, and trace(record) for every frame of a fixed point if given. With first_frame
+    only the frames from there on run, so a run can be completed in parts."""
+    frames = {point: math.ceil(bits / (BITS_PER_SYMBOL.get(point.mode, 1) * layout.counted)) - first_frame
+              for point in points}
     jobs = [(point, frame, layout, seed, adc_peak, trace is not None) for point in points
-            for frame in range(frames[point])]
+            for frame in range(first_frame, first_frame + frames[point])]
     tallies = {point: Tally() for point in points}
 
     def collect(results):
@@ -455,6 +457,8 @@ def main(argv=None):
     parser.add_argument("--frame-symbols", type=int, default=FRAME_SYMBOLS)
     parser.add_argument("--settle", type=int, default=SETTLE_SYMBOLS)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--first-frame", type=int, default=0,
+                        help="skip the frames before this one, to complete a run in parts")
     parser.add_argument("--processes", type=int, default=MAX_PROCESSES, choices=range(1, MAX_PROCESSES + 1))
     parser.add_argument("--target", type=float, default=1e-4)
     parser.add_argument("--tolerance", type=float, default=0.25)
@@ -495,7 +499,7 @@ def main(argv=None):
         print(format_trace(record), flush=True)
 
     tallies = measure(points, int(args.bits), layout, args.seed, args.adc_peak, args.processes, report,
-                      trace if args.trace else None)
+                      trace if args.trace else None, args.first_frame)
 
     print()
     print(HEADER)
