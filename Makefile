@@ -275,7 +275,8 @@ formal:
 
 # BER of the bit-exact models against the float detectors, outside CI (the SOQPSK channel runs take about
 # 17 minutes on 3 processes, the PCM/FM channel run about 45 minutes on 2 and about an hour on 2 from
-# acquisition, the ARTM channel runs ARTM_CPU_NOTE)
+# acquisition, the ARTM channel runs about 25 minutes of CPU a point in tracking and about 35 from acquisition
+# at either rate)
 BER_FLAGS ?= --bits 1000000
 # The SOQPSK and PCM/FM channels also run from acquisition with the recommended settings, counting after 5,000
 # symbols
@@ -293,9 +294,9 @@ ber:
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode artm --sps 8
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) --mode artm --sps 4
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) $(BER_ARTM_ACQUIRE_FLAGS) \
-	  --mode artm --sps 8 --acquire ARTM_ACQ_POINTS
+	  --mode artm --sps 8 --acquire
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) $(BER_ARTM_ACQUIRE_FLAGS) \
-	  --mode artm --sps 4 --acquire ARTM_ACQ_POINTS
+	  --mode artm --sps 4 --acquire
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.ber_fixed $(BER_FLAGS) $(BER_ACQUIRE_FLAGS) --mode pcm_fm \
 	  --acquire --processes 2 --float-ebn0 8.5
 	PYTHONPATH=$(abspath dv/model) $(PYTHON) -m cwmodel.fixed_pcmfm $(BER_FLAGS)

@@ -65,11 +65,17 @@ Missed targets
   one-symbol-late error with the tail constant and the change of the best state's fine phase (the figures
   above). The four starts of ``test_cw_demod[artm_lock_from_random_start]`` all lock within 3,000 symbols, bit
   for bit.
-* The ARTM BER of the whole channel was not measured with the new acquisition, from acquisition or in
-  tracking. ``make ber`` measures the ARTM channel in tracking with the former acquisition
-  (``artm_acq_enable = 0``), so its figure does not include the NCO sine table in the rotations or ``C_q``
-  without its tail term. The ARTM hold at 10 dB was run on one start per rate (``cwmodel.lock_sweep --hold
-  100000 --first-seed 1000``, 0 lock losses), whose first lock came only at symbols 5,485 and 4,479.
+* The ARTM BER of the whole channel meets the 0.25 dB target in tracking but only in part from acquisition
+  (``make ber``, recommended settings with the ARTM acquisition on). In tracking, on 1.0e6 bits a point, the
+  fixed channel is +0.10 dB from floating point at 8 samples per symbol and +0.22 dB at 4, where the loss grows
+  with Eb/N0 (48 errors against 8 of the float detector at 10.5 dB, not traced). From acquisition, counted from
+  symbol 6,000 of 12,000, it is +0.04 dB at 8 samples per symbol on 1.0e6 bits a point, but at 9.5 dB one frame
+  of 85 locked falsely, entering TRACK at symbol 6,168 with the NCO 0.41 % off, and held that lock with 811 bit
+  errors. At 4 samples per symbol the run was reduced to 6.0e5 bits a point for lack of time, and its +0.22 dB
+  comes from a crossing that one frame moved, which held its lock only from symbol 7,675 after two
+  reacquisitions (+0.02 dB without it). ARTM acquisition near 10 dB can take longer than any settle length
+  that a BER run can afford, and a false lock outside the tracking lock-in is not caught by the lock-off
+  threshold (:doc:`verification`, "Acquisition in the model").
 * Layout at 480 MHz with no negative slack is shown for ``cw_reset_sync``, ``cw_coef_ram``, ``cw_bit_out``,
   ``cw_out_buffer``, ``cw_acq_seq``, ``cw_interp``, ``cw_freq_acq``, ``cw_ingress`` and ``cw_agc`` only, and none
   of them on the RTL of the ARTM acquisition (``cw_acq_seq``, ``cw_interp`` and ``cw_freq_acq`` changed after

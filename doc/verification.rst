@@ -1727,48 +1727,101 @@ in the NCO and the recommended tracking phase gain of 0.02. The run of 1.0e6 bit
 and the former gain of 0.01, gave 7.48 and 7.62 dB (-0.14 dB). The run of 1.0e6 bits a point was not
 repeated.
 
-``make ber`` also runs the ARTM channel at 10 Msym/s, at 8 and at 4 samples per symbol, in the frames of the
-SOQPSK run from LOCKED (symbols 1,024 to 5,935 of 6,000 counted, noise from symbol 256, no carrier offset, no
-rate error). As in the other runs in tracking, the channel starts on the parity and timing of the signal, the
-FLL is frozen and both lock thresholds are 0, so the sequencer is in LOCKED within a few symbols and the
-frames measure the detector and the loops in tracking, not acquisition. ARTM hands out two bits a symbol, so a
-frame counts 9,824 bits. The float detector is the 32-state detector of ``cwmodel.artm`` on ideal
-interpolants. Because no lock can be lost with a lock-off threshold of 0, the run also counts the frames whose
-lock metric ``M`` falls below the recommended ARTM lock-off threshold (0.38 of the decided correlation) within
-the counted symbols (the dips column). The rows come from the model of commit d7be0e2, by ``python -m
-cwmodel.ber_fixed --bits 1000000 --mode artm --sps 8`` (3,775 s on 3 processes of a loaded machine, 1,100 to
-1,360 s of CPU a point) and a reduced ``--bits 300000 --mode artm --sps 4 --processes 1`` (about 400 s of CPU
-a point), which are the ARTM steps of ``make ber`` and of ``make ber BER_FLAGS="--bits 300000"``.
+``make ber`` also runs the ARTM channel at 10 Msym/s, at 8 and at 4 samples per symbol, with the recommended
+ARTM settings (``artm_acq_enable = 1``), once in tracking and once from acquisition. The float detector is the
+32-state detector of ``cwmodel.artm`` on ideal interpolants. ARTM hands out two bits a symbol. The frames have
+no carrier offset and no rate error.
 
-=============== ========= ============= ============= =========== ======== =========
-samples/symbol  Eb/N0     float BER     fixed BER     bits        dips     lock
-=============== ========= ============= ============= =========== ======== =========
-8               9.5 dB    2.06e-4       2.17e-4       1,002,048   2        13
-8               10.0 dB   6.4e-5        6.2e-5        1,002,048   0        18
-8               10.5 dB   8.0e-6        8.0e-6        1,002,048   0        13
-4               9.5 dB    2.33e-4       2.99e-4       304,544     0        3
-4               10.0 dB   9.5e-5        1.12e-4       304,544     0        5
-4               10.5 dB   0             2.6e-5        304,544     0        6
-=============== ========= ============= ============= =========== ======== =========
+The run in tracking uses the frames of the SOQPSK run from LOCKED (symbols 1,024 to 5,935 of 6,000 counted,
+noise from symbol 256, 9,824 bits a frame). The FLL is frozen, FREQ_DWELL is 1 and both lock thresholds are 0,
+and the channel takes cell 0 with no slip and no flip in place of the estimate, which is the right timing and
+parity on these frames. The cell passes on the first positive lock metric, and with PHASE_SLOPE_LIMIT at its
+top and CELL_DWELL at its maximum the slope rule passes both of its 256-symbol windows. So per-survivor phase
+runs in PHASE_ACQ for about 512 symbols, and the channel is in LOCKED from about symbol 515 on (traced on frame
+0 at 10.0 dB). From TRACK on the fine phases are frozen, and the rotations through the NCO sine table and
+``C_q`` without its tail term are those of any lock. The out column counts the frames that left TRACK or
+LOCKED somewhere in the counted symbols, and the dips column the frames whose lock metric ``M`` fell below the
+recommended lock-off threshold of 0.45 there, since a lock-off threshold of 0 loses no lock. The rows come from
+the model of commit 1831e8b, by ``python -m cwmodel.ber_fixed --bits 1000000 --mode artm --sps 8`` (2,738 s on 3
+processes of a loaded machine, 1,357 to 1,729 s of CPU a point) and the same with ``--sps 4`` (2,158 s, 1,368
+to 1,496 s of CPU a point), which are the ARTM steps of ``make ber`` in tracking.
 
-At 8 samples per symbol both detectors reach BER 1e-4 at 9.81 dB (+0.00 dB). At 4 samples per symbol the
-fixed channel reaches it at 10.04 dB and the float detector at 9.97 dB (+0.07 dB), on 3.0e5 bits a point, so
-with 29 and 34 errors at 10.0 dB that figure is good to about 0.1 dB. Both are within the 0.25 dB target. The
-float crossings differ by 0.16 dB between the two rates, which see other noise, and the one at 8 samples per
-symbol lies 0.15 dB below the 9.96 dB of the detector-level run ``python -m cwmodel.fixed_artm --bits 200000``.
-Both differences are of the order of the counting error of the shorter runs, and we did not trace them. The
-8 errors of the fixed channel at 10.5 dB and 4 samples per symbol, where the float detector
-made none, were not traced either.
+=============== ========= ============= ============= =========== ======== ======== =========
+samples/symbol  Eb/N0     float BER     fixed BER     bits        out      dips     lock
+=============== ========= ============= ============= =========== ======== ======== =========
+8               9.5 dB    2.06e-4       2.48e-4       1,002,048   0        0        0
+8               10.0 dB   6.4e-5        8.1e-5        1,002,048   0        0        0
+8               10.5 dB   8.0e-6        4.0e-6        1,002,048   0        0        0
+4               9.5 dB    1.96e-4       3.58e-4       1,002,048   0        0        0
+4               10.0 dB   5.1e-5        9.2e-5        1,002,048   0        0        0
+4               10.5 dB   8.0e-6        4.8e-5        1,002,048   0        0        0
+=============== ========= ============= ============= =========== ======== ======== =========
 
-The lock column counts the lock losses, reacquisitions and parity flips of all frames. A probe script that
-runs the first 1,100 symbols of frames 0 to 11 at 10.0 dB and 8 samples per symbol with the trace kept found 2
-such events, both losses at symbol 2 or 3 inside the noise-free preamble, where the lock filters still hold a
-few symbols and ``L_q`` briefly exceeds ``L_i``. The channel was back in LOCKED by symbol 8, so these events
-cost no counted bit. In the counted symbols ``M`` stayed above 0.38 in every frame at 10.0 and 10.5 dB at
-both rates, about 500,000 symbols at 10.0 dB and 8 samples per symbol, and dipped below it in 2 of 102 frames
-at 9.5 dB. These frames start on the right carrier with ``I_phase`` at 0, so they do not test the lock
-declared with ``I_phase`` off the carrier that the ARTM hold below BER 1e-4 loses (:doc:`known_issues`). The
-ARTM channel was not run from acquisition.
+At 8 samples per symbol the fixed channel reaches BER 1e-4 at 9.90 dB and the float detector at 9.81 dB
+(+0.10 dB). At 4 samples per symbol they reach it at 9.97 dB and 9.75 dB (+0.22 dB). Both are within the 0.25
+dB target, the one at 4 samples per symbol only just. The loss at 4 samples per symbol grows with Eb/N0, and at
+10.5 dB the fixed channel made 48 errors where the float detector made 8, so the ARTM channel at 4 samples per
+symbol has an excess that the 0.25 dB crossing does not show. We did not trace those frames. With the former
+acquisition (``artm_acq_enable = 0``, exact rotation tables, ``C_q`` with its tail term) the same frames at 8
+samples per symbol gave 2.17e-4, 6.2e-5 and 8.0e-6 (+0.00 dB, model of commit d7be0e2), and a reduced run of
+3.0e5 bits a point at 4 gave +0.07 dB. That run is still available with ``--artm-former``. The lock column,
+which counts lock losses, reacquisitions and parity flips, is 0 in every row.
+
+The run from acquisition keeps the recommended settings unchanged, so every frame starts in FREQ_ACQ and goes
+through the estimate and the cells. Its frames are 12,000 symbols long with symbols 6,000 to 11,935 counted
+(11,872 bits a frame, 85 frames for 1.0e6 bits), and each frame is scored at the best offset within +-64
+symbols, as in the SOQPSK run from acquisition. We count from symbol 6,000 and not from 5,000 as in SOQPSK and
+PCM/FM, because ARTM acquisition near 10 dB is slow. In trial frames of 10,000 symbols counted from symbol
+5,000, one frame of six at 9.5 dB and 4 samples per symbol first locked at symbol 8,492, after two
+reacquisitions, and the hold at 10 dB first locked at symbols 4,479 and 5,485. No settle length covers every
+frame, so the out column counts the frames that were not in TRACK or LOCKED over all of their counted symbols,
+and ``--trace`` gives the first lock and the TRACK entry of each frame. The rows come from the model of commit
+1831e8b (the ``--first-frame`` option came with commit 776f0cd and changes no frame). The run at 8 samples per symbol was made in three parts on 3 processes of a loaded machine, ``python -m
+cwmodel.ber_fixed --bits 600000 --frame-symbols 12000 --settle 6000 --mode artm --sps 8 --acquire --ebn0 9.5
+10.0 --trace`` (1,162 s), then the same with ``--bits 1000000 --first-frame 51`` (1,014 s) and with ``--bits
+1000000 --ebn0 10.5`` (1,129 s). A frame draws its data and noise from the seed, the point and the frame number
+alone, so the parts give exactly the frames of the step of ``make ber``. It took 2,206 to 2,376 s of CPU a
+point. The run at 4 samples per symbol is reduced to 6.0e5 bits a point (frames 0 to 50, ``--bits 600000
+--sps 4 --ebn0 9.5 10.0 10.5``, 1,380 s, 1,150 to 1,269 s of CPU a point), because its completion with
+``--first-frame 51`` was stopped for lack of time.
+
+=============== ========= ============= ============= =========== ======== ======== ========= ============
+samples/symbol  Eb/N0     float BER     fixed BER     bits        out      dips     lock      latest lock
+=============== ========= ============= ============= =========== ======== ======== ========= ============
+8               9.5 dB    1.51e-4       1.08e-3       1,009,120   2        0        3         5,459
+8               10.0 dB   1.30e-4       1.49e-4       1,009,120   0        0        2         4,476
+8               10.5 dB   1.49e-5       1.88e-5       1,009,120   0        0        0         2,940
+4               9.5 dB    2.56e-4       2.43e-4       605,472     0        0        2         4,901
+4               10.0 dB   1.16e-4       4.76e-4       605,472     1        1        7         5,767
+4               10.5 dB   3.47e-5       2.81e-5       605,472     0        0        1         4,394
+=============== ========= ============= ============= =========== ======== ======== ========= ============
+
+The latest lock column gives the latest TRACK entry of a lock that held to the end of its frame, among the
+frames that were locked when counting began. The lock column counts the lock losses,
+reacquisitions and parity flips of all frames. A frame that locks only after counting begins, or locks
+falsely, costs hundreds of bits, and two such frames decide these figures.
+
+* Frame 31 at 9.5 dB and 8 samples per symbol reacquired once and entered TRACK at symbol 6,168 with the NCO
+  0.41 % of the symbol rate off, far outside the tracking lock-in. Its lock metric stayed above the lock-off
+  threshold, so the channel kept that false lock to the end of the frame, with 811 bit errors in 149 bursts,
+  the carrier phase turning through 55 quarter turns and the NCO still 0.095 % off at the end. Frame 80 at the
+  same point entered TRACK at symbol 6,220 on the right carrier and made no error.
+* Frame 31 at 10.0 dB and 4 samples per symbol reacquired twice and held its lock only from symbol 7,675,
+  with 210 bit errors, all before that lock. Its lock was true (NCO 0.002 % off at TRACK).
+
+At 8 samples per symbol the fixed channel reaches BER 1e-4 at 10.10 dB and the float detector at 10.06 dB
+(+0.04 dB), on 1.0e6 bits a point. The crossing lies between 10.0 and 10.5 dB, so the false lock at 9.5 dB,
+where the fixed BER is 1.08e-3 against 1.51e-4, does not enter it. Without that frame the 9.5 dB point has 279
+fixed against 152 float errors. At 4 samples per symbol the check of ``ber_fixed`` passes at +0.22 dB (10.28
+and 10.06 dB), but only because the late frame lifts the 10.0 dB point above the 9.5 dB one, so the fixed
+crossing falls between 10.0 and 10.5 dB. Without frame 31 the two detectors made 78 and 70 errors at 10.0
+dB and the crossings are 10.09 and 10.07 dB (+0.02 dB), a figure we give only to separate the detector from
+acquisition. The float crossings of both rates lie about 0.25 dB above those of the run in tracking on other
+frames (at 10.0 dB and 8 samples per symbol 131 errors against 64), which we did not trace. So the loops
+closed from acquisition stay within the 0.25 dB target in every frame that locked truly before counting began.
+What the acquisition adds are the frames that lock falsely or later than symbol 6,000 with bit errors, 1 of 255
+at 8 samples per symbol and 1 of 153 at 4, and at 4 samples per symbol the target is shown only on 6.0e5 bits
+a point and with the crossing moved by such a frame.
 
 Phase-loop pull-in in the model
 -------------------------------
@@ -2365,8 +2418,8 @@ about 0.1 % of the symbol rate at every gain from 0.096 to 0.77, and the step in
 18 to 70 units per symbol at no offset. The error one symbol late with the tail constant, and the change of the
 best state's fine phase as the loop input, pulled in every offset from -2 % to +2 % within 500 to 1,000 symbols
 at a gain of 0.38 with an integrator gain of 1/32, with a BER of 0 to 0.003 in every 500-symbol window after.
-The specification took that second form. The ARTM BER of the whole channel was not run with the new
-acquisition.
+The specification took that second form. The ARTM BER of the whole channel with it is in "Acquisition in the
+model" above.
 
 ARTM timing and parity estimate
 -------------------------------

@@ -131,7 +131,8 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Fixed point against floating point at BER 1e-4, SOQPSK-TG | within 0.25 dB | +0.08 dB (9.36 and 9.44 dB, 1.0e6 bits a point) with the SOQPSK-TG tracking phase gain of 0.01. With the former gain of 0.02 it was +0.15 dB on the model of commit d7be0e2 (+0.16 dB with a loop delay of 9, and before the carrier phase) | the same run (`--mode soqpsk_tg` alone gives the same frames, `python -m cwmodel.ber_fixed --bits 1000000 --processes 2 --mode soqpsk_tg`) |
 | The same for SOQPSK-MIL and SOQPSK-TG with the loops closed from acquisition (recommended settings, counted from symbol 5,000 of 10,000) | within 0.25 dB | SOQPSK-TG +0.14 dB (9.47 and 9.61 dB, 1.0e6 bits a point) with its tracking phase gain of 0.01, where the gain of 0.02 had given +0.32 dB on 5.0e5 bits a point, a loss of the tracking loops and not of acquisition (`doc/verification.rst`). SOQPSK-MIL +0.11 dB (8.90 and 9.01 dB, 1.0e6 bits a point) | `make ber` (its `--acquire` SOQPSK step), run one mode at a time: `python -m cwmodel.ber_fixed --bits 1000000 --processes 3 --frame-symbols 10000 --settle 5000 --mode soqpsk_tg --acquire`, and the same with `--mode soqpsk_mil` |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7 and ARTM CPM (detector models) | within 0.25 dB | -0.003 dB and -0.001 dB (4.0e6 and 3.0e6 bits a point) | `make ber` (its detector-level PCM/FM and ARTM runs) |
-| Fixed point against floating point at BER 1e-4, ARTM CPM at 10 Msym/s, whole bit-exact channel, loops in tracking from the first symbol | within 0.25 dB | +0.00 dB at 8 samples per symbol (9.81 and 9.81 dB, 1.0e6 bits a point), +0.07 dB at 4 (9.97 and 10.04 dB, reduced run of 3.0e5 bits a point), on the model of commit d7be0e2 with the carrier phase and the former ARTM tracking gain of 0.01 (not repeated with 0.02 and the slower lock filter in LOCKED). In the counted symbols the lock metric stayed above the lock-off threshold of 0.38 in every frame at 10.0 and 10.5 dB, and fell below it in 2 of 102 frames at 9.5 dB. Not run from acquisition | `make ber` (its ARTM channel runs, `python -m cwmodel.ber_fixed --bits 1000000 --mode artm --sps 8`), the 4 samples per symbol run with `--bits 300000` |
+| Fixed point against floating point at BER 1e-4, ARTM CPM at 10 Msym/s, whole bit-exact channel, recommended ARTM settings (ARTM acquisition on), loops in tracking | within 0.25 dB | +0.10 dB at 8 samples per symbol (9.81 and 9.90 dB) and +0.22 dB at 4 (9.75 and 9.97 dB), 1.0e6 bits a point, model of commit 1831e8b. The channel takes the right cell in place of the estimate and is in LOCKED from about symbol 515, so the counted symbols run with the fine phases frozen, the NCO sine table in the rotations and C_q without its tail term. No frame left LOCKED or had M below 0.45 in its counted symbols. At 4 samples per symbol the fixed channel made 48 errors at 10.5 dB against 8 of the float detector (not traced). With the former acquisition the same run gave +0.00 dB at 8 (model of d7be0e2, now `--artm-former`) | `make ber` (its ARTM steps in tracking), `python -m cwmodel.ber_fixed --bits 1000000 --mode artm --sps 8` and the same with `--sps 4` |
+| The same from acquisition (recommended ARTM settings unchanged, counted from symbol 6,000 of 12,000) | within 0.25 dB, 1e6 bits a point | missed in part. 8 samples per symbol: +0.04 dB (10.06 and 10.10 dB, 1.0e6 bits a point), but at 9.5 dB one frame of 85 reacquired and entered TRACK at symbol 6,168 with the NCO 0.41 % off, a false lock that it held with 811 bit errors (fixed BER 1.08e-3 against 1.51e-4). 4 samples per symbol, reduced run of 6.0e5 bits a point: +0.22 dB (10.06 and 10.28 dB), a crossing moved by one frame at 10.0 dB that held its lock only from symbol 7,675 after two reacquisitions (210 errors). Without it +0.02 dB. Every other frame locked before symbol 6,000. Model of commit 1831e8b (`doc/verification.rst`, "Acquisition in the model") | `make ber` (its ARTM `--acquire` steps), `python -m cwmodel.ber_fixed --bits 1000000 --frame-symbols 12000 --settle 6000 --mode artm --sps 8 --acquire` (run in parts with `--first-frame`), the 4 samples per symbol run with `--bits 600000 --sps 4` |
 | Branch-metric unit alone, records back to back, testbench as ACS | 48 cycles per ARTM symbol, 24 per SOQPSK and PCM/FM symbol | ARTM 37 cycles per record (preparation 32 to 33 with the carrier-phase turn), SOQPSK 12 (preparation 11), PCM/FM 21 (preparation 18 to 20) | `make test` (`test_branch_metric.py`, `preparation_cycles`) |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7, whole bit-exact channel (short 20 Msym/s windows), loops in tracking from the first symbol and closed from acquisition | within 0.25 dB | from acquisition (recommended settings, counted from symbol 5,000 of 10,000, 1.0e6 bits a point, model of commit 02e6720): -0.01 dB (7.51 and 7.50 dB), no frame reacquired or lost its lock. In tracking, with the symbol-domain carrier phase (model of commit d7be0e2): -0.06 dB (7.61 and 7.54 dB, reduced run of 2.0e5 bits a point). The run of 1.0e6 bits a point in tracking was last made with the phase step in the NCO and the former tracking phase gain of 0.01 (-0.14 dB) | `make ber` (its PCM/FM channel runs, the one from acquisition `python -m cwmodel.ber_fixed --bits 1000000 --frame-symbols 10000 --settle 5000 --mode pcm_fm --acquire --processes 2 --float-ebn0 8.5`), the reduced one in tracking with `BER_FLAGS="--bits 200000"` |
 | PCM/FM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, true locks as for SOQPSK, bit-exact model: h = 0.7 over 200 random starts at each of 4 and 8 samples per symbol, h = 0.55 and 0.9 (tables of their own index) over 50 each | within 3,000 symbols in every start | h = 0.7: 400 of 400 (200 of 200 at each rate, median 754, worst 829 symbols). h = 0.55: 50 of 50 (median 754, worst 1,704, on a second attempt). h = 0.9: 50 of 50 (median 754, worst 831). The twelve fixed starts with the timing half a symbol off lock at 754 | `make acquisition` (its PCM/FM steps) |
