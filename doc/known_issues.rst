@@ -78,9 +78,10 @@ Missed targets
   that a BER run can afford, and a false lock outside the tracking lock-in is not caught by the lock-off
   threshold (:doc:`verification`, "Acquisition in the model").
 * Layout at 480 MHz with no negative slack is shown for ``cw_reset_sync``, ``cw_coef_ram``, ``cw_bit_out``,
-  ``cw_out_buffer``, ``cw_acq_seq``, ``cw_interp``, ``cw_freq_acq``, ``cw_ingress`` and ``cw_agc`` only, and none
-  of them on the RTL of the ARTM acquisition (``cw_acq_seq``, ``cw_interp`` and ``cw_freq_acq`` changed after
-  their layouts, and ``cw_ingress`` and ``cw_agc`` carry the wider loop event). ``cw_survivor`` routes every net
+  ``cw_out_buffer``, ``cw_acq_seq``, ``cw_interp``, ``cw_freq_acq``, ``cw_ingress`` and ``cw_agc`` only.
+  ``cw_acq_seq`` and ``cw_interp`` met on the RTL of commit d26ee24, with the ARTM acquisition. The others met on
+  earlier RTL (``cw_freq_acq`` has changed since, and ``cw_ingress`` and ``cw_agc`` carry the wider loop event
+  of the acquisition). ``cw_survivor`` routes every net
   with no DRC violation and meets setup (+72.9 ps at WC, +455.0 ps at BC), but misses hold at the fast corner
   by 3.5 ps on 17 endpoints with its 5 ps hold margin, on its third layout (the earlier two missed by 5.2 and
   10.0 ps at the RAM macro). Its failing endpoints were not traced. ``cw_acs`` and ``cw_mf_bank`` were stopped
