@@ -96,12 +96,10 @@ Missed targets
   RTL one channel (``cw_channel``, and ``cw_demod`` with ``NUM_CHANNELS=1``) and twelve units alone, among them
   every unit that the ARTM acquisition changed, were synthesized, all with no negative slack at the slow corner
   (see the README).
-* CI time on two cores well under 90 minutes. The last 2-core run of ``.ci/run`` (commit aed7b25, ``taskset -c
-  0,1`` with the other six cores busy) took 77 minutes. The survivor hand-out proof and the three-part ARTM
-  spread proof added after it take about 40 minutes of CPU in ``make formal``, about 20 minutes of wall time on
-  two cores, so a 2-core run of commit bcf27d2 was estimated near 95 minutes under the same load. The ARTM
-  acquisition added RTL, tests and mutant rows after that, and no 2-core run of the RTL of this release was
-  timed, loaded or idle (:doc:`verification`, "CI time").
+* CI time on two cores well under 90 minutes. A clean-clone ``.ci/run`` of commit 0e5d14a restricted to two
+  cores (``taskset -c 0,1``), with the other six cores busy, passed in 89.8 minutes: 20 minutes of set-up,
+  lint, elab and formal, 48 of ``make coverage`` and 22 of ``make mutants-ci``. No run on an idle two-core
+  machine was made (:doc:`verification`, "CI time").
 * Every mutant row killed. Row m035 (``cw_branch_metric_decision.sv``, the owner check on the multiplier
   results) survives its test because it is equivalent. With the mutant, the correlation and timing registers
   of the loop inputs also take results of the preparation, but never between the two results of a decision

@@ -277,8 +277,19 @@ top-level tests that followed them about 25 minutes, which would put a 2-core ru
 same load. The changes take about 27 minutes of CPU off, so we expected a 2-core ``.ci/run`` of that state
 near 90 minutes under that load. This is an estimate from single items. No 2-core ``.ci/run`` was made for it, and the
 figures of a loaded machine spread by a third, so the estimate is good to about 10 minutes either way. The
-ARTM acquisition came after it with its own RTL, top-level and model tests and mutant rows. No time
-of ``.ci/run`` on the RTL of this release is recorded, on 8 cores or on 2, so neither estimate holds for it.
+ARTM acquisition came after it with its own RTL, top-level and model tests and mutant rows.
+
+Two clean-clone runs of this release were timed. Commit d26ee24 (the RTL of this release) on all 8 cores,
+while the layouts, the sign-off synthesis and the model BER runs kept the machine at a load average of about
+17, passed every target in 91.1 minutes: ``make coverage`` about 70 minutes on 6 shards (373 tests passed and 2
+expected failures), with lint, elab and formal beside it, then ``make mutants-ci`` (59 killed, 2 waived).
+Commit 0e5d14a (the same RTL with the new checks and tests) restricted to two cores with ``taskset -c 0,1 bash
+.ci/run``, while every other process was held on the other six cores at a load average of 9 to 18, passed
+every target in 89.8 minutes: 20 minutes of set-up, lint, elab and formal (11 of 11 proof files), ``make
+coverage`` 48 minutes (3 of prebuild and two shards of 45.2 minutes, 376 tests passed and 2 expected
+failures), and ``make mutants-ci`` 22 minutes (59 killed, 2 waived). The customer's bound of well under 90
+minutes on two cores is missed. An idle 2-core machine was not available, so how much of the 89.8 minutes
+came from the load (memory bandwidth and caches shared with the other six cores) was not measured.
 
 Two items need no change. ccache could not be measured here, but mutant m028 (``cw_ctrl.sv``) changes one of the
 49 files that Verilator writes for the top level, and a copy of the repository at another path gives the same 49

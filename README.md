@@ -62,14 +62,11 @@ process unless `SHARDS` is given. Every bench is compiled with `JOBS` jobs, so a
 and benches with the same build inputs share one build. The shards take the tests longest first from
 `dv/test_times.tsv`, and a run also fails when the shards collected different tests or a test ran on no shard.
 `make mutants-ci` runs one row per core. On 4 cores or more `.ci/run` runs lint, elab and formal beside
-`make coverage`. On a clean clone of commit bcf27d2 (before the ARTM acquisition) with 8 cores, while
-layouts and a synthesis kept the machine at a load average of about 20, the whole of `.ci/run` took 35 minutes, of which `make
-coverage` took 26 and `make mutants-ci` 9. Commit aed7b25, restricted to two cores (`taskset -c 0,1`) while other work kept the
-remaining six cores busy, took 77 minutes, of which `make coverage` took 45 and `make mutants-ci` 19. The
-survivor and ARTM spread proofs added after it take about 40 minutes of CPU more in `make formal`, so a 2-core
-run of commit bcf27d2 was estimated near 95 minutes under that load. The ARTM acquisition added RTL, top-level
-tests and mutant rows after both runs, and no time of `.ci/run` on the RTL of this release is recorded, on 8
-cores or on 2 (`doc/verification.rst`, "CI time").
+`make coverage`. On a clean clone of commit 0e5d14a (the RTL of this release with its tests) restricted to two
+cores with `taskset -c 0,1`, while other work held the remaining six cores at a load average of 9 to 18, the
+whole of `.ci/run` passed in 89.8 minutes, of which `make coverage` took 48 and `make mutants-ci` 22. On all 8
+cores of the same loaded machine, commit d26ee24 took 91 minutes. Neither was measured on an idle machine
+(`doc/verification.rst`, "CI time").
 
 | target | what it does |
 |---|---|
@@ -146,6 +143,6 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Layout of each unit alone, ASAP7, 480 MHz, slow (WC) and fast (BC) corners, every port with minimum and maximum delays from a leaf of the unit's clock tree, reset recovery and removal timed | every net routed, no DRC violation, no negative setup or hold slack | missed. Met on the RTL of commit d26ee24, with the ARTM acquisition: `cw_interp` (15,483 cells, setup +300.7 ps at WC, hold +3.1 ps at BC), `cw_acq_seq` (18,883 cells, +60.9 ps, +5.3 ps) and `cw_freq_disc` (20,889 cells, +180.1 ps, +4.6 ps). Met on earlier RTL: `cw_reset_sync`, `cw_coef_ram`, `cw_bit_out` (71c5d09, RTL unchanged since), `cw_out_buffer` (hold at BC +6.0 ps with the 10 ps margin, its first layout missed by 0.4 ps) and `cw_freq_acq` (aed7b25), and `cw_ingress` and `cw_agc` (d9bbbbf, before the 2-bit slip field widened the loop events they carry). `cw_survivor` routes every net with no DRC violation and meets setup, but misses hold at BC by 3.5 ps on 17 endpoints (third layout). Not finished: `cw_acs` and `cw_mf_bank` (stopped in detailed routing by the machine's out-of-memory killer, and `cw_mf_bank` a second time for lack of time), `cw_ctrl` (`NUM_CHANNELS=1`, stopped in detailed routing), `cw_branch_metric` (full size, no size parameter, stopped after global placement; 110,529 cells now, its sub-modules not laid out alone) and `cw_sync_loops` (its first layout stopped early for lack of time) (`doc/verification.rst`, "Layout") | `make pnr UNIT=cw_xxx`, then `make pnr-report` |
 | Gate-level tests of the one-channel netlist (`NUM_CHANNELS=1`): from X in Icarus, and `test_cw_demod[bit_identical_4000_symbols]` | every control output known after reset, bits identical to the model | met on the one-channel netlist of the RTL of commit d26ee24 (336,721 cells, 35,576 flops, 2 RAM macros): from X in Icarus every control output is known through reset and bring-up (`bring_up_from_x`, 59 s of simulation), and `bit_identical_4000_symbols` passes in Verilator. `make gls` passed in 33 minutes after the synthesis: 6 for Icarus with its build, then 5 of flattening (7.4 GB), 12 of Verilator (9.6 GB), 5 of gcc and 293 s of test. In a short frame from X, Icarus loses `s_axis_tready` at edge 2,106 (expected failure, known issue). On the netlist of commit 71c5d09 the same loss, at edge 2,094, was traced to X pessimism in the MF accumulator. It was not traced again on this netlist | `make gls` |
 | Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | met on the one-channel netlist of the RTL of commit d26ee24, with the ARTM channel on its recommended settings (`ARTM_ACQ.ENABLE` = 1) and traced while it puts out locked bits: ARTM at 10 Msym/s 43.3 mW, SOQPSK-MIL at 20 Mb/s 13.8 mW (31.8 %), OFF 0.176 mW (0.41 %), HOLD 0.130 mW (0.30 %). The branch metrics take 31.7 mW of the ARTM channel and 2.2 mW of the SOQPSK channel, and the MF bank (4.6 mW) and interpolator (4.1 mW) most of the SOQPSK channel. In the traced window the fine phases, the estimate sums and the CORDIC hold still, but the estimate's parity flop in `cw_acq_seq` takes the tag of every symbol (known issue). A diagnostic run with the test's former ARTM settings (`artm_quick_config()`, `ARTM_ACQ.ENABLE` = 0) on the same netlist gave ARTM 37.2 mW (branch metrics 26.1 mW) and SOQPSK-MIL 13.6 mW (36.5 %). Leakage (0.3 mW a channel, mostly the RAM macros) is not counted. `make power` took 13 minutes | `make synth TOP=cw_channel NUM_CORES=2`, then `make power TOP=cw_channel` |
-| Line and branch coverage of the RTL over the whole of `make test`, counted from the end of the first reset | 90 % of lines and of branches | lines 97.8 % (3,886 of 3,972), branches 99.5 % (1,376 of 1,383), on a clean clone of commit d26ee24 (129 runs), with 90 lines and 9 branches of return-only function arms left out that Verilator cannot count. Their cover properties show 82 of the 82 arms reached, in that commit still unqualified by the job that reads each table. The covers of the branch-metric arms now count only a lookup or job that reads their table, and the branch-metric bench alone hits all 72 of them (`CW_COVERAGE=1 python -m pytest dv/tb/branch_metric/test_branch_metric.py`) | `make coverage` (in `.ci/run` on a clean clone) |
+| Line and branch coverage of the RTL over the whole of `make test`, counted from the end of the first reset | 90 % of lines and of branches | lines 97.8 % (3,886 of 3,972), branches 99.5 % (1,376 of 1,383), in `.ci/run` on a clean clone of commit 0e5d14a (the RTL of this release, 376 tests passed and 2 expected failures), with 90 lines and 9 branches of return-only function arms left out that Verilator cannot count. Their cover properties, each qualified by the job that reads its table, show 82 of the 82 arms reached, and every labelled cover of the checkers and cover modules is in the data | `make coverage` (in `.ci/run` on a clean clone) |
 
 Known issues, missed targets and features not yet built are listed in `doc/known_issues.rst`.
