@@ -2572,13 +2572,11 @@ of commit 62ff8b3 ``cw_survivor.sv`` is covered in full, the depth clamps includ
 The ``make coverage`` of ``.ci/run`` on a clean clone of commit 1cd3137 covered 3,520 of 3,598 lines and 1,203
 of 1,209 branches (97.8 % and 99.5 %), with the same 74 lines and 9 branches of return-only arms left out and
 64 of the 66 arms reached, all but the two saturation arms of ``saturate_entry``. The ARTM acquisition then added RTL and the 16 return-only
-arms of its tail table (``cw_bm_artm_psp_bias`` of ``cw_branch_metric_pkg.sv``), and no figure of a whole
-``make coverage`` on the RTL of this release is recorded. With the covers of the branch-metric unit qualified
-as described above, an instrumented run of ``test_branch_metric.py`` alone on the RTL of commit d26ee24 hits
-all 72 covers of that unit's return-only arms, every table entry of ARTM (the tail table included) and both
-PCM/FM entry saturation arms among them (``CW_COVERAGE=1`` with ``pytest
-dv/tb/branch_metric/test_branch_metric.py``). The arms of ``cw_freq_acq.sv``, ``cw_sync_loops.sv`` and
-``cw_pkg.sv`` were not counted again.
+arms of its tail table (``cw_bm_artm_psp_bias`` of ``cw_branch_metric_pkg.sv``). The ``make coverage`` of
+``.ci/run`` on a clean clone of commit 0e5d14a, the RTL of this release, covered 3,886 of 3,972 lines and 1,376
+of 1,383 branches (97.8 % and 99.5 %) over 376 passing tests, with 90 lines and 9 branches of return-only arms
+left out, and the covers of all 82 arms were hit, with the branch-metric covers qualified as described above.
+Every labelled cover of the checkers and cover modules is in its data.
 
 Cover points
 ------------
