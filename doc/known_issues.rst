@@ -78,9 +78,9 @@ Missed targets
   that a BER run can afford, and a false lock outside the tracking lock-in is not caught by the lock-off
   threshold (:doc:`verification`, "Acquisition in the model").
 * Layout at 480 MHz with no negative slack is shown for ``cw_reset_sync``, ``cw_coef_ram``, ``cw_bit_out``,
-  ``cw_out_buffer``, ``cw_acq_seq``, ``cw_interp``, ``cw_freq_disc``, ``cw_freq_acq``, ``cw_ingress`` and
-  ``cw_agc`` only. ``cw_acq_seq``, ``cw_interp`` and ``cw_freq_disc`` met on the RTL of commit d26ee24, with the
-  ARTM acquisition. The others met on
+  ``cw_out_buffer``, ``cw_acq_seq``, ``cw_interp``, ``cw_freq_disc``, ``cw_sync_loops``, ``cw_freq_acq``,
+  ``cw_ingress`` and ``cw_agc`` only. ``cw_acq_seq``, ``cw_interp``, ``cw_freq_disc`` and ``cw_sync_loops`` met
+  on the RTL of commit d26ee24, with the ARTM acquisition. The others met on
   earlier RTL (``cw_freq_acq`` has changed since, and ``cw_ingress`` and ``cw_agc`` carry the wider loop event
   of the acquisition). ``cw_survivor`` routes every net
   with no DRC violation and meets setup (+72.9 ps at WC, +455.0 ps at BC), but misses hold at the fast corner
@@ -90,7 +90,7 @@ Missed targets
   after its hold repair reached +10 ps with a raised buffer limit) was still in detailed routing when its
   layout was stopped, ``cw_branch_metric`` (full size, past 40,000 cells with no size parameter)
   was stopped after global placement, a second layout of ``cw_mf_bank`` was stopped in detailed routing for lack
-  of time, and the first layout of ``cw_sync_loops`` was stopped early for lack of time. See :doc:`verification` ("Layout").
+  of time. See :doc:`verification` ("Layout").
 * Synthesis of the whole design on the final RTL. ``make synth`` of the four-channel design last ran on the RTL
   of commit aed7b25, before the ARTM acquisition, and was not repeated on the RTL of commit d26ee24. On that
   RTL one channel (``cw_channel``, and ``cw_demod`` with ``NUM_CHANNELS=1``) and twelve units alone, among them

@@ -2196,7 +2196,7 @@ above about 1,000 NAND2 equivalents as a module.
    * - ``cw_sync_loops``
      - 15,257
      - full size
-     - not finished. Its first layout, on the RTL of commit d26ee24, was stopped early for lack of time
+     - met on the RTL of commit d26ee24, with the ARTM acquisition
    * - ``cw_interp``
      - 15,003
      - full size
@@ -2254,10 +2254,11 @@ above about 1,000 NAND2 equivalents as a module.
      - its own logic (core reset, clock gate, epoch end) has no top of its own
 
 The layouts finished so far, as ``make pnr-report`` prints them (slacks in ps, worst over the path groups,
-and recovery and removal worst over both corners). ``cw_acq_seq``, ``cw_interp`` and ``cw_freq_disc`` are of
-the RTL of commit d26ee24, with the ARTM acquisition (the estimate sums and cells, the slip, and the estimate on
-the CORDIC), laid out one at a time with 4 threads while CI runs and the sign-off synthesis shared the machine
-(54, 57 and 68 minutes). The layout of ``cw_sync_loops`` that followed was stopped in placement for lack of
+and recovery and removal worst over both corners). ``cw_acq_seq``, ``cw_interp``, ``cw_freq_disc`` and
+``cw_sync_loops`` are of the RTL of commit d26ee24, with the ARTM acquisition (the estimate sums and cells, the
+slip, the estimate on the CORDIC, and the gear and geared integrator), laid out one at a time. The first three
+ran with 4 threads while CI runs and the sign-off synthesis shared the machine (54, 57 and 68 minutes), and
+``cw_sync_loops`` with 8 threads on a quiet machine (22 minutes), after a first start was stopped for lack of
 time. ``cw_out_buffer``,
 ``cw_freq_acq`` and ``cw_survivor`` are of the RTL of commit aed7b25, and ``cw_freq_acq`` has changed since in
 the fields of ``cw_pkg`` it carries. ``cw_reset_sync``, ``cw_coef_ram`` and ``cw_bit_out`` are of commit
@@ -2273,6 +2274,7 @@ cw_out_buffer full 6,336  961   0      833        6,366 of 6,366   0   +636.0   
 cw_acq_seq    full 18,883 1,683 0      2,443      20,175 of 20,175 0   +60.9    +42.2   +785.0   +5.3    +882.3   +42.2   met
 cw_interp     full 15,483 1,193 0      2,019      15,880 of 15,880 0   +300.7   +49.8   +1138.7  +3.1    +939.1   +47.9   met
 cw_freq_disc  full 20,889 2,624 0      2,810      21,259 of 21,259 0   +180.1   +48.6   +833.5   +4.6    +998.8   +46.1   met
+cw_sync_loops full 16,632 1,343 0      2,103      17,322 of 17,322 0   +237.4   +38.8   +608.7   +5.8    +964.6   +38.8   met
 cw_freq_acq   full 14,897 1,200 0      1,899      15,210 of 15,210 0   +256.2   +57.4   +1003.2  +5.6    +1112.7  +55.1   met
 cw_survivor   full 7,727  892   1      2,540      8,206 of 8,206   0   +72.9    +55.3   +455.0   -3.5    +1097.7  +60.9   missed: hold BC -3.5 ps
 ============= ==== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= =======================
