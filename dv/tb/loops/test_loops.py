@@ -1004,6 +1004,40 @@ def check_event_status(dut, board):
     assert seen == expected, f"symbol {board.events_seen - 1}: estimate result {seen:#04x}, expected {expected:#04x}"
 
 
+def send_symbol(dut, rng, model, reference, board, symbol, config):
+    """Runs the symbol through the model, checks the model against the reference, expects its events and drives
+    it into the unit. Returns the model's result."""
+    result = model.symbol(symbol, config)
+    check_against_model(reference, result, symbol, config, len(board.locked_expected))
+    board.add(result)
+    drive_symbol(dut, rng, True, symbol)
+    return result
+
+
+def event_cycle(dut, board):
+    """A cycle that samples the streams, checks an event against the board and moves to the next cycle."""
+    async def cycle():
+        sample_streams(dut, board)
+        if int(dut.event_valid.value):
+            board.event(observed_event(dut), int(dut.ctrl_state.value))
+            check_event_status(dut, board)
+        await FallingEdge(dut.clk)
+
+    return cycle
+
+
+async def drain(dut, rng, board, cycle):
+    """Stops the symbols and runs until every expected event came, with a watchdog on the last one."""
+    drive_symbol(dut, rng, False)
+    idle = 0
+    while board.expected or idle < 40:
+        before = board.events_seen
+        await cycle()
+        idle = 0 if board.events_seen != before else idle + 1
+        assert idle < WATCHDOG_CYCLES, f"no event for {WATCHDOG_CYCLES} cycles, {len(board.expected)} missing"
+    board.close_segment(complete=True)
+
+
 async def start_clock(dut, rng):
     """Reset settles before the first clock edge, because every flop starts random."""
     dut.rst_n.value = 0
@@ -1256,10 +1290,7 @@ async def loops_random(dut):
         drawn_step, symbol["est"] = psp_draws(psp_rng, source.locked)
         symbol["psp_step"] = drawn_step if psp_step is None else psp_step
         psp_step = None
-        result = model.symbol(symbol, config)
-        check_against_model(reference, result, symbol, config, len(board.locked_expected))
-        board.add(result)
-        drive_symbol(dut, rng, True, symbol)
+        result = send_symbol(dut, rng, model, reference, board, symbol, config)
         if epoch != epoch_before:
             last_epoch_at = sent
         timing["sent"].append(timing["cycle"])
@@ -1267,15 +1298,7 @@ async def loops_random(dut):
         count = (count + 1) & 0xFFFF
         sent += 1
 
-    # Drain, with a watchdog on the last event
-    drive_symbol(dut, rng, False)
-    idle = 0
-    while board.expected or idle < 40:
-        before = board.events_seen
-        await cycle()
-        idle = 0 if board.events_seen != before else idle + 1
-        assert idle < WATCHDOG_CYCLES, f"no event for {WATCHDOG_CYCLES} cycles, {len(board.expected)} missing"
-    board.close_segment(complete=True)
+    await drain(dut, rng, board, cycle)
 
     dut._log.info(
         "%d events, %d pulses, %d Eb/N0 reports, %d restarts in lock, states seen %s, transitions %s",
@@ -1377,12 +1400,7 @@ async def slow_lock_filters(dut):
     drive_symbol(dut, rng, False)
     await start_clock(dut, rng)
 
-    async def cycle():
-        sample_streams(dut, board)
-        if int(dut.event_valid.value):
-            board.event(observed_event(dut), int(dut.ctrl_state.value))
-            check_event_status(dut, board)
-        await FallingEdge(dut.clk)
+    cycle = event_cycle(dut, board)
 
     count = rng.getrandbits(16)
     epoch = rng.getrandbits(1)
@@ -1403,10 +1421,7 @@ async def slow_lock_filters(dut):
             symbol = {"count": count, "epoch": epoch, "parity": rng.getrandbits(1), "corr_i": corr_i,
                       "corr_q": corr_q, "timing_error": timing_error, "distance": distance}
             state_before = model.state
-            result = model.symbol(symbol, config)
-            check_against_model(reference, result, symbol, config, len(board.locked_expected))
-            board.add(result)
-            drive_symbol(dut, rng, True, symbol)
+            result = send_symbol(dut, rng, model, reference, board, symbol, config)
             await cycle()
             count = (count + 1) & 0xFFFF
 
@@ -1427,14 +1442,7 @@ async def slow_lock_filters(dut):
                     stage = "done"
                 assert faded < 2000, f"round {round_index}: no lock loss in the fade"
 
-    drive_symbol(dut, rng, False)
-    idle = 0
-    while board.expected or idle < 40:
-        before = board.events_seen
-        await cycle()
-        idle = 0 if board.events_seen != before else idle + 1
-        assert idle < WATCHDOG_CYCLES, f"no event for {WATCHDOG_CYCLES} cycles, {len(board.expected)} missing"
-    board.close_segment(complete=True)
+    await drain(dut, rng, board, cycle)
     dut._log.info("%d events; lock lost after fades of %s symbols (ARTM at shift %d in LOCKED, SOQPSK-MIL at %d)",
                   board.totals["events"], fades, SLOW_LOCK_SHIFT + 1, SLOW_LOCK_SHIFT)
 
@@ -1479,12 +1487,7 @@ async def artm_estimate(dut):
     drive_symbol(dut, rng, False)
     await start_clock(dut, rng)
 
-    async def cycle():
-        sample_streams(dut, board)
-        if int(dut.event_valid.value):
-            board.event(observed_event(dut), int(dut.ctrl_state.value))
-            check_event_status(dut, board)
-        await FallingEdge(dut.clk)
+    cycle = event_cycle(dut, board)
 
     count = rng.getrandbits(16)
     epoch = rng.getrandbits(1)
@@ -1504,22 +1507,12 @@ async def artm_estimate(dut):
                       "corr_q": rng.randint(CORR_MIN, CORR_MAX), "timing_error": rng.randint(-999, 999),
                       "distance": 0, "psp_step": rng.randint(PSP_STEP_MIN, PSP_STEP_MAX),
                       "est": [pair[parity] for pair in steps]}
-            result = model.symbol(symbol, config)
-            check_against_model(reference, result, symbol, config, len(board.locked_expected))
-            board.add(result)
-            drive_symbol(dut, rng, True, symbol)
+            result = send_symbol(dut, rng, model, reference, board, symbol, config)
             await cycle()
             count = (count + 1) & 0xFFFF
         results.append((model.est_result, [model.est_sums[p][0] - model.est_sums[p][1] for p in range(4)]))
 
-    drive_symbol(dut, rng, False)
-    idle = 0
-    while board.expected or idle < 40:
-        before = board.events_seen
-        await cycle()
-        idle = 0 if board.events_seen != before else idle + 1
-        assert idle < WATCHDOG_CYCLES, f"no event for {WATCHDOG_CYCLES} cycles, {len(board.expected)} missing"
-    board.close_segment(complete=True)
+    await drain(dut, rng, board, cycle)
     for result, differences in results:
         dut._log.info("decision %s from D = %s", result, differences)
     first, differences = results[0]
@@ -1573,12 +1566,7 @@ async def cell_judge_on_last_symbol(dut):
     drive_symbol(dut, rng, False)
     await start_clock(dut, rng)
 
-    async def cycle():
-        sample_streams(dut, board)
-        if int(dut.event_valid.value):
-            board.event(observed_event(dut), int(dut.ctrl_state.value))
-            check_event_status(dut, board)
-        await FallingEdge(dut.clk)
+    cycle = event_cycle(dut, board)
 
     count = rng.getrandbits(16)
     epoch = rng.getrandbits(1)
@@ -1594,10 +1582,7 @@ async def cell_judge_on_last_symbol(dut):
             symbol = {"count": count, "epoch": epoch, "parity": count & 1, "corr_i": rng.randint(CORR_MIN, CORR_MAX),
                       "corr_q": 0, "timing_error": rng.randint(-999, 999), "distance": level if judge else 0,
                       "psp_step": rng.randint(-20, 20), "est": [rng.randint(0, 255) for _ in range(4)]}
-            result = model.symbol(symbol, config)
-            check_against_model(reference, result, symbol, config, len(board.locked_expected))
-            board.add(result)
-            drive_symbol(dut, rng, True, symbol)
+            result = send_symbol(dut, rng, model, reference, board, symbol, config)
             await cycle()
             count = (count + 1) & 0xFFFF
             if judge:
@@ -1610,14 +1595,7 @@ async def cell_judge_on_last_symbol(dut):
                     assert judged[0] == FREQ_ACQ and judged[3] == "reacquire", "cell 3 did not reacquire"
                 outcomes.append((cell, level - JUDGE_THRESHOLD, judged))
 
-    drive_symbol(dut, rng, False)
-    idle = 0
-    while board.expected or idle < 40:
-        before = board.events_seen
-        await cycle()
-        idle = 0 if board.events_seen != before else idle + 1
-        assert idle < WATCHDOG_CYCLES, f"no event for {WATCHDOG_CYCLES} cycles, {len(board.expected)} missing"
-    board.close_segment(complete=True)
+    await drain(dut, rng, board, cycle)
     for cell, above, judged in outcomes:
         dut._log.info("cell %d judged %+d from the threshold on its last symbol: state %d, cell %d, passed %d, %s",
                       cell, above, *judged)
