@@ -272,7 +272,8 @@ def epoch_claims(result, sent, plan):
     states = [SEQ_NAMES[state_at(result, symbol - 1)] for symbol, _ in plan]
     cells = [scoreboard.artm_cell_at(result, symbol - 1) for symbol, _ in plan]
     figures = (f"epochs at symbols {[symbol for symbol, _ in plan]}, states before them {states}, cells "
-               f"{cells}, model lock at symbol {lock}, BER after lock {rate}, {describe_cells(result)}")
+               f"{cells}, new trellises at {flush_symbols(result)}, model lock at symbol {lock}, BER after lock "
+               f"{rate}, {describe_cells(result)}")
     assert [state_at(result, symbol - 1) for symbol, _ in plan[:2]] == [SEQ_FREQ_ACQ] * 2, \
         f"{figures}: the first two epochs do not fall in FREQ_ACQ"
     assert [cells[3], cells[5]] == [0, 0] and states[3] == states[5] == "PHASE_ACQ", \
@@ -292,25 +293,30 @@ def epoch_claims(result, sent, plan):
     return figures
 
 
-@cocotb.test()
-@recorded
-async def artm_acq_epochs_live(dut):
+async def run_epoch_plan(dut, plan_of, claims):
+    """Sends the epoch signal, applies each epoch of plan_of(signal) at its symbol and compares every bit with
+    the model. claims(result, bits, plan) checks the run and gives its figures for the log."""
     env = TopEnv(dut, SEED, gap_max=2, stall_probability=0.1)
     strobes = env.bench.add(SymbolWatch(dut, env.channel))
-    image = stimulus.artm_coefficient_image()
     config, _, _ = epoch_configs()
     signal = epoch_signal(SEED)
-    plan = epoch_plan(signal)
+    plan = plan_of(signal)
     signal.words = cut_after_lock(signal, stimulus.artm_model(signal.words, config, epochs_of(plan)))
-    await env.start(config, image)
+    await env.start(config, stimulus.artm_coefficient_image())
     env.source.send(signal.words)
 
     epochs = [await apply_at(env, strobes, symbol, changed) for symbol, changed in plan]
     outcome, result = await env.drain_and_compare(lambda words: stimulus.artm_model(words, config, epochs))
-    log(dut, f"{outcome.matched} bits identical, new trellises at symbols {flush_symbols(result)}, "
-             f"{epoch_claims(result, signal.bits, plan)}")
+    log(dut, f"{outcome.matched} bits identical, {claims(result, signal.bits, plan)}")
     assert [epoch.symbol for epoch in epochs] == [symbol for symbol, _ in plan], \
         "an epoch did not start at the aimed symbol"
+    return env, result
+
+
+@cocotb.test()
+@recorded
+async def artm_acq_epochs_live(dut):
+    env, result = await run_epoch_plan(dut, epoch_plan, epoch_claims)
     assert any(beat.locked for beat in env.sink.beats)
     await check_estimate(env, result)
     await check_status(env, result)
@@ -422,19 +428,6 @@ def restart_claims(result, sent, plan):
 @cocotb.test()
 @recorded
 async def artm_acq_restarts_in_cell(dut):
-    env = TopEnv(dut, SEED, gap_max=2, stall_probability=0.1)
-    strobes = env.bench.add(SymbolWatch(dut, env.channel))
-    config, _, _ = restart_configs()
-    signal = epoch_signal(SEED)
-    plan = restart_plan(signal)
-    signal.words = cut_after_lock(signal, stimulus.artm_model(signal.words, config, epochs_of(plan)))
-    await env.start(config, stimulus.artm_coefficient_image())
-    env.source.send(signal.words)
-
-    epochs = [await apply_at(env, strobes, symbol, changed) for symbol, changed in plan]
-    outcome, result = await env.drain_and_compare(lambda words: stimulus.artm_model(words, config, epochs))
-    log(dut, f"{outcome.matched} bits identical, {restart_claims(result, signal.bits, plan)}")
-    assert [epoch.symbol for epoch in epochs] == [symbol for symbol, _ in plan], \
-        "an epoch did not start at the aimed symbol"
+    env, result = await run_epoch_plan(dut, restart_plan, restart_claims)
     await check_estimate(env, result)
     await check_status(env, result)
