@@ -5,19 +5,23 @@ set clock_port [get_ports clk]
 create_clock -name core_clock -period $clock_period $clock_port
 
 # Jitter and skew allowance, kept after the clock tree is built
-set_clock_uncertainty 50 [get_clocks core_clock]
+set clock_uncertainty 50
+set_clock_uncertainty $clock_uncertainty [get_clocks core_clock]
 
-# Port budgets as a share of the period, with separate hold-side values. In the chip every unit hangs on one
-# balanced clock tree, so a neighbour launches into our inputs from a leaf of that tree and captures our
-# outputs at another. The budgets of a unit are therefore measured from the clock at a leaf of its own tree,
-# the clock pin of one of its flops, and move with the insertion delay once the clock is propagated. The
-# input hold checks no longer count the unit's own tree against the neighbour. The insertion delay now
-# counts against input setup and no longer against output setup, so a path from port to port through the
-# unit keeps the budget it had when both were measured from the clk port.
+# Port budgets. In the chip every unit hangs on one balanced clock tree, so a neighbour launches into our
+# inputs from a leaf of that tree and captures our outputs at another. The budgets of a unit are therefore
+# measured from the clock at a leaf of its own tree, the clock pin of one of its flops, and move with the
+# insertion delay once the clock is propagated.
+#
+# Each unit signs off hold alone, so the two minimum budgets must add up for a path between two units. A
+# sender with output_min 0 changes its outputs at least one uncertainty after its leaf, and a receiver may
+# then assume its inputs change no earlier than input_min after its own leaf. With input_min + output_min
+# no larger than the uncertainty, every path between two units whose leaves differ by less than the
+# uncertainty meets hold. The sender pays, because a bit leaves one unit once and often enters several.
 set input_max [expr {0.30 * $clock_period}]
-set input_min [expr {0.05 * $clock_period}]
+set input_min $clock_uncertainty
 set output_max [expr {0.30 * $clock_period}]
-set output_min [expr {0.02 * $clock_period}]
+set output_min 0
 
 # Leaf of the unit's tree. Many units gate most of their flops, so the leaf is a flop on the clock net with
 # the most flops among clk and the outputs of the cells on clk (the clock gates). With an ideal clock, as in
