@@ -2116,18 +2116,18 @@ returns 2 when a unit misses a target.
 
 Timing is signed off at the slow corner (WC, the SS libraries) and the fast corner (BC, the FF libraries) with
 the one 480 MHz clock and 50 ps of uncertainty, after clock-tree synthesis and routing. Every input but the
-clock has a maximum delay of 30 % of the period and a minimum delay of 50 ps, and every output a maximum of
-30 % and a minimum of 0. The SDC has no false or multicycle path.
+clock and every output has a maximum delay of 30 % of the period and a minimum delay of 0. The SDC has no
+false or multicycle path. After clock-tree synthesis the flow buffers the reset nets like any high-fanout
+net, so the recovery and removal checks of every asynchronous set and reset pin are timed, from ``rst_n`` and
+from the reset synchronizers alike.
 
 The block is never timed whole, so hold between two units rests on the two minimum budgets. With an output
 minimum of 0 a sending unit changes its outputs at least one uncertainty (50 ps) after the clock reaches its own
-leaf, and a receiving unit with an input minimum of 50 ps meets hold for any input that changes no earlier
-than 50 ps after its own leaf. As long as the two leaves are less than one uncertainty apart, which the one
-balanced clock tree of the chip must give anyway, a path from a flop of one unit to a flop of the other meets
-hold with at least the margin that each unit signs off inside itself. The condition is that the input
-minimum and the output minimum add up to no more than the uncertainty. After clock-tree synthesis the flow buffers the reset nets like any high-fanout
-net, so the recovery and removal checks of every asynchronous set and reset pin are timed, from ``rst_n`` and
-from the reset synchronizers alike.
+leaf. With an input minimum of 0 a receiving unit meets hold, with one uncertainty to spare, for an input that
+changes right at its own leaf. A path from a flop of one unit to a flop of another therefore has twice the
+uncertainty less the difference between the two leaves, and as long as the leaves are less than one
+uncertainty apart it keeps at least the margin of a path inside one unit. The one balanced clock tree of the
+chip must keep the leaves of neighbouring units that close.
 
 The port delays are measured from the clock at a leaf of the unit's own clock tree, with
 ``-reference_pin`` on the clock pin of one of its flops. In the chip every unit sits on one balanced tree, so

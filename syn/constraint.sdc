@@ -13,13 +13,12 @@ set_clock_uncertainty $clock_uncertainty [get_clocks core_clock]
 # measured from the clock at a leaf of its own tree, the clock pin of one of its flops, and move with the
 # insertion delay once the clock is propagated.
 #
-# Each unit signs off hold alone, so the two minimum budgets must add up for a path between two units. A
-# sender with output_min 0 changes its outputs at least one uncertainty after its leaf, and a receiver may
-# then assume its inputs change no earlier than input_min after its own leaf. With input_min + output_min
-# no larger than the uncertainty, every path between two units whose leaves differ by less than the
-# uncertainty meets hold. The sender pays, because a bit leaves one unit once and often enters several.
+# Each unit signs off hold alone, so the two minimum budgets must add up for a path between two units. With
+# both at 0 a sender changes its outputs at least one uncertainty after its leaf and a receiver holds any
+# input that changes at its leaf for one more uncertainty. A path between two units whose leaves are less
+# than one uncertainty apart therefore keeps at least the margin of a path inside one unit.
 set input_max [expr {0.30 * $clock_period}]
-set input_min $clock_uncertainty
+set input_min 0
 set output_max [expr {0.30 * $clock_period}]
 set output_min 0
 
