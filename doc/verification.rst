@@ -373,7 +373,7 @@ else is tested at the top level.
      - bit identity
    * - ``dv/tb/top/test_top.py::test_cw_demod[lock_from_random_start]``
      - Eb/N0 12 dB, random phase and timing, four starts after soft resets (+2 % with +100 ppm, -2 % with
-       -100 ppm, +2 % with +100 ppm, -2 % with +100 ppm), bits against the model
+       -100 ppm, +2 % with -100 ppm, -2 % with +100 ppm), bits against the model
      - lock within 3,000 symbols
    * - ``dv/tb/top/test_top.py::test_cw_demod[output_overflow]``
      - output stall past the FIFO depth, exact drop count, discontinuity on the first bit after each gap, counter clear during drops

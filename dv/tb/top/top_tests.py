@@ -75,7 +75,7 @@ async def lock_from_random_start(dut):
     await env.start(config, stimulus.coefficient_image())
 
     lock_times = {}
-    for trial, (frequency_sign, rate_sign) in enumerate(((1, 1), (-1, -1), (1, 1), (-1, 1))):
+    for trial, (frequency_sign, rate_sign) in enumerate(((1, 1), (-1, -1), (1, -1), (-1, 1))):
         seed = SEED + trial
         signal = stimulus.soqpsk_signal(LOCK_TARGET + 200, seed, ebn0_db=12, frequency_offset=0.02 * frequency_sign,
                                         rate_error_ppm=100 * rate_sign)

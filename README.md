@@ -117,7 +117,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Cycles per symbol at 80 Msample/s (a sample every 6 cycles) | 48 for ARTM at 8 samples per symbol, 24 for SOQPSK and PCM/FM at 4 | ARTM 48.0 with no INPUT_STALL (39.9 with back-to-back samples); PCM/FM 24.00 at the input and 23.87 at the output with no INPUT_STALL; SOQPSK-TG at 20 Msym/s takes every one of 4,038 samples of a real-time source; ARTM from the same source discards none of 11,632 samples through a parity retry, two flushing depth changes, a cache load and a gain epoch; a flushing depth change one or two symbols before a reacquisition (SOQPSK-MIL) or the ARTM parity retry, where the survivor memory holds the ACS for 42 and 35 cycles, a depth change followed 60 symbols later by a change of mode, and an ARTM trellis at depth 48 closed right after a block end by a change to SOQPSK-MIL, whose new trellis comes within one symbol of the survivor memory's limit of 64, discard no sample | `make test` (`[artm_throughput_line_rate]`, `[pcmfm_throughput]`, `[tg_real_time_source]`, `[artm_real_time_source_holds]`, `[depth_then_reacquisition]`, `[depth_then_parity_retry]`, `[depth_then_mode_change]`, `[artm_block_end_then_mil]`) |
 | Loop-delay margin at 80 Msample/s: the loop event in the meter's queue 12 cycles before its sample can go | 99 % of the symbols in every mode | met by SOQPSK-MIL and PCM/FM at 4 and 8 samples per symbol, ARTM at 8, and SOQPSK-TG at 4 with the short windows now that its loop delay is 10 symbols (100 % of 798 events, least 26 cycles) | `make test` (the six `margin_` tests, e.g. `test_cw_demod[margin_soqpsk_tg_4_sps]`) |
 | Path-metric spread, ARTM with records at full scale | below 2^21 | 179,191 in the model (8.5 % of 2^21), the RTL's assertion quiet | `make test` (`[artm_metric_spread_strong_input]`) |
-| Lock at 12 dB, random phase and timing, 2 % carrier offset, 100 ppm, four starts per mode covering both offset and rate signs, bits against the model | within 3,000 symbols | SOQPSK-MIL and SOQPSK-TG all four within 3,000 symbols | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
+| Lock at 12 dB, random phase and timing, 4 samples per symbol, bits against the model, four starts per mode in SOQPSK-MIL and SOQPSK-TG: +2 % carrier offset with +100 ppm, -2 % with -100 ppm, +2 % with -100 ppm and -2 % with +100 ppm | within 3,000 symbols | all eight within 3,000 symbols, every bit identical to the model (SOQPSK-MIL locks at symbols 773, 757, 700 and 764 in that order) | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
 | The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols in every start | true locks with the recommended settings (symbol-domain carrier phase, slope rule, frequency discriminator, four-state trellis, timing limit): SOQPSK-MIL 200 of 200 (median 764, worst 1,020 symbols), SOQPSK-TG 200 of 200 (median 830, worst 1,830) with its tracking phase gain of 0.01, the acquisition integrator at `Kp / 50` and the slope limit of 0.05 % (the SOQPSK-TG part run alone, `python -m cwmodel.acquisition --mode soqpsk_tg --processes 3`) | `make acquisition` |
 | Phase-loop pull-in with the FLL and the discriminator off, SOQPSK-MIL and PCM/FM from +2 % and -2 % at 12 dB, bits against the model | lock within 3,000 symbols | all four runs lock | `make test` (`test_cw_demod[mil_pull_in_without_fll]`, `[pcmfm_pull_in_without_fll]`) |
 | SOQPSK lock held at the Eb/N0 of BER 1e-4 (9.0 dB SOQPSK-MIL, 9.4 dB SOQPSK-TG), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | locked at 4 and 8 samples per symbol in both modes, 0 lock losses in each run (first locks at symbols 700 and 783 for SOQPSK-MIL, 1,865 and 1,150 for SOQPSK-TG, least lock metric 0.63 and 0.60, and 0.60 and 0.60, against a lock-off threshold of 0.5, largest timing integrator 251 and 221 ppm), on the model of commit d7be0e2 with the final sequencer rule, the discriminator gating and the SOQPSK-TG delay of 10, and for SOQPSK-TG again with its tracking gain of 0.01 (`python -m cwmodel.acquisition --mode soqpsk_tg --hold 100000 --processes 2`) | `make acquisition ACQUISITION_FLAGS="--hold 100000"` |
