@@ -310,26 +310,26 @@ soon as ``M`` is above it and fails after CELL_DWELL symbols without that. PSP_G
 settling time of a passed cell before its first slope window, and PSP_SHIFT and PSP_GEAR_SHIFT set the rate of
 the fine phases before and after a window has passed. CELL_DWELL must be at least 1 and PHASE_DWELL larger than
 CELL_DWELL, with room for two windows after PSP_GEAR_TIME, which the block does not check. The reset values keep
-the ARTM acquisition off, and the ARTM settings below do not use it.
+the ARTM acquisition off.
 
 Recommended acquisition settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The table gives the acquisition and loop registers that we recommend for SOQPSK with the standard taps and
-for PCM/FM at h = 0.7, all with the AGC reference of 2^19, as MANT, SHIFT for the gain registers.
-``cwmodel.fixed_settings.soqpsk_config`` and ``pcmfm_config`` produce exactly these values, and the top-level
-SOQPSK and PCM/FM tests use them. The PCM/FM columns assume the short windows at 4 samples per symbol and the
-full 32-tap windows at 8. The gains are the loop targets of :doc:`numerics` ("Synchronization loops"), so the
-integrator shifts grow by one at 8 samples per symbol, because the integrator is added once per sample.
-FREQ_DISC is given as MANT, SHIFT, ENABLE and sets a frequency discriminator gain of 0.015 per symbol, so its
-shift also grows by one at 8 samples per symbol. In SOQPSK the discriminator replaces the cross-product FLL and
-the frequency aid in FREQ_ACQ, so there FLL_SHIFT (one more at 8 samples per symbol, which keeps the FLL time
-constant at 256 symbols) only matters with FREQ_DISC.ENABLE clear. The thresholds are fractions of the decided
-correlation of each mode (0.55 and 0.5 of 11,586 for SOQPSK-MIL, 0.6 and 0.5 of 22,241 for SOQPSK-TG, 0.5 and
-0.4 of 7,527 and 7,428 for PCM/FM with the short and the full windows). TIMING_LIMIT is 700 ppm of
-COUNTER_STEP for SOQPSK-MIL and 300 ppm for SOQPSK-TG. The reasons for the dwells, thresholds and the limit
-are in :doc:`numerics` ("Acquisition pull-in"). We recommend no TIMING_LIMIT for PCM/FM and ARTM yet (leave it
-at 0), because their timing jitter in a held lock has not been measured.
+The table gives the acquisition and loop registers that we recommend for SOQPSK with the standard taps, for PCM/FM
+at h = 0.7 and for ARTM with the ARTM acquisition on, all with the AGC reference of 2^19, as MANT, SHIFT for the
+gain registers. ``cwmodel.fixed_settings.soqpsk_config``, ``pcmfm_config`` and ``artm_config`` produce exactly
+these values, and the top-level tests of each mode use them. The PCM/FM columns assume the short windows at 4
+samples per symbol and the full 32-tap windows at 8. The gains are the loop targets of :doc:`numerics`
+("Synchronization loops"), so the integrator shifts grow by one at 8 samples per symbol, because the integrator is
+added once per sample. FREQ_DISC is given as MANT, SHIFT, ENABLE and sets a frequency discriminator gain of 0.015
+per symbol, so its shift also grows by one at 8 samples per symbol. ARTM does not use FREQ_DISC. In SOQPSK the
+discriminator replaces the cross-product FLL and the frequency aid in FREQ_ACQ, so there FLL_SHIFT (one more at 8
+samples per symbol, which keeps the FLL time constant at 256 symbols) only matters with FREQ_DISC.ENABLE clear.
+The thresholds are fractions of the decided correlation of each mode (0.55 and 0.5 of 11,586 for SOQPSK-MIL, 0.6
+and 0.5 of 22,241 for SOQPSK-TG, 0.5 and 0.4 of 7,527 and 7,428 for PCM/FM with the short and the full windows).
+TIMING_LIMIT is 700 ppm of COUNTER_STEP for SOQPSK-MIL and 300 ppm for SOQPSK-TG. The reasons for the dwells,
+thresholds and the limit are in :doc:`numerics` ("Acquisition pull-in"). We recommend no TIMING_LIMIT for PCM/FM
+and ARTM yet (leave it at 0), because their timing jitter in a held lock has not been measured.
 
 The acquisition phase gains give ``Kp`` = 0.2 per symbol in SOQPSK and 0.15 in PCM/FM, with the integrator
 at ``Kp / 25`` in SOQPSK-MIL and ``Kp / 50`` in SOQPSK-TG and PCM/FM (:doc:`numerics`, "Symbol-domain carrier
@@ -337,53 +337,52 @@ phase"). PHASE_SLOPE_LIMIT is 0.1 % of the symbol rate over the 64-symbol window
 TRACK waits until the proportional path carries less than that, and 0.05 % in SOQPSK-TG. The tracking phase
 gain is ``Kp`` = 0.02 with the integrator at ``Kp^2 / 2`` (a damping of 1/sqrt(2)), except in SOQPSK-TG, which
 tracks at 0.01 with less loop noise in its bit errors and therefore needs the quieter acquisition integrator
-and the lower slope limit (:doc:`numerics`, "Acquisition pull-in", "Tracking gain"). ARTM takes ``Kp`` = 0.06 with the integrator at
-``Kp / 50`` (PHASE_KP_ACQ 160, 12 and PHASE_KI_ACQ 205, 21 at 8 samples per symbol, 205, 20 at 4) from
-``cwmodel.fixed_settings.artm_config``, and PHASE_SLOPE_LIMIT stays 0 there. The ARTM phase detector is noisy
-even on a clean signal, and with a limit of 0.06 % or 0.016 % of the symbol rate the rule kept a lock on the
-right parity in PHASE_ACQ until the parity retry ran out of dwell. An ARTM limit, if used, must not exceed
-85,899,346 (half the ARTM tracking lock-in of about ``Kp / 32``, see :doc:`numerics`, "Acquisition pull-in").
-ARTM tracks at ``Kp`` = 0.02 with the integrator at ``Kp^2 / 4`` (PHASE_KP_TRK 213, 14 and PHASE_KI_TRK 136, 24
-at 8 samples per symbol, 136, 23 at 4), because a slip of the acquisition loop can start TRACK with the NCO up
-to about 0.1 % off (:doc:`numerics`, "ARTM phase loop"). The ARTM thresholds are 0.5 and 0.38 of the decided
-correlation (LOCK_ON_THRESHOLD 8019, LOCK_OFF_THRESHOLD 6094, LOCK_SHIFT 7), and in LOCKED the ARTM lock
-filters run one shift slower on their own. The ARTM dwells are FREQ_DWELL 600, PHASE_DWELL 300 and
-TRACK_DWELL 128.
+and the lower slope limit (:doc:`numerics`, "Acquisition pull-in", "Tracking gain").
 
-These ARTM values belong to the former acquisition (ARTM_ACQ.ENABLE at 0). The recommended ARTM settings turn
-the ARTM acquisition on and change the acquisition values as follows, at both rates unless given per rate:
-ARTM_ACQ with ENABLE 1, EST_LENGTH_LOG2 9 (sums over the last 512 symbols of FREQ_ACQ), PSP_SHIFT 2 (a fine-phase
-gain of about 0.38) and PSP_GEAR_SHIFT 2; ARTM_CELL with CELL_DWELL 600 and PSP_GEAR_TIME 0; ARTM_CELL_THRESHOLD
-11002 (0.686 of the decided correlation); PHASE_KF_ACQ 128, 15 at 8 samples per symbol and 128, 14 at 4 (an
-integrator gain of 1/32 of the fine-phase change); PHASE_SLOPE_LIMIT 5033 (0.03 % of the symbol rate over 256
-symbols); FLL_SHIFT 18; PHASE_DWELL 2000; TRACK_DWELL 64; LOCK_ON_THRESHOLD 11547 and LOCK_OFF_THRESHOLD 7217 (0.72 and 0.45).
-FREQ_DWELL, LOCK_SHIFT, the timing gains and the tracking gains stay as above. The lock figures of
-these values are in :doc:`verification` ("Acquisition in the model") and the known-issues list.
+The ARTM columns also set ARTM_ACQ to ENABLE 1, EST_LENGTH_LOG2 9 (sums over the last 512 symbols of FREQ_ACQ),
+PSP_SHIFT 2 (a fine-phase gain of about 0.38) and PSP_GEAR_SHIFT 2, ARTM_CELL to CELL_DWELL 600 and
+PSP_GEAR_TIME 0, and ARTM_CELL_THRESHOLD to 11002 (0.686 of the decided correlation). PHASE_KF_ACQ gives an
+integrator gain of 1/32 of the fine-phase change, PHASE_SLOPE_LIMIT is 0.03 % of the symbol rate over 256
+symbols, and the thresholds are 0.72 and 0.45 of the decided correlation. ARTM tracks at ``Kp`` = 0.02 with the
+integrator at ``Kp^2 / 4``, because a slip of the acquisition loop can start TRACK with the NCO up to about
+0.1 % off (:doc:`numerics`, "ARTM phase loop"), and in LOCKED the ARTM lock filters run one shift slower on
+their own. The lock figures of these values are in :doc:`verification` ("Acquisition in the model") and the
+known-issues list.
 
-===================== ============= ============= ============= ============= ============= =============
-register              MIL, 4 sps    MIL, 8 sps    TG, 4 sps     TG, 8 sps     PCM/FM, 4 sps PCM/FM, 8 sps
-===================== ============= ============= ============= ============= ============= =============
-FLL_SHIFT             16            17            16            17            16            16
-FREQ_DWELL            500           500           500           500           300           300
-FREQ_AID_DWELL        0             0             0             0             250           250
-PHASE_DWELL           500           500           500           500           650           650
-TRACK_DWELL           128           128           128           128           128           128
-PHASE_KP_ACQ          184, 10       184, 10       192, 11       192, 11       213, 10       216, 10
-PHASE_KI_ACQ          236, 17       236, 18       246, 19       246, 20       136, 17       138, 18
-PHASE_KF_ACQ          0, 0          0, 0          0, 0          0, 0          185, 14       190, 15
-PHASE_KP_TRK          148, 13       148, 13       154, 15       154, 15       227, 13       230, 13
-PHASE_KI_TRK          189, 22       189, 23       197, 25       197, 26       145, 21       147, 22
-TIMING_KP_ACQ         147, 8        147, 8        228, 9        228, 9        231, 10       221, 10
-TIMING_KI_ACQ         0, 0          0, 0          0, 0          0, 0          0, 0          0, 0
-TIMING_KP_TRK         147, 10       147, 10       228, 11       228, 11       231, 12       221, 12
-TIMING_KI_TRK         188, 21       188, 22       146, 21       146, 22       148, 22       141, 23
-LOCK_CTRL.LOCK_SHIFT  7             7             7             7             8             8
-LOCK_ON_THRESHOLD     6372          6372          13345         13345         3764          3714
-LOCK_OFF_THRESHOLD    5793          5793          11121         11121         3011          2971
-FREQ_DISC             246, 18, 1    246, 19, 1    246, 18, 1    246, 19, 1    0, 0, 0       0, 0, 0
-TIMING_LIMIT          1503239       751619        644245        322123        0             0
-PHASE_SLOPE_LIMIT     274877907     274877907     137438953     137438953     274877907     274877907
-===================== ============= ============= ============= ============= ============= =============
+The former ARTM acquisition (ARTM_ACQ.ENABLE at 0) keeps FLL_SHIFT, FREQ_DWELL, LOCK_SHIFT, the timing gains and
+the tracking gains of the ARTM columns. Its phase loop acquires at ``Kp`` = 0.06 with the integrator at
+``Kp / 50`` (PHASE_KP_ACQ 160, 12 and PHASE_KI_ACQ 205, 21 at 8 samples per symbol, 205, 20 at 4, PHASE_KF_ACQ
+0, 0), and PHASE_SLOPE_LIMIT stays 0. The ARTM phase detector is noisy even on a clean signal, and with a limit
+of 0.06 % or 0.016 % of the symbol rate the rule kept a lock on the right parity in PHASE_ACQ until the parity
+retry ran out of dwell. A limit, if used, must not exceed 85,899,346 (half the ARTM tracking lock-in of about
+``Kp / 32``, see :doc:`numerics`, "Acquisition pull-in"). Its thresholds are 0.5 and 0.38 of the decided
+correlation (LOCK_ON_THRESHOLD 8019, LOCK_OFF_THRESHOLD 6094), with PHASE_DWELL 300 and TRACK_DWELL 128.
+``artm_config`` gives this set with ``artm_acq_enable = 0``.
+
+===================== ============= ============= ============= ============= ============= ============= ============= =============
+register              MIL, 4 sps    MIL, 8 sps    TG, 4 sps     TG, 8 sps     PCM/FM, 4 sps PCM/FM, 8 sps ARTM, 4 sps   ARTM, 8 sps
+===================== ============= ============= ============= ============= ============= ============= ============= =============
+FLL_SHIFT             16            17            16            17            16            16            18            18
+FREQ_DWELL            500           500           500           500           300           300           600           600
+FREQ_AID_DWELL        0             0             0             0             250           250           0             0
+PHASE_DWELL           500           500           500           500           650           650           2000          2000
+TRACK_DWELL           128           128           128           128           128           128           64            64
+PHASE_KP_ACQ          184, 10       184, 10       192, 11       192, 11       213, 10       216, 10       0, 0          0, 0
+PHASE_KI_ACQ          236, 17       236, 18       246, 19       246, 20       136, 17       138, 18       0, 0          0, 0
+PHASE_KF_ACQ          0, 0          0, 0          0, 0          0, 0          185, 14       190, 15       128, 14       128, 15
+PHASE_KP_TRK          148, 13       148, 13       154, 15       154, 15       227, 13       230, 13       213, 14       213, 14
+PHASE_KI_TRK          189, 22       189, 23       197, 25       197, 26       145, 21       147, 22       136, 23       136, 24
+TIMING_KP_ACQ         147, 8        147, 8        228, 9        228, 9        231, 10       221, 10       143, 8        143, 8
+TIMING_KI_ACQ         0, 0          0, 0          0, 0          0, 0          0, 0          0, 0          0, 0          0, 0
+TIMING_KP_TRK         147, 10       147, 10       228, 11       228, 11       231, 12       221, 12       143, 11       143, 11
+TIMING_KI_TRK         188, 21       188, 22       146, 21       146, 22       148, 22       141, 23       183, 22       183, 23
+LOCK_CTRL.LOCK_SHIFT  7             7             7             7             8             8             7             7
+LOCK_ON_THRESHOLD     6372          6372          13345         13345         3764          3714          11547         11547
+LOCK_OFF_THRESHOLD    5793          5793          11121         11121         3011          2971          7217          7217
+FREQ_DISC             246, 18, 1    246, 19, 1    246, 18, 1    246, 19, 1    0, 0, 0       0, 0, 0       246, 18, 1    246, 19, 1
+TIMING_LIMIT          1503239       751619        644245        322123        0             0             0             0
+PHASE_SLOPE_LIMIT     274877907     274877907     137438953     137438953     274877907     274877907     5033          5033
+===================== ============= ============= ============= ============= ============= ============= ============= =============
 
 Channel control and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -416,7 +415,8 @@ offset register              type reset       fields
 
 STATE.SEQ uses the codes IDLE 0, FREQ_ACQ 1, PHASE_ACQ 2, TRACK 3, LOCKED 4. STATE.LOCKED is the locked flag
 of the latest symbol (1 when the sequencer was in LOCKED at that symbol), and CORE_CLOCK is 1 while the
-channel core clock runs. STATE.PARITY is the active parity offset ``o`` of the latest symbol, which is
+channel core clock runs. STATE.SEQ is the state after the transition of the latest symbol, so it can lead
+STATE.LOCKED by one symbol. STATE.PARITY is the active parity offset ``o`` of the latest symbol, which is
 PARITY_OFFSET unless an ARTM parity retry has flipped it (:doc:`numerics`, "ARTM parity retry"). It reads 0
 until the first symbol. The status values (STATE.SEQ, LOCKED, PARITY, AGC_GAIN, FLL_FREQUENCY, EBN0,
 ARTM_EST_RESULT) come from the channel core. They hold their last value in HOLD and read their reset values (FREQ_ACQ and zeros)
@@ -490,6 +490,10 @@ The copy depends on the power state:
   EPOCH_DONE is not set.
 * If the core enters reset while BUSY is high, a snapshot still pending is copied at once and BUSY falls
   without EPOCH_DONE.
+
+When the input stops, the channel keeps its last two samples until more input arrives, because basepoint ``b``
+is decided only when sample ``b + 2`` arrives (:doc:`numerics`, "Interpolator"). Every record, bit and status
+value that the earlier samples complete comes out, and the rest follow in order when the input resumes.
 
 Both steps of an epoch are driven by the input. The copy needs a symbol strobe, and the hand-out of ``m_e``
 needs about ``D + 7`` more symbols to pass through the matched filters and the trellis. So when the input

@@ -56,7 +56,8 @@ A longer delay costs the loops phase margin, so each mode gets the shortest ``L`
 symbol ``n`` is in the meter's queue at least 12 cycles (two samples at 80 Msample/s) before the meter could
 release sample ``A(n + L)``, for 99 % of the symbols. This must hold at 80 Msample/s (a sample every 6 cycles)
 at 4 samples per symbol and at 8, with the longest windows that keep up at that rate. The record of symbol ``n`` is complete with
-interpolant ``4n + E - 1``, where ``E`` is the largest ``tap_start + tap_count``, and the matched filters,
+interpolant ``4n + E - 1``, where ``E`` is the largest ``tap_start + tap_count`` among the pulses that the mode
+uses with a tap count above 0, and the matched filters,
 the trellis and the loops then take about a hundred cycles more. The few symbols below the margin
 follow a hold, when the meter releases a backlog at the 5-cycle spacing, and the input FIFO absorbs them.
 
@@ -377,8 +378,8 @@ toggled flip bit of the same event go on the first symbol emitted after the disc
 always, so a discard may fall on either interpolant of a basepoint that gives two. Only the entry of an ARTM
 cell carries a slip, and it always carries a flush (see "ARTM cells"). For example, a slip of 2 whose first
 interpolant at or after the application index would have been phase 3 of symbol 411 discards that one and
-phase 0 of symbol 412. The next interpolant, which would have been phase 1 of symbol 412, becomes the on-time
-interpolant of symbol 412 with the flush flag.
+phase 0 of symbol 412. The next interpolant becomes phase 3 of symbol 411, and the one after it, which would have
+been phase 2 of symbol 412, becomes the on-time interpolant of symbol 412 with the flush flag.
 
 In the channel a slip never arrives while drops of an earlier one are left. Slips come only with cell entries,
 at most one per symbol, and two entries lie ``cell_dwell`` symbols or more apart unless an epoch restarts the
@@ -1487,7 +1488,8 @@ centred where the main PAM pulse of ``b[m + 3]`` peaks. At 20 Msym/s the matched
 products per symbol, so software shortens the windows there to 24 and 20 taps, which costs about 0.03 dB in
 the model. Record ``m`` drives the trellis step of data symbol
 ``n = m - 2``. The unit keeps ``y(m-1)`` to ``y(m-6)`` and ``y_el(m-1)`` to ``y_el(m-5)``, and both delay lines
-are cleared only when the channel starts, because a flush does not change the record stream.
+are cleared only when the channel starts, because a flush does not change the record stream. They shift only on
+PCM/FM records, so after an epoch of another mode they hold the last PCM/FM records from before it.
 
 Feed-forward filter and hypotheses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
