@@ -507,6 +507,27 @@ else is tested at the top level.
        window ending at 36 (``CW_TAP_WINDOW_MAX``) taken and one ending at 37 refused for each of the four
        pulses
      - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[long_window_refused]``
+     - SOQPSK-MIL at 8 samples per symbol with the recommended settings. In OFF, an APPLY with the early-late
+       window from interpolant 15 with 21 taps (ending at 36, past ``CW_TAP_WINDOW_MAX``) is refused with
+       PSLVERR, and the channel then runs 150 symbols with the old set. Then, with 17 taps (ending at 32), the
+       APPLY in OFF is taken, and the channel takes every sample of a 15 dB signal with a carrier offset of
+       0.4 % of the symbol rate and 50 ppm. Every bit of both runs against the model
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[coefficient_write_after_epoch_start]``
+     - SOQPSK-MIL at 8 samples per symbol with the recommended settings. The first eight words of slot 0 are
+       rewritten with every tap at 3/4 just after the write to RUN, before the input starts, and then three
+       times after a non-flushing APPLY of PHASE_KP_TRK (one mantissa step), each time once PENDING reads 0,
+       alternating between 3/4 and the image. Every bit against the model, in which each epoch, the start epoch
+       among them, has the RAM image of its start
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[early_epoch_after_start]``
+     - SOQPSK-TG at 4 samples per symbol with the recommended settings applied in OFF and the shadows then
+       rewritten without an APPLY, five starts from OFF with the input waiting on ``s_axis``. APPLY is written
+       50, 100 and 150 cycles after the write to RUN with the recommended PCM/FM settings in the shadows, and
+       60 and 120 cycles after it with only TIMING_KP_ACQ changed (twice the gain). Every bit of each run against
+       the model with the epoch at EPOCH_SYMBOL, so the records before it run with the SOQPSK-TG start set
+     - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_bit_identical_8_sps]``, ``[artm_bit_identical_4_sps]``
      - ARTM CPM at 10 Msym/s, 8 and 4 samples per symbol, 4,000 symbols, loops closed with a frozen FLL,
        random input gaps and output stalls, every bit, reliability and flag, counters, status, EBN0 and

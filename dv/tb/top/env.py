@@ -106,10 +106,11 @@ class TopEnv:
             raise AssertionError(f"coefficient word {word}: access phase of {transfer.access_cycles} cycles, "
                                  f"the bound is {self.regs.CW_COEF_ACCESS_CYCLES_MAX}")
 
-    async def load_coefficients(self, image, channel=None):
+    async def load_coefficients(self, image, channel=None, first_word=0):
+        """Writes the words of image back to back from first_word on."""
         transfers = [self.apb.post(True, self._coefficient_address(word, channel), value)
-                     for word, value in enumerate(image)]
-        for word, transfer in enumerate(transfers):
+                     for word, value in enumerate(image, first_word)]
+        for word, transfer in enumerate(transfers, first_word):
             await transfer.done.wait()
             self._check_coefficient_access(transfer, word)
 

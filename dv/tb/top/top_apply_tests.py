@@ -1,0 +1,211 @@
+import os
+
+import cocotb
+
+import stimulus
+from cwmodel import fixed_channel, waveforms
+from cwmodel.fixed_common import MODE_SOQPSK_MIL, MODE_SOQPSK_TG
+from env import TopEnv, recorded
+from top_ctrl_tests import apply_bits, gain_word, tap_words, wait_busy_low
+
+SEED = int(os.environ.get("CW_TEST_SEED", "1"))
+# A channel that takes no sample for this long has stopped
+TAKE_GAP_LIMIT = 20_000
+
+
+def log(dut, message):
+    dut._log.info(message)
+
+
+async def take_every_sample(env, words):
+    """Sends words and waits until the channel has taken all of them."""
+    env.source.send(words)
+    total = len(env.source.accepted) + len(words)
+    while not env.source.done:
+        seen = len(env.source.accepted)
+        await env.bench.wait_for(lambda: len(env.source.accepted) > seen or env.source.done, TAKE_GAP_LIMIT,
+                                 f"a sample after {seen} of {total} (s_axis_tready held low)")
+
+
+async def wait_pending_low(env, polls=2000):
+    for _ in range(polls):
+        if not (await apply_bits(env))["pending"]:
+            return
+    raise AssertionError("APPLY.PENDING did not fall")
+
+
+# Long windows: a window past CW_TAP_WINDOW_MAX is refused in OFF, and one that ends at 32 runs at 8 samples per
+# symbol without holding the input for good
+
+
+@cocotb.test()
+@recorded
+async def long_window_refused(dut):
+    env = TopEnv(dut, SEED)
+    regs = env.regs
+    limit = regs.CW_TAP_WINDOW_MAX
+    samples = 8
+    config = stimulus.channel_config(MODE_SOQPSK_MIL, samples)
+    image = stimulus.coefficient_image()
+    impairments = dict(ebn0_db=15, frequency_offset=0.004, rate_error_ppm=50, samples_per_symbol=samples)
+    old_run = stimulus.soqpsk_signal(150, SEED, **impairments)
+    signal = stimulus.soqpsk_signal(500, SEED + 1, **impairments)
+    await env.start()
+    await env.load_coefficients(image)
+    await env.program(config)
+
+    # The early-late window from interpolant 15 with 21 taps ends at 36
+    counts = [*config.tap_count[:3], 21]
+    starts = [*config.tap_start[:3], 15]
+    refused_end = starts[3] + counts[3]
+    count_word, start_word = tap_words(env, counts, starts)
+    await env.write("TAP_COUNT", count_word)
+    await env.write("TAP_START", start_word)
+    transfer = await env.apb.write(env.address("APPLY"), regs.CW_APPLY_BUSY_MASK)
+    assert transfer.error, f"APPLY in OFF taken with the early-late window ending at interpolant {refused_end}, " \
+                           f"expected PSLVERR (CW_TAP_WINDOW_MAX {limit})"
+    assert refused_end > limit, f"CW_TAP_WINDOW_MAX {limit} admits the window ending at {refused_end}"
+    assert await apply_bits(env) == {"busy": 0, "pending": 0, "flushing": 0}, "the refused APPLY left a mark"
+
+    # The old set runs
+    power_edge = await env.set_power(regs.CW_POWER_RUN)
+    await take_every_sample(env, old_run.words)
+    outcome, _ = await env.drain_and_compare(lambda words: stimulus.model(words, config), after_edge=power_edge,
+                                             label="old set: ")
+    log(dut, f"APPLY refused for the window ending at {refused_end}, {outcome.matched} bits of the old set")
+
+    # With 17 taps the window ends at 32
+    await env.set_power(regs.CW_POWER_OFF)
+    taken = config.copy(tap_count=[*config.tap_count[:3], 17], tap_start=starts)
+    taken_end = taken.tap_start[3] + taken.tap_count[3]
+    assert taken_end <= limit, f"CW_TAP_WINDOW_MAX {limit} refuses the window ending at {taken_end}"
+    count_word, _ = tap_words(env, taken.tap_count, taken.tap_start)
+    await env.write("TAP_COUNT", count_word)
+    await env.write("APPLY", regs.CW_APPLY_BUSY_MASK)
+    power_edge = await env.set_power(regs.CW_POWER_RUN)
+    await take_every_sample(env, signal.words)
+    outcome, result = await env.drain_and_compare(lambda words: stimulus.model(words, taken), after_edge=power_edge,
+                                                  label=f"window ending at {taken_end}: ")
+    log(dut, f"window ending at {taken_end}: all {len(signal.words)} samples taken, {outcome.matched} bits "
+             f"identical, model lock at symbol {result.first_locked_symbol()}")
+
+
+# Coefficient writes after an epoch has started reach the next epoch only
+
+
+def y0_words(image, scaled):
+    """The first eight words of slot 0 (SOQPSK-MIL y0), each tap at 3/4 of the image when scaled."""
+    words = []
+    for word in image[:8]:
+        taps = [word & 0xFFFF, word >> 16]
+        taps = [tap - 0x10000 if tap & 0x8000 else tap for tap in taps]
+        if scaled:
+            taps = [(3 * tap) >> 2 for tap in taps]
+        words.append((taps[0] & 0xFFFF) | ((taps[1] & 0xFFFF) << 16))
+    return words
+
+
+async def rewrite_y0(env, image, base, scaled):
+    """Writes the y0 words back to back and returns the new RAM image."""
+    words = y0_words(base, scaled)
+    await env.load_coefficients(words)
+    return words + list(image[len(words):])
+
+
+@cocotb.test()
+@recorded
+async def coefficient_write_after_epoch_start(dut):
+    env = TopEnv(dut, SEED)
+    regs = env.regs
+    samples = 8
+    config = stimulus.channel_config(MODE_SOQPSK_MIL, samples)
+    image = stimulus.coefficient_image()
+    signal = stimulus.soqpsk_signal(900, SEED, ebn0_db=20, frequency_offset=0.001, samples_per_symbol=samples)
+    await env.start()
+    await env.load_coefficients(image)
+    await env.program(config)
+
+    # The start epoch keeps the RAM of the moment the core left reset. The writes start after the first edge at
+    # which s_axis could take a beat (E + 3 after the write to RUN), so none is in flight when the core leaves
+    # reset, and the input comes after them.
+    power_edge = await env.set_power(regs.CW_POWER_RUN)
+    await env.bench.until(power_edge + 4)
+    images = [image, await rewrite_y0(env, image, image, scaled=True)]
+    env.source.send(signal.words)
+    await env.bench.wait_for(lambda: len(env.sink.beats) > 100, 200_000, "100 bits")
+
+    # Each epoch gets the RAM of its start, and the words written after it reach the next one
+    epochs = []
+    current = config
+    for index in range(3):
+        step = 1 if index % 2 == 0 else -1
+        changed = current.copy(phase_kp_trk_mant=current.phase_kp_trk_mant + step)
+        await env.write("PHASE_KP_TRK", gain_word(env, changed.phase_kp_trk_mant, changed.phase_kp_trk_shift))
+        await env.write("APPLY", regs.CW_APPLY_BUSY_MASK)
+        await wait_pending_low(env)
+        symbol = await env.read("EPOCH_SYMBOL")
+        epochs.append(fixed_channel.Epoch(symbol, changed, images[-1]))
+        log(dut, f"epoch at symbol {symbol}, APPLY done at bit {len(env.sink.beats)}")
+        images.append(await rewrite_y0(env, images[-1], image, scaled=index % 2 == 1))
+        await wait_busy_low(env)
+        current = changed
+
+    # 80 more symbols, then the input ends
+    taken = len(env.source.accepted)
+    await env.bench.wait_for(lambda: len(env.source.accepted) >= taken + 80 * samples, 200_000, "80 symbols")
+    env.source.words.clear()
+    outcome, result = await env.drain_and_compare(
+        lambda words: fixed_channel.run_channel(words, config, image, epochs=epochs))
+    log(dut, f"epochs at symbols {[epoch.symbol for epoch in epochs]} with y0 at 1, 3/4, 1 and 3/4 of the image "
+             f"from the start on, {outcome.matched} bits identical")
+
+
+# An APPLY soon after the start: the records before the epoch keep the start set in every unit
+
+
+async def early_apply(env, start, changed, image, words, delay):
+    """Starts the channel from OFF with start applied and changed in the shadows, writes APPLY delay cycles after
+    the write to RUN, and compares every bit of the run with the model, the epoch at EPOCH_SYMBOL."""
+    regs = env.regs
+    await env.set_power(regs.CW_POWER_OFF)
+    await env.program(start)
+    for register, value in regs.configuration_writes(changed):
+        await env.write(register, value)
+    env.source.send(words)
+    power_edge = await env.set_power(regs.CW_POWER_RUN)
+    await env.bench.until(power_edge + delay)
+    await env.write("APPLY", regs.CW_APPLY_BUSY_MASK)
+    symbol = await env.wait_epoch_done(polls=400, spacing=50)
+    epoch = fixed_channel.Epoch(symbol, changed)
+    outcome, result = await env.drain_and_compare(
+        lambda accepted: fixed_channel.run_channel(accepted, start, image, epochs=[epoch]), after_edge=power_edge,
+        label=f"APPLY {delay} cycles after RUN, epoch at symbol {symbol}: ")
+    return symbol, outcome, result
+
+
+@cocotb.test()
+@recorded
+async def early_epoch_after_start(dut):
+    env = TopEnv(dut, SEED, gap_max=0)
+    samples = stimulus.SAMPLES_PER_SYMBOL
+    tg = stimulus.channel_config(MODE_SOQPSK_TG, samples)
+    pcmfm = stimulus.pcmfm_config(samples_per_symbol=samples)
+    faster = tg.copy(timing_kp_acq_shift=tg.timing_kp_acq_shift - 1)
+    image = stimulus.pcmfm_coefficient_image(short=True)
+    impairments = dict(ebn0_db=20, frequency_offset=0.001)
+    await env.start()
+    await env.load_coefficients(image)
+
+    attempts = [("PCM/FM", pcmfm, delay) for delay in (50, 100, 150)]
+    attempts += [("timing gain", faster, delay) for delay in (60, 120)]
+    for number, (name, changed, delay) in enumerate(attempts):
+        seed = SEED + 10 * number
+        words = stimulus.soqpsk_signal(60, seed, mode=waveforms.SOQPSK_TG, **impairments).words
+        if changed is pcmfm:
+            words += stimulus.pcmfm_signal(100, seed + 1, **impairments).words
+        else:
+            words += stimulus.soqpsk_signal(100, seed + 1, mode=waveforms.SOQPSK_TG, **impairments).words
+        symbol, outcome, result = await early_apply(env, tg, changed, image, words, delay)
+        before = sum(1 for bit in result.bits if bit.symbol < symbol)
+        log(dut, f"{name}: APPLY {delay} cycles after the write to RUN, epoch at symbol {symbol}, "
+                 f"{outcome.matched} bits identical, {before} of them SOQPSK-TG bits before the epoch")
