@@ -929,9 +929,9 @@ failed on the RTL before it and passes after it, except for L5 and L6, which cha
        ``s_axis_tready`` stayed low until a channel reset. Each TAP_COUNT field was checked, but never the end
        of the window.
      - low
-     - APPLY is refused with PSLVERR when ``tap_start + tap_count`` of any pulse exceeds 36
-       (``CW_TAP_WINDOW_MAX``), the end that the ring always reaches (:doc:`numerics`, "Matched-filter
-       bank"). The window check of the model uses the same limit.
+     - APPLY is refused with PSLVERR when ``tap_start + tap_count`` of any pulse exceeds 34
+       (``CW_TAP_WINDOW_MAX``), within the 36 that the ring always reaches and the end that the loop delay of 8
+       allows (:doc:`numerics`, "Matched-filter bank"). The window check of the model uses the same limit.
      - ``test_top.py::test_cw_demod[apply_refuses_long_window]``.
    * - L5
      - The comments of ``cw_survivor`` and the memory table of :doc:`architecture` described words of 16

@@ -166,7 +166,7 @@ of these hold:
   TAP_COUNT field above 32, a POWER field of 3 for an existing channel),
 * a write of 1 to APPLY.BUSY while BUSY is 1,
 * a write of 1 to APPLY.BUSY while ``tap_start + tap_count`` of one of the four pulses in the shadows exceeds
-  36 (``CW_TAP_WINDOW_MAX``), whether the mode uses that pulse or not.
+  34 (``CW_TAP_WINDOW_MAX``), whether the mode uses that pulse or not.
 
 Reserved bits of a register read as 0 and ignore writes, and a read ignores ``apb_pstrb``.
 
@@ -286,7 +286,7 @@ gains. PHASE_SLOPE_LIMIT holds PHASE_ACQ until the proportional phase steps of a
 no more than its value (the slope rule of :doc:`numerics`, "Acquisition sequencer"), and 0 turns the rule
 off. With a nonzero limit, PHASE_DWELL must be at least FREQ_AID_DWELL + ``L`` + 64, or PHASE_ACQ never reaches
 TRACK. A change of them, of ARTM_ENERGY_GAIN or of the PCM/FM tables does not make an APPLY a flushing one.
-APPLY refuses a set with a window that ends past interpolant 36 (see "APB" and :doc:`numerics`, "Matched-filter
+APPLY refuses a set with a window that ends past interpolant 34 (see "APB" and :doc:`numerics`, "Matched-filter
 bank"). Software must keep ARTM pulses at 16 taps and SUBSAMPLE_LOG2 at most WINDOW_LOG2, which the block does
 not check.
 
@@ -596,7 +596,7 @@ counter increment and clear in one cycle                  the counter holds the 
                                                           event)
 counter increment at 0xFFFFFFFF                           the counter stays at 0xFFFFFFFF
 APPLY write while BUSY is 1                               PSLVERR, nothing changes
-APPLY write with a window past interpolant 36             PSLVERR, nothing changes
+APPLY write with a window past interpolant 34             PSLVERR, nothing changes
 shadow write while PENDING is 1                           stays in the shadow for the next APPLY
 POWER or SOFT_RESET write while a beat is on ``s_axis``   the beat stays on the port until TREADY returns
 POWER or SOFT_RESET write while a beat is on ``m_axis``   the beat stays valid until taken

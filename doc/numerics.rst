@@ -64,8 +64,8 @@ follow a hold, when the meter releases a backlog at the 5-cycle spacing, and the
 At 4 samples per symbol these are the short windows of the PCM/FM and SOQPSK-TG settings. Longer ones hold
 the input for room in the matched filters whatever ``L`` is, and so do the three full 32-tap SOQPSK-TG
 windows at 8 samples per symbol. SOQPSK-MIL (at 4 samples per symbol) and ARTM (at 8) keep ``L = 8``, which
-covers windows up to about ``tap_start + tap_count = 21``, far beyond their pulses. A window that ends later makes
-the meter hold the input now and then, so the channel falls behind the source, but every value stays as
+covers windows up to about ``tap_start + tap_count = 21``, far beyond their pulses. A window that ends later, up to the limit of
+"Matched-filter bank", makes the meter hold the input now and then, so the channel falls behind the source, but every value stays as
 defined here.
 
 The ingress meter makes these rules hold in hardware by holding a sample back until everything it depends on
@@ -426,14 +426,22 @@ windows start at interpolant 12 for ``g0`` and the early-late pulse and 10 for `
 that epoch started. Every epoch reloads the cache, so a RAM write during an epoch reaches the filters at the
 next epoch.
 
-The window limit comes from the 40-entry interpolant ring. The ingress meter lets a sample in only while the
+A window can end at interpolant 34 at most (``CW_TAP_WINDOW_MAX``), and APPLY refuses a set with a longer one.
+The limit comes from the shortest loop delay, 8. The meter holds sample ``A(n + 8)`` until the correction of
+symbol ``n`` exists, and that correction needs the record of ``n``, so interpolant ``4n + E - 1`` and the sample
+two past its basepoint. With ``E = 34`` that interpolant comes one after the on-time interpolant of symbol
+``n + 8``. Because ``W_b`` is never below ``3 * 2^28``, interpolants are less than 3 samples apart, so its
+basepoint is at most ``s(n + 8) + 3`` and the last sample it needs, ``s(n + 8) + 5``, arrives before
+``A(n + 8)``. One interpolant more can need ``A(n + 8)`` itself, and the channel would then wait for good (at 8
+samples per symbol a window ending at 35 does). The limit applies in every mode and to every pulse, used or
+not, because the first corrections of an epoch with ``L = 8`` come from the records of the epoch before it.
+
+The 40-entry interpolant ring completes every such window. The ingress meter lets a sample in only while the
 interpolants held for the oldest waiting symbol, those booked in the interpolator and a margin of 2 for the
 samples in flight fit in the ring. When the meter stops on this rule, at most 3 interpolants stay booked,
 because the interpolator keeps the two newest basepoints until later samples arrive and a basepoint gives at
 most 1.5 interpolants at the largest counter step. The ring then holds at least 36 interpolants from the
-on-time one of the waiting symbol, so any window that ends there completes and frees the ring. A window that
-ends at 37 or later can wait for an interpolant that the stopped input never delivers, and the channel then
-takes no more input until a channel reset.
+on-time one of the waiting symbol, so any window that ends there completes and frees the ring.
 
 Branch metrics and trellis, SOQPSK
 ----------------------------------

@@ -504,14 +504,14 @@ else is tested at the top level.
    * - ``dv/tb/top/test_top.py::test_cw_demod[apply_refuses_long_window]``
      - an APPLY with the early-late window from interpolant 15 with 32 taps (ending at 47) refused with
        PSLVERR in RUN, APPLY reading 0 after it and every bit identical to the model of the old set. In OFF, a
-       window ending at 36 (``CW_TAP_WINDOW_MAX``) taken and one ending at 37 refused for each of the four
+       window ending at 34 (``CW_TAP_WINDOW_MAX``) taken and one ending at 35 refused for each of the four
        pulses
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[long_window_refused]``
      - SOQPSK-MIL at 8 samples per symbol with the recommended settings. In OFF, an APPLY with the early-late
        window from interpolant 15 with 21 taps (ending at 36, past ``CW_TAP_WINDOW_MAX``) is refused with
-       PSLVERR, and the channel then runs 150 symbols with the old set. Then, with 17 taps (ending at 32), the
-       APPLY in OFF is taken, and the channel takes every sample of a 15 dB signal with a carrier offset of
+       PSLVERR, and the channel then runs 150 symbols with the old set. Then, with 19 taps (ending at 34, the
+       limit), the APPLY in OFF is taken, and the channel takes every sample of a 15 dB signal with a carrier offset of
        0.4 % of the symbol rate and 50 ppm. Every bit of both runs against the model
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[coefficient_write_after_epoch_start]``

@@ -155,7 +155,7 @@
 #define CW_TAP_START_EL_SHIFT              24u
 #define CW_TAP_START_EL_MASK               0x0F000000u
 #define CW_TAP_START_RESET                 0x00000000u
-#define CW_TAP_WINDOW_MAX                  36u
+#define CW_TAP_WINDOW_MAX                  34u
 
 /* Loop gains, all with the same fields */
 #define CW_PHASE_KP_ACQ_OFFSET             0x040u

@@ -130,10 +130,11 @@ module cw_ctrl_regs
   localparam int unsigned StatusAgcSaturation = 7;
   localparam int unsigned StatusWidth = 8;
 
-  // Last interpolant a matched-filter window may reach. The 40-entry ring always fills to 36 interpolants past
-  // a symbol's on-time one before the input waits for room, so a window that ends later can stop the channel
-  // for good. APPLY refuses such a set.
-  localparam int unsigned TapWindowMax = 36;
+  // Last interpolant a matched-filter window may reach. With a loop delay of 8 symbols a window that ends
+  // later can need a sample that the meter holds back until the correction of that very record exists, which
+  // stops the channel for good. APPLY refuses such a set in every mode, because a new epoch applies the first
+  // corrections of the epoch before it.
+  localparam int unsigned TapWindowMax = 34;
   localparam int unsigned TapWindowWidth = CW_TAP_COUNT_WIDTH + 1;
 
   // Counters held here (the drop counter is in the output buffer)

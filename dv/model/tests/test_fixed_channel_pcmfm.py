@@ -59,7 +59,7 @@ def test_fields_fit_their_registers(index, samples_per_symbol):
     short = samples_per_symbol == 4
     assert config.tap_count[0] == (24 if short else 32) and config.tap_count[3] == (20 if short else 32)
     for count, start in zip(config.tap_count, config.tap_start):
-        assert start + count <= 36 and 0 <= start <= 15
+        assert start + count <= fixed_common.TAP_WINDOW_MAX and 0 <= start <= 15
     assert all(-32768 <= v < 32768 for v in config.pcmfm_feed_forward)
     assert all(-32768 <= v < 32768 for pair in config.pcmfm_expected for v in pair)
     assert max(max(abs(i), abs(q)) for i, q in config.pcmfm_expected) <= fixed_pcmfm.EXPECTED_PEAK

@@ -34,8 +34,8 @@ async def wait_pending_low(env, polls=2000):
     raise AssertionError("APPLY.PENDING did not fall")
 
 
-# Long windows: a window past CW_TAP_WINDOW_MAX is refused in OFF, and one that ends at 32 runs at 8 samples per
-# symbol without holding the input for good
+# Long windows: a window past CW_TAP_WINDOW_MAX is refused in OFF, and one that ends right at it runs at 8 samples
+# per symbol without holding the input for good
 
 
 @cocotb.test()
@@ -74,9 +74,9 @@ async def long_window_refused(dut):
                                              label="old set: ")
     log(dut, f"APPLY refused for the window ending at {refused_end}, {outcome.matched} bits of the old set")
 
-    # With 17 taps the window ends at 32
+    # The longest window that APPLY takes
     await env.set_power(regs.CW_POWER_OFF)
-    taken = config.copy(tap_count=[*config.tap_count[:3], 17], tap_start=starts)
+    taken = config.copy(tap_count=[*config.tap_count[:3], limit - starts[3]], tap_start=starts)
     taken_end = taken.tap_start[3] + taken.tap_count[3]
     assert taken_end <= limit, f"CW_TAP_WINDOW_MAX {limit} refuses the window ending at {taken_end}"
     count_word, _ = tap_words(env, taken.tap_count, taken.tap_start)
