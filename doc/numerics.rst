@@ -323,11 +323,14 @@ The interpolator counter ``eta`` is unsigned with 31 fraction bits (one sample i
 Basepoint ``b`` is decided when sample ``b + 2`` arrives at the interpolator input, because the cubic needs
 ``x(b-1)`` to ``x(b+2)``, and samples before 0 are zero. The step of basepoint ``b`` is
 
-``W_b = clamp(counter_step + I_timing(b) + K_b, 2^29, 3 * 2^30)``
+``W_b = clamp(counter_step + I_timing(b) + K_b, 3 * 2^28, 3 * 2^30)``
 
 where ``counter_step`` is the register (software writes ``4 * symbol rate / sample rate`` in Q1.31),
 ``I_timing(b)`` the timing-loop integrator in effect at basepoint ``b``, and ``K_b`` the timing step of the
-event applied at exactly ``A = b``. With ``d = eta_b - W_b``:
+event applied at exactly ``A = b``. The floor of ``3 * 2^28`` (10.7 samples per symbol) keeps interpolants less
+than 3 samples apart, so with ``L = 8`` and a window that ends at ``tap_start + tap_count = 34`` the record of
+symbol ``n`` is complete by sample ``s(n + 8) + 5``, before the meter has to release ``A(n + 8)``. With
+``d = eta_b - W_b``:
 
 * ``d >= 0``: no interpolant, ``eta_(b+1) = d``.
 * ``-2^31 <= d < 0``: one interpolant with ``mu = f(eta_b)``, ``eta_(b+1) = d + 2^31``.

@@ -28,6 +28,8 @@ SAMPLE_SPACING = 5
 FEEDBACK_GAP = 6
 WATCHDOG_CYCLES = 400000
 ONE = 1 << 31
+STEP_MIN = 3 << 28
+STEP_MAX = 3 << 30
 
 
 # Packed structs of cw_pkg, fields listed from the most significant end
@@ -148,9 +150,9 @@ class InterpolatorModel:
                 self.flip ^= event.get("parity_flip", 0)
                 self.drops_left = max(self.drops_left, event.get("slip", 0))
             width = step + self.integrator + kick
-            self.clamps[0] += width < (1 << 29)
-            self.clamps[1] += width > (3 << 30)
-            width = min(max(width, 1 << 29), 3 << 30)
+            self.clamps[0] += width < STEP_MIN
+            self.clamps[1] += width > STEP_MAX
+            width = min(max(width, STEP_MIN), STEP_MAX)
 
             difference = self.eta - width
             if difference >= 0:
