@@ -1016,8 +1016,8 @@ RTL, not before it, and its fixes went into the specification, the model and the
      - ``make lock-artm`` (the NCO error at TRACK entry of every start, and the BER after lock); the +2 % starts of
        ``[artm_lock_from_random_start]``.
    * - X2
-     - A half-symbol timing step through the counter. The step is clamped to 0.375 to 1.5 interpolants per
-       sample, so one event moves the grid at most 5/32 symbol later or 1/8 earlier at 4 samples per symbol.
+     - A half-symbol timing step through the counter. The step is clamped to 0.34375 to 1.5 interpolants per
+       sample, so one event moves the grid at most 21/128 symbol later or 1/8 earlier at 4 samples per symbol.
      - high
      - The timing moves by a slip of whole interpolants, always later, at the first basepoint at or after the
        event's application index, with the parity named for the count after the slip.

@@ -324,14 +324,12 @@ The interpolator counter ``eta`` is unsigned with 31 fraction bits (one sample i
 Basepoint ``b`` is decided when sample ``b + 2`` arrives at the interpolator input, because the cubic needs
 ``x(b-1)`` to ``x(b+2)``, and samples before 0 are zero. The step of basepoint ``b`` is
 
-``W_b = clamp(counter_step + I_timing(b) + K_b, 3 * 2^28, 3 * 2^30)``
+``W_b = clamp(counter_step + I_timing(b) + K_b, 11 * 2^26, 3 * 2^30)``
 
 where ``counter_step`` is the register (software writes ``4 * symbol rate / sample rate`` in Q1.31),
 ``I_timing(b)`` the timing-loop integrator in effect at basepoint ``b``, and ``K_b`` the timing step of the
-event applied at exactly ``A = b``. The floor of ``3 * 2^28`` (10.7 samples per symbol) keeps interpolants less
-than 3 samples apart, so with ``L = 8`` and a window that ends at ``tap_start + tap_count = 34`` the record of
-symbol ``n`` is complete by sample ``s(n + 8) + 5``, before the meter has to release ``A(n + 8)``. With
-``d = eta_b - W_b``:
+event applied at exactly ``A = b``. The floor (11.6 samples per symbol) keeps interpolants less than 3 samples
+apart, which the window limit of "Matched-filter bank" needs. With ``d = eta_b - W_b``:
 
 * ``d >= 0``: no interpolant, ``eta_(b+1) = d``.
 * ``-2^31 <= d < 0``: one interpolant with ``mu = f(eta_b)``, ``eta_(b+1) = d + 2^31``.
@@ -433,7 +431,7 @@ A window can end at interpolant 34 at most (``CW_TAP_WINDOW_MAX``), and APPLY re
 The limit comes from the shortest loop delay, 8. The meter holds sample ``A(n + 8)`` until the correction of
 symbol ``n`` exists, and that correction needs the record of ``n``, so interpolant ``4n + E - 1`` and the sample
 two past its basepoint. With ``E = 34`` that interpolant comes one after the on-time interpolant of symbol
-``n + 8``. Because ``W_b`` is never below ``3 * 2^28``, interpolants are less than 3 samples apart, so its
+``n + 8``. Because ``W_b`` is never below ``11 * 2^26``, interpolants are less than 3 samples apart, so its
 basepoint is at most ``s(n + 8) + 3`` and the last sample it needs, ``s(n + 8) + 5``, arrives before
 ``A(n + 8)``. One interpolant more can need ``A(n + 8)`` itself, and the channel would then wait for good (at 8
 samples per symbol a window ending at 35 does). The limit applies in every mode and to every pulse, used or

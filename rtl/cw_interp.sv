@@ -47,7 +47,7 @@ module cw_interp
   localparam int unsigned FARROW_STAGES = 8;
 
   // Windows that end at 34 complete before the loop needs them only while interpolants are under 3 samples apart
-  localparam logic [SUM_WIDTH-1:0] STEP_MIN = SUM_WIDTH'(32'h3000_0000);
+  localparam logic [SUM_WIDTH-1:0] STEP_MIN = SUM_WIDTH'(32'h2C00_0000);
   localparam logic [SUM_WIDTH-1:0] STEP_MAX = SUM_WIDTH'(32'hC000_0000);
   localparam logic [CW_MU_WIDTH-1:0] MU_MAX = '1;
   localparam logic signed [CW_SAMPLE_WIDTH-1:0] SAMPLE_MAX = $signed(

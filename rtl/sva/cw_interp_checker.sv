@@ -48,7 +48,7 @@ module cw_interp_checker
 
   assign checks_on = rst_n & armed;
 
-  localparam logic [CW_COUNTER_WIDTH-1:0] STEP_MIN = 32'h3000_0000;
+  localparam logic [CW_COUNTER_WIDTH-1:0] STEP_MIN = 32'h2C00_0000;
   localparam logic [CW_COUNTER_WIDTH-1:0] STEP_MAX = 32'hC000_0000;
   // Two arrivals booked, two basepoints decided and two interpolants in the Farrow datapath
   localparam int unsigned PENDING_MAX = 8;
