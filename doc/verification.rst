@@ -467,6 +467,11 @@ else is tested at the top level.
    * - ``dv/tb/top/test_top.py::test_cw_demod[table_registers]``
      - reset values of the ARTM gain, PCM/FM table, TIMING_LIMIT and FREQ_DISC registers in every channel, every field bit written and read back, no write reaching another channel, errors on the gaps around the tables
      - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[count_clear_beside_other_counts]``
+     - one SOQPSK-MIL channel with the loops open and the AGC held at unity gain takes a single beat with
+       I = -2048, so INPUT_SAT_COUNT and AGC_SAT_COUNT read 1 as in the model. A write of 0 to INPUT_SAT_COUNT
+       leaves them at 0 and 1, with the clear and hold properties of every counter checked on its own counter.
+     - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[irq_enable_and_summary]``
      - two SOQPSK-MIL channels locking with LOCK enabled in IRQ_ENABLE of channel 0 only. The edge at which
        ``irq`` rises is bounded by the STATUS reads around it, because no port shows the cycle of the lock

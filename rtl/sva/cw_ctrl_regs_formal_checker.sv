@@ -61,6 +61,7 @@ module cw_ctrl_regs_formal_checker
   logic [STATUS_WIDTH-1:0] status_event;
   logic [STATUS_WIDTH-1:0] status_clear;
   logic [  NUM_COUNTS-1:0] count_increment;
+  logic [  NUM_COUNTS-1:0] count_clear;
 
   assign write_access = bus_regs_valid & bus_regs_write;
   assign status_event = {
@@ -77,6 +78,15 @@ module cw_ctrl_regs_formal_checker
   assign count_increment = {
     chan_ctrl_reacquire, chan_ctrl_lock_loss, chan_ctrl_agc_saturation, chan_ctrl_input_saturation
   };
+
+  // In Verilator a signal declared in a generate loop has one past value for all instances of the loop, so
+  // a property that reads it one edge later can see the value of another instance. The clears are therefore
+  // a vector outside the loop, which the properties index.
+  always_comb begin
+    for (int unsigned index = 0; index < NUM_COUNTS; index++) begin
+      count_clear[index] = write_access && bus_regs_offset == CountOffset[index];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,24 +170,22 @@ module cw_ctrl_regs_formal_checker
 
   // Saturating counters against a clear in the same cycle
   for (genvar index = 0; index < NUM_COUNTS; index++) begin : g_count
-    logic count_clear;
-
-    assign count_clear = write_access && bus_regs_offset == CountOffset[index];
-
     CountRead :
     assert property (bus_regs_offset == CountOffset[index] |-> regs_bus_read_data == count_q[index]);
 
     CountClear :
-    assert property (count_clear |=> count_q[index] == DATA_WIDTH'($past(count_increment[index])));
+    assert property (count_clear[index] |=> count_q[index] == DATA_WIDTH'($past(
+        count_increment[index]
+    )));
 
     CountIncrement :
-    assert property (!count_clear && count_increment[index] && count_q[index] != CountFull
+    assert property (!count_clear[index] && count_increment[index] && count_q[index] != CountFull
       |=> count_q[index] == $past(
         count_q[index]
     ) + 1'b1);
 
     CountHold :
-    assert property (!count_clear && (!count_increment[index] || count_q[index] == CountFull)
+    assert property (!count_clear[index] && (!count_increment[index] || count_q[index] == CountFull)
       |=> $stable(
         count_q[index]
     ));

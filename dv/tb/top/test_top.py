@@ -74,6 +74,7 @@ TESTS = [
     ("top_ctrl_tests", "apply_at_last_core_edge", 115),
     ("top_ctrl_tests", "pcmfm_tables_apply_without_flush", 116),
     ("top_ctrl_tests", "artm_acq_apply_flushing", 117),
+    ("top_ctrl_tests", "count_clear_beside_other_counts", 118),
     ("top_artm_tests", "artm_bit_identical_8_sps", 201),
     ("top_artm_tests", "artm_bit_identical_4_sps", 202),
     ("top_artm_tests", "artm_lock_from_random_start", 203),

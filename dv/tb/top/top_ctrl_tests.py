@@ -111,6 +111,32 @@ async def table_registers(dut):
 
 @cocotb.test()
 @recorded
+async def count_clear_beside_other_counts(dut):
+    """A write of 0 to INPUT_SAT_COUNT clears that counter alone, and AGC_SAT_COUNT keeps its count."""
+    env = TopEnv(dut, SEED)
+    config = fixed_settings.open_loop(stimulus.channel_config()).copy(
+        agc_gain_init=env.regs.CW_AGC_GAIN_INIT_RESET)
+    words = [fixed_common.pack_axis_word(-2048, 0)]
+    result = stimulus.model(words, config)
+    counts = {"INPUT_SAT_COUNT": result.input_saturations, "AGC_SAT_COUNT": result.agc_saturations}
+    assert counts == {"INPUT_SAT_COUNT": 1, "AGC_SAT_COUNT": 1}, f"the model counts {counts} for I = -2048"
+    await env.start(config, stimulus.coefficient_image())
+    env.source.send(words)
+    await env.bench.wait_for(lambda: env.source.done, 200, "the beat being taken")
+    await env.bench.cycles(40)
+    seen = {name: await env.read(name) for name in counts}
+    assert seen == counts, f"counters read {seen} after the beat, expected {counts}"
+
+    # The clear of one counter leaves the other
+    clear = await env.write("INPUT_SAT_COUNT", 0)
+    counts["INPUT_SAT_COUNT"] = 0
+    seen = {name: await env.read(name) for name in counts}
+    log(dut, f"INPUT_SAT_COUNT cleared at edge {clear.completion_edge}, counters read {seen}")
+    assert seen == counts, f"counters read {seen} after the clear of INPUT_SAT_COUNT, expected {counts}"
+
+
+@cocotb.test()
+@recorded
 async def artm_acq_apply_flushing(dut):
     """A waiting APPLY flushes when ARTM_ACQ.ENABLE changes, in every mode, and not for the other fields of the
     ARTM acquisition. The input stops so that each snapshot waits, and a soft reset copies it."""
