@@ -44,7 +44,11 @@ copied to ``dv/test_times.tsv``. A stale file costs time and nothing else.
 
 Each checker is armed by ``rtl/sva/cw_checker_arm.sv`` at the first rising clock edge after time zero at
 which its ``rst_n`` is low, so a reset of one clock edge is enough. Checks of the outputs during reset
-start at the next edge. A reset that is low from time zero has no falling edge in simulation, so a flop on a
+start at the next edge. Every later reset disarms the other checks at once, and the first rising edge after
+it arms them again for the edge after that. The reset of a channel core can start and end while the core
+clock is stopped, and because ``disable iff`` is evaluated only at clock edges, a check at the first edge
+after such a reset would compare with values from before it (``$past``, ``$stable`` or the antecedent of
+``|=>``). A reset that is low from time zero has no falling edge in simulation, so a flop on a
 gated clock clears only when its gate is open during reset. The output buffer opens its control clock while
 ``rst_n`` is low, and the register bank opens its gates one edge into a block reset, which the reset
 synchronizer holds for at least two edges.
@@ -649,6 +653,12 @@ else is tested at the top level.
        value in OFF. The read after ``rst_n`` starts in the first cycle out of reset and completes at the fourth
        edge with ``rst_n`` high. Every run is checked against the model of a channel started from reset, and
        channel 0 keeps its trellis through the channel resets.
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[core_resets_with_clock_stopped]``
+     - SOQPSK-TG in traffic, three times POWER to HOLD, a soft reset and RUN, then HOLD, OFF, HOLD and RUN, each
+       after 150 bits and a few cycles later each time. Every core reset starts and ends with the core clock
+       stopped, and no checker may compare across it. Every run against the model of a core started from
+       reset, the last one whole.
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[mode_and_depth_changes_live]``
      - one running channel taken by live APPLYs from SOQPSK-MIL at 4 samples per symbol to ARTM at 8, to

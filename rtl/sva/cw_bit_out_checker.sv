@@ -18,12 +18,21 @@ module cw_bit_out_checker
 );
 
   logic armed;
+  logic armed_in_reset;
   logic checks_on;
 
   cw_checker_arm u_arm (
       .clk  (clk),
       .rst_n(rst_n),
       .armed(armed)
+  );
+
+  cw_checker_arm #(
+      .CLEAR_BY_RESET(1'b0)
+  ) u_arm_in_reset (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed_in_reset)
   );
 
   assign checks_on = rst_n & armed;
@@ -148,7 +157,7 @@ module cw_bit_out_checker
 
   // Traced-symbol handshake
   NoReadyInReset :
-  assert property (@(posedge clk) disable iff (!armed) !rst_n |-> !surv_bitout_ready);
+  assert property (@(posedge clk) disable iff (!armed_in_reset) !rst_n |-> !surv_bitout_ready);
 
   InputHeldUntilTaken :
   assert property (@(posedge clk) disable iff (!checks_on)

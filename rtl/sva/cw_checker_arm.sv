@@ -24,7 +24,9 @@ package cw_coverage_start_pkg;
 endpackage
 /* verilator lint_on DECLFILENAME */
 
-module cw_checker_arm (
+module cw_checker_arm #(
+    parameter bit CLEAR_BY_RESET = 1'b1
+) (
     input  logic clk,
     input  logic rst_n,
     output logic armed
@@ -33,8 +35,8 @@ module cw_checker_arm (
   // Flops start random in simulation, so the checks wait for a rising clock edge with rst_n low, which
   // resets every flop on a free clock. Verilator can report a clock edge at time zero that not every
   // flop sees, so an edge at time zero does not count. The flag that the checks read changes on the
-  // next falling edge, never at an edge where the checks sample. The flags have no reset of their own
-  // and need their declared start values.
+  // next falling edge, never at an edge where the checks sample. Both flags start from their declared
+  // values, because reset_seen has no reset.
   /* verilator lint_off PROCASSINIT */
   logic reset_seen = 1'b0;
   logic armed_q = 1'b0;
@@ -46,8 +48,32 @@ module cw_checker_arm (
     end
   end
 
-  always @(negedge clk) begin
-    armed_q <= reset_seen;
+  // A reset of a gated clock domain can start and end while its clock is stopped, and disable iff is
+  // evaluated only at clock edges. The first edge after such a reset would then compare with values from
+  // before it ($past, $stable, the antecedent of |=>), so every reset disarms the checks at once, and the
+  // first edge after it arms them for the next edge. Checks of the values in reset take CLEAR_BY_RESET 0.
+  if (CLEAR_BY_RESET) begin : g_clear_by_reset
+    logic edge_since_reset_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        edge_since_reset_q <= 1'b0;
+      end else begin
+        edge_since_reset_q <= 1'b1;
+      end
+    end
+
+    always @(negedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        armed_q <= 1'b0;
+      end else begin
+        armed_q <= reset_seen & edge_since_reset_q;
+      end
+    end
+  end else begin : g_keep_through_reset
+    always @(negedge clk) begin
+      armed_q <= reset_seen;
+    end
   end
 
   assign armed = armed_q;

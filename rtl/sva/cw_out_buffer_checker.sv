@@ -25,6 +25,7 @@ module cw_out_buffer_checker
 );
 
   logic armed;
+  logic armed_in_reset;
   logic checks_on;
 
   cw_checker_arm u_arm (
@@ -33,11 +34,19 @@ module cw_out_buffer_checker
       .armed(armed)
   );
 
+  cw_checker_arm #(
+      .CLEAR_BY_RESET(1'b0)
+  ) u_arm_in_reset (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed_in_reset)
+  );
+
   assign checks_on = rst_n & armed;
 
   // AXI4-Stream output
   NoValidInReset :
-  assert property (@(posedge clk) disable iff (!armed) !rst_n |-> !m_axis_tvalid);
+  assert property (@(posedge clk) disable iff (!armed_in_reset) !rst_n |-> !m_axis_tvalid);
 
   ValidKnown :
   assert property (@(posedge clk) disable iff (!checks_on) !$isunknown(m_axis_tvalid));

@@ -8,10 +8,21 @@ module cw_sram_1p_formal_checker #(
     input logic [WIDTH-1:0] read_data
 );
 
+  logic armed;
+  logic checks_on;
+
+  cw_checker_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  assign checks_on = rst_n & armed;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!checks_on);
 
   // Read data holds through idle cycles
   ReadDataHolds :

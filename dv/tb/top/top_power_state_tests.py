@@ -18,6 +18,9 @@ SEED = int(os.environ.get("CW_TEST_SEED", "1"))
 # 480 MHz over 80 Msample/s
 REAL_TIME_PERIOD = 6
 
+# Cycles spent in each state with the core clock stopped
+STOPPED_CYCLES = 200
+
 # Flops of the channel core that must stay still while its clock is stopped or its core is in reset
 CORE_FLOPS = (
     "u_ingress.meter_index_q",
@@ -641,6 +644,77 @@ async def each_reset_in_traffic(dut):
     outcome, _ = await env.drain_and_compare(lambda words: stimulus.model(words, config), after_edge=reset_edge,
                                              channel=neighbour, label="neighbour after rst_n: ")
     log(dut, f"neighbour: {before.matched} bits identical before rst_n and {outcome.matched} after")
+
+
+async def hold_until_stopped(env, polls=20, spacing=20):
+    """POWER to HOLD, then STATE polled until the core clock has stopped. Returns the edge of the write."""
+    edge = await env.set_power(env.regs.CW_POWER_HOLD)
+    for _ in range(polls):
+        if not await env.read("STATE") & env.regs.CW_STATE_CORE_CLOCK_MASK:
+            return edge
+        await env.bench.cycles(spacing)
+    raise AssertionError(f"core clock still running {polls * spacing} cycles after HOLD at edge {edge}")
+
+
+async def soft_reset_in_hold(env):
+    hold_edge = await hold_until_stopped(env)
+    reset_edge = await env.soft_reset()
+    await env.bench.cycles(STOPPED_CYCLES)
+    run_edge = await env.set_power(env.regs.CW_POWER_RUN)
+    return reset_edge, f"HOLD at edge {hold_edge}, soft reset at edge {reset_edge}, RUN at edge {run_edge}"
+
+
+async def off_between_holds(env):
+    hold_edge = await hold_until_stopped(env)
+    off_edge = await env.set_power(env.regs.CW_POWER_OFF)
+    await env.bench.cycles(STOPPED_CYCLES)
+    second_hold_edge = await env.set_power(env.regs.CW_POWER_HOLD)
+    await env.bench.cycles(STOPPED_CYCLES)
+    run_edge = await env.set_power(env.regs.CW_POWER_RUN)
+    return off_edge, f"HOLD at edge {hold_edge}, OFF at edge {off_edge}, HOLD at edge {second_hold_edge}, " \
+                     f"RUN at edge {run_edge}"
+
+
+@cocotb.test()
+@recorded
+async def core_resets_with_clock_stopped(dut):
+    """A soft reset in HOLD, and OFF between two HOLDs, reset the core while its clock is stopped. From RUN on
+    the channel runs as a fresh core. The soft reset is repeated so that the clock stops at different points
+    of the pipeline."""
+    env = TopEnv(dut, SEED)
+    source = env.source
+    config = stimulus.quick_lock_config(MODE_SOQPSK_TG)
+    signal = stimulus.soqpsk_signal(900, SEED, mode=waveforms.SOQPSK_TG, ebn0_db=20, frequency_offset=0.001)
+    await env.start(config, stimulus.coefficient_image())
+    source.send(signal.words)
+
+    # Each sequence after 150 bits of the run before it, moved by a few cycles each time
+    steps = [("soft reset in HOLD", soft_reset_in_hold)] * 3 + [("OFF between two HOLDs", off_between_holds)]
+    resets = []
+    run_start = 0
+    for delay, (name, step) in enumerate(steps):
+        await env.bench.wait_for(lambda: len([b for b in env.sink.beats if b.edge > run_start]) > 150, 200_000,
+                                 f"150 bits before the {name}")
+        await env.bench.cycles(1 + delay)
+        edge, text = await step(env)
+        log(dut, text)
+        resets.append((name, edge))
+        run_start = edge
+    await env.run_until_quiet()
+
+    # The runs cut short by a reset, then the last run whole, each against a core started from reset
+    starts = [0] + [edge for _, edge in resets]
+    remaining = env.sink.beats
+    for (name, edge), start in zip(resets, starts):
+        beats, remaining = split_at_reset(remaining, edge)
+        result = stimulus.model(source.accepted_words(after_edge=start - 1, up_to_edge=edge - 1), config)
+        outcome = scoreboard.compare(beats, result, label=f"before the {name} at edge {edge}: ")
+        log(dut, f"{outcome.matched} bits identical before the {name} at edge {edge}, model {len(result.bits)}")
+        assert outcome.matched > 100, f"only {outcome.matched} bits before the {name} at edge {edge}"
+    result = stimulus.model(source.accepted_words(after_edge=starts[-1] - 1), config)
+    outcome = scoreboard.compare(remaining, result, label="after the last RUN: ")
+    scoreboard.check_count(outcome.matched, 0, result, label="after the last RUN: ")
+    log(dut, f"{outcome.matched} bits identical after the last RUN, model {len(result.bits)}")
 
 
 def control_flops_not_reset(dut, channel):
