@@ -437,7 +437,8 @@ The counters saturate at 0xFFFFFFFF. A write of any value clears a counter.
 
 Coefficient word ``w`` is at channel offset ``0x800 + 4 * w``, and slot ``k`` holds words ``16 * k`` to
 ``16 * k + 15`` (the slot layout is in :doc:`numerics`, "Matched-filter bank"). The RAM contents are not
-changed by any reset and are undefined after power-up.
+changed by any reset and are undefined after power-up. A coefficient write in progress when ``rst_n`` falls is
+either done as issued or not done at all, and it never changes another word.
 
 STATUS bits
 ~~~~~~~~~~~

@@ -331,7 +331,14 @@ else is tested at the top level.
      - what it checks
      - target measured
    * - ``dv/tb/wrappers/test_wrappers.py``
-     - RAM wrapper against a Python dictionary for both macro sizes, reset synchronizer release
+     - RAM wrapper against a Python dictionary for both macro sizes, accesses made while the reset is low
+       complete, reset synchronizer release
+     - 
+   * - ``dv/tb/coef_ram/test_coef_ram.py``
+     - control unit and one coefficient RAM. ``rst_n`` falls at five points of the cycle in which an APB write
+       is at the RAM, and once in the cycle before it. The chip enable, write enable, address and write data
+       of the RAM hold until the next rising edge, the write is done as issued (or, in the cycle before, not
+       issued), and a read-back of all 256 words finds no other word changed
      - 
    * - ``dv/tb/front/test_front.py``
      - ingress, AGC and NCO chained against an independent implementation: DC removal, gain updates and clamps (crossed limits among them, where the maximum wins), subsampling, FLL pull-in, discriminator steps beside the FLL and in saturation, phase steps, meter spacing, in-flight bound, holds for late events and for room, the loop delay of each mode and its changes at epochs, index wrap

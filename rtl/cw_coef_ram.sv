@@ -1,7 +1,8 @@
 // Coefficient RAM of one channel and its arbiter between pulse-cache loads and the APB port, on the
 // block reset. The winner of each cycle is registered into the RAM access of the next cycle. A load keeps
 // the RAM for up to LOAD_WORDS_MAX consecutive reads and an APB request waiting then takes the next
-// cycle, so an APB access is done at most LOAD_WORDS_MAX + 2 cycles after its request rises.
+// cycle, so an APB access is done at most LOAD_WORDS_MAX + 2 cycles after its request rises. No reset
+// reaches the RAM pins between clock edges, so an access in flight when rst_n falls completes as issued.
 module cw_coef_ram
   import cw_pkg::*;
 #(
@@ -55,9 +56,10 @@ module cw_coef_ram
   assign grant_load = load_request & coef_mf_read_ready;
   assign grant_apb = apb_waiting & !grant_load;
 
-  // Always-on logic, clocked only while a requester is active or an access is in flight
+  // Always-on logic, clocked only while a requester is active or an access is in flight. The clock also
+  // runs while rst_n is low, which clears the access flops at the next edge, from X at power-up too.
   assign port_active = ctrl_coef_request | load_request | access_q | load_data_q | apb_done_q |
-      (burst_count_q != '0);
+      (burst_count_q != '0) | !rst_n;
 
   cw_clock_gate u_port_clock_gate (
       .clk_i        (clk),
@@ -69,8 +71,6 @@ module cw_coef_ram
   always_ff @(posedge port_clk or negedge rst_n) begin
     if (!rst_n) begin
       burst_count_q <= '0;
-      access_q <= 1'b0;
-      access_apb_q <= 1'b0;
       load_data_q <= 1'b0;
       apb_done_q <= 1'b0;
     end else begin
@@ -79,10 +79,20 @@ module cw_coef_ram
       end else if (!burst_full) begin
         burst_count_q <= burst_count_q + 1'b1;
       end
+      load_data_q <= access_q & !access_apb_q;
+      apb_done_q  <= access_apb_q;
+    end
+  end
+
+  // The access flops drive the RAM enable and the address select, so their reset takes effect at an edge.
+  // An asynchronous clear would arrive at the macro between edges, over its own branch of the reset tree.
+  always_ff @(posedge port_clk) begin
+    if (!rst_n) begin
+      access_q <= 1'b0;
+      access_apb_q <= 1'b0;
+    end else begin
       access_q <= grant_load | grant_apb;
       access_apb_q <= grant_apb;
-      load_data_q <= access_q & !access_apb_q;
-      apb_done_q <= access_apb_q;
     end
   end
 
@@ -93,7 +103,8 @@ module cw_coef_ram
   end
 
   // RAM
-  // The APB fields come straight from the control unit, which holds them until done.
+  // The APB fields come straight from the control unit, which holds them until done and clears none of
+  // them asynchronously.
 
   assign ram_address = access_apb_q ? ctrl_coef_address : load_address_q;
 

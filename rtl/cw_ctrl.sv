@@ -311,13 +311,21 @@ module cw_ctrl
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // These drive the RAM pins of an access in flight, so no reset may change them between clock edges. The
+  // write flag takes rst_n as a synchronous clear, which the lint waiver allows, and address and data have
+  // no reset.
+  /* verilator lint_off SYNCASYNCNET */
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
-      coef_write_q      <= 1'b0;
-      coef_address_q    <= '0;
-      coef_write_data_q <= '0;
+      coef_write_q <= 1'b0;
     end else if (coef_start) begin
-      coef_write_q      <= apb_pwrite;
+      coef_write_q <= apb_pwrite;
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
+  always_ff @(posedge clk) begin
+    if (coef_start) begin
       coef_address_q    <= word_offset[CW_COEF_ADDR_WIDTH-1:0];
       coef_write_data_q <= apb_pwdata;
     end

@@ -1,14 +1,18 @@
 // Single-port RAM wrapper. The array and its read register sit behind their own clock gate,
 // which opens only in cycles with an access, so an idle RAM does not toggle. Read data appears
 // in the cycle after a read access and holds until the next access. The ASAP7 build maps the
-// two sizes the design uses to fakeram macros and stops at elaboration on any other size.
+// two sizes the design uses to fakeram macros and stops at elaboration on any other size. The caller
+// keeps chip_select low in reset, and an access issued before a reset completes as issued.
 module cw_sram_1p #(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned WIDTH = 32,
     localparam int unsigned ADDRESS_WIDTH = $clog2(DEPTH)
 ) (
     input  logic                     clk,
+    // Reset of the bound checkers only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                     rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     chip_select,
     input  logic                     write_enable,
     input  logic [ADDRESS_WIDTH-1:0] address,
@@ -23,8 +27,9 @@ module cw_sram_1p #(
     $error("cw_sram_1p needs a depth of at least 2, not %0d", DEPTH);
   end
 
-  // No access while in reset
-  assign array_access = chip_select & rst_n;
+  // The enable and every macro pin come straight from the caller's flops, so they change only at clock
+  // edges. A reset gate here would cut a write between edges.
+  assign array_access = chip_select;
 
   cw_clock_gate u_clock_gate (
       .clk_i        (clk),

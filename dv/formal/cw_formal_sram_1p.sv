@@ -25,7 +25,7 @@ module cw_sram_1p #(
   logic [ADDRESS_WIDTH-1:0] free_address;
   logic                     access;
 
-  assign access = chip_select & rst_n;
+  assign access = chip_select;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

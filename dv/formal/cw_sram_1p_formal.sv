@@ -30,7 +30,7 @@ module cw_sram_1p_formal #(
   // The array clock against clk, with no constraint on when clk or any input changes
   cw_formal_gated_clock u_gated_clock (
       .clk      (clk),
-      .enable   (chip_select & rst_n),
+      .enable   (chip_select),
       .gated_clk(u_dut.array_clk)
   );
 
@@ -42,7 +42,7 @@ module cw_sram_1p_formal #(
   always_ff @(posedge clk) begin
     started          <= 1'b1;
     read_data_prev_q <= read_data;
-    access_q         <= chip_select & rst_n;
+    access_q         <= chip_select;
   end
 
   always_comb begin

@@ -96,6 +96,11 @@ module cw_coef_ram_checker
   ApbDoneAfterAccess :
   assert property (@(posedge clk) disable iff (!checks_on) coef_ctrl_done == $past(access_apb_q));
 
+  // The access flops clear at the first edge in reset and issue nothing while it lasts, so an access in
+  // flight when rst_n falls is the last one
+  AccessEndsInReset :
+  assert property (@(posedge clk) disable iff (!armed) !rst_n |=> !access_q && !access_apb_q);
+
   StrobesKnown :
   assert property (@(posedge clk) disable iff (!checks_on) !$isunknown(
       {coef_ctrl_done, coef_mf_read_ready, coef_mf_read_valid}

@@ -22,15 +22,12 @@ module cw_sram_1p_checker #(
 
   assign checks_on = rst_n & armed;
 
-  // Gated clock edge count
+  // Gated clock edge count. It has no reset because an access issued before a reset completes in it, and
+  // the edge checks below stay on through the reset. Only differences of the count are compared.
   logic [1:0] array_clk_count_q;
 
-  always_ff @(posedge array_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      array_clk_count_q <= '0;
-    end else begin
-      array_clk_count_q <= array_clk_count_q + 2'd1;
-    end
+  always_ff @(posedge array_clk) begin
+    array_clk_count_q <= array_clk_count_q + 2'd1;
   end
 
   default clocking @(posedge clk);
@@ -45,12 +42,14 @@ module cw_sram_1p_checker #(
   AddressInRange :
   assert property (chip_select |-> {1'b0, address} < (ADDRESS_WIDTH + 1)'(DEPTH));
 
-  // One gated edge per access cycle and none in idle cycles
+  // One gated edge per access cycle and none in idle cycles, in reset too
   ArrayClockOnAccess :
-  assert property (chip_select |=> array_clk_count_q == $past(array_clk_count_q) + 2'd1);
+  assert property (disable iff (!armed) chip_select |=> array_clk_count_q == $past(
+      array_clk_count_q
+  ) + 2'd1);
 
   ArrayClockIdle :
-  assert property (!chip_select |=> $stable(array_clk_count_q));
+  assert property (disable iff (!armed) !chip_select |=> $stable(array_clk_count_q));
 
 endmodule
 
