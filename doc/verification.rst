@@ -652,6 +652,12 @@ else is tested at the top level.
        edge with ``rst_n`` high. Every run is checked against the model of a channel started from reset, and
        channel 0 keeps its trellis through the channel resets.
      - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[late_core_clear_not_counted]``
+     - a soft reset in RUN and then OFF on an idle channel, each with the event flops of the core (input and
+       AGC saturation, input stall, lock loss, reacquisition, locked, bit output valid) set again in the cycle
+       after the reset request, as a late clear from the reset tree would leave them. STATUS, the four counters
+       and DROP_COUNT stay 0 and STATE reads FREQ_ACQ
+     - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[mode_and_depth_changes_live]``
      - one running channel taken by live APPLYs from SOQPSK-MIL at 4 samples per symbol to ARTM at 8, to
        PCM/FM at 4 with the short windows and to SOQPSK-TG at 4 (the input switches waveform at about the same

@@ -2,7 +2,9 @@
 // and the always-on part (coefficient RAM, output buffer, power control) on the free clock and the block
 // reset. OFF and HOLD stop the core clock, and HOLD first lets a running cache load finish so the coefficient
 // RAM is never left busy. Pulses leaving the core are qualified with the core clock enable, because a core
-// flop frozen by the gate would otherwise repeat its last value every cycle.
+// flop frozen by the gate would otherwise repeat its last value every cycle. Every core value that reaches an
+// always-on flop is also masked with the synchronous core_in_reset, because the core's own clear lands during
+// the cycle after the reset request over untimed arcs.
 module cw_channel
   import cw_pkg::*;
   import cw_trellis_pkg::*;
@@ -46,6 +48,7 @@ module cw_channel
   logic core_clk;
   logic [1:0] core_release_q;
   logic core_in_reset;
+  logic core_outputs_live;
   logic core_clock_enable_q;
   logic run_q;
   logic ingress_enable;
@@ -174,6 +177,7 @@ module cw_channel
   logic surv_bitout_block_last;
   logic bitout_outbuf_valid;
   cw_out_entry_t bitout_outbuf_entry;
+  logic chan_outbuf_valid;
 
   // Epoch tracking
   logic epoch_wait_q;
@@ -204,6 +208,9 @@ module cw_channel
 
   assign core_in_reset = ctrl_chan_core_reset | ~core_release_q[1];
 
+  // Core pulses count only on a core edge and out of reset
+  assign core_outputs_live = core_clock_enable_q & ~core_in_reset;
+
   // Core clock. HOLD keeps it running while a cache load is busy, and a load that starts on the last edge
   // before the gate closes reopens it a cycle later. The enable resets to 1 so the core sees edges during
   // the block reset, which also covers a simulated reset that starts low with no falling edge.
@@ -212,7 +219,7 @@ module cw_channel
       core_clock_enable_q <= 1'b1;
     end else begin
       core_clock_enable_q <= ctrl_chan_power == CW_POWER_RUN
-          || (ctrl_chan_power == CW_POWER_HOLD && mf_ctrl_load_busy);
+          || (ctrl_chan_power == CW_POWER_HOLD && mf_ctrl_load_busy && !core_in_reset);
     end
   end
 
@@ -232,7 +239,8 @@ module cw_channel
     end
   end
 
-  assign ingress_enable = run_q & core_clock_enable_q;
+  // run_q still reads 1 in the first cycle of a core reset, when the ingress clear has not yet landed
+  assign ingress_enable = run_q & core_outputs_live;
 
   // An APPLY waits through HOLD. The core clock can run on there, for a cache load or one last edge after the
   // write, and samples still in the core must not take the pending set.
@@ -341,7 +349,7 @@ module cw_channel
   cw_coef_ram u_coef_ram (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .core_rst_n          (~core_in_reset),
+      .core_in_reset       (core_in_reset),
       .ctrl_coef_request   (ctrl_coef_request),
       .ctrl_coef_write     (ctrl_coef_write),
       .ctrl_coef_address   (ctrl_coef_address),
@@ -542,11 +550,13 @@ module cw_channel
       .bitout_outbuf_entry   (bitout_outbuf_entry)
   );
 
+  assign chan_outbuf_valid = bitout_outbuf_valid & core_outputs_live;
+
   cw_out_buffer u_out_buffer (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .chan_reset            (core_in_reset),
-      .bitout_outbuf_valid   (bitout_outbuf_valid & core_clock_enable_q),
+      .bitout_outbuf_valid   (chan_outbuf_valid),
       .bitout_outbuf_entry   (bitout_outbuf_entry),
       .ctrl_outbuf_drop_clear(ctrl_chan_drop_clear),
       .outbuf_ctrl_drop_count(chan_ctrl_status.drop_count),
@@ -584,23 +594,23 @@ module cw_channel
     end
   end
 
-  // Towards the control unit
+  // Towards the control unit. In reset the core values read as the core's reset values.
   assign chan_ctrl_status.core_in_reset = core_in_reset;
   assign chan_ctrl_status.core_clock = core_clock_enable_q;
-  assign chan_ctrl_status.apply_take = interp_ctrl_apply_take & core_clock_enable_q;
+  assign chan_ctrl_status.apply_take = interp_ctrl_apply_take & core_outputs_live;
   assign chan_ctrl_status.epoch_symbol = interp_ingress_symbol.count;
-  assign chan_ctrl_status.epoch_done = epoch_done_q & core_clock_enable_q;
-  assign chan_ctrl_status.seq_state = seq_ctrl_state;
-  assign chan_ctrl_status.locked = seq_ctrl_locked;
-  assign chan_ctrl_status.parity = seq_ctrl_parity;
-  assign chan_ctrl_status.agc_gain = agc_ctrl_gain;
-  assign chan_ctrl_status.fll_frequency = freq_ctrl_fll_frequency;
-  assign chan_ctrl_status.ebn0 = CW_EBN0_WIDTH'(seq_ctrl_ebn0);
-  assign chan_ctrl_status.input_stall = ingress_ctrl_input_stall & core_clock_enable_q;
-  assign chan_ctrl_status.input_saturation = ingress_ctrl_input_saturation & core_clock_enable_q;
-  assign chan_ctrl_status.agc_saturation = agc_ctrl_output_saturation & core_clock_enable_q;
-  assign chan_ctrl_status.lock_loss = seq_ctrl_lock_loss & core_clock_enable_q;
-  assign chan_ctrl_status.reacquire = seq_ctrl_reacquire & core_clock_enable_q;
-  assign chan_ctrl_status.artm_est_result = seq_ctrl_artm_est_result;
+  assign chan_ctrl_status.epoch_done = epoch_done_q & core_outputs_live;
+  assign chan_ctrl_status.seq_state = core_in_reset ? CW_SEQ_FREQ_ACQ : seq_ctrl_state;
+  assign chan_ctrl_status.locked = seq_ctrl_locked & ~core_in_reset;
+  assign chan_ctrl_status.parity = seq_ctrl_parity & ~core_in_reset;
+  assign chan_ctrl_status.agc_gain = core_in_reset ? '0 : agc_ctrl_gain;
+  assign chan_ctrl_status.fll_frequency = core_in_reset ? '0 : freq_ctrl_fll_frequency;
+  assign chan_ctrl_status.ebn0 = core_in_reset ? '0 : CW_EBN0_WIDTH'(seq_ctrl_ebn0);
+  assign chan_ctrl_status.input_stall = ingress_ctrl_input_stall & core_outputs_live;
+  assign chan_ctrl_status.input_saturation = ingress_ctrl_input_saturation & core_outputs_live;
+  assign chan_ctrl_status.agc_saturation = agc_ctrl_output_saturation & core_outputs_live;
+  assign chan_ctrl_status.lock_loss = seq_ctrl_lock_loss & core_outputs_live;
+  assign chan_ctrl_status.reacquire = seq_ctrl_reacquire & core_outputs_live;
+  assign chan_ctrl_status.artm_est_result = core_in_reset ? '0 : seq_ctrl_artm_est_result;
 
 endmodule

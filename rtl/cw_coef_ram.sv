@@ -10,7 +10,7 @@ module cw_coef_ram
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
-    input  logic                          core_rst_n,
+    input  logic                          core_in_reset,
     input  logic                          ctrl_coef_request,
     input  logic                          ctrl_coef_write,
     input  logic [CW_COEF_ADDR_WIDTH-1:0] ctrl_coef_address,
@@ -47,12 +47,12 @@ module cw_coef_ram
 
   // Arbitration
 
-  assign load_request = mf_coef_read_request & core_rst_n;
+  assign load_request = mf_coef_read_request & !core_in_reset;
   assign apb_waiting = ctrl_coef_request & !access_apb_q & !apb_done_q;
   // A load is never longer than LOAD_WORDS_MAX reads, so the cut only bites when a load is frozen by a
   // stopped core clock. It keeps the APB bound even then.
   assign burst_full = burst_count_q == BURST_WIDTH'(LOAD_WORDS_MAX);
-  assign coef_mf_read_ready = core_rst_n & !(apb_waiting & burst_full);
+  assign coef_mf_read_ready = !core_in_reset & !(apb_waiting & burst_full);
   assign grant_load = load_request & coef_mf_read_ready;
   assign grant_apb = apb_waiting & !grant_load;
 

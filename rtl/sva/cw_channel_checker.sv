@@ -21,7 +21,13 @@ module cw_channel_checker
 
     input logic chan_ctrl_apply_take,
     input logic ctrl_chan_apply_pending,
-    input logic chan_ctrl_epoch_done
+    input logic chan_ctrl_epoch_done,
+
+    // Only the fields that come from the core are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cw_chan_status_t chan_ctrl_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic            chan_outbuf_valid
 );
 
   logic armed;
@@ -108,6 +114,33 @@ module cw_channel_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     core_in_reset |-> !chan_ctrl_apply_take && !chan_ctrl_epoch_done);
 
+  // The always-on side sees the core's reset values from the edge that requests the reset, whatever the core
+  // flops still show in that cycle
+  logic [5:0] core_events;
+
+  assign core_events = {
+    chan_ctrl_status.input_stall,
+    chan_ctrl_status.input_saturation,
+    chan_ctrl_status.agc_saturation,
+    chan_ctrl_status.lock_loss,
+    chan_ctrl_status.reacquire,
+    chan_outbuf_valid
+  };
+
+  CoreEventsMaskedInReset :
+  assert property (@(posedge clk) disable iff (!checks_on) core_in_reset |-> core_events == '0);
+
+  CoreValuesMaskedInReset :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    core_in_reset |-> chan_ctrl_status.seq_state == CW_SEQ_FREQ_ACQ && !chan_ctrl_status.locked
+        && !chan_ctrl_status.parity && chan_ctrl_status.agc_gain == '0
+        && chan_ctrl_status.fll_frequency == '0 && chan_ctrl_status.ebn0 == '0
+        && chan_ctrl_status.artm_est_result == '0);
+
+  ClockStopsInResetOutsideRun :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    core_in_reset && ctrl_chan_power != CW_POWER_RUN |=> !core_clock_enable_q);
+
 endmodule
 
 bind cw_channel cw_channel_checker u_cw_channel_checker (
@@ -127,5 +160,7 @@ bind cw_channel cw_channel_checker u_cw_channel_checker (
     .m_axis_tuser           (m_axis_tuser),
     .chan_ctrl_apply_take   (chan_ctrl_status.apply_take),
     .ctrl_chan_apply_pending(ctrl_chan_apply_pending),
-    .chan_ctrl_epoch_done   (chan_ctrl_status.epoch_done)
+    .chan_ctrl_epoch_done   (chan_ctrl_status.epoch_done),
+    .chan_ctrl_status       (chan_ctrl_status),
+    .chan_outbuf_valid      (chan_outbuf_valid)
 );

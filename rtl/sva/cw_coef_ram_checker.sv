@@ -7,7 +7,7 @@ module cw_coef_ram_checker
 ) (
     input logic                          clk,
     input logic                          rst_n,
-    input logic                          core_rst_n,
+    input logic                          core_in_reset,
     input logic                          ctrl_coef_request,
     input logic                          ctrl_coef_write,
     input logic [CW_COEF_ADDR_WIDTH-1:0] ctrl_coef_address,
@@ -79,10 +79,10 @@ module cw_coef_ram_checker
 
   LoadGrantedOnRequest :
   assert property (@(posedge clk) disable iff (!checks_on)
-    grant_load |-> mf_coef_read_request && coef_mf_read_ready && core_rst_n);
+    grant_load |-> mf_coef_read_request && coef_mf_read_ready && !core_in_reset);
 
   NoLoadInCoreReset :
-  assert property (@(posedge clk) disable iff (!checks_on) !core_rst_n |-> !grant_load);
+  assert property (@(posedge clk) disable iff (!checks_on) core_in_reset |-> !grant_load);
 
   BurstBound :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -114,7 +114,7 @@ bind cw_coef_ram cw_coef_ram_checker #(
 ) u_cw_coef_ram_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
-    .core_rst_n          (core_rst_n),
+    .core_in_reset       (core_in_reset),
     .ctrl_coef_request   (ctrl_coef_request),
     .ctrl_coef_write     (ctrl_coef_write),
     .ctrl_coef_address   (ctrl_coef_address),

@@ -76,7 +76,7 @@ module cw_coef_ram_tb
   cw_coef_ram u_coef_ram (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .core_rst_n          (1'b0),
+      .core_in_reset       (1'b1),
       .ctrl_coef_request   (ctrl_coef_request),
       .ctrl_coef_write     (ctrl_coef_write),
       .ctrl_coef_address   (ctrl_coef_address),

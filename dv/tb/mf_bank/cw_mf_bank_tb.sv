@@ -68,7 +68,7 @@ module cw_mf_bank_tb
   cw_coef_ram u_coef_ram (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .core_rst_n          (core_rst_n),
+      .core_in_reset       (!core_rst_n),
       .ctrl_coef_request   (ctrl_coef_request),
       .ctrl_coef_write     (ctrl_coef_write),
       .ctrl_coef_address   (ctrl_coef_address),

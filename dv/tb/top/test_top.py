@@ -103,6 +103,7 @@ TESTS = [
     ("top_power_state_tests", "mode_and_depth_changes_live", 406),
     ("top_power_state_tests", "control_flops_reset_in_off", 408),
     ("top_power_state_tests", "artm_real_time_source_holds", 407),
+    ("top_power_state_tests", "late_core_clear_not_counted", 409),
     ("top_flush_tests", "depth_then_mode_change", 501),
     ("top_flush_tests", "depth_then_reacquisition", 502),
     ("top_flush_tests", "depth_then_parity_retry", 503),

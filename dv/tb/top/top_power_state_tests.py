@@ -680,6 +680,92 @@ async def control_flops_reset_in_off(dut):
     log(dut, f"{len(busy)} control flops held a value in traffic, all were 0 in OFF from edge {off_edge}")
 
 
+class LateClear:
+    """Models a core reset tree whose clear reaches the event flops of the core late. In the cycle after the edge
+    at which the core reset is requested, those flops are set again, as if their clear had not yet landed. The
+    core clock runs through that cycle, so its next edge clears them for good."""
+
+    # Flop and value, each making one event output of the core high
+    FLOPS = (
+        ("u_ingress.dc_valid_s3", 1),
+        ("u_ingress.dc_saturated_s3", 1),
+        ("u_ingress.stall_q", 1),
+        ("u_agc.valid_s", 0b100),
+        ("u_acq_seq.decided_q", 1),
+        ("u_acq_seq.lock_loss_q", 1),
+        ("u_acq_seq.reacquire_q", 1),
+        ("u_acq_seq.locked_q", 1),
+        ("u_bit_out.bitout_outbuf_valid", 1),
+    )
+    OUTPUTS = ("ingress_ctrl_input_saturation", "ingress_ctrl_input_stall", "agc_ctrl_output_saturation",
+               "seq_ctrl_lock_loss", "seq_ctrl_reacquire", "seq_ctrl_locked", "bitout_outbuf_valid")
+
+    def __init__(self, dut, channel):
+        self.dut = dut
+        self.channel = channel
+        self.scope = channel_scope(dut, channel)
+        self.request_before = 0
+        self.edges = []
+        self.cleared = []
+
+    def drive(self, bench):
+        request = int(self.scope.ctrl_chan_core_reset.value)
+        if request and not self.request_before:
+            for path, value in self.FLOPS:
+                handle(self.dut, self.channel, path).value = value
+            # AGC output at full scale
+            self.scope.u_agc.output_s3[0].value = 2047
+            self.edges.append(bench.edge + 1)
+        self.request_before = request
+
+    def sample(self, bench, snapshot):
+        if self.edges and self.edges[-1] == snapshot.edge:
+            low = [name for name in self.OUTPUTS if not int(getattr(self.scope, name).value)]
+            assert not low, f"core outputs {low} not high in the cycle after the reset request"
+            assert int(self.scope.core_in_reset.value), "core_in_reset is low in the cycle after the request"
+        elif self.edges and self.edges[-1] + 1 == snapshot.edge:
+            self.cleared.append([name for name in self.OUTPUTS if int(getattr(self.scope, name).value)])
+
+    def quiet_edges(self, bench):
+        return 0
+
+    def skip(self, edges):
+        pass
+
+
+@cocotb.test()
+@recorded
+async def late_core_clear_not_counted(dut):
+    """A soft reset in RUN and a change from RUN to OFF, each with the event outputs of the core still high in the
+    cycle after the reset request. The always-on side must take the core's reset values from the request on, so
+    no status bit, counter or DROP_COUNT moves."""
+    env = TopEnv(dut, SEED)
+    await env.start()
+    await env.set_power(env.regs.CW_POWER_RUN)
+    await env.bench.cycles(20)
+    late = env.bench.add(LateClear(dut, env.channel))
+    counters = ("INPUT_SAT_COUNT", "AGC_SAT_COUNT", "LOCK_LOSS_COUNT", "REACQ_COUNT", "DROP_COUNT")
+
+    async def check(what):
+        await env.bench.cycles(10)
+        values = {name: await env.read(name) for name in ("STATUS", *counters)}
+        moved = {name: value for name, value in values.items() if value}
+        assert not moved, f"{what}: registers moved {moved}"
+        state = await env.read("STATE")
+        assert env.regs.read_field("STATE", "SEQ", state) == env.regs.CW_SEQ_FREQ_ACQ, f"{what}: STATE {state:#x}"
+
+    await check("before the resets")
+    reset_edge = await env.soft_reset()
+    await check(f"soft reset written at edge {reset_edge}")
+    await env.bench.cycles(10)
+    off_edge = await env.set_power(env.regs.CW_POWER_OFF)
+    await check(f"OFF written at edge {off_edge}")
+
+    assert len(late.edges) == 2, f"the late clear was applied at edges {late.edges}, expected two"
+    assert late.cleared == [[], []], f"core outputs still high after the late clear: {late.cleared}"
+    log(dut, f"event outputs held through the cycles to edges {late.edges}, nothing counted")
+
+
 # Slow configuration
 
 
