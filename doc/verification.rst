@@ -335,7 +335,14 @@ else is tested at the top level.
      - what it checks
      - target measured
    * - ``dv/tb/wrappers/test_wrappers.py``
-     - RAM wrapper against a Python dictionary for both macro sizes, reset synchronizer release
+     - RAM wrapper against a Python dictionary for both macro sizes, accesses made while the reset is low
+       complete, reset synchronizer release
+     - 
+   * - ``dv/tb/coef_ram/test_coef_ram.py``
+     - control unit and one coefficient RAM. ``rst_n`` falls at five points of the cycle in which an APB write
+       is at the RAM, and once in the cycle before it. The chip enable, write enable, address and write data
+       of the RAM hold until the next rising edge, the write is done as issued (or, in the cycle before, not
+       issued), and a read-back of all 256 words finds no other word changed
      - 
    * - ``dv/tb/front/test_front.py``
      - ingress, AGC and NCO chained against an independent implementation: DC removal, gain updates and clamps (crossed limits among them, where the maximum wins), subsampling, FLL pull-in, discriminator steps beside the FLL and in saturation, phase steps, meter spacing, in-flight bound, holds for late events and for room, the loop delay of each mode and its changes at epochs, index wrap
@@ -680,6 +687,12 @@ else is tested at the top level.
        after 150 bits and a few cycles later each time. Every core reset starts and ends with the core clock
        stopped, and no checker may compare across it. Every run against the model of a core started from
        reset, the last one whole.
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[late_core_clear_not_counted]``
+     - a soft reset in RUN and then OFF on an idle channel, each with the event flops of the core (input and
+       AGC saturation, input stall, lock loss, reacquisition, locked, bit output valid) set again in the cycle
+       after the reset request, as a late clear from the reset tree would leave them. STATUS, the four counters
+       and DROP_COUNT stay 0 and STATE reads FREQ_ACQ
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[mode_and_depth_changes_live]``
      - one running channel taken by live APPLYs from SOQPSK-MIL at 4 samples per symbol to ARTM at 8, to
