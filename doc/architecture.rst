@@ -52,7 +52,7 @@ module               job
 ``cw_freq_acq``      NCO with the sine table, derotator, cross-product FLL
 ``cw_interp``        modulo-1 decrementing counter, cubic Farrow interpolator, symbol tags, epoch start
 ``cw_coef_ram``      coefficient RAM (``cw_sram_1p``, 256 x 32) and its APB and cache-load arbiter, always on
-``cw_mf_bank``       interpolant ring, pulse cache, four multipliers, one record per symbol
+``cw_mf_bank``       interpolant ring, pulse and staging caches, four multipliers, one record per symbol
 ``cw_freq_disc``     frequency discriminator on the interpolant stream: prefilter, vectoring CORDIC
                      (``cw_cordic_vectoring``), turn per interpolant phase, FREQ_DISC gain and a step table
                      that the loops read
@@ -83,6 +83,15 @@ pending set ``ctrl_chan_pending_cfg`` (``cw_chan_cfg_t``). A sample-rate unit co
 its own active copy when a sample with ``feedback.epoch_switch`` passes it, and a symbol-rate unit when the
 first record of a new epoch reaches it (the ``epoch`` bit of the tag differs from the one it holds). The
 pending set stays stable until every unit has switched.
+
+The MF bank reads its pulse taps from the coefficient RAM when the epoch starts rather than when it switches.
+In the cycle after ``interp_ctrl_apply_take`` the pending set holds the new set, and the bank reads that set's
+slots into a staging cache, one burst of up to 64 words. When the first record of the epoch reaches the head of
+its queue, the staging cache is copied into the pulse cache in one cycle, and the record waits there if the
+burst is still running. After a core reset the bank loads the pulse cache directly before any record arrives.
+The symbol-rate units take the pending set with their first record after a reset, so ``cw_channel`` keeps a
+pending APPLY from the interpolator until that record has reached the sequencer (``loops_seq_valid``), the last
+of them.
 
 .. list-table::
    :header-rows: 1
@@ -120,7 +129,7 @@ pending set stays stable until every unit has switched.
      - cache-load reads of the coefficient RAM, granted by ready
    * - ``mf_ctrl_load_busy``
      - 1
-     - a cache load is running, so HOLD keeps the core clock on
+     - a cache load is running or about to start, so HOLD keeps the core clock on
    * - ``mf_bm_valid/ready/record``
      - ``cw_mf_record_t``
      - one record per symbol
@@ -174,7 +183,7 @@ pending set stays stable until every unit has switched.
      - APPLY waits for a symbol strobe, and whether the change flushes
    * - ``interp_ctrl_apply_take``
      - 1
-     - the strobe that starts the new epoch
+     - the strobe that starts the new epoch, also to the MF bank, which starts its staging load
    * - ``chan_ctrl_status``
      - ``cw_chan_status_t``
      - status, events and counters of the channel for its register bank. Its ``epoch_done`` field marks

@@ -481,9 +481,19 @@ out under the old mode, and the first bit of the new trellis carries the discont
 Shadow writes after the APPLY write stay in the shadows for the next APPLY, so software can prepare the next
 set while the current one is still pending.
 
+The pulse taps of an epoch are those that the coefficient RAM of the channel holds when the epoch starts, that
+is at the edge at which PENDING falls. The epoch in which the core starts has the taps that the RAM holds when
+the core leaves reset, at ``E + 1`` after the POWER write that starts it and at ``E + 2`` after a SOFT_RESET
+write (``E`` as in "First cycles after a change"). The channel reads them right then, with a pulse-cache load
+of up to 64 words, so a coefficient write issued after the start reaches the matched filters only at the next
+epoch.
+
 The copy depends on the power state:
 
 * In RUN it waits for the next symbol strobe, as above.
+* After the core leaves reset it also waits until symbol 0 has reached every unit of the core, because each
+  unit takes the set the core starts with on symbol 0. The APPLY write is accepted as usual, and EPOCH_SYMBOL
+  gives the symbol that the epoch starts with.
 * In HOLD it waits for the first symbol strobe after the channel is back in RUN.
 * While the channel core is in reset (OFF, a soft reset, or ``rst_n``), the shadows are copied straight into
   the pending set by the APPLY write, and BUSY does not rise. The core leaves reset with the pending set.
@@ -537,7 +547,8 @@ OFF   stopped        held       low               the FIFO is discarded and coun
 
 In HOLD the channel keeps its state, and continues from it when RUN returns. If a pulse-cache load is running
 when HOLD is written, the core clock runs on until the load has read its last word, so the coefficient RAM is
-never left busy. CORE_CLOCK shows when the clock has stopped.
+never left busy. A core that leaves reset in HOLD runs its clock in the same way for the load of its first
+epoch. CORE_CLOCK shows when the clock has stopped.
 
 A soft reset (a write of 1 to SOFT_RESET bit ``c``) resets the core of channel ``c`` in its current power
 state and releases it again. A soft reset in OFF has no effect. OFF and a soft reset do the same to the
@@ -591,13 +602,15 @@ status event and W1C clear of the same bit in one cycle   the bit stays set
 counter increment and clear in one cycle                  the counter holds the increment (1 for a single
                                                           event)
 counter increment at 0xFFFFFFFF                           the counter stays at 0xFFFFFFFF
+coefficient write in progress when an epoch starts or     the write may or may not reach that epoch, and it
+the core leaves reset                                     reaches the next one
 APPLY write while BUSY is 1                               PSLVERR, nothing changes
 APPLY write with a window past interpolant 36             PSLVERR, nothing changes
 shadow write while PENDING is 1                           stays in the shadow for the next APPLY
 POWER or SOFT_RESET write while a beat is on ``s_axis``   the beat stays on the port until TREADY returns
 POWER or SOFT_RESET write while a beat is on ``m_axis``   the beat stays valid until taken
-APB access to a channel in OFF, HOLD or in reset          completes, coefficient accesses without waiting
-                                                          for a load
+APB access to a channel in OFF, HOLD or in reset          completes, a coefficient access waiting only for
+                                                          a load still running in HOLD
 write to an undefined or read-only address                PSLVERR, nothing changes
 write of a reserved code                                  PSLVERR, nothing changes
 write with a byte strobe low                              PSLVERR, nothing changes

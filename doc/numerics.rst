@@ -421,9 +421,9 @@ the interpolant stream and ``c`` the taps of the pulse,
 which is the sampled correlation ``y_k(n)`` of the thesis (equation 3.11) over a window of the pulse. Full
 SOQPSK-MIL pulses start at 0. A truncated pulse starts where its window does, for example the 12-tap SOQPSK-TG
 windows start at interpolant 12 for ``g0`` and the early-late pulse and 10 for ``g1``, so ``y`` of symbol
-``m`` needs interpolants up to ``4*m + 23``. The taps in use are those of the configuration epoch of symbol ``m``, as the cache held them when
-that epoch started. Every epoch reloads the cache, so a RAM write during an epoch reaches the filters at the
-next epoch.
+``m`` needs interpolants up to ``4*m + 23``. The taps in use are those that the coefficient RAM held when the
+configuration epoch of symbol ``m`` started, so a RAM write during an epoch reaches the filters at the next
+epoch. The epoch in which a core starts begins as it leaves reset.
 
 The window limit comes from the 40-entry interpolant ring. The ingress meter lets a sample in only while the
 interpolants held for the oldest waiting symbol, those booked in the interpolator and a margin of 2 for the
@@ -1808,7 +1808,9 @@ Software writes the shadow registers and sets APPLY, which takes a snapshot of t
 symbol strobe the interpolator toggles the epoch bit and tags that symbol ``m_e``, and the control unit copies
 the snapshot into the pending set. The sample-rate units adopt
 the new values at ``A(m_e)`` (the NCO, AGC and DC remover from that sample, the counter from that basepoint),
-and every symbol-rate unit adopts them with the record of symbol ``m_e``. A change of ``mode``,
+and every symbol-rate unit adopts them with the record of symbol ``m_e``. After a core reset every
+symbol-rate unit takes the pending set with record 0, and records 0 to ``m_e - 1`` run with that set (see
+:doc:`interface`, "Configuration epochs"). A change of ``mode``,
 ``counter_step``, ``counter_reciprocal``, ``tap_count``, ``tap_start``, ``mf_shift``, ``traceback_depth``,
 ``parity_offset`` or ``artm_acq_enable`` is a flushing change, so symbol ``m_e`` also carries the flush flag, and a
 change of mode, rate or ``artm_acq_enable`` restarts the sequencer in FREQ_ACQ. ``artm_acq_enable`` restarts in

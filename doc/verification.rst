@@ -340,7 +340,7 @@ else is tested at the top level.
      - every interpolant, phase and tag at 4 samples per symbol +100 ppm (two underflows in one sample), 8 samples per symbol -100 ppm (a symbol longer than 8 samples), 5.3 samples per symbol, counter events, epochs, ARTM parity flips against plain flushes and an epoch that changes the parity offset, reset, and interpolant slips of 1 to 3 with and without a flip at 4 and 8 samples per symbol, some events only a few samples apart (``slips_*``). At 8 samples per symbol some slips arrive while drops of the one before are left, which the channel never does, so that case runs without ``SlipNeverOverlaps`` (with it, the case stops at that assertion). At 4 samples per symbol no slip lands on drops left, and the case passes with the assertion on. The bench also places slips on a basepoint with two interpolants or on the one before it, which then drop both, only the first, or both and the next, against the counter and Farrow of ``cwmodel`` (``slip_drops_both_of_pair``)
      - two underflows in one sample, none in a symbol
    * - ``dv/tb/mf_bank/test_mf_bank.py``
-     - every mode's pulse set, tap counts 0, 1 and 32, ARTM parity sets, cache reload at every epoch, APB against a cache load, a load frozen by a stopped clock, back-pressure, full-rate budget
+     - every mode's pulse set, tap counts 0, 1 and 32, ARTM parity sets, cache reload at every epoch, APB against a cache load, a load frozen by a stopped clock, back-pressure, full-rate budget, and coefficient words rewritten after an epoch start (while its first symbol waits behind a stalled sink) and after the core leaves reset, which reach only the next epoch (``writes_after_epoch_start``)
      - APB wait bound (66 cycles at the RAM), cycles per record
    * - ``dv/tb/branch_metric/test_branch_metric.py``
      - branch-metric unit alone with the testbench as ACS: every branch metric and loop input against ``fixed_artm`` and ``fixed_pcmfm`` over noisy and random records, both ARTM parities, a flush inside a trellis, an energy gain change without a flush, PCM/FM h = 0.7 and random tables, delay lines kept across an SOQPSK epoch, SOQPSK on random quarter turns, and PCM/FM tables at the ends of their 16-bit fields on full-scale records (``pcmfm_entry_saturation``), where the model clamps 533 entry components at the top of 18 bits and 517 at the bottom. Copies of the RTL with the top clamp one lower or the bottom clamp left out fail it at its first symbol. ``artm_fine_phase_records`` runs ARTM with the acquisition on: a random gear sent with every carrier phase, random feedback phases in every state, records and passes back to back, flushes, and epochs in other modes and in ARTM with the acquisition off that drop their gears. It checks every branch metric, every fine-phase step of every lane and every loop input with its step. A copy of the lane that adds the two products of the imaginary part instead of subtracting them fails it at its fourth symbol
@@ -478,11 +478,13 @@ else is tested at the top level.
        which must lock.
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[apply_waits_through_hold]``
-     - APPLY and then HOLD written during the first cache load after a start, so the core clock runs on in
-       HOLD. Attempts are repeated from a soft reset until a symbol strobe comes in HOLD with none in RUN after
-       the APPLY. Then BUSY and PENDING stay high while the clock runs out and for 2,000 cycles after it
-       stopped, EPOCH_DONE stays clear, and back in RUN the epoch completes with every bit identical to the
-       model with the epoch at EPOCH_SYMBOL
+     - APPLY and then HOLD written back to back in traffic, 50 symbols after a start. Attempts are repeated from
+       a soft reset until no symbol strobe in RUN comes after the APPLY. Then BUSY and PENDING stay high while
+       the clock runs out and for 2,000 cycles after it stopped, EPOCH_DONE stays clear, and back in RUN the
+       epoch completes with every bit identical to the model with the epoch at EPOCH_SYMBOL. A cache load no
+       longer meets a waiting APPLY (the start load ends before symbol 0 reaches the sequencer, and a staging
+       load runs only while BUSY is high), so a strobe in HOLD comes only from the last core edge, which
+       ``apply_at_last_core_edge`` covers
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[apply_at_last_core_edge]``
      - SOQPSK-MIL from a source without gaps, no cache load. 24 attempts write APPLY and then HOLD 8 to 19

@@ -49,6 +49,7 @@ module cw_channel
   logic core_clock_enable_q;
   logic run_q;
   logic ingress_enable;
+  logic start_set_adopted_q;
   logic chan_interp_apply_pending;
 
   // Sample path
@@ -236,7 +237,18 @@ module cw_channel
 
   // An APPLY waits through HOLD. The core clock can run on there, for a cache load or one last edge after the
   // write, and samples still in the core must not take the pending set.
-  assign chan_interp_apply_pending = ctrl_chan_apply_pending & (ctrl_chan_power == CW_POWER_RUN);
+  // After a core reset it also waits until record 0 has reached the sequencer, because every symbol-rate
+  // unit takes the pending set with its first record and the sequencer is the last of them.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      start_set_adopted_q <= 1'b0;
+    end else if (loops_seq_valid) begin
+      start_set_adopted_q <= 1'b1;
+    end
+  end
+
+  assign chan_interp_apply_pending = ctrl_chan_apply_pending & (ctrl_chan_power == CW_POWER_RUN)
+      & start_set_adopted_q;
 
   // Sample path
   cw_ingress u_ingress (
@@ -308,6 +320,7 @@ module cw_channel
       .clk                  (core_clk),
       .rst_n                (core_rst_n),
       .ctrl_chan_pending_cfg(ctrl_chan_pending_cfg),
+      .interp_mf_apply_take (interp_ctrl_apply_take),
       .interp_mf_valid      (interp_mf_valid),
       .interp_mf_interpolant(interp_mf_interpolant),
       .interp_mf_pending    (interp_mf_pending),

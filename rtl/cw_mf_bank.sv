@@ -1,8 +1,9 @@
 // Matched-filter bank. Interpolants go into a 40-entry ring, and each on-time interpolant queues its
 // symbol tag until the ring holds that symbol's longest window. The symbol is then issued as beats of two
 // taps of one pulse, where a cache word and two ring entries feed four multipliers whose products are
-// summed, accumulated and rounded into an output entry reserved when the symbol started. The first symbol
-// of a new epoch reloads the pulse cache from the coefficient RAM before it is issued.
+// summed, accumulated and rounded into an output entry reserved when the symbol started. The pulse cache is
+// loaded from the coefficient RAM as the core leaves reset, and each new epoch's taps are read into a staging
+// cache when the epoch starts and copied into the pulse cache once its first symbol reaches the queue head.
 module cw_mf_bank
   import cw_pkg::*;
 #(
@@ -14,6 +15,7 @@ module cw_mf_bank
     /* verilator lint_off UNUSEDSIGNAL */
     input  cw_chan_cfg_t                             ctrl_chan_pending_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                     interp_mf_apply_take,
     input  logic                                     interp_mf_valid,
     input  cw_interpolant_t                          interp_mf_interpolant,
     input  logic            [     PENDING_WIDTH-1:0] interp_mf_pending,
@@ -100,11 +102,16 @@ module cw_mf_bank
     logic                       commit;
   } result_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     ENGINE_IDLE,
-    ENGINE_LOAD,
     ENGINE_ISSUE
   } engine_state_e;
+
+  typedef enum logic [1:0] {
+    LOAD_IDLE,
+    LOAD_ACTIVE,
+    LOAD_STAGING
+  } load_state_e;
 
   // Filters each mode uses, and their slots in the coefficient RAM
   function automatic logic filter_used(cw_mode_e mode, logic [FILTER_WIDTH-1:0] filter);
@@ -172,16 +179,15 @@ module cw_mf_bank
   logic [WORDS_WIDTH-1:0] pending_words[NUM_FILTERS];
   logic [CW_TAP_COUNT_WIDTH:0] pending_need;
   logic [LOAD_COUNT_WIDTH-1:0] pending_total;
+  logic pending_artm;
 
   // Active configuration
-  cw_mode_e active_mode_q;
   logic active_artm_q;
   logic [NUM_FILTERS-1:0] active_mask_q;
   logic [CW_TAP_COUNT_WIDTH-1:0] active_taps_q[NUM_FILTERS];
   logic [WORDS_WIDTH-1:0] active_words_q[NUM_FILTERS];
   logic [CW_TAP_START_WIDTH-1:0] active_start_q[NUM_FILTERS];
   logic [CW_TAP_COUNT_WIDTH:0] active_need_q;
-  logic [LOAD_COUNT_WIDTH-1:0] active_total_q;
   logic [SHIFT_WIDTH-1:0] active_shift_q;
   logic active_epoch_q;
   logic cache_valid_q;
@@ -202,19 +208,28 @@ module cw_mf_bank
 
   // Engine
   engine_state_e engine_state_q;
-  logic head_needs_load;
+  logic head_new_epoch;
   logic [INDEX_WIDTH-1:0] head_received;
   logic head_due;
   logic record_allowed;
-  logic load_start;
+  logic cache_copy;
   logic record_start;
   logic [FILTER_WIDTH-1:0] record_first;
   logic [INDEX_WIDTH-1:0] oldest_index;
   logic [INDEX_WIDTH-1:0] ring_fill;
 
-  // Cache load
+  // Cache loads
   logic cache_clk;
   logic [CW_COEF_DATA_WIDTH-1:0] cache_q[CACHE_WORDS];
+  logic staging_clk;
+  logic [CW_COEF_DATA_WIDTH-1:0] staging_q[CACHE_WORDS];
+  logic staging_valid_q;
+  logic stage_start_q;
+  load_state_e load_state_q;
+  cw_mode_e load_mode_q;
+  logic [LOAD_COUNT_WIDTH-1:0] load_total_q;
+  logic load_start_active;
+  logic load_start;
   load_position_t load_issue_q;
   load_position_t load_receive_q;
   logic [LOAD_COUNT_WIDTH-1:0] load_issued_q;
@@ -222,6 +237,8 @@ module cw_mf_bank
   logic load_read;
   logic load_capture;
   logic load_last_capture;
+  logic active_capture;
+  logic staging_capture;
   logic [CACHE_ADDR_WIDTH-1:0] load_cache_address;
 
   // Issue
@@ -285,13 +302,13 @@ module cw_mf_bank
   // ARTM keeps both parity sets in the 64-word cache, so its pulses stop at 16 taps.
 
   assign pending_mode = ctrl_chan_pending_cfg.mode;
+  assign pending_artm = pending_mode == CW_MODE_ARTM;
 
   always_comb begin
     logic [CW_TAP_COUNT_WIDTH-1:0] limit;
     logic [  CW_TAP_COUNT_WIDTH:0] window_end;
     logic [  LOAD_COUNT_WIDTH-1:0] words_sum;
-    limit = pending_mode == CW_MODE_ARTM ?
-        CW_TAP_COUNT_WIDTH'(ARTM_TAPS_MAX) : CW_TAP_COUNT_WIDTH'(CW_MAX_TAPS);
+    limit = pending_artm ? CW_TAP_COUNT_WIDTH'(ARTM_TAPS_MAX) : CW_TAP_COUNT_WIDTH'(CW_MAX_TAPS);
     pending_need = (CW_TAP_COUNT_WIDTH + 1)'(1);
     words_sum = '0;
     for (int filter = 0; filter < NUM_FILTERS; filter++) begin
@@ -311,7 +328,7 @@ module cw_mf_bank
       end
       words_sum = words_sum + LOAD_COUNT_WIDTH'(pending_words[filter]);
     end
-    pending_total = pending_mode == CW_MODE_ARTM ? words_sum << 1 : words_sum;
+    pending_total = pending_artm ? words_sum << 1 : words_sum;
   end
 
   // Ring and tag queue
@@ -384,39 +401,25 @@ module cw_mf_bank
 
   // Engine control
 
-  assign head_needs_load = !cache_valid_q || head.tag.epoch != active_epoch_q;
+  assign head_new_epoch = head.tag.epoch != active_epoch_q;
   assign head_received = ring_count_q - head.index;
   assign head_due = head_received >= active_need_q;
-  assign record_allowed = !queue_empty && !head_needs_load && head_due &&
+  assign record_allowed = !queue_empty && cache_valid_q && !head_new_epoch && head_due &&
       !out_reserved_q[out_write_q];
-  assign load_start = engine_state_q == ENGINE_IDLE && !queue_empty && head_needs_load;
+  assign cache_copy = engine_state_q == ENGINE_IDLE && !queue_empty && head_new_epoch &&
+      staging_valid_q;
   assign record_start = record_allowed &&
       (engine_state_q == ENGINE_IDLE || (engine_state_q == ENGINE_ISSUE && beat_commit));
   assign record_first = first_filter(active_mask_q);
 
-  assign load_capture = engine_state_q == ENGINE_LOAD && coef_mf_read_valid;
-  assign load_last_capture = load_capture && load_received_q == active_total_q - 1'b1;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       engine_state_q <= ENGINE_IDLE;
-      cache_valid_q  <= 1'b0;
-      active_epoch_q <= 1'b0;
     end else begin
       case (engine_state_q)
         ENGINE_IDLE: begin
-          if (load_start) begin
-            engine_state_q <= pending_total == '0 ? ENGINE_IDLE : ENGINE_LOAD;
-            cache_valid_q  <= pending_total == '0;
-            active_epoch_q <= head.tag.epoch;
-          end else if (record_start && active_mask_q != '0) begin
+          if (record_start && active_mask_q != '0) begin
             engine_state_q <= ENGINE_ISSUE;
-          end
-        end
-        ENGINE_LOAD: begin
-          if (load_last_capture) begin
-            engine_state_q <= ENGINE_IDLE;
-            cache_valid_q  <= 1'b1;
           end
         end
         ENGINE_ISSUE: begin
@@ -431,23 +434,30 @@ module cw_mf_bank
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_mode_q  <= CW_MODE_SOQPSK_MIL;
+      active_epoch_q <= 1'b0;
+    end else if (cache_copy) begin
+      active_epoch_q <= head.tag.epoch;
+    end
+  end
+
+  // Active configuration
+  // The copy and the load positions read the pending set directly. It holds the start set through the start
+  // load, and the set of a new epoch from its staging load until every unit has switched.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       active_artm_q  <= 1'b0;
       active_mask_q  <= '0;
       active_need_q  <= '0;
-      active_total_q <= '0;
       active_shift_q <= '0;
       for (int filter = 0; filter < NUM_FILTERS; filter++) begin
         active_taps_q[filter]  <= '0;
         active_words_q[filter] <= '0;
         active_start_q[filter] <= '0;
       end
-    end else if (load_start) begin
-      active_mode_q  <= pending_mode;
-      active_artm_q  <= pending_mode == CW_MODE_ARTM;
+    end else if (load_start_active || cache_copy) begin
+      active_artm_q  <= pending_artm;
       active_mask_q  <= pending_mask;
       active_need_q  <= pending_need;
-      active_total_q <= pending_total;
       active_shift_q <= ctrl_chan_pending_cfg.mf_shift;
       for (int filter = 0; filter < NUM_FILTERS; filter++) begin
         active_taps_q[filter]  <= pending_taps[filter];
@@ -457,17 +467,75 @@ module cw_mf_bank
     end
   end
 
-  // Cache load
-  // The busy flag covers the start cycle as well, so the channel never gates the core clock between
-  // the decision to load and the first read.
+  // Cache loads
+  // The start load fills the pulse cache as soon as the core leaves reset, and a staging load starts the
+  // cycle after the interpolator takes an APPLY, when the pending set has become the new one. The busy
+  // flag covers the take and the start cycles as well, so HOLD never gates the core clock between the
+  // take and the last read. It also reads 1 in reset, where the start load is due, so a core released
+  // in HOLD gets its clock for that load.
 
-  assign mf_ctrl_load_busy = load_start || engine_state_q == ENGINE_LOAD;
-  assign mf_coef_read_request = engine_state_q == ENGINE_LOAD && load_issued_q != active_total_q;
+  assign load_start_active = load_state_q == LOAD_IDLE && !cache_valid_q;
+  assign load_start = load_start_active || stage_start_q;
+  assign load_capture = load_state_q != LOAD_IDLE && coef_mf_read_valid;
+  assign load_last_capture = load_capture && load_received_q == load_total_q - 1'b1;
+  assign active_capture = load_capture && load_state_q == LOAD_ACTIVE;
+  assign staging_capture = load_capture && load_state_q == LOAD_STAGING;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_start_q <= 1'b0;
+    end else begin
+      stage_start_q <= interp_mf_apply_take;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_state_q  <= LOAD_IDLE;
+      cache_valid_q <= 1'b0;
+    end else begin
+      case (load_state_q)
+        LOAD_IDLE: begin
+          if (load_start_active) begin
+            load_state_q  <= pending_total == '0 ? LOAD_IDLE : LOAD_ACTIVE;
+            cache_valid_q <= pending_total == '0;
+          end else if (stage_start_q && pending_total != '0) begin
+            load_state_q <= LOAD_STAGING;
+          end
+        end
+        LOAD_ACTIVE: begin
+          if (load_last_capture) begin
+            load_state_q  <= LOAD_IDLE;
+            cache_valid_q <= 1'b1;
+          end
+        end
+        LOAD_STAGING: begin
+          if (load_last_capture) begin
+            load_state_q <= LOAD_IDLE;
+          end
+        end
+        default: load_state_q <= LOAD_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staging_valid_q <= 1'b0;
+    end else if (cache_copy) begin
+      staging_valid_q <= 1'b0;
+    end else if ((stage_start_q && pending_total == '0) || (staging_capture && load_last_capture)) begin
+      staging_valid_q <= 1'b1;
+    end
+  end
+
+  assign mf_ctrl_load_busy = interp_mf_apply_take || load_start || load_state_q != LOAD_IDLE;
+  assign mf_coef_read_request = load_state_q != LOAD_IDLE && load_issued_q != load_total_q;
   assign load_read = mf_coef_read_request & coef_mf_read_ready;
   assign mf_coef_read_address = {
-    filter_slot(active_mode_q, load_issue_q.filter, load_issue_q.odd_set), load_issue_q.word
+    filter_slot(load_mode_q, load_issue_q.filter, load_issue_q.odd_set), load_issue_q.word
   };
-  assign load_cache_address = active_artm_q ?
+  assign load_cache_address = load_mode_q == CW_MODE_ARTM ?
       {load_receive_q.odd_set, load_receive_q.filter, load_receive_q.word[WORD_WIDTH-2:0]} :
       {load_receive_q.filter, load_receive_q.word};
 
@@ -490,6 +558,17 @@ module cw_mf_bank
     end
     return next;
   endfunction
+
+  // The read request and address leave from flops, never straight from the pending set
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_mode_q  <= CW_MODE_SOQPSK_MIL;
+      load_total_q <= '0;
+    end else if (load_start) begin
+      load_mode_q  <= pending_mode;
+      load_total_q <= pending_total;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -517,27 +596,44 @@ module cw_mf_bank
       load_receive_q <= '{odd_set: 1'b0, filter: first_filter(pending_mask), word: '0};
     end else begin
       if (load_read) begin
-        load_issue_q <= next_load_position(load_issue_q, active_mask_q,
-                                           active_words_q[load_issue_q.filter], active_artm_q);
+        load_issue_q <= next_load_position(load_issue_q, pending_mask,
+                                           pending_words[load_issue_q.filter], pending_artm);
       end
       if (load_capture) begin
-        load_receive_q <= next_load_position(load_receive_q, active_mask_q,
-                                             active_words_q[load_receive_q.filter], active_artm_q);
+        load_receive_q <= next_load_position(load_receive_q, pending_mask,
+                                             pending_words[load_receive_q.filter], pending_artm);
       end
     end
   end
 
   cw_clock_gate u_cache_clock_gate (
       .clk_i        (clk),
-      .enable_i     (load_capture),
+      .enable_i     (active_capture | cache_copy),
       .test_enable_i(1'b0),
       .clk_o        (cache_clk)
   );
 
   always_ff @(posedge cache_clk) begin
     for (int word = 0; word < CACHE_WORDS; word++) begin
-      if (load_capture && load_cache_address == CACHE_ADDR_WIDTH'(word)) begin
+      if (cache_copy) begin
+        cache_q[word] <= staging_q[word];
+      end else if (active_capture && load_cache_address == CACHE_ADDR_WIDTH'(word)) begin
         cache_q[word] <= coef_mf_read_data;
+      end
+    end
+  end
+
+  cw_clock_gate u_staging_clock_gate (
+      .clk_i        (clk),
+      .enable_i     (staging_capture),
+      .test_enable_i(1'b0),
+      .clk_o        (staging_clk)
+  );
+
+  always_ff @(posedge staging_clk) begin
+    for (int word = 0; word < CACHE_WORDS; word++) begin
+      if (staging_capture && load_cache_address == CACHE_ADDR_WIDTH'(word)) begin
+        staging_q[word] <= coef_mf_read_data;
       end
     end
   end

@@ -5,7 +5,9 @@ module cw_mf_bank_checker
     parameter int unsigned INDEX_WIDTH = 7,
     parameter int unsigned QUEUE_DEPTH = 10,
     parameter int unsigned QUEUE_COUNT_WIDTH = 4,
-    parameter int unsigned LOAD_COUNT_WIDTH = 7
+    parameter int unsigned LOAD_COUNT_WIDTH = 7,
+    parameter int unsigned NUM_FILTERS = 4,
+    localparam int unsigned LOAD_SET_WIDTH = CW_MODE_WIDTH + NUM_FILTERS + LOAD_COUNT_WIDTH
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -14,6 +16,7 @@ module cw_mf_bank_checker
     input logic                                  mf_bm_valid,
     input logic                                  mf_bm_ready,
     input cw_mf_record_t                         mf_bm_record,
+    input logic                                  interp_mf_apply_take,
     input logic                                  mf_coef_read_request,
     input logic                                  coef_mf_read_ready,
     input logic                                  coef_mf_read_valid,
@@ -23,11 +26,18 @@ module cw_mf_bank_checker
     input logic                                  queue_push,
     input logic                                  queue_pop,
     input logic                                  loading,
+    input logic                                  loading_active,
+    input logic                                  loading_staging,
     input logic                                  issuing,
     input logic                                  cache_valid_q,
+    input logic                                  staging_valid_q,
+    input logic                                  stage_start_q,
+    input logic                                  cache_copy,
+    input logic                                  head_new_epoch,
     input logic          [ LOAD_COUNT_WIDTH-1:0] load_issued_q,
     input logic          [ LOAD_COUNT_WIDTH-1:0] load_received_q,
-    input logic          [ LOAD_COUNT_WIDTH-1:0] active_total_q,
+    input logic          [ LOAD_COUNT_WIDTH-1:0] load_total_q,
+    input logic          [   LOAD_SET_WIDTH-1:0] pending_load_set,
     input logic                                  record_start,
     input logic                                  reserve_free,
     input logic                                  result_commit,
@@ -86,14 +96,43 @@ module cw_mf_bank_checker
 
   ReadIssuedWithinLoad :
   assert property (@(posedge clk) disable iff (!checks_on)
-    mf_coef_read_request && coef_mf_read_ready |-> load_issued_q < active_total_q);
+    mf_coef_read_request && coef_mf_read_ready |-> load_issued_q < load_total_q);
 
   ReturnExpected :
   assert property (@(posedge clk) disable iff (!checks_on)
     coef_mf_read_valid |-> loading && load_received_q < load_issued_q);
 
+  LoadSetStable :
+  assert property (@(posedge clk) disable iff (!checks_on) loading |=> !loading || $stable(
+      pending_load_set
+  ));
+
   IssueOnlyFromCache :
-  assert property (@(posedge clk) disable iff (!checks_on) issuing |-> cache_valid_q && !loading);
+  assert property (@(posedge clk) disable iff (!checks_on)
+    issuing |-> cache_valid_q && !loading_active);
+
+  // Staging handshake. An epoch starts only after the start load, and only once the staging cache of the
+  // epoch before has been copied, so a single load engine serves both.
+  TakeAfterStartLoad :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    interp_mf_apply_take |-> cache_valid_q && !loading);
+
+  StagingStartsIdle :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    stage_start_q |-> cache_valid_q && !loading && !staging_valid_q);
+
+  StagingNotReloaded :
+  assert property (@(posedge clk) disable iff (!checks_on) loading_staging |-> !staging_valid_q);
+
+  CopyOnlyWhenLoaded :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    cache_copy |-> staging_valid_q && !loading && !issuing);
+
+  CopyOnlyAtNewEpoch :
+  assert property (@(posedge clk) disable iff (!checks_on) cache_copy |-> head_new_epoch);
+
+  NewEpochWaitsForCopy :
+  assert property (@(posedge clk) disable iff (!checks_on) record_start |-> !head_new_epoch);
 
   // Output buffer
   ReserveFreeEntry :
@@ -128,7 +167,8 @@ bind cw_mf_bank cw_mf_bank_checker #(
     .INDEX_WIDTH      (INDEX_WIDTH),
     .QUEUE_DEPTH      (QUEUE_DEPTH),
     .QUEUE_COUNT_WIDTH(QUEUE_COUNT_WIDTH),
-    .LOAD_COUNT_WIDTH (LOAD_COUNT_WIDTH)
+    .LOAD_COUNT_WIDTH (LOAD_COUNT_WIDTH),
+    .NUM_FILTERS      (NUM_FILTERS)
 ) u_cw_mf_bank_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -137,6 +177,7 @@ bind cw_mf_bank cw_mf_bank_checker #(
     .mf_bm_valid         (mf_bm_valid),
     .mf_bm_ready         (mf_bm_ready),
     .mf_bm_record        (mf_bm_record),
+    .interp_mf_apply_take(interp_mf_apply_take),
     .mf_coef_read_request(mf_coef_read_request),
     .coef_mf_read_ready  (coef_mf_read_ready),
     .coef_mf_read_valid  (coef_mf_read_valid),
@@ -145,12 +186,19 @@ bind cw_mf_bank cw_mf_bank_checker #(
     .queue_count_q       (queue_count_q),
     .queue_push          (queue_push),
     .queue_pop           (queue_pop),
-    .loading             (engine_state_q == ENGINE_LOAD),
+    .loading             (load_state_q != LOAD_IDLE),
+    .loading_active      (load_state_q == LOAD_ACTIVE),
+    .loading_staging     (load_state_q == LOAD_STAGING),
     .issuing             (beat_valid),
     .cache_valid_q       (cache_valid_q),
+    .staging_valid_q     (staging_valid_q),
+    .stage_start_q       (stage_start_q),
+    .cache_copy          (cache_copy),
+    .head_new_epoch      (!queue_empty && head_new_epoch),
     .load_issued_q       (load_issued_q),
     .load_received_q     (load_received_q),
-    .active_total_q      (active_total_q),
+    .load_total_q        (load_total_q),
+    .pending_load_set    ({pending_mode, pending_mask, pending_total}),
     .record_start        (record_start),
     .reserve_free        (!out_reserved_q[out_write_q]),
     .result_commit       (valid_d_q && result_d_q.commit),

@@ -14,6 +14,7 @@ module cw_mf_bank_tb
   logic core_clk;
 
   cw_chan_cfg_t ctrl_chan_pending_cfg;
+  logic interp_mf_apply_take;
   logic interp_mf_valid;
   cw_interpolant_t interp_mf_interpolant;
   logic [PENDING_WIDTH-1:0] interp_mf_pending;
@@ -50,6 +51,7 @@ module cw_mf_bank_tb
       .clk                  (core_clk),
       .rst_n                (core_rst_n),
       .ctrl_chan_pending_cfg(ctrl_chan_pending_cfg),
+      .interp_mf_apply_take (interp_mf_apply_take),
       .interp_mf_valid      (interp_mf_valid),
       .interp_mf_interpolant(interp_mf_interpolant),
       .interp_mf_pending    (interp_mf_pending),

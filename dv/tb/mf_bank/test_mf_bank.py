@@ -166,6 +166,8 @@ class Bench:
         self.settle_records = 0
         self.busy_previous = 0
         self.busy_previous_cycle = 0
+        self.pending_change = None
+        self.take_cycle = None
         self.hold = False
         self.hold_cycles = 0
         self.room_stalls = 0
@@ -187,8 +189,9 @@ class Bench:
         self.stream = []
         self.tags = []
         self.symbol_epoch = []
+        self.strobes = []
         self.records = []
-        self.snapshots = []
+        self.loads = 0
         self.released = 0
         self.taken = 0
         self.release_times = []
@@ -196,12 +199,18 @@ class Bench:
         self.counts = []
         self.deliveries = {}
         self.booked = 0
+        self.scheduled = 0
         self.delivered = 0
         self.epoch_bit = 0
-        self.config = config
         self.dut.ctrl_chan_pending_cfg.value = config.pack(self.rng)
+        self.dut.interp_mf_apply_take.value = 0
         self.dut.interp_mf_valid.value = 0
         self.dut.interp_mf_pending.value = 0
+
+    def leave_reset(self):
+        """Release the core reset. The first epoch has the taps that the RAM holds now."""
+        self.dut.core_rst_n.value = 1
+        self.snapshots = [list(self.ram)]
 
     async def start(self):
         dut = self.dut
@@ -320,7 +329,7 @@ class Bench:
             self.booked += self.counts[index]
             if index >= 2:
                 for number in range(self.counts[index - 2]):
-                    self.deliveries[self.cycle + FARROW_LATENCY[number]] = index - 2
+                    self.schedule(self.cycle + FARROW_LATENCY[number], index - 2)
 
         # Delivery
         base = self.deliveries.pop(self.cycle, None)
@@ -333,14 +342,15 @@ class Bench:
             tag = {}
             if number % 4 == 0:
                 symbol = number // 4
-                self.maybe_switch_epoch(symbol)
+                epoch_bit, epoch = self.strobes[symbol]
                 tag = {
                     "sample_index": base & 0xFFFF, "count": symbol & 0xFFFF,
-                    "parity": (symbol + self.config.parity_offset) & 1, "epoch": self.epoch_bit,
+                    "parity": (symbol + self.epochs[epoch]["config"].parity_offset) & 1,
+                    "epoch": epoch_bit,
                     "flush": int(symbol == 0 or self.rng.random() < self.flush_probability),
                 }
                 self.tags.append(tag)
-                self.symbol_epoch.append(len(self.epochs) - 1)
+                self.symbol_epoch.append(epoch)
             dut.interp_mf_interpolant.value = INTERPOLANT.pack(
                 i=sample[0], q=sample[1], phase=number % 4,
                 **(tag or {name: self.rng.getrandbits(width) for name, width in TAG_FIELDS}))
@@ -348,15 +358,30 @@ class Bench:
             self.delivered += 1
         dut.interp_mf_pending.value = self.booked - self.delivered
 
-    def maybe_switch_epoch(self, symbol):
-        if not self.plan or not self.plan_ready or symbol < self.plan[0]["first"]:
-            return
-        epoch = self.plan.pop(0)
-        self.plan_ready = False
-        self.epoch_bit ^= 1
-        self.config = epoch["config"]
-        self.epochs.append({"config": epoch["config"], "first": symbol})
-        self.dut.ctrl_chan_pending_cfg.value = epoch["config"].pack(self.rng)
+    def schedule(self, cycle, base):
+        """Book one interpolant for delivery. An on-time one is a symbol strobe, which takes the next
+        epoch of the plan once the bench allows it: the interpolator's take goes out at once, and the
+        control unit copies the pending set a cycle later. The epoch has the taps that the RAM holds at the
+        take."""
+        if self.scheduled % 4 == 0:
+            symbol = self.scheduled // 4
+            if self.plan and self.plan_ready and symbol >= self.plan[0]["first"]:
+                epoch = self.plan.pop(0)
+                self.plan_ready = False
+                self.epoch_bit ^= 1
+                self.epochs.append({"config": epoch["config"], "first": symbol})
+                self.snapshots.append(list(self.ram))
+                self.take_cycle = self.cycle
+                self.dut.interp_mf_apply_take.value = 1
+                self.pending_change = epoch["config"]
+            self.strobes.append((self.epoch_bit, len(self.epochs) - 1))
+        self.scheduled += 1
+        self.deliveries[cycle] = base
+
+    def epoch_open(self):
+        """The record of the last epoch's first symbol is out, so the bank has switched to it and a new
+        epoch may start, as BUSY and the wait for record 0 after a start allow in the channel."""
+        return len(self.records) > self.epochs[-1]["first"]
 
     # Cycle loop
 
@@ -365,9 +390,13 @@ class Bench:
         for _ in range(cycles_max):
             await FallingEdge(dut.clk)
             self.cycle += 1
+            if self.pending_change is not None:
+                dut.interp_mf_apply_take.value = 0
+                dut.ctrl_chan_pending_cfg.value = self.pending_change.pack(self.rng)
+                self.pending_change = None
             busy = int(dut.mf_ctrl_load_busy.value)
-            if busy and not self.busy_previous:
-                self.snapshots.append(list(self.ram))
+            if self.busy_previous and not busy:
+                self.loads += 1
             self.busy_previous = busy
             self.issue_beats += int(dut.u_mf_bank.beat_valid.value)
             self.hold_cycles += int(self.hold)
@@ -391,8 +420,7 @@ class Bench:
 
     def check(self, prefix=False):
         if not prefix:
-            assert len(self.snapshots) == len(self.epochs), \
-                f"{len(self.snapshots)} cache loads for {len(self.epochs)} epochs"
+            assert self.loads == len(self.epochs), f"{self.loads} cache loads for {len(self.epochs)} epochs"
             expected_count = self.complete_symbols()
             assert len(self.records) == expected_count, \
                 f"{len(self.records)} records, model has {expected_count}"
@@ -426,16 +454,16 @@ async def load_ram(bench, slots, scale=32767):
 
 async def release_core(bench):
     await FallingEdge(bench.dut.clk)
-    bench.dut.core_rst_n.value = 1
+    bench.leave_reset()
 
 
 async def run_stream(bench, cycles_max, ram_slots_per_epoch=None, background=None):
-    """Run the stream to its end, writing each epoch's coefficients after the previous load."""
+    """Run the stream to its end, writing each epoch's coefficients once the epoch before has reached
+    the bank."""
     written = [0]
 
     def on_cycle(b):
-        loads_done = len(b.snapshots) - (1 if b.busy_previous else 0)
-        if b.plan and not b.plan_ready and loads_done >= len(b.epochs):
+        if b.plan and not b.plan_ready and b.epoch_open():
             slots = (ram_slots_per_epoch or {}).get(len(b.epochs), ())
             if not slots:
                 b.plan_ready = True
@@ -470,7 +498,6 @@ async def every_mode(dut):
     bench = Bench(dut, 201)
     await bench.start()
     await load_ram(bench, range(16))
-    await release_core(bench)
     epochs = [
         {"first": 60, "config": Config(TG, [12, 12, 0, 12], [12, 10, 0, 12], 12, 1)},
         {"first": 130, "config": Config(PCMFM, [24, 5, 7, 20], [0, 0, 0, 2], 13)},
@@ -480,10 +507,11 @@ async def every_mode(dut):
     ]
     bench.new_stream(Config(MIL, [8, 4, 0, 8], [0, 0, 0, 0], 11), 4.0, epochs, symbols=430,
                      sample_gaps=(0, 1, 3, 8))
+    await release_core(bench)
     bench.ready_probability = 0.7
     await run_stream(bench, 200000, ram_slots_per_epoch={4: range(8, 16), 5: range(0, 3)})
-    dut._log.info("%d records, %d loads, %d room stalls", len(bench.records),
-                  len(bench.snapshots), bench.room_stalls)
+    dut._log.info("%d records, %d loads, %d room stalls", len(bench.records), bench.loads,
+                  bench.room_stalls)
 
 
 @cocotb.test()
@@ -493,7 +521,6 @@ async def tap_count_limits(dut):
     bench = Bench(dut, 202)
     await bench.start()
     await load_ram(bench, range(16))
-    await release_core(bench)
     epochs = [
         {"first": 40, "config": Config(TG, [0, 0, 0, 0], [3, 0, 0, 0], 5)},
         {"first": 80, "config": Config(PCMFM, [32, 0, 0, 32], [4, 0, 0, 0], 15)},
@@ -503,6 +530,7 @@ async def tap_count_limits(dut):
     ]
     bench.new_stream(Config(MIL, [1, 1, 0, 1], [0, 0, 0, 0], 2), 4.0, epochs, symbols=290,
                      sample_gaps=(0, 2))
+    await release_core(bench)
     await run_stream(bench, 200000)
 
 
@@ -514,7 +542,6 @@ async def apb_collisions(dut):
     bench = Bench(dut, 203)
     await bench.start()
     await load_ram(bench, range(16))
-    await release_core(bench)
     epochs = []
     for index in range(12):
         mode = [TG, ARTM, MIL][index % 3]
@@ -524,6 +551,7 @@ async def apb_collisions(dut):
                                         index & 1)})
     bench.new_stream(Config(MIL, [8, 4, 0, 8], [0] * 4, 10), 4.0, epochs, symbols=330,
                      sample_gaps=(0, 1))
+    await release_core(bench)
 
     load_starts = []
 
@@ -558,10 +586,10 @@ async def backpressure(dut):
     bench = Bench(dut, 204)
     await bench.start()
     await load_ram(bench, range(8))
-    await release_core(bench)
     epochs = [{"first": 150, "config": Config(PCMFM, [30, 0, 0, 30], [6, 0, 0, 4], 14)}]
     bench.new_stream(Config(TG, [12, 12, 0, 12], [12, 10, 0, 12], 13), 4.4, epochs, symbols=400,
                      sample_gaps=(0,))
+    await release_core(bench)
     bench.ready_probability = 0.4
     await run_stream(bench, 300000)
     assert bench.room_stalls > 100, "the ring never filled"
@@ -605,13 +633,13 @@ async def resets_in_traffic(dut):
     bench = Bench(dut, 206)
     await bench.start()
     await load_ram(bench, range(16))
-    await release_core(bench)
     epochs = [{"first": 30, "config": Config(ARTM, [16, 12, 8, 16], [0] * 4, 13)}]
     bench.new_stream(Config(MIL, [8, 4, 0, 8], [0] * 4, 12), 4.0, epochs, symbols=200)
+    await release_core(bench)
     state = {"reset_cycle": None}
 
     def reset_in_load(b):
-        if state["reset_cycle"] is None and len(b.snapshots) == 2 and b.busy_previous and \
+        if state["reset_cycle"] is None and b.loads == 1 and b.busy_previous and \
                 int(b.dut.u_mf_bank.load_received_q.value) >= 10:
             b.apb_read(b.rng.randrange(256))
             b.apb_read(b.rng.randrange(256))
@@ -621,7 +649,7 @@ async def resets_in_traffic(dut):
         return state["reset_cycle"] is not None and b.cycle >= state["reset_cycle"] + 2
 
     def allow_epochs(b):
-        b.plan_ready = bool(b.plan)
+        b.plan_ready = bool(b.plan) and b.epoch_open()
         reset_in_load(b)
 
     await bench.run(100000, done=reset_due, on_cycle=allow_epochs)
@@ -629,14 +657,15 @@ async def resets_in_traffic(dut):
     dut.core_rst_n.value = 0
     bench.new_stream(Config(MIL, [8, 4, 0, 8], [0] * 4, 12), 4.0)
     await bench.run(2000, done=lambda b: b.apb_idle(), active=False)
-    assert not int(dut.mf_ctrl_load_busy.value)
+    assert not int(dut.mf_coef_read_request.value), "the core reset left the load reading"
 
-    # New stream, whose first interpolant comes in the first cycle after the core reset ends
+    # New stream, whose first interpolant comes in the first cycle after the core reset ends, while the
+    # start load runs
     bench.new_stream(Config(TG, [12, 12, 0, 12], [12, 10, 0, 12], 12), 4.0, symbols=150)
     bench.booked = 1
-    bench.deliveries[bench.cycle] = 0
+    bench.schedule(bench.cycle, 0)
     bench.source_step(False)
-    dut.core_rst_n.value = 1
+    bench.leave_reset()
     await run_stream(bench, 100000)
 
     # Block reset in traffic, then an APB read in the first cycle after it
@@ -666,13 +695,13 @@ async def hold_during_loads(dut):
     bench = Bench(dut, 207)
     await bench.start()
     await load_ram(bench, range(16))
-    await release_core(bench)
     epochs = [{"first": 20 * (index + 1),
                "config": Config([TG, ARTM, MIL][index % 3],
                                 [16, 16, 16, 16] if index % 3 == 1 else [8, 4, 0, 8], [0, 1, 2, 3],
                                 10, index & 1)} for index in range(9)]
     bench.new_stream(Config(MIL, [8, 4, 0, 8], [0] * 4, 10), 4.0, epochs, symbols=210,
                      sample_gaps=(0, 1, 2))
+    await release_core(bench)
     state = {"left": 0, "in_load": 0}
 
     def random_hold(b):
@@ -697,13 +726,13 @@ async def frozen_load_keeps_apb_bound(dut):
     bench = Bench(dut, 208)
     await bench.start()
     await load_ram(bench, range(16))
-    await release_core(bench)
     epochs = [{"first": 10, "config": Config(ARTM, [16, 16, 16, 16], [0] * 4, 12)}]
     bench.new_stream(Config(MIL, [8, 4, 0, 8], [0] * 4, 12), 4.0, epochs, symbols=60)
+    await release_core(bench)
 
     def mid_load(b):
-        b.plan_ready = bool(b.plan)
-        return len(b.snapshots) == 2 and int(b.dut.u_mf_bank.load_received_q.value) >= 20
+        b.plan_ready = bool(b.plan) and b.epoch_open()
+        return b.loads == 1 and b.busy_previous and int(b.dut.u_mf_bank.load_received_q.value) >= 20
 
     await bench.run(50000, done=mid_load)
     bench.check(prefix=True)
@@ -728,6 +757,46 @@ async def frozen_load_keeps_apb_bound(dut):
     await run_stream(bench, 100000)
 
 
+@cocotb.test()
+async def writes_after_epoch_start(dut):
+    """Coefficient words rewritten after an epoch has started reach only the next epoch. Slot 0 is
+    rewritten after the core leaves reset and before the first interpolant, slots 1 and 2 after the
+    take of epoch 1 while a stalled sink keeps its first symbol away from the head of the queue. The
+    first write of each group reaches the RAM port in the first cycle that a write issued after the start
+    can, which is also the first cycle of the load."""
+    bench = Bench(dut, 209)
+    await bench.start()
+    await load_ram(bench, range(3))
+    epochs = [{"first": 30, "config": Config(MIL, [8, 4, 0, 8], [0] * 4, 12)},
+              {"first": 70, "config": Config(MIL, [8, 4, 0, 8], [0] * 4, 10)}]
+    bench.new_stream(Config(MIL, [8, 4, 0, 8], [0] * 4, 11), 4.0, epochs, symbols=110)
+    await release_core(bench)
+    random_coefficients(bench, [0])
+    await bench.run(2000, active=False, done=lambda b: b.apb_idle())
+    assert bench.snapshots[0][:16] != bench.ram[:16]
+
+    first = epochs[0]["first"]
+    state = {"stalled": False, "written": False, "records_at_writes": None}
+
+    def stall_and_rewrite(b):
+        if not state["stalled"] and len(b.tags) >= first - 4:
+            state["stalled"] = True
+            b.ready_stall = 600
+        if not state["written"] and len(b.epochs) == 2 and b.cycle >= b.take_cycle + 2:
+            state["written"] = True
+            random_coefficients(b, [1, 2])
+        if state["written"] and state["records_at_writes"] is None and b.apb_idle():
+            state["records_at_writes"] = len(b.records)
+
+    await run_stream(bench, 100000, background=stall_and_rewrite)
+    # The symbol of the take leaves the queue only after the record three before it has been taken
+    assert state["records_at_writes"] <= first - 3, \
+        f"the writes ended after record {state['records_at_writes']}, too late for the case"
+    assert bench.snapshots[1][16:48] != bench.snapshots[2][16:48]
+    dut._log.info("epochs at symbols %s, writes done with %d records out",
+                  [epoch["first"] for epoch in bench.epochs], state["records_at_writes"])
+
+
 # Pytest entry points
 
 TESTCASES = [
@@ -739,6 +808,7 @@ TESTCASES = [
     "resets_in_traffic",
     "hold_during_loads",
     "frozen_load_keeps_apb_bound",
+    "writes_after_epoch_start",
 ]
 
 

@@ -251,10 +251,10 @@ class SymbolStrobes:
 @cocotb.test()
 @recorded
 async def apply_waits_through_hold(dut):
-    """APPLY and then HOLD during the first cache load after a start, which keeps the core clock running in
-    HOLD. A symbol strobe in HOLD from samples still in the core must not take the snapshot. Whether such a
-    strobe comes, and none in RUN before it, depends on the timing, so each attempt that misses the case
-    completes its APPLY in RUN and starts the channel again with a soft reset."""
+    """APPLY and then HOLD back to back in traffic, once symbol 0 of the start has reached every unit. An APPLY
+    that no symbol strobe in RUN took waits through HOLD, also once the core clock has stopped. Whether a strobe
+    comes in RUN between the two writes depends on the timing, so each attempt that misses the case completes
+    its APPLY in RUN and starts the channel again with a soft reset."""
     env = TopEnv(dut, SEED)
     current = stimulus.quick_lock_config()
     signal = stimulus.soqpsk_signal(3000, SEED, ebn0_db=20, frequency_offset=0.001)
@@ -264,7 +264,6 @@ async def apply_waits_through_hold(dut):
     run_word = env.regs.CW_POWER_RUN << env.regs.CW_POWER_CHAN_SHIFT(env.channel)
     hold_word = env.regs.CW_POWER_HOLD << env.regs.CW_POWER_CHAN_SHIFT(env.channel)
     watch = env.bench.add(SymbolStrobes(dut, env.channel))
-    load_busy = dut.g_channel[env.channel].u_channel.mf_ctrl_load_busy
     env.source.send(signal.words)
     reset_edge = 0
 
@@ -274,18 +273,18 @@ async def apply_waits_through_hold(dut):
         await env.write("PHASE_KP_TRK", gain_word(env, changed.phase_kp_trk_mant, changed.phase_kp_trk_shift))
 
         # APPLY and HOLD back to back. A write takes effect at E - 1, so a strobe sampled at E or later sees it.
-        await env.bench.wait_for(lambda: int(load_busy.value), 200_000, "the first cache load")
+        started = len(watch.strobes)
+        await env.bench.wait_for(lambda: len(watch.strobes) > started + 50, 200_000, "50 symbols")
         apply = env.apb.post(True, env.address("APPLY"), busy_mask)
         hold = env.apb.post(True, env.address("POWER"), hold_word)
         await hold.done.wait()
         assert not apply.error and not hold.error
-        await env.bench.wait_for(lambda: not int(load_busy.value), 5000, "the end of the cache load")
         await env.bench.cycles(50)
         in_run = watch.after(apply.completion_edge, env.regs.CW_POWER_RUN)
         in_hold = watch.after(apply.completion_edge, env.regs.CW_POWER_HOLD)
         log(dut, f"attempt {attempt}: APPLY at edge {apply.completion_edge}, HOLD at {hold.completion_edge}, "
                  f"symbol strobes after the APPLY in RUN {in_run} and in HOLD {in_hold}")
-        if in_hold and not in_run:
+        if not in_run:
             break
 
         # Missed: the APPLY completes in RUN, and a soft reset starts the channel from the new set
@@ -295,7 +294,7 @@ async def apply_waits_through_hold(dut):
         current = changed
         reset_edge = await env.soft_reset()
     else:
-        raise AssertionError(f"no attempt of {ATTEMPTS} had a symbol strobe in HOLD before any in RUN")
+        raise AssertionError(f"no attempt of {ATTEMPTS} went to HOLD before a symbol strobe in RUN")
 
     # No strobe in RUN, so the snapshot waits, also once the core clock has stopped
     waiting = {"busy": 1, "pending": 1, "flushing": 0}

@@ -50,9 +50,10 @@ CONTROL_FLOPS = tuple(
         "closed_depth_q", "closed_origin_q", "closed_release_q", "write_address_q", "tb_symbol_q", "tb_count_q",
         "tb_steps_q", "tb_state_q")]
     + [f"u_mf_bank.{name}" for name in (
-        "active_mode_q", "active_artm_q", "active_mask_q", "active_need_q", "active_total_q", "active_shift_q",
-        "load_issue_q", "load_receive_q", "issue_index_q", "issue_base_q", "issue_slot_q", "issue_odd_set_q",
-        "issue_filter_q", "issue_word_q", "issue_entry_q")]
+        "active_artm_q", "active_mask_q", "active_need_q", "active_shift_q", "load_state_q", "load_mode_q",
+        "load_total_q", "stage_start_q", "staging_valid_q", "load_issue_q", "load_receive_q",
+        "issue_index_q", "issue_base_q", "issue_slot_q", "issue_odd_set_q", "issue_filter_q", "issue_word_q",
+        "issue_entry_q")]
     + [f"u_interp.{name}" for name in ("flush_request_q", "flip_request_q", "older_q", "newer_q")])
 CONTROL_ARRAYS = {
     "u_mf_bank.active_taps_q": 4,
