@@ -390,8 +390,8 @@ module cw_mf_bank
 
   // Credit towards the ingress meter
   // A symbol holds the ring from its on-time interpolant on. When the meter stops for room, at most three
-  // interpolants stay booked in the interpolator, so the ring holds 36 past the on-time one. APPLY refuses a
-  // window that ends later, because it could stall the meter for good.
+  // interpolants stay booked in the interpolator, so the ring holds 36 past the on-time one, more than
+  // the longest window that APPLY takes.
 
   assign oldest_index = engine_state_q == ENGINE_ISSUE ? issue_index_q :
       !queue_empty ? head.index : ring_count_q;
