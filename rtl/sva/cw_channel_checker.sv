@@ -27,7 +27,8 @@ module cw_channel_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input cw_chan_status_t chan_ctrl_status,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic            chan_outbuf_valid
+    input logic            chan_outbuf_valid,
+    input logic            start_set_adopted_q
 );
 
   logic armed;
@@ -141,6 +142,10 @@ module cw_channel_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     core_in_reset && ctrl_chan_power != CW_POWER_RUN |=> !core_clock_enable_q);
 
+  // No epoch before record 0 has reached the sequencer
+  NoEpochBeforeStartSet :
+  assert property (@(posedge clk) disable iff (!checks_on) !start_set_adopted_q |-> !chan_ctrl_apply_take);
+
 endmodule
 
 bind cw_channel cw_channel_checker u_cw_channel_checker (
@@ -162,5 +167,6 @@ bind cw_channel cw_channel_checker u_cw_channel_checker (
     .ctrl_chan_apply_pending(ctrl_chan_apply_pending),
     .chan_ctrl_epoch_done   (chan_ctrl_status.epoch_done),
     .chan_ctrl_status       (chan_ctrl_status),
-    .chan_outbuf_valid      (chan_outbuf_valid)
+    .chan_outbuf_valid      (chan_outbuf_valid),
+    .start_set_adopted_q    (start_set_adopted_q)
 );
