@@ -1143,3 +1143,147 @@ below are what the reading found, with the fix.
      - ``ArtmWrittenPhase``, ``ArtmBestPhaseStep``, ``BankWriteAfterScan`` and a beat-by-beat
        ``DropsNeverReachBank``, each shown to fire on a deliberate fault in a copy.
      - ``test_acs.py`` and ``test_interp.py`` with assertions on
+
+Defects found on legal input
+----------------------------
+
+Each row below broke a rule of the specification on input that the specification allows. Each mend came with a
+test that fails on the RTL before it and passes after it, except E7, which is a constraint and is covered by the
+layouts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - E1
+     - SOQPSK-MIL at 8 samples per symbol with the early-late window from interpolant 15 with 21 taps (ending at
+       36, then legal). The meter holds ``A(n + 8)`` until the correction of symbol ``n`` exists, and that
+       record needs a sample at or after ``A(n + 8)``, so the channel took 80 samples and no more. The same
+       holds for a live change into a mode with ``L = 8`` from an epoch whose windows end later.
+     - high
+     - APPLY refuses a window past 34 in every mode (``CW_TAP_WINDOW_MAX``), and the counter step never falls
+       below ``11 * 2^26``, so the record is complete before ``A(n + 8)`` is needed (:doc:`numerics`,
+       "Matched-filter bank").
+     - ``test_top.py::test_cw_demod[long_window_refused]`` (36 refused, 34 runs bit for bit at 8 samples per
+       symbol), ``[apply_refuses_long_window]``, the clamp of ``test_interp.py::test_interp[loop_events]``
+   * - E2
+     - A coefficient write made after an epoch had started reached that epoch, because the pulse cache was
+       loaded only when the epoch's first symbol reached the head of the matched-filter queue. The first load
+       after a channel start had the same timing.
+     - high
+     - The bank reads the new epoch's taps into a staging cache right after the epoch starts and copies them
+       into the pulse cache when the first symbol reaches the head. The start set is loaded as the core leaves
+       reset.
+     - ``test_top.py::test_cw_demod[coefficient_write_after_epoch_start]``,
+       ``test_mf_bank.py::test_mf_bank[writes_after_epoch_start]``
+   * - E3
+     - An APPLY written 50 to 150 cycles after POWER to RUN started an epoch at symbol 1 to 7, before record 0
+       had reached the later units, which then took the new set for the records before it.
+     - high
+     - After a core reset the interpolator takes no APPLY until record 0 has reached the acquisition sequencer,
+       the last unit that adopts the set with its first record. ``NoEpochBeforeStartSet`` checks it.
+     - ``test_top.py::test_cw_demod[early_epoch_after_start]``
+   * - E4
+     - ``rst_n`` falling close to the edge that presents an APB coefficient write to the RAM. The asynchronous
+       clear switched the address multiplexer, chip enable and write enable over separate branches of the reset
+       tree, so another word could be written.
+     - high
+     - The flops that drive the RAM pins change only at clock edges. The access flops and the write flag clear
+       synchronously, address and data have no reset, and the wrapper no longer gates the enable with
+       ``rst_n``.
+     - ``test_coef_ram.py::test_coef_ram[reset_during_write]`` (reset at five points of the write cycle, every
+       word read back)
+   * - E5
+     - A soft reset or OFF. The always-on registers captured core flops in the cycle in which the core clear
+       lands over untimed arcs, so an event could be counted in part.
+     - medium
+     - Every core value into an always-on flop or port is masked with the synchronous ``core_in_reset`` in
+       ``cw_channel``, and reads the core's reset value while it is high.
+     - ``test_top.py::test_cw_demod[late_core_clear_not_counted]``, ``CoreEventsMaskedInReset`` and
+       ``CoreValuesMaskedInReset``
+   * - E6
+     - Two kinds of assertion fired on legal input. A generate-local antecedent of ``|=>`` shared one sampled
+       variable across instances in Verilator 5.052, and checkers compared values across a core reset that
+       started and ended with the core clock stopped.
+     - low
+     - Antecedents written from indexed vectors, and every checker disarmed from its reset to its first clock
+       edge (``cw_checker_arm``).
+     - ``test_top.py::test_cw_demod[count_clear_beside_other_counts]``, ``[core_resets_with_clock_stopped]``
+   * - E7
+     - The minimum port budgets (5 % of the period at the inputs, 2 % at the outputs) added up to more than the
+       clock uncertainty, so a path between two units could miss hold by up to 96 ps with both units passing.
+     - medium
+     - Both minimum budgets are 0 (:doc:`verification`, "Layout").
+     - ``make pnr`` of each unit on the new constraints, see :doc:`verification` ("Layout") for the units done
+
+Review of the mends
+~~~~~~~~~~~~~~~~~~~
+
+One reviewer with only the requirements and the proposed mends worked the cases below through them before they
+were joined.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - G1
+     - A window limit of 32, first proposed, refused the recommended PCM/FM set at 8 samples per symbol, whose
+       windows start at 2 with 32 taps.
+     - high
+     - Limit 34 with the step floor of E1. One interpolant past the on-time interpolant of ``n + 8`` is then
+       decided by sample ``s(n + 8) + 5``.
+     - ``[long_window_refused]`` at 34, ``[pcmfm_bit_identical_low_rate]`` at 8 samples per symbol
+   * - G2
+     - Short windows and a backlog bring the epoch's first symbol to the head of the queue before the staging
+       burst has ended, and the copy would take a half-loaded cache.
+     - high
+     - The copy waits for the staging load's last word, and the symbol waits at the head.
+     - ``test_mf_bank.py::test_mf_bank[writes_after_epoch_start]``, the copy assertions of the bank checker
+   * - G3
+     - HOLD written so that the take is on the last core edge. The load request rises only after that edge, so
+       the clock would stop with the staging load not started.
+     - high
+     - The load busy flag covers the take cycle and the reset, so HOLD keeps the core clock until the last
+       read.
+     - ``[apply_at_last_core_edge]``, ``[apply_waits_through_hold]``
+   * - G4
+     - The bit output was thought to adopt the set after the sequencer.
+     - none
+     - No change. The bit output reads no part of the pending set, and the mode of a bit comes with its
+       survivor record.
+     - ``[early_epoch_after_start]``
+   * - G5
+     - The synchronous clear of the RAM access flops samples the asynchronous ``rst_n``, and their data inputs
+       come from flops that clear asynchronously, so a reset in the setup window can leave them metastable.
+     - low
+     - None beyond the usual synchronizer argument. A resolved flop gives one access or none with stable
+       address and data. Listed in :doc:`known_issues`.
+     - not covered, simulation cannot show it
+   * - G6
+     - ``s_axis_tready`` left the ingress FIFO through its clear arc, so the source could see a beat taken one
+       edge after the last one that the table allows.
+     - high
+     - The ingress enable is masked with ``core_in_reset`` like the other core values.
+     - ``InputClosedInReset`` in every top-level test, ``[each_reset_in_traffic]``
+   * - G7
+     - Masking STATE with zeros would read IDLE in reset, where the specification gives FREQ_ACQ.
+     - medium
+     - The masked values are the core's reset values.
+     - ``[late_core_clear_not_counted]`` (STATE read after each reset), ``CoreValuesMaskedInReset``
+   * - G8
+     - With an input minimum of 50 ps and an output minimum of 0, first proposed, a path between two units kept
+       only one uncertainty less the skew between their leaves.
+     - medium
+     - Both minimum budgets are 0, so such a path keeps one uncertainty whenever the leaves are less than one
+       uncertainty apart.
+     - ``make pnr``
