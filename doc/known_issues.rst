@@ -426,3 +426,15 @@ Weaknesses
   ``[depth_then_mode_change]`` sees no such hold. The check runs in simulation only. ``cw_survivor.sby``
   proves the hand-out of ``cw_survivor`` in the 4-state modes only, where the two trellises hold at most 18 of
   the 64 words and the room check never binds.
+* The access flops and the write flag that drive the coefficient RAM clear synchronously on ``rst_n``, which
+  asserts asynchronously, and the arbiter requests that feed them clear asynchronously. A reset that falls in
+  the setup window of the edge can leave one of them metastable for that cycle. Once resolved it gives one
+  access or none, with stable address and data, so the RAM contents rest on the usual synchronizer argument
+  (:doc:`design_review`, G5). Simulation cannot show it.
+* Some checkers keep delay lines of past values that no reset clears. Each is qualified by a valid flag that
+  the reset does clear, and every checker is disarmed from its reset to its first clock edge, but the delay
+  lines were not audited for a comparison across a reset.
+* The counter step floor of ``11 * 2^26`` is reached during ARTM acquisition at 8 samples per symbol, where the
+  timing loop dips below the nominal step of ``2^30`` by up to about 35 %. With the earlier floor of ``2^29``,
+  2 of the 200 starts of ``make lock-artm`` at 8 samples per symbol took another path (one locked that did not
+  before, one locked later). The lock figures of the README and "Missed targets" are those with the new floor.
