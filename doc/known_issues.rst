@@ -53,8 +53,8 @@ Missed targets
   the ARTM acquisition of :doc:`numerics` ("ARTM timing and parity estimate", "ARTM cells", "Per-survivor phase")
   and the recommended settings of ``fixed_settings.artm_config``, ``make lock-artm`` over 200 random starts per
   rate (offsets drawn over the whole +-2 % and +-100 ppm, random phase and timing) locks truly, with a BER below
-  1 % after lock, in 184 of 200 starts at 8 samples per symbol (median 1,701 symbols, worst 2,986) and 183 of
-  200 at 4, with no false lock. Four starts at 8 samples per symbol entered TRACK with the NCO more than 0.03 %
+  1 % after lock, in 185 of 200 starts at 8 samples per symbol (worst 2,986 symbols) and 183 of
+  200 at 4, with no false lock. Three starts at 8 samples per symbol entered TRACK with the NCO more than 0.03 %
   off (largest 0.044 %), and one at 4 (0.040 %). The former acquisition
   locked 6 of 50 and 2 of 20. Two causes remain. The fine-phase change carries only part of a large carrier
   (0.28 of it at 1 %, 0.11 at 1.5 %, 0.04 at 2 %), so the integrator pulls a large residual in slowly, and the

@@ -2696,11 +2696,14 @@ The run also reports false locks and every start that enters TRACK with the NCO 
 ======================= ==================== ==================== =================
 rate                    true locks in time   false locks          TRACK with NCO off
 ======================= ==================== ==================== =================
-8 samples per symbol    184 of 200           0                    4 (largest 0.044 %)
+8 samples per symbol    185 of 200           0                    3 (largest 0.044 %)
 4 samples per symbol    183 of 200           0                    1 (0.040 %)
 ======================= ==================== ==================== =================
 
-At 8 samples per symbol the median lock is at symbol 1,701 and the worst at 2,986. The settings came from pilot
+At 8 samples per symbol the worst lock is at symbol 2,986. The table is of the counter step floor of
+``11 * 2^26``. With the earlier floor of ``2^29`` it was 184 of 200 at 8 samples per symbol with 4 TRACK entries
+off (median lock 1,701), and the same at 4, because the timing loop of ARTM acquisition at 8 samples per symbol
+dips below the new floor in some starts (two of them took another path). The settings came from pilot
 runs of 40 starts (``--first-seed 1000 --set ...``): judging a cell once at symbol 350 of the cell against 0.45
 locked 17 of 24, a pass as soon as the lock metric clears the cell threshold with cells of 500 symbols at 0.686
 and lock thresholds of 0.72 and 0.45 34 of 40, and a PHASE_DWELL of 2,000 38. Over 200 starts an integrator gain

@@ -122,7 +122,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Phase-loop pull-in with the FLL and the discriminator off, SOQPSK-MIL and PCM/FM from +2 % and -2 % at 12 dB, bits against the model | lock within 3,000 symbols | all four runs lock | `make test` (`test_cw_demod[mil_pull_in_without_fll]`, `[pcmfm_pull_in_without_fll]`) |
 | SOQPSK lock held at the Eb/N0 of BER 1e-4 (9.0 dB SOQPSK-MIL, 9.4 dB SOQPSK-TG), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | locked at 4 and 8 samples per symbol in both modes, 0 lock losses in each run (first locks at symbols 700 and 783 for SOQPSK-MIL, 1,865 and 1,150 for SOQPSK-TG, least lock metric 0.63 and 0.60, and 0.60 and 0.60, against a lock-off threshold of 0.5, largest timing integrator 251 and 221 ppm), on the model of commit d7be0e2 with the final sequencer rule, the discriminator gating and the SOQPSK-TG delay of 10, and for SOQPSK-TG again with its tracking gain of 0.01 (`python -m cwmodel.acquisition --mode soqpsk_tg --hold 100000 --processes 2`) | `make acquisition ACQUISITION_FLAGS="--hold 100000"` |
 | PCM/FM and ARTM lock held at the Eb/N0 of BER 1e-4 (7.5 dB PCM/FM, 10.0 dB ARTM), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | PCM/FM acquired and held at 4 and 8 samples per symbol, 0 lock losses (least lock metric 0.57 against 0.4). ARTM with the new acquisition, from a random start at +2 % at 10 dB: held for 100,000 symbols with 0 lock losses at 8 and 4 samples per symbol (least lock metric 0.76 and 0.75 against 0.45, BER after lock 6.4e-5 and 6.3e-5), first locked only at symbols 5,485 (after a reacquisition) and 4,479, since acquisition at 10 dB takes longer than at 12 dB (`python -m cwmodel.lock_sweep --hold 100000 --first-seed 1000`). ARTM with the former acquisition, started on the right parity and timing with the FLL frozen and a carrier offset of 0.1 % that the phase loop pulls in, held its lock at 4 and 8 samples per symbol in three draws of data and noise, and also without an offset and at 0.2 %, 0 lock losses in 10 runs (least lock metric 0.44 against a lock-off threshold of 0.38), with the ARTM tracking gain of 0.02 at a damping of 1 and the ARTM lock filter twice as long in LOCKED (model at 7015224). The former settings lost the lock on dips of the lock metric in two of three draws without an offset | `python -m cwmodel.acquisition --mode pcm_fm --hold 100000`, `python -m cwmodel.lock_sweep --hold 100000 --first-seed 1000` (new ARTM acquisition), the former one with `--former` (also with `--first-seed 1001`, `--first-seed 1002`, `--offset 0`, `--offset 0.2 --first-seed 1001`) |
-| ARTM CPM lock at 12 dB, random phase and timing, carrier offset drawn over +-2 %, +-100 ppm, BER after lock below 1 %, bit-exact model with the ARTM acquisition (timing and parity estimate, cells, per-survivor phase) and its recommended settings, 200 random starts per rate | within 3,000 symbols in every start | missed: 184 of 200 at 8 samples per symbol (median 1,701 symbols, worst 2,986), 183 of 200 at 4; no false lock; four TRACK entries with the NCO more than 0.03 % off at 8 (largest 0.044 %), one at 4 (0.040 %) (the former acquisition: 6 of 50 and 2 of 20) | `make lock-artm` |
+| ARTM CPM lock at 12 dB, random phase and timing, carrier offset drawn over +-2 %, +-100 ppm, BER after lock below 1 %, bit-exact model with the ARTM acquisition (timing and parity estimate, cells, per-survivor phase) and its recommended settings, 200 random starts per rate | within 3,000 symbols in every start | missed: 185 of 200 at 8 samples per symbol (worst 2,986 symbols), 183 of 200 at 4; no false lock; three TRACK entries with the NCO more than 0.03 % off at 8 (largest 0.044 %), one at 4 (0.040 %) (the former acquisition: 6 of 50 and 2 of 20) | `make lock-artm` |
 | The same at the top level, bits against the model: four starts at 8 samples per symbol (+-2 %, +-100 ppm), two at 4 (0.45 symbol late at +2 % through a slip of 2, 0.25 symbol late at -2 %) | within 3,000 symbols, no bit error around TRACK entry | all six lock within 3,000 symbols with no bit error in the 100 symbols either side of TRACK entry, every bit identical to the model | `make test` (`[artm_lock_from_random_start]`, `[artm_late_starts_4_sps]`) |
 | ARTM acquisition corner cases at the top level, bits against the model: an estimate forced wrong so that cell 0 lands on the wrong parity, live depth and mode changes in FREQ_ACQ and in a cell, cell flushes from a real-time source at 80 Msample/s | bit-identical, every bit once, no sample discarded, the forced start locked within 3,000 symbols | bit-identical in all three, no sample discarded; the forced start's wrong cell 0 clears the cell threshold, so it stays there until its dwell and does not lock by symbol 3,000 in the model (expected failure, `doc/known_issues.rst`) | `make test` (`[artm_wrong_estimate_later_cell]`, `[artm_acq_epochs_live]`, `[artm_cell_flushes_real_time]`) |
 | EBN0 reading against the true Eb/N0 from 6 to 15 dB, loops in tracking, bit-exact model, 256-symbol windows | none set | a table per mode in `doc/numerics.rst`, or one offset of 4.3 dB (SOQPSK-MIL), 4.7 dB (SOQPSK-TG), 2.5 dB (PCM/FM) and 1.9 dB (ARTM). Worst single window through the table 1.2, 1.8, 1.5 and 3.6 dB, seed means within 0.6 dB (ARTM 0.9 dB). ARTM readings move by only 0.2 to 0.4 dB per dB above 11 dB, and its runs lost lock 7 times, so only 113 of its 300 windows count. Model of commit d7be0e2 with the carrier phase | `make ebn0` |
