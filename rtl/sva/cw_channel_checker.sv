@@ -70,9 +70,10 @@ module cw_channel_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     ctrl_chan_power == CW_POWER_HOLD && !mf_ctrl_load_busy |=> !core_clock_enable_q);
 
+  // The bank reads busy in reset, where its start load is due, and the clock waits for the release
   HoldKeepsLoadRunning :
   assert property (@(posedge clk) disable iff (!checks_on)
-    ctrl_chan_power == CW_POWER_HOLD && mf_ctrl_load_busy |=> core_clock_enable_q);
+    ctrl_chan_power == CW_POWER_HOLD && mf_ctrl_load_busy && !core_in_reset |=> core_clock_enable_q);
 
   // Output beat stays until taken, in every power state and across a channel reset
   OutputHeld :
