@@ -1211,8 +1211,8 @@ layouts.
        variable across instances in Verilator 5.052, and checkers compared values across a core reset that
        started and ended with the core clock stopped.
      - low
-     - Antecedents written from indexed vectors, and every checker disarmed from its reset to its first clock
-       edge (``cw_checker_arm``).
+     - Antecedents written from indexed vectors, and every checker disarmed across a reset in which its clock
+       had no edge, up to its first clock edge after it (``cw_checker_arm``).
      - ``test_top.py::test_cw_demod[count_clear_beside_other_counts]``, ``[core_resets_with_clock_stopped]``
    * - E7
      - The minimum port budgets (5 % of the period at the inputs, 2 % at the outputs) added up to more than the

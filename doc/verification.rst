@@ -44,11 +44,12 @@ copied to ``dv/test_times.tsv``. A stale file costs time and nothing else.
 
 Each checker is armed by ``rtl/sva/cw_checker_arm.sv`` at the first rising clock edge after time zero at
 which its ``rst_n`` is low, so a reset of one clock edge is enough. Checks of the outputs during reset
-start at the next edge. Every later reset disarms the other checks at once, and the first rising edge after
-it arms them again for the edge after that. The reset of a channel core can start and end while the core
-clock is stopped, and because ``disable iff`` is evaluated only at clock edges, a check at the first edge
-after such a reset would compare with values from before it (``$past``, ``$stable`` or the antecedent of
-``|=>``). A reset that is low from time zero has no falling edge in simulation, so a flop on a
+start at the next edge. Every later reset disarms the other checks at once. If a rising edge of the checker's
+clock came while the reset was asserted, they are armed again at its release, and otherwise only for the
+second edge after it. The reset of a channel core can start and end while the core clock is stopped, and
+because ``disable iff`` is evaluated only at clock edges, a check at the first edge after such a reset would
+compare with values from before it (``$past``, ``$stable`` or the antecedent of ``|=>``). A reset with a clock
+edge inside it leaves the reset values there, so the checks of that first edge stay on. A reset that is low from time zero has no falling edge in simulation, so a flop on a
 gated clock clears only when its gate is open during reset. The output buffer opens its control clock while
 ``rst_n`` is low, and the register bank opens its gates one edge into a block reset, which the reset
 synchronizer holds for at least two edges.
@@ -2213,6 +2214,18 @@ leaves the macro placer nothing to do (it took ten minutes over the one macro of
 the RAM macros is on their left edge, so they are mirrored (``MY``) to turn the pins towards the cells. In the
 earlier layout of ``cw_survivor`` that this script placed in ``R0``, the pins faced the core boundary and the
 nets to them ran around the macro.
+
+Layouts on the constraints of this release, as ``make pnr-report`` prints them (slacks in ps, worst over the
+path groups, recovery and removal worst over both corners). Each ran with 4 threads on a machine shared with
+the test runs and one other build, on RTL that this release did not change:
+
+LAYOUT_TABLE
+
+Every unit in this table meets every target. The other units have not been laid out on these constraints yet:
+``cw_interp``, ``cw_mf_bank``, ``cw_coef_ram``, ``cw_ctrl`` and ``cw_survivor`` (whose RTL this release
+changed), CW_REMAINING, and the sub-modules of ``cw_branch_metric``. The list and the figures that follow are of
+the earlier minimum budgets (5 % of the period at the inputs and 2 % at the outputs), which do not add up
+between units, so each of those layouts must be repeated.
 
 Units past about 40,000 cells are laid out at a reduced size by a top-level parameter
 (``LAYOUT_PARAMS_<unit>`` in the ``Makefile``). The sizes below are from the one-channel synthesis of

@@ -50,25 +50,25 @@ module cw_checker_arm #(
 
   // A reset of a gated clock domain can start and end while its clock is stopped, and disable iff is
   // evaluated only at clock edges. The first edge after such a reset would then compare with values from
-  // before it ($past, $stable, the antecedent of |=>), so every reset disarms the checks at once, and the
-  // first edge after it arms them for the next edge. Checks of the values in reset take CLEAR_BY_RESET 0.
+  // before it ($past, $stable, the antecedent of |=>), so a reset disarms the checks at once, and they arm
+  // again at its release if a clock edge came while it was asserted (the flops then hold their reset values)
+  // or else after the first edge following it. Checks of the values in reset take CLEAR_BY_RESET 0.
   if (CLEAR_BY_RESET) begin : g_clear_by_reset
-    logic edge_since_reset_q;
+    /* verilator lint_off PROCASSINIT */
+    int unsigned edges_q = 0;
+    int unsigned edges_at_reset_q = 0;
+    /* verilator lint_on PROCASSINIT */
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        edge_since_reset_q <= 1'b0;
-      end else begin
-        edge_since_reset_q <= 1'b1;
-      end
+    always @(posedge clk) begin
+      edges_q <= edges_q + 1;
     end
 
-    always @(negedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        armed_q <= 1'b0;
-      end else begin
-        armed_q <= reset_seen & edge_since_reset_q;
-      end
+    always @(negedge rst_n) begin
+      edges_at_reset_q <= edges_q;
+    end
+
+    always @(negedge clk or negedge rst_n or posedge rst_n) begin
+      armed_q <= rst_n & reset_seen & (edges_q != edges_at_reset_q);
     end
   end else begin : g_keep_through_reset
     always @(negedge clk) begin
