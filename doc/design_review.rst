@@ -910,8 +910,10 @@ failed on the RTL before it and passes after it, except for L5 and L6, which cha
      - medium
      - The interpolator sees the pending flag only while POWER is RUN. The channel checker asserts that every
        take reaching the control unit was decided in RUN (``TakeOnlyInRun``).
-     - ``test_top.py::test_cw_demod[apply_waits_through_hold]``, ``[apply_at_last_core_edge]`` (the last
-       core edge after a HOLD write without a load), ``TakeOnlyInRun`` in every top-level simulation.
+     - ``test_top.py::test_cw_demod[apply_waits_through_hold]`` (APPLY and HOLD back to back in traffic),
+       ``[apply_at_last_core_edge]`` (the last core edge after a HOLD write), ``TakeOnlyInRun`` in every
+       top-level simulation. A load in HOLD can no longer meet a pending APPLY, because the start load ends
+       before record 0 lets the first APPLY through and a staging load follows a take (row E2).
    * - L3
      - Control flops without a reset: the closed-trellis bookkeeping, write address and traceback position of
        ``cw_survivor``, the active configuration, load positions and issue counters of ``cw_mf_bank``, the
