@@ -319,6 +319,12 @@ the new ``psp_`` fields), and ``test_front.py`` fails. So ``test_detector`` (7 m
 ``test_front`` (6 rows) could not be timed, and the stop at the first failure was measured on ``test_acs``
 only.
 
+``.ci/run`` on a clean clone of commit 3eca471, the RTL of the current release, with 8 cores beside one layout
+running with 4 threads, passed every target in 40 minutes: the six shards of ``make coverage`` took 28 minutes
+(386 tests passed and 2 expected failures, lines 97.8 % and branches 99.5 %), with lint, elab and formal beside
+them (11 of 11 proof files), and ``make mutants-ci`` ran all 61 rows (59 killed, 2 waived). The eight tests
+added in this release took 160 s of that run. It was not run on two cores.
+
 Test plan
 ---------
 
