@@ -95,7 +95,9 @@ Missed targets
   of commit aed7b25, before the ARTM acquisition, and was not repeated on the RTL of commit d26ee24. On that
   RTL one channel (``cw_channel``, and ``cw_demod`` with ``NUM_CHANNELS=1``) and twelve units alone, among them
   every unit that the ARTM acquisition changed, were synthesized, all with no negative slack at the slow corner
-  (see the README).
+  (see the README). The RTL of the current release (``cw_ctrl``, ``cw_channel``, ``cw_mf_bank``,
+  ``cw_coef_ram``, ``cw_sram_1p``, ``cw_interp``) was not synthesized, so neither ``make gls`` nor ``make
+  power`` ran on it.
 * CI time on two cores well under 90 minutes. A clean-clone ``.ci/run`` of commit 0e5d14a restricted to two
   cores (``taskset -c 0,1``), with the other six cores busy, passed in 89.8 minutes: 20 minutes of set-up,
   lint, elab and formal, 48 of ``make coverage`` and 22 of ``make mutants-ci``. No run on an idle two-core
@@ -165,12 +167,11 @@ Limits of this release
 Weaknesses
 ----------
 
-* None of the units that the ARTM acquisition changed (``cw_acs``, ``cw_branch_metric``, ``cw_freq_disc``,
-  ``cw_interp``, ``cw_acq_seq``, ``cw_sync_loops``, ``cw_ctrl``) was laid out on its new RTL. Each was
-  synthesized alone on the RTL of commit d26ee24 with no negative slack at the slow corner before placement.
-  ``cw_branch_metric`` has the least margin (+67.7 ps at 110,529 cells, up from 79,253 before the
-  acquisition), so its layout, already past 40,000 cells, is the most at risk (:doc:`verification`,
-  "Synthesis").
+* ``cw_branch_metric`` has the least synthesis margin of the units (+67.7 ps before placement at 110,529 cells,
+  on the RTL of commit d26ee24) and has never been laid out, so its layout as sub-modules is the most at risk
+  (:doc:`verification`, "Synthesis").
+* The staging pulse cache adds 2,048 flops a channel to ``cw_mf_bank`` (4,423 flops before), whose layout had
+  not finished before it grew. It has not been synthesized or laid out with the cache.
 * After a restarting epoch between two ARTM epochs with the acquisition on (a change of ``counter_step``, for
   instance), the first three records take the gear of the epoch before, as :doc:`numerics` ("ARTM cells")
   states. They step fine phases in a trellis that the restart has just flushed. The RTL and the model agree
