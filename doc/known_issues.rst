@@ -77,20 +77,13 @@ Missed targets
   reacquisitions (+0.02 dB without it). ARTM acquisition near 10 dB can take longer than any settle length
   that a BER run can afford, and a false lock outside the tracking lock-in is not caught by the lock-off
   threshold (:doc:`verification`, "Acquisition in the model").
-* Layout at 480 MHz with no negative slack is shown for ``cw_reset_sync``, ``cw_coef_ram``, ``cw_bit_out``,
-  ``cw_out_buffer``, ``cw_acq_seq``, ``cw_interp``, ``cw_freq_disc``, ``cw_sync_loops``, ``cw_freq_acq``,
-  ``cw_ingress`` and ``cw_agc`` only. ``cw_acq_seq``, ``cw_interp``, ``cw_freq_disc`` and ``cw_sync_loops`` met
-  on the RTL of commit d26ee24, with the ARTM acquisition. The others met on
-  earlier RTL (``cw_freq_acq`` has changed since, and ``cw_ingress`` and ``cw_agc`` carry the wider loop event
-  of the acquisition). ``cw_survivor`` routes every net
-  with no DRC violation and meets setup (+72.9 ps at WC, +455.0 ps at BC), but misses hold at the fast corner
-  by 3.5 ps on 17 endpoints with its 5 ps hold margin, on its third layout (the earlier two missed by 5.2 and
-  10.0 ps at the RAM macro). Its failing endpoints were not traced. ``cw_acs`` and ``cw_mf_bank`` were stopped
-  in detailed routing by the out-of-memory killer of the shared machine, ``cw_ctrl`` (at ``NUM_CHANNELS=1``,
-  after its hold repair reached +10 ps with a raised buffer limit) was still in detailed routing when its
-  layout was stopped, ``cw_branch_metric`` (full size, past 40,000 cells with no size parameter)
-  was stopped after global placement, a second layout of ``cw_mf_bank`` was stopped in detailed routing for lack
-  of time. See :doc:`verification` ("Layout").
+* Layout at 480 MHz with no negative slack on the constraints of this release is shown for ``cw_reset_sync``,
+  ``cw_coef_ram``, ``cw_bit_out``, ``cw_out_buffer``, ``cw_agc``, ``cw_freq_acq``, ``cw_sync_loops``,
+  ``cw_acq_seq``, ``cw_freq_disc`` only. Not yet laid out on them: ``cw_interp``, ``cw_mf_bank``, ``cw_ctrl``,
+  ``cw_survivor``, whose RTL this release changed, ``cw_ingress``, ``cw_acs``, and the sub-modules of
+  ``cw_branch_metric`` (past 40,000 cells with no size parameter). The layouts of earlier releases, of minimum
+  port budgets that did not add up between units, include failures and unfinished runs of ``cw_survivor`` (hold at
+  BC -3.5 ps), ``cw_acs``, ``cw_mf_bank`` and ``cw_ctrl`` (:doc:`verification`, "Layout").
 * Synthesis of the whole design on the final RTL. ``make synth`` of the four-channel design last ran on the RTL
   of commit aed7b25, before the ARTM acquisition, and was not repeated on the RTL of commit d26ee24. On that
   RTL one channel (``cw_channel``, and ``cw_demod`` with ``NUM_CHANNELS=1``) and twelve units alone, among them

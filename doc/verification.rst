@@ -2222,16 +2222,30 @@ earlier layout of ``cw_survivor`` that this script placed in ``R0``, the pins fa
 nets to them ran around the macro.
 
 Layouts on the constraints of this release, as ``make pnr-report`` prints them (slacks in ps, worst over the
-path groups, recovery and removal worst over both corners). Each ran with 4 threads on a machine shared with
-the test runs and one other build, on RTL that this release did not change:
+path groups, recovery and removal worst over both corners). Each ran with 3 or 4 threads on a machine shared
+with the test runs and other builds, on the RTL of this release:
 
-LAYOUT_TABLE
+============= ==== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= ======
+unit          size cells  flops macros area (um2) nets routed      DRC WC setup WC hold BC setup BC hold recovery removal result
+============= ==== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= ======
+cw_reset_sync full 18     2     0      2          23 of 23         0   +1257.9  +76.4   +1333.9  +9.8    +1257.9  +10.3   met
+cw_coef_ram   full 655    20    1      409        751 of 751       0   +488.0   +99.4   +650.7   +16.2   +1202.7  +22.8   met
+cw_bit_out    full 3,828  584   0      497        3,829 of 3,829   0   +757.6   +66.1   +1105.3  +2.7    +1179.8  +12.0   met
+cw_out_buffer full 6,431  961   0      840        6,461 of 6,461   0   +508.3   +54.7   +982.0   +6.1    +1099.1  +6.3    met
+cw_agc        full 11,201 979   0      1,387      11,637 of 11,637 0   +213.2   +71.4   +815.6   +7.8    +960.1   +19.9   met
+cw_freq_acq   full 15,880 1,202 0      1,968      16,191 of 16,191 0   +416.0   +65.6   +1007.3  +5.1    +1030.5  +24.0   met
+cw_sync_loops full 18,680 1,343 0      2,253      19,370 of 19,370 0   +179.3   +63.7   +592.1   +6.9    +796.9   +20.9   met
+cw_acq_seq    full 20,442 1,683 0      2,556      21,734 of 21,734 0   +38.2    +57.8   +773.8   +2.0    +660.5   +9.7    met
+cw_freq_disc  full 21,450 2,624 0      2,851      21,820 of 21,820 0   +175.9   +62.8   +835.0   +3.2    +871.3   +21.8   met
+============= ==== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= ======
 
-Every unit in this table meets every target. The other units have not been laid out on these constraints yet:
-``cw_interp``, ``cw_mf_bank``, ``cw_coef_ram``, ``cw_ctrl`` and ``cw_survivor`` (whose RTL this release
-changed), CW_REMAINING, and the sub-modules of ``cw_branch_metric``. The list and the figures that follow are of
-the earlier minimum budgets (5 % of the period at the inputs and 2 % at the outputs), which do not add up
-between units, so each of those layouts must be repeated.
+Every unit in this table meets every target. ``cw_coef_ram`` took 432 hold buffers, because its input ports drive
+the address and data pins of the RAM macro, with the buffer limit of the resizer raised to 100 % of its instances
+(``syn/config.mk``). The other units have not been laid out on these constraints yet: ``cw_interp``,
+``cw_mf_bank``, ``cw_ctrl``, ``cw_survivor`` (whose RTL this release changed), ``cw_ingress``, ``cw_acs``, and the
+sub-modules of ``cw_branch_metric``. The list and the figures that follow are of the earlier minimum budgets (5 %
+of the period at the inputs and 2 % at the outputs), which do not add up between units, so each of those layouts
+must be repeated.
 
 Units past about 40,000 cells are laid out at a reduced size by a top-level parameter
 (``LAYOUT_PARAMS_<unit>`` in the ``Makefile``). The sizes below are from the one-channel synthesis of

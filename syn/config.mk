@@ -70,12 +70,12 @@ endif
 # The register banks of cw_ctrl copy about a thousand bits from one gated clock tree to another, and their
 # hold repair needs more buffers than the resizer allows by default (scripts/pnr_buffer_limit.tcl). In
 # cw_coef_ram the APB address and write data go from the input ports straight to the RAM macro, whose hold
-# time is 50 ps, so with an input minimum of 0 each of its 73 pins needs a chain of hold buffers, several
-# times the 234 cells of the unit.
+# time is 50 ps, so with an input minimum of 0 each of its 73 pins needs a chain of hold buffers, about as
+# many buffers as the unit has cells (the resizer allows at most 100 %).
 ifeq ($(DESIGN_NAME),cw_ctrl)
 export CW_BUFFER_PERCENT = 40
 else ifeq ($(DESIGN_NAME),cw_coef_ram)
-export CW_BUFFER_PERCENT = 400
+export CW_BUFFER_PERCENT = 100
 endif
 ifneq ($(filter cw_ctrl cw_coef_ram,$(DESIGN_NAME)),)
 export PRE_CTS_TCL = $(CW_ROOT)/scripts/pnr_buffer_limit.tcl
