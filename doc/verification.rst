@@ -44,9 +44,11 @@ copied to ``dv/test_times.tsv``. A stale file costs time and nothing else.
 
 Each checker is armed by ``rtl/sva/cw_checker_arm.sv`` at the first rising clock edge after time zero at
 which its ``rst_n`` is low, so a reset of one clock edge is enough. Checks of the outputs during reset
-start at the next edge. Every later reset disarms the other checks at once. If a rising edge of the checker's
-clock came while the reset was asserted, they are armed again at its release, and otherwise only for the
-second edge after it. The reset of a channel core can start and end while the core clock is stopped, and
+start at the next edge. Every later reset disarms the other checks at once. They are armed again after the first
+rising edge of the checker's clock inside the reset, or, when the reset ends with no edge inside it, only for
+the second edge after it. Checks that take their enable from the arming alone (``AccessEndsInReset``, the
+clock checks of ``cw_sram_1p``) therefore run through a reset from its second edge on, and the others, which
+also need ``rst_n`` high, resume at its release. The reset of a channel core can start and end while the core clock is stopped, and
 because ``disable iff`` is evaluated only at clock edges, a check at the first edge after such a reset would
 compare with values from before it (``$past``, ``$stable`` or the antecedent of ``|=>``). A reset with a clock
 edge inside it leaves the reset values there, so the checks of that first edge stay on. A reset that is low from time zero has no falling edge in simulation, so a flop on a

@@ -50,26 +50,32 @@ module cw_checker_arm #(
 
   // A reset of a gated clock domain can start and end while its clock is stopped, and disable iff is
   // evaluated only at clock edges. The first edge after such a reset would then compare with values from
-  // before it ($past, $stable, the antecedent of |=>), so a reset disarms the checks at once, and they arm
-  // again at its release if a clock edge came while it was asserted (the flops then hold their reset values)
-  // or else after the first edge following it. Checks of the values in reset take CLEAR_BY_RESET 0.
+  // before it ($past, $stable, the antecedent of |=>), so a reset disarms the checks at once. They arm again
+  // after the first clock edge inside the reset, where the flops take their reset values, or else after the
+  // first edge following it. Checks that read armed alone therefore run through a reset from its second edge
+  // on, and checks of the values from the first edge of a reset take CLEAR_BY_RESET 0.
   if (CLEAR_BY_RESET) begin : g_clear_by_reset
     /* verilator lint_off PROCASSINIT */
     int unsigned edges_q = 0;
-    int unsigned edges_at_reset_q = 0;
+    int unsigned edges_at_reset = 0;
+    logic rst_n_last = 1'b0;
     /* verilator lint_on PROCASSINIT */
 
     always @(posedge clk) begin
       edges_q <= edges_q + 1;
     end
 
-    always @(negedge rst_n) begin
-      edges_at_reset_q <= edges_q;
-    end
-
+    // The edge count at the start of a reset is taken in the process that compares it, with blocking
+    // assignments, so the order of the two is fixed
+    /* verilator lint_off BLKSEQ */
     always @(negedge clk or negedge rst_n or posedge rst_n) begin
-      armed_q <= rst_n & reset_seen & (edges_q != edges_at_reset_q);
+      if (!rst_n && rst_n_last) begin
+        edges_at_reset = edges_q;
+      end
+      rst_n_last = rst_n;
+      armed_q <= reset_seen & (edges_q != edges_at_reset);
     end
+    /* verilator lint_on BLKSEQ */
   end else begin : g_keep_through_reset
     always @(negedge clk) begin
       armed_q <= reset_seen;
