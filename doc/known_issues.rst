@@ -173,10 +173,6 @@ Weaknesses
 * The entries below on ARTM frequency acquisition, the parity retry and the ARTM hold describe the former ARTM
   acquisition, which still runs with ``ARTM_ACQ.ENABLE`` at 0.
 
-* The integrator delay of SOQPSK-TG differs between the "Loop delays" table of :doc:`numerics` (``L'`` of
-  6, from a window centre of 18 interpolants) and ``python -m cwmodel.phase_pull_in --margin``, which prints
-  delays of 3 and 7 and gives 52.6 degrees in acquisition and 61.2 in tracking where the text gives 51.4 and
-  61.6. Which centre is right has not been settled, so these two figures are good to about a degree.
 * The unit test ``epoch_apply`` of ``dv/tb/interp/test_interp.py`` still drives an epoch that changes the
   parity offset without a flush, which the control unit no longer produces.
 * ``test_cw_demod[apply_at_last_core_edge]`` finds the last core edge of HOLD through the symbol strobes of
@@ -390,11 +386,10 @@ Weaknesses
   cover module, because the units are edited elsewhere and their functions cannot be restructured here. A
   change of a call site that keeps the number of arms leaves the cover checking the old condition, and
   ``scripts/coverage_report.py`` notices only a change in the number of return-only arms of a function.
-* The default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv`` (lines 307 to 310 at commit
-  d26ee24), the ``default`` lane kind of the bias in ``cw_branch_metric_lane.sv`` (line 217) and the
-  ``default`` of ``filter_used`` in ``cw_mf_bank.sv`` (line 116) can only be reached with a mode above 3, which
-  the registers refuse. They were reached in simulation only from the random start values and are now reported
-  as misses.
+* The default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv``, the ``default`` lane kind
+  of the bias in ``cw_branch_metric_lane.sv`` and the ``default`` of ``filter_used`` in ``cw_mf_bank.sv`` can
+  only be reached with a mode above 3, which the registers refuse. They were reached in simulation only from
+  the random start values and are reported as misses.
 * The mutant table was drawn once before any run but first committed after the first run, during which five
   rows were pointed at a narrower test and one row that did not build was replaced.
 * A flush still holds the ACS in two cases. A second flush waits until the trellis closed by the first one is

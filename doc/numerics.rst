@@ -412,10 +412,10 @@ ARTM, odd    slot 12      slot 13      slot 14      slot 15
 ============ ============ ============ ============ ============
 
 ``tap_count[0..3]`` give the taps used for ``y[0]``, ``y[1]``, ``y[2]`` and ``y_el`` (0 to 32), and
-``tap_start[0..3]`` the interpolant at which each window starts (0 to 15), with ``tap_start + tap_count``
-at most 36 (``CW_TAP_WINDOW_MAX``). APPLY refuses a set with a longer window. In
-ARTM both parity sets share the 128-tap cache, so each ARTM pulse has at most 16 taps. A pulse marked none, or with a tap count of 0, gives 0. ARTM picks the even or odd set by the
-symbol's parity bit, so the two indexes 4/16 and 5/16 each get their own pulses. For symbol ``m``, with ``x``
+``tap_start[0..3]`` the interpolant at which each window starts (0 to 15). The end of a window is limited as
+described below. In ARTM both parity sets share the 128-tap cache, so each ARTM pulse has at most 16 taps. A
+pulse marked none, or with a tap count of 0, gives 0. ARTM picks the even or odd set by the symbol's parity
+bit, so the two indexes 4/16 and 5/16 each get their own pulses. For symbol ``m``, with ``x``
 the interpolant stream and ``c`` the taps of the pulse,
 
 ``y = sat_16(rsh(sum_(i=0)^(taps-1) x(4*m + start + i) * c[i], mf_shift))``
@@ -651,7 +651,7 @@ filter and one more in ARTM. With the recommended windows (rounded up):
 mode         ``D_p`` whole proportional delay         integrator delay ``L'`` (symbols)
 ============ ======= ================================ =====================================
 SOQPSK-MIL   3       3                                9 (``L`` = 8, ``c`` = 4, 4 samples)
-SOQPSK-TG    3       3                                6 (``L`` = 9, ``c`` = 18, 4 samples)
+SOQPSK-TG    3       3                                7 (``L`` = 10, ``c`` = 18, 4 samples)
 PCM/FM       3       3                                14 (``L`` = 12, ``c`` = 18, 4 samples)
 ARTM         3       4 (loop input one symbol late)   8 (``L`` = 8, ``c`` = 8, 8 samples)
 ============ ======= ================================ =====================================
