@@ -151,8 +151,9 @@ APB
 The completer takes one transfer at a time. Register accesses have exactly one wait state, so the access
 phase lasts two cycles and PREADY is high in its second cycle. A register write takes effect at the rising
 edge that ends the first cycle of the access phase (a clear of DROP_COUNT one edge later, see "Requests that
-meet"), and a register read returns the value held just before that edge. Coefficient accesses wait for the channel's coefficient RAM. Their access phase lasts five cycles when
-no pulse-cache load is running and at most 72 cycles in every case.
+meet"), and a register read returns the value held just before that edge. Coefficient accesses wait for the
+channel's coefficient RAM. Their access phase lasts five cycles when no pulse-cache load is running and at most
+72 cycles in every case.
 
 Every register is 32 bits wide and ``apb_paddr[1:0]`` must be 0. A write must have ``apb_pstrb`` equal to
 ``4'b1111``. A transfer returns PSLVERR, with ``apb_prdata`` at 0 and nothing changed in the block, when any
@@ -286,9 +287,8 @@ gains. PHASE_SLOPE_LIMIT holds PHASE_ACQ until the proportional phase steps of a
 no more than its value (the slope rule of :doc:`numerics`, "Acquisition sequencer"), and 0 turns the rule
 off. With a nonzero limit, PHASE_DWELL must be at least FREQ_AID_DWELL + ``L`` + 64, or PHASE_ACQ never reaches
 TRACK. A change of them, of ARTM_ENERGY_GAIN or of the PCM/FM tables does not make an APPLY a flushing one.
-APPLY refuses a set with a window that ends past interpolant 34 (see "APB" and :doc:`numerics`, "Matched-filter
-bank"). Software must keep ARTM pulses at 16 taps and SUBSAMPLE_LOG2 at most WINDOW_LOG2, which the block does
-not check.
+APPLY checks the end of every window (see "APB" and :doc:`numerics`, "Matched-filter bank"). Software must keep
+ARTM pulses at 16 taps and SUBSAMPLE_LOG2 at most WINDOW_LOG2, which the block does not check.
 
 ARTM_ACQ.ENABLE turns on the ARTM acquisition in an epoch whose MODE is ARTM (:doc:`numerics`, "ARTM timing
 and parity estimate" and "ARTM cells"): FREQ_ACQ ends with an estimate of the timing phase and the index parity
@@ -419,8 +419,8 @@ channel core clock runs. STATE.SEQ is the state after the transition of the late
 STATE.LOCKED by one symbol. STATE.PARITY is the active parity offset ``o`` of the latest symbol, which is
 PARITY_OFFSET unless an ARTM parity retry has flipped it (:doc:`numerics`, "ARTM parity retry"). It reads 0
 until the first symbol. The status values (STATE.SEQ, LOCKED, PARITY, AGC_GAIN, FLL_FREQUENCY, EBN0,
-ARTM_EST_RESULT) come from the channel core. They hold their last value in HOLD and read their reset values (FREQ_ACQ and zeros)
-while the core is in reset.
+ARTM_EST_RESULT) come from the channel core. They hold their last value in HOLD and read their reset values
+(FREQ_ACQ and zeros) while the core is in reset.
 
 EBN0 changes only at the end of an estimator window, and its relation to Eb/N0 depends on the mode
 (:doc:`numerics`, "Reading the Eb/N0 estimate").
@@ -472,8 +472,8 @@ flush (a reacquisition, a loss of lock or an ARTM parity flip) ends the trellis 
 
 While PENDING is high, FLUSHING shows whether the change is a flushing one, that is whether the snapshot
 differs from the pending set in MODE, COUNTER_STEP, COUNTER_RECIPROCAL, TAP_COUNT, TAP_START, MF_SHIFT,
-TRACEBACK_DEPTH, PARITY_OFFSET or ARTM_ACQ.ENABLE. A change of PARITY_OFFSET flushes in every mode, because the survivor memory
-needs the parity to alternate inside a trellis, but it does not restart the sequencer.
+TRACEBACK_DEPTH, PARITY_OFFSET or ARTM_ACQ.ENABLE. A change of PARITY_OFFSET flushes in every mode, because
+the survivor memory needs the parity to alternate inside a trellis, but it does not restart the sequencer.
 
 For example, a live change from SOQPSK-MIL to ARTM writes MODE, COUNTER_STEP, COUNTER_RECIPROCAL, TAP_COUNT,
 TAP_START and the gains, writes 1 to APPLY, and polls APPLY until it reads 0. Bits of the old epoch still come
@@ -523,8 +523,8 @@ Nothing is lost while it waits, and a second APPLY is refused as usual. Software
 * Resume the input. The epoch completes as it would have without the pause, with EPOCH_DONE, and every bit
   comes out.
 * Write 1 to the channel's SOFT_RESET bit (or set OFF and RUN again). BUSY and PENDING read 0 in the
-  next access after that write, EPOCH_DONE is not set, and EPOCH_SYMBOL reads 0. A snapshot that was still waiting
-  is copied first, so the core starts again with the set of the last APPLY either way. The bits still in the
+  next access after that write, EPOCH_DONE is not set, and EPOCH_SYMBOL reads 0. A snapshot that was still
+  waiting is copied first, so the core starts again with the set of the last APPLY either way. The bits still in the
   detector (up to ``D + 7`` symbols) are lost without being counted, as at every channel reset.
 
 HOLD keeps BUSY and PENDING as they are.
@@ -601,8 +601,8 @@ Requests that meet
 ========================================================= =================================================
 requests                                                  outcome
 ========================================================= =================================================
-APB access and pulse-cache load on one coefficient RAM    the load goes first, the APB access waits, and its
-                                                          access phase lasts at most 72 cycles
+APB access and pulse-cache load on one coefficient RAM    the load goes first and the APB access waits (see
+                                                          "APB" for its bound)
 status event and W1C clear of the same bit in one cycle   the bit stays set
 counter increment and clear in one cycle                  the counter holds the increment (1 for a single
                                                           event)
@@ -610,15 +610,11 @@ counter increment at 0xFFFFFFFF                           the counter stays at 0
 coefficient write in progress when an epoch starts or     the write may or may not reach that epoch, and it
 the core leaves reset                                     reaches the next one
 APPLY write while BUSY is 1                               PSLVERR, nothing changes
-APPLY write with a window past interpolant 34             PSLVERR, nothing changes
 shadow write while PENDING is 1                           stays in the shadow for the next APPLY
 POWER or SOFT_RESET write while a beat is on ``s_axis``   the beat stays on the port until TREADY returns
 POWER or SOFT_RESET write while a beat is on ``m_axis``   the beat stays valid until taken
 APB access to a channel in OFF, HOLD or in reset          completes, a coefficient access waiting only for
                                                           a load still running in HOLD
-write to an undefined or read-only address                PSLVERR, nothing changes
-write of a reserved code                                  PSLVERR, nothing changes
-write with a byte strobe low                              PSLVERR, nothing changes
 ========================================================= =================================================
 
 A counter clear meets an increment when both take effect at the same rising edge. With ``E`` the edge at which
