@@ -810,7 +810,7 @@ and V4 is not in the RTL yet.
        ``test_loops_slope_after_aid``.
 
 ARTM lock filter in LOCKED
--------------------------
+--------------------------
 
 The ARTM hold at the Eb/N0 of BER 1e-4 changed one rule of the sequencer (the lock filters run one shift
 slower in LOCKED) and the recommended ARTM tracking gain (0.02 at a damping of 1). One reviewer with only the

@@ -548,9 +548,8 @@ correlation of the symbol before, whatever the state of that symbol, and 0 for s
 kept across epochs and flushes. With ``|C|`` the decided correlation amplitude, ``e_f`` is about
 ``|C|^2 * 2 * pi * f / 2^14`` for a residual ``f`` in cycles per symbol.
 
-``I_phase``, the timing step and ``I_timing`` are an event of symbol ``n + L``.
-In an ARTM epoch with ``artm_acq_enable = 1`` both loops follow "ARTM cells" in FREQ_ACQ and PHASE_ACQ.
- ``I_phase`` goes to the NCO
+``I_phase``, the timing step and ``I_timing`` are an event of symbol ``n + L``. In an ARTM epoch with
+``artm_acq_enable = 1`` both loops follow "ARTM cells" in FREQ_ACQ and PHASE_ACQ. ``I_phase`` goes to the NCO
 (``I_phase(j)``), the timing step and ``I_timing`` to the interpolator counter (``K_b`` and ``I_timing(b)``).
 The proportional phase step ``P(n)`` never reaches the sample-rate units. It goes into the carrier phase
 ``Theta`` of the next section, which turns the records three symbols later.
