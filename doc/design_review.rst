@@ -145,8 +145,8 @@ Second review
      - ``test_front.py`` (back-to-back input released exactly every 5 cycles),
        ``test_top.py::test_cw_demod[input_pause_and_burst]`` and ``[real_time_source_through_holds]`` (SOQPSK-MIL
        at 80 Msample/s from a source that discards a sample arriving while the previous one waits, through
-       reacquisitions and flushing epochs at depth 48, nothing discarded). SOQPSK-TG at the same rate still
-       discards samples (``[tg_real_time_source]``, listed in :doc:`known_issues`). ARTM at 10 Msym/s with 8
+       reacquisitions and flushing epochs at depth 48, nothing discarded), and the same for SOQPSK-TG with the
+       short windows (``[tg_real_time_source]``). ARTM at 10 Msym/s with 8
        samples per symbol from the same source (``[artm_real_time_source_holds]``) discards nothing through a
        parity retry, flushing changes of depth between 48 and 40, a cache load of new taps and a gain epoch.
    * - S2
@@ -200,7 +200,7 @@ channel. Both have a fix in the design now.
        146 cycles.
      - high
      - The loop delay depends on the mode (:doc:`numerics`, "Feedback timing"). PCM/FM uses ``L = 12`` and
-       SOQPSK-TG ``L = 9``, while SOQPSK-MIL and ARTM keep 8. Tracing ``[tg_real_time_source]`` showed the
+       SOQPSK-TG ``L = 10``, while SOQPSK-MIL and ARTM keep 8. Tracing ``[tg_real_time_source]`` showed the
        same cause there, the meter waited for the loop event on most symbols. The event of a symbol carries
        the correction computed ``L`` symbols earlier, with ``L`` of that symbol's own epoch. The meter counts
        the corrections it has taken from its queue, so where ``L`` grows at a change of mode a few symbols
@@ -459,13 +459,11 @@ no RTL and no model code. The figures it quotes are those of the specification, 
        at 80 Msample/s and 4 samples per symbol with the short windows) lose two cycles of that margin. No
        test checks the margin itself, only the throughput.
      - low
-     - Read the meter margin again once ``cw_acs`` runs four states, and raise ``L`` for a mode that falls
-       below the rule of "Feedback timing".
-     - The ``margin_`` top-level tests now read the margin with a probe of the meter
-       (:doc:`verification`, "Loop-delay margin"). SOQPSK-MIL, PCM/FM and ARTM keep the rule with at least 25
-       cycles. SOQPSK-TG at 4 samples per symbol with the short windows has 27 of 800 events at 9 cycles (96.6 %
-       at 12 cycles or more), so it misses the rule, and ``test_cw_demod[margin_soqpsk_tg_4_sps]`` fails. A
-       larger ``L`` is an RTL change (:doc:`known_issues`).
+     - The margin is read with four states, and SOQPSK-TG, which fell below the rule of "Feedback timing" at
+       ``L = 9``, runs at ``L = 10``.
+     - The ``margin_`` top-level tests read the margin with a probe of the meter (:doc:`verification`,
+       "Loop-delay margin"), and every mode keeps the rule, SOQPSK-TG with the short windows at 4 samples per
+       symbol among them (``test_cw_demod[margin_soqpsk_tg_4_sps]``).
    * - C4
      - Open-loop lock metric. "Acquisition pull-in" gives unlocked peaks of 0.47 (SOQPSK-MIL) and 0.51
        (SOQPSK-TG) over 800 symbols, while the table of "One symbol late" gives 0.514 and 0.547 with two states
