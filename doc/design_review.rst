@@ -1,9 +1,9 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second
-set of cases was found later by reading the plan. Each row gives the failing case, its severity, the fix now in
-the design and the test or run that covers it. "Not yet covered" means no test exercises the case today, and
+The proposed design was reviewed before the RTL was written, from the requirements and the proposal alone, and
+a second set of cases was found later by reading the proposal again. Each row gives the failing case, its
+severity, the fix now in the design and the test or run that covers it. "Not yet covered" means no test exercises the case today, and
 the row says why.
 
 First review
@@ -160,7 +160,7 @@ Second review
        during the cache load of a flushing epoch, the core clock stops within two edges of the end of the load,
        coefficient reads in HOLD take 5 cycles, bits after RUN identical to the model).
    * - S3
-     - ARTM needs one pulse set per index (4/16 and 5/16), 18 filters in all, but the plan gave it one set of
+     - ARTM needs one pulse set per index (4/16 and 5/16), 18 filters in all, but the proposal gave it one set of
        four slots loaded once per epoch, so every second symbol used the wrong pulses.
      - high
      - Slots 8 to 11 hold the even set and 12 to 15 the odd set. The cache holds both, and each symbol's
@@ -654,9 +654,9 @@ the target of F7 is judged. ``make acquisition`` now reports it (D1).
 Review of the symbol-domain carrier phase
 -----------------------------------------
 
-A reviewer who had only the requirements and the changed specification worked concrete cases through the
-carrier phase ``Theta`` and the slope rule of the TRACK entry (rows T1 to T11). The rows V1 to V5 come from
-the earlier review of the plan for this change and say what is built now. The ARTM frequency estimator of V1
+Concrete cases were worked through the carrier phase ``Theta`` and the slope rule of the TRACK entry from the
+requirements and the changed specification alone (rows T1 to T11). The rows V1 to V5 come from the earlier
+review of the proposal for this change and say what is built now. The ARTM frequency estimator of V1
 and V4 is not in the RTL yet.
 
 .. list-table::
@@ -811,8 +811,8 @@ ARTM lock filter in LOCKED
 --------------------------
 
 The ARTM hold at the Eb/N0 of BER 1e-4 changed one rule of the sequencer (the lock filters run one shift
-slower in LOCKED) and the recommended ARTM tracking gain (0.02 at a damping of 1). One reviewer with only the
-requirements and the changed specification worked the cases below through it.
+slower in LOCKED) and the recommended ARTM tracking gain (0.02 at a damping of 1). The cases below were worked
+through it from the requirements and the changed specification alone.
 
 .. list-table::
    :header-rows: 1
@@ -949,12 +949,12 @@ failed on the RTL before it and passes after it, except for L5 and L6, which cha
 Review of the ARTM acquisition
 ------------------------------
 
-The ARTM acquisition went through three reviews. Two reviewers who had only the requirements and the plan worked
-cases through two forms of the plan: a first form with non-data-aided timing, FLL gears and a search over parity
-and carrier bins (rows W1 to W5), and the per-survivor form that replaced it (rows X1 to X5). A third reviewer,
-with only the requirements and the changed specification, worked cases through the specification of "ARTM timing
-and parity estimate", "ARTM cells" and "Per-survivor phase" (rows Y1 to Y7). That review ran beside the first
-RTL, not before it, and its fixes went into the specification, the model and the RTL before they were joined.
+The ARTM acquisition went through three reviews. Two worked cases from the requirements through two forms of
+the proposal: a first form with non-data-aided timing, FLL gears and a search over parity and carrier bins (rows
+W1 to W5), and the per-survivor form that replaced it (rows X1 to X5). The third worked cases from the
+requirements through the changed specification of "ARTM timing and parity estimate", "ARTM cells" and
+"Per-survivor phase" (rows Y1 to Y7). That review ran beside the first RTL, not before it, and its fixes went
+into the specification, the model and the RTL before they were joined.
 
 .. list-table::
    :header-rows: 1
@@ -1040,8 +1040,8 @@ RTL, not before it, and its fixes went into the specification, the model and the
      - ``test_artm_timing_estimate.py``; the study of :doc:`verification`; ``test_freq_disc.py`` (the sample side
        against the model).
    * - X5
-     - The plan moved the best fine phase into ``Theta`` at TRACK entry. The sequencer decides TRACK well after
-       the pass ends, and ``Theta`` turns records only three symbols on, so two fine-phase steps go unfolded.
+     - The proposal moved the best fine phase into ``Theta`` at TRACK entry. The sequencer decides TRACK well
+       after the pass ends, and ``Theta`` turns records only three symbols on, so two fine-phase steps go unfolded.
      - medium
      - No phase is moved. The gear of the records from TRACK entry on is off, so the fine phases freeze, and the
        tracking loop works on the error measured after them.
@@ -1104,8 +1104,8 @@ RTL, not before it, and its fixes went into the specification, the model and the
 Found by reading the ARTM acquisition RTL
 -----------------------------------------
 
-A reviewer read the RTL of the estimate, the slip and the per-survivor phase against the specification before
-the sequencer was joined, without simulating it. The datapaths matched the specification bit for bit. The rows
+The RTL of the estimate, the slip and the per-survivor phase was read against the specification before the
+sequencer was joined, without simulating it. The datapaths matched the specification bit for bit. The rows
 below are what the reading found, with the fix.
 
 .. list-table::
@@ -1224,8 +1224,8 @@ layouts.
 Review of the mends
 ~~~~~~~~~~~~~~~~~~~
 
-One reviewer with only the requirements and the proposed mends worked the cases below through them before they
-were joined.
+The cases below were worked through the proposed mends from the requirements alone before the mends were
+joined.
 
 .. list-table::
    :header-rows: 1
