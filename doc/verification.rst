@@ -321,10 +321,10 @@ the new ``psp_`` fields), and ``test_front.py`` fails. So ``test_detector`` (7 m
 ``test_front`` (6 rows) could not be timed, and the stop at the first failure was measured on ``test_acs``
 only.
 
-``.ci/run`` on a clean clone of commit 3eca471, the RTL of the current release, with 8 cores beside one layout
-running with 4 threads, passed every target in 40 minutes: the six shards of ``make coverage`` took 28 minutes
-(386 tests passed and 2 expected failures, lines 97.8 % and branches 99.5 %), with lint, elab and formal beside
-them (11 of 11 proof files), and ``make mutants-ci`` ran all 61 rows (59 killed, 2 waived). The eight tests
+``.ci/run`` on a clean clone of commit 3eca471, the design RTL of the current release before the last change of
+the checker arming (``cw_checker_arm``), with 8 cores beside one layout running with 4 threads, passed every
+target in 40 minutes: the six shards of ``make coverage`` took 28 minutes (386 tests passed and 2 expected
+failures), with lint, elab and formal beside them (11 of 11 proof files), and ``make mutants-ci`` ran all 61 rows (59 killed, 2 waived). The eight tests
 added in this release took 160 s of that run. It was not run on two cores.
 
 Test plan
@@ -2667,12 +2667,14 @@ of commit 62ff8b3 ``cw_survivor.sv`` is covered in full, the depth clamps includ
 
 The ``make coverage`` of ``.ci/run`` on a clean clone of commit 1cd3137 covered 3,520 of 3,598 lines and 1,203
 of 1,209 branches (97.8 % and 99.5 %), with the same 74 lines and 9 branches of return-only arms left out and
-64 of the 66 arms reached, all but the two saturation arms of ``saturate_entry``. The ARTM acquisition then added RTL and the 16 return-only
-arms of its tail table (``cw_bm_artm_psp_bias`` of ``cw_branch_metric_pkg.sv``). The ``make coverage`` of
-``.ci/run`` on a clean clone of commit 0e5d14a, the RTL of this release, covered 3,886 of 3,972 lines and 1,376
+64 of the 66 arms reached, all but the two saturation arms of ``saturate_entry``. The ARTM acquisition then
+added RTL and the 16 return-only arms of its tail table (``cw_bm_artm_psp_bias`` of ``cw_branch_metric_pkg.sv``).
+The ``make coverage`` of ``.ci/run`` on a clean clone of commit 0e5d14a, before the mends of the current
+release, covered 3,886 of 3,972 lines and 1,376
 of 1,383 branches (97.8 % and 99.5 %) over 376 passing tests, with 90 lines and 9 branches of return-only arms
 left out, and the covers of all 82 arms were hit, with the branch-metric covers qualified as described above.
-Every labelled cover of the checkers and cover modules is in its data.
+Every labelled cover of the checkers and cover modules is in its data. The figures of the current release are
+in the README.
 
 Cover points
 ------------
