@@ -2,9 +2,10 @@
 
 `cwmodel` is the Python reference model of a Coldwater-DEMOD channel. It holds
 the transmitters for the four waveforms, a channel with the down-converter and
-ADC that sit in front of the demodulator, the PAM pulses and their 16-bit
-coefficient images, and a floating-point 2-state SOQPSK detector. The bit-exact
-channel model will build on the same waveforms, channel and pulses.
+ADC that sit in front of the demodulator, the pulses and their 16-bit
+coefficient images, floating-point detectors for every waveform, and the
+bit-exact model of a whole channel built on the same waveforms, channel and
+pulses.
 
 | module | contents |
 |---|---|
@@ -14,7 +15,7 @@ channel model will build on the same waveforms, channel and pulses.
 | `float_detector` | matched filters, branch metrics, `SoqpskPamDetector`, ideal interpolants |
 | `ber` | BER sweep of the floating-point detector (`python -m cwmodel.ber`) |
 | `pcmfm`, `artm` | PCM/FM and ARTM CPM pulses, tables and floating-point detectors |
-| `fixed_common`, `fixed_front`, `fixed_detector`, `fixed_channel`, `fixed_settings` | bit-exact model of a whole channel (SOQPSK and ARTM CPM) and the register settings the tests use |
+| `fixed_common`, `fixed_front`, `fixed_detector`, `fixed_channel`, `fixed_settings` | bit-exact model of a whole channel in every mode and the register settings the tests use |
 | `fixed_pcmfm`, `fixed_artm` | bit-exact PCM/FM and ARTM detectors from matched-filter records to decisions |
 | `lock_sweep` | ARTM lock time and BER after lock over random starts (`python -m cwmodel.lock_sweep`) |
 | `ber_fixed` | BER of the bit-exact channel against the float detector (`python -m cwmodel.ber_fixed`, `make ber`) |
