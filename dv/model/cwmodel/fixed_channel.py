@@ -150,8 +150,8 @@ class ArtmUnit:
 
 @dataclass
 class Epoch:
-    """A configuration that starts at symbol `symbol`. coefficients is the RAM image that the cache loads at
-    that epoch, or None when the RAM has not changed."""
+    """A configuration that starts at symbol `symbol`. coefficients is the RAM image when the epoch starts, which
+    its pulses use, or None when the RAM has not changed."""
 
     symbol: int
     config: object
