@@ -129,7 +129,8 @@ of them.
      - cache-load reads of the coefficient RAM, granted by ready
    * - ``mf_ctrl_load_busy``
      - 1
-     - a cache load is running or about to start, so HOLD keeps the core clock on
+     - a cache load is running or about to start (also in reset, for the start load), so HOLD keeps the
+       core clock on
    * - ``mf_bm_valid/ready/record``
      - ``cw_mf_record_t``
      - one record per symbol
@@ -181,9 +182,10 @@ of them.
    * - ``ctrl_chan_apply_pending/flushing``
      - 1, 1
      - APPLY waits for a symbol strobe, and whether the change flushes
-   * - ``interp_ctrl_apply_take``
-     - 1
-     - the strobe that starts the new epoch, also to the MF bank, which starts its staging load
+   * - ``interp_ctrl_apply_take``, ``interp_mf_apply_take``
+     - 1, 1
+     - the strobe that starts the new epoch, one net to the control unit and the MF bank, which starts its
+       staging load in the next cycle
    * - ``chan_ctrl_status``
      - ``cw_chan_status_t``
      - status, events and counters of the channel for its register bank. Its ``epoch_done`` field marks
@@ -196,8 +198,9 @@ The loop events enter the meter in symbol order. The meter keeps the loop delay 
 (from the pending mode at the report that starts the epoch) and the symbol of the next event in its queue.
 For the report of symbol ``m`` it attaches the head event if that was computed from ``m - L``, releases the
 sample with no event if ``m - L`` lies before the head (the first ``L`` symbols, and a grown ``L``), and
-pops events without a release while the head lies before ``m - L`` (a shrunk ``L``). The interpolator sets ``epoch_start`` in the report of the
-strobe that took an APPLY, and the meter then also sets ``epoch_switch`` on the sample at ``A`` of that symbol.
+pops events without a release while the head lies before ``m - L`` (a shrunk ``L``). The interpolator sets
+``epoch_start`` in the report of the strobe that took an APPLY, and the meter then also sets ``epoch_switch`` on
+the sample at ``A`` of that symbol.
 
 Memories
 --------
