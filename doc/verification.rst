@@ -1953,13 +1953,10 @@ table of ranges are in :doc:`numerics` ("Acquisition pull-in"). The figures ther
   ``--takeover 50`` (7 s each).
 
 PCM/FM with ``Ki = Kp / 25`` pulled in 3.0 % at 12 dB against 4.0 % with ``Kp / 50``, and ARTM 0 against
-0.25 % (three starts a sign). At these gains the recommended margins are 55.9 degrees (SOQPSK-MIL), 57.9
-(SOQPSK-TG, with ``Kp / 50``, 51.4 with the former ``Kp / 25``), 69.3 (PCM/FM) and 58.6 (ARTM) in acquisition,
-and 58.9 to 60.6 in tracking (63.4 for the SOQPSK-TG tracking gain of 0.01, 71.9 for the ARTM tracking gain of
-0.02 at a damping of 1), with the integrator
-delays of :doc:`numerics` ("Loop delays"), which ``dv/model/tests/test_phase_pull_in.py`` checks against 45
-degrees. An earlier count of the integrator delay as ``L + 3`` gave 60.1, 62.5, 70.6 and 60.6. The grid has four starts an offset, so a
-range is good to one step of the grid.
+0.25 % (three starts a sign). The phase margins of the recommended settings are given in :doc:`numerics`
+("Acquisition pull-in"). They are computed with the integrator delays of "Loop delays" there, and
+``dv/model/tests/test_phase_pull_in.py`` checks them against 45 degrees. The grid has four starts an offset,
+so a range is good to one step of the grid.
 
 Cases still to be written
 -------------------------
