@@ -2667,8 +2667,7 @@ of 1,209 branches (97.8 % and 99.5 %), with the same 74 lines and 9 branches of 
 64 of the 66 arms reached, all but the two saturation arms of ``saturate_entry``. The ARTM acquisition then
 added RTL and the 16 return-only arms of its tail table (``cw_bm_artm_psp_bias`` of ``cw_branch_metric_pkg.sv``).
 The ``make coverage`` of ``.ci/run`` on a clean clone of commit 0e5d14a, before the mends of the current
-release, covered 3,886 of 3,972 lines and 1,376
-of 1,383 branches (97.8 % and 99.5 %) over 376 passing tests, with 90 lines and 9 branches of return-only arms
+release, covered 3,886 of 3,972 lines and 1,376 of 1,383 branches (97.8 % and 99.5 %) over 376 passing tests, with 90 lines and 9 branches of return-only arms
 left out, and the covers of all 82 arms were hit, with the branch-metric covers qualified as described above.
 Every labelled cover of the checkers and cover modules is in its data. The figures of the current release are
 in the README.
@@ -2697,7 +2696,7 @@ by ``make coverage``.
      - ``test_front.py`` (counted)
    * - loop delay growing and shrinking at a change of mode (symbols without a correction, dropped corrections)
      - ``test_front.py`` (random modes, skipped events counted), ``test_top.py::test_cw_demod[mode_and_depth_changes_live]``
-       (SOQPSK-MIL to ARTM to PCM/FM to SOQPSK-TG, so 8 to 12 and 12 to 9),
+       (SOQPSK-MIL to ARTM to PCM/FM to SOQPSK-TG, so 8 to 12 and 12 to 10),
        ``test_fixed_channel_pcmfm.py::test_loop_delay_changes_with_the_mode``
    * - FIFO drop, counter clear meeting an increment
      - ``test_output.py``, ``test_top.py::test_cw_demod[output_overflow]``, ``cw_out_buffer`` proof
