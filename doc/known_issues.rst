@@ -200,17 +200,10 @@ Weaknesses
   second time. This costs one RAM read and about two cycles once per 65,536 symbols and hands out the right
   fields. It was found while writing the invariants of ``cw_survivor_formal.sv``, whose ``ReadNumber`` and
   ``WordNumber`` compare word numbers in 13 bits for that reason.
-* The SOQPSK losses against floating point at BER 1e-4 grew with this release's settings, from +0.05 dB to
-  +0.18 dB for SOQPSK-MIL and from +0.03 dB to +0.16 dB for SOQPSK-TG (``make ber``, 1.0e6 bits a point). Both
-  runs use the recommended tracking phase gain of 0.02, four times the former one, which acquisition needs
-  (:doc:`numerics`, "Acquisition pull-in"), and SOQPSK-TG also its loop delay of 9 symbols. Both stay within
-  the 0.25 dB target, with less margin than before. With the symbol-domain carrier phase they did not grow
-  further. On the model of commit d7be0e2 they are +0.17 dB for SOQPSK-MIL and +0.15 dB for SOQPSK-TG, with
-  its loop delay of 10 symbols (``python -m cwmodel.ber_fixed --bits 1000000 --mode soqpsk_mil``, and the same
-  with ``soqpsk_tg``, the frames of the two-mode step of ``make ber``). Most of the loss is loop noise
-  (:doc:`numerics`, "Tracking gain"), so SOQPSK-TG now tracks at 0.01 and loses +0.08 dB in the same run.
-  SOQPSK-MIL keeps 0.02 and was not tried at 0.01. The PCM/FM channel figure of ``make ber`` was measured again
-  with its loop delay of 12 symbols (-0.14 dB, against -0.15 dB with 8).
+* The SOQPSK losses against floating point at BER 1e-4 stay within the 0.25 dB target, with little margin in
+  SOQPSK-MIL: +0.17 dB at its tracking phase gain of 0.02, and +0.08 dB for SOQPSK-TG at 0.01 (README,
+  ``make ber``). Most of the loss is loop noise (:doc:`numerics`, "Tracking gain"), and
+  SOQPSK-MIL was not tried at 0.01.
 * The ``margin_`` tests read the loop-delay margin on one seed and 800 symbols per mode, at 0.1 % carrier
   offset and a steady rate. A run with a rate error or with more holds (flushes, cache loads) could show more
   events below 12 cycles. SOQPSK-MIL keeps 89 cycles and more, so a change would have to eat most of that
