@@ -3,8 +3,8 @@ Design review
 
 The proposed design was reviewed before the RTL was written, from the requirements and the proposal alone, and
 a second set of cases was found later by reading the proposal again. Each row gives the failing case, its
-severity, the fix now in the design and the test or run that covers it. "Not yet covered" means no test exercises the case today, and
-the row says why.
+severity, the fix now in the design and the test or run that covers it. "Not yet covered" means no test
+exercises the case today, and the row says why.
 
 First review
 ------------

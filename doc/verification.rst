@@ -324,8 +324,9 @@ only.
 ``.ci/run`` on a clean clone of commit 3eca471, the design RTL of the current release before the last change of
 the checker arming (``cw_checker_arm``), with 8 cores beside one layout running with 4 threads, passed every
 target in 40 minutes: the six shards of ``make coverage`` took 28 minutes (386 tests passed and 2 expected
-failures), with lint, elab and formal beside them (11 of 11 proof files), and ``make mutants-ci`` ran all 61 rows (59 killed, 2 waived). The eight tests
-added in this release took 160 s of that run. It was not run on two cores.
+failures), with lint, elab and formal beside them (11 of 11 proof files), and ``make mutants-ci`` ran all 61
+rows (59 killed, 2 waived). The eight tests added in this release took 160 s of that run. It was not run on two
+cores.
 
 Test plan
 ---------
