@@ -95,8 +95,8 @@ the `Makefile`. The sizes are from the one-channel synthesis of `make gls`.
 
 The port delays of a unit are measured from a leaf of its own clock tree, as its neighbours see it in the
 chip. Every input and output has a minimum delay of 0, so that a path between two units meets hold when each
-unit meets it alone and their leaves are less than the 50 ps clock uncertainty apart. The units laid out so far, their figures and the units not laid out with the reason are in
-`doc/verification.rst` ("Layout").
+unit meets it alone and their leaves are less than the 50 ps clock uncertainty apart. The units laid out so
+far, their figures and the units not laid out with the reason are in `doc/verification.rst` ("Layout").
 
 ## Measured results
 
