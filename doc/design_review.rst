@@ -157,8 +157,9 @@ Second review
        only then gates it.
      - ``test_mf_bank.py::test_mf_bank[frozen_load_keeps_apb_bound]`` at the unit, and
        ``test_top.py::test_cw_demod[power_states_beside_running_channels]`` at the top level (HOLD written
-       during the cache load of a flushing epoch, the core clock stops within two edges of the end of the load,
-       coefficient reads in HOLD take 5 cycles, bits after RUN identical to the model).
+       during the cache load of a flushing epoch, the core clock runs on past the HOLD write and stops at most
+       8 edges after the end of the load, coefficient reads in HOLD take 5 cycles, bits after RUN identical to
+       the model).
    * - S3
      - ARTM needs one pulse set per index (4/16 and 5/16), 18 filters in all, but the proposal gave it one set of
        four slots loaded once per epoch, so every second symbol used the wrong pulses.
