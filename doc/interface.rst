@@ -492,8 +492,9 @@ epoch.
 The copy depends on the power state:
 
 * In RUN it waits for the next symbol strobe, as above.
-* After the core leaves reset it also waits until symbol 0 has reached every unit of the core, because each
-  unit takes the set the core starts with on symbol 0. The APPLY write is accepted as usual, and EPOCH_SYMBOL
+* After the core leaves reset it also waits until symbol 0 has reached the acquisition sequencer, because
+  every unit that reads the configuration takes the set the core starts with on symbol 0, and the sequencer is
+  the last of them. The APPLY write is accepted as usual, and EPOCH_SYMBOL
   gives the symbol that the epoch starts with.
 * In HOLD it waits for the first symbol strobe after the channel is back in RUN.
 * While the channel core is in reset (OFF, a soft reset, or ``rst_n``), the shadows are copied straight into
