@@ -1,10 +1,10 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second
-set of cases was found later by reading the plan. Each row gives the failing case, its severity, the fix now in
-the design and the test or run that covers it. "Not yet covered" means no test exercises the case today, and
-the row says why.
+The proposed design was reviewed before the RTL was written, from the requirements and the proposal alone, and
+a second set of cases was found later by reading the proposal again. Each row gives the failing case, its
+severity, the fix now in the design and the test or run that covers it. "Not yet covered" means no test
+exercises the case today, and the row says why.
 
 First review
 ------------
@@ -145,8 +145,8 @@ Second review
      - ``test_front.py`` (back-to-back input released exactly every 5 cycles),
        ``test_top.py::test_cw_demod[input_pause_and_burst]`` and ``[real_time_source_through_holds]`` (SOQPSK-MIL
        at 80 Msample/s from a source that discards a sample arriving while the previous one waits, through
-       reacquisitions and flushing epochs at depth 48, nothing discarded). SOQPSK-TG at the same rate still
-       discards samples (``[tg_real_time_source]``, listed in :doc:`known_issues`). ARTM at 10 Msym/s with 8
+       reacquisitions and flushing epochs at depth 48, nothing discarded), and the same for SOQPSK-TG with the
+       short windows (``[tg_real_time_source]``). ARTM at 10 Msym/s with 8
        samples per symbol from the same source (``[artm_real_time_source_holds]``) discards nothing through a
        parity retry, flushing changes of depth between 48 and 40, a cache load of new taps and a gain epoch.
    * - S2
@@ -157,10 +157,11 @@ Second review
        only then gates it.
      - ``test_mf_bank.py::test_mf_bank[frozen_load_keeps_apb_bound]`` at the unit, and
        ``test_top.py::test_cw_demod[power_states_beside_running_channels]`` at the top level (HOLD written
-       during the cache load of a flushing epoch, the core clock stops within two edges of the end of the load,
-       coefficient reads in HOLD take 5 cycles, bits after RUN identical to the model).
+       during the cache load of a flushing epoch, the core clock runs on past the HOLD write and stops at most
+       8 edges after the end of the load, coefficient reads in HOLD take 5 cycles, bits after RUN identical to
+       the model).
    * - S3
-     - ARTM needs one pulse set per index (4/16 and 5/16), 18 filters in all, but the plan gave it one set of
+     - ARTM needs one pulse set per index (4/16 and 5/16), 18 filters in all, but the proposal gave it one set of
        four slots loaded once per epoch, so every second symbol used the wrong pulses.
      - high
      - Slots 8 to 11 hold the even set and 12 to 15 the odd set. The cache holds both, and each symbol's
@@ -200,7 +201,7 @@ channel. Both have a fix in the design now.
        146 cycles.
      - high
      - The loop delay depends on the mode (:doc:`numerics`, "Feedback timing"). PCM/FM uses ``L = 12`` and
-       SOQPSK-TG ``L = 9``, while SOQPSK-MIL and ARTM keep 8. Tracing ``[tg_real_time_source]`` showed the
+       SOQPSK-TG ``L = 10``, while SOQPSK-MIL and ARTM keep 8. Tracing ``[tg_real_time_source]`` showed the
        same cause there, the meter waited for the loop event on most symbols. The event of a symbol carries
        the correction computed ``L`` symbols earlier, with ``L`` of that symbol's own epoch. The meter counts
        the corrections it has taken from its queue, so where ``L`` grows at a change of mode a few symbols
@@ -459,13 +460,11 @@ no RTL and no model code. The figures it quotes are those of the specification, 
        at 80 Msample/s and 4 samples per symbol with the short windows) lose two cycles of that margin. No
        test checks the margin itself, only the throughput.
      - low
-     - Read the meter margin again once ``cw_acs`` runs four states, and raise ``L`` for a mode that falls
-       below the rule of "Feedback timing".
-     - The ``margin_`` top-level tests now read the margin with a probe of the meter
-       (:doc:`verification`, "Loop-delay margin"). SOQPSK-MIL, PCM/FM and ARTM keep the rule with at least 25
-       cycles. SOQPSK-TG at 4 samples per symbol with the short windows has 27 of 800 events at 9 cycles (96.6 %
-       at 12 cycles or more), so it misses the rule, and ``test_cw_demod[margin_soqpsk_tg_4_sps]`` fails. A
-       larger ``L`` is an RTL change (:doc:`known_issues`).
+     - The margin is read with four states, and SOQPSK-TG, which fell below the rule of "Feedback timing" at
+       ``L = 9``, runs at ``L = 10``.
+     - The ``margin_`` top-level tests read the margin with a probe of the meter (:doc:`verification`,
+       "Loop-delay margin"), and every mode keeps the rule, SOQPSK-TG with the short windows at 4 samples per
+       symbol among them (``test_cw_demod[margin_soqpsk_tg_4_sps]``).
    * - C4
      - Open-loop lock metric. "Acquisition pull-in" gives unlocked peaks of 0.47 (SOQPSK-MIL) and 0.51
        (SOQPSK-TG) over 800 symbols, while the table of "One symbol late" gives 0.514 and 0.547 with two states
@@ -656,9 +655,9 @@ the target of F7 is judged. ``make acquisition`` now reports it (D1).
 Review of the symbol-domain carrier phase
 -----------------------------------------
 
-A reviewer who had only the requirements and the changed specification worked concrete cases through the
-carrier phase ``Theta`` and the slope rule of the TRACK entry (rows T1 to T11). The rows V1 to V5 come from
-the earlier review of the plan for this change and say what is built now. The ARTM frequency estimator of V1
+Concrete cases were worked through the carrier phase ``Theta`` and the slope rule of the TRACK entry from the
+requirements and the changed specification alone (rows T1 to T11). The rows V1 to V5 come from the earlier
+review of the proposal for this change and say what is built now. The ARTM frequency estimator of V1
 and V4 is not in the RTL yet.
 
 .. list-table::
@@ -810,11 +809,11 @@ and V4 is not in the RTL yet.
        ``test_loops_slope_after_aid``.
 
 ARTM lock filter in LOCKED
--------------------------
+--------------------------
 
 The ARTM hold at the Eb/N0 of BER 1e-4 changed one rule of the sequencer (the lock filters run one shift
-slower in LOCKED) and the recommended ARTM tracking gain (0.02 at a damping of 1). One reviewer with only the
-requirements and the changed specification worked the cases below through it.
+slower in LOCKED) and the recommended ARTM tracking gain (0.02 at a damping of 1). The cases below were worked
+through it from the requirements and the changed specification alone.
 
 .. list-table::
    :header-rows: 1
@@ -951,12 +950,12 @@ failed on the RTL before it and passes after it, except for L5 and L6, which cha
 Review of the ARTM acquisition
 ------------------------------
 
-The ARTM acquisition went through three reviews. Two reviewers who had only the requirements and the plan worked
-cases through two forms of the plan: a first form with non-data-aided timing, FLL gears and a search over parity
-and carrier bins (rows W1 to W5), and the per-survivor form that replaced it (rows X1 to X5). A third reviewer,
-with only the requirements and the changed specification, worked cases through the specification of "ARTM timing
-and parity estimate", "ARTM cells" and "Per-survivor phase" (rows Y1 to Y7). That review ran beside the first
-RTL, not before it, and its fixes went into the specification, the model and the RTL before they were joined.
+The ARTM acquisition went through three reviews. Two worked cases from the requirements through two forms of
+the proposal: a first form with non-data-aided timing, FLL gears and a search over parity and carrier bins (rows
+W1 to W5), and the per-survivor form that replaced it (rows X1 to X5). The third worked cases from the
+requirements through the changed specification of "ARTM timing and parity estimate", "ARTM cells" and
+"Per-survivor phase" (rows Y1 to Y7). That review ran beside the first RTL, not before it, and its fixes went
+into the specification, the model and the RTL before they were joined.
 
 .. list-table::
    :header-rows: 1
@@ -1042,8 +1041,8 @@ RTL, not before it, and its fixes went into the specification, the model and the
      - ``test_artm_timing_estimate.py``; the study of :doc:`verification`; ``test_freq_disc.py`` (the sample side
        against the model).
    * - X5
-     - The plan moved the best fine phase into ``Theta`` at TRACK entry. The sequencer decides TRACK well after
-       the pass ends, and ``Theta`` turns records only three symbols on, so two fine-phase steps go unfolded.
+     - The proposal moved the best fine phase into ``Theta`` at TRACK entry. The sequencer decides TRACK well
+       after the pass ends, and ``Theta`` turns records only three symbols on, so two fine-phase steps go unfolded.
      - medium
      - No phase is moved. The gear of the records from TRACK entry on is off, so the fine phases freeze, and the
        tracking loop works on the error measured after them.
@@ -1106,8 +1105,8 @@ RTL, not before it, and its fixes went into the specification, the model and the
 Found by reading the ARTM acquisition RTL
 -----------------------------------------
 
-A reviewer read the RTL of the estimate, the slip and the per-survivor phase against the specification before
-the sequencer was joined, without simulating it. The datapaths matched the specification bit for bit. The rows
+The RTL of the estimate, the slip and the per-survivor phase was read against the specification before the
+sequencer was joined, without simulating it. The datapaths matched the specification bit for bit. The rows
 below are what the reading found, with the fix.
 
 .. list-table::
@@ -1226,8 +1225,8 @@ layouts.
 Review of the mends
 ~~~~~~~~~~~~~~~~~~~
 
-One reviewer with only the requirements and the proposed mends worked the cases below through them before they
-were joined.
+The cases below were worked through the proposed mends from the requirements alone before the mends were
+joined.
 
 .. list-table::
    :header-rows: 1

@@ -173,10 +173,6 @@ Weaknesses
 * The entries below on ARTM frequency acquisition, the parity retry and the ARTM hold describe the former ARTM
   acquisition, which still runs with ``ARTM_ACQ.ENABLE`` at 0.
 
-* The integrator delay of SOQPSK-TG differs between the "Loop delays" table of :doc:`numerics` (``L'`` of
-  6, from a window centre of 18 interpolants) and ``python -m cwmodel.phase_pull_in --margin``, which prints
-  delays of 3 and 7 and gives 52.6 degrees in acquisition and 61.2 in tracking where the text gives 51.4 and
-  61.6. Which centre is right has not been settled, so these two figures are good to about a degree.
 * The unit test ``epoch_apply`` of ``dv/tb/interp/test_interp.py`` still drives an epoch that changes the
   parity offset without a flush, which the control unit no longer produces.
 * ``test_cw_demod[apply_at_last_core_edge]`` finds the last core edge of HOLD through the symbol strobes of
@@ -204,17 +200,10 @@ Weaknesses
   second time. This costs one RAM read and about two cycles once per 65,536 symbols and hands out the right
   fields. It was found while writing the invariants of ``cw_survivor_formal.sv``, whose ``ReadNumber`` and
   ``WordNumber`` compare word numbers in 13 bits for that reason.
-* The SOQPSK losses against floating point at BER 1e-4 grew with this release's settings, from +0.05 dB to
-  +0.18 dB for SOQPSK-MIL and from +0.03 dB to +0.16 dB for SOQPSK-TG (``make ber``, 1.0e6 bits a point). Both
-  runs use the recommended tracking phase gain of 0.02, four times the former one, which acquisition needs
-  (:doc:`numerics`, "Acquisition pull-in"), and SOQPSK-TG also its loop delay of 9 symbols. Both stay within
-  the 0.25 dB target, with less margin than before. With the symbol-domain carrier phase they did not grow
-  further. On the model of commit d7be0e2 they are +0.17 dB for SOQPSK-MIL and +0.15 dB for SOQPSK-TG, with
-  its loop delay of 10 symbols (``python -m cwmodel.ber_fixed --bits 1000000 --mode soqpsk_mil``, and the same
-  with ``soqpsk_tg``, the frames of the two-mode step of ``make ber``). Most of the loss is loop noise
-  (:doc:`numerics`, "Tracking gain"), so SOQPSK-TG now tracks at 0.01 and loses +0.08 dB in the same run.
-  SOQPSK-MIL keeps 0.02 and was not tried at 0.01. The PCM/FM channel figure of ``make ber`` was measured again
-  with its loop delay of 12 symbols (-0.14 dB, against -0.15 dB with 8).
+* The SOQPSK losses against floating point at BER 1e-4 stay within the 0.25 dB target, with little margin in
+  SOQPSK-MIL: +0.17 dB at its tracking phase gain of 0.02, and +0.08 dB for SOQPSK-TG at 0.01 (README,
+  ``make ber``). Most of the loss is loop noise (:doc:`numerics`, "Tracking gain"), and
+  SOQPSK-MIL was not tried at 0.01.
 * The ``margin_`` tests read the loop-delay margin on one seed and 800 symbols per mode, at 0.1 % carrier
   offset and a steady rate. A run with a rate error or with more holds (flushes, cache loads) could show more
   events below 12 cycles. SOQPSK-MIL keeps 89 cycles and more, so a change would have to eat most of that
@@ -390,11 +379,10 @@ Weaknesses
   cover module, because the units are edited elsewhere and their functions cannot be restructured here. A
   change of a call site that keeps the number of arms leaves the cover checking the old condition, and
   ``scripts/coverage_report.py`` notices only a change in the number of return-only arms of a function.
-* The default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv`` (lines 307 to 310 at commit
-  d26ee24), the ``default`` lane kind of the bias in ``cw_branch_metric_lane.sv`` (line 217) and the
-  ``default`` of ``filter_used`` in ``cw_mf_bank.sv`` (line 116) can only be reached with a mode above 3, which
-  the registers refuse. They were reached in simulation only from the random start values and are now reported
-  as misses.
+* The default arm of the loop-input ``case`` in ``cw_branch_metric_decision.sv``, the ``default`` lane kind
+  of the bias in ``cw_branch_metric_lane.sv`` and the ``default`` of ``filter_used`` in ``cw_mf_bank.sv`` can
+  only be reached with a mode above 3, which the registers refuse. They were reached in simulation only from
+  the random start values and are reported as misses.
 * The mutant table was drawn once before any run but first committed after the first run, during which five
   rows were pointed at a narrower test and one row that did not build was replaced.
 * A flush still holds the ACS in two cases. A second flush waits until the trellis closed by the first one is

@@ -321,11 +321,12 @@ the new ``psp_`` fields), and ``test_front.py`` fails. So ``test_detector`` (7 m
 ``test_front`` (6 rows) could not be timed, and the stop at the first failure was measured on ``test_acs``
 only.
 
-``.ci/run`` on a clean clone of commit 3eca471, the RTL of the current release, with 8 cores beside one layout
-running with 4 threads, passed every target in 40 minutes: the six shards of ``make coverage`` took 28 minutes
-(386 tests passed and 2 expected failures, lines 97.8 % and branches 99.5 %), with lint, elab and formal beside
-them (11 of 11 proof files), and ``make mutants-ci`` ran all 61 rows (59 killed, 2 waived). The eight tests
-added in this release took 160 s of that run. It was not run on two cores.
+``.ci/run`` on a clean clone of commit 3eca471, the design RTL of the current release before the last change of
+the checker arming (``cw_checker_arm``), with 8 cores beside one layout running with 4 threads, passed every
+target in 40 minutes: the six shards of ``make coverage`` took 28 minutes (386 tests passed and 2 expected
+failures), with lint, elab and formal beside them (11 of 11 proof files), and ``make mutants-ci`` ran all 61
+rows (59 killed, 2 waived). The eight tests added in this release took 160 s of that run. It was not run on two
+cores.
 
 Test plan
 ---------
@@ -1953,13 +1954,10 @@ table of ranges are in :doc:`numerics` ("Acquisition pull-in"). The figures ther
   ``--takeover 50`` (7 s each).
 
 PCM/FM with ``Ki = Kp / 25`` pulled in 3.0 % at 12 dB against 4.0 % with ``Kp / 50``, and ARTM 0 against
-0.25 % (three starts a sign). At these gains the recommended margins are 55.9 degrees (SOQPSK-MIL), 57.9
-(SOQPSK-TG, with ``Kp / 50``, 51.4 with the former ``Kp / 25``), 69.3 (PCM/FM) and 58.6 (ARTM) in acquisition,
-and 58.9 to 60.6 in tracking (63.4 for the SOQPSK-TG tracking gain of 0.01, 71.9 for the ARTM tracking gain of
-0.02 at a damping of 1), with the integrator
-delays of :doc:`numerics` ("Loop delays"), which ``dv/model/tests/test_phase_pull_in.py`` checks against 45
-degrees. An earlier count of the integrator delay as ``L + 3`` gave 60.1, 62.5, 70.6 and 60.6. The grid has four starts an offset, so a
-range is good to one step of the grid.
+0.25 % (three starts a sign). The phase margins of the recommended settings are given in :doc:`numerics`
+("Acquisition pull-in"). They are computed with the integrator delays of "Loop delays" there, and
+``dv/model/tests/test_phase_pull_in.py`` checks them against 45 degrees. The grid has four starts an offset,
+so a range is good to one step of the grid.
 
 Cases still to be written
 -------------------------
@@ -2667,12 +2665,13 @@ of commit 62ff8b3 ``cw_survivor.sv`` is covered in full, the depth clamps includ
 
 The ``make coverage`` of ``.ci/run`` on a clean clone of commit 1cd3137 covered 3,520 of 3,598 lines and 1,203
 of 1,209 branches (97.8 % and 99.5 %), with the same 74 lines and 9 branches of return-only arms left out and
-64 of the 66 arms reached, all but the two saturation arms of ``saturate_entry``. The ARTM acquisition then added RTL and the 16 return-only
-arms of its tail table (``cw_bm_artm_psp_bias`` of ``cw_branch_metric_pkg.sv``). The ``make coverage`` of
-``.ci/run`` on a clean clone of commit 0e5d14a, the RTL of this release, covered 3,886 of 3,972 lines and 1,376
-of 1,383 branches (97.8 % and 99.5 %) over 376 passing tests, with 90 lines and 9 branches of return-only arms
+64 of the 66 arms reached, all but the two saturation arms of ``saturate_entry``. The ARTM acquisition then
+added RTL and the 16 return-only arms of its tail table (``cw_bm_artm_psp_bias`` of ``cw_branch_metric_pkg.sv``).
+The ``make coverage`` of ``.ci/run`` on a clean clone of commit 0e5d14a, before the mends of the current
+release, covered 3,886 of 3,972 lines and 1,376 of 1,383 branches (97.8 % and 99.5 %) over 376 passing tests, with 90 lines and 9 branches of return-only arms
 left out, and the covers of all 82 arms were hit, with the branch-metric covers qualified as described above.
-Every labelled cover of the checkers and cover modules is in its data.
+Every labelled cover of the checkers and cover modules is in its data. The figures of the current release are
+in the README.
 
 Cover points
 ------------
@@ -2698,7 +2697,7 @@ by ``make coverage``.
      - ``test_front.py`` (counted)
    * - loop delay growing and shrinking at a change of mode (symbols without a correction, dropped corrections)
      - ``test_front.py`` (random modes, skipped events counted), ``test_top.py::test_cw_demod[mode_and_depth_changes_live]``
-       (SOQPSK-MIL to ARTM to PCM/FM to SOQPSK-TG, so 8 to 12 and 12 to 9),
+       (SOQPSK-MIL to ARTM to PCM/FM to SOQPSK-TG, so 8 to 12 and 12 to 10),
        ``test_fixed_channel_pcmfm.py::test_loop_delay_changes_with_the_mode``
    * - FIFO drop, counter clear meeting an increment
      - ``test_output.py``, ``test_top.py::test_cw_demod[output_overflow]``, ``cw_out_buffer`` proof
