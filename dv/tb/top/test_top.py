@@ -78,6 +78,7 @@ TESTS = [
     ("top_apply_tests", "long_window_refused", 121),
     ("top_apply_tests", "coefficient_write_after_epoch_start", 119),
     ("top_apply_tests", "early_epoch_after_start", 120),
+    ("top_apply_tests", "slip_into_window_at_limit", 122),
     ("top_artm_tests", "artm_bit_identical_8_sps", 201),
     ("top_artm_tests", "artm_bit_identical_4_sps", 202),
     ("top_artm_tests", "artm_lock_from_random_start", 203),
@@ -135,6 +136,9 @@ EXPECTED_FAILURES = {
     "artm_wrong_estimate_later_cell": "cell 0 on the wrong parity clears the cell threshold, so the later cells are "
                                       "never tried and the model reacquires at symbol 2,599 without a lock by "
                                       "3,000; the RTL is bit-identical to the model throughout",
+    "slip_into_window_at_limit": "the slip of an ARTM cell entry lands in a SOQPSK-MIL epoch after the on-time "
+                                 "interpolant of m_e + 8, so the record of m_e, with a window ending at 34, needs a "
+                                 "sample that the meter holds for its own correction and the channel stops",
 }
 
 

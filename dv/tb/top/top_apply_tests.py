@@ -2,11 +2,14 @@ import os
 
 import cocotb
 
+import scoreboard
 import stimulus
-from cwmodel import fixed_channel, waveforms
+from cwmodel import fixed_channel, fixed_settings, waveforms
 from cwmodel.fixed_common import MODE_SOQPSK_MIL, MODE_SOQPSK_TG
 from env import TopEnv, recorded
+from meter_margin import SymbolWatch
 from top_ctrl_tests import apply_bits, gain_word, tap_words, wait_busy_low
+from top_power_state_tests import every_mode_image
 
 SEED = int(os.environ.get("CW_TEST_SEED", "1"))
 # A channel that takes no sample for this long has stopped
@@ -209,3 +212,55 @@ async def early_epoch_after_start(dut):
         before = sum(1 for bit in result.bits if bit.symbol < symbol)
         log(dut, f"{name}: APPLY {delay} cycles after the write to RUN, epoch at symbol {symbol}, "
                  f"{outcome.matched} bits identical, {before} of them SOQPSK-TG bits before the epoch")
+
+
+# A window that ends at CW_TAP_WINDOW_MAX in a SOQPSK-MIL epoch at 5.2 samples per symbol, which starts right
+# after the symbol at which ARTM leaves FREQ_ACQ. That symbol's cell entry carries a slip of 2, and its event,
+# that of the epoch's symbol m_e + 7, applies between the on-time interpolant of m_e + 8 and the next one. The
+# record of m_e then needs a sample at or after A(m_e + 8), whose event is its own correction.
+
+SLIP_SEED = 1
+SLIP_TIMING_OFFSET = 0.5
+SLIP_MIL_SAMPLES_PER_SYMBOL = 5.2
+
+
+@cocotb.test()
+@recorded
+async def slip_into_window_at_limit(dut):
+    env = TopEnv(dut, SEED, gap_max=0)
+    regs = env.regs
+    strobes = env.bench.add(SymbolWatch(dut, env.channel))
+    image = every_mode_image()
+    artm = stimulus.artm_config(4)
+    signal = stimulus.artm_signal(artm.freq_dwell + 160, SLIP_SEED, 4, ebn0_db=20, frequency_offset=0.0005,
+                                  timing_offset=SLIP_TIMING_OFFSET)
+    planned = fixed_channel.run_channel(signal.words, artm, image)
+    entry = scoreboard.artm_cells(planned)[0]
+    assert entry.cell == 0 and entry.slip >= 2, f"cell 0 entry {entry}, expected a slip of 2 or 3"
+    symbol = entry.symbol + 1
+
+    base = stimulus.channel_config(MODE_SOQPSK_MIL, 4)
+    step, reciprocal = fixed_settings.counter_registers(SLIP_MIL_SAMPLES_PER_SYMBOL)
+    mil = base.copy(counter_step=step, counter_reciprocal=reciprocal,
+                    tap_count=[*base.tap_count[:3], regs.CW_TAP_WINDOW_MAX - 15], tap_start=[*base.tap_start[:3], 15])
+
+    await env.start(artm, image)
+    env.source.send(signal.words)
+    for register, value in regs.configuration_writes(mil):
+        await env.write(register, value)
+    await env.bench.wait_for(lambda: strobes.count == symbol - 1, 2_000_000, f"the strobe of symbol {symbol - 1}")
+    transfer = await env.apb.write(env.address("APPLY"), regs.CW_APPLY_BUSY_MASK)
+    assert not transfer.error, "APPLY refused the window ending at CW_TAP_WINDOW_MAX"
+    await wait_pending_low(env)
+    epoch_symbol = await env.read("EPOCH_SYMBOL")
+    assert epoch_symbol == symbol, f"the epoch started at symbol {epoch_symbol}, aimed at {symbol}"
+    log(dut, f"cell 0 entry at symbol {entry.symbol} with a slip of {entry.slip}, SOQPSK-MIL from symbol {symbol}")
+
+    while not env.source.done:
+        seen = len(env.source.accepted)
+        await env.bench.wait_for(lambda: len(env.source.accepted) > seen or env.source.done, TAKE_GAP_LIMIT,
+                                 f"sample {seen} of {len(signal.words)} (s_axis_tready held low), the epoch at "
+                                 f"symbol {symbol}")
+    outcome, _ = await env.drain_and_compare(
+        lambda words: fixed_channel.run_channel(words, artm, image, epochs=[fixed_channel.Epoch(symbol, mil)]))
+    log(dut, f"all {len(signal.words)} samples taken, {outcome.matched} bits identical")
