@@ -2,6 +2,7 @@
 """One table row per laid-out unit from the reports of make pnr."""
 
 import argparse
+import math
 import re
 import sys
 from pathlib import Path
@@ -48,9 +49,19 @@ def parse_signoff(path, unit):
         else:
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
         values = match.groups()
-        if kind == "header" and values[0] != unit:
-            raise ReportError(f"{path}: report of {values[0]}, not {unit}")
-        if kind == "routing":
+        if kind in ("slack", "async", "no_async"):
+            if values[0] not in CORNERS:
+                raise ReportError(f"{path}:{number}: corner {values[0]} is not one of {' '.join(CORNERS)}")
+            if (values[0], values[1]) in figures["timing"]:
+                raise ReportError(f"{path}:{number}: second {values[1]} figure at corner {values[0]}")
+        elif kind != "unrouted_net" and kind in figures:
+            raise ReportError(f"{path}:{number}: second {kind} line")
+        if kind == "header":
+            if values[0] != unit:
+                raise ReportError(f"{path}: report of {values[0]}, not {unit}")
+            figures["header"] = values[0]
+        elif kind == "routing":
+            figures["routing"] = True
             figures["nets"], figures["unrouted"] = int(values[0]), int(values[1])
         elif kind == "cells":
             figures["cells"], figures["flops"], figures["macros"] = (int(v) for v in values[:3])
@@ -61,7 +72,7 @@ def parse_signoff(path, unit):
         elif kind == "no_async":
             figures["timing"][(values[0], values[1])] = (None, 0)
 
-    for key in ("nets", "cells"):
+    for key in ("header", "nets", "cells"):
         if key not in figures:
             raise ReportError(f"{path}: no {key} section")
     for corner in CORNERS:
@@ -88,6 +99,11 @@ def worst(figures, corner, check):
     return figures["timing"][(corner, check)][0]
 
 
+def negative(slack):
+    # A slack just below zero is printed as -0.0, which keeps its sign
+    return slack is not None and math.copysign(1.0, slack) < 0
+
+
 def slack_text(value):
     return "none" if value is None else f"{value:+.1f}"
 
@@ -96,7 +112,13 @@ def unit_row(orfs, unit, variant):
     base = orfs / unit
     reports = base / "reports" / "asap7" / unit / variant
     logs = base / "logs" / "asap7" / unit / variant
-    figures = parse_signoff(reports / "7_signoff.rpt", unit)
+    layout = base / "results" / "asap7" / unit / variant / "6_final.odb"
+    signoff = reports / "7_signoff.rpt"
+    figures = parse_signoff(signoff, unit)
+    if not layout.is_file():
+        raise ReportError(f"missing layout {layout}")
+    if signoff.stat().st_mtime < layout.stat().st_mtime:
+        raise ReportError(f"{signoff} is older than {layout}")
     drc = route_violations(reports, logs)
 
     misses = []
@@ -106,9 +128,11 @@ def unit_row(orfs, unit, variant):
         misses.append(f"{drc} DRC violations")
     for corner in CORNERS:
         for check in CHECKS:
-            slack = worst(figures, corner, check)
-            if slack is not None and slack < 0:
+            slack, count = figures["timing"][(corner, check)]
+            if negative(slack):
                 misses.append(f"{check} {corner} {slack:+.1f} ps")
+            elif slack is None and check in ("recovery", "removal") and count:
+                misses.append(f"{check} {corner} not timed on {count:,} asynchronous pins")
 
     def async_worst(check):
         values = [worst(figures, corner, check) for corner in CORNERS]
