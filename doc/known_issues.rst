@@ -165,6 +165,25 @@ Weaknesses
   (:doc:`verification`, "Synthesis").
 * The staging pulse cache adds 2,048 flops a channel to ``cw_mf_bank`` (4,423 flops before), whose layout had
   not finished before it grew. It has not been synthesized or laid out with the cache.
+* Hold between units rests on the clock tree of the chip. With both minimum port budgets at 0, a path from one
+  unit to another keeps the margin of a path inside one unit only if the clock reaches the reference flop of the
+  receiving unit (the ``-reference_pin`` of its ``6_final.sdc``) no more than 50 ps after that of the sending
+  unit, at each corner. The units keep their own clock trees, and the insertion delays to their reference flops
+  differ widely, from 22 ps in ``cw_reset_sync`` to 105 ps in ``cw_coef_ram`` at the fast corner (44 to 204 ps
+  at the slow corner), so the tree above the units must make up the difference. Paths through the logic of
+  ``cw_channel`` and ``cw_demod`` outside the units (core reset, clock gate, epoch end) are in no layout.
+* The maximum port budgets do not add up between units. A sending unit may take 70 % of the period less the
+  uncertainty to its output, and a receiving unit as much after its input, so with aligned leaves a path between
+  two units meets setup only if the slacks of its two halves add up to 783.2 ps or more (the period less the
+  uncertainty and both budgets). No check pairs the halves. The pairs we timed on the finished layouts pass:
+  ``loops_seq_phase_step`` leaves ``cw_sync_loops`` with +1,210.9 ps and enters ``cw_acq_seq`` at +38.2 ps, the
+  worst input of that unit (+465.9 ps together), and ``disc_loops_est_steps`` from ``cw_freq_disc`` through the
+  feed-through of ``cw_sync_loops`` into ``cw_acq_seq`` keeps +375.4 ps over its two crossings.
+* In the layout of ``cw_coef_ram`` the clock gate of the RAM wrapper (``u_sram.u_clock_gate.u_icg``) drives the
+  clock pin of the macro with no buffer, and its output slews in 384.5 ps at the slow corner against the library
+  limit of 320 ps (161.2 ps at the fast corner). Setup and hold at the macro are met on that slew. The sign-off
+  rule and ``make pnr-report`` do not check slew, capacitance or fanout limits. The flow's ``6_finish.rpt`` of
+  every other unit laid out on these constraints shows none past its limit.
 * After a restarting epoch between two ARTM epochs with the acquisition on (a change of ``counter_step``, for
   instance), the first three records take the gear of the epoch before, as :doc:`numerics` ("ARTM cells")
   states. They step fine phases in a trellis that the restart has just flushed. The RTL and the model agree
