@@ -198,9 +198,10 @@ The loop events enter the meter in symbol order. The meter keeps the loop delay 
 (from the pending mode at the report that starts the epoch) and the symbol of the next event in its queue.
 For the report of symbol ``m`` it attaches the head event if that was computed from ``m - L``, releases the
 sample with no event if ``m - L`` lies before the head (the first ``L`` symbols, and a grown ``L``), and
-pops events without a release while the head lies before ``m - L`` (a shrunk ``L``). The interpolator sets
-``epoch_start`` in the report of the strobe that took an APPLY, and the meter then also sets ``epoch_switch`` on
-the sample at ``A`` of that symbol.
+pops events without a release while the head lies before ``m - L`` (a shrunk ``L``). It keeps whether the
+epoch of ``m`` is ARTM in the same way, and clears the slip of an event that it attaches outside ARTM. The
+interpolator sets ``epoch_start`` in the report of the strobe that took an APPLY, and the meter then also sets
+``epoch_switch`` on the sample at ``A`` of that symbol.
 
 Memories
 --------

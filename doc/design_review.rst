@@ -1288,3 +1288,33 @@ joined.
      - Both minimum budgets are 0, so such a path keeps one uncertainty whenever the leaves are less than one
        uncertainty apart.
      - ``make pnr``
+
+Review of the joined mends
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A review of the RTL after the mends were joined found the case below. The rule that settles it was reviewed
+once before it was built, and that review widened it from the epoch in which the slip lands to every symbol
+between the slip's source and its event, and made the cut of ARTM pulses to 16 taps part of the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - H1
+     - The slip of an ARTM cell entry still in flight at a change into SOQPSK-MIL lands in the new epoch. At
+       5.0 to 5.33 samples per symbol its discards fall between the on-time interpolant of ``m_e + 8`` and the
+       last interpolant of a window that ends at 34, which APPLY accepts, so the record of ``m_e`` needs a
+       sample that the meter holds for its own correction, and the channel stops. An epoch of another mode
+       shorter than the loop delay, followed by ARTM again, exposes it the same way.
+     - high
+     - A slip is applied only when every symbol from its source to its event is ARTM, and the meter clears it
+       otherwise. ARTM windows end at 31 or earlier, because the bank takes at most 16 taps of an ARTM pulse.
+     - ``[slip_into_window_at_limit]``, ``[artm_acq_epochs_live]`` (no discard in the SOQPSK-MIL epoch),
+       ``test_fixed_channel_artm.py`` (slips dropped across a short epoch, kept across an ARTM epoch, a long
+       ARTM pulse cut to 16 taps)

@@ -287,8 +287,9 @@ gains. PHASE_SLOPE_LIMIT holds PHASE_ACQ until the proportional phase steps of a
 no more than its value (the slope rule of :doc:`numerics`, "Acquisition sequencer"), and 0 turns the rule
 off. With a nonzero limit, PHASE_DWELL must be at least FREQ_AID_DWELL + ``L`` + 64, or PHASE_ACQ never reaches
 TRACK. A change of them, of ARTM_ENERGY_GAIN or of the PCM/FM tables does not make an APPLY a flushing one.
-APPLY checks the end of every window (see "APB" and :doc:`numerics`, "Matched-filter bank"). Software must keep
-ARTM pulses at 16 taps and SUBSAMPLE_LOG2 at most WINDOW_LOG2, which the block does not check.
+APPLY checks the end of every window (see "APB" and :doc:`numerics`, "Matched-filter bank"). An ARTM pulse uses
+at most 16 taps, and a larger TAP_COUNT gives the first 16. Software must keep SUBSAMPLE_LOG2 at most
+WINDOW_LOG2, which the block does not check.
 
 ARTM_ACQ.ENABLE turns on the ARTM acquisition in an epoch whose MODE is ARTM (:doc:`numerics`, "ARTM timing
 and parity estimate" and "ARTM cells"): FREQ_ACQ ends with an estimate of the timing phase and the index parity

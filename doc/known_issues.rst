@@ -17,19 +17,6 @@ Failing tests
   RTL is bit-identical to the model throughout. With cells of 350 symbols at 0.66 and the earlier integrator
   gain the same start locked in cell 3 at symbol 2,423. A wrong cell that passes costs the rest of the dwell,
   see "Missed targets".
-* ``test_cw_demod[slip_into_window_at_limit]``. The window limit of 34 does not hold when a slip is still in
-  flight at a configuration epoch. ARTM at 4 samples per symbol (seed 1, half a symbol late) leaves FREQ_ACQ at
-  symbol 599, and its cell 0 entry carries a slip of 2. A SOQPSK-MIL epoch at 5.2 samples per symbol with the
-  early-late window from interpolant 15 with 19 taps (ending at 34) starts at symbol 600. The slip is the event
-  of symbol 607, and it applies after the on-time interpolant of symbol 608, so it discards the interpolant that
-  the record of symbol 600 ends with. The next one needs a sample past ``A(608)``, which the meter holds until the
-  correction of symbol 600 exists, so the channel takes sample 2,455 of 3,058 and no more. The model stops on the
-  same input with ``EventTooLate`` (the event of symbol 608 applies at sample 2,445 before the record of symbol 600
-  is complete). With the window ending at 33 the same run takes every sample and matches the model, and with a
-  slip of 0 (the frame on time) the model completes with the window at 34. The argument of :doc:`numerics`
-  ("Matched-filter bank") counts interpolants less than 3 samples apart and leaves out the ones that a slip
-  discards. On this frame the model stops at 5.0, 5.2 and 5.33 samples per symbol and runs at 4.8 and 5.6, and a
-  slip of 3 would widen that band.
 * ``dv/model/tests/test_soqpsk_class.py::test_quarter_turn_with_the_timing_limit_keeps_the_lock[soqpsk_tg]``.
   SOQPSK-TG seed 2 of the quarter-turn run with the recommended ``timing_limit`` (300 ppm) loses its lock 58
   symbols after the turn, before the other class takes the lead (see the quarter-turn entry under

@@ -377,7 +377,12 @@ so the phase and the symbol count go on from the next interpolant as if those ha
 symbol strobe moves ``s`` quarter symbols later while the count stays with the records. The flush flag and the
 toggled flip bit of the same event go on the first symbol emitted after the discards. The counter runs as
 always, so a discard may fall on either interpolant of a basepoint that gives two. Only the entry of an ARTM
-cell carries a slip, and it always carries a flush (see "ARTM cells"). For example, a slip of 2 whose first
+cell carries a slip, and it always carries a flush (see "ARTM cells"). The slip of the event of symbol ``m``,
+computed from symbol ``n = m - L``, is applied only when every symbol from ``n + 1`` to ``m`` lies in an ARTM
+epoch. Otherwise the slip is ignored, and the rest of the event (its flush and parity flip among them) is
+applied as usual. So a slip still in flight at a change from ARTM into another mode, or into a short epoch of
+another mode and back, discards nothing. This keeps the window limit of "Matched-filter bank", which a slip
+would otherwise break. For example, a slip of 2 whose first
 interpolant at or after the application index would have been phase 3 of symbol 411 discards that one and
 phase 0 of symbol 412. The next interpolant becomes phase 3 of symbol 411, and the one after it, which would have
 been phase 2 of symbol 412, becomes the on-time interpolant of symbol 412 with the flush flag.
@@ -413,9 +418,10 @@ ARTM, odd    slot 12      slot 13      slot 14      slot 15
 
 ``tap_count[0..3]`` give the taps used for ``y[0]``, ``y[1]``, ``y[2]`` and ``y_el`` (0 to 32), and
 ``tap_start[0..3]`` the interpolant at which each window starts (0 to 15). The end of a window is limited as
-described below. In ARTM both parity sets share the 128-tap cache, so each ARTM pulse has at most 16 taps. A
-pulse marked none, or with a tap count of 0, gives 0. ARTM picks the even or odd set by the symbol's parity
-bit, so the two indexes 4/16 and 5/16 each get their own pulses. For symbol ``m``, with ``x``
+described below. In ARTM both parity sets share the 128-tap cache, so each ARTM pulse has at most 16 taps,
+and a larger ``tap_count`` gives the first 16. A pulse marked none, or with a tap count of 0, gives 0. ARTM
+picks the even or odd set by the symbol's parity bit, so the two indexes 4/16 and 5/16 each get their own
+pulses. For symbol ``m``, with ``x``
 the interpolant stream and ``c`` the taps of the pulse,
 
 ``y = sat_16(rsh(sum_(i=0)^(taps-1) x(4*m + start + i) * c[i], mf_shift))``
@@ -436,6 +442,17 @@ basepoint is at most ``s(n + 8) + 3`` and the last sample it needs, ``s(n + 8) +
 ``A(n + 8)``. One interpolant more can need ``A(n + 8)`` itself, and the channel would then wait for good (at 8
 samples per symbol a window ending at 35 does). The limit applies in every mode and to every pulse, used or
 not, because the first corrections of an epoch with ``L = 8`` come from the records of the epoch before it.
+
+The discards of a slip (see "Interpolator") could break this. Discards that fall between the on-time
+interpolant of symbol ``r + 8`` and interpolant ``4r + 33`` push the latter up to three interpolants later,
+where it can need ``A(r + 8)``. Discards before the on-time interpolant move both alike, and the last
+interpolant of a window that ends at 33 or earlier is at or before the on-time one, so only a window that ends
+at 34 is exposed. The slip of the event of symbol ``m`` discards interpolants from basepoint ``A(m) = s(m) + 6``
+on. By then interpolant ``4r + 33`` of every symbol ``r`` up to ``m - 8`` is decided, and with at least 2.67
+samples per symbol (the largest counter step) the on-time interpolant of ``r + 8`` comes after the discards for
+every ``r`` past ``m - 6``. So only the records of ``m - 7`` and ``m - 6`` can be exposed. The slip is applied
+only when every symbol from ``m - 7`` to ``m`` is ARTM, and an ARTM window ends at 31 or earlier (at most 16 taps
+from interpolant 15 at most), so no window that ends at 34 meets a discard.
 
 The 40-entry interpolant ring completes every such window. The ingress meter lets a sample in only while the
 interpolants held for the oldest waiting symbol, those booked in the interpolator and a margin of 2 for the
@@ -1102,8 +1119,9 @@ epoch is ARTM with ``artm_acq_enable = 1`` and symbol ``n + 1`` will run in PHAS
 record whose own epoch is ARTM with ``artm_acq_enable = 1``. After a restarting epoch the gear of the first three
 records still comes from the epoch before, which steps fine phases only when both epochs run the ARTM
 acquisition, and then in a trellis that the restart has just flushed. So the fine phases
-move only in PHASE_ACQ of such an epoch and hold still everywhere else. A slip, flip or flush in flight is
-applied in whatever epoch its event lands, like every flip and flush.
+move only in PHASE_ACQ of such an epoch and hold still everywhere else. A flip or flush in flight is
+applied in whatever epoch its event lands, and a slip only when the symbols between are ARTM (see
+"Interpolator").
 
 ARTM_EST_RESULT shows the latest decision with ``p2`` and ``p3`` and the cell of the latest symbol (0 outside
 PHASE_ACQ).

@@ -584,9 +584,9 @@ else is tested at the top level.
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_acq_epochs_live]``
      - ARTM at 4 samples per symbol, 12 dB and 0.5 %, with ``freq_dwell`` 300 and sums of 256 symbols. Six
        epochs at symbols placed from the model: depth 48 to 40 and a change to SOQPSK-MIL in FREQ_ACQ, back to
-       ARTM, SOQPSK-MIL two symbols after the entry of cell 0 (whose slip and flush land in the SOQPSK-MIL
-       epoch), back to ARTM, and depth 48 to 40 four symbols after the next entry of cell 0, with its slip in
-       flight. Every bit, counters and ARTM_EST_RESULT against the model, and a true lock in the model after
+       ARTM, SOQPSK-MIL two symbols after the entry of cell 0 (whose flush lands in the SOQPSK-MIL epoch and
+       whose slip is dropped there), back to ARTM, and depth 48 to 40 four symbols after the next entry of cell
+       0, with its slip in flight and applied. Every bit, counters and ARTM_EST_RESULT against the model, and a true lock in the model after
        the last epoch
      - bit identity across epochs
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_acq_restarts_in_cell]``

@@ -60,6 +60,8 @@ module cw_ingress
   localparam int unsigned EVENT_COUNT_WIDTH = $clog2(EVENT_QUEUE_DEPTH + 1);
   localparam int unsigned HOLDOFF_WIDTH = $clog2(CW_SAMPLE_SPACING);
   localparam int unsigned INFLIGHT_WIDTH = $clog2(CW_INFLIGHT_MAX + 1);
+  localparam int unsigned ARTM_RUN_FULL = CW_LOOP_DELAY_ARTM - 1;
+  localparam int unsigned ARTM_RUN_WIDTH = $clog2(ARTM_RUN_FULL + 1);
 
   localparam logic signed [CW_SAMPLE_WIDTH-1:0] SAMPLE_MAX = {1'b0, {(CW_SAMPLE_WIDTH - 1) {1'b1}}};
   localparam logic signed [CW_SAMPLE_WIDTH-1:0] SAMPLE_MIN = {1'b1, {(CW_SAMPLE_WIDTH - 1) {1'b0}}};
@@ -145,6 +147,10 @@ module cw_ingress
   logic                                           meter_delay_seen_q;
   logic                [ CW_LOOP_DELAY_WIDTH-1:0] meter_delay_q;
   logic                [ CW_LOOP_DELAY_WIDTH-1:0] meter_delay;
+  logic                [      ARTM_RUN_WIDTH-1:0] meter_artm_run_q;
+  logic                                           meter_artm;
+  logic                                           meter_slip_kept;
+  cw_loop_correction_t                            meter_event;
   logic                [     CW_SYMBOL_WIDTH-1:0] meter_next_source_q;
   logic signed         [     CW_SYMBOL_WIDTH-1:0] meter_source_lead;
   logic                                           meter_report_due;
@@ -321,6 +327,12 @@ module cw_ingress
   assign meter_delay = (!meter_delay_seen_q || report_head.epoch_start) ? cw_loop_delay(
       ctrl_chan_pending_cfg.mode
   ) : meter_delay_q;
+
+  // ARTM reports in a row before the head, counted up to L - 1. A slip is kept only when the head and the
+  // L - 1 reports before it are ARTM, so its discards never meet a window of another mode, which can end at 34.
+  assign meter_artm = (!meter_delay_seen_q || report_head.epoch_start) ?
+      (ctrl_chan_pending_cfg.mode == CW_MODE_ARTM) : (meter_artm_run_q != '0);
+  assign meter_slip_kept = meter_artm & (meter_artm_run_q == ARTM_RUN_WIDTH'(ARTM_RUN_FULL));
   assign meter_source_lead = $signed(
       report_head.count - CW_SYMBOL_WIDTH'(meter_delay) - meter_next_source_q
   );
@@ -340,6 +352,7 @@ module cw_ingress
       meter_next_source_q <= '0;
       meter_delay_seen_q <= 1'b0;
       meter_delay_q <= '0;
+      meter_artm_run_q <= '0;
     end else begin
       if (meter_release) begin
         meter_holdoff_q <= HOLDOFF_WIDTH'(CW_SAMPLE_SPACING - 1);
@@ -360,15 +373,27 @@ module cw_ingress
       end
       if (report_pop) begin
         meter_delay_seen_q <= 1'b1;
+        if (!meter_artm) begin
+          meter_artm_run_q <= '0;
+        end else if (meter_artm_run_q != ARTM_RUN_WIDTH'(ARTM_RUN_FULL)) begin
+          meter_artm_run_q <= meter_artm_run_q + 1'b1;
+        end
       end
     end
   end
 
   // Record of the released sample
   always_comb begin
+    meter_event = event_head;
+    if (!meter_slip_kept) begin
+      meter_event.slip = '0;
+    end
+  end
+
+  always_comb begin
     meter_meta.index = meter_index_q;
     meter_meta.feedback.correction_valid = meter_attach;
-    meter_meta.feedback.correction = meter_attach ? event_head : '0;
+    meter_meta.feedback.correction = meter_attach ? meter_event : '0;
     meter_meta.feedback.epoch_switch = meter_report_due & report_head.epoch_start;
   end
 

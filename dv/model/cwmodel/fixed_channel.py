@@ -174,6 +174,7 @@ class SampleEvent:
     correction: LoopCorrection = None
     epoch_config: object = None
     waiting: bool = False
+    slip_kept: bool = False
 
 
 class EventTooLate(RuntimeError):
@@ -402,7 +403,7 @@ class FixedChannel:
                     self.pending_flush = True
                 if correction.parity_flip:
                     self.pending_flip = True
-                if correction.slip:
+                if correction.slip and event.slip_kept:
                     self.pending_discards = max(self.pending_discards, correction.slip)
 
         step, mus = self.counter.step(self.interp_config, kick)
@@ -531,6 +532,9 @@ class FixedChannel:
         if correction is not None:
             correction.symbol = m
         event = SampleEvent(m, source, correction, epoch_config, waiting=correction is None)
+        # A slip is kept only when every symbol after its source up to m is ARTM (numerics, "Interpolator")
+        event.slip_kept = all(self.symbol_configs[self.symbol_epoch[k]][1].mode == MODE_ARTM
+                              for k in range(source + 1, m + 1))
         if event.waiting:
             self.late_events[source] = event
         self.events[application] = event

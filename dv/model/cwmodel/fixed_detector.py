@@ -4,6 +4,7 @@ from dataclasses import dataclass
 
 from .fixed_common import (
     ARTM_SLOTS,
+    ARTM_TAPS_MAX,
     BLOCK_LENGTH,
     CLASS_FLOOR,
     DWELL_MAX,
@@ -11,6 +12,7 @@ from .fixed_common import (
     FREQ_ERROR_WIDTH,
     FREQ_OPERAND_SHIFT,
     MARGIN_MAX,
+    MAX_TAPS,
     MODE_ARTM,
     MODE_SLOTS,
     PHASE_SLOPE_LOG2,
@@ -53,11 +55,13 @@ def pulse_taps(image, config, parity=0):
     """(window start, taps) of y[0], y[1], y[2] and y_el, each cut to its tap count."""
     if config.mode == MODE_ARTM:
         slots = ARTM_SLOTS[parity]
+        limit = ARTM_TAPS_MAX
     else:
         slots = MODE_SLOTS[config.mode]
+        limit = MAX_TAPS
     pulses = []
     for slot, count, start in zip(slots, config.tap_count, config.tap_start):
-        taps = [] if slot is None or count == 0 else unpack_slot(image, slot)[:count]
+        taps = [] if slot is None or count == 0 else unpack_slot(image, slot)[:min(count, limit)]
         pulses.append((start, taps))
     return pulses
 

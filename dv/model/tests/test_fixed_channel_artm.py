@@ -164,3 +164,54 @@ def test_metric_spread_near_full_scale():
     records = np.abs(np.array(result.trace.mf_records, dtype=np.int64))
     assert records.max() >= 20000
     assert max(result.trace.metric_spread) < 1 << 21
+
+
+# Slips at epochs
+# ARTM at 4 samples per symbol, half a symbol late, enters cell 0 with a slip of 2 as it leaves FREQ_ACQ. The
+# epochs after it run at 5.2 samples per symbol, where the slip would land between the on-time interpolant of
+# m_e + 8 and the end of a SOQPSK-MIL window at 34.
+
+SLIP_SAMPLES_PER_SYMBOL = 5.2
+
+
+@pytest.fixture(scope="module")
+def slip_frame():
+    config = fixed_settings.artm_config(4)
+    signal = lock_sweep.artm_signal(config.freq_dwell + 160, 1, 4, ebn0_db=20, frequency_offset=0.0005,
+                                    timing_offset=0.5)
+    plain = _run(signal, config)
+    entry = next(n for n, event in enumerate(plain.trace.events) if event is not None and event.slip)
+    assert plain.trace.events[entry].slip == 2 and len(plain.trace.discarded) == 2
+    step, reciprocal = fixed_settings.counter_registers(SLIP_SAMPLES_PER_SYMBOL)
+    mil = fixed_settings.soqpsk_config(fixed_common.MODE_SOQPSK_MIL, 4)
+    mil = mil.copy(counter_step=step, counter_reciprocal=reciprocal, tap_count=[*mil.tap_count[:3], 19],
+                   tap_start=[*mil.tap_start[:3], 15])
+    artm = config.copy(counter_step=step, counter_reciprocal=reciprocal)
+    return signal, config, entry, mil, artm
+
+
+def test_slip_dropped_in_another_mode(slip_frame):
+    signal, config, entry, mil, _ = slip_frame
+    result = _run(signal, config, [fixed_channel.Epoch(entry + 1, mil)])
+    assert result.trace.discarded == []
+
+
+@pytest.mark.parametrize("length", [1, 4, 7])
+def test_slip_dropped_across_a_short_epoch(slip_frame, length):
+    signal, config, entry, mil, artm = slip_frame
+    epochs = [fixed_channel.Epoch(entry + 1, mil), fixed_channel.Epoch(entry + 1 + length, artm)]
+    result = _run(signal, config, epochs)
+    assert result.trace.discarded == []
+
+
+def test_slip_kept_across_an_artm_epoch(slip_frame):
+    signal, config, entry, _, artm = slip_frame
+    result = _run(signal, config, [fixed_channel.Epoch(entry + 1, artm)])
+    assert len(result.trace.discarded) == 2
+
+
+def test_artm_pulse_cut_to_16_taps(slip_frame):
+    signal, config, entry, _, artm = slip_frame
+    long = artm.copy(tap_count=[*artm.tap_count[:3], 19], tap_start=[*artm.tap_start[:3], 15])
+    result = _run(signal, config, [fixed_channel.Epoch(entry + 1, long)])
+    assert len(result.trace.discarded) == 2

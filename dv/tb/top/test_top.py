@@ -136,9 +136,6 @@ EXPECTED_FAILURES = {
     "artm_wrong_estimate_later_cell": "cell 0 on the wrong parity clears the cell threshold, so the later cells are "
                                       "never tried and the model reacquires at symbol 2,599 without a lock by "
                                       "3,000; the RTL is bit-identical to the model throughout",
-    "slip_into_window_at_limit": "the slip of an ARTM cell entry lands in a SOQPSK-MIL epoch after the on-time "
-                                 "interpolant of m_e + 8, so the record of m_e, with a window ending at 34, needs a "
-                                 "sample that the meter holds for its own correction and the channel stops",
 }
 
 

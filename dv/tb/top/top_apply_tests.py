@@ -216,8 +216,9 @@ async def early_epoch_after_start(dut):
 
 # A window that ends at CW_TAP_WINDOW_MAX in a SOQPSK-MIL epoch at 5.2 samples per symbol, which starts right
 # after the symbol at which ARTM leaves FREQ_ACQ. That symbol's cell entry carries a slip of 2, and its event,
-# that of the epoch's symbol m_e + 7, applies between the on-time interpolant of m_e + 8 and the next one. The
-# record of m_e then needs a sample at or after A(m_e + 8), whose event is its own correction.
+# that of the epoch's symbol m_e + 7, lands between the on-time interpolant of m_e + 8 and the next one. Applied
+# there, its discards would make the record of m_e need a sample at or after A(m_e + 8), whose event is that
+# record's own correction, so the slip must be dropped outside ARTM.
 
 SLIP_SEED = 1
 SLIP_TIMING_OFFSET = 0.5

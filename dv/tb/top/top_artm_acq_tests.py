@@ -280,12 +280,12 @@ def epoch_claims(result, sent, plan):
         f"{figures}: an epoch does not fall in cell 0"
     assert {symbol for symbol, _ in plan} <= set(flush_symbols(result)), f"{figures}: an epoch did not flush"
 
-    # The entry of the first cell 0 slips and flushes inside the SOQPSK-MIL epoch that follows it, and that of
-    # the second after the depth change
+    # The entry of the first cell 0 flushes inside the SOQPSK-MIL epoch that follows it, and its slip is dropped
+    # there. That of the second slips after the depth change.
     slipped = [int(np.searchsorted(result.trace.basepoints, basepoint)) for basepoint, _ in result.trace.discarded]
     away = range(plan[3][0] + 1, plan[4][0])
-    assert any(symbol in away for symbol in slipped) and any(symbol in away for symbol in flush_symbols(result)), \
-        f"{figures}: no slip and flush of cell 0 in the SOQPSK-MIL epoch (slips at symbols {slipped})"
+    assert not any(symbol in away for symbol in slipped) and any(symbol in away for symbol in flush_symbols(result)), \
+        f"{figures}: a slip of cell 0 in the SOQPSK-MIL epoch, or no flush there (slips at symbols {slipped})"
     assert any(plan[5][0] < symbol < plan[5][0] + EPOCH_SPACING for symbol in slipped), \
         f"{figures}: no slip of the second cell 0 after the last depth change (slips at symbols {slipped})"
     assert lock is not None and lock > plan[-1][0] and rate is not None and rate < TRUE_LOCK_BER, \
