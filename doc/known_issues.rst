@@ -431,7 +431,17 @@ Weaknesses
   asserts asynchronously, and the arbiter requests that feed them clear asynchronously. A reset that falls in
   the setup window of the edge can leave one of them metastable for that cycle. Once resolved it gives one
   access or none, with stable address and data, so the RAM contents rest on the usual synchronizer argument
-  (:doc:`design_review`, G5). Simulation cannot show it.
+  (:doc:`design_review`, G5). Simulation cannot show it. The same ``rst_n`` also turns on the port clock of
+  ``cw_coef_ram`` (``port_active``), so a reset close to a rising edge reaches the enable of that clock gate
+  inside its setup window, and the gated clock can give a short pulse. At worst that pulse repeats an access with
+  the address and data it holds, the same outcome as above.
+* Some checks of the mends of this release re-read the logic they check. ``NoEpochBeforeStartSet`` of the
+  channel checker reads ``start_set_adopted_q``, the flop that gates the take, so it cannot catch a unit that
+  adopts the start set after the sequencer. ``CopyOnlyWhenLoaded``, ``NewEpochWaitsForCopy`` and
+  ``HoldKeepsLoadRunning`` of the MF-bank checker largely repeat the expressions of the RTL, and
+  ``LoadSetStable`` compares only the mode, the pulse mask and the word total of the set being loaded, so a
+  change of ``tap_start`` or one that keeps the total goes unnoticed there. The top-level tests of these mends
+  compare every bit with the model.
 * Some checkers keep delay lines of past values that no reset clears. Each is qualified by a valid flag that
   the reset does clear, and every checker is disarmed from its reset to its first clock edge, but the delay
   lines were not audited for a comparison across a reset.
