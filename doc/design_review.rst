@@ -1317,4 +1317,4 @@ specification.
        otherwise. ARTM windows end at 31 or earlier, because the bank takes at most 16 taps of an ARTM pulse.
      - ``[slip_into_window_at_limit]``, ``[artm_acq_epochs_live]`` (no discard in the SOQPSK-MIL epoch),
        ``test_fixed_channel_artm.py`` (slips dropped across a short epoch, kept across an ARTM epoch, a long
-       ARTM pulse cut to 16 taps)
+       ARTM pulse cut to 16 taps), ``test_front.py`` (the meter's slip against the rule, random slips)

@@ -355,7 +355,7 @@ else is tested at the top level.
        issued), and a read-back of all 256 words finds no other word changed
      - 
    * - ``dv/tb/front/test_front.py``
-     - ingress, AGC and NCO chained against an independent implementation: DC removal, gain updates and clamps (crossed limits among them, where the maximum wins), subsampling, FLL pull-in, discriminator steps beside the FLL and in saturation, phase steps, meter spacing, in-flight bound, holds for late events and for room, the loop delay of each mode and its changes at epochs, index wrap
+     - ingress, AGC and NCO chained against an independent implementation: DC removal, gain updates and clamps (crossed limits among them, where the maximum wins), subsampling, FLL pull-in, discriminator steps beside the FLL and in saturation, phase steps, meter spacing, in-flight bound, holds for late events and for room, the loop delay of each mode and its changes at epochs, random slips that the meter keeps or clears (ARTM epochs back to back, and epochs of other modes shorter than the ARTM loop delay between ARTM epochs), index wrap
      - 
    * - ``dv/tb/interp/test_interp.py``
      - every interpolant, phase and tag at 4 samples per symbol +100 ppm (two underflows in one sample), 8 samples per symbol -100 ppm (a symbol longer than 8 samples), 5.3 samples per symbol, counter events, epochs, ARTM parity flips against plain flushes and an epoch that changes the parity offset, reset, and interpolant slips of 1 to 3 with and without a flip at 4 and 8 samples per symbol, some events only a few samples apart (``slips_*``). At 8 samples per symbol some slips arrive while drops of the one before are left, which the channel never does, so that case runs without ``SlipNeverOverlaps`` (with it, the case stops at that assertion). At 4 samples per symbol no slip lands on drops left, and the case passes with the assertion on. The bench also places slips on a basepoint with two interpolants or on the one before it, which then drop both, only the first, or both and the next, against the counter and Farrow of ``cwmodel`` (``slip_drops_both_of_pair``)
@@ -2699,6 +2699,9 @@ by ``make coverage``.
      - ``test_front.py`` (random modes, skipped events counted), ``test_top.py::test_cw_demod[mode_and_depth_changes_live]``
        (SOQPSK-MIL to ARTM to PCM/FM to SOQPSK-TG, so 8 to 12 and 12 to 10),
        ``test_fixed_channel_pcmfm.py::test_loop_delay_changes_with_the_mode``
+   * - slip of a loop event kept across an ARTM epoch, cleared outside ARTM, cleared entering ARTM and cleared
+       across a short epoch of another mode between ARTM epochs
+     - ``test_front.py`` (``front_random``, counted)
    * - FIFO drop, counter clear meeting an increment
      - ``test_output.py``, ``test_top.py::test_cw_demod[output_overflow]``, ``cw_out_buffer`` proof
    * - every sequencer transition

@@ -40,6 +40,7 @@ module cw_front_tb
     input logic                        event_agc_subsample,
     input logic                        event_flush,
     input logic                        event_parity_flip,
+    input logic [   CW_SLIP_WIDTH-1:0] event_slip,
     input logic                        mf_ingress_room,
 
     output logic                                ingress_valid,
@@ -68,6 +69,7 @@ module cw_front_tb
     output logic                        freq_event_agc_subsample,
     output logic                        freq_event_flush,
     output logic                        freq_event_parity_flip,
+    output logic [   CW_SLIP_WIDTH-1:0] freq_event_slip,
 
     output logic                     input_saturation,
     output logic                     input_stall,
@@ -118,7 +120,7 @@ module cw_front_tb
   assign loop_event.agc_subsample = event_agc_subsample;
   assign loop_event.flush = event_flush;
   assign loop_event.parity_flip = event_parity_flip;
-  assign loop_event.slip = '0;
+  assign loop_event.slip = event_slip;
 
   cw_ingress u_ingress (
       .clk                          (clk),
@@ -190,5 +192,6 @@ module cw_front_tb
   assign freq_event_agc_subsample = freq_interp_record.feedback.correction.agc_subsample;
   assign freq_event_flush = freq_interp_record.feedback.correction.flush;
   assign freq_event_parity_flip = freq_interp_record.feedback.correction.parity_flip;
+  assign freq_event_slip = freq_interp_record.feedback.correction.slip;
 
 endmodule

@@ -19,6 +19,7 @@ FEEDBACK_GAP = 6
 # Loop delay in symbols of SOQPSK-MIL, SOQPSK-TG, PCM/FM and ARTM
 LOOP_DELAYS = (8, 10, 12, 8)
 LOOP_DELAY = LOOP_DELAYS[0]
+MODE_ARTM = 3
 
 SINE_TABLE = [
     math.floor(16383 * math.sin(2 * math.pi * (a + 0.5) / 1024) + 0.5) for a in range(256)
@@ -77,6 +78,7 @@ class LoopEvent:
     agc_subsample: bool = False
     flush: bool = False
     parity_flip: bool = False
+    slip: int = 0
 
 
 @dataclass(frozen=True)

@@ -25,6 +25,7 @@ from front_model import (  # noqa: E402
     FEEDBACK_GAP,
     LOOP_DELAY,
     LOOP_DELAYS,
+    MODE_ARTM,
     FrontConfig,
     LoopEvent,
     SampleEvent,
@@ -43,6 +44,15 @@ INGRESS_LATENCY = 3
 SAMPLE_SPACING = 5
 INFLIGHT_MAX = 3
 WATCHDOG_CYCLES = 4000
+
+# Nonzero slips by what the meter must do with them
+SLIP_CASES = (
+    "kept",
+    "kept across an ARTM epoch",
+    "cleared outside ARTM",
+    "cleared entering ARTM",
+    "cleared across a short epoch",
+)
 
 CONFIG_PORTS = {
     "dc_shift": "cfg_dc_shift",
@@ -90,24 +100,28 @@ class Plan:
     def expected_inputs(self):
         """Event and configuration in effect at every sample index, as the meter must attach them. Symbol m
         carries the event of m - L with L of its own epoch, each event once and in order, so a longer L leaves
-        some symbols without one and a shorter L skips some."""
+        some symbols without one and a shorter L skips some. The slip of the event of m stays only when every
+        symbol from m - L + 1 to m is ARTM."""
         count = len(self.samples)
         events = [SampleEvent() for _ in range(count)]
         symbol_at = {}
         self.sources = {}
         self.skipped = 0
+        self.slip_cases = dict.fromkeys(SLIP_CASES, 0)
         mode = self.initial_config.mode
+        modes = []
         next_source = 0
         for m, basepoint in enumerate(self.basepoints):
             if m in self.epochs:
                 mode = self.epochs[m].mode
+            modes.append(mode)
             application = basepoint + FEEDBACK_GAP
             if application >= count:
                 continue
             source = m - LOOP_DELAYS[mode]
             correction = None
             if source >= next_source:
-                correction = self.loop_events[source]
+                correction = self.metered_event(source, m, modes)
                 self.skipped += source - next_source
                 self.sources[m] = source
                 next_source = source + 1
@@ -121,6 +135,25 @@ class Plan:
             configs.append(config)
         return events, configs, symbol_at
 
+    def metered_event(self, source, m, modes):
+        """Loop event of source as the meter attaches it to symbol m, with the slip cleared unless every
+        symbol after the source up to m is ARTM, and the case counted."""
+        loop_event = self.loop_events[source]
+        between = range(source + 1, m + 1)
+        kept = all(modes[k] == MODE_ARTM for k in between)
+        if loop_event.slip:
+            if kept:
+                across = any(k in self.epochs for k in range(source + 2, m + 1))
+                case = "kept across an ARTM epoch" if across else "kept"
+            elif modes[m] != MODE_ARTM:
+                case = "cleared outside ARTM"
+            elif modes[source] == MODE_ARTM:
+                case = "cleared across a short epoch"
+            else:
+                case = "cleared entering ARTM"
+            self.slip_cases[case] += 1
+        return loop_event if kept else replace(loop_event, slip=0)
+
 
 def make_basepoints(rng, count, spacing=(2, 9)):
     basepoints = [rng.randint(0, 4)]
@@ -130,13 +163,14 @@ def make_basepoints(rng, count, spacing=(2, 9)):
 
 
 def make_loop_events(rng, symbols, frequency_range=1 << 22, fll=None, subsample=None,
-                     extreme_probability=0.0, disc_step=None):
+                     extreme_probability=0.0, disc_step=None, slips=False):
     events = []
     for n in range(symbols):
         frequency = rng.randint(-frequency_range, frequency_range)
         if rng.random() < extreme_probability:
             frequency = rng.choice([-(1 << 31), (1 << 31) - 1])
         fll_step = disc_step(n) if disc_step else 0
+        slip = rng.randint(0, 3) if slips else 0
         events.append(
             LoopEvent(
                 count=wrap(n, 16),
@@ -148,6 +182,7 @@ def make_loop_events(rng, symbols, frequency_range=1 << 22, fll=None, subsample=
                 agc_subsample=subsample(n) if subsample else rng.random() < 0.5,
                 flush=rng.random() < 0.1,
                 parity_flip=rng.random() < 0.05,
+                slip=slip,
             )
         )
     return events
@@ -196,15 +231,18 @@ def random_config(rng, **overrides):
     return replace(config, **overrides)
 
 
-def make_epochs(rng, basepoints, count, every, config_factory):
+def make_epochs(rng, basepoints, count, every, config_factory, length=None):
     """New configurations at symbols at least four apart, so the pending set is stable until every unit
-    has switched."""
+    has switched. Each epoch lasts every to 2 * every symbols, or length(config) if given."""
     assert every >= 4
     epochs = {}
     m = rng.randint(every // 2, every)
     while m < len(basepoints) and basepoints[m] + FEEDBACK_GAP < count:
-        epochs[m] = config_factory(m)
-        m += rng.randint(every, 2 * every)
+        config = config_factory(m)
+        epochs[m] = config
+        symbols = length(config) if length else rng.randint(every, 2 * every)
+        assert symbols >= 4
+        m += symbols
     return epochs
 
 
@@ -223,7 +261,7 @@ def pack_feedback(event):
         (int(correction.agc_subsample), 1),
         (int(correction.flush), 1),
         (int(correction.parity_flip), 1),
-        (0, 2),
+        (correction.slip, 2),
     ):
         value = (value << width) | wrap(field_value, width)
     return (value << 1) | int(event.epoch_switch)
@@ -403,6 +441,7 @@ class FrontBench:
                 self.drive("event_agc_subsample", int(loop_event.agc_subsample))
                 self.drive("event_flush", int(loop_event.flush))
                 self.drive("event_parity_flip", int(loop_event.parity_flip))
+                self.drive("event_slip", loop_event.slip)
                 event_cycle[n] = cycle
             else:
                 self.drive("event_valid", 0)
@@ -463,6 +502,8 @@ class FrontBench:
                 self.check_equal(f"input saturation {j}", read(dut.input_saturation),
                                  int(expected[j].input_saturated))
                 feedback = read(dut.ingress_feedback)
+                expected_slip = events[j].correction.slip if events[j].correction else 0
+                self.check_equal(f"ingress slip {j}", (feedback >> 1) & 3, expected_slip)
                 self.check_equal(f"ingress feedback {j}", feedback, feedback_words[j])
                 ingress_feedback[j] = feedback
                 if last_release is not None and release - last_release < SAMPLE_SPACING:
@@ -554,6 +595,7 @@ class FrontBench:
                               read(dut.freq_event_flush), read(dut.freq_event_parity_flip)),
                              (int(correction.fll_enable), int(correction.agc_subsample), int(correction.flush),
                               int(correction.parity_flip)))
+            self.check_equal(f"event slip {j}", read(dut.freq_event_slip), correction.slip)
 
 
 async def start_bench(dut, seed):
@@ -733,7 +775,7 @@ async def front_phase_integrators(dut):
 @cocotb.test()
 async def front_disc_steps(dut):
     """Discriminator steps from events beside the cross-product FLL, which is off in the epochs that run the
-    discriminator, with steps that drive F_fll into saturation."""
+    discriminator, with steps that drive F_fll into saturation, and slips in every event."""
     bench = await start_bench(dut, 454)
     rng = bench.rng
     count = 3000
@@ -745,7 +787,8 @@ async def front_disc_steps(dut):
             return rng.choice([-(1 << 31), (1 << 31) - 1])
         return rng.choice([0, rng.randint(-(1 << 24), 1 << 24)])
 
-    loop_events = make_loop_events(rng, len(basepoints), frequency_range=1 << 20, disc_step=disc_step)
+    loop_events = make_loop_events(rng, len(basepoints), frequency_range=1 << 20, disc_step=disc_step,
+                                   slips=True)
 
     def epoch_config(m):
         return random_config(rng, mode=rng.randint(0, 3), freq_disc_enable=rng.random() < 0.6,
@@ -835,11 +878,13 @@ async def front_reset_and_enable(dut):
 
 @cocotb.test()
 async def front_random(dut):
-    """Everything random: configurations, modes and so loop delays, epochs, events, gaps, holds and full-scale
-    input."""
+    """Everything random: configurations, modes and so loop delays, epochs, events with slips, gaps, holds and
+    full-scale input. ARTM epochs often follow each other, and epochs of other modes are often shorter than
+    the ARTM loop delay, so slips are kept across an ARTM epoch and cleared across a short one."""
     bench = await start_bench(dut, 808)
     rng = bench.rng
     skipped = 0
+    slip_cases = dict.fromkeys(SLIP_CASES, 0)
     for session in range(2):
         count = 3000
         samples = make_samples(rng, count, amplitude=lambda index: 100 + 900 * (index // 700 % 3),
@@ -855,16 +900,34 @@ async def front_random(dut):
             room_low_probability=0.005,
             enable_low_probability=0.002,
         )
+        initial = random_config(rng, mode=rng.randint(0, 3))
+        modes = [initial.mode]
+
+        def epoch_config(m):
+            artm = rng.random() < (0.4 if modes[-1] == MODE_ARTM else 0.6)
+            modes.append(MODE_ARTM if artm else rng.randint(0, 2))
+            return random_config(rng, mode=modes[-1])
+
+        def epoch_length(config):
+            if config.mode != MODE_ARTM and rng.random() < 0.5:
+                return rng.randint(4, LOOP_DELAYS[MODE_ARTM] - 1)
+            return rng.randint(8, 16)
+
         plan = Plan(samples, basepoints,
                     make_loop_events(rng, len(basepoints), frequency_range=1 << 26,
-                                     extreme_probability=0.01),
-                    make_epochs(rng, basepoints, count, 8, lambda m: random_config(rng, mode=rng.randint(0, 3))),
-                    random_config(rng, mode=rng.randint(0, 3)), timing)
+                                     extreme_probability=0.01, slips=True),
+                    make_epochs(rng, basepoints, count, 8, epoch_config, epoch_length),
+                    initial, timing)
         stats = await bench.run_session(plan)
         report(dut, f"random session {session}", stats)
         skipped += plan.skipped
+        for case, number in plan.slip_cases.items():
+            slip_cases[case] += number
     dut._log.info(f"{skipped} loop events skipped where an epoch shortened the loop delay")
+    dut._log.info("nonzero slips " + ", ".join(f"{case} {number}" for case, number in slip_cases.items()))
     assert skipped > 0, "no epoch shortened the loop delay"
+    missed = [case for case, number in slip_cases.items() if number == 0]
+    assert not missed, f"no nonzero slip {', '.join(missed)}"
 
 
 @cocotb.test()
