@@ -56,13 +56,11 @@ export ADDER_MAP_FILE :=
 # cw_survivor ended at -4.7 ps at the fast corner and a counter loop of cw_out_buffer at -0.4 ps once the
 # routed wires were extracted. The margin is kept small because an enabled flop feeds itself through a
 # multiplexer, and that loop sits a few ps above zero at the fast corner. At 20 ps the 936 endpoints of
-# cw_out_buffer in reach, 896 of them FIFO flops, ran the repair out of buffers. In cw_survivor, with its RAM pins
-# turned towards the cells, the 256 RAM data inputs start 26 ps short of the macro's hold time and took
-# 1,504 buffers at 20 ps before the repair stopped, so it gets 5 ps. cw_coef_ram keeps 20 ps.
-ifeq ($(DESIGN_NAME),cw_coef_ram)
+# cw_out_buffer in reach, 896 of them FIFO flops, ran the repair out of buffers. The RAM pins of cw_survivor
+# and cw_coef_ram get 20 ps, because the extracted wires of a routed RAM pin took up to 9 ps from a repair to
+# 5 ps in cw_survivor.
+ifneq ($(filter cw_coef_ram cw_survivor,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN ?= 20
-else ifeq ($(DESIGN_NAME),cw_survivor)
-export HOLD_SLACK_MARGIN ?= 5
 else
 export HOLD_SLACK_MARGIN ?= 10
 endif
@@ -71,13 +69,17 @@ endif
 # hold repair needs more buffers than the resizer allows by default (scripts/pnr_buffer_limit.tcl). In
 # cw_coef_ram the APB address and write data go from the input ports straight to the RAM macro, whose hold
 # time is 50 ps, so with an input minimum of 0 each of its 73 pins needs a chain of hold buffers, about as
-# many buffers as the unit has cells (the resizer allows at most 100 %).
+# many buffers as the unit has cells (the resizer allows at most 100 %). The 256 data inputs of the RAM of
+# cw_survivor start 26 ps short of the macro's hold time, and at a margin of 5 ps they took 1,416 buffers, close
+# to the default limit.
 ifeq ($(DESIGN_NAME),cw_ctrl)
 export CW_BUFFER_PERCENT = 40
 else ifeq ($(DESIGN_NAME),cw_coef_ram)
 export CW_BUFFER_PERCENT = 100
+else ifeq ($(DESIGN_NAME),cw_survivor)
+export CW_BUFFER_PERCENT = 60
 endif
-ifneq ($(filter cw_ctrl cw_coef_ram,$(DESIGN_NAME)),)
+ifneq ($(filter cw_ctrl cw_coef_ram cw_survivor,$(DESIGN_NAME)),)
 export PRE_CTS_TCL = $(CW_ROOT)/scripts/pnr_buffer_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(CW_ROOT)/scripts/pnr_buffer_limit.tcl
 endif
