@@ -196,7 +196,7 @@ def _drops(slips, basepoints=40):
         if b in slips:
             correction = LoopCorrection(symbol=0, source=0, phase_integrator=0, timing_integrator=0, timing_step=0,
                                         fll_enable=False, agc_subsample=False, flush=True, slip=slips[b])
-            channel.interp_events[b] = fixed_channel.SampleEvent(symbol=0, correction=correction)
+            channel.interp_events[b] = fixed_channel.SampleEvent(symbol=0, correction=correction, slip_kept=True)
         channel._basepoint(b)
     return [b for b, _ in channel.trace.discarded], kept
 
