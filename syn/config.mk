@@ -71,15 +71,16 @@ endif
 # time is 50 ps, so with an input minimum of 0 each of its 73 pins needs a chain of hold buffers, about as
 # many buffers as the unit has cells (the resizer allows at most 100 %). The 256 data inputs of the RAM of
 # cw_survivor start 26 ps short of the macro's hold time, and at a margin of 5 ps they took 1,416 buffers, close
-# to the default limit.
-ifeq ($(DESIGN_NAME),cw_ctrl)
+# to the default limit. In cw_ingress about 3,200 endpoints, most of them fed from input ports, need about
+# 4,100 buffers, and the default limit stopped the flow after clock-tree synthesis.
+ifneq ($(filter cw_ctrl cw_ingress,$(DESIGN_NAME)),)
 export CW_BUFFER_PERCENT = 40
 else ifeq ($(DESIGN_NAME),cw_coef_ram)
 export CW_BUFFER_PERCENT = 100
 else ifeq ($(DESIGN_NAME),cw_survivor)
 export CW_BUFFER_PERCENT = 60
 endif
-ifneq ($(filter cw_ctrl cw_coef_ram cw_survivor,$(DESIGN_NAME)),)
+ifneq ($(filter cw_ctrl cw_coef_ram cw_survivor cw_ingress,$(DESIGN_NAME)),)
 export PRE_CTS_TCL = $(CW_ROOT)/scripts/pnr_buffer_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(CW_ROOT)/scripts/pnr_buffer_limit.tcl
 endif
