@@ -408,7 +408,7 @@ power:
 # Icarus starts every flop at X and runs reset and the bring-up, and in a second run a short frame, failing on X
 # or Z on a control output at any sampled edge. Verilator starts every flop at a random value and runs GLS_TEST
 # bit for bit against the model, on the netlist flattened by Yosys (6 GB). The target runs both and fails if
-# either fails. The whole target took 32 minutes on this netlist.
+# either fails.
 GLS_PARAMS ?= NUM_CHANNELS 1
 GLS_TEST ?= bit_identical_4000_symbols
 GLS_NETLIST = $(BUILD)/orfs/cw_demod/results/asap7/cw_demod/$(subst $(space),_,$(GLS_PARAMS))/1_2_yosys.v

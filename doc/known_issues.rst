@@ -21,14 +21,14 @@ Failing tests
   SOQPSK-TG seed 2 of the quarter-turn run with the recommended ``timing_limit`` (300 ppm) loses its lock 58
   symbols after the turn, before the other class takes the lead (see the quarter-turn entry under
   "Weaknesses"). The SOQPSK-MIL case of the same test passes with its limit of 700 ppm.
-* ``test_netlist_from_x[short_frame_from_x]`` (``make gls`` only, outside CI). On the one-channel netlist of the
-  RTL of commit d26ee24, started from X in Icarus, ``s_axis_tready`` goes X at edge 2,106, in the first loop
+* ``test_netlist_from_x[short_frame_from_x]`` (``make gls`` only, outside CI). On the one-channel netlists of the
+  RTL of commits 7660337 and d26ee24, started from X in Icarus, ``s_axis_tready`` goes X at edge 2,106, in the first loop
   corrections. On the netlist of commit 71c5d09 the same loss came at edge 2,094, and there the X was traced
   to pessimism of Icarus: on the first beat of each filter the netlist computes bit 29 of the matched-filter
   accumulator (``cw_mf_bank.sv``) from its old value on two paths that cancel, so the bit never leaves X, and
   from there the X reaches ``counter_kick`` and the interpolator step. The flop is data, and we gave it no
   reset. With that bit driven to its value in a diagnostic run, no other X reached a control output, and the
-  short frame passed, bit for bit. The X of the d26ee24 netlist was not traced again. That netlist leaves reset
+  short frame passed, bit for bit. The X of the later netlists was not traced again. The netlist of commit 7660337 leaves reset
   and brings the channel up with every control output known (``bring_up_from_x`` passes), and it passes
   ``test_cw_demod[bit_identical_4000_symbols]`` in Verilator. :doc:`verification`, "Gate-level simulation",
   has the trace.
@@ -305,11 +305,13 @@ Weaknesses
   0.51, 0.53 and 0.83 symbol.
 * The power figures of ``make power TOP=cw_channel`` give one channel netlist each channel's activity in
   turn, not the netlist of the whole design, and they are taken before placement (no wires, no clock tree).
-  Only flop outputs and input ports get activity from the run. 3,804 of the 31,918 flops of a channel find no
-  RTL bit of their name (Yosys names the decision banks of the ACS by flat bit, and some flops have no RTL
-  name at all), and they and all the logic take the activity that OpenSTA propagates, which counts no
-  glitches and treats the inputs of a gate as independent. The ratios (SOQPSK 31.8 % and OFF 0.41 % of ARTM)
-  are therefore estimates, with more margin on the OFF target than on the SOQPSK one.
+  Only flop outputs and input ports get activity from the run. 5,787 of the 33,971 flops of a channel find no
+  RTL bit of their name (Yosys names some register arrays by flat bit, the decision banks of the ACS among
+  them, and some flops have no RTL name at all). Which flops make up the 1,983 more than on the netlist of
+  commit d26ee24 was not traced, and they and all the logic take the activity that
+  OpenSTA propagates, which counts no glitches and treats the inputs of a gate as independent. The ratios
+  (SOQPSK 31.3 % and OFF 0.40 % of ARTM) are therefore estimates, with more margin on the OFF target than on
+  the SOQPSK one.
 * The estimate's parity flop ``est_parity_q`` in ``cw_acq_seq.sv`` takes the tag parity of every symbol in
   every state, not only in FREQ_ACQ of an ARTM epoch. In the locked window of ``make power`` it toggles once a
   symbol, and with it the adders of the eight estimate sums, whose flops hold still. The whole of

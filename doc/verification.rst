@@ -1975,8 +1975,9 @@ and leaves out the paths from ``rst_n`` and the reset synchronizers. The ports o
 output delays of 30 % of the period, so a unit alone is timed against the budget of its neighbours.
 ``cw_demod`` and ``cw_channel`` keep their units as modules, so that ``make power`` can report each unit.
 
-These are the runs on the RTL of commit d26ee24, each with ``NUM_CORES=2`` on the shared machine. No path has
-negative slack in any of them.
+The two one-channel netlists are of the RTL of commit 7660337, the RTL of this release, and the units alone of
+the RTL of commit d26ee24. Each ran with ``NUM_CORES=2`` on the shared machine. No path has negative slack in any
+of them.
 
 .. list-table::
    :header-rows: 1
@@ -1990,17 +1991,17 @@ negative slack in any of them.
      - run time
      - worst path
    * - ``cw_demod``, ``NUM_CHANNELS=1``
-     - 336,721
-     - 35,576
-     - 44,853
+     - 342,205
+     - 37,630
+     - 45,797
      - +209.5 ps
-     - 30 min
+     - 31 min
      - branch-metric slot into a lane
    * - ``cw_channel``
-     - 317,171
-     - 31,916
-     - 41,882
-     - +114.4 ps
+     - 324,122
+     - 33,969
+     - 43,109
+     - +102.8 ps
      - 28 min
      - configuration input into the MF bank
    * - ``cw_branch_metric``
@@ -2088,11 +2089,11 @@ negative slack in any of them.
      - 1 min
      - port to port, start tag to ``surv_acs_start_ready``
 
-Both one-channel netlists hold the two RAM macros of a channel. The first seven units are those that the ARTM
-acquisition changed. The next five were run again because ``cw_pkg``, which they import, gained the fields
-of the acquisition (the slip of the loop corrections among them). ``cw_branch_metric`` has grown from 79,253
-cells before the acquisition and is now the tightest unit. ``cw_out_buffer``, ``cw_bit_out``,
-``cw_coef_ram`` and ``cw_reset_sync`` were not synthesized alone on this RTL.
+Both one-channel netlists hold the two RAM macros of a channel. The one-channel netlist of ``cw_demod`` keeps
+every unit as a module, and its MF bank, now with the staging pulse cache, has 39,324 cells. The units alone
+were not synthesized again on the RTL of this release, which changed ``cw_ctrl``, ``cw_mf_bank``,
+``cw_interp``, ``cw_ingress`` and ``cw_survivor`` (through ``cw_sram_1p``). Each layout of "Layout" synthesizes
+its unit first.
 
 Power run
 ---------
@@ -2116,10 +2117,9 @@ with the 480 MHz clock of the SDC, before placement, so it has no wire load and 
 high when the trace starts is counted with one toggle, which adds at most 1/4,000 of a toggle per cycle to a
 flop that holds still.
 
-On the one-channel netlist of the RTL of commit d26ee24 (``make synth TOP=cw_channel NUM_CORES=2``), ``make power
-TOP=cw_channel`` gave the figures below in 13 minutes, 5 of them for the build and the traced run. The ARTM and
-SOQPSK channels put out locked bits through the window. Leakage (about 0.3 mW a channel, mostly the RAM macros) is left
-out.
+On the one-channel netlist of the RTL of commit 7660337 (``make synth TOP=cw_channel NUM_CORES=2``), ``make
+power TOP=cw_channel`` gave the figures below in 7 minutes. The ARTM and SOQPSK channels put out locked bits
+through the window. Leakage (about 0.3 mW a channel, mostly the RAM macros) is left out.
 
 .. list-table::
    :header-rows: 1
@@ -2130,16 +2130,16 @@ out.
      - of ARTM
      - largest units
    * - 0, ARTM CPM, 10 Msym/s
-     - 43.3 mW
+     - 43.8 mW
      - 100 %
-     - branch metrics 31.7 mW, MF bank 5.9 mW, interpolator 2.6 mW, ACS 1.2 mW
+     - branch metrics 32.3 mW, MF bank 5.9 mW, interpolator 2.5 mW, ACS 1.3 mW
    * - 1, SOQPSK-MIL, 20 Mb/s
-     - 13.8 mW
-     - 31.8 %
-     - MF bank 4.6 mW, interpolator 4.1 mW, branch metrics 2.2 mW
+     - 13.7 mW
+     - 31.3 %
+     - MF bank 4.6 mW, interpolator 4.0 mW, branch metrics 2.3 mW
    * - 2, OFF
-     - 0.176 mW
-     - 0.41 %
+     - 0.175 mW
+     - 0.40 %
      -
    * - 3, SOQPSK-TG in HOLD
      - 0.130 mW
@@ -2148,11 +2148,11 @@ out.
 
 In the window the fine phases of the ACS and the branch metrics, the eight estimate sums, the step table of
 the estimate and the CORDIC of ``cw_freq_disc`` hold still. The estimate's parity flop of ``cw_acq_seq`` does
-not, see :doc:`known_issues`. To see what the acquisition costs in TRACK, the run was repeated once with the
-former ARTM settings (``stimulus.artm_quick_config()``, ``ARTM_ACQ.ENABLE`` = 0) on the same netlist, as a
-diagnostic outside the repository's targets. The ARTM channel then took 37.2 mW, with 26.1 mW in the branch
-metrics, and the SOQPSK channel 13.6 mW (36.5 %). Where in the branch metrics the 5.6 mW more with the
-acquisition on are spent was not traced.
+not, see :doc:`known_issues`. To see what the acquisition costs in TRACK, the run was repeated once on the
+netlist of commit d26ee24 with the former ARTM settings (``stimulus.artm_quick_config()``,
+``ARTM_ACQ.ENABLE`` = 0), as a diagnostic outside the repository's targets. The ARTM channel then took 37.2 mW,
+with 26.1 mW in the branch metrics, against 43.3 mW and 31.7 mW with the acquisition on. Where in the branch
+metrics the difference is spent was not traced.
 
 Layout
 ------
@@ -2464,23 +2464,22 @@ flops and the clock gate (``dv/tb/gls/asap7_seq_models.v``).
 Results
 ~~~~~~~
 
-On the netlist of the RTL of commit d26ee24 (336,721 cells, 35,576 flops, 2 RAM macros, worst setup slack
+On the netlist of the RTL of commit 7660337 (342,205 cells, 37,630 flops, 2 RAM macros, worst setup slack
 +209 ps before placement), ``make gls`` passed, with ``short_frame_from_x`` as an expected failure:
 
-* ``bring_up_from_x`` passes in 59 s of simulation. Every control output is known from the third edge in reset
-  to the end of the run.
+* ``bring_up_from_x`` passes. Every control output is known from the third edge in reset to the end of the run.
 * ``short_frame_from_x`` fails, as listed in :doc:`known_issues`. ``s_axis_tready`` goes X at edge 2,106, in
-  the first loop corrections. On the netlist of commit 71c5d09 the same loss came at edge 2,094, and the trace
-  below, made on that netlist, shows that the X came from pessimism of Icarus and not from an unreset flop.
-  The X of the d26ee24 netlist was not traced.
+  the first loop corrections, at the same edge as on the netlist of commit d26ee24. On the netlist of commit
+  71c5d09 the same loss came at edge 2,094, and the trace below, made on that netlist, shows that the X came
+  from pessimism of Icarus and not from an unreset flop. The X of the later netlists was not traced.
 * ``bit_identical_4000_symbols`` passes in Verilator: every bit identical to the model and the status
   registers read back as the model's.
 
-The netlist was synthesized first (``make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1" NUM_CORES=2``, 30 minutes),
-and ``make gls`` then took 33 minutes on this shared machine at a load average near 17 on 8 cores. Icarus took 6
-minutes with its build (59 and 44 s for the two tests). For Verilator, Yosys flattened the netlist in 5 minutes
-(7.4 GB peak), Verilator took 12 minutes (9.6 GB), gcc 5 minutes with 2 jobs at -O0, and the test 293 s. On the
-netlist of commit 71c5d09 the same target took 32 minutes, and Verilator 11 minutes at 8 GB.
+The netlist was synthesized first (``make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1" NUM_CORES=2``, 31 minutes),
+and ``make gls`` then took 24 minutes beside a layout running with 6 threads: the two Icarus tests in 144 s
+with the build before them, and the Verilator test in 1,305 s after its flattening and build. Verilator needs
+about 9.6 GB while it builds the netlist, so a first start beside the detailed routing of ``cw_mf_bank``
+(9.7 GB) was stopped to leave the machine's 23 GB to the layout.
 
 Icarus runs the netlist at about 18 cycles a second through the bring-up (2,306 cycles in 130 s on the netlist of
 commit 71c5d09), but only at about 5 cycles a second once the channel runs without X (the diagnostic run below,
