@@ -85,12 +85,9 @@ Missed targets
   port budgets that did not add up between units, include failures and unfinished runs of ``cw_survivor`` (hold at
   BC -3.5 ps), ``cw_acs``, ``cw_mf_bank`` and ``cw_ctrl`` (:doc:`verification`, "Layout").
 * Synthesis of the whole design on the final RTL. ``make synth`` of the four-channel design last ran on the RTL
-  of commit aed7b25, before the ARTM acquisition, and was not repeated on the RTL of commit d26ee24. On that
-  RTL one channel (``cw_channel``, and ``cw_demod`` with ``NUM_CHANNELS=1``) and twelve units alone, among them
-  every unit that the ARTM acquisition changed, were synthesized, all with no negative slack at the slow corner
-  (see the README). The RTL of the current release (``cw_ctrl``, ``cw_channel``, ``cw_mf_bank``,
-  ``cw_coef_ram``, ``cw_sram_1p``, ``cw_interp``) was not synthesized, so neither ``make gls`` nor ``make
-  power`` ran on it.
+  of commit aed7b25, before the ARTM acquisition. On the RTL of this release one channel (``cw_channel``, and
+  ``cw_demod`` with ``NUM_CHANNELS=1``) was synthesized with no negative slack at the slow corner, and ``make
+  gls`` and ``make power`` ran on it (see the README).
 * CI time on two cores well under 90 minutes. A clean-clone ``.ci/run`` of commit 0e5d14a restricted to two
   cores (``taskset -c 0,1``), with the other six cores busy, passed in 89.8 minutes: 20 minutes of set-up,
   lint, elab and formal, 48 of ``make coverage`` and 22 of ``make mutants-ci``. No run on an idle two-core
