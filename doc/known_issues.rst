@@ -90,8 +90,8 @@ Missed targets
   gls`` and ``make power`` ran on it (see the README).
 * CI time on two cores well under 90 minutes. A clean-clone ``.ci/run`` of commit 0e5d14a restricted to two
   cores (``taskset -c 0,1``), with the other six cores busy, passed in 89.8 minutes: 20 minutes of set-up,
-  lint, elab and formal, 48 of ``make coverage`` and 22 of ``make mutants-ci``. No run on an idle two-core
-  machine was made (:doc:`verification`, "CI time").
+  lint, elab and formal, 48 of ``make coverage`` and 22 of ``make mutants-ci``. The 15 tests added since take
+  221 s of test time. No run on an idle two-core machine was made (:doc:`verification`, "CI time").
 * Every mutant row killed. Row m035 (``cw_branch_metric_decision.sv``, the owner check on the multiplier
   results) survives its test because it is equivalent. With the mutant, the correlation and timing registers
   of the loop inputs also take results of the preparation, but never between the two results of a decision

@@ -321,12 +321,11 @@ the new ``psp_`` fields), and ``test_front.py`` fails. So ``test_detector`` (7 m
 ``test_front`` (6 rows) could not be timed, and the stop at the first failure was measured on ``test_acs``
 only.
 
-``.ci/run`` on a clean clone of commit 3eca471, the design RTL of the current release before the last change of
-the checker arming (``cw_checker_arm``), with 8 cores beside one layout running with 4 threads, passed every
-target in 40 minutes: the six shards of ``make coverage`` took 28 minutes (386 tests passed and 2 expected
-failures), with lint, elab and formal beside them (11 of 11 proof files), and ``make mutants-ci`` ran all 61
-rows (59 killed, 2 waived). The eight tests added in this release took 160 s of that run. It was not run on two
-cores.
+``.ci/run`` on a clean clone of commit 2e6bda0, the RTL of the current release with its tests, with 8 cores
+beside one layout running with 8 threads, passed every target in 47 minutes: the six shards of ``make coverage``
+took 34 minutes (393 tests passed and 2 expected failures), with lint, elab and formal beside them (11 of 11
+proof files), and ``make mutants-ci`` ran all 61 rows (59 killed, 2 waived). It was not run on two cores. The
+15 tests added in this release take 221 s in ``dv/test_times.tsv``.
 
 Test plan
 ---------
