@@ -90,8 +90,8 @@ Missed targets
   gls`` and ``make power`` ran on it (see the README).
 * CI time on two cores well under 90 minutes. A clean-clone ``.ci/run`` of commit 0e5d14a restricted to two
   cores (``taskset -c 0,1``), with the other six cores busy, passed in 89.8 minutes: 20 minutes of set-up,
-  lint, elab and formal, 48 of ``make coverage`` and 22 of ``make mutants-ci``. The 15 tests added since take
-  221 s of test time. No run on an idle two-core machine was made (:doc:`verification`, "CI time").
+  lint, elab and formal, 48 of ``make coverage`` and 22 of ``make mutants-ci``. The tests added since take about 220 s of
+  test time in ``dv/test_times.tsv``. No run on an idle two-core machine was made (:doc:`verification`, "CI time").
 * Every mutant row killed. Row m035 (``cw_branch_metric_decision.sv``, the owner check on the multiplier
   results) survives its test because it is equivalent. With the mutant, the correlation and timing registers
   of the loop inputs also take results of the preparation, but never between the two results of a decision
@@ -128,8 +128,8 @@ Limits of this release
 ----------------------
 
 * The gate-level checks of ``make gls`` ran on the one-channel netlist only (``NUM_CHANNELS=1``), because the
-  four-channel netlist is too large to simulate. The whole 4,000-symbol test was not run in Icarus (more than
-  5 hours at 5 cycles a second on this machine), only in Verilator.
+  four-channel netlist is too large to simulate. The whole 4,000-symbol test was not run in Icarus, which
+  ran a channel at about 5 cycles a second on an earlier netlist, only in Verilator.
 
 * The loop delay of a mode covers the windows named in :doc:`numerics` ("Feedback timing"). A window that
   ends later (past about interpolant 21 in SOQPSK-MIL at 4 samples per symbol or ARTM at 8), or the full
@@ -302,7 +302,7 @@ Weaknesses
   0.51, 0.53 and 0.83 symbol.
 * The power figures of ``make power TOP=cw_channel`` give one channel netlist each channel's activity in
   turn, not the netlist of the whole design, and they are taken before placement (no wires, no clock tree).
-  Only flop outputs and input ports get activity from the run. 5,787 of the 33,971 flops of a channel find no
+  Only flop outputs and input ports get activity from the run. 5,787 of the 33,971 registers of a channel (its flops and two RAM macros) find no
   RTL bit of their name (Yosys names some register arrays by flat bit, the decision banks of the ACS among
   them, and some flops have no RTL name at all). Which flops make up the 1,983 more than on the netlist of
   commit d26ee24 was not traced, and they and all the logic take the activity that

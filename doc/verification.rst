@@ -322,10 +322,9 @@ the new ``psp_`` fields), and ``test_front.py`` fails. So ``test_detector`` (7 m
 only.
 
 ``.ci/run`` on a clean clone of commit 2e6bda0, the RTL of the current release with its tests, with 8 cores
-beside one layout running with 8 threads, passed every target in 47 minutes: the six shards of ``make coverage``
-took 34 minutes (393 tests passed and 2 expected failures), with lint, elab and formal beside them (11 of 11
-proof files), and ``make mutants-ci`` ran all 61 rows (59 killed, 2 waived). It was not run on two cores. The
-15 tests added in this release take 221 s in ``dv/test_times.tsv``.
+beside one layout running with 8 threads, passed every target in 47 minutes: ``make coverage`` took 34 minutes, 32 of
+them in its six shards (393 tests passed and 2 expected failures), with lint, elab and formal beside them (11 of 11
+proof files), and ``make mutants-ci`` ran all 61 rows (59 killed, 2 waived). It was not run on two cores.
 
 Test plan
 ---------
@@ -2456,7 +2455,7 @@ In the Icarus runs the bench reads the control outputs at every sampled edge fro
 fails on an X or Z in any bit. It also fails on an X or Z in the data of a valid output beat or of an APB
 read. Icarus takes the platform's RVT cell models as they are. The two Icarus tests are separate runs, so each
 starts from X. Verilator cannot read the UDPs of the platform's sequential cell models, and it had not finished
-building the netlist with its 283,000 cell instances when we stopped it after 51 minutes. It therefore takes the
+building an earlier netlist of 283,000 cell instances when we stopped it after 51 minutes. It therefore takes the
 netlist flattened by Yosys, with every combinational cell from its Liberty function and our own models of the
 flops and the clock gate (``dv/tb/gls/asap7_seq_models.v``).
 
@@ -2475,15 +2474,15 @@ On the netlist of the RTL of commit 7660337 (342,205 cells, 37,630 flops, 2 RAM 
   registers read back as the model's.
 
 The netlist was synthesized first (``make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1" NUM_CORES=2``, 31 minutes),
-and ``make gls`` then took 24 minutes beside a layout running with 6 threads: the two Icarus tests in 144 s
+and ``make gls`` then took 24 minutes beside layouts running with 6 and 8 threads: the two Icarus tests in 144 s
 with the build before them, and the Verilator test in 1,305 s after its flattening and build. Verilator needs
 about 9.6 GB while it builds the netlist, so a first start beside the detailed routing of ``cw_mf_bank``
 (9.7 GB) was stopped to leave the machine's 23 GB to the layout.
 
-Icarus runs the netlist at about 18 cycles a second through the bring-up (2,306 cycles in 130 s on the netlist of
-commit 71c5d09), but only at about 5 cycles a second once the channel runs without X (the diagnostic run below,
-12,190 cycles in 2,441 s). The whole 4,000-symbol test (about 102,000 cycles) would take more than 5 hours, so it
-was not run in Icarus.
+Icarus ran the bring-up of this netlist at about 55 cycles a second (2,318 cycles in 42 s), while the channel
+is still idle. On the netlist of commit 71c5d09 it ran at about 5 cycles a second once the channel ran without X
+(the diagnostic run below, 12,190 cycles in 2,441 s), so the whole 4,000-symbol test (about 102,000 cycles)
+would take hours, and it was not run in Icarus.
 
 Tracing an X
 ~~~~~~~~~~~~
