@@ -88,10 +88,10 @@ Missed targets
   of commit aed7b25, before the ARTM acquisition. On the RTL of this release one channel (``cw_channel``, and
   ``cw_demod`` with ``NUM_CHANNELS=1``) was synthesized with no negative slack at the slow corner, and ``make
   gls`` and ``make power`` ran on it (see the README).
-* CI time on two cores well under 90 minutes. A clean-clone ``.ci/run`` of commit 0e5d14a restricted to two
-  cores (``taskset -c 0,1``), with the other six cores busy, passed in 89.8 minutes: 20 minutes of set-up,
-  lint, elab and formal, 48 of ``make coverage`` and 22 of ``make mutants-ci``. The tests added since take about 220 s of
-  test time in ``dv/test_times.tsv``. No run on an idle two-core machine was made (:doc:`verification`, "CI time").
+* CI time on two cores well under 90 minutes. A clean-clone ``.ci/run`` of commit 0e5d14a restricted to two cores
+  (``taskset -c 0,1``), with the other six cores busy, passed in 89.8 minutes: 20 minutes of set-up, lint, elab and
+  formal, 48 of ``make coverage`` and 22 of ``make mutants-ci``. The tests added since take about 220 s of test time
+  in ``dv/test_times.tsv``. No run on an idle two-core machine was made (:doc:`verification`, "CI time").
 * Every mutant row killed. Row m035 (``cw_branch_metric_decision.sv``, the owner check on the multiplier
   results) survives its test because it is equivalent. With the mutant, the correlation and timing registers
   of the loop inputs also take results of the preparation, but never between the two results of a decision
@@ -300,15 +300,14 @@ Weaknesses
   metric such a start fails its dwells and reacquires instead of locking falsely. With no carrier offset and
   the FLL frozen, 9 of 12 random starts locked correctly in time, and the 3 failures had timing offsets of
   0.51, 0.53 and 0.83 symbol.
-* The power figures of ``make power TOP=cw_channel`` give one channel netlist each channel's activity in
-  turn, not the netlist of the whole design, and they are taken before placement (no wires, no clock tree).
-  Only flop outputs and input ports get activity from the run. 5,787 of the 33,971 registers of a channel (its flops and two RAM macros) find no
-  RTL bit of their name (Yosys names some register arrays by flat bit, the decision banks of the ACS among
-  them, and some flops have no RTL name at all). Which flops make up the 1,983 more than on the netlist of
-  commit d26ee24 was not traced, and they and all the logic take the activity that
-  OpenSTA propagates, which counts no glitches and treats the inputs of a gate as independent. The ratios
-  (SOQPSK 31.3 % and OFF 0.40 % of ARTM) are therefore estimates, with more margin on the OFF target than on
-  the SOQPSK one.
+* The power figures of ``make power TOP=cw_channel`` give one channel netlist each channel's activity in turn, not
+  the netlist of the whole design, and they are taken before placement (no wires, no clock tree). Only flop outputs
+  and input ports get activity from the run. 5,787 of the 33,971 registers of a channel (its flops and two RAM
+  macros) find no RTL bit of their name (Yosys names some register arrays by flat bit, the decision banks of the ACS
+  among them, and some flops have no RTL name at all), and they and all the logic take the activity that OpenSTA
+  propagates, which counts no glitches and treats the inputs of a gate as independent. Which of them make up the
+  1,983 more than on the netlist of commit d26ee24 was not traced. The ratios (SOQPSK 31.3 % and OFF 0.40 % of ARTM) are
+  therefore estimates, with more margin on the OFF target than on the SOQPSK one.
 * The estimate's parity flop ``est_parity_q`` in ``cw_acq_seq.sv`` takes the tag parity of every symbol in
   every state, not only in FREQ_ACQ of an ARTM epoch. In the locked window of ``make power`` it toggles once a
   symbol, and with it the adders of the eight estimate sums, whose flops hold still. The whole of

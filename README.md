@@ -132,7 +132,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Branch-metric unit alone, records back to back, testbench as ACS | 48 cycles per ARTM symbol, 24 per SOQPSK and PCM/FM symbol | ARTM 37 cycles per record (preparation 32 to 33 with the carrier-phase turn), SOQPSK 12 (preparation 11), PCM/FM 21 (preparation 18 to 20) | `make test` (`test_branch_metric.py`, `preparation_cycles`) |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7, whole bit-exact channel (short 20 Msym/s windows), loops in tracking from the first symbol and closed from acquisition | within 0.25 dB | from acquisition (recommended settings, counted from symbol 5,000 of 10,000, 1.0e6 bits a point, model of commit 02e6720): -0.01 dB (7.51 and 7.50 dB), no frame reacquired or lost its lock. In tracking, with the symbol-domain carrier phase (model of commit d7be0e2): -0.06 dB (7.61 and 7.54 dB, reduced run of 2.0e5 bits a point). The run of 1.0e6 bits a point in tracking was last made with the phase step in the NCO and the former tracking phase gain of 0.01 (-0.14 dB) | `make ber` (its PCM/FM channel runs, the one from acquisition `python -m cwmodel.ber_fixed --bits 1000000 --frame-symbols 10000 --settle 5000 --mode pcm_fm --acquire --processes 2 --float-ebn0 8.5`), the reduced one in tracking with `BER_FLAGS="--bits 200000"` |
 | PCM/FM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, true locks as for SOQPSK, bit-exact model: h = 0.7 over 200 random starts at each of 4 and 8 samples per symbol, h = 0.55 and 0.9 (tables of their own index) over 50 each | within 3,000 symbols in every start | h = 0.7: 400 of 400 (200 of 200 at each rate, median 754, worst 829 symbols). h = 0.55: 50 of 50 (median 754, worst 1,704, on a second attempt). h = 0.9: 50 of 50 (median 754, worst 831). The twelve fixed starts with the timing half a symbol off lock at 754 | `make acquisition` (its PCM/FM steps) |
-| Mutants | every row killed, at most two waived | 61 rows (m001 to m068 without m002, m013, m015, m024, m042, m057 and m065, which left the table because their lines went or they did not build). `make mutants-ci` in `.ci/run` on a clean clone of commit 2e6bda0 (the RTL of this release) ran every row: 59 killed, m035 and m053 waived, none survived. After the ARTM acquisition the 41 moved or new rows ran with `scripts/run_mutants.sh` and their ids: 39 killed, m035 and m053 waived as equivalent, each proved by k-induction (`dv/formal/cw_branch_metric_decision.sby` and `dv/formal/cw_branch_metric_m053.sby`, `dv/mutants/waivers.tsv`). The 20 rows whose lines did not move were not run again. Row m035 moved once more with the decision unit, and both waiver proofs passed again on that RTL. The rows are described in `doc/verification.rst` ("Mutants") | `make mutants-ci`, `scripts/run_mutants.sh` |
+| Mutants | every row killed, at most two waived | 61 rows (m001 to m068 without m002, m013, m015, m024, m042, m057 and m065, which left the table because their lines went or they did not build). `make mutants-ci` in `.ci/run` on a clean clone of commit 2e6bda0 (the RTL of this release) ran every row: 59 killed, none survived, and m035 and m053 waived as equivalent, each proved by k-induction in `make formal` (`dv/formal/cw_branch_metric_decision.sby` and `dv/formal/cw_branch_metric_m053.sby`, `dv/mutants/waivers.tsv`). The rows are described in `doc/verification.rst` ("Mutants") | `make mutants-ci`, `scripts/run_mutants.sh` |
 | Formal proofs | complete | 11 of 11 proof files pass in `make formal` of `.ci/run` on a clean clone of commit 2e6bda0 (the RTL of this release). The proofs cover: output FIFO, RAM wrapper, control registers, a branch-metric property and the equivalence of mutant m053, block reversal of the bit output and the index parity of the interpolator tags by k-induction, the survivor hand-out by k-induction in the 4-state modes at traceback depth 16, the SOQPSK and ARTM path-metric spread at the full widths (ARTM in three parts, a k-induction and two stateless lemmas), the PCM/FM spread by k-induction at 7-bit metrics, the survivor-to-port path of the three units together bounded to 18 cycles | `make formal` |
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,125,254 cells, 127,347 flops, 152,891 um2 with 8 RAM macros, worst setup slack +246 ps on data pins before placement, no failing path, on the RTL of commit aed7b25 (3 hours 4 minutes on a shared machine). The later changes to `cw_acq_seq` and `cw_mf_bank` only name signals and constants, and an equivalence check of each against its former version (Yosys `equiv_induct`, run outside the repository, with the clock gate of `cw_mf_bank` taken as a wire) found every register and output the same. Not repeated on the RTL of this release, which changed `cw_ctrl`, `cw_channel`, `cw_mf_bank` (a staging pulse cache of 2,048 flops a channel), `cw_coef_ram`, `cw_sram_1p`, `cw_interp` and `cw_ingress` (`doc/known_issues.rst`). The one-channel synthesis below is of that RTL | `make synth` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | met on the RTL of commit 7660337, before placement, no failing path: `cw_demod` with `NUM_CHANNELS=1` (one channel and its registers) 342,205 cells, 37,630 flops, 45,797 um2 with 2 RAM macros, worst setup slack +209 ps (31 minutes on 2 cores), and `cw_channel` alone 324,122 cells, 33,969 flops, 43,109 um2 with 2 RAM macros, +103 ps (28 minutes), its worst path running from a configuration input port, with its input delay of 30 % of the period, into the MF bank | `make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1" NUM_CORES=2` (the netlist of `make gls`), `make synth TOP=cw_channel NUM_CORES=2` |
