@@ -58,13 +58,9 @@ export ADDER_MAP_FILE :=
 # multiplexer, and that loop sits a few ps above zero at the fast corner. At 20 ps the 936 endpoints of
 # cw_out_buffer in reach, 896 of them FIFO flops, ran the repair out of buffers. The RAM pins of cw_survivor
 # and cw_coef_ram get 20 ps, because the extracted wires of a routed RAM pin took up to 9 ps from a repair to
-# 5 ps in cw_survivor. In cw_mf_bank the interpolant inputs fan out to the eight entries of the symbol queue,
-# whose clock leaves end up to 18 ps after the leaf of the port delays, and a repair to 10 ps ended at -11.3 ps
-# after detailed routing, so it gets 30 ps.
+# 5 ps in cw_survivor.
 ifneq ($(filter cw_coef_ram cw_survivor,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN ?= 20
-else ifeq ($(DESIGN_NAME),cw_mf_bank)
-export HOLD_SLACK_MARGIN ?= 30
 else
 export HOLD_SLACK_MARGIN ?= 10
 endif
@@ -76,16 +72,15 @@ endif
 # many buffers as the unit has cells (the resizer allows at most 100 %). The 256 data inputs of the RAM of
 # cw_survivor start 26 ps short of the macro's hold time, and at a margin of 5 ps they took 1,416 buffers, close
 # to the default limit. In cw_ingress about 3,200 endpoints, most of them fed from input ports, need about
-# 4,100 buffers, and the default limit stopped the flow after clock-tree synthesis. cw_mf_bank took 6,346
-# buffers for a margin of 10 ps.
-ifneq ($(filter cw_ctrl cw_ingress cw_mf_bank,$(DESIGN_NAME)),)
+# 4,100 buffers, and the default limit stopped the flow after clock-tree synthesis.
+ifneq ($(filter cw_ctrl cw_ingress,$(DESIGN_NAME)),)
 export CW_BUFFER_PERCENT = 40
 else ifeq ($(DESIGN_NAME),cw_coef_ram)
 export CW_BUFFER_PERCENT = 100
 else ifeq ($(DESIGN_NAME),cw_survivor)
 export CW_BUFFER_PERCENT = 60
 endif
-ifneq ($(filter cw_ctrl cw_coef_ram cw_survivor cw_ingress cw_mf_bank,$(DESIGN_NAME)),)
+ifneq ($(filter cw_ctrl cw_coef_ram cw_survivor cw_ingress,$(DESIGN_NAME)),)
 export PRE_CTS_TCL = $(CW_ROOT)/scripts/pnr_buffer_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(CW_ROOT)/scripts/pnr_buffer_limit.tcl
 endif
