@@ -77,13 +77,14 @@ Missed targets
   reacquisitions (+0.02 dB without it). ARTM acquisition near 10 dB can take longer than any settle length
   that a BER run can afford, and a false lock outside the tracking lock-in is not caught by the lock-off
   threshold (:doc:`verification`, "Acquisition in the model").
-* Layout at 480 MHz with no negative slack on the constraints of this release is shown for ``cw_reset_sync``,
+* Layout at 480 MHz with no negative slack on the constraints of this release. Met for ``cw_reset_sync``,
   ``cw_coef_ram``, ``cw_bit_out``, ``cw_out_buffer``, ``cw_agc``, ``cw_freq_acq``, ``cw_sync_loops``,
-  ``cw_acq_seq``, ``cw_freq_disc`` only. Not yet laid out on them: ``cw_interp``, ``cw_mf_bank``, ``cw_ctrl``,
-  ``cw_survivor``, whose RTL this release changed, ``cw_ingress``, ``cw_acs``, and the sub-modules of
-  ``cw_branch_metric`` (past 40,000 cells with no size parameter). The layouts of earlier releases, of minimum
-  port budgets that did not add up between units, include failures and unfinished runs of ``cw_survivor`` (hold at
-  BC -3.5 ps), ``cw_acs``, ``cw_mf_bank`` and ``cw_ctrl`` (:doc:`verification`, "Layout").
+  ``cw_acq_seq``, ``cw_freq_disc``, ``cw_interp``, ``cw_survivor``, ``cw_ingress`` and ``cw_ctrl`` (one channel).
+  ``cw_mf_bank`` misses hold at the fast corner by 11.3 ps on 79 endpoints and removal there by 6.6 ps, the best
+  of two layouts (the second, with a hold margin of 30 ps, ran out of buffers in clock-tree synthesis). Not yet
+  laid out on these constraints: ``cw_acs`` and the sub-modules of ``cw_branch_metric`` (past 40,000 cells with no
+  size parameter). The own logic of ``cw_branch_metric``, ``cw_channel`` and ``cw_demod`` outside the units has
+  no layout (:doc:`verification`, "Layout").
 * Synthesis of the whole design on the final RTL. ``make synth`` of the four-channel design last ran on the RTL
   of commit aed7b25, before the ARTM acquisition. On the RTL of this release one channel (``cw_channel``, and
   ``cw_demod`` with ``NUM_CHANNELS=1``) was synthesized with no negative slack at the slow corner, and ``make
@@ -160,8 +161,6 @@ Weaknesses
 * ``cw_branch_metric`` has the least synthesis margin of the units (+67.7 ps before placement at 110,529 cells,
   on the RTL of commit d26ee24) and has never been laid out, so its layout as sub-modules is the most at risk
   (:doc:`verification`, "Synthesis").
-* The staging pulse cache adds 2,048 flops a channel to ``cw_mf_bank`` (4,423 flops before), whose layout had
-  not finished before it grew. It has not been synthesized or laid out with the cache.
 * Hold between units rests on the clock tree of the chip. With both minimum port budgets at 0, a path from one
   unit to another keeps the margin of a path inside one unit only if the clock reaches the reference flop of the
   receiving unit (the ``-reference_pin`` of its ``6_final.sdc``) no more than 50 ps after that of the sending

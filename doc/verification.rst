@@ -2174,8 +2174,8 @@ Timing is signed off at the slow corner (WC, the SS libraries) and the fast corn
 the one 480 MHz clock and 50 ps of uncertainty, after clock-tree synthesis and routing. Every input but the
 clock and every output has a maximum delay of 30 % of the period and a minimum delay of 0. The SDC has no
 false or multicycle path. After clock-tree synthesis the flow buffers the reset nets like any high-fanout
-net, so the recovery and removal checks of every asynchronous set and reset pin are timed, from ``rst_n`` and
-from the reset synchronizers alike.
+net, so the recovery and removal checks of every asynchronous set and reset pin are timed. In the reports of the units
+laid out, the worst of these paths start at ``rst_n``.
 
 The block is never timed whole, so hold between two units rests on the two minimum budgets. With an output
 minimum of 0 a sending unit changes its outputs at least one uncertainty (50 ps) after the clock reaches its own
@@ -2203,15 +2203,20 @@ corner, and its hold repair ran out of buffers on the FIFO write data, each bit 
 on ``rst_n``. With the leaf as reference, the placed unit after clock-tree synthesis has no failing hold
 endpoint at the slow corner and 5 at the fast corner, all between its own flops.
 
-Hold is repaired with 10 ps to spare (``HOLD_SLACK_MARGIN``). Repaired to zero, the RAM data inputs of the first
-layout of ``cw_survivor`` ended at -4.7 ps at the fast corner once the routed wires were extracted, and the first
-layout of ``cw_out_buffer`` at -0.4 ps on the loop of a counter bit. The margin is kept small because ASAP7 has
-no enable flop, so an enabled flop feeds itself through a multiplexer, and that loop sits a few ps above zero at
-the fast corner. In the routed ``cw_out_buffer`` 572 FIFO flops were within 2 ps. With 20 ps, 936 endpoints were
-within reach of the repair, 896 of them FIFO flops, and it stopped at its limit of 1,178 buffers. ``cw_coef_ram``
-keeps 20 ps. ``cw_survivor`` gets 5 ps, because the 256 data inputs of its RAM macro, whose library hold time is
-50 ps, start about 26 ps short after clock-tree synthesis, and at 20 ps the repair stopped after 1,504 buffers
-with the worst of them still at -30 ps.
+Hold is repaired with 10 ps to spare (``HOLD_SLACK_MARGIN``) in most units. The margin is kept small because
+ASAP7 has no enable flop, so an enabled flop feeds itself through a multiplexer, and that loop sits a few ps
+above zero at the fast corner. In the routed ``cw_out_buffer`` 572 FIFO flops were within 2 ps, and with 20 ps
+the repair ran out of buffers on them. Two units take more, because the wires that detailed routing lays and
+the extraction that follows take more than 10 ps from some of their hold paths. ``cw_coef_ram`` and
+``cw_survivor`` take 20 ps for the pins of their RAM macros, whose library hold time is 50 ps (``cw_survivor``
+repaired to 5 ps ended at -3.7 ps on a RAM address pin).
+
+With input and output minimums of 0 every port path needs hold buffers, and several units need more of them than
+the resizer allows by default (20 % of the instances). ``scripts/pnr_buffer_limit.tcl`` raises the limit in the
+steps that repair hold, to 40 % for ``cw_ctrl`` and ``cw_ingress``, 60 % for ``cw_survivor`` and
+100 % for ``cw_coef_ram`` (``syn/config.mk``). ``cw_ingress`` took 4,120 buffers, and its first layout on these
+constraints stopped in clock-tree synthesis at the default limit. ``cw_coef_ram`` took 432, because its input
+ports drive the address and data pins of the RAM macro, so each of them needs a chain of buffers.
 
 A unit places its RAM macros with ``scripts/pnr_macros.tcl``, at the lower left of the core and fixed, which
 leaves the macro placer nothing to do (it took ten minutes over the one macro of ``cw_survivor``). Every pin of
@@ -2220,207 +2225,61 @@ earlier layout of ``cw_survivor`` that this script placed in ``R0``, the pins fa
 nets to them ran around the macro.
 
 Layouts on the constraints of this release, as ``make pnr-report`` prints them (slacks in ps, worst over the
-path groups, recovery and removal worst over both corners). Each ran with 3 or 4 threads on a machine shared
-with the test runs and other builds, on the RTL of this release:
+path groups, recovery and removal worst over both corners). Every one is of the RTL of this release. The
+units that this release changed (``cw_interp``, ``cw_survivor`` through ``cw_sram_1p``, ``cw_coef_ram``,
+``cw_ingress``, ``cw_mf_bank`` and ``cw_ctrl``) were laid out on its final RTL, and the RTL of the others has not
+changed since their layouts. They ran with 3 to 8 threads on a machine shared with test runs and builds.
 
-============= ==== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= ======
-unit          size cells  flops macros area (um2) nets routed      DRC WC setup WC hold BC setup BC hold recovery removal result
-============= ==== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= ======
-cw_reset_sync full 18     2     0      2          23 of 23         0   +1257.9  +76.4   +1333.9  +9.8    +1257.9  +10.3   met
-cw_coef_ram   full 655    20    1      409        751 of 751       0   +488.0   +99.4   +650.7   +16.2   +1202.7  +22.8   met
-cw_bit_out    full 3,828  584   0      497        3,829 of 3,829   0   +757.6   +66.1   +1105.3  +2.7    +1179.8  +12.0   met
-cw_out_buffer full 6,431  961   0      840        6,461 of 6,461   0   +508.3   +54.7   +982.0   +6.1    +1099.1  +6.3    met
-cw_agc        full 11,201 979   0      1,387      11,637 of 11,637 0   +213.2   +71.4   +815.6   +7.8    +960.1   +19.9   met
-cw_freq_acq   full 15,880 1,202 0      1,968      16,191 of 16,191 0   +416.0   +65.6   +1007.3  +5.1    +1030.5  +24.0   met
-cw_sync_loops full 18,680 1,343 0      2,253      19,370 of 19,370 0   +179.3   +63.7   +592.1   +6.9    +796.9   +20.9   met
-cw_acq_seq    full 20,442 1,683 0      2,556      21,734 of 21,734 0   +38.2    +57.8   +773.8   +2.0    +660.5   +9.7    met
-cw_freq_disc  full 21,450 2,624 0      2,851      21,820 of 21,820 0   +175.9   +62.8   +835.0   +3.2    +871.3   +21.8   met
-============= ==== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= ======
+============= ============== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= ============================================
+unit          size           cells  flops macros area (um2) nets routed      DRC WC setup WC hold BC setup BC hold recovery removal result
+============= ============== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= ============================================
+cw_reset_sync full           18     2     0      2          23 of 23         0   +1257.9  +76.4   +1333.9  +9.8    +1257.9  +10.3   met
+cw_coef_ram   full           655    20    1      409        751 of 751       0   +488.0   +99.4   +650.7   +16.2   +1202.7  +22.8   met
+cw_bit_out    full           3,828  584   0      497        3,829 of 3,829   0   +757.6   +66.1   +1105.3  +2.7    +1179.8  +12.0   met
+cw_out_buffer full           6,431  961   0      840        6,461 of 6,461   0   +508.3   +54.7   +982.0   +6.1    +1099.1  +6.3    met
+cw_agc        full           11,201 979   0      1,387      11,637 of 11,637 0   +213.2   +71.4   +815.6   +7.8    +960.1   +19.9   met
+cw_freq_acq   full           15,880 1,202 0      1,968      16,191 of 16,191 0   +416.0   +65.6   +1007.3  +5.1    +1030.5  +24.0   met
+cw_sync_loops full           18,680 1,343 0      2,253      19,370 of 19,370 0   +179.3   +63.7   +592.1   +6.9    +796.9   +20.9   met
+cw_acq_seq    full           20,442 1,683 0      2,556      21,734 of 21,734 0   +38.2    +57.8   +773.8   +2.0    +660.5   +9.7    met
+cw_freq_disc  full           21,450 2,624 0      2,851      21,820 of 21,820 0   +175.9   +62.8   +835.0   +3.2    +871.3   +21.8   met
+cw_interp     full           16,172 1,193 0      2,073      16,574 of 16,574 0   +416.4   +65.2   +1148.3  +3.5    +1059.2  +4.7    met
+cw_survivor   full           8,562  892   1      2,601      9,043 of 9,043   0   +35.2    +86.0   +440.3   +10.7   +932.2   +23.3   met
+cw_ingress    full           21,525 3,250 0      2,848      21,728 of 21,728 0   +120.2   +67.2   +670.4   +1.9    +984.2   +15.2   met
+cw_ctrl       NUM_CHANNELS=1 25,747 3,658 0      3,388      29,384 of 29,384 0   +241.3   +55.6   +809.7   +1.1    +723.2   +4.4    met
+cw_mf_bank    full           43,765 6,473 0      5,964      43,781 of 43,781 0   +40.1    +32.2   +504.4   -11.3   +1067.9  -6.6    missed: hold BC -11.3 ps, removal BC -6.6 ps
+============= ============== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= ============================================
 
-Every unit in this table meets every target. ``cw_coef_ram`` took 432 hold buffers, because its input ports drive
-the address and data pins of the RAM macro, with the buffer limit of the resizer raised to 100 % of its instances
-(``syn/config.mk``). The other units have not been laid out on these constraints yet: ``cw_interp``,
-``cw_mf_bank``, ``cw_ctrl``, ``cw_survivor`` (whose RTL this release changed), ``cw_ingress``, ``cw_acs``, and the
-sub-modules of ``cw_branch_metric``. The list and the figures that follow are of the earlier minimum budgets (5 %
-of the period at the inputs and 2 % at the outputs), which do not add up between units, so each of those layouts
-must be repeated.
+Every unit in the table but ``cw_mf_bank`` meets every target: every net routed, no DRC violation, and no
+negative setup, hold, recovery or removal slack at either corner. ``cw_survivor`` and ``cw_ingress`` met at
+their second layout on these constraints, with the margin and buffer limits given above. The fixed core of
+``cw_reset_sync`` (8.64 um square) gives its two flops room.
 
-Units past about 40,000 cells are laid out at a reduced size by a top-level parameter
-(``LAYOUT_PARAMS_<unit>`` in the ``Makefile``). The sizes below are from the one-channel synthesis of
-``make gls`` (``make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1"``) of commit 71c5d09, which keeps every unit
-above about 1,000 NAND2 equivalents as a module.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 30 16 36
-
-   * - unit
-     - cells, one-channel synthesis
-     - laid out at
-     - result
-   * - ``cw_survivor``
-     - 6,830 and one RAM macro
-     - full size
-     - missed. Every net routed with no DRC violation and setup met at both corners, but hold at the fast corner
-       missed by 3.5 ps on 17 endpoints (its third layout, the first of the RTL with resets on its control
-       flops)
-   * - ``cw_acs``
-     - 32,407
-     - full size
-     - not finished. Its detailed routing was stopped by the out-of-memory killer of the machine after 79
-       minutes, at 6.3 GB, while five other layouts and the CI run shared its 23 GB. After global routing it met
-       setup and hold at both corners in the earlier release (below)
-   * - ``cw_mf_bank``
-     - 32,567
-     - full size
-     - not finished. Its detailed routing was stopped by the out-of-memory killer in its first pass, at 7.9 GB.
-       A second layout, alone on the machine but beside the CI run and the model sweeps, was stopped in its
-       first optimization pass of detailed routing (7,040 violations after the initial pass) for lack of time
-   * - ``cw_ingress``
-     - 17,951
-     - full size
-     - met on the RTL of commit d9bbbbf (19,763 cells, 3,213 flops, 2,709 um2). Every net routed, no DRC
-       violation, setup +161.2 ps at WC and +725.2 ps at BC, hold +60.9 ps and +6.8 ps, recovery +1,142.1 ps and
-       removal +55.3 ps. The ARTM acquisition later widened the loop events it queues by the 2-bit slip field,
-       and that RTL was not laid out
-   * - ``cw_sync_loops``
-     - 15,257
-     - full size
-     - met on the RTL of commit d26ee24, with the ARTM acquisition
-   * - ``cw_interp``
-     - 15,003
-     - full size
-     - met on the RTL of commit d26ee24, with the ARTM acquisition
-   * - ``cw_freq_acq``
-     - 12,800
-     - full size
-     - met
-   * - ``cw_acq_seq``
-     - 11,603
-     - full size
-     - met on the RTL of commit d26ee24, with the ARTM acquisition
-   * - ``cw_agc``
-     - 9,406
-     - full size
-     - met on the RTL of commit d9bbbbf (10,108 cells, 977 flops, 1,304 um2). Every net routed, no DRC
-       violation, setup +250.5 ps at WC and +879.7 ps at BC, hold +55.7 ps and +6.2 ps, recovery +1,098.1 ps and
-       removal +55.7 ps. Its sample records later grew by the 2-bit slip field of their loop event
-   * - ``cw_freq_disc``
-     - 8,518 and the vectoring CORDIC (6,996)
-     - full size
-     - met on the RTL of commit d26ee24, with the ARTM acquisition
-   * - ``cw_out_buffer``
-     - 5,702
-     - full size
-     - met, with the 10 ps hold margin (its first layout, repaired to zero, missed hold by 0.4 ps)
-   * - ``cw_bit_out``
-     - 3,329 in its own synthesis
-     - full size
-     - met. Flattened into its parent by the one-channel synthesis
-   * - ``cw_coef_ram``
-     - 159 and one RAM macro in its own synthesis
-     - full size
-     - met. Flattened into its parent by the one-channel synthesis
-   * - ``cw_reset_sync``
-     - 5 (2 flops)
-     - full size
-     - met. The only logic of ``cw_demod`` outside its units
-   * - ``cw_ctrl``
-     - about 58,000 with four channels (14,766 a channel of registers)
-     - ``NUM_CHANNELS=1``
-     - not finished. Hold repaired to +10 ps with a raised buffer limit (below), then stopped in detailed
-       routing (second pass, about 1,200 violations left)
-   * - ``cw_branch_metric``
-     - 84,858
-     - full size
-     - not finished. Past 40,000 cells with no parameter that makes it smaller, so it was started at full size
-       and stopped after global placement (43 minutes), because its routing would not have ended in the time
-       left. It has grown to 110,529 cells with the ARTM acquisition (``make synth TOP=cw_branch_metric``).
-       Its sub-modules (the lanes, the ARTM and PCM/FM preparation, the decision unit and the multiplier) have
-       not been laid out alone
-   * - ``cw_channel``
-     - part of the 3,916 cells left in ``cw_demod``
-     - not laid out
-     - its own logic (core reset, clock gate, epoch end) has no top of its own
-
-The layouts finished so far, as ``make pnr-report`` prints them (slacks in ps, worst over the path groups,
-and recovery and removal worst over both corners). ``cw_acq_seq``, ``cw_interp``, ``cw_freq_disc`` and
-``cw_sync_loops`` are of the RTL of commit d26ee24, with the ARTM acquisition (the estimate sums and cells, the
-slip, the estimate on the CORDIC, and the gear and geared integrator), laid out one at a time. The first three
-ran with 4 threads while CI runs and the sign-off synthesis shared the machine (54, 57 and 68 minutes), and
-``cw_sync_loops`` with 8 threads on a quiet machine (22 minutes), after a first start was stopped for lack of
-time. ``cw_out_buffer``,
-``cw_freq_acq`` and ``cw_survivor`` are of the RTL of commit aed7b25, and ``cw_freq_acq`` has changed since in
-the fields of ``cw_pkg`` it carries. ``cw_reset_sync``, ``cw_coef_ram`` and ``cw_bit_out`` are of commit
-71c5d09, and their RTL has not changed since.
-
-============= ==== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= =======================
-unit          size cells  flops macros area (um2) nets routed      DRC WC setup WC hold BC setup BC hold recovery removal result
-============= ==== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= =======================
-cw_reset_sync full 12     2     0      2          17 of 17         0   +1265.2  +46.6   +1344.4  +15.4   +1397.0  +46.6   met
-cw_coef_ram   full 281    20    1      382        379 of 379       0   +503.2   +20.8   +655.8   +17.0   +1363.8  +51.2   met
-cw_bit_out    full 3,733  584   0      490        3,734 of 3,734   0   +818.3   +47.8   +1135.8  +13.2   +1373.0  +45.1   met
-cw_out_buffer full 6,336  961   0      833        6,366 of 6,366   0   +636.0   +49.2   +1040.7  +6.0    +1238.9  +48.8   met
-cw_acq_seq    full 18,883 1,683 0      2,443      20,175 of 20,175 0   +60.9    +42.2   +785.0   +5.3    +882.3   +42.2   met
-cw_interp     full 15,483 1,193 0      2,019      15,880 of 15,880 0   +300.7   +49.8   +1138.7  +3.1    +939.1   +47.9   met
-cw_freq_disc  full 20,889 2,624 0      2,810      21,259 of 21,259 0   +180.1   +48.6   +833.5   +4.6    +998.8   +46.1   met
-cw_sync_loops full 16,632 1,343 0      2,103      17,322 of 17,322 0   +237.4   +38.8   +608.7   +5.8    +964.6   +38.8   met
-cw_freq_acq   full 14,897 1,200 0      1,899      15,210 of 15,210 0   +256.2   +57.4   +1003.2  +5.6    +1112.7  +55.1   met
-cw_survivor   full 7,727  892   1      2,540      8,206 of 8,206   0   +72.9    +55.3   +455.0   -3.5    +1097.7  +60.9   missed: hold BC -3.5 ps
-============= ==== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= =======================
-
-Every unit in the table but ``cw_survivor`` meets every target: every net routed, no DRC violation, and no negative setup, hold,
-recovery or removal slack at either corner. The fixed core of ``cw_reset_sync`` (8.64 um square) gives its two
-flops room, and its report shows the port delays on the propagated clock. The input ``rst_n`` and the output
-``rst_sync_n`` are timed from a clock network delay of 46.7 ps at the slow corner, that of the flop that serves
-as the leaf. ``cw_out_buffer``, whose first layout with hold repaired to zero missed hold at the fast corner by
-0.4 ps on the loop of a counter bit, meets hold there by 6.0 ps with the 10 ps margin.
+``cw_mf_bank``, now with the staging pulse cache (6,473 flops), routes every net with no DRC violation and meets
+setup at both corners, but misses hold at the fast corner by 11.3 ps on 79 endpoints and removal there by
+6.6 ps, after a hold repair to 10 ps with 6,346 buffers. The worst hold path runs from the input
+``interp_mf_interpolant`` through its input buffer, which fans out to the eight entries of the symbol queue, to
+a queue flop whose clock arrives 18 ps after the leaf of the port delays, and the worst removal path from
+``rst_n`` to ``out_reserved_q``. A second layout with a margin of 30 ps and the buffer limit at 40 % stopped in
+clock-tree synthesis at that limit (15,707 buffers, every endpoint at +25.2 ps or more), because at that margin
+the self-loops of the enabled flops come into reach as well. ``syn/config.mk`` keeps the settings of the
+finished layout. A margin near 20 ps with a higher limit was not tried.
 
 The register banks of ``cw_ctrl`` copy about a thousand bits at a time from one gated clock tree to another
-(shadow to staged to pending). After clock-tree synthesis the trees of the three banks differ by up to 34 ps,
-and with the 50 ps of clock uncertainty every bit of a copy, a path of one or two gates, fails hold at the fast
-corner (3,012 endpoints, the worst at -24.3 ps). The repair stopped the flow when it reached the resizer's
-default limit of buffers (20 % of the instances, 4,298 buffers) at a worst slack of +0.3 ps against the 10 ps
-margin. ``scripts/pnr_buffer_limit.tcl`` raises that limit to 40 % for ``cw_ctrl`` in the steps that repair
-hold, and the repair then reached +10.0 ps with 5,814 buffers. A clock-tree synthesis with ``-balance_levels``,
-tried outside the flow, brought the difference between the trees to 18 ps but left as many endpoints failing.
+(shadow to staged to pending), and with the 50 ps of clock uncertainty every bit of a copy, a path of one or two
+gates, fails hold at the fast corner after clock-tree synthesis. With the raised buffer limit the repair
+inserted 7,768 buffers, and ``cw_ctrl`` with one channel of registers is the first layout of that unit to
+finish, meeting hold at the fast corner by 1.1 ps.
 
-``cw_survivor`` misses hold at the fast corner by 3.5 ps on 17 endpoints, after a hold repair to its 5 ps
-margin. The endpoints were not traced. Its earlier layout, of the RTL of commit 71c5d09 (before the resets on
-its control flops), missed in the same way:
-
-============= ==== ===== ===== ====== ========== ============== === ======== ======= ======== ======= ======== ======= =======================
-unit          size cells flops macros area (um2) nets routed    DRC WC setup WC hold BC setup BC hold recovery removal result
-============= ==== ===== ===== ====== ========== ============== === ======== ======= ======== ======= ======== ======= =======================
-cw_survivor   full 7,999 892   1      2,563      8,366 of 8,366 0   +36.5    +49.1   +443.6   -5.2    +1094.9  +49.1   missed: hold BC -5.2 ps
-============= ==== ===== ===== ====== ========== ============== === ======== ======= ======== ======= ======== ======= =======================
-
-The layout of ``cw_survivor`` (RAM pins towards the cells, 5 ps hold margin, after a first try at 20 ps had
-stopped in clock-tree synthesis) routes every net with no DRC violation and meets setup at both corners, but
-misses hold at the fast corner by 5.2 ps on 5 endpoints, the worst from ``write_pending_q`` through one hold
-buffer to the RAM macro against its library hold time of 50 ps. After clock-tree synthesis the hold repair
-inserted 1,416 buffers for 625 endpoints, the 256 RAM data inputs among them, and reached its 5 ps. The layout
-before it, with the port delays taken from ``clk`` and the RAM pins towards the core boundary, missed hold at
-the fast corner by 10.0 ps on 13 RAM data inputs. We timed the globally routed netlists of that release in
-OpenROAD from ``5_1_grt.odb`` with ``estimate_parasitics -placement`` and propagated clocks, in a session outside
-the make targets, and no endpoint failed:
-
-============= ======== ======= ======== =======
-unit          WC setup WC hold BC setup BC hold
-============= ======== ======= ======== =======
-cw_survivor   +33.7    +57.6   +430.0   +5.0
-cw_bit_out    +813.6   +55.2   +1109.6  +14.0
-cw_acs        +530.9   +50.4   +685.4   +0.1
-============= ======== ======= ======== =======
-
-These are not sign-off figures, because detailed routing and the extraction of the routed wires can take the
-last few ps of hold.
-
-Every layout of this release ran with 2 threads on the shared 8-core machine, with up to six layouts, a
-full-design synthesis and the CI run at once, at load averages of 10 to 20. ``cw_acq_seq`` (12,300 cells)
-took 2 hours 34 minutes from synthesis to the end, and ``cw_interp`` (15,300) 2 hours 17 minutes, most of it
-in detailed routing. Two detailed routings (``cw_acs`` and ``cw_mf_bank``) were stopped by the out-of-memory
-killer, which took the largest process each time the layouts and the CI builds together passed 23 GB.
+Units past about 40,000 cells are laid out at a reduced size by a top-level parameter (``LAYOUT_PARAMS_<unit>``
+in the ``Makefile``), ``cw_ctrl`` with one channel of registers. ``cw_branch_metric`` (about 122,000 cells in the
+one-channel synthesis) has no such parameter, so it is laid out as its sub-modules, each alone from the same
+config and SDC. None of them has been laid out on these constraints yet: the lanes (11,200 cells each and four
+sine tables of 667), the multiplier (11,609), the ARTM preparation (8,758), the PCM/FM preparation (7,269) and
+the decision unit (5,970). Its own logic (31,866 cells, the slot tables, the carrier-phase turn and the job
+control) lies outside every sub-module and has no layout of its own, nor has the logic of ``cw_channel``
+(3,617 cells) and ``cw_demod`` outside the units. ``cw_acs`` (34,035 cells) has not been laid out on these
+constraints either, and no earlier layout of it finished. These were left for lack of time, after the units
+that this release changed.
 
 Gate-level simulation
 ---------------------
