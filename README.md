@@ -85,12 +85,13 @@ and benches with the same build inputs share one build. The shards take the test
 
 Each unit is laid out alone by `make pnr UNIT=cw_xxx`, from the one `syn/config.mk` and `syn/constraint.sdc`.
 A unit past about 40,000 cells runs at a reduced size, set by a top-level parameter in `LAYOUT_PARAMS_<unit>` of
-the `Makefile`. The sizes are from the one-channel synthesis of `make gls`.
+the `Makefile`, or as its sub-modules, each alone, where no parameter makes it smaller. The sizes are from the
+one-channel synthesis of `make gls`.
 
 | unit | cells | laid out at | why |
 |---|---|---|---|
-| `cw_ctrl` | about 58,000 with four channels | `NUM_CHANNELS=1` | past 40,000 cells. One channel keeps every register, the APB path and the interrupt logic |
-| `cw_branch_metric` | about 122,000 | as its sub-modules | past 40,000 cells, and no parameter makes it smaller, so each sub-module is laid out alone (not yet done, see below) |
+| `cw_ctrl` | 16,477 a channel of registers, so about 66,000 with four | `NUM_CHANNELS=1` | past 40,000 cells. One channel keeps every register, the APB path and the interrupt logic |
+| `cw_branch_metric` | about 122,000 | as its sub-modules | past 40,000 cells, and no parameter makes it smaller, so each sub-module is laid out alone (not yet done) |
 | every other unit of `cw_channel`, and `cw_reset_sync` (the only logic of `cw_demod` of its own) | 39,324 or fewer | full size | |
 
 The port delays of a unit are measured from a leaf of its own clock tree, as its neighbours see it in the
