@@ -377,15 +377,16 @@ so the phase and the symbol count go on from the next interpolant as if those ha
 symbol strobe moves ``s`` quarter symbols later while the count stays with the records. The flush flag and the
 toggled flip bit of the same event go on the first symbol emitted after the discards. The counter runs as
 always, so a discard may fall on either interpolant of a basepoint that gives two. Only the entry of an ARTM
-cell carries a slip, and it always carries a flush (see "ARTM cells"). The slip of the event of symbol ``m``,
-computed from symbol ``n = m - L``, is applied only when every symbol from ``n + 1`` to ``m`` lies in an ARTM
-epoch. Otherwise the slip is ignored, and the rest of the event (its flush and parity flip among them) is
-applied as usual. So a slip still in flight at a change from ARTM into another mode, or into a short epoch of
-another mode and back, discards nothing. This keeps the window limit of "Matched-filter bank", which a slip
-would otherwise break. For example, a slip of 2 whose first
+cell carries a slip, and it always carries a flush (see "ARTM cells"). For example, a slip of 2 whose first
 interpolant at or after the application index would have been phase 3 of symbol 411 discards that one and
 phase 0 of symbol 412. The next interpolant becomes phase 3 of symbol 411, and the one after it, which would have
 been phase 2 of symbol 412, becomes the on-time interpolant of symbol 412 with the flush flag.
+
+The slip of the event of symbol ``m``, computed from symbol ``n = m - L``, is applied only when every symbol from
+``n + 1`` to ``m`` lies in an ARTM epoch. Otherwise the slip is ignored, and the rest of the event (its flush and
+parity flip among them) is applied as usual. So a slip still in flight at a change from ARTM into another mode,
+or into a short epoch of another mode and back, discards nothing. This keeps the window limit of
+"Matched-filter bank", which a slip would otherwise break.
 
 In the channel a slip never arrives while drops of an earlier one are left. Slips come only with cell entries,
 at most one per symbol, and two entries lie ``cell_dwell`` symbols or more apart unless an epoch restarts the
