@@ -79,11 +79,12 @@ Missed targets
   threshold (:doc:`verification`, "Acquisition in the model").
 * Layout at 480 MHz with no negative slack on the constraints of this release. Met for ``cw_reset_sync``,
   ``cw_coef_ram``, ``cw_bit_out``, ``cw_out_buffer``, ``cw_agc``, ``cw_freq_acq``, ``cw_sync_loops``,
-  ``cw_acq_seq``, ``cw_freq_disc``, ``cw_interp``, ``cw_survivor``, ``cw_ingress`` and ``cw_ctrl`` (one channel).
+  ``cw_acq_seq``, ``cw_freq_disc``, ``cw_interp``, ``cw_survivor``, ``cw_ingress``, ``cw_acs`` and ``cw_ctrl``
+  (one channel).
   ``cw_mf_bank`` misses hold at the fast corner by 11.3 ps on 79 endpoints and removal there by 6.6 ps, the best
   of two layouts (the second, with a hold margin of 30 ps, ran out of buffers in clock-tree synthesis). Not yet
-  laid out on these constraints: ``cw_acs`` and the sub-modules of ``cw_branch_metric`` (past 40,000 cells with no
-  size parameter). The own logic of ``cw_branch_metric``, ``cw_channel`` and ``cw_demod`` outside the units has
+  laid out on these constraints: the sub-modules of ``cw_branch_metric`` (past 40,000 cells with no size
+  parameter). The own logic of ``cw_branch_metric``, ``cw_channel`` and ``cw_demod`` outside the units has
   no layout (:doc:`verification`, "Layout").
 * Synthesis of the whole design on the final RTL. ``make synth`` of the four-channel design last ran on the RTL
   of commit aed7b25, before the ARTM acquisition. On the RTL of this release one channel (``cw_channel``, and

@@ -2246,6 +2246,7 @@ cw_interp     full           16,172 1,193 0      2,073      16,574 of 16,574 0  
 cw_survivor   full           8,562  892   1      2,601      9,043 of 9,043   0   +35.2    +86.0   +440.3   +10.7   +932.2   +23.3   met
 cw_ingress    full           21,525 3,250 0      2,848      21,728 of 21,728 0   +120.2   +67.2   +670.4   +1.9    +984.2   +15.2   met
 cw_ctrl       NUM_CHANNELS=1 25,747 3,658 0      3,388      29,384 of 29,384 0   +241.3   +55.6   +809.7   +1.1    +723.2   +4.4    met
+cw_acs        full           34,347 4,162 0      4,382      34,454 of 34,454 0   +374.2   +63.8   +599.9   +5.6    +1099.5  +26.3   met
 cw_mf_bank    full           43,765 6,473 0      5,964      43,781 of 43,781 0   +40.1    +32.2   +504.4   -11.3   +1067.9  -6.6    missed: hold BC -11.3 ps, removal BC -6.6 ps
 ============= ============== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= ============================================
 
@@ -2275,11 +2276,10 @@ in the ``Makefile``), ``cw_ctrl`` with one channel of registers. ``cw_branch_met
 one-channel synthesis) has no such parameter, so it is laid out as its sub-modules, each alone from the same
 config and SDC. None of them has been laid out on these constraints yet: the lanes (11,200 cells each and four
 sine tables of 667), the multiplier (11,609), the ARTM preparation (8,758), the PCM/FM preparation (7,269) and
-the decision unit (5,970). Its own logic (31,866 cells, the slot tables, the carrier-phase turn and the job
-control) lies outside every sub-module and has no layout of its own, nor has the logic of ``cw_channel``
-(3,617 cells) and ``cw_demod`` outside the units. ``cw_acs`` (34,035 cells) has not been laid out on these
-constraints either, and no earlier layout of it finished. These were left for lack of time, after the units
-that this release changed.
+the decision unit (5,970). They were left for lack of time, after the units that this release changed and
+``cw_acs``, whose layout is the first of that unit to finish. The own logic of ``cw_branch_metric`` (31,866
+cells, the slot tables, the carrier-phase turn and the job control) lies outside every sub-module and has no
+layout of its own, nor has the logic of ``cw_channel`` (3,617 cells) and ``cw_demod`` outside the units.
 
 Gate-level simulation
 ---------------------
