@@ -22,16 +22,16 @@ Failing tests
   symbols after the turn, before the other class takes the lead (see the quarter-turn entry under
   "Weaknesses"). The SOQPSK-MIL case of the same test passes with its limit of 700 ppm.
 * ``test_netlist_from_x[short_frame_from_x]`` (``make gls`` only, outside CI). On the one-channel netlists of the
-  RTL of commits 7660337 and d26ee24, started from X in Icarus, ``s_axis_tready`` goes X at edge 2,106, in the first loop
-  corrections. On the netlist of commit 71c5d09 the same loss came at edge 2,094, and there the X was traced
-  to pessimism of Icarus: on the first beat of each filter the netlist computes bit 29 of the matched-filter
-  accumulator (``cw_mf_bank.sv``) from its old value on two paths that cancel, so the bit never leaves X, and
-  from there the X reaches ``counter_kick`` and the interpolator step. The flop is data, and we gave it no
-  reset. With that bit driven to its value in a diagnostic run, no other X reached a control output, and the
-  short frame passed, bit for bit. The X of the later netlists was not traced again. The netlist of commit 7660337 leaves reset
-  and brings the channel up with every control output known (``bring_up_from_x`` passes), and it passes
-  ``test_cw_demod[bit_identical_4000_symbols]`` in Verilator. :doc:`verification`, "Gate-level simulation",
-  has the trace.
+  RTL of commits 7660337 and d26ee24, started from X in Icarus, ``s_axis_tready`` goes X at edge 2,106, in the first
+  loop corrections. On the netlist of commit 71c5d09 the same loss came at edge 2,094, and there the X was traced to
+  pessimism of Icarus: on the first beat of each filter the netlist computes bit 29 of the matched-filter
+  accumulator (``cw_mf_bank.sv``) from its old value on two paths that cancel, so the bit never leaves X, and from
+  there the X reaches ``counter_kick`` and the interpolator step. The flop is data, and we gave it no reset. With
+  that bit driven to its value in a diagnostic run, no other X reached a control output, and the short frame passed,
+  bit for bit. The X of the later netlists was not traced again. The netlist of commit 7660337 leaves reset and
+  brings the channel up with every control output known (``bring_up_from_x`` passes), and it passes
+  ``test_cw_demod[bit_identical_4000_symbols]`` in Verilator. :doc:`verification`, "Gate-level simulation", has the
+  trace.
 
 Missed targets
 --------------
@@ -79,13 +79,12 @@ Missed targets
   threshold (:doc:`verification`, "Acquisition in the model").
 * Layout at 480 MHz with no negative slack on the constraints of this release. Met for ``cw_reset_sync``,
   ``cw_coef_ram``, ``cw_bit_out``, ``cw_out_buffer``, ``cw_agc``, ``cw_freq_acq``, ``cw_sync_loops``,
-  ``cw_acq_seq``, ``cw_freq_disc``, ``cw_interp``, ``cw_survivor``, ``cw_ingress``, ``cw_acs`` and ``cw_ctrl``
-  (one channel).
-  ``cw_mf_bank`` misses hold at the fast corner by 11.3 ps on 79 endpoints and removal there by 6.6 ps, the best
-  of two layouts (the second, with a hold margin of 30 ps, ran out of buffers in clock-tree synthesis). Not yet
-  laid out on these constraints: the sub-modules of ``cw_branch_metric`` (past 40,000 cells with no size
-  parameter). The own logic of ``cw_branch_metric``, ``cw_channel`` and ``cw_demod`` outside the units has
-  no layout (:doc:`verification`, "Layout").
+  ``cw_acq_seq``, ``cw_freq_disc``, ``cw_interp``, ``cw_survivor``, ``cw_ingress``, ``cw_acs`` and ``cw_ctrl`` (one
+  channel). ``cw_mf_bank`` misses hold at the fast corner by 11.3 ps on 79 endpoints and removal there by 6.6 ps,
+  the best of two layouts (the second, with a hold margin of 30 ps, ran out of buffers in clock-tree synthesis). Not
+  yet laid out on these constraints: the sub-modules of ``cw_branch_metric`` (past 40,000 cells with no size
+  parameter). The own logic of ``cw_branch_metric``, ``cw_channel`` and ``cw_demod`` outside the units has no layout
+  (:doc:`verification`, "Layout").
 * Synthesis of the whole design on the final RTL. ``make synth`` of the four-channel design last ran on the RTL
   of commit aed7b25, before the ARTM acquisition. On the RTL of this release one channel (``cw_channel``, and
   ``cw_demod`` with ``NUM_CHANNELS=1``) was synthesized with no negative slack at the slow corner, and ``make
@@ -306,8 +305,8 @@ Weaknesses
   macros) find no RTL bit of their name (Yosys names some register arrays by flat bit, the decision banks of the ACS
   among them, and some flops have no RTL name at all), and they and all the logic take the activity that OpenSTA
   propagates, which counts no glitches and treats the inputs of a gate as independent. Which of them make up the
-  1,983 more than on the netlist of commit d26ee24 was not traced. The ratios (SOQPSK 31.3 % and OFF 0.40 % of ARTM) are
-  therefore estimates, with more margin on the OFF target than on the SOQPSK one.
+  1,983 more than on the netlist of commit d26ee24 was not traced. The ratios (SOQPSK 31.3 % and OFF 0.40 % of ARTM)
+  are therefore estimates, with more margin on the OFF target than on the SOQPSK one.
 * The estimate's parity flop ``est_parity_q`` in ``cw_acq_seq.sv`` takes the tag parity of every symbol in
   every state, not only in FREQ_ACQ of an ARTM epoch. In the locked window of ``make power`` it toggles once a
   symbol, and with it the adders of the eight estimate sums, whose flops hold still. The whole of

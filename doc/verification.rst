@@ -321,10 +321,10 @@ the new ``psp_`` fields), and ``test_front.py`` fails. So ``test_detector`` (7 m
 ``test_front`` (6 rows) could not be timed, and the stop at the first failure was measured on ``test_acs``
 only.
 
-``.ci/run`` on a clean clone of commit 2e6bda0, the RTL of the current release with its tests, with 8 cores
-beside one layout running with 8 threads, passed every target in 47 minutes: ``make coverage`` took 34 minutes, 32 of
-them in its six shards (393 tests passed and 2 expected failures), with lint, elab and formal beside them (11 of 11
-proof files), and ``make mutants-ci`` ran all 61 rows (59 killed, 2 waived). It was not run on two cores.
+``.ci/run`` on a clean clone of commit 2e6bda0, the RTL of the current release with its tests, with 8 cores beside
+one layout running with 8 threads, passed every target in 47 minutes: ``make coverage`` took 34 minutes, 32 of them
+in its six shards (393 tests passed and 2 expected failures), with lint, elab and formal beside them (11 of 11 proof
+files), and ``make mutants-ci`` ran all 61 rows (59 killed, 2 waived). It was not run on two cores.
 
 Test plan
 ---------
@@ -2170,12 +2170,12 @@ prints one row per unit. It fails on a missing report, corner or section, on a l
 and when the DRC report and the last violation count of the routing log disagree. It prints the table and
 returns 2 when a unit misses a target.
 
-Timing is signed off at the slow corner (WC, the SS libraries) and the fast corner (BC, the FF libraries) with
-the one 480 MHz clock and 50 ps of uncertainty, after clock-tree synthesis and routing. Every input but the
-clock and every output has a maximum delay of 30 % of the period and a minimum delay of 0. The SDC has no
-false or multicycle path. After clock-tree synthesis the flow buffers the reset nets like any high-fanout
-net, so the recovery and removal checks of every asynchronous set and reset pin are timed. In the reports of the units
-laid out, the worst of these paths start at ``rst_n``.
+Timing is signed off at the slow corner (WC, the SS libraries) and the fast corner (BC, the FF libraries) with the
+one 480 MHz clock and 50 ps of uncertainty, after clock-tree synthesis and routing. Every input but the clock and
+every output has a maximum delay of 30 % of the period and a minimum delay of 0. The SDC has no false or multicycle
+path. After clock-tree synthesis the flow buffers the reset nets like any high-fanout net, so the recovery and
+removal checks of every asynchronous set and reset pin are timed. In the reports of the units laid out, the worst of
+these paths start at ``rst_n``.
 
 The block is never timed whole, so hold between two units rests on the two minimum budgets. With an output
 minimum of 0 a sending unit changes its outputs at least one uncertainty (50 ps) after the clock reaches its own
