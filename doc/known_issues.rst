@@ -2,8 +2,8 @@ Known issues
 ============
 
 Each line is a test that fails today, a target that is missed, a feature that is not built yet, or a weakness
-found by a probe or by reading. A test listed under "Failing tests" still runs in ``make test`` and is
-reported as an expected failure, so it cannot fail CI, and it leaves this list when it passes.
+found by a probe or by reading. A test listed under "Failing tests" still runs in ``make test``, and its test
+file marks it as an expected failure, so it cannot fail CI. It leaves this list when it passes.
 
 Failing tests
 -------------

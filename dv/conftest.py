@@ -1,4 +1,4 @@
-# Expected failures from the known issues, and the shards of make test
+# Shards of make test
 
 import hashlib
 import os
@@ -8,9 +8,6 @@ import time
 from pathlib import Path
 
 import pytest
-
-KNOWN_ISSUES = Path(__file__).resolve().parents[1] / "doc" / "known_issues.rst"
-ENTRY = re.compile(r"^\* ``(dv/[^`]+)``: (.+)$")
 
 # Shared bench runner (cw_runner). The cocotb runner passes sys.path to the simulator as PYTHONPATH,
 # so the cocotb modules that import it find it too.
@@ -33,15 +30,6 @@ SHARD = pytest.StashKey[tuple]()
 
 # Seconds of each test this process ran, setup and teardown included
 _run_times = {}
-
-
-def known_failures():
-    failures = {}
-    for line in KNOWN_ISSUES.read_text().splitlines():
-        match = ENTRY.match(line)
-        if match:
-            failures[match.group(1)] = match.group(2)
-    return failures
 
 
 def measured_times():
@@ -100,13 +88,6 @@ def claim(shard_dir, key, group):
 # Runs after -k and -m have deselected, so the shards split what is left
 @pytest.hookimpl(trylast=True)
 def pytest_collection_modifyitems(config, items):
-    # Known failing tests stay in the suite and are reported as expected failures
-    failures = known_failures()
-    for item in items:
-        reason = failures.get(item.nodeid)
-        if reason is not None:
-            item.add_marker(pytest.mark.xfail(reason=reason, strict=False))
-
     setting = os.environ.get("CW_TEST_SHARD")
     if not setting:
         return
