@@ -17,7 +17,7 @@ values, passes the seed to Verilator's random reset, and fails a test that repor
 Builds go to ``CW_BUILD_ROOT`` with ``CW_BUILD_JOBS`` compile jobs, which ``make test`` sets from ``BUILD``
 and ``JOBS``. A build is named by its inputs (top module, file lists, sources, parameters and build options),
 and every test with the same inputs shares it in ``build/benches/<top>_<hash>``. The first caller compiles
-it under a file lock, and the others then find Verilator's output and the objects up to date. So the fifteen
+it under a file lock, and the others then find Verilator's output and the objects up to date. So the sixteen
 ``test_loops`` runs share one build, the four ``test_output`` runs another, and every top-level test the
 model of ``cw_demod``. A test keeps its own folder for its results and coverage data. Each compile goes
 through ccache when it is installed (``build/ccache``).
@@ -286,10 +286,10 @@ near 90 minutes under that load. This is an estimate from single items. No 2-cor
 figures of a loaded machine spread by a third, so the estimate is good to about 10 minutes either way. The
 ARTM acquisition came after it with its own RTL, top-level and model tests and mutant rows.
 
-Two clean-clone runs of this release were timed. Commit d26ee24 (the RTL of this release) on all 8 cores,
-while the layouts, the sign-off synthesis and the model BER runs kept the machine at a load average of about
-17, passed every target in 91.1 minutes: ``make coverage`` about 70 minutes on 6 shards (373 tests passed and 2
-expected failures), with lint, elab and formal beside it, then ``make mutants-ci`` (59 killed, 2 waived).
+Two clean-clone runs of this release were timed. Commit d26ee24 (an earlier RTL of this release) on all 8
+cores, while the layouts, the sign-off synthesis and the model BER runs kept the machine at a load average of
+about 17, passed every target in 91.1 minutes: ``make coverage`` about 70 minutes on 6 shards (373 tests passed
+and 2 expected failures), with lint, elab and formal beside it, then ``make mutants-ci`` (59 killed, 2 waived).
 Commit 0e5d14a (the same RTL with the new checks and tests) restricted to two cores with ``taskset -c 0,1 bash
 .ci/run``, while every other process was held on the other six cores at a load average of 9 to 18, passed
 every target in 89.8 minutes: 20 minutes of set-up, lint, elab and formal (11 of 11 proof files), ``make
@@ -302,8 +302,8 @@ Two items need no change. ccache could not be measured here, but mutant m028 (``
 49 files that Verilator writes for the top level, and a copy of the repository at another path gives the same 49
 files. So in CI a mutant row of the top level recompiles one file and links, and a build shared between rows
 would gain little more. The shard split needs no change, because the longest test
-(``artm_lock_from_random_start``) is 14 % of the test time and both shards of the last 2-core run took 41.6
-minutes.
+(``artm_lock_from_random_start``) was 14 % of the test time and both shards of the 2-core run of commit aed7b25
+took 41.6 minutes.
 
 Verilator's ``--public-flat-rw``, which the cocotb runner always passes, keeps every signal of the model visible
 and keeps Verilator from optimizing it away. A coverage build with only the signals of ``cw_demod`` itself public
@@ -1256,9 +1256,10 @@ unit in ``dv/mutants/units_ci.txt``. Rows m002, m013 and m015 left earlier becau
 33 moved rows and the 8 new ones ran with ``scripts/run_mutants.sh`` and their ids, in three runs on four cores (the seven
 ``test_detector`` rows and m068 on their own): 39 were killed, m035 and m053 survived as waived, and m065 did
 not build. Every new row was killed by the test it names. The 20 rows whose lines did not move were not run
-again, and neither was a whole ``make mutants-ci`` of this table. Row m035 later moved up one line, when the
-tail term of the decision unit joined the ARTM decision block, and both waiver proofs
-(``cw_branch_metric_decision.sby`` and ``cw_branch_metric_m053.sby``) passed again on that RTL (commit d26ee24).
+in those runs, and the ``make mutants-ci`` of commit 2e6bda0 ("CI time") later ran every row of the table.
+Row m035 later moved up one line, when the tail term of the decision unit joined the ARTM decision block, and
+both waiver proofs (``cw_branch_metric_decision.sby`` and ``cw_branch_metric_m053.sby``) passed again on that
+RTL (commit d26ee24).
 
 .. list-table:: New rows
    :header-rows: 1
