@@ -108,7 +108,7 @@ Missed targets
   ``cw_freq_disc.sv`` times four) left because the ARTM estimate rewrote its line, and row m065 because it did
   not build.
   After the ARTM acquisition the 41 moved or new rows were run on their own (39 killed, m035 and m053 waived),
-  but the 20 rows whose lines did not move and a whole ``make mutants-ci`` were not run again.
+  and the ``make mutants-ci`` of commit 2e6bda0 then ran every row of the table (see the README).
 * No row of the mutant table lies on the lines that the ARTM acquisition added except m060. A trial draw on
   those lines (``scripts/draw_mutants.sh --since``) was run in a working copy before it was committed, so it is
   not in the table: 12 of its 19 rows were killed, 4 did not build, and the reset values of ``timing_hold_q``
@@ -290,9 +290,9 @@ Weaknesses
   the traced path (probed in the model, it had the wrong sign at 2 %) measures the residual, and a two-gear FLL
   (gain divided by 8 for the second half of FREQ_ACQ, probed in the model) locked none of 16 starts. Figures
   from probes of the bit-exact model at 12 dB and 8 samples per symbol.
-  The fourth-power estimator of :doc:`numerics` ("ARTM frequency and parity estimator") does no better than a
-  guess on the model's records, and a serial search over carrier bins 0.4 % apart found a true lock in 4 of 16
-  starts within 3,000 symbols (:doc:`verification`, "ARTM frequency and parity estimator").
+  The fourth-power estimator of an earlier specification does no better than a guess on the model's records,
+  and a serial search over carrier bins 0.4 % apart found a true lock in 4 of 16 starts within 3,000 symbols
+  (:doc:`verification`, "Superseded ARTM frequency and parity estimator").
 * The ARTM timing error of a clean signal is linear only within +-0.15 symbol and has a second stable point
   near 0.42 symbol, and on the wrong parity it has a bias that drags the symbol timing by 0.3 to 0.4 symbol
   during the first dwell, so the retry on the right parity can start from a bad timing. With the new lock
@@ -388,9 +388,8 @@ Weaknesses
   ``always_comb`` block and a function called only from continuous assignments at their first evaluation only,
   so since counting starts at the end of the first reset they read zero although they run, and ``make
   coverage`` lists them as misses (:doc:`verification`, "Coverage"). It cannot count an arm of a function
-  whose only statement is a ``return`` at all. Those arms (74 lines and 9 branches in the last whole run, on
-  commit 1cd3137, before the 16 arms of the ARTM tail table) are left out of the figures and read from cover
-  properties in ``rtl/sva/cw_*_cover.sv``.
+  whose only statement is a ``return`` at all. Those arms (counted in the coverage row of the README) are left
+  out of the figures and read from cover properties in ``rtl/sva/cw_*_cover.sv``.
 * The cover properties of the return-only arms repeat the arguments of each call site in the ``bind`` of their
   cover module, because the units are edited elsewhere and their functions cannot be restructured here. A
   change of a call site that keeps the number of arms leaves the cover checking the old condition, and
