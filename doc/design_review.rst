@@ -87,14 +87,15 @@ First review
      - Measurement point fixed at 20 Mb/s and 80 Msample/s for both modes. SOQPSK is kept lean: short pulses,
        packed survivor words, a flop pulse cache with the coefficient macro idle, FLL and the full-rate AGC
        detector stopped in TRACK.
-     - Not yet covered. ``make power`` needs ARTM.
+     - ``make power`` on the one-channel netlist, SOQPSK-MIL at 20 Mb/s against ARTM (README, "Measured
+       results").
    * - R8
      - Both fakeram macros clocked on every edge cost more than an ARTM channel's datapath and break the 3 %
        target for a disabled channel.
      - high
      - Each macro is clocked through its own gate inside ``cw_sram_1p``, enabled only on access cycles.
      - The gated-clock assertions of the ``cw_sram_1p`` checker in every test that uses a RAM, and the
-       ``cw_sram_1p`` proof. The power figure is not yet measured.
+       ``cw_sram_1p`` proof. ``make power`` measures the disabled channel (README, "Measured results").
    * - R9
      - The FIFO holds b0 to b63, the sink stalls and b64 to b99 are dropped. A flag on the next bit delivered
        marks b0, not b100. A counter clear in the same cycle as a drop double-counts.
@@ -117,9 +118,8 @@ First review
      - One channel is past 40,000 cells, and four channels would take hours and about 60 GB to route.
      - medium
      - Layout runs unit by unit from one configuration and SDC, and the full design is synthesized and timed.
-     - ``make synth`` of the full design (no negative slack before placement) and ``make pnr UNIT=cw_xxx`` with
-       ``make pnr-report``. Seven units meet every target, ``cw_survivor`` misses hold by 3.5 ps, and the others are not finished or missed
-       (:doc:`verification`, "Layout"), so ``make pnr`` is covered in part.
+     - ``make synth`` of the full design and ``make pnr UNIT=cw_xxx`` with ``make pnr-report``. The units laid
+       out so far and their results are in :doc:`verification` ("Layout"), so ``make pnr`` is covered in part.
 
 Second review
 -------------
@@ -227,8 +227,8 @@ channel. Both have a fix in the design now.
        ``test_branch_metric.py`` the loop input field, and ``test_loops.py`` the lock filter on it. At the top
        level ``test_cw_demod[artm_wrong_parity_start]`` starts on the wrong parity with no fade, flips once
        and locks on the right one with every bit identical to the model. ``[artm_lock_from_random_start]``
-       checks that no start locks on a false trellis, but fails on its lock time (:doc:`known_issues`). ``make lock-artm``
-       gives the lock metric levels and the lock rate over random starts.
+       checks that no start locks on a false trellis. ``make lock-artm`` gives the lock metric levels and the
+       lock rate over random starts.
 
 Review of the fourth-power frequency discriminator
 --------------------------------------------------
@@ -380,7 +380,7 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
      - Done. The stage has no multiplier, a CORDIC of 14 shift-add iterations and a few accumulators. Note that
        it runs in every state of an enabled SOQPSK epoch, because the state of a symbol is not known when its
        interpolants arrive, so it is not idle in TRACK.
-     - ``make power`` was not run.
+     - ``make power``, see D2.
    * - F10
      - Dwell budget. The stage runs in 300 of the 1,000 symbols of an attempt. Today's rates correspond to
        about 0.69 (SOQPSK-MIL) and 0.46 (SOQPSK-TG) per attempt if attempts are independent, and no miss in
@@ -763,7 +763,8 @@ and V4 is not in the RTL yet.
      - VERSION still read 0x00000100 although the map gained PHASE_SLOPE_LIMIT (0x090) and the sequencer
        changed.
      - low
-     - MINOR is 1 (0x00000101) in the RTL, the C header and :doc:`interface`.
+     - MINOR was raised to 1 (0x00000101) in the RTL, the C header and :doc:`interface`, and has been raised
+       again since.
      - ``test_top.py::test_cw_demod[block_reset_in_traffic]``, which reads VERSION against the header.
    * - V1
      - ARTM timing 0.7 symbol late: the estimator finds the 4/16 symbols on even tags, the timing loop then
