@@ -491,6 +491,15 @@ else is tested at the top level.
        I = -2048, so INPUT_SAT_COUNT and AGC_SAT_COUNT read 1 as in the model. A write of 0 to INPUT_SAT_COUNT
        leaves them at 0 and 1, with the clear and hold properties of every counter checked on its own counter.
      - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[count_clears_of_every_counter]``
+     - one SOQPSK-MIL channel whose lock-on threshold is 0 and lock-off threshold the maximum, so that every
+       PHASE_ACQ on the signal ends in TRACK and a loss of lock, and zeros after the signal run PHASE_ACQ out of
+       dwell. Beats at -2048 before the AGC has settled and after it give INPUT_SAT_COUNT 5, AGC_SAT_COUNT 3,
+       LOCK_LOSS_COUNT 13 and REACQ_COUNT 2 in the model. In HOLD the four counters are cleared one at a time
+       (AGC_SAT_COUNT, INPUT_SAT_COUNT, LOCK_LOSS_COUNT, REACQ_COUNT, with writes of 0, 0, 0xFFFFFFFF and
+       0x5A5A5A5A), and after each clear the others read their counts. With the generate-local clear of the
+       counter checker put back in a copy, ``g_count[2].CountClear`` fires at the clear of INPUT_SAT_COUNT
+     - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[irq_enable_and_summary]``
      - two SOQPSK-MIL channels locking with LOCK enabled in IRQ_ENABLE of channel 0 only. The edge at which
        ``irq`` rises is bounded by the STATUS reads around it, because no port shows the cycle of the lock
@@ -553,6 +562,36 @@ else is tested at the top level.
        50, 100 and 150 cycles after the write to RUN with the recommended PCM/FM settings in the shadows, and
        60 and 120 cycles after it with only TIMING_KP_ACQ changed (twice the gain). Every bit of each run against
        the model with the epoch at EPOCH_SYMBOL, so the records before it run with the SOQPSK-TG start set
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[early_artm_epoch_after_start]``
+     - the same start with the recommended ARTM settings at 4 samples per symbol as the new set, APPLY written
+       50 and 150 cycles after the write to RUN from a source without gaps (epoch at symbol 10), and right
+       after the write to RUN from a source with a gap of 100 cycles between samples (epoch at symbol 6). Every
+       bit against the model
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[early_epoch_slow_source]``
+     - the same start with APPLY written right after the write to RUN, for only TIMING_KP_ACQ changed from a
+       source without gaps and with gaps of 30 cycles, and for PCM/FM with gaps of 100 cycles. A slow source
+       brings symbol 0 to the sequencer after fewer strobes, so these epochs start at symbols 10, 7 and 6, and
+       the test fails when none starts before symbol 8. Every bit against the model
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[tg_coefficient_write_after_epoch_start]``
+     - SOQPSK-TG at 8 samples per symbol with the recommended settings. The first eight words of slot 3 (its
+       ``y0`` pulse) are rewritten with 3/4 of the taps that the RAM holds just after the write to RUN and then
+       after each of three non-flushing APPLYs of PHASE_KP_TRK, once PENDING reads 0. Every bit against the
+       model, in which each epoch has the RAM image of its start
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[window_at_limit_steady_source]``
+     - SOQPSK-MIL with the recommended settings and the early-late window from interpolant 15 with 19 taps
+       (ending at ``CW_TAP_WINDOW_MAX``), at 8 and then 4 samples per symbol, from a source that never pauses
+       into a sink that never stalls, 300 symbols at 15 dB, 0.4 % of the symbol rate and 50 ppm each. Every
+       sample is taken and every bit matches the model
+     - 
+   * - ``dv/tb/top/test_top.py::test_cw_demod[live_change_into_window_at_limit]``
+     - PCM/FM at 8 samples per symbol with its full windows (from interpolant 2 with 32 taps, ending at 34)
+       and a live APPLY into SOQPSK-MIL at 8 samples per symbol with the early-late window ending at 34, so that
+       the first events of the SOQPSK-MIL epoch come from PCM/FM records. Source and sink as above. Every
+       sample is taken and every bit matches the model with the epoch at EPOCH_SYMBOL
      - 
    * - ``dv/tb/top/test_top.py::test_cw_demod[artm_bit_identical_8_sps]``, ``[artm_bit_identical_4_sps]``
      - ARTM CPM at 10 Msym/s, 8 and 4 samples per symbol, 4,000 symbols, loops closed with a frozen FLL,

@@ -166,7 +166,7 @@ async def coefficient_write_after_epoch_start(dut):
 # An APPLY soon after the start: the records before the epoch keep the start set in every unit
 
 
-async def early_apply(env, start, changed, image, words, delay):
+async def early_apply(env, start, changed, image, words, delay, polls=400):
     """Starts the channel from OFF with start applied and changed in the shadows, writes APPLY delay cycles after
     the write to RUN, and compares every bit of the run with the model, the epoch at EPOCH_SYMBOL."""
     regs = env.regs
@@ -178,7 +178,7 @@ async def early_apply(env, start, changed, image, words, delay):
     power_edge = await env.set_power(regs.CW_POWER_RUN)
     await env.bench.until(power_edge + delay)
     await env.write("APPLY", regs.CW_APPLY_BUSY_MASK)
-    symbol = await env.wait_epoch_done(polls=400, spacing=50)
+    symbol = await env.wait_epoch_done(polls=polls, spacing=50)
     epoch = fixed_channel.Epoch(symbol, changed)
     outcome, result = await env.drain_and_compare(
         lambda accepted: fixed_channel.run_channel(accepted, start, image, epochs=[epoch]), after_edge=power_edge,
@@ -265,3 +265,183 @@ async def slip_into_window_at_limit(dut):
     outcome, _ = await env.drain_and_compare(
         lambda words: fixed_channel.run_channel(words, artm, image, epochs=[fixed_channel.Epoch(symbol, mil)]))
     log(dut, f"all {len(signal.words)} samples taken, {outcome.matched} bits identical")
+
+
+# Windows at CW_TAP_WINDOW_MAX from a source that never pauses into a sink that never stalls: SOQPSK-MIL at both
+# rates from a start, and a live change into it from PCM/FM at 8 samples per symbol, whose full windows end at
+# the limit too, so that the first events of the SOQPSK-MIL epoch wait on PCM/FM records
+
+
+def mil_at_window_limit(env, samples):
+    base = stimulus.channel_config(MODE_SOQPSK_MIL, samples)
+    start = 15
+    return base.copy(tap_count=[*base.tap_count[:3], env.regs.CW_TAP_WINDOW_MAX - start],
+                     tap_start=[*base.tap_start[:3], start])
+
+
+def window_end(config):
+    return max(start + count for start, count in zip(config.tap_start, config.tap_count) if count)
+
+
+@cocotb.test()
+@recorded
+async def window_at_limit_steady_source(dut):
+    env = TopEnv(dut, SEED, gap_max=0, stall_probability=0)
+    regs = env.regs
+    await env.start()
+    await env.load_coefficients(stimulus.coefficient_image())
+
+    for number, samples in enumerate((8, 4)):
+        config = mil_at_window_limit(env, samples)
+        assert window_end(config) == regs.CW_TAP_WINDOW_MAX
+        signal = stimulus.soqpsk_signal(300, SEED + number, ebn0_db=15, frequency_offset=0.004, rate_error_ppm=50,
+                                        samples_per_symbol=samples)
+        await env.set_power(regs.CW_POWER_OFF)
+        await env.program(config)
+        power_edge = await env.set_power(regs.CW_POWER_RUN)
+        await take_every_sample(env, signal.words)
+        outcome, _ = await env.drain_and_compare(lambda words: stimulus.model(words, config), after_edge=power_edge,
+                                                 label=f"{samples} samples per symbol: ")
+        log(dut, f"{samples} samples per symbol, early-late window ending at {window_end(config)}: all "
+                 f"{len(signal.words)} samples taken, {outcome.matched} bits identical")
+
+
+@cocotb.test()
+@recorded
+async def live_change_into_window_at_limit(dut):
+    env = TopEnv(dut, SEED, gap_max=0, stall_probability=0)
+    regs = env.regs
+    samples = 8
+    pcmfm = stimulus.pcmfm_config(samples_per_symbol=samples)
+    mil = mil_at_window_limit(env, samples)
+    image = stimulus.pcmfm_coefficient_image(short=False)
+    assert window_end(pcmfm) == regs.CW_TAP_WINDOW_MAX, f"PCM/FM windows end at {window_end(pcmfm)}"
+    impairments = dict(ebn0_db=15, frequency_offset=0.004, rate_error_ppm=50, samples_per_symbol=samples)
+    before = stimulus.pcmfm_signal(200, SEED, **impairments).words
+    after = stimulus.soqpsk_signal(300, SEED + 1, **impairments).words
+
+    await env.start(pcmfm, image)
+    env.source.send(before + after)
+    for register, value in regs.configuration_writes(mil):
+        await env.write(register, value)
+    await env.bench.wait_for(lambda: len(env.source.accepted) >= 196 * samples, 400_000, "196 PCM/FM symbols")
+    transfer = await env.apb.write(env.address("APPLY"), regs.CW_APPLY_BUSY_MASK)
+    assert not transfer.error, "APPLY refused SOQPSK-MIL with the early-late window ending at CW_TAP_WINDOW_MAX"
+    await wait_pending_low(env)
+    symbol = await env.read("EPOCH_SYMBOL")
+
+    await take_every_sample(env, [])
+    outcome, _ = await env.drain_and_compare(
+        lambda words: fixed_channel.run_channel(words, pcmfm, image, epochs=[fixed_channel.Epoch(symbol, mil)]))
+    log(dut, f"PCM/FM to SOQPSK-MIL at symbol {symbol}, all {len(before) + len(after)} samples taken, "
+             f"{outcome.matched} bits identical")
+
+
+# Coefficient writes after an epoch start in SOQPSK-TG, whose y0 pulse is slot 3. Every rewrite takes 3/4 of the
+# taps that the RAM holds, so each epoch has taps of its own.
+
+TG_Y0_WORD = 16 * 3
+
+
+async def scale_tg_y0(env, ram):
+    words = y0_words(ram[TG_Y0_WORD:], scaled=True)
+    await env.load_coefficients(words, first_word=TG_Y0_WORD)
+    return ram[:TG_Y0_WORD] + words + ram[TG_Y0_WORD + len(words):]
+
+
+@cocotb.test()
+@recorded
+async def tg_coefficient_write_after_epoch_start(dut):
+    env = TopEnv(dut, SEED)
+    regs = env.regs
+    samples = 8
+    config = stimulus.channel_config(MODE_SOQPSK_TG, samples)
+    image = list(stimulus.coefficient_image())
+    signal = stimulus.soqpsk_signal(900, SEED, mode=waveforms.SOQPSK_TG, ebn0_db=20, frequency_offset=0.001,
+                                    samples_per_symbol=samples)
+    await env.start()
+    await env.load_coefficients(image)
+    await env.program(config)
+
+    # Start epoch, rewritten after the core left reset and before the input
+    power_edge = await env.set_power(regs.CW_POWER_RUN)
+    await env.bench.until(power_edge + 4)
+    ram = await scale_tg_y0(env, image)
+    env.source.send(signal.words)
+    await env.bench.wait_for(lambda: len(env.sink.beats) > 100, 200_000, "100 bits")
+
+    epochs = []
+    current = config
+    for index in range(3):
+        step = 1 if index % 2 == 0 else -1
+        changed = current.copy(phase_kp_trk_mant=current.phase_kp_trk_mant + step)
+        await env.write("PHASE_KP_TRK", gain_word(env, changed.phase_kp_trk_mant, changed.phase_kp_trk_shift))
+        await env.write("APPLY", regs.CW_APPLY_BUSY_MASK)
+        await wait_pending_low(env)
+        symbol = await env.read("EPOCH_SYMBOL")
+        epochs.append(fixed_channel.Epoch(symbol, changed, ram))
+        ram = await scale_tg_y0(env, ram)
+        await wait_busy_low(env)
+        current = changed
+
+    taken = len(env.source.accepted)
+    await env.bench.wait_for(lambda: len(env.source.accepted) >= taken + 80 * samples, 200_000, "80 symbols")
+    env.source.words.clear()
+    outcome, _ = await env.drain_and_compare(
+        lambda words: fixed_channel.run_channel(words, config, image, epochs=epochs))
+    log(dut, f"SOQPSK-TG epochs at symbols {[epoch.symbol for epoch in epochs]}, slot 3 taken to 3/4 after the "
+             f"start and after each epoch start, {outcome.matched} bits identical")
+
+
+# Early epochs after a start from SOQPSK-TG: ARTM as the new set, and epochs before symbol 8, which a slow source
+# gives because symbol 0 then reaches the sequencer after fewer strobes
+
+
+def tg_then(name, seed, lead, symbols):
+    impairments = dict(ebn0_db=20, frequency_offset=0.001)
+    words = stimulus.soqpsk_signal(lead, seed, mode=waveforms.SOQPSK_TG, **impairments).words
+    if name == "ARTM":
+        return words + stimulus.artm_signal(symbols, seed + 1, 4, **impairments).words
+    if name == "PCM/FM":
+        return words + stimulus.pcmfm_signal(symbols, seed + 1, **impairments).words
+    return words + stimulus.soqpsk_signal(symbols, seed + 1, mode=waveforms.SOQPSK_TG, **impairments).words
+
+
+async def early_attempts(env, start, attempts):
+    image = every_mode_image()
+    await env.load_coefficients(image)
+    symbols = []
+    for number, (name, changed, gap, delay) in enumerate(attempts):
+        # A slow run is kept short, and it still ends well after the hand-out of its epoch symbol
+        env.source.gap_min = env.source.gap_max = gap
+        words = tg_then(name, SEED + 10 * number, *((20, 60) if gap else (60, 100)))
+        symbol, outcome, result = await early_apply(env, start, changed, image, words, delay, polls=2000)
+        before = sum(1 for bit in result.bits if bit.symbol < symbol)
+        log(env.dut, f"{name}: gap {gap}, APPLY {delay} cycles after the write to RUN, epoch at symbol {symbol}, "
+                     f"{outcome.matched} bits identical, {before} of them SOQPSK-TG bits before the epoch")
+        symbols.append(symbol)
+    return symbols
+
+
+@cocotb.test()
+@recorded
+async def early_artm_epoch_after_start(dut):
+    env = TopEnv(dut, SEED, gap_max=0)
+    tg = stimulus.channel_config(MODE_SOQPSK_TG, 4)
+    artm = stimulus.artm_config(4)
+    await env.start()
+    await early_attempts(env, tg, [("ARTM", artm, 0, 50), ("ARTM", artm, 0, 150), ("ARTM", artm, 100, 0)])
+
+
+@cocotb.test()
+@recorded
+async def early_epoch_slow_source(dut):
+    env = TopEnv(dut, SEED, gap_max=0)
+    tg = stimulus.channel_config(MODE_SOQPSK_TG, 4)
+    faster = tg.copy(timing_kp_acq_shift=tg.timing_kp_acq_shift - 1)
+    pcmfm = stimulus.pcmfm_config(samples_per_symbol=4)
+    attempts = [("timing gain", faster, 0, 0), ("timing gain", faster, 30, 0), ("PCM/FM", pcmfm, 100, 0)]
+    await env.start()
+    symbols = await early_attempts(env, tg, attempts)
+    # Coverage of the case, not an expected value: the slow runs must give epochs before symbol 8
+    assert min(symbols) < 8, f"epochs at symbols {symbols}, none before symbol 8"

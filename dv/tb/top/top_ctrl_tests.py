@@ -7,6 +7,7 @@ import scoreboard
 import stimulus
 from cwmodel import fixed_channel, fixed_common, fixed_settings
 from env import TopEnv, recorded
+from top_power_state_tests import hold_until_stopped
 
 SEED = int(os.environ.get("CW_TEST_SEED", "1"))
 STOPPED_CYCLES = 20_000
@@ -133,6 +134,48 @@ async def count_clear_beside_other_counts(dut):
     seen = {name: await env.read(name) for name in counts}
     log(dut, f"INPUT_SAT_COUNT cleared at edge {clear.completion_edge}, counters read {seen}")
     assert seen == counts, f"counters read {seen} after the clear of INPUT_SAT_COUNT, expected {counts}"
+
+
+# Counts of every counter at once: three beats at -2048 at the AGC's unity start gain and two more once the AGC has
+# settled below unity give INPUT_SAT_COUNT 5 and AGC_SAT_COUNT 3. With a lock-on threshold of 0 and the lock-off
+# threshold at its maximum, each PHASE_ACQ on the signal goes to TRACK and loses the lock at once, and the zeros
+# after the signal keep the lock metric at 0 until PHASE_ACQ runs out of dwell.
+COUNTERS = ("INPUT_SAT_COUNT", "AGC_SAT_COUNT", "LOCK_LOSS_COUNT", "REACQ_COUNT")
+COUNTER_CLEARS = (("AGC_SAT_COUNT", 0), ("INPUT_SAT_COUNT", 0), ("LOCK_LOSS_COUNT", 0xFFFFFFFF),
+                  ("REACQ_COUNT", 0x5A5A5A5A))
+
+
+@cocotb.test()
+@recorded
+async def count_clears_of_every_counter(dut):
+    """Each counter cleared on its own while the others hold counts, so that every clear property checks the
+    clear of its own counter. INPUT_SAT_COUNT is cleared after AGC_SAT_COUNT, with LOCK_LOSS_COUNT and
+    REACQ_COUNT still counting, so a property of those two that took the clear of INPUT_SAT_COUNT would fire."""
+    env = TopEnv(dut, SEED)
+    config = stimulus.channel_config().copy(
+        agc_gain_init=env.regs.CW_AGC_GAIN_INIT_RESET, freq_dwell=8, phase_dwell=40, freq_aid_dwell=0,
+        phase_slope_limit=0, lock_on_threshold=0, lock_off_threshold=(1 << 20) - 1)
+    full_scale = fixed_common.pack_axis_word(-2048, 0)
+    signal = stimulus.soqpsk_signal(120, SEED, ebn0_db=20, frequency_offset=0.001)
+    words = [full_scale] * 3 + signal.words + [full_scale] * 2 + [fixed_common.pack_axis_word(0, 0)] * 600
+    result = stimulus.model(words, config)
+    counts = dict(zip(COUNTERS, (result.input_saturations, result.agc_saturations, result.lock_losses,
+                                 result.reacquisitions)))
+    assert all(counts.values()) and len(set(counts.values())) == len(counts), f"the model counts {counts}"
+
+    await env.start(config, stimulus.coefficient_image())
+    outcome, _ = await env.drain_and_compare(result, words)
+    await hold_until_stopped(env)
+    seen = {name: await env.read(name) for name in COUNTERS}
+    assert seen == counts, f"counters read {seen} in HOLD after the input, the model counts {counts}"
+
+    for name, value in COUNTER_CLEARS:
+        clear = await env.write(name, value)
+        counts[name] = 0
+        seen = {counter: await env.read(counter) for counter in COUNTERS}
+        assert seen == counts, f"counters read {seen} after a write of {value:#x} to {name} at edge " \
+                               f"{clear.completion_edge}, expected {counts}"
+    log(dut, f"{outcome.matched} bits identical, each counter cleared alone with the others holding their counts")
 
 
 @cocotb.test()
