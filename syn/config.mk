@@ -85,11 +85,18 @@ export PRE_CTS_TCL = $(CW_ROOT)/scripts/pnr_buffer_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(CW_ROOT)/scripts/pnr_buffer_limit.tcl
 endif
 
+# The PCM/FM preparation and the decision unit of the branch metric have more ports than the edge of a core at
+# 40 % leaves pin sites for (2,176 and 2,552 pins), so their cores are sized for the pins.
+#
 # The two flops of the reset synchronizer get a fixed core of 8.64 um square (32 rows), because a core sized
 # by utilization is narrower than a row with its tap cells and leaves detailed placement no legal site
 ifeq ($(DESIGN_NAME),cw_reset_sync)
 export DIE_AREA = 0 0 10.8 10.8
 export CORE_AREA = 1.08 1.08 9.72 9.72
+else ifeq ($(DESIGN_NAME),cw_branch_metric_pcmfm)
+export CORE_UTILIZATION ?= 35
+else ifeq ($(DESIGN_NAME),cw_branch_metric_decision)
+export CORE_UTILIZATION ?= 20
 else
 export CORE_UTILIZATION ?= 40
 endif
