@@ -90,7 +90,7 @@ one-channel synthesis of `make gls`.
 
 | unit | cells | laid out at | why |
 |---|---|---|---|
-| `cw_ctrl` | 16,477 a channel of registers, so about 66,000 with four | `NUM_CHANNELS=1` | past 40,000 cells. One channel keeps every register, the APB path and the interrupt logic |
+| `cw_ctrl` | 16,477 a channel of registers, 63,860 with four (`cw_ctrl` alone on the RTL of commit d26ee24, `doc/verification.rst`, "Synthesis") | `NUM_CHANNELS=1` | past 40,000 cells. One channel keeps every register, the APB path and the interrupt logic |
 | `cw_branch_metric` | about 122,000 | as its sub-modules | past 40,000 cells, and no parameter makes it smaller, so each sub-module is laid out alone (not yet done) |
 | every other unit of `cw_channel`, and `cw_reset_sync` (the only logic of `cw_demod` of its own) | 39,324 or fewer | full size | |
 
@@ -116,7 +116,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Loop-delay margin at 80 Msample/s: the loop event in the meter's queue 12 cycles before its sample can go | 99 % of the symbols in every mode | met by SOQPSK-MIL and PCM/FM at 4 and 8 samples per symbol, ARTM at 8, and SOQPSK-TG at 4 with the short windows now that its loop delay is 10 symbols (100 % of 798 events, least 26 cycles) | `make test` (the six `margin_` tests, e.g. `test_cw_demod[margin_soqpsk_tg_4_sps]`) |
 | Path-metric spread, ARTM with records at full scale | below 2^21 | 179,191 in the model (8.5 % of 2^21), the RTL's assertion quiet | `make test` (`[artm_metric_spread_strong_input]`) |
 | Lock at 12 dB, random phase and timing, 4 samples per symbol, bits against the model, four starts per mode in SOQPSK-MIL and SOQPSK-TG: +2 % carrier offset with +100 ppm, -2 % with -100 ppm, +2 % with -100 ppm and -2 % with +100 ppm | within 3,000 symbols | all eight within 3,000 symbols, every bit identical to the model (SOQPSK-MIL locks at symbols 773, 757, 700 and 764 in that order) | `make test` (`test_cw_demod[lock_from_random_start]`, `[tg_lock_from_random_start]`) |
-| The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols in every start | true locks with the recommended settings (symbol-domain carrier phase, slope rule, frequency discriminator, four-state trellis, timing limit): SOQPSK-MIL 200 of 200 (median 764, worst 1,020 symbols), SOQPSK-TG 200 of 200 (median 830, worst 1,830) with its tracking phase gain of 0.01, the acquisition integrator at `Kp / 50` and the slope limit of 0.05 % (the SOQPSK-TG part run alone, `python -m cwmodel.acquisition --mode soqpsk_tg --processes 3`) | `make acquisition` |
+| The same over 200 random starts per mode in the model, at 4 and 8 samples per symbol | within 3,000 symbols in every start | true locks with the recommended settings (symbol-domain carrier phase, slope rule, frequency discriminator, four-state trellis, timing limit): SOQPSK-MIL 200 of 200 (median 764, worst 1,700 symbols), SOQPSK-TG 200 of 200 (median 830, worst 1,830) with its tracking phase gain of 0.01, the acquisition integrator at `Kp / 50` and the slope limit of 0.05 % (the SOQPSK-TG part run alone, `python -m cwmodel.acquisition --mode soqpsk_tg --processes 3`) | `make acquisition` |
 | Phase-loop pull-in with the FLL and the discriminator off, SOQPSK-MIL and PCM/FM from +2 % and -2 % at 12 dB, bits against the model | lock within 3,000 symbols | all four runs lock | `make test` (`test_cw_demod[mil_pull_in_without_fll]`, `[pcmfm_pull_in_without_fll]`) |
 | SOQPSK lock held at the Eb/N0 of BER 1e-4 (9.0 dB SOQPSK-MIL, 9.4 dB SOQPSK-TG), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | locked at 4 and 8 samples per symbol in both modes, 0 lock losses in each run (first locks at symbols 700 and 783 for SOQPSK-MIL, 1,865 and 1,150 for SOQPSK-TG, least lock metric 0.63 and 0.60, and 0.60 and 0.60, against a lock-off threshold of 0.5, largest timing integrator 251 and 221 ppm), on the model of commit d7be0e2 with the final sequencer rule, the discriminator gating and the SOQPSK-TG delay of 10, and for SOQPSK-TG again with its tracking gain of 0.01 (`python -m cwmodel.acquisition --mode soqpsk_tg --hold 100000 --processes 2`) | `make acquisition ACQUISITION_FLAGS="--hold 100000"` |
 | PCM/FM and ARTM lock held at the Eb/N0 of BER 1e-4 (7.5 dB PCM/FM, 10.0 dB ARTM), recommended settings, model | acquire and hold, no lock loss over 100,000 symbols | PCM/FM acquired and held at 4 and 8 samples per symbol, 0 lock losses (least lock metric 0.57 against 0.4). ARTM with the new acquisition, from a random start at +2 % at 10 dB: held for 100,000 symbols with 0 lock losses at 8 and 4 samples per symbol (least lock metric 0.76 and 0.75 against 0.45, BER after lock 6.4e-5 and 6.3e-5), first locked only at symbols 5,485 (after a reacquisition) and 4,479, since acquisition at 10 dB takes longer than at 12 dB (`python -m cwmodel.lock_sweep --hold 100000 --first-seed 1000`). ARTM with the former acquisition, started on the right parity and timing with the FLL frozen and a carrier offset of 0.1 % that the phase loop pulls in, held its lock at 4 and 8 samples per symbol in three draws of data and noise, and also without an offset and at 0.2 %, 0 lock losses in 10 runs (least lock metric 0.44 against a lock-off threshold of 0.38), with the ARTM tracking gain of 0.02 at a damping of 1 and the ARTM lock filter twice as long in LOCKED (model at 7015224). The former settings lost the lock on dips of the lock metric in two of three draws without an offset | `python -m cwmodel.acquisition --mode pcm_fm --hold 100000`, `python -m cwmodel.lock_sweep --hold 100000 --first-seed 1000` (new ARTM acquisition), the former one with `--former` (also with `--first-seed 1001`, `--first-seed 1002`, `--offset 0`, `--offset 0.2 --first-seed 1001`) |
