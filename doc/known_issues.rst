@@ -93,27 +93,6 @@ Missed targets
   (``taskset -c 0,1``), with the other six cores busy, passed in 89.8 minutes: 20 minutes of set-up, lint, elab and
   formal, 48 of ``make coverage`` and 22 of ``make mutants-ci``. The tests added since take about 220 s of test time
   in ``dv/test_times.tsv``. No run on an idle two-core machine was made (:doc:`verification`, "CI time").
-* Every mutant row killed. Row m035 (``cw_branch_metric_decision.sv``, the owner check on the multiplier
-  results) survives its test because it is equivalent. With the mutant, the correlation and timing registers
-  of the loop inputs also take results of the preparation, but never between the two results of a decision
-  and the loop input formed from them. ``dv/formal/cw_branch_metric_decision.sby`` proves this by k-induction
-  (``make formal``), with SymbiYosys rather than eqy or mcy, so the row is waived in
-  ``dv/mutants/waivers.tsv``, the first of the two waivers allowed. Row m053 (``cw_branch_metric.sv``, the reset
-  value of ``epoch_q``) is the second. ``configured_q`` forces the first record after a reset to write
-  ``epoch_q`` before ``adopt`` reads it, and ``dv/formal/cw_branch_metric_m053.sby`` proves by k-induction that
-  ``adopt`` is the same with the mutant. Both harnesses model the mutated register beside the unit rather
-  than compile a mutated copy. Rows m013 and m015 left the table because
-  their lines of the former ``cw_branch_metric.sv`` are gone. Row m002 (the warm-up compare of the ingress
-  meter) left it too, because the loop delay now depends on the mode and that line is gone. Row m042 (the turn of
-  ``cw_freq_disc.sv`` times four) left because the ARTM estimate rewrote its line, and row m065 because it did
-  not build.
-  After the ARTM acquisition the 41 moved or new rows were run on their own (39 killed, m035 and m053 waived),
-  and the ``make mutants-ci`` of commit 2e6bda0 then ran every row of the table (see the README).
-* No row of the mutant table lies on the lines that the ARTM acquisition added except m060. A trial draw on
-  those lines (``scripts/draw_mutants.sh --since``) was run in a working copy before it was committed, so it is
-  not in the table: 12 of its 19 rows were killed, 4 did not build, and the reset values of ``timing_hold_q``
-  and ``psp_q`` (``cw_sync_loops.sv``) and ``acq_enable_q`` (``cw_acs.sv``) survived, equivalent by reading but
-  not proved, with no waiver left (:doc:`verification`, "Mutants").
 
 Features not built
 ------------------
@@ -240,7 +219,7 @@ Weaknesses
   at the Eb/N0 of BER 1e-4. The SOQPSK-TG ``lock_on_threshold`` of 0.6 is only 0.04 above the unlocked peak
   and 0.09 below the held lock, and its ``lock_off_threshold`` of 0.5 lies below the unlocked peak. The
   SOQPSK-MIL ``lock_on_threshold`` of 0.55 is 0.03 above its unlocked peak, and its ``lock_off_threshold`` of
-  0.5 only 0.07 below the least metric of the hold runs at 9.0 dB (0.57), measured on one draw of noise.
+  0.5 only 0.10 below the least metric of the hold runs at 9.0 dB (0.60), measured on one draw of noise.
 * The lock and residual figures of the frequency discriminator were measured before the stage was gated by
   the FLL run flag. Each FREQ_ACQ now starts about ``L + 1`` symbols late on the stage and gives two more
   symbols of ``D = 0`` after the clear, so the figures of ``make acquisition`` may move slightly. They have not
@@ -358,10 +337,12 @@ Weaknesses
   offset, so acquisition at 7.5 dB from an offset rests on the two hold starts alone. The PCM/FM channel run of ``make ber`` from LOCKED with the
   recommended tracking phase gain of 0.02 was made on 2.0e5 bits a point only (-0.06 dB with the phase step and
   again with the carrier phase, against -0.14 dB with the former gain on 1.0e6).
-* Not every run of ``make ber`` was repeated on the model with the symbol-domain carrier phase (commit
-  d7be0e2) at its full count. The PCM/FM channel in tracking ran on 2.0e5 bits a point and ARTM at 4 samples per
-  symbol on 3.0e5, the SOQPSK-MIL run from acquisition on 5.0e5. The SOQPSK-MIL run at 5.3 samples per symbol
-  and the detector-level ``fixed_pcmfm`` and ``fixed_artm`` runs were not repeated on that commit.
+* Not every run of ``make ber`` was repeated at its full count on the model with the symbol-domain carrier phase
+  (commit d7be0e2 and later). The PCM/FM channel in tracking ran on 2.0e5 bits a point, and the ARTM run from
+  acquisition at 4 samples per symbol on 6.0e5 (see "Missed targets"). The SOQPSK-MIL run from acquisition and
+  the ARTM run in tracking at 4 samples per symbol have since run on 1.0e6 bits a point. The SOQPSK-MIL run at
+  5.3 samples per symbol and the detector-level ``fixed_pcmfm`` and ``fixed_artm`` runs were not repeated on
+  that model.
 * The pull-in ranges that chose the acquisition phase gains rest on four starts an offset (six for the ARTM
   check of the integrator gain), so each range is good to one step of its grid only. PHASE_SLOPE_LIMIT was set
   to 0.1 % of the symbol rate by the rule of :doc:`numerics` and not swept, except that 0.05 % was tried with the
@@ -398,6 +379,26 @@ Weaknesses
   of the bias in ``cw_branch_metric_lane.sv`` and the ``default`` of ``filter_used`` in ``cw_mf_bank.sv`` can
   only be reached with a mode above 3, which the registers refuse. They were reached in simulation only from
   the random start values and are reported as misses.
+* The mutant target is met with both of the waivers it allows. Row m035 (``cw_branch_metric_decision.sv``, the
+  owner check on the multiplier results) survives its test because it is equivalent. With the mutant, the
+  correlation and timing registers of the loop inputs also take results of the preparation, but never between the
+  two results of a decision and the loop input formed from them. ``dv/formal/cw_branch_metric_decision.sby``
+  proves this by k-induction (``make formal``), with SymbiYosys rather than eqy or mcy, so the row is waived in
+  ``dv/mutants/waivers.tsv``, the first of the two waivers allowed. Row m053 (``cw_branch_metric.sv``, the reset
+  value of ``epoch_q``) is the second. ``configured_q`` forces the first record after a reset to write ``epoch_q``
+  before ``adopt`` reads it, and ``dv/formal/cw_branch_metric_m053.sby`` proves by k-induction that ``adopt`` is
+  the same with the mutant. Both harnesses model the mutated register beside the unit rather than compile a
+  mutated copy. Rows m013 and m015 left the table because their lines of the former ``cw_branch_metric.sv`` are
+  gone. Row m002 (the warm-up compare of the ingress meter) left it too, because the loop delay now depends on the
+  mode and that line is gone. Row m042 (the turn of ``cw_freq_disc.sv`` times four) left because the ARTM estimate
+  rewrote its line, and row m065 because it did not build. After the ARTM acquisition the 41 moved or new rows
+  were run on their own (39 killed, m035 and m053 waived), and the ``make mutants-ci`` of commit 2e6bda0 then ran
+  every row of the table, with 59 killed and these two waived (see the README).
+* No row of the mutant table lies on the lines that the ARTM acquisition added except m060. A trial draw on
+  those lines (``scripts/draw_mutants.sh --since``) was run in a working copy before it was committed, so it is
+  not in the table: 12 of its 19 rows were killed, 4 did not build, and the reset values of ``timing_hold_q``
+  and ``psp_q`` (``cw_sync_loops.sv``) and ``acq_enable_q`` (``cw_acs.sv``) survived, equivalent by reading but
+  not proved, with no waiver left (:doc:`verification`, "Mutants").
 * The mutant table was drawn once before any run but first committed after the first run, during which five
   rows were pointed at a narrower test and one row that did not build was replaced.
 * A flush still holds the ACS in two cases. A second flush waits until the trellis closed by the first one is
@@ -431,6 +432,11 @@ Weaknesses
   ``cw_coef_ram`` (``port_active``), so a reset close to a rising edge reaches the enable of that clock gate
   inside its setup window, and the gated clock can give a short pulse. At worst that pulse repeats an access with
   the address and data it holds, the same outcome as above.
+* The flops of ``cw_survivor`` that drive its RAM macro (``write_pending_q``, ``write_address_q`` and the
+  traceback read flops) clear asynchronously on the core reset. They drive the chip select, write enable, address
+  and clock-gate enable of the macro, so a core reset close to a clock edge can give the macro a write at a
+  changed address or a short clock pulse. No value that the specification defines changes, because after any core
+  reset the survivor memory restarts at word 0 and reads only words written since.
 * Some checks of the mends of this release re-read the logic they check. ``NoEpochBeforeStartSet`` of the
   channel checker reads ``start_set_adopted_q``, the flop that gates the take, so it cannot catch a unit that
   adopts the start set after the sequencer. ``CopyOnlyWhenLoaded``, ``NewEpochWaitsForCopy`` and
