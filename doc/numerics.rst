@@ -859,9 +859,11 @@ retry, reacquisition and loss rules are those of the table above, so a false loc
 At Eb/N0 = 12 dB, with the FLL and the timing loop frozen, ``M`` settles at 0.66 of the decided correlation
 amplitude on the right parity and timing, at 0.33 on the wrong parity and at 0.31 with the timing 0.3 symbol
 off (``make lock-artm``, its last lines, with the symbol-domain carrier phase, where the phase step in the NCO
-gave 0.66, 0.35 and 0.29), while ``|C_i| - |C_q|`` gave 0.50 to 0.53 on all three. So software
-writes ``lock_on_threshold`` at 0.5 and ``lock_off_threshold`` at 0.38 of that amplitude. The SOQPSK and PCM/FM
-lock metrics are unchanged.
+gave 0.66, 0.35 and 0.29), while ``|C_i| - |C_q|`` gave 0.50 to 0.53 on all three. So the former acquisition
+(``artm_acq_enable = 0``) writes ``lock_on_threshold`` at 0.5 and ``lock_off_threshold`` at 0.38 of that
+amplitude. With the ARTM acquisition, ``M`` at symbol 350 of a cell reads 0.85 +- 0.08 on the right timing and
+parity and 0.59 +- 0.05 on the wrong parity (:doc:`verification`, "ARTM acquisition in the model"), so the
+recommended settings write 0.72 and 0.45 (:doc:`interface`). The SOQPSK and PCM/FM lock metrics are unchanged.
 
 In LOCKED the ARTM lock filters run at half the bandwidth, with ``lock_shift + 1``. ``d*`` depends on the data
 as well as on the noise, and a held lock at 10 dB (the Eb/N0 of BER 1e-4) has stretches of a few hundred
@@ -1260,12 +1262,13 @@ ARTM needs a smaller limit. Its trellis absorbs the carrier in steps of ``pi/8``
 near ``+-pi/16`` and the tracking lock-in range is about ``Kp / 32``, or 0.0625 % of the symbol rate at the
 ARTM tracking gain of 0.02. A limit of 0.1 % would leave a steady tracking error of about 18 degrees, beyond
 the +-11.25 degrees that the trellis tolerates. An ARTM limit must therefore stay at or below half the lock-in
-range, 85,899,346 (0.031 % over 64 symbols). The recommended ARTM settings of :doc:`interface` leave the rule
-off, because the noisy ARTM window sum held right-parity locks back at 0.016 % and at 0.06 %.
+range, 85,899,346 (0.031 % over 64 symbols). The settings of :doc:`interface` for the former ARTM acquisition
+leave the rule off, because the noisy ARTM window sum held right-parity locks back at 0.016 % and at 0.06 %. With
+the ARTM acquisition the limit applies to the fine-phase steps instead (see "ARTM cells").
 
 **Lock-off threshold.** In the false lock above ``M`` stays between 0.3 and 0.5 for SOQPSK-MIL and somewhat
 higher for SOQPSK-TG, while a true lock at 12 dB sits near 0.75 and a held lock at the Eb/N0 of BER 1e-4 did
-did not go below 0.57 in the hold runs of :doc:`verification` with the frequency discriminator. So we set
+not go below 0.60 in the hold runs of :doc:`verification` with the frequency discriminator. So we set
 ``lock_off_threshold`` to 0.5 in both modes. A false lock then falls back to FREQ_ACQ during TRACK or soon
 after, and the next attempt usually finds the true lock. With the discriminator, SOQPSK-MIL can reach
 LOCKED while the carrier is still 0.1 % to 0.4 % off, and ``M`` then sits between 0.43 and 0.55. With a
@@ -1278,7 +1281,7 @@ timing loop from ``I_timing = 0``, because a reacquisition and a loss of lock cl
 belongs to the fast-clock false lock and never to a true lock. TRACK and LOCKED therefore end in a loss of lock
 once ``|I_timing|`` passes ``timing_limit`` (see "Acquisition sequencer"). In the hold runs of
 :doc:`verification` (100,000 symbols at the Eb/N0 of BER 1e-4) the largest ``|I_timing|`` in LOCKED was
-261 ppm of ``counter_step`` for SOQPSK-MIL and 222 ppm for SOQPSK-TG. Note that SOQPSK-MIL at 9.0 dB tracks the
+251 ppm of ``counter_step`` for SOQPSK-MIL and 221 ppm for SOQPSK-TG. Note that SOQPSK-MIL at 9.0 dB tracks the
 +100 ppm source at about +180 ppm, so its jitter rides on a bias of 80 ppm. At 12 dB, over the 200 starts of
 ``make acquisition`` with the limit off, the attempts that ended in a true lock stayed below 252 ppm
 (SOQPSK-MIL) and 201 ppm (SOQPSK-TG) in TRACK and LOCKED, while the false locks reached up to 470 ppm and
@@ -1376,7 +1379,7 @@ halfway, and keep the lock-off threshold at 0.4, above the unlocked peaks, so a 
 FREQ_ACQ. With the lower threshold TRACK can begin while the phase integrator is still pulling in, and at the
 former tracking gain of 0.01 the phase then slipped and ``M`` fell through 0.4. The tracking phase loop therefore
 runs at 0.02 as in SOQPSK. The lock filter is lengthened to 256 symbols (``lock_shift`` 8), which halves the
-variance of ``M``. In the hold runs of :doc:`verification` the least ``M`` in LOCKED was 0.53, where the former
+variance of ``M``. In the hold runs of :doc:`verification` the least ``M`` in LOCKED was 0.57, where the former
 settings had reached 0.44 within 30,000 symbols at 8 samples per symbol. Over the first 12 frames of ``python -m
 cwmodel.ber_fixed --mode pcm_fm --acquire --ebn0 7.5``, traced by a probe script, the channel counted:
 
