@@ -162,11 +162,11 @@ report included. ``make mutants-ci`` now runs one row per core, so on 8 cores it
 quarter of its former 15 minutes plus its longest row, and on 2 cores about as long as before. That puts
 ``.ci/run`` near 20 minutes on 8 cores and 50 to 55 minutes on 2. These were estimates.
 
-``bash .ci/run`` on a clean clone of the release candidate, with 8 cores and a full-design synthesis running
+``bash .ci/run`` on a clean clone of a candidate before commit 649d73a, with 8 cores and a full-design synthesis
 beside it, took 955 s (about 16 minutes): ``make coverage`` 637 s for 318 tests over 6 shards, then lint, elab
 and formal beside it, and ``make mutants-ci`` for the rest. One top-level test failed in that run
 (``[depth_then_mode_change]``, whose second APPLY came too late for its aimed symbol) and was fixed in the test
-afterwards. A second clean-clone run after that fix passed every target in 905 s (``make coverage`` 575 s,
+by that commit. A second clean-clone run after that fix passed every target in 905 s (``make coverage`` 575 s,
 316 tests passed and 2 expected failures, ``make mutants-ci`` 52 rows killed and 2 waived).
 
 The same release (commit 71c5d09) was then run on a clean clone restricted to two cores with
@@ -1645,9 +1645,10 @@ lock-off 0.45, ``fll_shift`` 17 at 8, aid dwell 300, phase dwell 700 100        
 the same with lock-off 0.5 for SOQPSK-TG                             not run         84
 ==================================================================== =============== ===============
 
-The last row is the recommended setting for SOQPSK-TG. For SOQPSK-MIL the recommended lock-off threshold is
-0.4, because 0.45 cost a lock loss in the hold run below. Over 200 starts ``make acquisition`` locked 195
-SOQPSK-MIL starts with 0.45 and 194 with 0.4.
+The last row was the recommended SOQPSK-TG setting of this study. For SOQPSK-MIL the study took a lock-off
+threshold of 0.4, because 0.45 cost a lock loss in its hold run at 9.0 dB. Over 200 starts ``make acquisition``
+locked 195 SOQPSK-MIL starts with 0.45 and 194 with 0.4. The recommended settings of :doc:`interface` now put the
+lock-off threshold at 0.5 in both SOQPSK modes, for the reason given in :doc:`numerics` ("Lock-off threshold").
 
 ``make acquisition ACQUISITION_FLAGS="--hold 100000"`` runs one start per mode and rate (1.3 % offset,
 +100 ppm) for 100,000 symbols at the Eb/N0 of BER 1e-4 (9.0 dB for SOQPSK-MIL and 9.4 dB for SOQPSK-TG) and
