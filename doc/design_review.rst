@@ -298,7 +298,9 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
      - high
      - Done by the phase choice of F2, which finds the best instant of SOQPSK-TG on its own. The slope there is
        about half that of SOQPSK-MIL.
-     - ``make acquisition`` (SOQPSK-TG) locks 183 of 200 starts with the stage, against 160 without it.
+     - ``make acquisition`` (SOQPSK-TG) locked 183 of 200 starts with the stage on the two-state trellis,
+       against 160 without it. With the recommended settings of this release it locks 200 of 200
+       (:doc:`verification`, "Acquisition in the model").
    * - F4
      - PCM/FM and ARTM with the stage running. In PCM/FM (probed with an unfiltered NRZ pulse) a symbol turns
        the phase by +-0.7 pi, which the fourth power makes +-0.8 pi, so the mean is -0.60 on time and -0.79 at
@@ -312,8 +314,9 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
        the step is gated by the epoch of the symbol that computed it. PCM/FM and ARTM keep the cross-product FLL,
        and ARTM stays a known miss.
      - ``dv/model/tests/test_frequency_discriminator.py::test_disabled_stage_leaves_the_cross_product_fll``. The PCM/FM and
-       ARTM settings leave the stage disabled, so their model runs do not change. ``python -m
-       cwmodel.lock_fixed`` and ``make lock-artm`` were not rerun.
+       ARTM settings leave the stage disabled, so their model runs do not change. The PCM/FM lock figures now
+       come from the PCM/FM steps of ``make acquisition``, and ``make lock-artm`` was run again for the ARTM
+       acquisition (:doc:`verification`, "Acquisition in the model" and "ARTM acquisition in the model").
    * - F5
      - Amplitude and word width of the power form. The gain grows with ``|x|^8``, so an amplitude 1.4 dB away
        from the AGC reference changes it by a factor of 12.6. With a delay ``D`` of about 12 symbols a
@@ -391,7 +394,9 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
      - medium
      - Done. ``freq_dwell`` 500 and ``phase_dwell`` 500, so three attempts fit with earliest locks at 629, 1,629
        and 2,629 symbols.
-     - ``make acquisition``: 196 of 200 SOQPSK-MIL and 183 of 200 SOQPSK-TG starts lock (:doc:`verification`).
+     - ``make acquisition``: 196 of 200 SOQPSK-MIL and 183 of 200 SOQPSK-TG starts locked on the two-state
+       trellis, and 200 of 200 in both modes lock with the recommended settings of this release
+       (:doc:`verification`).
 
 At 0 % offset we found no bias in the SOQPSK modes, because the mean of the turn is symmetric in the
 offset. The stage is now in :doc:`numerics` and in the bit-exact model with all of the changes above, except
@@ -656,9 +661,11 @@ Review of the symbol-domain carrier phase
 -----------------------------------------
 
 Concrete cases were worked through the carrier phase ``Theta`` and the slope rule of the TRACK entry from the
-requirements and the changed specification alone (rows T1 to T11). The rows V1 to V5 come from the earlier
+requirements and the changed specification alone (rows T3 to T13). The rows V1 to V5 come from the earlier
 review of the proposal for this change and say what is built now. The ARTM frequency estimator of V1
-and V4 is not in the RTL yet.
+and V4 was superseded before it was built, by the timing and parity estimate of the ARTM acquisition
+(:doc:`numerics`, "ARTM timing and parity estimate", and :doc:`verification`, "Superseded ARTM frequency and
+parity estimator").
 
 .. list-table::
    :header-rows: 1
@@ -669,7 +676,7 @@ and V4 is not in the RTL yet.
      - severity
      - fix
      - covered by
-   * - T1
+   * - T12
      - With the recommended SOQPSK settings (``freq_aid_dwell`` 0, PHASE_SLOPE_LIMIT 274,877,907,
        ``freq_dwell`` 500) the transition table needs the lock metric, the dwell and the slope rule, while the
        sentence under it said that PHASE_ACQ goes to TRACK on the lock metric alone. The table gives LOCKED at
@@ -679,7 +686,7 @@ and V4 is not in the RTL yet.
        that start at ``t = freq_aid_dwell + L`` (earliest lock at 700 in SOQPSK-MIL, 701 in SOQPSK-TG).
      - ``test_top.py::test_cw_demod[track_entry_held_by_slope_rule]``,
        ``test_loops.py::test_loops_phase_slope``, ``test_sequencer.py::test_slope_rule_waits_for_a_quiet_window``.
-   * - T2
+   * - T13
      - At a reacquisition the sequencer text kept "the phase and timing steps computed from ``n``" while the
        carrier phase rule sets ``Theta(n) = 0``, and "Feedback timing" still listed a phase step in the loop
        correction. A reacquisition at ``n = 999`` with ``P(999) = 2^24`` gave two values of ``Theta(999)``.
@@ -703,9 +710,11 @@ and V4 is not in the RTL yet.
        detector saturates near ``+-pi/16``, so the tracking lock-in is about ``Kp / 32`` (0.031 % at 0.01), and at
        0.06 % the steady tracking error is 21.6 degrees, beyond +-11.25 degrees.
      - medium
-     - An ARTM limit must not exceed 42,949,673, with the reason in "Acquisition pull-in". The recommended ARTM
-       settings leave the rule off (0), because the noisy ARTM window sum held right-parity locks back even at
-       0.016 %.
+     - An ARTM limit must not exceed half the tracking lock-in, 85,899,346 at the ARTM tracking gain of 0.02
+       (42,949,673 at the former 0.01), with the reason in "Acquisition pull-in". The recommended settings of
+       the former ARTM acquisition leave the rule off (0), because the noisy ARTM window sum held right-parity
+       locks back even at 0.016 %. With the ARTM acquisition the limit applies to the fine-phase steps instead
+       (:doc:`numerics`, "ARTM cells").
      - ``test_top.py::test_cw_demod[artm_bit_identical_8_sps]`` and ``[artm_bit_identical_4_sps]`` with
        ``artm_config``.
    * - T5
@@ -772,7 +781,10 @@ and V4 is not in the RTL yet.
      - high
      - The chosen phase is applied as a timing step in a stated direction in the same event as the FLL step,
        and the parity is named for the symbol count after that step.
-     - Not yet covered, estimator not built.
+     - Superseded before it was built. The timing and parity estimate applies its chosen phase as a slip of
+       whole interpolants with the parity flip in the same event that enters the cell (:doc:`numerics`, "ARTM
+       cells"), and ``test_top.py::test_cw_demod[artm_late_starts_4_sps]`` locks on a slipped cell with the
+       right parity, bit for bit.
    * - V2
      - PCM/FM with the turn on the record: the feed-forward filter, whose main tap is five symbols back, makes
        the proportional delay 8, and at ``Kp = 0.16`` the margin is 17 degrees. The ARTM loop input is one
@@ -796,7 +808,9 @@ and V4 is not in the RTL yet.
        184 that the matched-filter bank has at 10 Msym/s, so the channel falls behind an 80 Msample/s source.
      - medium
      - At most two extra phases, or the extra phases cycled over blocks of symbols.
-     - Not yet covered, estimator not built.
+     - Superseded before it was built. The timing and parity estimate takes the angle of each interpolant on
+       the CORDIC of the frequency discriminator and no matched-filter products, and
+       ``[artm_cell_flushes_real_time]`` discards no sample of an 80 Msample/s source through eight cell entries.
    * - V5
      - SOQPSK-TG leaves FREQ_ACQ 0.4 % off. ``Theta`` holds the lock at ``Kp = 0.16``, then TRACK cuts ``Kp`` to
        0.02, which needs 72 degrees for the same offset, so the phase slips and the fast-clock false lock
@@ -1172,7 +1186,10 @@ layouts.
        below ``11 * 2^26``, so the record is complete before ``A(n + 8)`` is needed (:doc:`numerics`,
        "Matched-filter bank").
      - ``test_top.py::test_cw_demod[long_window_refused]`` (36 refused, 34 runs bit for bit at 8 samples per
-       symbol), ``[apply_refuses_long_window]``, the clamp of ``test_interp.py::test_interp[loop_events]``
+       symbol), ``[apply_refuses_long_window]``, ``[window_at_limit_steady_source]`` (a window ending at 34 at
+       8 and 4 samples per symbol from a source that never pauses), ``[live_change_into_window_at_limit]`` (a
+       live change from PCM/FM into SOQPSK-MIL, both ending at 34), the clamp of
+       ``test_interp.py::test_interp[loop_events]``
    * - E2
      - A coefficient write made after an epoch had started reached that epoch, because the pulse cache was
        loaded only when the epoch's first symbol reached the head of the matched-filter queue. The first load
@@ -1182,6 +1199,7 @@ layouts.
        into the pulse cache when the first symbol reaches the head. The start set is loaded as the core leaves
        reset.
      - ``test_top.py::test_cw_demod[coefficient_write_after_epoch_start]``,
+       ``[tg_coefficient_write_after_epoch_start]`` (slot 3 in SOQPSK-TG),
        ``test_mf_bank.py::test_mf_bank[writes_after_epoch_start]``
    * - E3
      - An APPLY written 50 to 150 cycles after POWER to RUN started an epoch at symbol 1 to 7, before record 0
@@ -1189,7 +1207,8 @@ layouts.
      - high
      - After a core reset the interpolator takes no APPLY until record 0 has reached the acquisition sequencer,
        the last unit that adopts the set with its first record. ``NoEpochBeforeStartSet`` checks it.
-     - ``test_top.py::test_cw_demod[early_epoch_after_start]``
+     - ``test_top.py::test_cw_demod[early_epoch_after_start]``, ``[early_artm_epoch_after_start]``, and
+       ``[early_epoch_slow_source]``, which checks the new rule but also passes on the RTL before the mend
    * - E4
      - ``rst_n`` falling close to the edge that presents an APB coefficient write to the RAM. The asynchronous
        clear switched the address multiplexer, chip enable and write enable over separate branches of the reset
@@ -1209,13 +1228,17 @@ layouts.
      - ``test_top.py::test_cw_demod[late_core_clear_not_counted]``, ``CoreEventsMaskedInReset`` and
        ``CoreValuesMaskedInReset``
    * - E6
-     - Two kinds of assertion fired on legal input. A generate-local antecedent of ``|=>`` shared one sampled
-       variable across instances in Verilator 5.052, and checkers compared values across a core reset that
-       started and ended with the core clock stopped.
+     - Two kinds of assertion fired on legal input. In the first, Verilator 5.052 shares one sampled variable
+       across the instances of a generate loop for a generate-local antecedent of ``|=>`` or of an implication
+       with ``$past`` in its consequent, and for ``$past`` or ``$stable`` of a generate-local signal, so
+       instances 1 to 3 checked the wrong values. In the second, checkers compared values across a core reset
+       that started and ended with the core clock stopped.
      - low
-     - Antecedents written from indexed vectors, and every checker disarmed across a reset in which its clock
-       had no edge, up to its first clock edge after it (``cw_checker_arm``).
-     - ``test_top.py::test_cw_demod[count_clear_beside_other_counts]``, ``[core_resets_with_clock_stopped]``
+     - The checkers in generate loops of ``rtl/sva`` read only indexed vectors, in antecedents, consequents and
+       sampled-value functions alike, and every checker is disarmed across a reset in which its clock had no
+       edge, up to its first clock edge after it (``cw_checker_arm``).
+     - ``test_top.py::test_cw_demod[count_clear_beside_other_counts]``, ``[count_clears_of_every_counter]``
+       (each counter cleared beside the others), ``[core_resets_with_clock_stopped]``
    * - E7
      - The minimum port budgets (5 % of the period at the inputs, 2 % at the outputs) added up to more than the
        clock uncertainty, so a path between two units could miss hold by up to 96 ps with both units passing.
@@ -1307,7 +1330,7 @@ specification.
      - severity
      - fix
      - covered by
-   * - H1
+   * - H2
      - The slip of an ARTM cell entry still in flight at a change into SOQPSK-MIL lands in the new epoch. At
        5.0 to 5.33 samples per symbol its discards fall between the on-time interpolant of ``m_e + 8`` and the
        last interpolant of a window that ends at 34, which APPLY accepts, so the record of ``m_e`` needs a
