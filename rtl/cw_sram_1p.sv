@@ -2,7 +2,7 @@
 // which opens only in cycles with an access, so an idle RAM does not toggle. Read data appears
 // in the cycle after a read access and holds until the next access. The ASAP7 build maps the
 // two sizes the design uses to fakeram macros and stops at elaboration on any other size. The caller
-// keeps chip_select low in reset, and an access issued before a reset completes as issued.
+// keeps chip_select low in reset.
 module cw_sram_1p #(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned WIDTH = 32,
@@ -27,8 +27,11 @@ module cw_sram_1p #(
     $error("cw_sram_1p needs a depth of at least 2, not %0d", DEPTH);
   end
 
-  // The enable and every macro pin come straight from the caller's flops, so they change only at clock
-  // edges. A reset gate here would cut a write between edges.
+  // The enable and every macro pin come straight from the caller's flops. Those of cw_coef_ram
+  // clear synchronously, so its pins change only at clock edges, and a reset gate here would cut
+  // its writes. Those of cw_survivor clear asynchronously, so a core reset near an edge can give
+  // that macro a write at a changed address or a short clock pulse. No defined value changes,
+  // because the survivor restarts at word 0 after a core reset and reads only words written since.
   assign array_access = chip_select;
 
   cw_clock_gate u_clock_gate (
