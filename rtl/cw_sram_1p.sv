@@ -27,11 +27,9 @@ module cw_sram_1p #(
     $error("cw_sram_1p needs a depth of at least 2, not %0d", DEPTH);
   end
 
-  // The enable and every macro pin come straight from the caller's flops. Those of cw_coef_ram
-  // clear synchronously, so its pins change only at clock edges, and a reset gate here would cut
-  // its writes. Those of cw_survivor clear asynchronously, so a core reset near an edge can give
-  // that macro a write at a changed address or a short clock pulse. No defined value changes,
-  // because the survivor restarts at word 0 after a core reset and reads only words written since.
+  // Every macro pin comes straight from the caller's flops. cw_coef_ram clears them synchronously, so a
+  // reset gate here would only cut its writes. cw_survivor clears them asynchronously, which is harmless
+  // because it restarts at word 0 after a core reset and reads only words written since.
   assign array_access = chip_select;
 
   cw_clock_gate u_clock_gate (
