@@ -392,8 +392,8 @@ the standard deviation of the carrier error at the end of FREQ_ACQ in percent of
        residual keeps that at 729, but with ``phase_dwell`` at 700 only two attempts fit,
        since the third could lock no earlier than 3,329.
      - medium
-     - Done. ``freq_dwell`` 500 and ``phase_dwell`` 500, so three attempts fit with earliest locks at 629, 1,629
-       and 2,629 symbols.
+     - Done. ``freq_dwell`` 500 and ``phase_dwell`` 500, so three attempts fit, with earliest locks at 700,
+       1,700 and 2,700 symbols in SOQPSK-MIL now that TRACK waits for the first slope window.
      - ``make acquisition``: 196 of 200 SOQPSK-MIL and 183 of 200 SOQPSK-TG starts locked on the two-state
        trellis, and 200 of 200 in both modes lock with the recommended settings of this release
        (:doc:`verification`).
@@ -568,7 +568,7 @@ F8           yes                   The example of the exit holds (symbol 599, ev
                                    ``A(607) + 4``). A restart now clears the stage (D4).
 F9           yes                   No multiplier, and the stage runs only while the FLL run flag is set
                                    (D2).
-F10          yes                   500 and 500 symbols, earliest locks at 629, 1,629 and 2,629.
+F10          yes                   500 and 500 symbols, earliest locks at 700, 1,700 and 2,700.
 ============ ===================== ====================================================================
 
 .. list-table::

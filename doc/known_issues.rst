@@ -223,7 +223,7 @@ Weaknesses
 * The lock and residual figures of the frequency discriminator were measured before the stage was gated by
   the FLL run flag. Each FREQ_ACQ now starts about ``L + 1`` symbols late on the stage and gives two more
   symbols of ``D = 0`` after the clear, so the figures of ``make acquisition`` may move slightly. They have not
-  been measured again, and neither has the power share of the stage (``make power``).
+  been measured again. The power of the gated stage is in :doc:`design_review` (D2).
 * ``cw_freq_disc`` keeps at most two changes of the FLL run flag that are still ahead of the basepoint of the
   latest symbol it has seen. A third would need three changes within the interpolator latency of about three
   samples, while the events of two symbols are at least two samples apart, so we expect it never to happen.

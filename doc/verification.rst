@@ -2233,7 +2233,7 @@ captures at one. The SDC picks a flop on the clock net with the most flops, amon
 the clock gates on ``clk`` (in ``cw_out_buffer`` a FIFO flop behind the write gate, where no flop is clocked
 straight from ``clk``). Once the clock is propagated, OpenSTA adds the insertion delay to that pin to every
 port delay. The worst input and output paths in a sign-off report show it as a "clock network delay
-(propagated)" line before the external delay (46.7 ps in ``cw_reset_sync`` at the slow corner, where the
+(propagated)" line before the external delay (44 ps in ``cw_reset_sync`` at the slow corner, where the
 input and output paths carry the same figure as the flops). Setup and hold move alike. The insertion delay now
 counts against the setup of an input path and no longer against that of an output path, so a path from port
 to port keeps the budget it had when the delays were taken from the ``clk`` port.

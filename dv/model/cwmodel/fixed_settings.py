@@ -61,8 +61,8 @@ FREQ_DISC_GAIN = 0.0
 # off because it can settle away from the carrier. The tracking phase loop of SOQPSK-MIL runs at 0.02 to hold
 # what PHASE_ACQ leaves. LOCK_OFF sits well above the 0.3 a held lock would need, so that a lock
 # whose phase slips and whose symbol clock runs fast (M between 0.3 and 0.55) drops back to FREQ_ACQ, while a
-# held lock near BER 1e-4 stays above 0.57. At 8 samples per symbol the FLL gain per sample is halved to keep
-# its time constant at 256 symbols where the FLL runs. A held lock at BER 1e-4 kept |I_timing| below 261 ppm
+# held lock near BER 1e-4 stays above 0.6. At 8 samples per symbol the FLL gain per sample is halved to keep
+# its time constant at 256 symbols where the FLL runs. A held lock at BER 1e-4 kept |I_timing| below 251 ppm
 # of the symbol rate, so the timing limit of 300 ppm ends only locks whose clock runs further off than the
 # source can. SOQPSK-MIL takes 700 ppm, because a true lock that enters TRACK with the timing about 0.2 symbol
 # off overshoots to about 470 ppm while it settles, and its lock-off threshold of 0.5 drops the false locks
