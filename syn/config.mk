@@ -72,15 +72,17 @@ endif
 # many buffers as the unit has cells (the resizer allows at most 100 %). The 256 data inputs of the RAM of
 # cw_survivor start 26 ps short of the macro's hold time, and at a margin of 5 ps they took 1,416 buffers, close
 # to the default limit. In cw_ingress about 3,200 endpoints, most of them fed from input ports, need about
-# 4,100 buffers, and the default limit stopped the flow after clock-tree synthesis.
-ifneq ($(filter cw_ctrl cw_ingress,$(DESIGN_NAME)),)
+# 4,100 buffers, and the default limit stopped the flow after clock-tree synthesis. The PCM/FM preparation of
+# the branch metric takes its settings from input ports straight into flops, and the default limit stopped it
+# in clock-tree synthesis after 1,834 buffers.
+ifneq ($(filter cw_ctrl cw_ingress cw_branch_metric_pcmfm,$(DESIGN_NAME)),)
 export CW_BUFFER_PERCENT = 40
 else ifeq ($(DESIGN_NAME),cw_coef_ram)
 export CW_BUFFER_PERCENT = 100
 else ifeq ($(DESIGN_NAME),cw_survivor)
 export CW_BUFFER_PERCENT = 60
 endif
-ifneq ($(filter cw_ctrl cw_coef_ram cw_survivor cw_ingress,$(DESIGN_NAME)),)
+ifneq ($(filter cw_ctrl cw_coef_ram cw_survivor cw_ingress cw_branch_metric_pcmfm,$(DESIGN_NAME)),)
 export PRE_CTS_TCL = $(CW_ROOT)/scripts/pnr_buffer_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(CW_ROOT)/scripts/pnr_buffer_limit.tcl
 endif
