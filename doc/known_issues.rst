@@ -85,10 +85,6 @@ Missed targets
   yet laid out on these constraints: the sub-modules of ``cw_branch_metric`` (past 40,000 cells with no size
   parameter). The own logic of ``cw_branch_metric``, ``cw_channel`` and ``cw_demod`` outside the units has no layout
   (:doc:`verification`, "Layout").
-* Synthesis of the whole design on the final RTL. ``make synth`` of the four-channel design last ran on the RTL
-  of commit aed7b25, before the ARTM acquisition. On the RTL of this release one channel (``cw_channel``, and
-  ``cw_demod`` with ``NUM_CHANNELS=1``) was synthesized with no negative slack at the slow corner, and ``make
-  gls`` and ``make power`` ran on it (see the README).
 * CI time on two cores well under 90 minutes. A clean-clone ``.ci/run`` of commit 0e5d14a restricted to two cores
   (``taskset -c 0,1``), with the other six cores busy, passed in 89.8 minutes: 20 minutes of set-up, lint, elab and
   formal, 48 of ``make coverage`` and 22 of ``make mutants-ci``. The tests added since take about 220 s of test time

@@ -2014,9 +2014,10 @@ and leaves out the paths from ``rst_n`` and the reset synchronizers. The ports o
 output delays of 30 % of the period, so a unit alone is timed against the budget of its neighbours.
 ``cw_demod`` and ``cw_channel`` keep their units as modules, so that ``make power`` can report each unit.
 
-The two one-channel netlists are of the RTL of commit 7660337, the RTL of this release, and the units alone of
-the RTL of commit d26ee24. Each ran with ``NUM_CORES=2`` on the shared machine. No path has negative slack in any
-of them.
+The four-channel and the two one-channel netlists and ``cw_branch_metric`` alone are of the RTL of this release
+(commit 7660337, whose logic later commits leave unchanged), and the other units alone of the RTL of commit
+d26ee24. Each ran with ``NUM_CORES=2``, on a machine shared with layouts and test runs. No path has negative
+slack in any of them. The four-channel run took 4.9 GB at its peak.
 
 .. list-table::
    :header-rows: 1
@@ -2029,6 +2030,13 @@ of them.
      - setup slack
      - run time
      - worst path
+   * - ``cw_demod``, four channels
+     - 1,368,850
+     - 150,283
+     - 183,513
+     - +217.9 ps
+     - 2 h 17 min
+     - branch-metric slot into a lane
    * - ``cw_demod``, ``NUM_CHANNELS=1``
      - 342,205
      - 37,630
@@ -2048,7 +2056,7 @@ of them.
      - 8,506
      - 13,648
      - +67.7 ps
-     - 13 min
+     - 15 min
      - lookup phase input into the sine and cosine of a lane
    * - ``cw_ctrl`` (four channels)
      - 63,860
@@ -2128,11 +2136,12 @@ of them.
      - 1 min
      - port to port, start tag to ``surv_acs_start_ready``
 
-Both one-channel netlists hold the two RAM macros of a channel. The one-channel netlist of ``cw_demod`` keeps
-every unit as a module, and its MF bank, now with the staging pulse cache, has 39,324 cells. The units alone
-were not synthesized again on the RTL of this release, which changed ``cw_ctrl``, ``cw_mf_bank``,
-``cw_interp``, ``cw_ingress`` and ``cw_survivor`` (through ``cw_sram_1p``). Each layout of "Layout" synthesizes
-its unit first.
+The four-channel netlist holds the eight RAM macros of the block and each one-channel netlist the two of a
+channel. The netlists of ``cw_demod`` keep every unit as a module, and the MF bank, now with the staging pulse
+cache, has 39,324 cells. ``cw_branch_metric`` alone gave the same figures on the RTL of this release as on
+that of commit d26ee24. The other units alone were not synthesized again on the RTL of this release, which
+changed ``cw_ctrl``, ``cw_mf_bank``, ``cw_interp``, ``cw_ingress`` and ``cw_survivor`` (through
+``cw_sram_1p``). Each layout of "Layout" synthesizes its unit first.
 
 Power run
 ---------
@@ -2328,7 +2337,7 @@ Gate-level simulation
 ``make gls`` checks a synthesized netlist the way the customer signs it off: the netlist must pass one top-level
 test, and started from X in Icarus it must leave reset with every control output known. The control outputs are
 ``s_axis_tready``, ``m_axis_tvalid``, ``apb_pready``, ``apb_pslverr`` and ``irq``. The four-channel netlist
-(about 1.1 million cells) is too large to simulate in reasonable time, so the target synthesizes ``cw_demod``
+(about 1.4 million cells) is too large to simulate in reasonable time, so the target synthesizes ``cw_demod``
 with ``NUM_CHANNELS=1`` (``make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1"``) when the netlist is missing, and
 the active channel is channel 0. Both simulators take our own models of the two RAM macros
 (``dv/tb/gls/fakeram7_models.v``, one model with a wrapper for each macro), whose read word is X after a write.

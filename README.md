@@ -135,7 +135,7 @@ Every figure names the make target that measured it. Targets are the customer's,
 | PCM/FM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, true locks as for SOQPSK, bit-exact model: h = 0.7 over 200 random starts at each of 4 and 8 samples per symbol, h = 0.55 and 0.9 (tables of their own index) over 50 each | within 3,000 symbols in every start | h = 0.7: 400 of 400 (200 of 200 at each rate, median 754, worst 829 symbols). h = 0.55: 50 of 50 (median 754, worst 1,704, on a second attempt). h = 0.9: 50 of 50 (median 754, worst 831). The twelve fixed starts with the timing half a symbol off lock at 754 | `make acquisition` (its PCM/FM steps) |
 | Mutants | every row killed, at most two waived | 61 rows (m001 to m068 without m002, m013, m015, m024, m042, m057 and m065, which left the table because their lines went or they did not build). `make mutants-ci` in `.ci/run` on a clean clone of commit 2e6bda0 (the RTL of this release) ran every row: 59 killed, none survived, and m035 and m053 waived as equivalent, each proved by k-induction in `make formal` (`dv/formal/cw_branch_metric_decision.sby` and `dv/formal/cw_branch_metric_m053.sby`, `dv/mutants/waivers.tsv`). The rows are described in `doc/verification.rst` ("Mutants") | `make mutants-ci`, `scripts/run_mutants.sh` |
 | Formal proofs | complete | 11 of 11 proof files pass in `make formal` of `.ci/run` on a clean clone of commit 2e6bda0 (the RTL of this release). The proofs cover: output FIFO, RAM wrapper, control registers, a branch-metric property and the equivalence of mutant m053, block reversal of the bit output and the index parity of the interpolator tags by k-induction, the survivor hand-out by k-induction in the 4-state modes at traceback depth 16, the SOQPSK and ARTM path-metric spread at the full widths (ARTM in three parts, a k-induction and two stateless lemmas), the PCM/FM spread by k-induction at 7-bit metrics, the survivor-to-port path of the three units together bounded to 18 cycles | `make formal` |
-| Full design, ASAP7 slow corner, 480 MHz | no negative slack | 1,125,254 cells, 127,347 flops, 152,891 um2 with 8 RAM macros, worst setup slack +246 ps on data pins before placement, no failing path, on the RTL of commit aed7b25 (3 hours 4 minutes on a shared machine), before the ARTM acquisition and the mends of this release. Not repeated since (`doc/known_issues.rst`). The one-channel synthesis below is of the RTL of this release | `make synth` |
+| Full design, ASAP7 slow corner, 480 MHz | no negative slack | met on the RTL of this release (commit 7660337): 1,368,850 cells, 150,283 flops, 183,513 um2 with 8 RAM macros, worst setup slack +217.9 ps on data pins before placement, no failing path (2 hours 17 minutes on 2 cores, 4.9 GB) | `make synth NUM_CORES=2` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | met on the RTL of commit 7660337, before placement, no failing path: `cw_demod` with `NUM_CHANNELS=1` (one channel and its registers) 342,205 cells, 37,630 flops, 45,797 um2 with 2 RAM macros, worst setup slack +209 ps (31 minutes on 2 cores), and `cw_channel` alone 324,122 cells, 33,969 flops, 43,109 um2 with 2 RAM macros, +103 ps (28 minutes), its worst path running from a configuration input port, with its input delay of 30 % of the period, into the MF bank | `make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1" NUM_CORES=2` (the netlist of `make gls`), `make synth TOP=cw_channel NUM_CORES=2` |
 | Units alone, ASAP7 slow corner, 480 MHz | no negative slack | met on the RTL of commit d26ee24, worst setup slack before placement, no failing path. The units that the ARTM acquisition changed: `cw_branch_metric` +68 ps (110,529 cells, 8,506 flops), `cw_ctrl` +655 ps (63,860, 14,398, four channels of registers), `cw_acs` +591 ps (34,087, 4,162), `cw_freq_disc` +315 ps (20,193, 2,624), `cw_acq_seq` +152 ps (18,215, 1,683), `cw_sync_loops` +350 ps (15,469, 1,343), `cw_interp` +583 ps (14,779, 1,193). The units that import its new package fields: `cw_mf_bank` +198 ps (32,132, 4,423), `cw_ingress` +522 ps (18,056, 3,247), `cw_freq_acq` +657 ps (14,030, 1,202), `cw_agc` +581 ps (9,346, 979), `cw_survivor` +160 ps (6,713 and one RAM macro, 891). Each took 1 to 4 minutes on 2 cores, `cw_branch_metric` 13. `cw_out_buffer`, `cw_bit_out`, `cw_coef_ram` and `cw_reset_sync` were not run again (`doc/verification.rst`, "Synthesis"). `cw_ctrl`, `cw_mf_bank`, `cw_interp`, `cw_ingress` and `cw_survivor` (through `cw_sram_1p`) changed in this release and were not synthesized alone again, but each layout below synthesizes its unit first | `make synth TOP=cw_branch_metric NUM_CORES=2` (and the others) |
 | Layout of each unit alone, ASAP7, 480 MHz, slow (WC) and fast (BC) corners, every port with minimum and maximum delays from a leaf of the unit's clock tree, reset recovery and removal timed | every net routed, no DRC violation, no negative setup or hold slack | missed. On the constraints of this release, whose minimum port delays of 0 make hold add up between units, met for `cw_reset_sync`, `cw_coef_ram`, `cw_bit_out`, `cw_out_buffer`, `cw_agc`, `cw_freq_acq`, `cw_sync_loops`, `cw_acq_seq`, `cw_freq_disc`, `cw_interp`, `cw_survivor`, `cw_ingress`, `cw_acs` and `cw_ctrl` with one channel of registers (worst setup +35.2 ps at WC in `cw_survivor`, worst hold +1.1 ps at BC in `cw_ctrl`). `cw_mf_bank` misses hold at BC by 11.3 ps and removal at BC by 6.6 ps, every net routed with no DRC violation and setup met (best of two layouts). Not yet laid out on them: the sub-modules of `cw_branch_metric`, whose own logic, like that of `cw_channel`, has no layout (`doc/verification.rst`, "Layout") | `make pnr UNIT=cw_xxx`, then `make pnr-report` |
