@@ -28,7 +28,11 @@ module cw_channel_checker
     input cw_chan_status_t chan_ctrl_status,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic            chan_outbuf_valid,
-    input logic            start_set_adopted_q
+
+    // Records entering the units that adopt a set with a record: the branch metrics, the ACS and survivor
+    // start, the loops, and the sequencer, which adopts with the loops
+    input logic [3:0] unit_record_valid,
+    input logic [3:0] unit_record_epoch
 );
 
   logic armed;
@@ -143,31 +147,105 @@ module cw_channel_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     core_in_reset && ctrl_chan_power != CW_POWER_RUN |=> !core_clock_enable_q);
 
-  // No epoch before record 0 has reached the sequencer
+  // Sets adopted at each unit. A unit adopts the set the core starts with on its first record, and the set of
+  // every later epoch on the first record with the toggled epoch bit, so a take must find every unit on the
+  // set of the latest epoch.
+  localparam int unsigned UNITS = 4;
+  localparam int unsigned SET_COUNT_WIDTH = 4;
+
+  logic [          UNITS-1:0]                      unit_record;
+  logic [          UNITS-1:0]                      unit_seen_q;
+  logic [          UNITS-1:0]                      unit_epoch_q;
+  logic [          UNITS-1:0]                      unit_adopts;
+  logic [          UNITS-1:0][SET_COUNT_WIDTH-1:0] unit_sets_q;
+  logic [          UNITS-1:0]                      unit_behind;
+  logic [SET_COUNT_WIDTH-1:0]                      takes_q;
+  logic                                            core_edge;
+
+  assign core_edge   = core_clock_enable_q & ~core_in_reset;
+
+  assign unit_record = unit_record_valid & {UNITS{core_edge}};
+
+  always_comb begin
+    for (int unsigned unit = 0; unit < UNITS; unit++) begin
+      unit_adopts[unit] = unit_record[unit]
+          && (!unit_seen_q[unit] || unit_record_epoch[unit] != unit_epoch_q[unit]);
+      unit_behind[unit] = unit_sets_q[unit] != takes_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_seen_q  <= '0;
+      unit_epoch_q <= '0;
+      unit_sets_q  <= '0;
+      takes_q      <= '0;
+    end else if (core_in_reset) begin
+      unit_seen_q  <= '0;
+      unit_epoch_q <= '0;
+      unit_sets_q  <= '0;
+      takes_q      <= '0;
+    end else begin
+      for (int unsigned unit = 0; unit < UNITS; unit++) begin
+        if (unit_record[unit]) begin
+          unit_seen_q[unit]  <= 1'b1;
+          unit_epoch_q[unit] <= unit_record_epoch[unit];
+        end
+        if (unit_adopts[unit]) begin
+          unit_sets_q[unit] <= unit_sets_q[unit] + 1'b1;
+        end
+      end
+      if (chan_ctrl_apply_take) begin
+        takes_q <= takes_q + 1'b1;
+      end
+    end
+  end
+
+  // No epoch before record 0 has reached every unit, nor before the epoch before it has
   NoEpochBeforeStartSet :
-  assert property (@(posedge clk) disable iff (!checks_on) !start_set_adopted_q |-> !chan_ctrl_apply_take);
+  assert property (@(posedge clk) disable iff (!checks_on)
+    chan_ctrl_apply_take && takes_q == '0 |-> &unit_seen_q);
+
+  NoEpochBeforeSwitch :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    chan_ctrl_apply_take && takes_q != '0 |-> unit_behind == '0);
+
+  // An epoch bit changes at a unit only for an epoch that has been taken
+  EpochBitAfterTake :
+  assert property (@(posedge clk) disable iff (!checks_on) (unit_adopts & ~unit_behind) == '0);
 
 endmodule
 
 bind cw_channel cw_channel_checker u_cw_channel_checker (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .ctrl_chan_power        (ctrl_chan_power),
-    .ctrl_chan_core_reset   (ctrl_chan_core_reset),
-    .core_rst_n             (core_rst_n),
-    .core_in_reset          (core_in_reset),
-    .core_clock_enable_q    (core_clock_enable_q),
-    .run_q                  (run_q),
-    .mf_ctrl_load_busy      (mf_ctrl_load_busy),
-    .s_axis_tready          (s_axis_tready),
-    .m_axis_tvalid          (m_axis_tvalid),
-    .m_axis_tready          (m_axis_tready),
-    .m_axis_tdata           (m_axis_tdata),
-    .m_axis_tuser           (m_axis_tuser),
-    .chan_ctrl_apply_take   (chan_ctrl_status.apply_take),
+    .clk(clk),
+    .rst_n(rst_n),
+    .ctrl_chan_power(ctrl_chan_power),
+    .ctrl_chan_core_reset(ctrl_chan_core_reset),
+    .core_rst_n(core_rst_n),
+    .core_in_reset(core_in_reset),
+    .core_clock_enable_q(core_clock_enable_q),
+    .run_q(run_q),
+    .mf_ctrl_load_busy(mf_ctrl_load_busy),
+    .s_axis_tready(s_axis_tready),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tdata(m_axis_tdata),
+    .m_axis_tuser(m_axis_tuser),
+    .chan_ctrl_apply_take(chan_ctrl_status.apply_take),
     .ctrl_chan_apply_pending(ctrl_chan_apply_pending),
-    .chan_ctrl_epoch_done   (chan_ctrl_status.epoch_done),
-    .chan_ctrl_status       (chan_ctrl_status),
-    .chan_outbuf_valid      (chan_outbuf_valid),
-    .start_set_adopted_q    (start_set_adopted_q)
+    .chan_ctrl_epoch_done(chan_ctrl_status.epoch_done),
+    .chan_ctrl_status(chan_ctrl_status),
+    .chan_outbuf_valid(chan_outbuf_valid),
+    .unit_record_valid({
+      loops_seq_valid,
+      bm_loops_valid,
+      acs_surv_start_valid && surv_acs_start_ready,
+      mf_bm_valid && mf_bm_ready
+    }),
+    .unit_record_epoch({
+      loops_seq_input.tag.epoch,
+      bm_loops_input.tag.epoch,
+      acs_surv_start_tag.epoch,
+      mf_bm_record.tag.epoch
+    })
 );
