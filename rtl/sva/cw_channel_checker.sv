@@ -11,7 +11,6 @@ module cw_channel_checker
     input logic      core_in_reset,
     input logic      core_clock_enable_q,
     input logic      run_q,
-    input logic      mf_ctrl_load_busy,
 
     input logic s_axis_tready,
     input logic m_axis_tvalid,
@@ -32,7 +31,11 @@ module cw_channel_checker
     // Records entering the units that adopt a set with a record: the branch metrics, the ACS and survivor
     // start, the loops, and the sequencer, which adopts with the loops
     input logic [3:0] unit_record_valid,
-    input logic [3:0] unit_record_epoch
+    input logic [3:0] unit_record_epoch,
+
+    input cw_mode_e                                           pending_mode,
+    input logic     [CW_NUM_PULSES:0][CW_TAP_COUNT_WIDTH-1:0] pending_tap_count,
+    input logic                                               coef_mf_read_valid
 );
 
   logic armed;
@@ -70,14 +73,73 @@ module cw_channel_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     ctrl_chan_power == CW_POWER_OFF |=> !core_clock_enable_q);
 
-  HoldStopsAfterLoad :
-  assert property (@(posedge clk) disable iff (!checks_on)
-    ctrl_chan_power == CW_POWER_HOLD && !mf_ctrl_load_busy |=> !core_clock_enable_q);
+  // The load the bank owes from the edge that leaves reset and from every take: the words of the pulses of
+  // the pending set, from the slot table of the numerics, counted as the RAM returns them at core edges
+  localparam int unsigned LOAD_WORDS_WIDTH = 7;
 
-  // The bank reads busy in reset, where its start load is due, and the clock waits for the release
+  function automatic logic [LOAD_WORDS_WIDTH-1:0] load_words(
+      cw_mode_e mode, logic [CW_NUM_PULSES:0][CW_TAP_COUNT_WIDTH-1:0] tap_count);
+    int unsigned taps;
+    int unsigned limit;
+    int unsigned words;
+    logic used;
+    limit = mode == CW_MODE_ARTM ? CW_MAX_TAPS / 2 : CW_MAX_TAPS;
+    words = 0;
+    for (int unsigned pulse = 0; pulse <= CW_NUM_PULSES; pulse++) begin
+      case (mode)
+        CW_MODE_SOQPSK_MIL, CW_MODE_SOQPSK_TG: used = pulse != 2;
+        CW_MODE_PCMFM: used = pulse == 0 || pulse == CW_NUM_PULSES;
+        CW_MODE_ARTM: used = 1'b1;
+        default: used = 1'b0;
+      endcase
+      taps = used ? int'(tap_count[pulse]) : 0;
+      if (taps > limit) taps = limit;
+      words += (taps + 1) / 2;
+    end
+    if (mode == CW_MODE_ARTM) words *= 2;
+    return LOAD_WORDS_WIDTH'(words);
+  endfunction
+
+  logic                        core_edge;
+  logic                        coef_return;
+  logic [LOAD_WORDS_WIDTH-1:0] load_returned_q;
+  logic [LOAD_WORDS_WIDTH-1:0] load_owed;
+  logic                        load_due;
+  logic                        load_due_q;
+
+  assign core_edge = core_clock_enable_q & ~core_in_reset;
+  assign coef_return = coef_mf_read_valid & core_edge;
+  assign load_owed = load_words(pending_mode, pending_tap_count);
+  assign load_due = core_in_reset | chan_ctrl_apply_take
+      | ((load_returned_q + LOAD_WORDS_WIDTH'(coef_return)) < load_owed);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_returned_q <= '0;
+      load_due_q <= 1'b1;
+    end else begin
+      load_due_q <= load_due;
+      if (core_in_reset || chan_ctrl_apply_take) begin
+        load_returned_q <= '0;
+      end else if (coef_return) begin
+        load_returned_q <= load_returned_q + 1'b1;
+      end
+    end
+  end
+
+  // HOLD runs the core clock while a load owes words and stops it by the second edge after the last one
   HoldKeepsLoadRunning :
   assert property (@(posedge clk) disable iff (!checks_on)
-    ctrl_chan_power == CW_POWER_HOLD && mf_ctrl_load_busy && !core_in_reset |=> core_clock_enable_q);
+    ctrl_chan_power == CW_POWER_HOLD && !core_in_reset && load_due |=> core_clock_enable_q);
+
+  HoldStopsAfterLoad :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    ctrl_chan_power == CW_POWER_HOLD && !core_in_reset && !load_due && !load_due_q |=> !core_clock_enable_q);
+
+  // A returned coefficient word is captured by a core edge
+  ReturnCaptured :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    coef_mf_read_valid && !core_in_reset |-> core_clock_enable_q);
 
   // Output beat stays until taken, in every power state and across a channel reset
   OutputHeld :
@@ -160,9 +222,6 @@ module cw_channel_checker
   logic [          UNITS-1:0][SET_COUNT_WIDTH-1:0] unit_sets_q;
   logic [          UNITS-1:0]                      unit_behind;
   logic [SET_COUNT_WIDTH-1:0]                      takes_q;
-  logic                                            core_edge;
-
-  assign core_edge   = core_clock_enable_q & ~core_in_reset;
 
   assign unit_record = unit_record_valid & {UNITS{core_edge}};
 
@@ -225,7 +284,6 @@ bind cw_channel cw_channel_checker u_cw_channel_checker (
     .core_in_reset(core_in_reset),
     .core_clock_enable_q(core_clock_enable_q),
     .run_q(run_q),
-    .mf_ctrl_load_busy(mf_ctrl_load_busy),
     .s_axis_tready(s_axis_tready),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),
@@ -247,5 +305,8 @@ bind cw_channel cw_channel_checker u_cw_channel_checker (
       bm_loops_input.tag.epoch,
       acs_surv_start_tag.epoch,
       mf_bm_record.tag.epoch
-    })
+    }),
+    .pending_mode(ctrl_chan_pending_cfg.mode),
+    .pending_tap_count(ctrl_chan_pending_cfg.tap_count),
+    .coef_mf_read_valid(coef_mf_read_valid)
 );
