@@ -194,6 +194,10 @@ module cw_branch_metric_checker
     pops_q == ((records_q > COUNTER_WIDTH'(CW_THETA_DELAY)) ?
         records_q - COUNTER_WIDTH'(CW_THETA_DELAY) : '0));
 
+  // The mirror has no reset, so a pop must find an entry written since the reset
+  ThetaPopMirrored :
+  assert property (@(posedge clk) disable iff (!checks_on) theta_pop |-> mirror_write_q != mirror_read_q);
+
   ThetaPopSymbol :
   assert property (@(posedge clk) disable iff (!checks_on)
     theta_pop |-> mirror_q[mirror_read_q] == head_count - CW_SYMBOL_WIDTH'(CW_THETA_DELAY));

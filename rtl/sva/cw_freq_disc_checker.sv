@@ -284,7 +284,17 @@ module cw_freq_disc_checker
   EstimateReadyWhenAsked :
   assert property (@(posedge clk) loops_disc_request |-> !estimate_awaited_q[read_index]);
 
+  // The counts have no reset, so each entry is qualified by a flag of the checker's own that the reset clears
   logic [STEP_TABLE_DEPTH-1:0][CW_SYMBOL_WIDTH-1:0] estimate_count_q;
+  logic [STEP_TABLE_DEPTH-1:0] estimate_written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      estimate_written_q <= '0;
+    end else if (estimate_write) begin
+      estimate_written_q[estimate_index] <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (estimate_write) begin
@@ -294,7 +304,7 @@ module cw_freq_disc_checker
 
   EstimateOfOwnSymbol :
   assert property (@(posedge clk) loops_disc_request && estimate_known_q[read_index] |->
-      estimate_count_q[read_index] == loops_disc_count);
+      estimate_written_q[read_index] && estimate_count_q[read_index] == loops_disc_count);
 
   ZeroEstimateWhenUnknown :
   assert property (@(posedge clk) loops_disc_request && !estimate_known_q[read_index] |=>
