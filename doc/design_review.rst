@@ -1249,7 +1249,7 @@ joined.
        burst has ended, and the copy would take a half-loaded cache.
      - high
      - The copy waits for the staging load's last word, and the symbol waits at the head.
-     - ``test_mf_bank.py::test_mf_bank[writes_after_epoch_start]``, the copy assertions of the bank checker
+     - ``test_mf_bank.py::test_mf_bank[writes_after_epoch_start]``, ``RecordFromEpochTaps`` of the bank checker
    * - G3
      - HOLD written so that the take is on the last core edge. The load request rises only after that edge, so
        the clock would stop with the staging load not started.

@@ -835,6 +835,142 @@ else is tested at the top level.
        100 ppm
      - lock within 3,000 symbols
 
+Checkers of the epoch mends
+---------------------------
+
+The checks of the epoch start, the staging load and HOLD are written from :doc:`numerics` ("Configuration
+epochs", "Matched-filter bank") and :doc:`interface`, and read only the records and ports between units, so a
+fault in the logic they watch does not also change what they expect.
+
+* ``cw_channel_checker`` follows the records into the branch metrics, the ACS and survivor start, the loops and
+  the sequencer. A unit adopts a set with its first record after a core start and with the first record of each
+  later epoch, which carries the toggled epoch bit, so the checker counts the sets each unit has adopted. At
+  every take each unit must be on the set of the latest epoch (``NoEpochBeforeStartSet`` for the first take
+  after a start, ``NoEpochBeforeSwitch`` for later ones), and an epoch bit may change at a unit only after a take
+  (``EpochBitAfterTake``).
+* The same checker works out the words a cache load owes from the pending set and the slot table, from the
+  edge the core leaves reset and from every take, and counts them as the RAM returns them at core edges. In HOLD
+  the core clock must run while words are owed (``HoldKeepsLoadRunning``) and stop by the second edge after the
+  last one (``HoldStopsAfterLoad``), and every returned word must meet a core edge (``ReturnCaptured``).
+* ``cw_mf_bank_checker`` keeps the interpolants, the on-time interpolant and tag of every symbol, and the words
+  each load read, by RAM address, for the two sets that can be in use. Every record that leaves is compared with
+  the matched-filter sum of the numerics over its own epoch's set and words (``RecordFromEpochTaps``), every word
+  it needs must have been read by that load (``RecordTapsLoaded``), and every read must fall in the slots of the
+  set (``ReadInSet``). ``LoadSetStable`` compares mode, tap counts, tap starts and shift with the set read at the
+  start of the load until the epoch's first record has left the bank. Records are told apart by the epoch bits
+  at the output, which works because a take comes only after the epoch before has reached the output
+  (``TakeAfterEpochOut``).
+
+Each of these checks fired on a copy of the RTL with a planted fault. The same copies were run with the checkers
+as they were before this change ("before").
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - fault in the copy
+     - test
+     - check that fired (simulated time)
+     - before
+   * - ``cw_channel``: the APPLY gate opens when record 0 enters the branch metrics, not the sequencer
+     - ``test_cw_demod[early_epoch_after_start]``
+     - ``NoEpochBeforeStartSet`` (4,526 ns)
+     - no check fired, beat 0 differs from the model (19,073 ns)
+   * - ``cw_ctrl_regs``: TAP_START of the pending set reaches the channel one cycle after the rest of the copy
+     - ``[early_epoch_after_start]``
+     - ``LoadSetStable`` (4,610 ns)
+     - passes
+   * - ``cw_mf_bank``: the load busy flag leaves out the take cycle
+     - ``[apply_at_last_core_edge]``
+     - ``HoldKeepsLoadRunning`` (25,890 ns)
+     - passes
+   * - ``cw_mf_bank``: busy also while the staging cache waits for its copy
+     - ``[apply_at_last_core_edge]``
+     - ``HoldStopsAfterLoad`` (25,918 ns)
+     - passes
+   * - ``cw_mf_bank``: busy ends at the last read request, not the last returned word
+     - ``[apply_at_last_core_edge]``
+     - ``ReturnCaptured`` (25,914 ns)
+     - BUSY never falls (108,015 ns)
+   * - ``cw_mf_bank``: the filter set of a new epoch is taken at the staging start, not when its first symbol
+       reaches the head
+     - ``test_mf_bank[every_mode]``
+     - ``RecordFromEpochTaps`` (29,426 ns)
+     - bench scoreboard at the end of the run
+   * - ``cw_mf_bank``: the copy may start once the staging load has its first word
+     - ``test_mf_bank[tap_count_limits]``
+     - ``RecordFromEpochTaps`` (32,096 ns)
+     - ``CopyOnlyWhenLoaded`` (29,646 ns)
+   * - ``cw_mf_bank``: the first symbol of an epoch does not wait for the copy
+     - ``[every_mode]``
+     - ``RecordFromEpochTaps`` (69,046 ns)
+     - ``NewEpochWaitsForCopy`` (68,806 ns)
+   * - ``cw_mf_bank``: every load one word short
+     - ``[every_mode]``
+     - ``RecordTapsLoaded`` (12,506 ns)
+     - bench scoreboard
+   * - ``cw_mf_bank``: the SOQPSK-TG early-late pulse read from slot 6
+     - ``[every_mode]``
+     - ``ReadInSet`` (29,326 ns)
+     - bench scoreboard
+   * - ``cw_mf_bank``: the ARTM odd set read from the even slots
+     - ``[every_mode]``
+     - ``RecordTapsLoaded`` (101,086 ns)
+     - bench scoreboard
+
+A copy whose APPLY gate opens when record 0 enters the loops, a few cycles before the sequencer, passed
+``[early_epoch_after_start]``, because no APPLY of that test falls in so short a window. No fault was planted for
+``NoEpochBeforeSwitch``, ``EpochBitAfterTake``, ``TakeAfterEpochOut`` and ``EpochOutAfterTake``. A copy whose
+BUSY falls at the take trips the test's own EPOCH_DONE check before a second take can come.
+
+Checker delay lines
+~~~~~~~~~~~~~~~~~~~
+
+Every array or shift register of past values in ``rtl/sva`` was checked for a comparison between a value from
+before a reset and one after it, with a soft reset while the core clock is stopped in HOLD as the hardest case.
+Checks that compare with the edge before (``$past``, ``$stable``, ``|=>``) are covered by the arming above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - delay line
+     - when it is read
+     - across a reset
+   * - ``cw_acs_checker``: ``angle_line_q`` (7 edges), ``step_line_q`` (2 edges), ``branch_s7`` to ``branch_s9``
+     - at ``valid_s9`` of the pass that entered them, whose pipeline valids the reset clears
+     - no
+   * - ``cw_acs_checker``: ``best_written_q``
+     - only on a pass that is not fresh, and the first pass after a reset is fresh
+     - no
+   * - ``cw_acs_checker``: ``first_metric_q``, ``low_q``, ``high_q``, ``pass_metric_q``, ``start_time_q``
+     - rewritten by each pass (state 0 first, or the pass start) before they are read
+     - no
+   * - ``cw_freq_acq_checker``: pointer, frequency and queue level of the two edges before a pop
+     - at a pop, which needs the FLL queue non-empty at both edges, and the reset empties it
+     - no
+   * - ``cw_freq_disc_checker``: ``written_count_q``
+     - under ``written_q``, which the reset clears
+     - no
+   * - ``cw_freq_disc_checker``: ``estimate_count_q``
+     - was read under the RTL's ``estimate_known_q``, now also under ``estimate_written_q`` of the checker
+     - no, mended
+   * - ``cw_branch_metric_checker``: ``mirror_q``, ``mirror_gear_q``
+     - at a pop of the RTL's theta queue, now also checked to find an entry of the mirror (``ThetaPopMirrored``)
+     - no, mended
+   * - ``cw_sram_1p_checker``: ``array_clk_count_q``
+     - only its change over one edge
+     - no
+   * - ``cw_survivor_checker``: ``follow_field_q``, ``parity_ring_q``
+     - for a symbol started after the reset, whose pass or start wrote them
+     - no
+   * - ``cw_mf_bank_checker``: interpolants, symbols, load images, read addresses and sets
+     - under pointers, levels and flags that the reset clears
+     - no
+   * - ``ReportSoonAfterTake`` (``$past`` over 3 edges), ``LoopStepZeroWithoutPsp`` (7 edges)
+     - at every symbol report and loop input
+     - in the first edges after a reset, where it can only hide a failure (:doc:`known_issues`)
+
 Formal proofs
 -------------
 
