@@ -428,23 +428,11 @@ Weaknesses
   ``cw_coef_ram`` (``port_active``), so a reset close to a rising edge reaches the enable of that clock gate
   inside its setup window, and the gated clock can give a short pulse. At worst that pulse repeats an access with
   the address and data it holds, the same outcome as above.
-<<<<<<< HEAD
 * The flops of ``cw_survivor`` that drive its RAM macro (``write_pending_q``, ``write_address_q`` and the
   traceback read flops) clear asynchronously on the core reset. They drive the chip select, write enable, address
   and clock-gate enable of the macro, so a core reset close to a clock edge can give the macro a write at a
   changed address or a short clock pulse. No value that the specification defines changes, because after any core
   reset the survivor memory restarts at word 0 and reads only words written since.
-* Some checks of the mends of this release re-read the logic they check. ``NoEpochBeforeStartSet`` of the
-  channel checker reads ``start_set_adopted_q``, the flop that gates the take, so it cannot catch a unit that
-  adopts the start set after the sequencer. ``CopyOnlyWhenLoaded``, ``NewEpochWaitsForCopy`` and
-  ``HoldKeepsLoadRunning`` of the MF-bank checker largely repeat the expressions of the RTL, and
-  ``LoadSetStable`` compares only the mode, the pulse mask and the word total of the set being loaded, so a
-  change of ``tap_start`` or one that keeps the total goes unnoticed there. The top-level tests of these mends
-  compare every bit with the model.
-* Some checkers keep delay lines of past values that no reset clears. Each is qualified by a valid flag that
-  the reset does clear, and every checker is disarmed from its reset to its first clock edge, but the delay
-  lines were not audited for a comparison across a reset.
-=======
 * The checks of the mends of this release follow the records and ports between units rather than the logic
   they check (:doc:`verification`, "Checkers of the epoch mends"). ``NoEpochBeforeStartSet`` and
   ``NoEpochBeforeSwitch`` count the sets that the branch metrics, the ACS and survivor start, the loops and the
@@ -459,7 +447,6 @@ Weaknesses
   first edges after a reset they can read a value from before it. That can only hide a failure there, never
   raise one, and no other delay line of a checker compares across a reset on legal input (:doc:`verification`,
   "Checker delay lines").
->>>>>>> h_checks
 * The counter step floor of ``11 * 2^26`` is reached during ARTM acquisition at 8 samples per symbol, where the
   timing loop dips below the nominal step of ``2^30`` by up to about 35 %. With the earlier floor of ``2^29``,
   2 of the 200 starts of ``make lock-artm`` at 8 samples per symbol took another path (one locked that did not
