@@ -441,7 +441,8 @@ pnr:
 
 # One row per laid-out unit, failing on a missing report or an unparsed line
 PNR_UNITS ?= cw_reset_sync cw_coef_ram cw_bit_out cw_out_buffer cw_agc cw_freq_acq cw_sync_loops cw_acq_seq \
-	cw_freq_disc cw_interp cw_survivor cw_ingress cw_acs cw_mf_bank cw_ctrl
+	cw_freq_disc cw_interp cw_survivor cw_ingress cw_acs cw_mf_bank cw_ctrl cw_branch_metric_multiply \
+	cw_branch_metric_lane cw_branch_metric_artm cw_branch_metric_pcmfm cw_branch_metric_decision
 
 pnr-report:
 	python3 scripts/pnr_report.py --orfs $(BUILD)/orfs $(foreach unit,$(PNR_UNITS),$(unit):$(or $(subst $(space),_,$(LAYOUT_PARAMS_$(unit))),base))

@@ -79,12 +79,14 @@ Missed targets
   threshold (:doc:`verification`, "Acquisition in the model").
 * Layout at 480 MHz with no negative slack on the constraints of this release. Met for ``cw_reset_sync``,
   ``cw_coef_ram``, ``cw_bit_out``, ``cw_out_buffer``, ``cw_agc``, ``cw_freq_acq``, ``cw_sync_loops``,
-  ``cw_acq_seq``, ``cw_freq_disc``, ``cw_interp``, ``cw_survivor``, ``cw_ingress``, ``cw_acs`` and ``cw_ctrl`` (one
-  channel). ``cw_mf_bank`` misses hold at the fast corner by 11.3 ps on 79 endpoints and removal there by 6.6 ps,
-  the best of two layouts (the second, with a hold margin of 30 ps, ran out of buffers in clock-tree synthesis). Not
-  yet laid out on these constraints: the sub-modules of ``cw_branch_metric`` (past 40,000 cells with no size
-  parameter). The own logic of ``cw_branch_metric``, ``cw_channel`` and ``cw_demod`` outside the units has no layout
-  (:doc:`verification`, "Layout").
+  ``cw_acq_seq``, ``cw_freq_disc``, ``cw_interp``, ``cw_survivor``, ``cw_ingress``, ``cw_acs``, ``cw_ctrl`` (one
+  channel) and four of the five sub-modules of ``cw_branch_metric``. ``cw_mf_bank`` misses hold at the fast corner
+  by 11.3 ps on 79 endpoints and removal there by 6.6 ps, the best of two layouts (the second, with a hold margin
+  of 30 ps, ran out of buffers in clock-tree synthesis). ``cw_branch_metric_artm`` misses setup at the slow corner
+  by 221.7 ps on 768 outputs, all on paths from an input port to an output port, which the budgets of a unit give
+  40 % of the period. Two other syntheses came out worse, so it was not laid out again. The own logic of
+  ``cw_branch_metric``, ``cw_channel`` and ``cw_demod`` outside the units has no layout (:doc:`verification`,
+  "Layout").
 * CI time on two cores well under 90 minutes. A clean-clone ``.ci/run`` of commit 0e5d14a restricted to two cores
   (``taskset -c 0,1``), with the other six cores busy, passed in 89.8 minutes: 20 minutes of set-up, lint, elab and
   formal, 48 of ``make coverage`` and 22 of ``make mutants-ci``. The tests added since take about 220 s of test time
@@ -133,9 +135,10 @@ Limits of this release
 Weaknesses
 ----------
 
-* ``cw_branch_metric`` has the least synthesis margin of the units (+67.7 ps before placement at 110,529 cells,
-  on the RTL of commit d26ee24) and has never been laid out, so its layout as sub-modules is the most at risk
-  (:doc:`verification`, "Synthesis").
+* ``cw_branch_metric`` has the least synthesis margin of the units (+67.7 ps before placement at 110,529 cells)
+  and is laid out only as its sub-modules, so the paths between them and through its own logic (slot tables,
+  carrier-phase turn, job control) were never placed and routed. Its worst path before placement runs from the
+  lookup phase input into the sine and cosine of a lane (:doc:`verification`, "Synthesis").
 * Hold between units rests on the clock tree of the chip. With both minimum port budgets at 0, a path from one
   unit to another keeps the margin of a path inside one unit only if the clock reaches the reference flop of the
   receiving unit (the ``-reference_pin`` of its ``6_final.sdc``) no more than 50 ps after that of the sending

@@ -2415,29 +2415,36 @@ Layouts on the constraints of this release, as ``make pnr-report`` prints them (
 path groups, recovery and removal worst over both corners). Every one is of the RTL of this release. The
 units that this release changed (``cw_interp``, ``cw_survivor`` through ``cw_sram_1p``, ``cw_coef_ram``,
 ``cw_ingress``, ``cw_mf_bank`` and ``cw_ctrl``) were laid out on its final RTL, and the RTL of the others has not
-changed since their layouts. They ran with 3 to 8 threads on a machine shared with test runs and builds.
+changed since their layouts. They ran with 3 to 8 threads on a machine shared with test runs and builds. The
+sub-modules of ``cw_branch_metric`` ran later on the same RTL, one at a time with 8 threads, in 19 to 50 minutes
+each.
 
-============= ============== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= ============================================
-unit          size           cells  flops macros area (um2) nets routed      DRC WC setup WC hold BC setup BC hold recovery removal result
-============= ============== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= ============================================
-cw_reset_sync full           18     2     0      2          23 of 23         0   +1257.9  +76.4   +1333.9  +9.8    +1257.9  +10.3   met
-cw_coef_ram   full           655    20    1      409        751 of 751       0   +488.0   +99.4   +650.7   +16.2   +1202.7  +22.8   met
-cw_bit_out    full           3,828  584   0      497        3,829 of 3,829   0   +757.6   +66.1   +1105.3  +2.7    +1179.8  +12.0   met
-cw_out_buffer full           6,431  961   0      840        6,461 of 6,461   0   +508.3   +54.7   +982.0   +6.1    +1099.1  +6.3    met
-cw_agc        full           11,201 979   0      1,387      11,637 of 11,637 0   +213.2   +71.4   +815.6   +7.8    +960.1   +19.9   met
-cw_freq_acq   full           15,880 1,202 0      1,968      16,191 of 16,191 0   +416.0   +65.6   +1007.3  +5.1    +1030.5  +24.0   met
-cw_sync_loops full           18,680 1,343 0      2,253      19,370 of 19,370 0   +179.3   +63.7   +592.1   +6.9    +796.9   +20.9   met
-cw_acq_seq    full           20,442 1,683 0      2,556      21,734 of 21,734 0   +38.2    +57.8   +773.8   +2.0    +660.5   +9.7    met
-cw_freq_disc  full           21,450 2,624 0      2,851      21,820 of 21,820 0   +175.9   +62.8   +835.0   +3.2    +871.3   +21.8   met
-cw_interp     full           16,172 1,193 0      2,073      16,574 of 16,574 0   +416.4   +65.2   +1148.3  +3.5    +1059.2  +4.7    met
-cw_survivor   full           8,562  892   1      2,601      9,043 of 9,043   0   +35.2    +86.0   +440.3   +10.7   +932.2   +23.3   met
-cw_ingress    full           21,525 3,250 0      2,848      21,728 of 21,728 0   +120.2   +67.2   +670.4   +1.9    +984.2   +15.2   met
-cw_ctrl       NUM_CHANNELS=1 25,747 3,658 0      3,388      29,384 of 29,384 0   +241.3   +55.6   +809.7   +1.1    +723.2   +4.4    met
-cw_acs        full           34,347 4,162 0      4,382      34,454 of 34,454 0   +374.2   +63.8   +599.9   +5.6    +1099.5  +26.3   met
-cw_mf_bank    full           43,765 6,473 0      5,964      43,781 of 43,781 0   +40.1    +32.2   +504.4   -11.3   +1067.9  -6.6    missed: hold BC -11.3 ps, removal BC -6.6 ps
-============= ============== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= ============================================
+========================= ============== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= ============================================
+unit                      size           cells  flops macros area (um2) nets routed      DRC WC setup WC hold BC setup BC hold recovery removal result
+========================= ============== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= ============================================
+cw_reset_sync             full           18     2     0      2          23 of 23         0   +1257.9  +76.4   +1333.9  +9.8    +1257.9  +10.3   met
+cw_coef_ram               full           655    20    1      409        751 of 751       0   +488.0   +99.4   +650.7   +16.2   +1202.7  +22.8   met
+cw_bit_out                full           3,828  584   0      497        3,829 of 3,829   0   +757.6   +66.1   +1105.3  +2.7    +1179.8  +12.0   met
+cw_out_buffer             full           6,431  961   0      840        6,461 of 6,461   0   +508.3   +54.7   +982.0   +6.1    +1099.1  +6.3    met
+cw_agc                    full           11,201 979   0      1,387      11,637 of 11,637 0   +213.2   +71.4   +815.6   +7.8    +960.1   +19.9   met
+cw_freq_acq               full           15,880 1,202 0      1,968      16,191 of 16,191 0   +416.0   +65.6   +1007.3  +5.1    +1030.5  +24.0   met
+cw_sync_loops             full           18,680 1,343 0      2,253      19,370 of 19,370 0   +179.3   +63.7   +592.1   +6.9    +796.9   +20.9   met
+cw_acq_seq                full           20,442 1,683 0      2,556      21,734 of 21,734 0   +38.2    +57.8   +773.8   +2.0    +660.5   +9.7    met
+cw_freq_disc              full           21,450 2,624 0      2,851      21,820 of 21,820 0   +175.9   +62.8   +835.0   +3.2    +871.3   +21.8   met
+cw_interp                 full           16,172 1,193 0      2,073      16,574 of 16,574 0   +416.4   +65.2   +1148.3  +3.5    +1059.2  +4.7    met
+cw_survivor               full           8,562  892   1      2,601      9,043 of 9,043   0   +35.2    +86.0   +440.3   +10.7   +932.2   +23.3   met
+cw_ingress                full           21,525 3,250 0      2,848      21,728 of 21,728 0   +120.2   +67.2   +670.4   +1.9    +984.2   +15.2   met
+cw_ctrl                   NUM_CHANNELS=1 25,747 3,658 0      3,388      29,384 of 29,384 0   +241.3   +55.6   +809.7   +1.1    +723.2   +4.4    met
+cw_acs                    full           34,347 4,162 0      4,382      34,454 of 34,454 0   +374.2   +63.8   +599.9   +5.6    +1099.5  +26.3   met
+cw_mf_bank                full           43,765 6,473 0      5,964      43,781 of 43,781 0   +40.1    +32.2   +504.4   -11.3   +1067.9  -6.6    missed: hold BC -11.3 ps, removal BC -6.6 ps
+cw_branch_metric_multiply full           11,852 492   0      1,455      11,979 of 11,979 0   +389.2   +68.6   +1134.7  +4.4    +1229.0  +17.0   met
+cw_branch_metric_lane     full           13,485 535   0      1,624      13,619 of 13,619 0   +45.7    +51.7   +772.1   +7.9    +1191.7  +8.3    met
+cw_branch_metric_artm     full           11,544 588   0      1,281      11,807 of 11,807 0   -221.7   +68.1   +297.1   +7.0    +1182.3  +12.9   missed: setup WC -221.7 ps
+cw_branch_metric_pcmfm    full           10,919 1,009 0      1,231      12,620 of 12,620 0   +245.8   +68.2   +538.8   +3.7    +942.7   +7.5    met
+cw_branch_metric_decision full           9,213  491   0      967        10,546 of 10,546 0   +188.5   +52.9   +834.9   +0.1    +1214.0  +20.1   met
+========================= ============== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= ============================================
 
-Every unit in the table but ``cw_mf_bank`` meets every target: every net routed, no DRC violation, and no
+Every unit in the table but ``cw_mf_bank`` and ``cw_branch_metric_artm`` meets every target: every net routed, no DRC violation, and no
 negative setup, hold, recovery or removal slack at either corner. ``cw_survivor`` and ``cw_ingress`` met at
 their second layout on these constraints, with the margin and buffer limits given above. The fixed core of
 ``cw_reset_sync`` (8.64 um square) gives its two flops room.
@@ -2461,12 +2468,31 @@ finish, meeting hold at the fast corner by 1.1 ps.
 Units past about 40,000 cells are laid out at a reduced size by a top-level parameter (``LAYOUT_PARAMS_<unit>``
 in the ``Makefile``), ``cw_ctrl`` with one channel of registers. ``cw_branch_metric`` (about 122,000 cells in the
 one-channel synthesis) has no such parameter, so it is laid out as its sub-modules, each alone from the same
-config and SDC. None of them has been laid out on these constraints yet: the lanes (11,200 cells each and four
-sine tables of 667), the multiplier (11,609), the ARTM preparation (8,758), the PCM/FM preparation (7,269) and
-the decision unit (5,970). They were left for lack of time, after the units that this release changed and
-``cw_acs``, whose layout is the first of that unit to finish. The own logic of ``cw_branch_metric`` (31,866
-cells, the slot tables, the carrier-phase turn and the job control) lies outside every sub-module and has no
-layout of its own, nor has the logic of ``cw_channel`` (3,617 cells) and ``cw_demod`` outside the units.
+config and SDC: the lane (``cw_branch_metric_lane``, one layout for the lanes, which are identical instances),
+the multiplier, the ARTM and PCM/FM preparation and the decision unit. Each sub-module gets the port budgets of
+a unit. The PCM/FM preparation and the decision unit have 2,176 and 2,552 ports, more than the edge of a core at
+40 % utilization has pin sites for, so their cores are sized for the pins (35 % and 20 %). The PCM/FM
+preparation takes its settings from input ports straight into flops, and with an input minimum of 0 it needed
+3,405 hold buffers, so it gets the raised buffer limit of 40 %. Its first layout stopped in clock-tree synthesis
+at the default limit.
+
+``cw_branch_metric_artm`` meets hold at both corners and setup at the fast corner, but misses setup at the slow
+corner by 221.7 ps on 768 endpoints, every one of them an output of the table write (``artm_table_write``)
+reached from the multiplier result input (``multiply_result``) through the rotation, the energy sums and the
+table entry. Every path into a flop of the sub-module meets setup (+666.5 ps) and every path from a flop to an
+output (+331.9 ps). The failing paths cross the sub-module from port to port, and with the budgets of a unit a
+path from port to port has 40 % of the period less the uncertainty (783.2 ps), where these take about 1,000 ps.
+In ``cw_branch_metric`` the same paths start at the result flops of the multiplier and end at the slot tables,
+and in the synthesized ``cw_branch_metric`` (``make synth TOP=cw_branch_metric``, slow corner, before placement)
+the worst path from those flops to the slot tables has +363.9 ps, so the miss comes from the budgets of the
+sub-module rather than from the logic. Two other syntheses of the sub-module were tried before a second layout,
+with the flow's wrapped arithmetic operators (``SYNTH_WRAPPED_OPERATORS`` and ``SWAP_ARITH_OPERATORS``) and with
+Yosys's own ABC pass left on, and both came out worse before placement (-2,172.8 ps and -213.5 ps against
+-150.1 ps), so no second layout was made. ``syn/config.mk`` has no setting of its own for this sub-module.
+
+The own logic of ``cw_branch_metric`` (31,866 cells: the slot tables, the carrier-phase turn and the job control)
+lies outside every sub-module and has no layout of its own, nor has the logic of ``cw_channel`` (3,617 cells) and
+``cw_demod`` outside the units.
 
 Gate-level simulation
 ---------------------
