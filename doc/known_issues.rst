@@ -450,6 +450,12 @@ Weaknesses
   first edges after a reset they can read a value from before it. That can only hide a failure there, never
   raise one, and no other delay line of a checker compares across a reset on legal input (:doc:`verification`,
   "Checker delay lines").
+* Several top-level tests hold their scenario for their own seed only. In the seed sweep of
+  :doc:`verification` the ARTM parity-retry tests met their claim of exactly one parity flip and no
+  reacquisition in about half of the other seeds, ``artm_acq_epochs_live`` needs a slip in its second cell 0, and
+  the seed search of the large-theta depth-change tests does not skip a candidate whose plain model run
+  reacquires, though the next check fails on it. With another seed such a test fails before or after its
+  comparison with the model, not in it.
 * The counter step floor of ``11 * 2^26`` is reached during ARTM acquisition at 8 samples per symbol, where the
   timing loop dips below the nominal step of ``2^30`` by up to about 35 %. With the earlier floor of ``2^29``,
   2 of the 200 starts of ``make lock-artm`` at 8 samples per symbol took another path (one locked that did not

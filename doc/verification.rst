@@ -874,6 +874,21 @@ else is tested at the top level.
        100 ppm
      - lock within 3,000 symbols
 
+Seed sweep of the top-level tests
+---------------------------------
+
+Every top-level test runs in ``make test`` with the one seed of its entry in ``dv/tb/top/test_top.py``. To look
+for failures that a seed hides, 82 of the 90 entries were run with six other seeds each (7001 to 7006), 492
+runs, two at a time, by a driver script outside the repository that calls the bench's own build and run with
+another ``CW_TEST_SEED``. The eight left out claim a lock time, which depends on the draw
+(``*_lock_from_random_start``, ``artm_late_starts_4_sps``, the two pull-in tests and the expected failure).
+482 runs passed. In the 10 that failed, and failed again when repeated, every comparison of the RTL with the
+model that ran was bit-identical. Each failure was a claim about the scenario that the draw of the model run did
+not meet: the ARTM parity-retry tests (``artm_parity_retry`` at two seeds, ``artm_wrong_parity_start`` at three,
+``artm_real_time_source_holds`` at one) found a second parity flip or a reacquisition, ``artm_acq_epochs_live``
+at two found no slip in the second cell 0, and the large-theta depth-change tests at one seed each picked a
+seed whose plain model run reacquires (:doc:`known_issues`).
+
 Checkers of the epoch mends
 ---------------------------
 
