@@ -77,16 +77,12 @@ Missed targets
   reacquisitions (+0.02 dB without it). ARTM acquisition near 10 dB can take longer than any settle length
   that a BER run can afford, and a false lock outside the tracking lock-in is not caught by the lock-off
   threshold (:doc:`verification`, "Acquisition in the model").
-* Layout at 480 MHz with no negative slack on the constraints of this release. Met for ``cw_reset_sync``,
-  ``cw_coef_ram``, ``cw_bit_out``, ``cw_out_buffer``, ``cw_agc``, ``cw_freq_acq``, ``cw_sync_loops``,
-  ``cw_acq_seq``, ``cw_freq_disc``, ``cw_interp``, ``cw_survivor``, ``cw_ingress``, ``cw_acs``, ``cw_ctrl`` (one
-  channel) and four of the five sub-modules of ``cw_branch_metric``. ``cw_mf_bank`` misses hold at the fast corner
-  by 11.3 ps on 79 endpoints and removal there by 6.6 ps, the best of two layouts (the second, with a hold margin
-  of 30 ps, ran out of buffers in clock-tree synthesis). ``cw_branch_metric_artm`` misses setup at the slow corner
-  by 221.7 ps on 768 outputs, all on paths from an input port to an output port, which the budgets of a unit give
-  40 % of the period. Two other syntheses came out worse, so it was not laid out again. The own logic of
-  ``cw_branch_metric``, ``cw_channel`` and ``cw_demod`` outside the units has no layout (:doc:`verification`,
-  "Layout").
+* Layout at 480 MHz with no negative slack on the constraints of this release. Met for every unit laid out
+  (``cw_ctrl`` with one channel of registers) and four of the five sub-modules of ``cw_branch_metric``.
+  ``cw_branch_metric_artm`` misses setup at the slow corner by 221.7 ps on 768 outputs, all on paths from an
+  input port to an output port, which the budgets of a unit give 40 % of the period. Two other syntheses came
+  out worse, so it was not laid out again. The own logic of ``cw_branch_metric``, ``cw_channel`` and
+  ``cw_demod`` outside the units has no layout (:doc:`verification`, "Layout").
 * CI time on two cores well under 90 minutes. A clean-clone ``.ci/run`` of commit 0e5d14a restricted to two cores
   (``taskset -c 0,1``), with the other six cores busy, passed in 89.8 minutes: 20 minutes of set-up, lint, elab and
   formal, 48 of ``make coverage`` and 22 of ``make mutants-ci``. The tests added since take about 220 s of test time

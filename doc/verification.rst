@@ -2451,7 +2451,7 @@ cw_survivor               full           8,562  892   1      2,601      9,043 of
 cw_ingress                full           21,525 3,250 0      2,848      21,728 of 21,728 0   +120.2   +67.2   +670.4   +1.9    +984.2   +15.2   met
 cw_ctrl                   NUM_CHANNELS=1 25,747 3,658 0      3,388      29,384 of 29,384 0   +241.3   +55.6   +809.7   +1.1    +723.2   +4.4    met
 cw_acs                    full           34,347 4,162 0      4,382      34,454 of 34,454 0   +374.2   +63.8   +599.9   +5.6    +1099.5  +26.3   met
-cw_mf_bank                full           43,765 6,473 0      5,964      43,781 of 43,781 0   +40.1    +32.2   +504.4   -11.3   +1067.9  -6.6    missed: hold BC -11.3 ps, removal BC -6.6 ps
+cw_mf_bank                full           49,877 6,473 0      6,410      49,893 of 49,893 0   +42.6    +59.0   +504.9   +2.7    +1075.1  +5.1    met
 cw_branch_metric_multiply full           11,852 492   0      1,455      11,979 of 11,979 0   +389.2   +68.6   +1134.7  +4.4    +1229.0  +17.0   met
 cw_branch_metric_lane     full           13,485 535   0      1,624      13,619 of 13,619 0   +45.7    +51.7   +772.1   +7.9    +1191.7  +8.3    met
 cw_branch_metric_artm     full           11,544 588   0      1,281      11,807 of 11,807 0   -221.7   +68.1   +297.1   +7.0    +1182.3  +12.9   missed: setup WC -221.7 ps
@@ -2459,20 +2459,20 @@ cw_branch_metric_pcmfm    full           10,919 1,009 0      1,231      12,620 o
 cw_branch_metric_decision full           9,213  491   0      967        10,546 of 10,546 0   +188.5   +52.9   +834.9   +0.1    +1214.0  +20.1   met
 ========================= ============== ====== ===== ====== ========== ================ === ======== ======= ======== ======= ======== ======= ============================================
 
-Every unit in the table but ``cw_mf_bank`` and ``cw_branch_metric_artm`` meets every target: every net routed, no DRC violation, and no
+Every unit in the table but ``cw_branch_metric_artm`` meets every target: every net routed, no DRC violation, and no
 negative setup, hold, recovery or removal slack at either corner. ``cw_survivor`` and ``cw_ingress`` met at
-their second layout on these constraints, with the margin and buffer limits given above. The fixed core of
+their second layout on these constraints, and ``cw_mf_bank`` at its third, with the margin and buffer limits
+given above. The fixed core of
 ``cw_reset_sync`` (8.64 um square) gives its two flops room.
 
-``cw_mf_bank``, now with the staging pulse cache (6,473 flops), routes every net with no DRC violation and meets
-setup at both corners, but misses hold at the fast corner by 11.3 ps on 79 endpoints and removal there by
-6.6 ps, after a hold repair to 10 ps with 6,346 buffers. The worst hold path runs from the input
-``interp_mf_interpolant`` through its input buffer, which fans out to the eight entries of the symbol queue, to
-a queue flop whose clock arrives 18 ps after the leaf of the port delays, and the worst removal path from
-``rst_n`` to ``out_reserved_q``. A second layout with a margin of 30 ps and the buffer limit at 40 % stopped in
-clock-tree synthesis at that limit (15,707 buffers, every endpoint at +25.2 ps or more), because at that margin
-the self-loops of the enabled flops come into reach as well. ``syn/config.mk`` keeps the settings of the
-finished layout. A margin near 20 ps with a higher limit was not tried.
+``cw_mf_bank``, now with the staging pulse cache (6,473 flops), met at its third layout on these constraints,
+with a hold margin of 20 ps and the buffer limit at 60 %. The first, repaired to 10 ps, routed every net with no
+DRC violation and met setup, but missed hold at the fast corner by 11.3 ps on 79 endpoints and removal there
+by 6.6 ps. Its worst hold path ran from the input ``interp_mf_interpolant`` through its input buffer, which fans
+out to the eight entries of the symbol queue, to a queue flop whose clock arrives 18 ps after the leaf of the
+port delays. The second, repaired to 30 ps with the limit at 40 %, stopped in clock-tree synthesis at that
+limit (15,707 buffers), because at that margin the self-loops of the enabled flops come into reach as well. The
+third ran with 6 threads beside a CI run restricted to the other two cores, in 1 hour 39 minutes.
 
 The register banks of ``cw_ctrl`` copy about a thousand bits at a time from one gated clock tree to another
 (shadow to staged to pending), and with the 50 ps of clock uncertainty every bit of a copy, a path of one or two

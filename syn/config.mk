@@ -58,8 +58,9 @@ export ADDER_MAP_FILE :=
 # multiplexer, and that loop sits a few ps above zero at the fast corner. At 20 ps the 936 endpoints of
 # cw_out_buffer in reach, 896 of them FIFO flops, ran the repair out of buffers. The RAM pins of cw_survivor
 # and cw_coef_ram get 20 ps, because the extracted wires of a routed RAM pin took up to 9 ps from a repair to
-# 5 ps in cw_survivor.
-ifneq ($(filter cw_coef_ram cw_survivor,$(DESIGN_NAME)),)
+# 5 ps in cw_survivor. cw_mf_bank gets 20 ps with a buffer limit of 60 %. Repaired to 10 ps, its symbol queue
+# inputs ended 11.3 ps short at the fast corner once routed, and a repair to 30 ps ran out of buffers at 40 %.
+ifneq ($(filter cw_coef_ram cw_survivor cw_mf_bank,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN ?= 20
 else
 export HOLD_SLACK_MARGIN ?= 10
@@ -79,10 +80,10 @@ ifneq ($(filter cw_ctrl cw_ingress cw_branch_metric_pcmfm,$(DESIGN_NAME)),)
 export CW_BUFFER_PERCENT = 40
 else ifeq ($(DESIGN_NAME),cw_coef_ram)
 export CW_BUFFER_PERCENT = 100
-else ifeq ($(DESIGN_NAME),cw_survivor)
+else ifneq ($(filter cw_survivor cw_mf_bank,$(DESIGN_NAME)),)
 export CW_BUFFER_PERCENT = 60
 endif
-ifneq ($(filter cw_ctrl cw_coef_ram cw_survivor cw_ingress cw_branch_metric_pcmfm,$(DESIGN_NAME)),)
+ifneq ($(filter cw_ctrl cw_coef_ram cw_survivor cw_ingress cw_branch_metric_pcmfm cw_mf_bank,$(DESIGN_NAME)),)
 export PRE_CTS_TCL = $(CW_ROOT)/scripts/pnr_buffer_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(CW_ROOT)/scripts/pnr_buffer_limit.tcl
 endif
