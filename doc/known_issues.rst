@@ -83,10 +83,9 @@ Missed targets
   input port to an output port, which the budgets of a unit give 40 % of the period. Two other syntheses came
   out worse, so it was not laid out again. The own logic of ``cw_branch_metric``, ``cw_channel`` and
   ``cw_demod`` outside the units has no layout (:doc:`verification`, "Layout").
-* CI time on two cores well under 90 minutes. A clean-clone ``.ci/run`` of commit 0e5d14a restricted to two cores
-  (``taskset -c 0,1``), with the other six cores busy, passed in 89.8 minutes: 20 minutes of set-up, lint, elab and
-  formal, 48 of ``make coverage`` and 22 of ``make mutants-ci``. The tests added since take about 220 s of test time
-  in ``dv/test_times.tsv``. No run on an idle two-core machine was made (:doc:`verification`, "CI time").
+* CI time on two cores well under 90 minutes. A clean-clone ``.ci/run`` of commit d111cff restricted to two cores
+  (``taskset -c 0,1``), with a layout on the other six cores, passed in 96.8 minutes, 48 of them in the two
+  shards of ``make coverage``. No run on an idle two-core machine was made (:doc:`verification`, "CI time").
 
 Features not built
 ------------------

@@ -324,7 +324,15 @@ only.
 ``.ci/run`` on a clean clone of commit 2e6bda0, the RTL of the current release with its tests, with 8 cores beside
 one layout running with 8 threads, passed every target in 47 minutes: ``make coverage`` took 34 minutes, 32 of them
 in its six shards (393 tests passed and 2 expected failures), with lint, elab and formal beside them (11 of 11 proof
-files), and ``make mutants-ci`` ran all 61 rows (59 killed, 2 waived). It was not run on two cores.
+files), and ``make mutants-ci`` ran all 61 rows (59 killed, 2 waived).
+
+Commit d111cff, with the rewritten checkers of the epoch mends and six more top-level tests, was run on a clean
+clone restricted to two cores (``env -i`` with an empty HOME, ``taskset -c 0,1 bash .ci/run``) while a layout
+ran with 6 threads on the other six cores. It passed every target in 96.8 minutes: lint, elab and formal first
+(11 of 11 proof files), then ``make coverage`` with 4 minutes of prebuild and two shards of 48.2 minutes (399
+tests passed and 2 expected failures), then ``make mutants-ci`` (59 killed, 2 waived). It is 7 minutes longer
+than the run of commit 0e5d14a, so the customer's bound of well under 90 minutes on two cores is still missed,
+and the 120-minute limit of a CI run keeps 23 minutes.
 
 Test plan
 ---------

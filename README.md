@@ -133,14 +133,14 @@ Every figure names the make target that measured it. Targets are the customer's,
 | Branch-metric unit alone, records back to back, testbench as ACS | 48 cycles per ARTM symbol, 24 per SOQPSK and PCM/FM symbol | ARTM 37 cycles per record (preparation 32 to 33 with the carrier-phase turn), SOQPSK 12 (preparation 11), PCM/FM 21 (preparation 18 to 20) | `make test` (`test_branch_metric.py`, `preparation_cycles`) |
 | Fixed point against floating point at BER 1e-4, PCM/FM h = 0.7, whole bit-exact channel (short 20 Msym/s windows), loops in tracking from the first symbol and closed from acquisition | within 0.25 dB | from acquisition (recommended settings, counted from symbol 5,000 of 10,000, 1.0e6 bits a point, model of commit 02e6720): -0.01 dB (7.51 and 7.50 dB), no frame reacquired or lost its lock. In tracking, with the symbol-domain carrier phase (model of commit d7be0e2): -0.06 dB (7.61 and 7.54 dB, reduced run of 2.0e5 bits a point). The run of 1.0e6 bits a point in tracking was last made with the phase step in the NCO and the former tracking phase gain of 0.01 (-0.14 dB) | `make ber` (its PCM/FM channel runs, the one from acquisition `python -m cwmodel.ber_fixed --bits 1000000 --frame-symbols 10000 --settle 5000 --mode pcm_fm --acquire --processes 2 --float-ebn0 8.5`), the reduced one in tracking with `BER_FLAGS="--bits 200000"` |
 | PCM/FM lock at 12 dB, random phase and timing, +-2 % carrier offset, +-100 ppm, true locks as for SOQPSK, bit-exact model: h = 0.7 over 200 random starts at each of 4 and 8 samples per symbol, h = 0.55 and 0.9 (tables of their own index) over 50 each | within 3,000 symbols in every start | h = 0.7: 400 of 400 (200 of 200 at each rate, median 754, worst 829 symbols). h = 0.55: 50 of 50 (median 754, worst 1,704, on a second attempt). h = 0.9: 50 of 50 (median 754, worst 831). The twelve fixed starts with the timing half a symbol off lock at 754 | `make acquisition` (its PCM/FM steps) |
-| Mutants | every row killed, at most two waived | 61 rows (m001 to m068 without m002, m013, m015, m024, m042, m057 and m065, which left the table because their lines went or they did not build). `make mutants-ci` in `.ci/run` on a clean clone of commit 2e6bda0 (the RTL of this release) ran every row: 59 killed, none survived, and m035 and m053 waived as equivalent, each proved by k-induction in `make formal` (`dv/formal/cw_branch_metric_decision.sby` and `dv/formal/cw_branch_metric_m053.sby`, `dv/mutants/waivers.tsv`). The rows are described in `doc/verification.rst` ("Mutants") | `make mutants-ci`, `scripts/run_mutants.sh` |
-| Formal proofs | complete | 11 of 11 proof files pass in `make formal` of `.ci/run` on a clean clone of commit 2e6bda0 (the RTL of this release). The proofs cover: output FIFO, RAM wrapper, control registers, a branch-metric property and the equivalence of mutant m053, block reversal of the bit output and the index parity of the interpolator tags by k-induction, the survivor hand-out by k-induction in the 4-state modes at traceback depth 16, the SOQPSK and ARTM path-metric spread at the full widths (ARTM in three parts, a k-induction and two stateless lemmas), the PCM/FM spread by k-induction at 7-bit metrics, the survivor-to-port path of the three units together bounded to 18 cycles | `make formal` |
+| Mutants | every row killed, at most two waived | 61 rows (m001 to m068 without m002, m013, m015, m024, m042, m057 and m065, which left the table because their lines went or they did not build). `make mutants-ci` in `.ci/run` on a clean clone of commit d111cff (the RTL of this release with the checkers and tests of this release) ran every row: 59 killed, none survived, and m035 and m053 waived as equivalent, each proved by k-induction in `make formal` (`dv/formal/cw_branch_metric_decision.sby` and `dv/formal/cw_branch_metric_m053.sby`, `dv/mutants/waivers.tsv`). The rows are described in `doc/verification.rst` ("Mutants") | `make mutants-ci`, `scripts/run_mutants.sh` |
+| Formal proofs | complete | 11 of 11 proof files pass in `make formal` of `.ci/run` on a clean clone of commit d111cff (the RTL of this release). The proofs cover: output FIFO, RAM wrapper, control registers, a branch-metric property and the equivalence of mutant m053, block reversal of the bit output and the index parity of the interpolator tags by k-induction, the survivor hand-out by k-induction in the 4-state modes at traceback depth 16, the SOQPSK and ARTM path-metric spread at the full widths (ARTM in three parts, a k-induction and two stateless lemmas), the PCM/FM spread by k-induction at 7-bit metrics, the survivor-to-port path of the three units together bounded to 18 cycles | `make formal` |
 | Full design, ASAP7 slow corner, 480 MHz | no negative slack | met on the RTL of this release (commit 7660337): 1,368,850 cells, 150,283 flops, 183,513 um2 with 8 RAM macros, worst setup slack +217.9 ps on data pins before placement, no failing path (2 hours 17 minutes on 2 cores, 4.9 GB) | `make synth NUM_CORES=2` |
 | One channel, ASAP7 slow corner, 480 MHz | no negative slack | met on the RTL of commit 7660337, before placement, no failing path: `cw_demod` with `NUM_CHANNELS=1` (one channel and its registers) 342,205 cells, 37,630 flops, 45,797 um2 with 2 RAM macros, worst setup slack +209 ps (31 minutes on 2 cores), and `cw_channel` alone 324,122 cells, 33,969 flops, 43,109 um2 with 2 RAM macros, +103 ps (28 minutes), its worst path running from a configuration input port, with its input delay of 30 % of the period, into the MF bank | `make synth TOP=cw_demod PARAMS="NUM_CHANNELS 1" NUM_CORES=2` (the netlist of `make gls`), `make synth TOP=cw_channel NUM_CORES=2` |
 | Units alone, ASAP7 slow corner, 480 MHz | no negative slack | met on the RTL of commit d26ee24, worst setup slack before placement, no failing path. The units that the ARTM acquisition changed: `cw_branch_metric` +68 ps (110,529 cells, 8,506 flops), `cw_ctrl` +655 ps (63,860, 14,398, four channels of registers), `cw_acs` +591 ps (34,087, 4,162), `cw_freq_disc` +315 ps (20,193, 2,624), `cw_acq_seq` +152 ps (18,215, 1,683), `cw_sync_loops` +350 ps (15,469, 1,343), `cw_interp` +583 ps (14,779, 1,193). The units that import its new package fields: `cw_mf_bank` +198 ps (32,132, 4,423), `cw_ingress` +522 ps (18,056, 3,247), `cw_freq_acq` +657 ps (14,030, 1,202), `cw_agc` +581 ps (9,346, 979), `cw_survivor` +160 ps (6,713 and one RAM macro, 891). Each took 1 to 4 minutes on 2 cores, `cw_branch_metric` 13. `cw_out_buffer`, `cw_bit_out`, `cw_coef_ram` and `cw_reset_sync` were not run again (`doc/verification.rst`, "Synthesis"). `cw_ctrl`, `cw_mf_bank`, `cw_interp`, `cw_ingress` and `cw_survivor` (through `cw_sram_1p`) changed in this release and were not synthesized alone again, but each layout below synthesizes its unit first | `make synth TOP=cw_branch_metric NUM_CORES=2` (and the others) |
 | Layout of each unit alone, ASAP7, 480 MHz, slow (WC) and fast (BC) corners, every port with minimum and maximum delays from a leaf of the unit's clock tree, reset recovery and removal timed | every net routed, no DRC violation, no negative setup or hold slack | missed. On the constraints of this release, whose minimum port delays of 0 make hold add up between units, met for `cw_reset_sync`, `cw_coef_ram`, `cw_bit_out`, `cw_out_buffer`, `cw_agc`, `cw_freq_acq`, `cw_sync_loops`, `cw_acq_seq`, `cw_freq_disc`, `cw_interp`, `cw_survivor`, `cw_ingress`, `cw_acs`, `cw_ctrl` with one channel of registers, the lane, multiplier, PCM/FM preparation and decision unit of `cw_branch_metric`, and `cw_mf_bank` (at its third layout), worst setup +35.2 ps at WC in `cw_survivor`, worst hold +0.1 ps at BC in the decision unit. The ARTM preparation of `cw_branch_metric` misses setup at WC by 221.7 ps on its port-to-port paths from the multiplier result to the table write, which have 40 % of the period between the budgets of a unit. In the synthesized `cw_branch_metric` the same paths run between flops with +363.9 ps. The own logic of `cw_branch_metric` and of `cw_channel` has no layout (`doc/verification.rst`, "Layout") | `make pnr UNIT=cw_xxx`, then `make pnr-report` |
 | Gate-level tests of the one-channel netlist (`NUM_CHANNELS=1`): from X in Icarus, and `test_cw_demod[bit_identical_4000_symbols]` | every control output known after reset, bits identical to the model | met on the one-channel netlist of the RTL of commit 7660337 (342,205 cells, 37,630 flops, 2 RAM macros): from X in Icarus every control output is known through reset and bring-up (`bring_up_from_x`), and `bit_identical_4000_symbols` passes in Verilator (1,305 s of test). `make gls` passed in 24 minutes after the synthesis. In a short frame from X, Icarus loses `s_axis_tready` at edge 2,106 (expected failure, `doc/known_issues.rst`), a loss that was traced on an earlier netlist to X pessimism of Icarus | `make gls` |
 | Power of a disabled and an SOQPSK channel against an ARTM channel (dynamic, typical corner, before placement) | under 3 % and 40 % | met on the one-channel netlist of the RTL of commit 7660337, with the ARTM channel on its recommended settings (`ARTM_ACQ.ENABLE` = 1) and traced while it puts out locked bits: ARTM at 10 Msym/s 43.8 mW, SOQPSK-MIL at 20 Mb/s 13.7 mW (31.3 %), OFF 0.175 mW (0.40 %), HOLD 0.130 mW (0.30 %). The branch metrics take 32.3 mW of the ARTM channel and 2.3 mW of the SOQPSK channel, and the MF bank (4.6 mW) and interpolator (4.0 mW) most of the SOQPSK channel. In the traced window the fine phases, the estimate sums and the CORDIC hold still, but the estimate's parity flop in `cw_acq_seq` takes the tag of every symbol (known issue). Leakage (0.3 mW a channel, mostly the RAM macros) is not counted. `make power` took 7 minutes | `make synth TOP=cw_channel NUM_CORES=2`, then `make power TOP=cw_channel` |
-| Line and branch coverage of the RTL over the whole of `make test`, counted from the end of the first reset | 90 % of lines and of branches | lines 97.9 % (3,947 of 4,031), branches 99.6 % (1,415 of 1,421), in `.ci/run` on a clean clone of commit 2e6bda0 (the RTL of this release, 393 tests passed and 2 expected failures), with 90 lines and 9 branches of return-only function arms left out that Verilator cannot count. Their cover properties, each qualified by the job that reads its table, show 82 of the 82 arms reached, and every labelled cover of the checkers and cover modules is in the data | `make coverage` (in `.ci/run` on a clean clone) |
+| Line and branch coverage of the RTL over the whole of `make test`, counted from the end of the first reset | 90 % of lines and of branches | lines 97.9 % (3,947 of 4,031), branches 99.6 % (1,415 of 1,421), in `.ci/run` on a clean clone of commit d111cff (the RTL of this release, 399 tests passed and 2 expected failures), with 90 lines and 9 branches of return-only function arms left out that Verilator cannot count. Their cover properties, each qualified by the job that reads its table, show 82 of the 82 arms reached, and every labelled cover of the checkers and cover modules is in the data | `make coverage` (in `.ci/run` on a clean clone) |
 
 Known issues, missed targets and features not yet built are listed in `doc/known_issues.rst`.
