@@ -1244,7 +1244,8 @@ layouts.
        clock uncertainty, so a path between two units could miss hold by up to 96 ps with both units passing.
      - medium
      - Both minimum budgets are 0 (:doc:`verification`, "Layout").
-     - ``make pnr`` of each unit on the new constraints, see :doc:`verification` ("Layout") for the units done
+     - ``make pnr`` of each unit on the new constraints, see :doc:`verification` ("Layout"). Hold is not timed
+       on the assembled block, so between units it rests on the chip clock tree (:doc:`known_issues`)
 
 Review of the mends
 ~~~~~~~~~~~~~~~~~~~
