@@ -81,7 +81,8 @@ Missed targets
   (``cw_ctrl`` with one channel of registers) and four of the five sub-modules of ``cw_branch_metric``.
   ``cw_branch_metric_artm`` misses setup at the slow corner by 221.7 ps on 768 outputs, all on paths from an
   input port to an output port, which the budgets of a unit give 40 % of the period. Two other syntheses came
-  out worse, so it was not laid out again. The own logic of ``cw_branch_metric``, ``cw_channel`` and
+  out worse, and a second layout with the flow's wrapped arithmetic operators ended clock-tree synthesis at
+  -380.6 ps and stopped in global routing on congestion. The own logic of ``cw_branch_metric``, ``cw_channel`` and
   ``cw_demod`` outside the units has no layout (:doc:`verification`, "Layout").
 * CI time on two cores well under 90 minutes. A clean-clone ``.ci/run`` of commit d111cff restricted to two cores
   (``taskset -c 0,1``), with a layout on the other six cores, passed in 96.8 minutes, 48 of them in the two

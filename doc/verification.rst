@@ -2508,10 +2508,12 @@ path from port to port has 40 % of the period less the uncertainty (783.2 ps), w
 In ``cw_branch_metric`` the same paths start at the result flops of the multiplier and end at the slot tables,
 and in the synthesized ``cw_branch_metric`` (``make synth TOP=cw_branch_metric``, slow corner, before placement)
 the worst path from those flops to the slot tables has +363.9 ps, so the miss comes from the budgets of the
-sub-module rather than from the logic. Two other syntheses of the sub-module were tried before a second layout,
-with the flow's wrapped arithmetic operators (``SYNTH_WRAPPED_OPERATORS`` and ``SWAP_ARITH_OPERATORS``) and with
-Yosys's own ABC pass left on, and both came out worse before placement (-2,172.8 ps and -213.5 ps against
--150.1 ps), so no second layout was made. ``syn/config.mk`` has no setting of its own for this sub-module.
+sub-module rather than from the logic. Two other syntheses of the sub-module were timed before placement, with
+the flow's wrapped arithmetic operators (``SYNTH_WRAPPED_OPERATORS`` and ``SWAP_ARITH_OPERATORS``) and with
+Yosys's own ABC pass left on, and both came out worse (-2,172.8 ps and -213.5 ps against -150.1 ps). A second
+layout with the wrapped operators, whose repair swaps the architecture of an adder on a failing path, ended
+clock-tree synthesis at -380.6 ps and stopped in global routing on congestion. The first layout is the one in
+the table, and ``syn/config.mk`` has no setting of its own for this sub-module.
 
 The own logic of ``cw_branch_metric`` (31,866 cells: the slot tables, the carrier-phase turn and the job control)
 lies outside every sub-module and has no layout of its own, nor has the logic of ``cw_channel`` (3,617 cells) and
