@@ -1,5 +1,6 @@
 // sva
 rtl/sva/cw_checker_arm.sv
+rtl/sva/cw_checker_pkg.sv
 rtl/sva/cw_sram_1p_checker.sv
 rtl/sva/cw_ingress_checker.sv
 rtl/sva/cw_agc_checker.sv

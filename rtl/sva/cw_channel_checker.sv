@@ -1,6 +1,7 @@
 // Checker for cw_channel: core reset and clock gating, input port closure and output port stability
 module cw_channel_checker
   import cw_pkg::*;
+  import cw_checker_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -79,22 +80,10 @@ module cw_channel_checker
 
   function automatic logic [LOAD_WORDS_WIDTH-1:0] load_words(
       cw_mode_e mode, logic [CW_NUM_PULSES:0][CW_TAP_COUNT_WIDTH-1:0] tap_count);
-    int unsigned taps;
-    int unsigned limit;
     int unsigned words;
-    logic used;
-    limit = mode == CW_MODE_ARTM ? CW_MAX_TAPS / 2 : CW_MAX_TAPS;
     words = 0;
     for (int unsigned pulse = 0; pulse <= CW_NUM_PULSES; pulse++) begin
-      case (mode)
-        CW_MODE_SOQPSK_MIL, CW_MODE_SOQPSK_TG: used = pulse != 2;
-        CW_MODE_PCMFM: used = pulse == 0 || pulse == CW_NUM_PULSES;
-        CW_MODE_ARTM: used = 1'b1;
-        default: used = 1'b0;
-      endcase
-      taps = used ? int'(tap_count[pulse]) : 0;
-      if (taps > limit) taps = limit;
-      words += (taps + 1) / 2;
+      words += (pulse_taps(mode, tap_count[pulse], pulse) + 1) / 2;
     end
     if (mode == CW_MODE_ARTM) words *= 2;
     return LOAD_WORDS_WIDTH'(words);

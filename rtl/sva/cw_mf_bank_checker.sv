@@ -1,6 +1,7 @@
 // Checker for cw_mf_bank
 module cw_mf_bank_checker
   import cw_pkg::*;
+  import cw_checker_pkg::*;
 #(
     parameter int unsigned INDEX_WIDTH = 7,
     parameter int unsigned QUEUE_DEPTH = 10,
@@ -210,24 +211,7 @@ module cw_mf_bank_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     record_new_set |-> sets_out_q != takes_q + 1'b1);
 
-  // Slots and words of a set (numerics, "Matched-filter bank"). ARTM pulses keep at most 16 taps, and a
-  // pulse marked none has none.
-  function automatic int unsigned pulse_taps(cw_mode_e mode, logic [CW_TAP_COUNT_WIDTH-1:0] count,
-                                             int unsigned pulse);
-    int unsigned taps;
-    logic used;
-    case (mode)
-      CW_MODE_SOQPSK_MIL, CW_MODE_SOQPSK_TG: used = pulse != 2;
-      CW_MODE_PCMFM: used = pulse == 0 || pulse == CW_NUM_PULSES;
-      CW_MODE_ARTM: used = 1'b1;
-      default: used = 1'b0;
-    endcase
-    taps = used ? 32'(count) : 0;
-    if (mode == CW_MODE_ARTM && taps > CW_MAX_TAPS / 2) taps = CW_MAX_TAPS / 2;
-    if (taps > CW_MAX_TAPS) taps = CW_MAX_TAPS;
-    return taps;
-  endfunction
-
+  // Slots and words of a set (numerics, "Matched-filter bank")
   function automatic int unsigned pulse_slot(cw_mode_e mode, int unsigned pulse, logic parity);
     int unsigned slot;
     case (mode)
