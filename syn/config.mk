@@ -83,7 +83,7 @@ export CW_BUFFER_PERCENT = 100
 else ifneq ($(filter cw_survivor cw_mf_bank,$(DESIGN_NAME)),)
 export CW_BUFFER_PERCENT = 60
 endif
-ifneq ($(filter cw_ctrl cw_coef_ram cw_survivor cw_ingress cw_branch_metric_pcmfm cw_mf_bank,$(DESIGN_NAME)),)
+ifdef CW_BUFFER_PERCENT
 export PRE_CTS_TCL = $(CW_ROOT)/scripts/pnr_buffer_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(CW_ROOT)/scripts/pnr_buffer_limit.tcl
 endif
