@@ -332,7 +332,9 @@ ran with 6 threads on the other six cores. It passed every target in 96.8 minute
 (11 of 11 proof files), then ``make coverage`` with 4 minutes of prebuild and two shards of 48.2 minutes (399
 tests passed and 2 expected failures), then ``make mutants-ci`` (59 killed, 2 waived). It is 7 minutes longer
 than the run of commit 0e5d14a, so the customer's bound of well under 90 minutes on two cores is still missed,
-and the 120-minute limit of a CI run keeps 23 minutes.
+and the 120-minute limit of a CI run keeps 23 minutes. Commit a09f966, which moves one rule of the checkers into
+a package, passed every target on a clean clone with all 8 cores and no other load in 30.8 minutes, with the
+same test counts, coverage, proofs and mutant results.
 
 Test plan
 ---------
